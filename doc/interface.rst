@@ -1,0 +1,459 @@
+Interface specification
+=======================
+
+Balchik-TOE takes orders for 16,384 users on a 256-bit AXI4-Stream, throttles
+each user, batches the orders of each of 64 client TCP sessions and sends them
+to exchange gateways through its own 25G MAC. Venue responses come back on a
+second 256-bit stream, addressed to the user that sent the order. This page
+gives everything seen at the ports and registers of ``bk_toe``.
+
+Ports
+-----
+
+======================= ===== ===== ======== ===========================================
+Port                    Dir   Width Clock    Function
+======================= ===== ===== ======== ===========================================
+clk                     in    1              core clock, 575 MHz
+rst_n                   in    1     async    core reset, active low
+mac_clk                 in    1              MAC clock, 390.625 MHz
+mac_rst_n               in    1     async    MAC reset, active low
+s_ord_tdata             in    256   clk      order ingress data
+s_ord_tkeep             in    32    clk      byte enables
+s_ord_tlast             in    1     clk      last beat of a message
+s_ord_tvalid            in    1     clk
+s_ord_tready            out   1     clk
+s_ord_tuser             in    2     clk      kind: 0 order, 1 session message, 2 flush
+s_ord_tdest             in    6     clk      session, for session messages and flushes
+m_rsp_tdata             out   256   clk      response egress data
+m_rsp_tkeep             out   32    clk
+m_rsp_tlast             out   1     clk
+m_rsp_tvalid            out   1     clk
+m_rsp_tready            in    1     clk
+m_rsp_tuser             out   2     clk      kind: 0 venue response, 1 local reject,
+                                             2 session message, 3 session event
+m_rsp_tdest             out   14    clk      user tag (kinds 0, 1) or session (kinds 2, 3)
+s_axil_awaddr           in    16    clk      AXI4-Lite write address
+s_axil_awvalid          in    1     clk
+s_axil_awready          out   1     clk
+s_axil_wdata            in    32    clk
+s_axil_wstrb            in    4     clk
+s_axil_wvalid           in    1     clk
+s_axil_wready           out   1     clk
+s_axil_bresp            out   2     clk
+s_axil_bvalid           out   1     clk
+s_axil_bready           in    1     clk
+s_axil_araddr           in    16    clk
+s_axil_arvalid          in    1     clk
+s_axil_arready          out   1     clk
+s_axil_rdata            out   32    clk
+s_axil_rresp            out   2     clk
+s_axil_rvalid           out   1     clk
+s_axil_rready           in    1     clk
+irq                     out   1     clk      level interrupt
+xgmii_txd               out   64    mac_clk  25GMII transmit data, lane i in bits 8i+7:8i
+xgmii_txc               out   8     mac_clk  25GMII transmit control
+xgmii_rxd               in    64    mac_clk  25GMII receive data
+xgmii_rxc               in    8     mac_clk  25GMII receive control
+======================= ===== ===== ======== ===========================================
+
+Both streams follow AXI4-Stream. Byte ``j`` of a beat is ``tdata[8j+7:8j]`` and
+``tkeep[j]`` marks it valid. Every beat of a message but the last has all 32
+bytes valid, and the last has bytes 0 to ``n-1`` valid, so ``tkeep`` is a
+contiguous run from bit 0. ``tuser`` and ``tdest`` are held for the whole
+message.
+
+Messages
+--------
+
+Every message in both directions starts with a 16-byte header. Multi-byte
+fields are little-endian.
+
+====== ====== ==========================================================
+Bytes  Field  Meaning
+====== ====== ==========================================================
+0-1    length whole message in bytes, 32 to 256, a multiple of 8
+2      type   bits 4:0, bits 7:5 zero
+3      flags  passed through unchanged
+4-7    aux    passed through; reason or event code in engine messages
+8-15   coid   client order ID; bits 13:0 are the user tag
+16-    body   length - 16 bytes, opaque to the engine
+====== ====== ==========================================================
+
+Types 0 to 15 go from the host to the venue and types 16 to 31 from the venue
+to the host. Of the venue's types, 16 to 23 are addressed to a user (acks,
+fills, rejects, routed by the user tag in their client order ID) and 24 to 31
+are session-level messages (routed to the session).
+
+A venue profile gives each of the 32 types its length, or 0 when the type is
+not allowed. There are 16 profiles. An order is checked against the profile of
+its user, and a venue message against the profile of its session.
+
+Ingress kinds
+~~~~~~~~~~~~~
+
+Order (``tuser`` 0). A message of type 0 to 15. The engine reads the user tag,
+looks up the user table entry {session, profile, enable}, checks the message,
+throttles it and sends it on the user's session. ``tdest`` is ignored.
+
+Session message (``tuser`` 1). A message of type 0 to 15 sent on session
+``tdest``. It is checked against the session's profile and the session's
+queue, but not throttled, and no user tag is needed. Logons and heartbeats of
+the venue's protocol use this kind.
+
+Flush (``tuser`` 2). One beat whose data is ignored. It closes the open batch of
+session ``tdest`` after every earlier message of that session.
+
+Kind 3 is malformed, and the message is dropped and counted.
+
+An order passes when all of these hold: ``tlast`` ends it exactly at its
+length, ``tkeep`` is as described above, the length matches the profile of
+the user for its type and is not 0, the user is enabled, the session is
+ESTABLISHED with no close requested, its queue has room, and both the user's
+bucket and the session's venue bucket hold a token. The first failing check,
+in this order, gives the reject reason.
+
+Local rejects
+~~~~~~~~~~~~~
+
+An order that fails is answered on the response stream with a 32-byte local
+reject (``tuser`` 1, ``tdest`` = user tag). A session message that fails is
+answered the same way with ``tdest`` = its session and user tag 0.
+
+====== =====================================================================
+Bytes  Content
+====== =====================================================================
+0-1    32
+2      0x20
+3      0
+4      reason code (below), bytes 5-7 zero
+8-15   client order ID of the rejected message (0 if it was unreadable)
+16     session (0 when the user table gives none)
+17     type of the rejected message
+18-31  zero
+====== =====================================================================
+
+===== ================= ===================================================
+Code  Reason            Cause
+===== ================= ===================================================
+1     malformed         tkeep, tlast, kind or length check failed
+2     user disabled     the user table entry is not enabled
+3     session down      the session is not ESTABLISHED
+4     queue full        the session's partition or queue limit has no room
+5     user rate         the user's bucket holds no token
+6     venue rate        the session's venue bucket holds no token
+7     session closed    the session was closed or reset while the order was
+                        in the throttle or staging buffer
+===== ================= ===================================================
+
+A malformed message that ends early or has no readable header still produces
+one reject when its first beat was accepted. A rejected order consumes no
+sequence space and charges no bucket (reasons 1 to 4 and 7), or charges
+nothing either (reasons 5 and 6: neither bucket is charged unless both hold a
+token).
+
+Session events
+~~~~~~~~~~~~~~
+
+Every state change of a session produces a 32-byte event (``tuser`` 3,
+``tdest`` = session): length 32, type 0x21, aux byte 4 = new state, byte 16 =
+session, byte 17 = new state, byte 18 = cause, the rest zero.
+
+===== ============ ===== ===============
+State Name         Cause Name
+===== ============ ===== ===============
+0     CLOSED       0     command
+1     ARP_WAIT     1     peer
+2     SYN_SENT     2     peer reset
+3     ESTABLISHED  3     SYN retries
+4     FIN_WAIT_1   4     RTO retries
+5     FIN_WAIT_2   5     keepalive
+6     CLOSING      6     bad length
+7     TIME_WAIT    7     ARP retries
+8     CLOSE_WAIT   8     timeout
+9     LAST_ACK     9     refused
+10    DRAINING
+11    CLEARING
+===== ============ ===== ===============
+
+Venue messages
+~~~~~~~~~~~~~~
+
+The engine reassembles each session's received byte stream into messages
+using the length field and the session's profile. A message with a type of 16
+to 23 goes out with ``tuser`` 0 and ``tdest`` = bits 13:0 of its client order
+ID. One of 24 to 31 goes out with ``tuser`` 2 and ``tdest`` = session. A length
+field that is not the profile's length for the type, or a type the profile does
+not allow, cannot be resynchronized: the engine resets the session (RST), the
+event carries cause 6 and IRQ_STATUS.SESSION is raised. Messages of one session
+leave in stream order. Messages of different sessions, local rejects and events
+are interleaved in an order that is free, but each message is whole and
+contiguous on the stream.
+
+TCP and the line
+----------------
+
+Each session is a client TCP connection of RFC 9293 over IPv4 with the MSS and
+window-scale options. The engine opens it actively, sends every admitted
+message exactly once and in order in the byte stream (retransmissions repeat
+the original bytes), acknowledges the venue's data with delayed and
+piggybacked ACKs, and closes it in an orderly way or with a reset. Frames on
+the 25GMII start in lane 0 with a preamble and SFD, carry a CRC-32 FCS, and are
+separated by at least 12 characters counted from the terminate character. A
+frame that the engine aborts ends with the complement of its correct FCS and
+consumes no sequence space, so its bytes appear again later in a frame with a
+good FCS. The receive side accepts a start in lane 0 or lane 4 and frames of 64
+to 9,058 bytes.
+
+Registers
+---------
+
+The register port is AXI4-Lite with 32-bit data and 16-bit byte addresses.
+Reads and writes are independent and each gets one response. A write to an
+unmapped address, or to a read-only register, has no effect and returns
+SLVERR. A read of an unmapped address returns 0 with SLVERR. ``wstrb`` must be
+all ones, and a write with other strobes is ignored with SLVERR. Access types:
+RW read and write, RO read only, W1C write one to clear, WO write only (reads
+0).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======= ================ ==== =========== ========================================
+Offset  Name             Type Reset       Fields
+======= ================ ==== =========== ========================================
+0x0000  ID               RO   0x424B0100  block identifier and version
+0x0004  IP_CONFIG        RW   0x00000040  7:0 TTL, 15:8 TOS
+0x0008  MAC_LO           RW   0           station MAC bytes 0 to 3 (byte 0 in 7:0)
+0x000C  MAC_HI           RW   0           15:0 station MAC bytes 4 and 5
+0x0010  IP_ADDR          RW   0           station IPv4 address, first octet in 31:24
+0x0014  TIME_INC_FRAC    RW   0xBD37A6F5  fraction of the ns increment per cycle
+0x0018  TIME_INC_INT     RW   1           whole ns of the increment per cycle
+0x0020  TIMEBASE_LO      RW   0           write: stage low word; read: time base
+                                          low word, and latch the high word
+0x0024  TIMEBASE_HI      RW   0           write: load the time base with this and
+                                          the staged low word; read: latched word
+0x0028  CLOCK_LO         RO   0           free-running clock low word; latches high
+0x002C  CLOCK_HI         RO   0           latched high word of the clock
+0x0030  IRQ_STATUS       W1C  0           0 SESSION (read only, any SESSION_EVT
+                                          bit), 1 RX_ERROR, 2 TX_UNDERRUN,
+                                          3 IN_ERROR
+0x0034  IRQ_ENABLE       RW   0           same bits; irq = OR of status & enable
+0x0038  SESSION_EVT_LO   W1C  0           bit s: session s changed state (0-31)
+0x003C  SESSION_EVT_HI   W1C  0           sessions 32 to 63
+0x0040  ISS_KEY0-3       RW   0           128-bit key of the ISS hash (0x40-0x4C)
+0x0050  SYN_RTO          RW   1,000,000   first SYN timeout in ns, doubled per retry
+0x0054  RETRIES          RW   0x00000835  3:0 SYN retries, 7:4 ARP retries,
+                                          15:8 RTO expiries before reset
+0x0058  TIME_WAIT        RW   1,000,000   TIME-WAIT duration in ns
+0x005C  ARP_TIMEOUT      RW   100,000     ARP retry interval in ns
+0x0060  STATUS           RO   0           0 MAC up
+0x0080  ERR_COUNT0-15    RO   0           global error counters, 0x80 to 0xBC
+======= ================ ==== =========== ========================================
+
+The time base and the clock count nanoseconds and advance each core cycle by
+TIME_INC_INT + TIME_INC_FRAC / 2^32. Only the throttle reads the time base. The
+clock drives every protocol timer and cannot be written.
+
+Global error counters (32 bits, wrapping):
+
+===== ======================= ================================================
+Index Name                    Counts
+===== ======================= ================================================
+0     MAC_RX_FCS              received frames with a bad FCS
+1     MAC_RX_LENGTH           received frames under 64 or over 9,058 bytes
+2     MAC_RX_CHAR             received frames with an error character
+3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO
+4     MAC_TX_UNDERRUN         transmitted frames aborted by an underrun
+5     RX_IP_CHECKSUM          IPv4 header checksum errors
+6     RX_TCP_CHECKSUM         TCP checksum errors
+7     RX_UNMATCHED            TCP segments matching no open session
+8     RX_FRAGMENT             IPv4 fragments, dropped
+9     RX_MALFORMED            frames too short for their headers, bad IP
+                              version or length, other EtherTypes
+10    RX_RING_FULL            segments dropped for want of receive ring space
+11    IN_MALFORMED            malformed ingress messages
+12    IN_USER_DISABLED        orders of disabled users
+13    IN_SESSION_DOWN         messages for sessions not ESTABLISHED
+14    RSP_BAD_LENGTH          venue messages with a forbidden length or type
+15    RX_ARP                  ARP frames received
+===== ======================= ================================================
+
+Tables
+~~~~~~
+
+The user table and the bucket table are reached indirectly. Write the index
+and data registers, then the command register. The command register reads
+bit 31 as busy until the access is done, and a read's data is then in the data
+registers.
+
+======= ============== ==== ======================================================
+Offset  Name           Type Fields
+======= ============== ==== ======================================================
+0x0100  USER_INDEX     RW   13:0 user tag
+0x0104  USER_DATA      RW   5:0 session, 11:8 profile, 16 enable
+0x0108  USER_CMD       RW   write 1 read, 2 write; bit 31 busy
+0x0110  BKT_INDEX      RW   13:0 user tag or session, 16 venue bucket of a session
+0x0114  BKT_RATE_LO    RW   rate bits 31:0, in 2^-40 tokens per ns
+0x0118  BKT_RATE_HI    RW   1:0 rate bits 33:32
+0x011C  BKT_BURST      RW   15:0 burst in tokens
+0x0120  BKT_TOKENS     RO   15:0 whole tokens after refill, from the last read
+0x0124  BKT_CMD        RW   write 1 read, 2 write; bit 31 busy
+======= ============== ==== ======================================================
+
+A rate of R admits R x 2^-40 orders per ns, so one order per second is
+R = 1,099 and 10^7 per second is R = 10,995,116,277. A bucket write sets rate
+and burst, fills the bucket to its burst and stamps it with the current time
+base. Writing a new command while busy is ignored with SLVERR.
+
+Profiles
+~~~~~~~~
+
+Profile p occupies 0x0200 + 32 p to 0x021C + 32 p. The register at
+0x0200 + 32 p + 4 k holds the lengths of types 4k to 4k+3, one per byte, in
+units of 8 bytes (4 to 32, or 0 for a type not allowed, bits 5:0 of each byte).
+Other values are stored but every length check fails against them.
+
+Session settings
+~~~~~~~~~~~~~~~~
+
+Session s occupies 0x1000 + 64 s to 0x103C + 64 s.
+
+======= ============= ==== ======================================================
+Offset  Name          Lock Fields
+======= ============= ==== ======================================================
+0x00    CTRL          no   0 congestion control, 1 speculation, 2 keepalive
+0x04    REMOTE_IP     yes  peer IPv4 address
+0x08    PORTS         yes  15:0 local port, 31:16 remote port
+0x0C    NEXTHOP_LO    yes  next-hop MAC bytes 0 to 3
+0x10    NEXTHOP_HI    yes  15:0 next-hop MAC bytes 4 and 5, 16 static entry
+0x14    TCP           yes  13:0 MSS cap (88 to 9,000), 19:16 receive window
+                           scale (0 to 14), 27:24 profile of received messages
+0x18    RCV_WND       yes  receive window in bytes
+0x1C    CUTOFF        no   19:0 batch cutoff in ns, 0 to 1,000,000
+0x20    ORDER_LIMIT   no   15:0 orders per batch, 0 for no limit
+0x24    QUEUE_LIMIT   no   18:0 bytes the session may hold in its partition,
+                           queued or unacknowledged, 0 for the partition size
+0x28    PARTITION     yes  5:0 base and 14:8 size, in 4 KiB units
+0x2C    MIN_RTO       no   RTO floor in ns, 10,000 to 1,000,000,000
+0x30    MAX_RTO       no   RTO ceiling in ns
+0x34    DELACK        no   23:0 delayed-ACK timeout in ns
+0x38    KEEPALIVE     no   27:0 idle time in us, 31:28 unanswered probes
+0x3C    CMD           WO   2:0 1 open, 2 close, 3 abort, 4 flush
+======= ============= ==== ======================================================
+
+Every setting resets to 0. A write to a locked setting while the session is
+not CLOSED has no effect and returns SLVERR. Other settings take effect for the
+next decision that reads them. An open needs a partition that overlaps no
+other session that is not CLOSED, a size of 1 to 64 units with base + size at
+most 64, and a remote address. Otherwise the open is refused with an event
+(state CLOSED, cause 9 refused). A command the session's state does not allow
+(open when not CLOSED, close when CLOSED) is ignored with no event.
+
+Session counters and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Counter k of session s is read at 0x2000 + 64 s + 4 k (RO, 32 bits, wrapping,
+cleared when the session opens). The status of session s is at 0x3000 + 4 s:
+3:0 state, 4 generation.
+
+===== =================== =========================================
+k     Counter             Counts
+===== =================== =========================================
+0     TX_SEGMENTS         segments sent with a good FCS
+1     TX_BYTES            payload bytes of those segments
+2     RETRANSMITS         segments sent again
+3     RTO_EXPIRIES        retransmission timeouts
+4     FAST_RETX           fast retransmits
+5     DUP_ACKS            duplicate ACKs
+6     ADMITTED            orders and session messages admitted
+7     REJ_QUEUE           rejects for a full queue
+8     REJ_USER_RATE       rejects by the user bucket
+9     REJ_VENUE_RATE      rejects by the venue bucket
+10    REJ_CLOSED          rejects for a session closed meanwhile
+11    SPEC_ABORTS         speculative frames aborted
+12    RX_SEGMENTS         valid segments received
+13    RX_BYTES            payload bytes of those segments
+14    RX_DROPPED          segments dropped (out of order, no room)
+15    RX_MESSAGES         venue messages delivered
+===== =================== =========================================
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while any bit of IRQ_STATUS is set with its enable.
+SESSION is set while any SESSION_EVT bit is set, and clears when software
+clears those bits. The other bits are set by any increment of their counters
+(RX_ERROR: counters 0 to 3 and 5 to 10, TX_UNDERRUN: 4, IN_ERROR: 11 to 14).
+
+Resets
+------
+
+Each clock domain has its own asynchronous active-low reset, released
+synchronously inside the block.
+
+A core reset (``rst_n``) closes every session silently (no RST is sent),
+clears every register to its reset value, empties the order path and drops
+responses not yet delivered. The MAC sends idles from the next frame boundary,
+and a frame that was on the line ends with a poisoned FCS. While ``rst_n`` is
+low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
+transfer accepted after the reset is handled normally.
+
+A MAC reset (``mac_rst_n``) ends a frame on the line with a poisoned FCS,
+drops a frame being received, and flushes both FIFOs between the domains.
+The core keeps its sessions. Frames granted while the MAC is in reset are
+aborted and consume no sequence space, so the session resends their bytes
+later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+
+Meeting requests
+----------------
+
+==================================== ===================================================
+Requests that meet                   Outcome
+==================================== ===================================================
+Register write and an order on the   An order uses the settings in force when its
+same session's settings              decision reads them. Locked settings cannot change
+                                     while the session is open.
+Bucket write and a decision on the   The write takes the next decision slot. Decisions
+same bucket                          started before that slot use the old entry, later
+                                     ones the new.
+User table write and an order of     The order uses the old or the new entry, whole.
+that user                            The order between them is free.
+ACK arriving in the cycle a rewind   The ACK is applied first. The rewind then starts at
+starts                               the new una, and the read pointer is never below
+                                     una.
+Reads and writes on the              Reads win. A write waits, and no ingress message
+retransmission RAM                   waits on one session.
+Close or reset with orders in the    Admissions stop at once. Orders already in the
+throttle or staging buffer           throttle or staging buffer are rejected with reason
+                                     7. After a close the FIN follows the last admitted
+                                     byte.
+Two commands to one session          Handled in register write order.
+==================================== ===================================================
+
+Errors
+------
+
+============================== ====================================== ==================
+Error                          Engine action                          Counted by
+============================== ====================================== ==================
+Malformed ingress message      Dropped, local reject 1                IN_MALFORMED
+Disabled user                  Dropped, local reject 2                IN_USER_DISABLED
+Session not ESTABLISHED        Dropped, local reject 3                IN_SESSION_DOWN
+Queue full                     Dropped, local reject 4                REJ_QUEUE
+No user token                  Dropped, local reject 5                REJ_USER_RATE
+No venue token                 Dropped, local reject 6                REJ_VENUE_RATE
+Session closed meanwhile       Dropped, local reject 7                REJ_CLOSED
+Bad FCS, length, error char    Frame dropped                          MAC_RX_* counters
+Receive FIFO overflow          Frame dropped                          MAC_RX_OVERFLOW
+Transmit underrun              Frame aborted, resent later            MAC_TX_UNDERRUN
+Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
+Segment for no session         Frame dropped                          RX_UNMATCHED
+IPv4 fragment                  Frame dropped                          RX_FRAGMENT
+Receive ring full              Segment dropped, not acknowledged      RX_RING_FULL
+Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED
+Forbidden venue message length Session reset, event, interrupt        RSP_BAD_LENGTH
+SYN retries exhausted          Session CLOSED, event cause 3          event
+RTO retries exhausted          RST, session CLOSED, event cause 4     event
+Peer reset                     Session CLOSED, event cause 2          event
+============================== ====================================== ==================

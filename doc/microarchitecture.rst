@@ -1,0 +1,385 @@
+Microarchitecture
+=================
+
+Orders enter bk_ing on the 256-bit ingress stream, are checked against the
+user table and throttled by bk_thr, and are written into their session's
+partition of the retransmission buffer in bk_rtx. bk_bat groups written orders
+into batches, bk_sch grants frames, and bk_tx builds each TCP segment from the
+session's header fields and a payload read back from bk_rtx. bk_mac adds the
+preamble and FCS and drives the 25GMII. Frames from the venue come back
+through bk_mac and bk_rxp, become visible only after every check passes, and
+are applied by bk_trx, which moves snd_una and hands in-order payload to bk_vrx.
+bk_vrx reframes the venue's messages and returns them to their users. bk_con
+opens and closes sessions, and bk_csr holds the registers.
+
+Conventions
+-----------
+
+Every unit runs on ``clk`` with the synchronized active-low reset ``rst_n``,
+except the 25GMII side of bk_mac, which runs on ``mac_clk`` and ``mac_rst_n``.
+Signals between units are named ``<source>_<destination>_<field>``, or
+``<source>_<field>`` when several units listen. A channel with ``valid`` and
+``ready`` transfers in a cycle where both are high, and ``valid`` with its
+fields is held until then. A channel with ``valid`` only is a one-cycle
+event that the receiver must take.
+
+Sequence numbers are 32-bit and compared modulo 2^32. A session's byte stream
+starts at ``ISS + 1``. Stream offset ``k`` is the byte with sequence number
+``ISS + 1 + k``, and it sits at partition offset ``k mod size``. Bytes of the
+stream are little-endian in every data bus: byte ``j`` of a beat or row is bits
+``8j+7:8j``. Ones'-complement sums are the TCP sum of 16-bit words whose first
+byte is the high byte, taken from the first byte of the range.
+
+Per-session values that several units read are flat vectors of 64 entries,
+entry ``s`` at bits ``W*s +: W``.
+
+Settings from bk_csr
+--------------------
+
+========================= ========== =============================================
+Signal                    Width      Meaning
+========================= ========== =============================================
+cfg_mac_addr              48         station MAC, byte 0 of the address in bits 7:0
+cfg_ip_addr               32         station IPv4 address, first octet in bits 31:24
+cfg_ip_tos, cfg_ip_ttl    8, 8       IP header fields
+cfg_profile_len           16x32x6    length / 8 of type t in profile p at (32p+t)*6
+cfg_iss_key               128        ISS hash key
+cfg_syn_rto_ns            32         first SYN timeout
+cfg_syn_retries           4          SYN retries before giving up
+cfg_arp_retries           4          ARP requests before giving up
+cfg_data_retries          8          RTO expiries in a row before reset
+cfg_time_wait_ns          32         TIME-WAIT duration
+cfg_arp_timeout_ns        32         ARP request timeout
+cfg_ses_cc_en             64x1       congestion control enabled
+cfg_ses_spec_en           64x1       speculation enabled
+cfg_ses_ka_en             64x1       keepalive enabled
+cfg_ses_remote_ip         64x32      peer address
+cfg_ses_local_port        64x16      local TCP port
+cfg_ses_remote_port       64x16      peer TCP port
+cfg_ses_nexthop_mac       64x48      static next-hop MAC
+cfg_ses_nexthop_static    64x1       next hop is static, no ARP
+cfg_ses_mss_cap           64x14      our MSS, 88 to 9,000
+cfg_ses_rcv_wscale        64x4       window scale we offer, 0 to 14
+cfg_ses_profile           64x4       venue profile of received messages
+cfg_ses_rcv_wnd           64x32      receive window we advertise, in bytes
+cfg_ses_cutoff_ns         64x20      batch cutoff, 0 to 1,000,000
+cfg_ses_order_limit       64x16      orders per batch, 0 for no limit
+cfg_ses_queue_limit       64x19      unsent bytes allowed
+cfg_ses_part_base         64x6       partition base in 4 KiB units
+cfg_ses_part_size         64x7       partition size in 4 KiB units, 1 to 64
+cfg_ses_min_rto_ns        64x32      RTO floor
+cfg_ses_max_rto_ns        64x32      RTO ceiling
+cfg_ses_delack_ns         64x24      delayed-ACK timeout
+cfg_ses_ka_idle_us        64x28      keepalive idle time in microseconds
+cfg_ses_ka_count          64x4       unanswered keepalives before reset
+csr_cmd_valid             1          session command event
+csr_cmd_session           6          its session
+csr_cmd_code              3          open, close, abort or flush
+========================= ========== =============================================
+
+Settings that define a connection (remote address, ports, next hop, MSS cap,
+window, profile, partition) are locked while the session is not CLOSED, so
+units may sample them at any time. The others apply from the cycle after the
+register write.
+
+Time
+----
+
+``time_clock_ns`` (64 bits) is the free-running clock. Every protocol timer,
+cutoff deadline, RTT sample and the ISS use it. ``time_base_ns`` (64 bits) is the
+loadable time base, read by bk_thr alone. Both advance each cycle by the 32.32
+increment of the TIME_INC registers.
+
+Counters and errors
+-------------------
+
+Each counting unit has one event port: ``<u>_cnt_valid``, ``<u>_cnt_session``
+(6), ``<u>_cnt_id`` (4) and ``<u>_cnt_amount`` (14). bk_csr adds the amount to
+counter ``id`` of the session, except that ``TX_SEGMENTS`` and ``RX_SEGMENTS``
+add one to the segment counter and the amount to the matching byte counter.
+Global errors are one-cycle pulses ``<u>_err_<name>`` counted by bk_csr.
+
+Order path
+----------
+
+User table (bk_ing, indirect access from bk_csr). The request is a level held
+until the acknowledge.
+
+=================== ===== ====================================================
+csr_ut_req          1     request pending
+csr_ut_we           1     write
+csr_ut_index        14    user tag
+csr_ut_wdata        11    {enable, profile[3:0], session[5:0]}
+ing_ut_ack          1     one-cycle acknowledge
+ing_ut_rdata        11    entry read, with the acknowledge
+=================== ===== ====================================================
+
+bk_ing to bk_thr. A decision starts when an order's last beat has been
+accepted, and only in a cycle where ``thr_ing_slot`` is high. The check result
+follows exactly ``BK_THR_CHK_DELAY`` cycles after the start, and the verdict
+exactly ``BK_THR_LATENCY`` cycles after it. Verdicts come in start order.
+
+=================== ===== ====================================================
+thr_ing_slot        1     a decision may start this cycle
+ing_thr_start       1     decision start
+ing_thr_user        14    user tag
+ing_thr_chk_valid   1     BK_THR_CHK_DELAY cycles after the start
+ing_thr_chk_ok      1     every bk_ing check passed; 0 charges nothing
+ing_thr_chk_session 6     session of the order
+thr_vrd_valid       1     verdict, BK_THR_LATENCY cycles after the start
+thr_vrd_admit       1     both buckets conform and bk_ing's checks passed
+thr_vrd_user_ok     1     user bucket conforms
+thr_vrd_venue_ok    1     session venue bucket conforms
+thr_vrd_session     6     session
+thr_vrd_user        14    user tag
+=================== ===== ====================================================
+
+Bucket table (bk_thr, indirect access from bk_csr). A write sets rate and
+burst, fills the bucket to its burst and sets last to the current time base. It
+takes the next decision slot.
+
+=================== ===== ====================================================
+csr_bkt_req         1     request pending, held until the acknowledge
+csr_bkt_we          1     write
+csr_bkt_venue       1     0 user bucket, 1 session venue bucket
+csr_bkt_index       14    user tag or session
+csr_bkt_rate        34    rate in 2^-40 tokens per ns
+csr_bkt_burst       16    burst in tokens
+thr_bkt_ack         1     one-cycle acknowledge
+thr_bkt_rate        34    rate read
+thr_bkt_burst       16    burst read
+thr_bkt_tokens      16    whole tokens read, after refill to now
+=================== ===== ====================================================
+
+bk_ing to bk_rtx, admitted payload. One write carries up to four 8-byte words
+in stream order. Word ``k`` is at data bits ``64k+63:64k``, goes to lane
+``(lane + k) mod 4``, and to row ``row`` while that lane is at or above ``lane``,
+else to ``next_row``. Rows are absolute (0 to 8,191). A session's writes arrive
+in stream order.
+
+=================== ===== ====================================================
+ing_rtx_wr_valid    1
+rtx_ing_wr_ready    1     low while a read uses the lanes
+ing_rtx_wr_session  6
+ing_rtx_wr_row      13    row of word 0
+ing_rtx_wr_next_row 13    following row of the partition, wrapped
+ing_rtx_wr_lane     2     lane of word 0
+ing_rtx_wr_words    3     1 to 4
+ing_rtx_wr_data     256
+=================== ===== ====================================================
+
+bk_rtx to bk_ing, free space. Sent whenever a session's free base moves.
+
+==================== ===== ===================================================
+rtx_ing_free_valid   1
+rtx_ing_free_session 6
+rtx_ing_free_seq     32    una, or the start of a frame still reading if lower,
+                           rounded down to its 32-byte row
+==================== ===== ===================================================
+
+bk_ing to bk_bat, written orders. One event per order or session message when
+its last word is written, and per flush in stream order.
+
+=================== ===== ====================================================
+ing_bat_valid       1
+ing_bat_session     6
+ing_bat_flush       1     a flush, with no bytes
+ing_bat_len         9     bytes
+ing_bat_arrival_ns  64    free-running clock when its last beat was accepted
+=================== ===== ====================================================
+
+bk_ing to bk_vrx, local rejects (valid, ready): ``ing_vrx_rej_valid``,
+``vrx_ing_rej_ready``, ``ing_vrx_rej_user`` (14), ``ing_vrx_rej_coid`` (64),
+``ing_vrx_rej_reason`` (4), ``ing_vrx_rej_session`` (6), ``ing_vrx_rej_type`` (8).
+
+bk_ing to bk_con: ``ing_con_idle`` (64), high for a session with no order in
+the throttle, the staging buffer or the write port.
+bk_con to bk_ing: ``con_ing_accept`` (64), high while admissions are allowed.
+
+bk_bat to bk_sch, closed batches.
+
+==================== ===== ===================================================
+bat_sch_valid        1
+bat_sch_session      6
+bat_sch_closed_seq   32    new closed boundary (end of the closed batch)
+==================== ===== ===================================================
+
+``bat_con_empty`` (64) is high for a session with no open batch.
+
+Transmit path
+-------------
+
+bk_sch to bk_tx, grants. ``tx_sch_ready`` is high when bk_tx can take the next
+grant, which it does while the current frame is still going out.
+
+=================== ===== ====================================================
+sch_tx_valid        1
+tx_sch_ready        1
+sch_tx_kind         3     BK_FR_DATA, RETX, ACK, PROBE or CTRL
+sch_tx_session      6
+sch_tx_seq          32    sequence number of the first byte or flag
+sch_tx_len          14    payload bytes
+sch_tx_ctrl         3     BK_CTRL kind, for CTRL frames
+sch_tx_ctrl_ack     32    ack field of a CTRL frame
+sch_tx_arp_mac      48    target hardware address of an ARP frame
+sch_tx_arp_ip       32    target protocol address of an ARP frame
+=================== ===== ====================================================
+
+bk_tx to bk_sch, frame done. One event per granted frame, when its last beat
+has been handed to bk_mac.
+
+==================== ===== ===================================================
+tx_sch_done_valid    1
+tx_sch_done_commit   1     1 sent, 0 aborted (poisoned FCS)
+tx_sch_done_session  6
+tx_sch_done_kind     3
+tx_sch_done_ctrl     3
+tx_sch_done_seq      32
+tx_sch_done_len      14
+tx_sch_done_ack      32    ack field the frame carried
+==================== ===== ===================================================
+
+bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
+``sch_rtx_commit_seq``, ``sch_rtx_commit_len``, ``sch_rtx_commit_retx`` (the
+segment starts below snd_max). bk_sch to bk_trx, carried ACKs:
+``sch_trx_ackd_valid``, ``sch_trx_ackd_session``, ``sch_trx_ackd_ack``.
+bk_trx clears the session's pending ACK only when that value equals rcv_nxt and
+no ACK was requested after the frame's header was built.
+
+bk_sch to bk_con: ``sch_con_busy`` (64), a granted or uncommitted frame, and
+``sch_con_drained`` (64), rd at the closed boundary and nothing in flight.
+``con_sch_ctrl_valid``, ``sch_con_ctrl_ready``, ``con_sch_ctrl_session``,
+``con_sch_ctrl_kind`` (3), ``con_sch_ctrl_seq`` (32), ``con_sch_ctrl_ack`` (32),
+``con_sch_ctrl_arp_mac`` (48), ``con_sch_ctrl_arp_ip`` (32) carry control
+frames. A FIN takes its sequence number from bk_sch's rd and advances rd and
+snd_max by one when it commits.
+
+bk_tx to bk_rtx, segment reads. bk_rtx returns the payload sum within
+``BK_RTX_SUM_LATENCY`` cycles, then streams the rows that hold the segment.
+``rtx_tx_row_skip`` gives the byte of the first row where the segment starts.
+A cancel ends the read, for an aborted frame.
+
+==================== ===== ===================================================
+tx_rtx_seg_valid     1
+rtx_tx_seg_ready     1
+tx_rtx_seg_session   6
+tx_rtx_seg_seq       32
+tx_rtx_seg_len       14    1 to 9,000
+tx_rtx_seg_cancel    1     drop the rest of the current read
+rtx_tx_sum_valid     1
+rtx_tx_sum           16    ones'-complement sum of the segment's bytes
+rtx_tx_row_valid     1
+tx_rtx_row_ready     1
+rtx_tx_row_data      256
+rtx_tx_row_skip      5     valid with the first row
+rtx_tx_row_last      1
+==================== ===== ===================================================
+
+bk_tx to bk_mac, frames from the destination MAC on, without FCS.
+
+=================== ===== ====================================================
+tx_mac_valid        1
+mac_tx_ready        1
+tx_mac_data         64    byte 0 in bits 7:0
+tx_mac_last         1
+tx_mac_bytes        4     valid bytes, 1 to 8, on the last beat (8 otherwise)
+tx_mac_abort        1     with the last beat: poison the FCS
+=================== ===== ====================================================
+
+Receive path
+------------
+
+bk_mac to bk_rxp, frames without preamble and FCS, one beat a cycle at most,
+with no backpressure. The status is valid on the last beat.
+
+=================== ===== ====================================================
+mac_rx_valid        1
+mac_rx_data         64
+mac_rx_last         1
+mac_rx_bytes        4
+mac_rx_status       4     FCS, length, error character, overflow
+=================== ===== ====================================================
+
+bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
+receive ring from ``ptr``, which is 8-byte aligned.
+
+==================== ===== ===================================================
+rxp_trx_valid        1
+trx_rxp_ready        1
+rxp_trx_session      6
+rxp_trx_seq          32
+rxp_trx_ack          32
+rxp_trx_flags        8
+rxp_trx_wnd          16    unscaled window field
+rxp_trx_len          14    payload bytes
+rxp_trx_ptr          14    ring byte pointer of the payload
+rxp_trx_mss          16    MSS option
+rxp_trx_mss_ok       1
+rxp_trx_wscale       4     window-scale option
+rxp_trx_wscale_ok    1
+==================== ===== ===================================================
+
+Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (11, word),
+``rxp_vrx_rd_data`` (64) ``BK_RING_RD_LATENCY`` cycles later. Space is returned
+in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (14), the new read
+pointer.
+
+bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
+(2, 1 request, 2 reply), ``rxp_con_arp_sha`` (48), ``rxp_con_arp_spa`` (32),
+``rxp_con_arp_tpa`` (32).
+
+bk_trx to bk_vrx, every segment in order (valid, ready), so that ring space is
+freed in order. ``len`` is 0 for a dropped segment.
+
+==================== ===== ===================================================
+trx_vrx_valid        1
+vrx_trx_ready        1
+trx_vrx_session      6
+trx_vrx_ptr          14    ring pointer of the first in-order byte
+trx_vrx_len          14    bytes delivered
+trx_vrx_end          14    ring pointer after the segment's payload
+==================== ===== ===================================================
+
+bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
+``trx_snd_wnd`` (scaled), ``trx_cwnd``, ``trx_rcv_nxt`` (each 64x32) and
+``trx_ack_pend`` (64). bk_sch publishes ``sch_snd_max`` (64x32) for
+bk_trx's duplicate-ACK rule. ``trx_sch_resend_valid`` with ``trx_sch_resend_session``
+asks for one segment from una (third duplicate ACK or partial ACK).
+
+bk_trx to bk_rtx, new ACKs: ``trx_rtx_ack_valid``, ``trx_rtx_ack_session``,
+``trx_rtx_ack_seq``. bk_rtx to bk_sch: ``rtx_sch_rewind_valid`` and
+``rtx_sch_rewind_session`` (RTO expiry), and ``rtx_sch_probe`` (64, persist
+probe due). bk_rtx to bk_con: ``rtx_con_giveup_valid``,
+``rtx_con_giveup_session``.
+
+bk_trx to bk_con, connection events (valid only): ``trx_con_evt_valid``,
+``trx_con_evt_session``, ``trx_con_evt_code`` (3: SYN-ACK, FIN, RST, FIN
+acknowledged, challenge), ``trx_con_evt_seq``, ``trx_con_evt_ack``,
+``trx_con_evt_wnd`` (16), ``trx_con_evt_mss`` (16), ``trx_con_evt_mss_ok``,
+``trx_con_evt_wscale`` (4), ``trx_con_evt_wscale_ok``. In SYN-SENT bk_trx passes
+every segment to bk_con this way.
+
+bk_vrx to bk_con: ``vrx_con_bad_valid``, ``vrx_con_bad_session``, a message
+length that the profile forbids.
+
+Connections
+-----------
+
+bk_con owns the connection state and publishes ``con_state`` (64x4),
+``con_gen`` (64), ``con_mss`` (64x14, negotiated), ``con_snd_wscale`` (64x4,
+the peer's), ``con_rcv_wscale`` (64x4, ours) and ``con_nexthop_mac`` (64x48).
+When a session reaches ESTABLISHED it sends one init event to every unit:
+
+===================== ===== ==================================================
+con_init_valid        1
+con_init_session      6
+con_init_iss1         32    ISS + 1, first sequence number of the stream
+con_init_irs1         32    IRS + 1, first expected sequence number
+con_init_snd_wnd      16    the peer's window field from the SYN-ACK
+===================== ===== ==================================================
+
+``con_clear_valid`` with ``con_clear_session`` tells every unit to drop the
+session's state after an abort, a reset or the end of a close.
+Session events go to bk_vrx (``con_vrx_evt_valid``, ``vrx_con_evt_ready``,
+``con_vrx_evt_session``, ``con_vrx_evt_state``, ``con_vrx_evt_cause``) and to
+bk_csr (``con_irq_valid``, ``con_irq_session``).

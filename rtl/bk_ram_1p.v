@@ -1,0 +1,29 @@
+// One-port RAM wrapper
+
+module bk_ram_1p #(
+    parameter integer WIDTH = 64,
+    parameter integer DEPTH = 1024,
+    parameter integer ADDR_W = 10
+) (
+    input  wire              clk,
+    input  wire              ram_en,
+    input  wire              ram_we,
+    input  wire [ADDR_W-1:0] ram_addr,
+    input  wire [ WIDTH-1:0] ram_wdata,
+    output reg  [ WIDTH-1:0] ram_rdata
+);
+
+  // Behavioral model, replaced by a macro or flops in synthesis
+  reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+
+  always @(posedge clk) begin
+    if (ram_en) begin
+      if (ram_we) begin
+        mem_q[ram_addr] <= ram_wdata;
+      end else begin
+        ram_rdata <= mem_q[ram_addr];
+      end
+    end
+  end
+
+endmodule
