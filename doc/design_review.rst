@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second review of the plan added the cases
+R-1 to R-6. Each row gives the failing case, its severity, the fix and the test
+or run that covers it. A row that says "not yet covered" has no test in the
+suite yet, and the known-issues list in the README names it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-0
+     - A store-and-forward checksum of a repacketized segment takes 80 ns at
+       MSS 1,460 and 490 ns at MSS 9,000 before the header can leave, so the
+       100 ns retransmission target fails.
+     - decision
+     - A 16-bit prefix sum per 32-byte row gives any range's sum in a fixed few
+       cycles.
+     - not yet covered
+   * - DR-1
+     - A resend ending at the written end on a row boundary read the prefix of
+       a row not yet written in this lap, and a full partition with una in
+       mid-row let a new message rewrite una's row.
+     - serious
+     - P(b) is taken from row(b - 1), and the free base is una rounded down to
+       its row.
+     - not yet covered
+   * - DR-2
+     - With the staging buffer backed up, a cutoff-0 batch was granted before
+       its payload was written, so old bytes went out under the new sum.
+     - serious
+     - bk_bat learns of an order only when its last word is written.
+     - not yet covered
+   * - DR-3
+     - A speculative frame started with five decisions queued reached its last
+       beat with no verdict.
+     - serious
+     - Speculate only with nothing queued ahead in the throttle.
+     - not yet covered (speculation not built)
+   * - DR-4
+     - After an RTO with three segments in flight the usable window was
+       negative, so nothing was sent until the session was reset.
+     - serious
+     - usable = min(snd_wnd, cwnd) - (rd - una), and the one-segment resend is
+       not limited by the window.
+     - not yet covered
+   * - DR-5
+     - An early-started batch overtook its own session's queued data.
+     - serious
+     - Early start only when the batch starts at rd and nothing of the session
+       is uncommitted.
+     - not yet covered (early start not built)
+   * - DR-6
+     - An ACK that arrived during a resend freed rows that the resend was
+       still reading, and new orders overwrote them.
+     - serious
+     - Space returns to bk_ing only up to the start of any frame still reading
+       the partition.
+     - not yet covered
+   * - DR-7
+     - An order in the throttle when a peer RST cleared its session was written
+       at offset 0 of the next connection, and an orderly close under steady
+       orders never sent its FIN.
+     - serious
+     - Admissions stop at once, a generation bit turns stale verdicts into
+       "session closed", the FIN follows the last admitted byte, and clearing
+       waits for the order path to empty.
+     - not yet covered
+   * - DR-8
+     - Protocol timers on the loadable time base fired or stalled when the
+       harness jumped it.
+     - serious
+     - A free-running clock drives every protocol timer, and the time base
+       feeds the throttle alone.
+     - not yet covered
+   * - DR-9
+     - A 9,058-byte frame at MSS 9,000 was dropped by a 9,018-byte receive
+       limit.
+     - serious
+     - The receive limit is 9,058 bytes.
+     - not yet covered
+   * - DR-10
+     - A third duplicate ACK during a long frame waited up to 5.8 us for the
+       line.
+     - serious
+     - A retransmission aborts an in-flight new-data, probe or keepalive frame
+       with a poisoned FCS.
+     - not yet covered
+   * - DR-11
+     - The speculation-off order latency added up to 45.8 ns.
+     - serious
+     - The bucket decision starts in parallel with bk_ing's lookup, and the
+       verdict goes straight to bk_bat.
+     - not yet covered
+   * - DR-12
+     - A speculative reject cleared the pending delayed ACK, which never
+       reached the peer.
+     - moderate
+     - The pending ACK clears only when a frame commits.
+     - not yet covered
+   * - DR-13
+     - An RTO rewind during an unresolved speculative frame was overtaken by
+       the frame's admit, which skipped bytes.
+     - moderate
+     - A rewind or a one-segment resend waits until its session has no
+       uncommitted frame.
+     - not yet covered
+   * - DR-14
+     - At MSS 88 the fast path sent a 256-byte order as one segment.
+     - moderate
+     - The fast path requires the order to fit the MSS.
+     - not yet covered (speculation not built)
+   * - DR-15
+     - A register access to the bucket RAM starved at the full decision rate.
+     - moderate
+     - A pending register access takes the next decision slot.
+     - not yet covered
+   * - DR-16
+     - The staging buffer's write share was stated wrongly.
+     - moderate
+     - The plan states the read share only, and no target depends on it.
+     - no test needed
+   * - R-1
+     - A speculative frame that waited for the line read a staging slot that
+       other orders had reused.
+     - serious
+     - A speculative frame is requested only when the line is free and the
+       grant immediate, else the order goes out from the partition after its
+       verdict.
+     - not yet covered (speculation not built)
+   * - R-2
+     - A data frame's commit cleared an ACK request raised during its payload,
+       so a later rcv_nxt was never acknowledged.
+     - serious
+     - The commit carries the ack value the frame sent, and the pending ACK
+       clears only if it still equals rcv_nxt with no request since.
+     - not yet covered
+   * - R-3
+     - A throttle verdict that started at beat 0 fell due before a paused
+       multi-beat order had arrived, so the order was admitted unchecked.
+     - serious
+     - The decision starts when the order's last beat is accepted.
+     - not yet covered
+   * - R-4
+     - A frame still being sent when a peer reset cleared its session later
+       committed into the cleared partition.
+     - serious
+     - Clearing also waits until the session has no granted or uncommitted
+       frame.
+     - not yet covered
+   * - R-5
+     - A refused zero-window probe left a hole in the stream, and its replies
+       counted as duplicate ACKs and started false recovery.
+     - serious
+     - A committed probe advances snd_max but leaves rd at the probed byte, and
+       no duplicate ACK is counted while the persist timer runs.
+     - not yet covered
+   * - R-6
+     - A core reset alone left the FIFO pointers between the clock domains
+       inconsistent, so old beats were sent as a frame with a good FCS.
+     - serious
+     - Either reset flushes both sides of both FIFOs through a synchronized,
+       acknowledged handshake, and beats up to the next frame start are
+       discarded.
+     - not yet covered

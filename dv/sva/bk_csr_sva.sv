@@ -1,0 +1,53 @@
+// Register block checker
+
+module bk_csr_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [15:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        csr_ut_req,
+    input logic        ing_ut_ack,
+    input logic        csr_bkt_req,
+    input logic        thr_bkt_ack,
+    input logic        csr_cnt_overflow
+);
+
+  // Responses hold until taken
+  a_bvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+
+  a_rvalid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
+
+  // No response without a request in flight
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  // Table acknowledges only answer a request
+  a_ut_ack_has_req :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_ut_ack |-> csr_ut_req);
+
+  a_bkt_ack_has_req :
+  assert property (@(posedge clk) disable iff (!rst_n) thr_bkt_ack |-> csr_bkt_req);
+
+  // Counter events are never dropped
+  a_no_counter_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !csr_cnt_overflow);
+
+endmodule
+
+bind bk_csr bk_csr_sva u_bk_csr_sva (.*);
