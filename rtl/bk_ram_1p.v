@@ -1,8 +1,8 @@
 // One-port RAM wrapper
 
 module bk_ram_1p #(
-    parameter integer WIDTH = 64,
-    parameter integer DEPTH = 1024,
+    parameter integer WIDTH  = 64,
+    parameter integer DEPTH  = 1024,
     parameter integer ADDR_W = 10
 ) (
     input  wire              clk,

@@ -1,8 +1,8 @@
 // One-write one-read RAM wrapper
 
 module bk_ram_1w1r #(
-    parameter integer WIDTH = 64,
-    parameter integer DEPTH = 1024,
+    parameter integer WIDTH  = 64,
+    parameter integer DEPTH  = 1024,
     parameter integer ADDR_W = 10
 ) (
     input  wire              clk,

@@ -13,24 +13,24 @@ module bk_timebase (
 
   // Loadable time base, read by the throttle alone
   bk_timebase_counter u_base (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .inc_frac    (csr_time_inc_frac),
-      .inc_int     (csr_time_inc_int),
-      .load        (csr_tb_load),
-      .load_value  (csr_tb_load_value),
-      .count_ns    (time_base_ns)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .inc_frac  (csr_time_inc_frac),
+      .inc_int   (csr_time_inc_int),
+      .load      (csr_tb_load),
+      .load_value(csr_tb_load_value),
+      .count_ns  (time_base_ns)
   );
 
   // Free-running clock for every protocol timer
   bk_timebase_counter u_clock (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .inc_frac    (csr_time_inc_frac),
-      .inc_int     (csr_time_inc_int),
-      .load        (1'b0),
-      .load_value  (64'd0),
-      .count_ns    (time_clock_ns)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .inc_frac  (csr_time_inc_frac),
+      .inc_int   (csr_time_inc_int),
+      .load      (1'b0),
+      .load_value(64'd0),
+      .count_ns  (time_clock_ns)
   );
 
 endmodule
