@@ -189,6 +189,26 @@ leave in stream order. Messages of different sessions, local rejects and events
 are interleaved in an order that is free, but each message is whole and
 contiguous on the stream.
 
+Throttle
+--------
+
+Every user and every session's venue has a token bucket {rate R, burst,
+tokens, last}. R counts tokens per nanosecond in units of 2^-40, and tokens are
+kept in 16.40 fixed point. Each decision first refills both buckets of the
+order from the time base: dt = now - last, taken as 0 when the time base has
+been loaded backward and as 2^46 - 1 when it is larger, refill = R x dt
+rounded down, tokens = min(tokens + refill, burst + 4R) and last = now. The
+cap carries the refill of one decision period (4 ns) past the burst, so a user
+who always has an order waiting loses no refill while waiting for its slot. An
+order is admitted when both buckets hold at least one whole token and bk_ing's
+checks pass, and only then is one token taken from each.
+
+Counted from the moment its bucket was written, a user never gets more than
+burst + rate x t orders, and a user who always has an order waiting falls
+short of that by at most one order over 1,000 s, for rates of one order per
+second to 10^7 per second and bursts of 1 to 65,535. Over an arbitrary window
+of length t a user gets at most burst + rate x (t + 4 ns) orders.
+
 TCP and the line
 ----------------
 
@@ -303,7 +323,17 @@ Offset  Name           Type Fields
 A rate of R admits R x 2^-40 orders per ns, so one order per second is
 R = 1,099 and 10^7 per second is R = 10,995,116,277. A bucket write sets rate
 and burst, fills the bucket to its burst and stamps it with the current time
-base. Writing a new command while busy is ignored with SLVERR.
+base. A bucket read returns rate, burst and the whole tokens after a refill to
+the current time base, which can exceed the burst by the 4 ns of refill that
+the cap allows. Writing a new command while busy is ignored with SLVERR.
+
+A table access waits at most one decision pair (2 cycles) for its decision
+slot and completes 10 cycles after it. Decisions whose slot comes before the
+write's slot see the old bucket, and later ones see the new rate, burst,
+tokens and last. A core reset clears the venue buckets to rate 0 and burst 0,
+so a session admits nothing until its venue bucket is written, and leaves the
+user buckets' RAM as it was, so software writes every bucket it uses after a
+reset.
 
 Profiles
 ~~~~~~~~
