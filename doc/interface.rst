@@ -423,14 +423,18 @@ synchronously inside the block.
 
 A core reset (``rst_n``) closes every session silently (no RST is sent),
 clears every register to its reset value, empties the order path and drops
-responses not yet delivered. The MAC sends idles from the next frame boundary,
-and a frame that was on the line ends with a poisoned FCS. While ``rst_n`` is
+responses not yet delivered. A frame that was on the line ends with a poisoned
+FCS, both FIFOs between the domains are flushed, and the MAC sends idles until
+the core sends again. While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
 transfer accepted after the reset is handled normally.
 
-A MAC reset (``mac_rst_n``) ends a frame on the line with a poisoned FCS,
-drops a frame being received, and flushes both FIFOs between the domains.
+A MAC reset (``mac_rst_n``) sends idles at once, so a frame on the line is
+cut without its terminate character and the PCS marks it bad. It drops a frame
+being received, and both FIFOs between the domains are flushed from both
+sides through an acknowledged handshake. After the flush, beats up to the next
+frame start are discarded on both sides.
 The core keeps its sessions. Frames granted while the MAC is in reset are
 aborted and consume no sequence space, so the session resends their bytes
 later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.

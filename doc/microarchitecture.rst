@@ -300,6 +300,15 @@ mac_rx_bytes        4
 mac_rx_status       4     FCS, length, error character, overflow
 =================== ===== ====================================================
 
+bk_mac also drives ``mac_up`` (high once the MAC domain is out of reset and
+both FIFOs are flushed; ``mac_tx_ready`` is low while it is low) and the
+one-cycle core-domain pulses ``mac_err_rx_fcs``, ``mac_err_rx_length``,
+``mac_err_rx_char``, ``mac_err_rx_overflow`` and ``mac_err_tx_underrun``. A
+transmit frame starts on the line once the MAC side holds two beats or a last
+beat, about five MAC cycles after the core's first beat. The only crossings are
+the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
+the underrun event.
+
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.
 

@@ -12,7 +12,9 @@ localparam integer BK_MAC_TX_FIFO_W = 70;  // abort, last, bytes[3:0], data[63:0
 localparam integer BK_MAC_RX_FIFO_W = 73;  // status[3:0], last, bytes[3:0], data[63:0]
 
 // Start a TX frame once this many beats are seen, or at once if the head
-// beat is a last beat
+// beat is a last beat. A core writing one beat per core cycle outruns the
+// line, so one beat would do; the second covers a pointer capture that
+// resolves a cycle late and costs at most one MAC cycle of latency.
 localparam integer BK_MAC_TX_START_BEATS = 2;
 
 // Frame geometry in 64-bit beats
