@@ -324,8 +324,8 @@ A rate of R admits R x 2^-40 orders per ns, so one order per second is
 R = 1,099 and 10^7 per second is R = 10,995,116,277. A bucket write sets rate
 and burst, fills the bucket to its burst and stamps it with the current time
 base. A bucket read returns rate, burst and the whole tokens after a refill to
-the current time base, which can exceed the burst by the 4 ns of refill that
-the cap allows. Writing a new command while busy is ignored with SLVERR.
+the current time base. The 4 ns of refill that the cap allows is always less
+than one token, so the whole tokens never exceed the burst. Writing a new command while busy is ignored with SLVERR.
 
 A table access waits at most one decision pair (2 cycles) for its decision
 slot and completes 10 cycles after it. Decisions whose slot comes before the
