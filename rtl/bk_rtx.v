@@ -1,0 +1,667 @@
+// Retransmission buffer
+
+module bk_rtx (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  63:0] time_clock_ns,
+    // settings
+    input  wire [ 383:0] cfg_ses_part_base,
+    input  wire [ 447:0] cfg_ses_part_size,
+    input  wire [2047:0] cfg_ses_min_rto_ns,
+    input  wire [2047:0] cfg_ses_max_rto_ns,
+    input  wire [   7:0] cfg_data_retries,
+    input  wire [2047:0] trx_snd_wnd,
+    // admitted payload
+    input  wire          ing_rtx_wr_valid,
+    output wire          rtx_ing_wr_ready,
+    input  wire [   5:0] ing_rtx_wr_session,
+    input  wire [  12:0] ing_rtx_wr_row,
+    input  wire [  12:0] ing_rtx_wr_next_row,
+    input  wire [   1:0] ing_rtx_wr_lane,
+    input  wire [   2:0] ing_rtx_wr_words,
+    input  wire [ 255:0] ing_rtx_wr_data,
+    // free space
+    output reg           rtx_ing_free_valid,
+    output reg  [   5:0] rtx_ing_free_session,
+    output reg  [  31:0] rtx_ing_free_seq,
+    // segment reads
+    input  wire          tx_rtx_seg_valid,
+    output wire          rtx_tx_seg_ready,
+    input  wire [   5:0] tx_rtx_seg_session,
+    input  wire [  31:0] tx_rtx_seg_seq,
+    input  wire [  13:0] tx_rtx_seg_len,
+    input  wire          tx_rtx_seg_cancel,
+    output wire          rtx_tx_sum_valid,
+    output wire [  15:0] rtx_tx_sum,
+    output wire          rtx_tx_row_valid,
+    input  wire          tx_rtx_row_ready,
+    output wire [ 255:0] rtx_tx_row_data,
+    output wire [   4:0] rtx_tx_row_skip,
+    output wire          rtx_tx_row_last,
+    // commits
+    input  wire          sch_rtx_commit_valid,
+    input  wire [   5:0] sch_rtx_commit_session,
+    input  wire [  31:0] sch_rtx_commit_seq,
+    input  wire [  13:0] sch_rtx_commit_len,
+    input  wire          sch_rtx_commit_retx,
+    // new ACKs
+    input  wire          trx_rtx_ack_valid,
+    input  wire [   5:0] trx_rtx_ack_session,
+    input  wire [  31:0] trx_rtx_ack_seq,
+    // timer events
+    output wire          rtx_sch_rewind_valid,
+    output wire [   5:0] rtx_sch_rewind_session,
+    output wire [  63:0] rtx_sch_probe,
+    output wire          rtx_con_giveup_valid,
+    output wire [   5:0] rtx_con_giveup_session,
+    // session life
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire [  31:0] con_init_iss1,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    // counters
+    output wire          rtx_cnt_valid,
+    output wire [   5:0] rtx_cnt_session,
+    output wire [   3:0] rtx_cnt_id,
+    output wire [  13:0] rtx_cnt_amount
+);
+
+  // Shared constants, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bk_defs.vh"
+  `include "bk_rtx_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LaneW = 64;
+  localparam integer SumW = 16;
+
+  // Session pointers. Each partition is the TX buffer of the HyperTransport 3 Core paper
+  // (section 4.3) with una as its unacknowledged read pointer, while the read pointer itself
+  // (snd_nxt) is kept by the scheduler.
+  reg  [         BK_SESSIONS-1:0] rtx_active_q;
+  reg  [            BK_SEQ_W-1:0] rtx_una_q       [0:BK_SESSIONS-1];
+  reg  [            BK_SEQ_W-1:0] rtx_max_q       [0:BK_SESSIONS-1];
+  reg  [            BK_SEQ_W-1:0] rtx_wr_q        [0:BK_SESSIONS-1];
+  reg  [            BK_SEQ_W-1:0] rtx_lap_q       [0:BK_SESSIONS-1];
+  reg  [                     4:0] rtx_iss1_low_q  [0:BK_SESSIONS-1];
+  reg  [                SumW-1:0] rtx_run_q       [0:BK_SESSIONS-1];
+  reg  [         BK_SESSIONS-1:0] rtx_dirty_q;
+
+  wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_una;
+  wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_snd_max;
+  wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_wr;
+  wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_lap;
+
+  genvar g;
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_ses
+      assign rtx_ses_una[BK_SEQ_W*g+:BK_SEQ_W] = rtx_una_q[g];
+      assign rtx_ses_snd_max[BK_SEQ_W*g+:BK_SEQ_W] = rtx_max_q[g];
+      assign rtx_ses_wr[BK_SEQ_W*g+:BK_SEQ_W] = rtx_wr_q[g];
+      assign rtx_ses_lap[BK_SEQ_W*g+:BK_SEQ_W] = rtx_lap_q[g];
+    end
+  endgenerate
+
+  // Ones'-complement helpers
+  function automatic [SumW-1:0] rtx_eac;
+    input [SumW-1:0] left;
+    input [SumW-1:0] right;
+    reg [  SumW:0] plain;
+    reg [SumW-1:0] carried;
+    begin
+      plain   = {1'b0, left} + {1'b0, right};
+      carried = left + right + {{(SumW - 1) {1'b0}}, 1'b1};
+      rtx_eac = plain[SumW] ? carried : plain[SumW-1:0];
+    end
+  endfunction
+
+  function automatic [BK_RTX_RAW_W-1:0] rtx_write_part;
+    input [BK_STREAM_W-1:0] data;
+    input [2:0] words;
+    integer k;
+    integer i;
+    begin
+      rtx_write_part = {BK_RTX_RAW_W{1'b0}};
+      for (k = 0; k < BK_RTX_LANES; k = k + 1) begin
+        for (i = 0; i < 4; i = i + 1) begin
+          if (k < words) begin
+            rtx_write_part = rtx_write_part + {{(BK_RTX_RAW_W - 16) {1'b0}},
+                data[LaneW*k+16*i+:8], data[LaneW*k+16*i+8+:8]};
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Read port and lanes
+  wire                    rtx_rd_lane_en;
+  wire [BK_RTX_ROW_W-1:0] rtx_rd_lane_row;
+  wire [ BK_STREAM_W-1:0] rtx_rd_lane_data;
+  wire                    rtx_rd_side_en;
+  wire [BK_RTX_ROW_W-1:0] rtx_rd_side_row;
+  wire [        SumW-1:0] rtx_rd_side_data;
+  wire                    rtx_rd_block;
+  wire [             1:0] rtx_rd_slot_valid;
+  wire [            11:0] rtx_rd_slot_session;
+  wire [            63:0] rtx_rd_slot_seq;
+  wire                    rtx_rd_retire_valid;
+  wire [             5:0] rtx_rd_retire_session;
+
+  // Write pipeline: lanes in w1, fold in w2, prefix sum and running sum in w3
+  reg                     rtx_wr_v_w1;
+  reg  [BK_SESSION_W-1:0] rtx_wr_ses_w1;
+  reg  [BK_RTX_ROW_W-1:0] rtx_wr_row_w1;
+  reg  [BK_RTX_ROW_W-1:0] rtx_wr_next_w1;
+  reg  [             1:0] rtx_wr_lane_w1;
+  reg  [             2:0] rtx_wr_words_w1;
+  reg  [ BK_STREAM_W-1:0] rtx_wr_data_w1;
+  reg                     rtx_wr_v_w2;
+  reg  [BK_SESSION_W-1:0] rtx_wr_ses_w2;
+  reg  [BK_RTX_RAW_W-1:0] rtx_wr_pre_w2;
+  reg  [BK_RTX_RAW_W-1:0] rtx_wr_all_w2;
+  reg                     rtx_wr_side_w2;
+  reg  [BK_RTX_ROW_W-1:0] rtx_wr_side_row_w2;
+  reg  [             2:0] rtx_wr_words_w2;
+  reg                     rtx_wr_v_w3;
+  reg  [BK_SESSION_W-1:0] rtx_wr_ses_w3;
+  reg  [        SumW-1:0] rtx_wr_pre_w3;
+  reg  [        SumW-1:0] rtx_wr_all_w3;
+  reg                     rtx_wr_side_w3;
+  reg  [BK_RTX_ROW_W-1:0] rtx_wr_side_row_w3;
+  reg  [             2:0] rtx_wr_words_w3;
+
+  assign rtx_ing_wr_ready = !rtx_rd_block;
+  wire rtx_wr_accept = ing_rtx_wr_valid && rtx_ing_wr_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_wr_v_w1 <= 1'b0;
+      rtx_wr_v_w2 <= 1'b0;
+      rtx_wr_v_w3 <= 1'b0;
+    end else begin
+      rtx_wr_v_w1 <= rtx_wr_accept;
+      rtx_wr_v_w2 <= rtx_wr_v_w1;
+      rtx_wr_v_w3 <= rtx_wr_v_w2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rtx_wr_accept) begin
+      rtx_wr_ses_w1   <= ing_rtx_wr_session;
+      rtx_wr_row_w1   <= ing_rtx_wr_row;
+      rtx_wr_next_w1  <= ing_rtx_wr_next_row;
+      rtx_wr_lane_w1  <= ing_rtx_wr_lane;
+      rtx_wr_words_w1 <= ing_rtx_wr_words;
+      rtx_wr_data_w1  <= ing_rtx_wr_data;
+    end
+  end
+
+  // Route word k to lane (lane + k) mod 4
+  reg [BK_RTX_LANES-1:0] rtx_lane_we_w1;
+  reg [BK_RTX_ROW_W*BK_RTX_LANES-1:0] rtx_lane_addr_w1;
+  reg [LaneW*BK_RTX_LANES-1:0] rtx_lane_wdata_w1;
+  reg [1:0] lane_word;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < BK_RTX_LANES; lane = lane + 1) begin
+      lane_word = lane[1:0] - rtx_wr_lane_w1;
+      rtx_lane_we_w1[lane] = rtx_wr_v_w1 && ({1'b0, lane_word} < rtx_wr_words_w1);
+      rtx_lane_addr_w1[BK_RTX_ROW_W*lane+:BK_RTX_ROW_W] = (lane[1:0] >= rtx_wr_lane_w1) ?
+          rtx_wr_row_w1 : rtx_wr_next_w1;
+      rtx_lane_wdata_w1[LaneW*lane+:LaneW] = rtx_wr_data_w1[LaneW*lane_word+:LaneW];
+    end
+  end
+
+  // Sum the words ahead of lane 0 and the whole write
+  wire [1:0] rtx_wr_zero_word_w1 = 2'd0 - rtx_wr_lane_w1;
+  wire rtx_wr_side_w1 = {1'b0, rtx_wr_zero_word_w1} < rtx_wr_words_w1;
+
+  always @(posedge clk) begin
+    rtx_wr_ses_w2      <= rtx_wr_ses_w1;
+    rtx_wr_pre_w2      <= rtx_write_part(rtx_wr_data_w1, {1'b0, rtx_wr_zero_word_w1});
+    rtx_wr_all_w2      <= rtx_write_part(rtx_wr_data_w1, rtx_wr_words_w1);
+    rtx_wr_side_w2     <= rtx_wr_side_w1;
+    rtx_wr_side_row_w2 <= (rtx_wr_lane_w1 == 2'd0) ? rtx_wr_row_w1 : rtx_wr_next_w1;
+    rtx_wr_words_w2    <= rtx_wr_words_w1;
+  end
+
+  always @(posedge clk) begin
+    rtx_wr_ses_w3 <= rtx_wr_ses_w2;
+    rtx_wr_pre_w3 <= rtx_eac(rtx_wr_pre_w2[SumW-1:0], {12'd0, rtx_wr_pre_w2[BK_RTX_RAW_W-1:SumW]});
+    rtx_wr_all_w3 <= rtx_eac(rtx_wr_all_w2[SumW-1:0], {12'd0, rtx_wr_all_w2[BK_RTX_RAW_W-1:SumW]});
+    rtx_wr_side_w3 <= rtx_wr_side_w2;
+    rtx_wr_side_row_w3 <= rtx_wr_side_row_w2;
+    rtx_wr_words_w3 <= rtx_wr_words_w2;
+  end
+
+  wire [SumW-1:0] rtx_side_wdata_w3 = rtx_eac(rtx_run_q[rtx_wr_ses_w3], rtx_wr_pre_w3);
+  wire rtx_side_we_w3 = rtx_wr_v_w3 && rtx_wr_side_w3;
+
+  // Data lanes
+  generate
+    for (g = 0; g < BK_RTX_LANES; g = g + 1) begin : g_lane
+      bk_ram_1p #(
+          .WIDTH (LaneW),
+          .DEPTH (BK_RTX_ROWS),
+          .ADDR_W(BK_RTX_ROW_W)
+      ) u_lane (
+          .clk(clk),
+          .ram_en(rtx_rd_lane_en || rtx_lane_we_w1[g]),
+          .ram_we(!rtx_rd_lane_en),
+          .ram_addr (rtx_rd_lane_en ? rtx_rd_lane_row : rtx_lane_addr_w1[BK_RTX_ROW_W*g+:BK_RTX_ROW_W]),
+          .ram_wdata(rtx_lane_wdata_w1[LaneW*g+:LaneW]),
+          .ram_rdata(rtx_rd_lane_data[LaneW*g+:LaneW])
+      );
+    end
+  endgenerate
+
+  // Prefix sums
+  bk_ram_1p #(
+      .WIDTH (SumW),
+      .DEPTH (BK_RTX_ROWS),
+      .ADDR_W(BK_RTX_ROW_W)
+  ) u_side (
+      .clk      (clk),
+      .ram_en   (rtx_rd_side_en || rtx_side_we_w3),
+      .ram_we   (!rtx_rd_side_en),
+      .ram_addr (rtx_rd_side_en ? rtx_rd_side_row : rtx_wr_side_row_w3),
+      .ram_wdata(rtx_side_wdata_w3),
+      .ram_rdata(rtx_rd_side_data)
+  );
+
+  // Segment reads
+  bk_rtx_rd u_rd (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tx_rtx_seg_valid     (tx_rtx_seg_valid),
+      .rtx_tx_seg_ready     (rtx_tx_seg_ready),
+      .tx_rtx_seg_session   (tx_rtx_seg_session),
+      .tx_rtx_seg_seq       (tx_rtx_seg_seq),
+      .tx_rtx_seg_len       (tx_rtx_seg_len),
+      .tx_rtx_seg_cancel    (tx_rtx_seg_cancel),
+      .rtx_tx_sum_valid     (rtx_tx_sum_valid),
+      .rtx_tx_sum           (rtx_tx_sum),
+      .rtx_tx_row_valid     (rtx_tx_row_valid),
+      .tx_rtx_row_ready     (tx_rtx_row_ready),
+      .rtx_tx_row_data      (rtx_tx_row_data),
+      .rtx_tx_row_skip      (rtx_tx_row_skip),
+      .rtx_tx_row_last      (rtx_tx_row_last),
+      .cfg_ses_part_base    (cfg_ses_part_base),
+      .cfg_ses_part_size    (cfg_ses_part_size),
+      .rtx_ses_lap          (rtx_ses_lap),
+      .rtx_rd_lane_en       (rtx_rd_lane_en),
+      .rtx_rd_lane_row      (rtx_rd_lane_row),
+      .rtx_rd_lane_data     (rtx_rd_lane_data),
+      .rtx_rd_side_en       (rtx_rd_side_en),
+      .rtx_rd_side_row      (rtx_rd_side_row),
+      .rtx_rd_side_data     (rtx_rd_side_data),
+      .rtx_rd_block         (rtx_rd_block),
+      .rtx_rd_slot_valid    (rtx_rd_slot_valid),
+      .rtx_rd_slot_session  (rtx_rd_slot_session),
+      .rtx_rd_slot_seq      (rtx_rd_slot_seq),
+      .rtx_rd_retire_valid  (rtx_rd_retire_valid),
+      .rtx_rd_retire_session(rtx_rd_retire_session)
+  );
+
+  // ACK pipeline: una in k1, lap start in k2 and k3
+  reg                    rtx_ack_v_k1;
+  reg [BK_SESSION_W-1:0] rtx_ack_ses_k1;
+  reg [    BK_SEQ_W-1:0] rtx_ack_seq_k1;
+  reg                    rtx_lap_v_k2;
+  reg [BK_SESSION_W-1:0] rtx_lap_ses_k2;
+  reg                    rtx_lap_v_k3;
+  reg [BK_SESSION_W-1:0] rtx_lap_ses_k3;
+  reg [    BK_SEQ_W-1:0] rtx_lap_dist_k3;
+  reg [    BK_SEQ_W-1:0] rtx_lap_one_k3;
+  reg [    BK_SEQ_W-1:0] rtx_lap_size_k3;
+  reg                    rtx_ack_valid_e;
+  reg [BK_SESSION_W-1:0] rtx_ack_session_e;
+  reg [    BK_SEQ_W-1:0] rtx_ack_una_e;
+  reg                    rtx_ack_all_e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_ack_v_k1 <= 1'b0;
+    end else begin
+      rtx_ack_v_k1 <= trx_rtx_ack_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trx_rtx_ack_valid) begin
+      rtx_ack_ses_k1 <= trx_rtx_ack_session;
+      rtx_ack_seq_k1 <= trx_rtx_ack_seq;
+    end
+  end
+
+  // Move una, never past snd_max
+  wire [BK_SEQ_W-1:0] rtx_ack_over_una_k1 = rtx_ack_seq_k1 - rtx_una_q[rtx_ack_ses_k1];
+  wire [BK_SEQ_W-1:0] rtx_ack_over_max_k1 = rtx_ack_seq_k1 - rtx_max_q[rtx_ack_ses_k1];
+  wire rtx_ack_beyond_k1 = !rtx_ack_over_max_k1[BK_SEQ_W-1] && (rtx_ack_over_max_k1 != 0);
+  wire rtx_ack_adv_k1 = rtx_ack_v_k1 && rtx_active_q[rtx_ack_ses_k1] &&
+      !rtx_ack_over_una_k1[BK_SEQ_W-1] && (rtx_ack_over_una_k1 != 0) &&
+      !(con_clear_valid && con_clear_session == rtx_ack_ses_k1) &&
+      !(con_init_valid && con_init_session == rtx_ack_ses_k1);
+  wire [BK_SEQ_W-1:0] rtx_ack_una_k1 = rtx_ack_beyond_k1 ? rtx_max_q[rtx_ack_ses_k1] : rtx_ack_seq_k1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_ack_valid_e   <= 1'b0;
+      rtx_ack_session_e <= {BK_SESSION_W{1'b0}};
+      rtx_ack_una_e     <= {BK_SEQ_W{1'b0}};
+      rtx_ack_all_e     <= 1'b0;
+      rtx_lap_v_k2      <= 1'b0;
+      rtx_lap_ses_k2    <= {BK_SESSION_W{1'b0}};
+    end else begin
+      rtx_ack_valid_e   <= rtx_ack_adv_k1;
+      rtx_ack_session_e <= rtx_ack_ses_k1;
+      rtx_ack_una_e     <= rtx_ack_una_k1;
+      rtx_ack_all_e     <= rtx_ack_beyond_k1 || (rtx_ack_over_max_k1 == 0);
+      rtx_lap_v_k2      <= rtx_ack_adv_k1;
+      rtx_lap_ses_k2    <= rtx_ack_ses_k1;
+    end
+  end
+
+  // Step the lap start by one partition once una has passed it. The step is added to the lap
+  // start read in k2, so of two ACKs of one session in flight the later one, which saw the
+  // newer una, writes last.
+  wire [BK_RTX_SIZE_W-1:0] rtx_lap_bytes_k2 = {
+    cfg_ses_part_size[BK_PART_SIZE_W*rtx_lap_ses_k2+:BK_PART_SIZE_W], {BK_PART_UNIT_W{1'b0}}
+  };
+  wire rtx_lap_kill_k2 = (con_init_valid && con_init_session == rtx_lap_ses_k2) ||
+      (con_clear_valid && con_clear_session == rtx_lap_ses_k2);
+  wire rtx_lap_kill_k3 = (con_init_valid && con_init_session == rtx_lap_ses_k3) ||
+      (con_clear_valid && con_clear_session == rtx_lap_ses_k3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_lap_v_k3 <= 1'b0;
+    end else begin
+      rtx_lap_v_k3 <= rtx_lap_v_k2 && !rtx_lap_kill_k2;
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_lap_ses_k3 <= rtx_lap_ses_k2;
+    rtx_lap_dist_k3 <= rtx_una_q[rtx_lap_ses_k2] - rtx_lap_q[rtx_lap_ses_k2];
+    rtx_lap_one_k3  <= rtx_lap_q[rtx_lap_ses_k2] + {{(BK_SEQ_W - BK_RTX_SIZE_W) {1'b0}}, rtx_lap_bytes_k2};
+    rtx_lap_size_k3 <= {{(BK_SEQ_W - BK_RTX_SIZE_W) {1'b0}}, rtx_lap_bytes_k2};
+  end
+
+  wire rtx_lap_past_one_k3 = rtx_lap_dist_k3 >= rtx_lap_size_k3;
+
+  // Commit pipeline: end in m1, snd_max in m2
+  reg rtx_cmt_v_m1;
+  reg [BK_SESSION_W-1:0] rtx_cmt_ses_m1;
+  reg [BK_SEQ_W-1:0] rtx_cmt_seq_m1;
+  reg [BK_LEN_W-1:0] rtx_cmt_len_m1;
+  reg rtx_cmt_retx_m1;
+  reg rtx_cmt_v_m2;
+  reg [BK_SESSION_W-1:0] rtx_cmt_ses_m2;
+  reg [BK_SEQ_W-1:0] rtx_cmt_end_m2;
+  reg rtx_cmt_retx_m2;
+  reg rtx_cmt_valid_e;
+  reg [BK_SESSION_W-1:0] rtx_cmt_session_e;
+  reg [BK_SEQ_W-1:0] rtx_cmt_end_e;
+  reg rtx_cmt_ext_e;
+  reg rtx_cmt_retx_e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_cmt_v_m1 <= 1'b0;
+      rtx_cmt_v_m2 <= 1'b0;
+    end else begin
+      rtx_cmt_v_m1 <= sch_rtx_commit_valid;
+      rtx_cmt_v_m2 <= rtx_cmt_v_m1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_rtx_commit_valid) begin
+      rtx_cmt_ses_m1  <= sch_rtx_commit_session;
+      rtx_cmt_seq_m1  <= sch_rtx_commit_seq;
+      rtx_cmt_len_m1  <= sch_rtx_commit_len;
+      rtx_cmt_retx_m1 <= sch_rtx_commit_retx;
+    end
+    rtx_cmt_ses_m2  <= rtx_cmt_ses_m1;
+    rtx_cmt_end_m2  <= rtx_cmt_seq_m1 + {{(BK_SEQ_W - BK_LEN_W) {1'b0}}, rtx_cmt_len_m1};
+    rtx_cmt_retx_m2 <= rtx_cmt_retx_m1;
+  end
+
+  wire [BK_SEQ_W-1:0] rtx_cmt_over_m2 = rtx_cmt_end_m2 - rtx_max_q[rtx_cmt_ses_m2];
+  wire rtx_cmt_ext_m2 = !rtx_cmt_over_m2[BK_SEQ_W-1] && (rtx_cmt_over_m2 != 0);
+  wire rtx_cmt_take_m2 = rtx_cmt_v_m2 && rtx_active_q[rtx_cmt_ses_m2] &&
+      !(con_clear_valid && con_clear_session == rtx_cmt_ses_m2) &&
+      !(con_init_valid && con_init_session == rtx_cmt_ses_m2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_cmt_valid_e   <= 1'b0;
+      rtx_cmt_session_e <= {BK_SESSION_W{1'b0}};
+      rtx_cmt_end_e     <= {BK_SEQ_W{1'b0}};
+      rtx_cmt_ext_e     <= 1'b0;
+      rtx_cmt_retx_e    <= 1'b0;
+    end else begin
+      rtx_cmt_valid_e   <= rtx_cmt_take_m2;
+      rtx_cmt_session_e <= rtx_cmt_ses_m2;
+      rtx_cmt_end_e     <= rtx_cmt_end_m2;
+      rtx_cmt_ext_e     <= rtx_cmt_ext_m2;
+      rtx_cmt_retx_e    <= rtx_cmt_retx_m2;
+    end
+  end
+
+  // Session pointer state; later statements win
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_active_q <= {BK_SESSIONS{1'b0}};
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        rtx_una_q[s]      <= {BK_SEQ_W{1'b0}};
+        rtx_max_q[s]      <= {BK_SEQ_W{1'b0}};
+        rtx_wr_q[s]       <= {BK_SEQ_W{1'b0}};
+        rtx_lap_q[s]      <= {BK_SEQ_W{1'b0}};
+        rtx_iss1_low_q[s] <= 5'd0;
+        rtx_run_q[s]      <= {SumW{1'b0}};
+      end
+    end else begin
+      if (rtx_wr_v_w3) begin
+        rtx_run_q[rtx_wr_ses_w3] <= rtx_eac(rtx_run_q[rtx_wr_ses_w3], rtx_wr_all_w3);
+        rtx_wr_q[rtx_wr_ses_w3]  <= rtx_wr_q[rtx_wr_ses_w3] + {{(BK_SEQ_W - 6) {1'b0}}, rtx_wr_words_w3, 3'd0};
+      end
+      if (rtx_ack_adv_k1) begin
+        rtx_una_q[rtx_ack_ses_k1] <= rtx_ack_una_k1;
+      end
+      if (rtx_lap_v_k3 && rtx_lap_past_one_k3 && !rtx_lap_kill_k3) begin
+        rtx_lap_q[rtx_lap_ses_k3] <= rtx_lap_one_k3;
+      end
+      if (rtx_cmt_take_m2 && rtx_cmt_ext_m2) begin
+        rtx_max_q[rtx_cmt_ses_m2] <= rtx_cmt_end_m2;
+      end
+      if (con_clear_valid) begin
+        rtx_active_q[con_clear_session]   <= 1'b0;
+        rtx_una_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
+        rtx_max_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
+        rtx_wr_q[con_clear_session]       <= {BK_SEQ_W{1'b0}};
+        rtx_lap_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
+        rtx_iss1_low_q[con_clear_session] <= 5'd0;
+        rtx_run_q[con_clear_session]      <= {SumW{1'b0}};
+      end
+      if (con_init_valid) begin
+        rtx_active_q[con_init_session]   <= 1'b1;
+        rtx_una_q[con_init_session]      <= con_init_iss1;
+        rtx_max_q[con_init_session]      <= con_init_iss1;
+        rtx_wr_q[con_init_session]       <= con_init_iss1;
+        rtx_lap_q[con_init_session]      <= con_init_iss1;
+        rtx_iss1_low_q[con_init_session] <= con_init_iss1[4:0];
+        rtx_run_q[con_init_session]      <= {SumW{1'b0}};
+      end
+    end
+  end
+
+  // Free base: una, or an open read's start if lower, rounded down to its row
+  reg                        rtx_free_v_f2;
+  reg     [BK_SESSION_W-1:0] rtx_free_ses_f2;
+  reg                        rtx_free_v_f3;
+  reg     [BK_SESSION_W-1:0] rtx_free_ses_f3;
+  reg     [    BK_SEQ_W-1:0] rtx_free_una_f3;
+  reg     [             4:0] rtx_free_iss1_f3;
+  reg     [             2:0] rtx_free_below_f3;
+  reg     [  3*BK_SEQ_W-1:0] rtx_free_start_f3;
+  reg     [  3*BK_SEQ_W-1:0] rtx_free_gap_f3;
+  reg                        rtx_free_v_f4;
+  reg     [BK_SESSION_W-1:0] rtx_free_ses_f4;
+  reg     [    BK_SEQ_W-1:0] rtx_free_pos_f4;
+  reg     [             4:0] rtx_free_iss1_f4;
+
+  // Pick the lowest dirty session
+  integer                    dirty_ses;
+  reg                        rtx_pick_v_f1;
+  reg     [BK_SESSION_W-1:0] rtx_pick_f1;
+  always @(*) begin
+    rtx_pick_v_f1 = 1'b0;
+    rtx_pick_f1   = {BK_SESSION_W{1'b0}};
+    for (dirty_ses = BK_SESSIONS - 1; dirty_ses >= 0; dirty_ses = dirty_ses - 1) begin
+      if (rtx_dirty_q[dirty_ses]) begin
+        rtx_pick_v_f1 = 1'b1;
+        rtx_pick_f1   = dirty_ses[BK_SESSION_W-1:0];
+      end
+    end
+  end
+
+  wire [BK_SESSIONS-1:0] rtx_dirty_set = ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_adv_k1} << rtx_ack_ses_k1) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_rd_retire_valid} << rtx_rd_retire_session) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, con_init_valid} << con_init_session);
+  wire [BK_SESSIONS-1:0] rtx_dirty_take = {{(BK_SESSIONS - 1) {1'b0}}, rtx_pick_v_f1} << rtx_pick_f1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_dirty_q     <= {BK_SESSIONS{1'b0}};
+      rtx_free_v_f2   <= 1'b0;
+      rtx_free_ses_f2 <= {BK_SESSION_W{1'b0}};
+    end else begin
+      rtx_dirty_q     <= (rtx_dirty_q & ~rtx_dirty_take) | rtx_dirty_set;
+      rtx_free_v_f2   <= rtx_pick_v_f1;
+      rtx_free_ses_f2 <= rtx_pick_f1;
+    end
+  end
+
+  // Compare open reads of the session, and a request waiting at the port, with una
+  wire [BK_SEQ_W-1:0] rtx_free_una_f2 = rtx_una_q[rtx_free_ses_f2];
+  wire [3*BK_SEQ_W-1:0] rtx_free_start_f2 = {tx_rtx_seg_seq, rtx_rd_slot_seq};
+  wire [2:0] rtx_free_open_f2 = {
+    tx_rtx_seg_valid && tx_rtx_seg_session == rtx_free_ses_f2,
+    rtx_rd_slot_valid[1] && rtx_rd_slot_session[2*BK_SESSION_W-1:BK_SESSION_W] == rtx_free_ses_f2,
+    rtx_rd_slot_valid[0] && rtx_rd_slot_session[BK_SESSION_W-1:0] == rtx_free_ses_f2
+  };
+  reg [3*BK_SEQ_W-1:0] rtx_free_gap_f2;
+  reg [2:0] rtx_free_below_f2;
+  integer read;
+  always @(*) begin
+    for (read = 0; read < 3; read = read + 1) begin
+      rtx_free_gap_f2[BK_SEQ_W*read+:BK_SEQ_W] = rtx_free_start_f2[BK_SEQ_W*read+:BK_SEQ_W] -
+          rtx_free_una_f2;
+      rtx_free_below_f2[read] = rtx_free_open_f2[read] && rtx_free_gap_f2[BK_SEQ_W*(read+1)-1];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_free_v_f3 <= 1'b0;
+    end else begin
+      rtx_free_v_f3 <= rtx_free_v_f2 && rtx_active_q[rtx_free_ses_f2];
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_free_ses_f3   <= rtx_free_ses_f2;
+    rtx_free_una_f3   <= rtx_free_una_f2;
+    rtx_free_iss1_f3  <= rtx_iss1_low_q[rtx_free_ses_f2];
+    rtx_free_below_f3 <= rtx_free_below_f2;
+    rtx_free_start_f3 <= rtx_free_start_f2;
+    rtx_free_gap_f3   <= rtx_free_gap_f2;
+  end
+
+  // Take the lowest start below una. Gaps below una are all negative, so they order as unsigned.
+  wire [BK_SEQ_W-1:0] rtx_free_gap0_f3 = rtx_free_gap_f3[BK_SEQ_W-1:0];
+  wire [BK_SEQ_W-1:0] rtx_free_gap1_f3 = rtx_free_gap_f3[2*BK_SEQ_W-1:BK_SEQ_W];
+  wire [BK_SEQ_W-1:0] rtx_free_gap2_f3 = rtx_free_gap_f3[3*BK_SEQ_W-1:2*BK_SEQ_W];
+  wire rtx_free_take0_f3 = rtx_free_below_f3[0] &&
+      (!rtx_free_below_f3[1] || rtx_free_gap0_f3 <= rtx_free_gap1_f3) &&
+      (!rtx_free_below_f3[2] || rtx_free_gap0_f3 <= rtx_free_gap2_f3);
+  wire rtx_free_take1_f3 = rtx_free_below_f3[1] &&
+      (!rtx_free_below_f3[2] || rtx_free_gap1_f3 <= rtx_free_gap2_f3);
+  wire [BK_SEQ_W-1:0] rtx_free_low_f3 =
+      rtx_free_take0_f3 ? rtx_free_start_f3[BK_SEQ_W-1:0] :
+      rtx_free_take1_f3 ? rtx_free_start_f3[2*BK_SEQ_W-1:BK_SEQ_W] :
+      rtx_free_below_f3[2] ? rtx_free_start_f3[3*BK_SEQ_W-1:2*BK_SEQ_W] : rtx_free_una_f3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_free_v_f4 <= 1'b0;
+    end else begin
+      rtx_free_v_f4 <= rtx_free_v_f3;
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_free_ses_f4  <= rtx_free_ses_f3;
+    rtx_free_pos_f4  <= rtx_free_low_f3;
+    rtx_free_iss1_f4 <= rtx_free_iss1_f3;
+  end
+
+  // Round down to the row, counted in stream offset
+  wire [4:0] rtx_free_into_row_f4 = rtx_free_pos_f4[4:0] - rtx_free_iss1_f4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_ing_free_valid   <= 1'b0;
+      rtx_ing_free_session <= {BK_SESSION_W{1'b0}};
+      rtx_ing_free_seq     <= {BK_SEQ_W{1'b0}};
+    end else begin
+      rtx_ing_free_valid   <= rtx_free_v_f4;
+      rtx_ing_free_session <= rtx_free_ses_f4;
+      rtx_ing_free_seq     <= rtx_free_pos_f4 - {{(BK_SEQ_W - 5) {1'b0}}, rtx_free_into_row_f4};
+    end
+  end
+
+  // Timers
+  bk_rtx_tmr u_tmr (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .time_clock_ns         (time_clock_ns),
+      .cfg_ses_min_rto_ns    (cfg_ses_min_rto_ns),
+      .cfg_ses_max_rto_ns    (cfg_ses_max_rto_ns),
+      .cfg_data_retries      (cfg_data_retries),
+      .trx_snd_wnd           (trx_snd_wnd),
+      .rtx_ses_active        (rtx_active_q),
+      .rtx_ses_una           (rtx_ses_una),
+      .rtx_ses_snd_max       (rtx_ses_snd_max),
+      .rtx_ses_wr            (rtx_ses_wr),
+      .con_init_valid        (con_init_valid),
+      .con_init_session      (con_init_session),
+      .con_clear_valid       (con_clear_valid),
+      .con_clear_session     (con_clear_session),
+      .trx_rtx_ack_valid     (trx_rtx_ack_valid),
+      .trx_rtx_ack_session   (trx_rtx_ack_session),
+      .rtx_ack_valid_e       (rtx_ack_valid_e),
+      .rtx_ack_session_e     (rtx_ack_session_e),
+      .rtx_ack_una_e         (rtx_ack_una_e),
+      .rtx_ack_all_e         (rtx_ack_all_e),
+      .rtx_cmt_valid_e       (rtx_cmt_valid_e),
+      .rtx_cmt_session_e     (rtx_cmt_session_e),
+      .rtx_cmt_end_e         (rtx_cmt_end_e),
+      .rtx_cmt_ext_e         (rtx_cmt_ext_e),
+      .rtx_cmt_retx_e        (rtx_cmt_retx_e),
+      .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
+      .rtx_sch_rewind_session(rtx_sch_rewind_session),
+      .rtx_sch_probe         (rtx_sch_probe),
+      .rtx_con_giveup_valid  (rtx_con_giveup_valid),
+      .rtx_con_giveup_session(rtx_con_giveup_session),
+      .rtx_cnt_valid         (rtx_cnt_valid),
+      .rtx_cnt_session       (rtx_cnt_session),
+      .rtx_cnt_id            (rtx_cnt_id),
+      .rtx_cnt_amount        (rtx_cnt_amount)
+  );
+
+endmodule

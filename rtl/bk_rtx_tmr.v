@@ -1,0 +1,539 @@
+// Retransmission and persist timers
+
+module bk_rtx_tmr (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  63:0] time_clock_ns,
+    input  wire [2047:0] cfg_ses_min_rto_ns,
+    input  wire [2047:0] cfg_ses_max_rto_ns,
+    input  wire [   7:0] cfg_data_retries,
+    input  wire [2047:0] trx_snd_wnd,
+    // session pointers
+    input  wire [  63:0] rtx_ses_active,
+    input  wire [2047:0] rtx_ses_una,
+    input  wire [2047:0] rtx_ses_snd_max,
+    input  wire [2047:0] rtx_ses_wr,
+    // session life
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    // ACK arriving, and una advanced
+    input  wire          trx_rtx_ack_valid,
+    input  wire [   5:0] trx_rtx_ack_session,
+    input  wire          rtx_ack_valid_e,
+    input  wire [   5:0] rtx_ack_session_e,
+    input  wire [  31:0] rtx_ack_una_e,
+    input  wire          rtx_ack_all_e,
+    // segment committed
+    input  wire          rtx_cmt_valid_e,
+    input  wire [   5:0] rtx_cmt_session_e,
+    input  wire [  31:0] rtx_cmt_end_e,
+    input  wire          rtx_cmt_ext_e,
+    input  wire          rtx_cmt_retx_e,
+    // events
+    output reg           rtx_sch_rewind_valid,
+    output reg  [   5:0] rtx_sch_rewind_session,
+    output wire [  63:0] rtx_sch_probe,
+    output reg           rtx_con_giveup_valid,
+    output reg  [   5:0] rtx_con_giveup_session,
+    output reg           rtx_cnt_valid,
+    output reg  [   5:0] rtx_cnt_session,
+    output wire [   3:0] rtx_cnt_id,
+    output wire [  13:0] rtx_cnt_amount
+);
+
+  // Shared constants, only some are used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bk_defs.vh"
+  `include "bk_rtx_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ScanW = BK_RTX_SCAN_WIDTH;
+  localparam integer GroupW = 2;
+  localparam integer SlotW = 4;
+
+  // Per-session timer state
+  reg [ BK_RTX_MODE_W-1:0] rtx_mode_q     [0:BK_SESSIONS-1];
+  reg [     BK_TIME_W-1:0] rtx_start_q    [0:BK_SESSIONS-1];
+  reg [      BK_RTO_W-1:0] rtx_rto_q      [0:BK_SESSIONS-1];
+  reg [      BK_RTO_W-1:0] rtx_srtt_q     [0:BK_SESSIONS-1];
+  reg [      BK_RTO_W-1:0] rtx_rttvar_q   [0:BK_SESSIONS-1];
+  reg [BK_RTX_RETRY_W-1:0] rtx_retry_q    [0:BK_SESSIONS-1];
+  reg [      BK_SEQ_W-1:0] rtx_timed_seq_q[0:BK_SESSIONS-1];
+  reg [     BK_TIME_W-1:0] rtx_timed_at_q [0:BK_SESSIONS-1];
+  reg [   BK_SESSIONS-1:0] rtx_timed_q;
+  reg [   BK_SESSIONS-1:0] rtx_measured_q;
+  reg [   BK_SESSIONS-1:0] rtx_probe_q;
+  reg [   BK_SESSIONS-1:0] rtx_giveup_q;
+
+  // Clamp to the session's RTO range, ceiling first
+  function automatic [BK_RTO_W-1:0] rtx_clamp;
+    input [BK_RTO_W+2:0] value;
+    input [BK_RTO_W-1:0] floor;
+    input [BK_RTO_W-1:0] ceiling;
+    reg [BK_RTO_W-1:0] capped;
+    begin
+      capped = (value > {3'd0, ceiling}) ? ceiling : value[BK_RTO_W-1:0];
+      rtx_clamp = (capped < floor) ? floor : capped;
+    end
+  endfunction
+
+  wire [BK_RTO_W-1:0] rtx_init_rto = rtx_clamp(
+      {
+        3'd0, BK_RTX_INIT_RTO_NS
+      },
+      cfg_ses_min_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W],
+      cfg_ses_max_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W]
+  );
+
+  // Sample pipeline
+  reg rtx_smp_v_p1;
+  reg rtx_smp_v_p2;
+  reg rtx_smp_v_p3;
+  reg rtx_smp_v_p4;
+  reg rtx_smp_v_p5;
+  reg rtx_smp_v_p6;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p1;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p2;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p3;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p4;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p5;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p6;
+  reg [BK_TIME_W-1:0] rtx_smp_at_p1;
+  reg [BK_RTO_W:0] rtx_smp_low_p2;
+  reg [BK_RTO_W-1:0] rtx_smp_high_p2;
+  reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p3;
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_p3;
+  reg [BK_RTO_W-1:0] rtx_smp_var_p3;
+  reg rtx_smp_first_p3;
+  reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p4;
+  reg [BK_RTO_W-1:0] rtx_smp_var_p4;
+  reg [BK_RTO_W:0] rtx_smp_above_p4;
+  reg [BK_RTO_W-1:0] rtx_smp_below_p4;
+  reg [BK_RTO_W-1:0] rtx_smp_keep_p4;
+  reg rtx_smp_first_p4;
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_p5;
+  reg [BK_RTO_W-1:0] rtx_smp_var_p5;
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_p6;
+  reg [BK_RTO_W-1:0] rtx_smp_var_p6;
+  reg [BK_RTO_W+2:0] rtx_smp_raw_p6;
+
+  // Scanner
+  reg [GroupW-1:0] rtx_group_q;
+  reg rtx_scan_v_t2;
+  reg [GroupW-1:0] rtx_group_t2;
+  reg [ScanW*(BK_RTO_W+1)-1:0] rtx_low_t2;
+  reg [ScanW*BK_RTO_W-1:0] rtx_high_t2;
+  reg [ScanW*BK_RTO_W-1:0] rtx_rto_t2;
+  reg [ScanW*BK_RTO_W-1:0] rtx_ceiling_t2;
+  reg [ScanW*BK_RTO_W-1:0] rtx_floor_t2;
+  reg [ScanW*BK_RTX_MODE_W-1:0] rtx_mode_t2;
+  reg [ScanW-1:0] rtx_probe_t2;
+  reg [ScanW-1:0] rtx_persist_ok_t2;
+  reg [ScanW-1:0] rtx_open_t2;
+  reg [ScanW-1:0] rtx_last_try_t2;
+  reg rtx_scan_v_t3;
+  reg [GroupW-1:0] rtx_group_t3;
+  reg [ScanW*BK_RTX_ACT_W-1:0] rtx_act_t3;
+  reg [ScanW*BK_RTO_W-1:0] rtx_backoff_t3;
+  reg [ScanW-1:0] rtx_last_try_t3;
+
+  // Sessions touched by an event, kept for the scan window
+  reg [BK_SESSIONS-1:0] rtx_touch_d1;
+  reg [BK_SESSIONS-1:0] rtx_touch_d2;
+  wire [BK_SESSIONS-1:0] rtx_touch_now;
+
+  wire rtx_smp_kill_p6 = (con_init_valid && con_init_session == rtx_smp_ses_p6) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p6);
+  wire rtx_smp_write = rtx_smp_v_p6 && !rtx_smp_kill_p6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_touch_d1 <= {BK_SESSIONS{1'b0}};
+      rtx_touch_d2 <= {BK_SESSIONS{1'b0}};
+    end else begin
+      rtx_touch_d1 <= rtx_touch_now;
+      rtx_touch_d2 <= rtx_touch_d1;
+    end
+  end
+
+  // Time a sample from the timed segment's commit to its ACK
+  wire [BK_SEQ_W-1:0] rtx_ack_past = rtx_ack_una_e - rtx_timed_seq_q[rtx_ack_session_e];
+  wire rtx_ack_covers = rtx_ack_valid_e && rtx_timed_q[rtx_ack_session_e] && !rtx_ack_past[BK_SEQ_W-1];
+  wire rtx_ack_same = rtx_ack_valid_e && rtx_cmt_valid_e && rtx_ack_session_e == rtx_cmt_session_e;
+  wire rtx_cmt_running = rtx_ack_same ? !rtx_ack_all_e :
+      rtx_mode_q[rtx_cmt_session_e] == BK_RTX_MODE_RTO;
+  wire rtx_cmt_restart = rtx_cmt_retx_e || (rtx_cmt_ext_e && !rtx_cmt_running);
+  wire rtx_cmt_touch = rtx_cmt_valid_e && (rtx_cmt_restart || rtx_probe_q[rtx_cmt_session_e]);
+
+  // An arriving ACK holds off the session's expiry until it is applied, so it always acts first
+  assign rtx_touch_now = ({{(BK_SESSIONS - 1) {1'b0}}, trx_rtx_ack_valid} << trx_rtx_ack_session) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e} << rtx_ack_session_e) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_cmt_touch} << rtx_cmt_session_e) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, con_init_valid} << con_init_session) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, con_clear_valid} << con_clear_session) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_smp_write} << rtx_smp_ses_p6);
+
+  // Scan a quarter of the sessions each cycle, so every timer is compared at least once in four
+  // cycles and an expiry is acted on within seven
+  reg [ScanW*(BK_RTO_W+1)-1:0] rtx_low_t1;
+  reg [ScanW*BK_RTO_W-1:0] rtx_high_t1;
+  reg [ScanW*BK_RTO_W-1:0] rtx_rto_t1;
+  reg [ScanW*BK_RTO_W-1:0] rtx_ceiling_t1;
+  reg [ScanW*BK_RTO_W-1:0] rtx_floor_t1;
+  reg [ScanW*BK_RTX_MODE_W-1:0] rtx_mode_t1;
+  reg [ScanW-1:0] rtx_probe_t1;
+  reg [ScanW-1:0] rtx_persist_ok_t1;
+  reg [ScanW-1:0] rtx_open_t1;
+  reg [ScanW-1:0] rtx_last_try_t1;
+
+  integer scan_slot;
+  integer decide_slot;
+  integer pick_slot;
+  reg [BK_SESSION_W-1:0] scan_ses;
+  reg [BK_SEQ_W-1:0] scan_queued;
+  reg [BK_RTX_RETRY_W:0] scan_tries;
+  always @(*) begin
+    for (scan_slot = 0; scan_slot < ScanW; scan_slot = scan_slot + 1) begin
+      scan_ses = {rtx_group_q, scan_slot[SlotW-1:0]};
+      rtx_low_t1[(BK_RTO_W+1)*scan_slot+:(BK_RTO_W+1)] = {1'b0, time_clock_ns[BK_RTO_W-1:0]} -
+          {1'b0, rtx_start_q[scan_ses][BK_RTO_W-1:0]};
+      rtx_high_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = time_clock_ns[BK_TIME_W-1:BK_RTO_W] -
+          rtx_start_q[scan_ses][BK_TIME_W-1:BK_RTO_W];
+      rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = rtx_rto_q[scan_ses];
+      rtx_ceiling_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_max_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
+      rtx_floor_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_min_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
+      rtx_mode_t1[BK_RTX_MODE_W*scan_slot+:BK_RTX_MODE_W] = rtx_mode_q[scan_ses];
+      rtx_probe_t1[scan_slot] = rtx_probe_q[scan_ses];
+      rtx_open_t1[scan_slot] = rtx_ses_active[scan_ses] && (trx_snd_wnd[BK_WND_W*scan_ses+:BK_WND_W] != 0);
+      scan_queued = rtx_ses_wr[BK_SEQ_W*scan_ses+:BK_SEQ_W] - rtx_ses_snd_max[BK_SEQ_W*scan_ses+:BK_SEQ_W];
+      rtx_persist_ok_t1[scan_slot] = rtx_ses_active[scan_ses] && !rtx_giveup_q[scan_ses] &&
+          (rtx_ses_una[BK_SEQ_W*scan_ses+:BK_SEQ_W] == rtx_ses_snd_max[BK_SEQ_W*scan_ses+:BK_SEQ_W]) &&
+          !scan_queued[BK_SEQ_W-1] && (scan_queued != 0) &&
+          (trx_snd_wnd[BK_WND_W*scan_ses+:BK_WND_W] == 0);
+      scan_tries = {1'b0, rtx_retry_q[scan_ses]} + 9'd1;
+      rtx_last_try_t1[scan_slot] = scan_tries >= {1'b0, cfg_data_retries};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_group_q   <= {GroupW{1'b0}};
+      rtx_scan_v_t2 <= 1'b0;
+      rtx_scan_v_t3 <= 1'b0;
+    end else begin
+      rtx_group_q   <= rtx_group_q + {{(GroupW - 1) {1'b0}}, 1'b1};
+      rtx_scan_v_t2 <= 1'b1;
+      rtx_scan_v_t3 <= rtx_scan_v_t2;
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_group_t2      <= rtx_group_q;
+    rtx_low_t2        <= rtx_low_t1;
+    rtx_high_t2       <= rtx_high_t1;
+    rtx_rto_t2        <= rtx_rto_t1;
+    rtx_ceiling_t2    <= rtx_ceiling_t1;
+    rtx_floor_t2      <= rtx_floor_t1;
+    rtx_mode_t2       <= rtx_mode_t1;
+    rtx_probe_t2      <= rtx_probe_t1;
+    rtx_persist_ok_t2 <= rtx_persist_ok_t1;
+    rtx_open_t2       <= rtx_open_t1;
+    rtx_last_try_t2   <= rtx_last_try_t1;
+  end
+
+  // Decide one action per scanned session
+  reg [ScanW*BK_RTX_ACT_W-1:0] rtx_act_t2;
+  reg [ScanW*BK_RTO_W-1:0] rtx_backoff_t2;
+  reg scan_due;
+  reg [BK_RTO_W:0] scan_low;
+  reg [BK_RTO_W-1:0] scan_high;
+  reg [BK_RTX_MODE_W-1:0] scan_mode;
+  always @(*) begin
+    for (decide_slot = 0; decide_slot < ScanW; decide_slot = decide_slot + 1) begin
+      scan_low = rtx_low_t2[(BK_RTO_W+1)*decide_slot+:(BK_RTO_W+1)];
+      scan_high = rtx_high_t2[BK_RTO_W*decide_slot+:BK_RTO_W];
+      scan_mode = rtx_mode_t2[BK_RTX_MODE_W*decide_slot+:BK_RTX_MODE_W];
+      scan_due = !((scan_high == 0 && !scan_low[BK_RTO_W]) || (scan_high == 1 && scan_low[BK_RTO_W])) ||
+          (scan_low[BK_RTO_W-1:0] >= rtx_rto_t2[BK_RTO_W*decide_slot+:BK_RTO_W]);
+      rtx_backoff_t2[BK_RTO_W*decide_slot+:BK_RTO_W] = rtx_clamp(
+        {
+          2'd0, rtx_rto_t2[BK_RTO_W*decide_slot+:BK_RTO_W], 1'b0
+        },
+        rtx_floor_t2[BK_RTO_W*decide_slot+:BK_RTO_W],
+        rtx_ceiling_t2[BK_RTO_W*decide_slot+:BK_RTO_W]
+      );
+      if (scan_mode == BK_RTX_MODE_RTO && scan_due) begin
+        rtx_act_t2[BK_RTX_ACT_W*decide_slot+:BK_RTX_ACT_W] = BK_RTX_ACT_RTO;
+      end else if (scan_mode == BK_RTX_MODE_PERSIST && !rtx_persist_ok_t2[decide_slot]) begin
+        rtx_act_t2[BK_RTX_ACT_W*decide_slot+:BK_RTX_ACT_W] = BK_RTX_ACT_DISARM;
+      end else if (scan_mode == BK_RTX_MODE_PERSIST && scan_due) begin
+        rtx_act_t2[BK_RTX_ACT_W*decide_slot+:BK_RTX_ACT_W] = BK_RTX_ACT_PERSIST;
+      end else if (scan_mode == BK_RTX_MODE_IDLE && !rtx_probe_t2[decide_slot] && rtx_persist_ok_t2[decide_slot]) begin
+        rtx_act_t2[BK_RTX_ACT_W*decide_slot+:BK_RTX_ACT_W] = BK_RTX_ACT_ARM;
+      end else if (rtx_probe_t2[decide_slot] && rtx_open_t2[decide_slot]) begin
+        rtx_act_t2[BK_RTX_ACT_W*decide_slot+:BK_RTX_ACT_W] = BK_RTX_ACT_UNPROBE;
+      end else begin
+        rtx_act_t2[BK_RTX_ACT_W*decide_slot+:BK_RTX_ACT_W] = BK_RTX_ACT_NONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_group_t3    <= rtx_group_t2;
+    rtx_act_t3      <= rtx_scan_v_t2 ? rtx_act_t2 : {(ScanW * BK_RTX_ACT_W) {1'b0}};
+    rtx_backoff_t3  <= rtx_backoff_t2;
+    rtx_last_try_t3 <= rtx_last_try_t2;
+  end
+
+  // Pick one action, expiries first, from sessions no event has touched
+  reg rtx_pick_v_t3;
+  reg [SlotW-1:0] rtx_pick_t3;
+  reg [BK_RTX_ACT_W-1:0] scan_act;
+  reg [BK_SESSION_W-1:0] pick_ses;
+  always @(*) begin
+    rtx_pick_v_t3 = 1'b0;
+    rtx_pick_t3   = {SlotW{1'b0}};
+    for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
+      scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
+      pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
+      if (scan_act != BK_RTX_ACT_NONE && !rtx_touch_now[pick_ses] && !rtx_touch_d1[pick_ses] &&
+          !rtx_touch_d2[pick_ses]) begin
+        rtx_pick_v_t3 = 1'b1;
+        rtx_pick_t3   = pick_slot[SlotW-1:0];
+      end
+    end
+    for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
+      scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
+      pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
+      if ((scan_act == BK_RTX_ACT_RTO || scan_act == BK_RTX_ACT_PERSIST) &&
+          !rtx_touch_now[pick_ses] && !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
+        rtx_pick_t3 = pick_slot[SlotW-1:0];
+      end
+    end
+  end
+
+  wire [BK_SESSION_W-1:0] rtx_act_ses_t3 = {rtx_group_t3, rtx_pick_t3};
+  wire [BK_RTX_ACT_W-1:0] rtx_act_code_t3 = rtx_pick_v_t3 ?
+      rtx_act_t3[BK_RTX_ACT_W*rtx_pick_t3+:BK_RTX_ACT_W] : BK_RTX_ACT_NONE;
+  wire [BK_RTO_W-1:0] rtx_act_backoff_t3 = rtx_backoff_t3[BK_RTO_W*rtx_pick_t3+:BK_RTO_W];
+  wire rtx_act_giveup_t3 = rtx_last_try_t3[rtx_pick_t3];
+  wire rtx_expire_t3 = rtx_scan_v_t3 && rtx_act_code_t3 == BK_RTX_ACT_RTO;
+
+  // Pulse rewind, give-up and the expiry count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_sch_rewind_valid   <= 1'b0;
+      rtx_sch_rewind_session <= {BK_SESSION_W{1'b0}};
+      rtx_con_giveup_valid   <= 1'b0;
+      rtx_con_giveup_session <= {BK_SESSION_W{1'b0}};
+      rtx_cnt_valid          <= 1'b0;
+      rtx_cnt_session        <= {BK_SESSION_W{1'b0}};
+    end else begin
+      rtx_sch_rewind_valid   <= rtx_expire_t3 && !rtx_act_giveup_t3;
+      rtx_sch_rewind_session <= rtx_act_ses_t3;
+      rtx_con_giveup_valid   <= rtx_expire_t3 && rtx_act_giveup_t3;
+      rtx_con_giveup_session <= rtx_act_ses_t3;
+      rtx_cnt_valid          <= rtx_expire_t3;
+      rtx_cnt_session        <= rtx_act_ses_t3;
+    end
+  end
+
+  assign rtx_cnt_id = BK_CNT_RTO_EXPIRIES;
+  assign rtx_cnt_amount = {{(BK_CNT_AMOUNT_W - 1) {1'b0}}, 1'b1};
+  assign rtx_sch_probe = rtx_probe_q;
+
+  // Session timer state; later statements win
+  integer s;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_timed_q    <= {BK_SESSIONS{1'b0}};
+      rtx_measured_q <= {BK_SESSIONS{1'b0}};
+      rtx_probe_q    <= {BK_SESSIONS{1'b0}};
+      rtx_giveup_q   <= {BK_SESSIONS{1'b0}};
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        rtx_mode_q[s]      <= BK_RTX_MODE_IDLE;
+        rtx_start_q[s]     <= {BK_TIME_W{1'b0}};
+        rtx_rto_q[s]       <= BK_RTX_INIT_RTO_NS;
+        rtx_srtt_q[s]      <= {BK_RTO_W{1'b0}};
+        rtx_rttvar_q[s]    <= {BK_RTO_W{1'b0}};
+        rtx_retry_q[s]     <= {BK_RTX_RETRY_W{1'b0}};
+        rtx_timed_seq_q[s] <= {BK_SEQ_W{1'b0}};
+        rtx_timed_at_q[s]  <= {BK_TIME_W{1'b0}};
+      end
+    end else begin
+      // Scanner action
+      if (rtx_scan_v_t3) begin
+        case (rtx_act_code_t3)
+          BK_RTX_ACT_RTO: begin
+            rtx_rto_q[rtx_act_ses_t3] <= rtx_act_backoff_t3;
+            rtx_retry_q[rtx_act_ses_t3] <= rtx_retry_q[rtx_act_ses_t3] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
+            rtx_start_q[rtx_act_ses_t3] <= time_clock_ns;
+            if (rtx_act_giveup_t3) begin
+              rtx_mode_q[rtx_act_ses_t3]   <= BK_RTX_MODE_IDLE;
+              rtx_giveup_q[rtx_act_ses_t3] <= 1'b1;
+            end
+          end
+          BK_RTX_ACT_PERSIST: begin
+            rtx_rto_q[rtx_act_ses_t3]   <= rtx_act_backoff_t3;
+            rtx_mode_q[rtx_act_ses_t3]  <= BK_RTX_MODE_IDLE;
+            rtx_probe_q[rtx_act_ses_t3] <= 1'b1;
+          end
+          BK_RTX_ACT_ARM: begin
+            rtx_mode_q[rtx_act_ses_t3]  <= BK_RTX_MODE_PERSIST;
+            rtx_start_q[rtx_act_ses_t3] <= time_clock_ns;
+          end
+          BK_RTX_ACT_DISARM: begin
+            rtx_mode_q[rtx_act_ses_t3] <= BK_RTX_MODE_IDLE;
+          end
+          BK_RTX_ACT_UNPROBE: begin
+            rtx_probe_q[rtx_act_ses_t3] <= 1'b0;
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // New ACK: stop or restart, clear the retry count, end the timed segment
+      if (rtx_ack_valid_e) begin
+        rtx_retry_q[rtx_ack_session_e] <= {BK_RTX_RETRY_W{1'b0}};
+        if (rtx_ack_all_e) begin
+          rtx_mode_q[rtx_ack_session_e] <= BK_RTX_MODE_IDLE;
+        end else begin
+          rtx_mode_q[rtx_ack_session_e]  <= BK_RTX_MODE_RTO;
+          rtx_start_q[rtx_ack_session_e] <= time_clock_ns;
+        end
+        if (rtx_ack_covers) begin
+          rtx_timed_q[rtx_ack_session_e] <= 1'b0;
+        end
+      end
+
+      // Commit: start timing new data, drop it on a resend (Karn), start or restart the RTO
+      if (rtx_cmt_valid_e) begin
+        rtx_probe_q[rtx_cmt_session_e] <= 1'b0;
+        if (rtx_cmt_ext_e && !rtx_cmt_retx_e && !rtx_timed_q[rtx_cmt_session_e]) begin
+          rtx_timed_q[rtx_cmt_session_e]     <= 1'b1;
+          rtx_timed_seq_q[rtx_cmt_session_e] <= rtx_cmt_end_e;
+          rtx_timed_at_q[rtx_cmt_session_e]  <= time_clock_ns;
+        end
+        if (rtx_cmt_retx_e) begin
+          rtx_timed_q[rtx_cmt_session_e] <= 1'b0;
+        end
+        if (rtx_cmt_restart) begin
+          rtx_mode_q[rtx_cmt_session_e]  <= BK_RTX_MODE_RTO;
+          rtx_start_q[rtx_cmt_session_e] <= time_clock_ns;
+        end
+      end
+
+      // New estimate from a sample
+      if (rtx_smp_write) begin
+        rtx_srtt_q[rtx_smp_ses_p6] <= rtx_smp_srtt_p6;
+        rtx_rttvar_q[rtx_smp_ses_p6] <= rtx_smp_var_p6;
+        rtx_rto_q[rtx_smp_ses_p6] <= rtx_clamp(
+            rtx_smp_raw_p6,
+            cfg_ses_min_rto_ns[BK_RTO_W*rtx_smp_ses_p6+:BK_RTO_W],
+            cfg_ses_max_rto_ns[BK_RTO_W*rtx_smp_ses_p6+:BK_RTO_W]
+        );
+        rtx_measured_q[rtx_smp_ses_p6] <= 1'b1;
+      end
+
+      // Session open and clear
+      if (con_clear_valid) begin
+        rtx_mode_q[con_clear_session]     <= BK_RTX_MODE_IDLE;
+        rtx_rto_q[con_clear_session]      <= BK_RTX_INIT_RTO_NS;
+        rtx_srtt_q[con_clear_session]     <= {BK_RTO_W{1'b0}};
+        rtx_rttvar_q[con_clear_session]   <= {BK_RTO_W{1'b0}};
+        rtx_retry_q[con_clear_session]    <= {BK_RTX_RETRY_W{1'b0}};
+        rtx_timed_q[con_clear_session]    <= 1'b0;
+        rtx_measured_q[con_clear_session] <= 1'b0;
+        rtx_probe_q[con_clear_session]    <= 1'b0;
+        rtx_giveup_q[con_clear_session]   <= 1'b0;
+      end
+      if (con_init_valid) begin
+        rtx_mode_q[con_init_session]     <= BK_RTX_MODE_IDLE;
+        rtx_rto_q[con_init_session]      <= rtx_init_rto;
+        rtx_srtt_q[con_init_session]     <= {BK_RTO_W{1'b0}};
+        rtx_rttvar_q[con_init_session]   <= {BK_RTO_W{1'b0}};
+        rtx_retry_q[con_init_session]    <= {BK_RTX_RETRY_W{1'b0}};
+        rtx_timed_q[con_init_session]    <= 1'b0;
+        rtx_measured_q[con_init_session] <= 1'b0;
+        rtx_probe_q[con_init_session]    <= 1'b0;
+        rtx_giveup_q[con_init_session]   <= 1'b0;
+      end
+    end
+  end
+
+  // Sample: elapsed time, saturated to 32 bits
+  wire rtx_smp_kill_p1 = (con_init_valid && con_init_session == rtx_smp_ses_p1) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p1);
+  wire rtx_smp_kill_p2 = (con_init_valid && con_init_session == rtx_smp_ses_p2) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p2);
+  wire rtx_smp_kill_p3 = (con_init_valid && con_init_session == rtx_smp_ses_p3) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p3);
+  wire rtx_smp_kill_p4 = (con_init_valid && con_init_session == rtx_smp_ses_p4) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p4);
+  wire rtx_smp_kill_p5 = (con_init_valid && con_init_session == rtx_smp_ses_p5) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p5);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_smp_v_p1 <= 1'b0;
+      rtx_smp_v_p2 <= 1'b0;
+      rtx_smp_v_p3 <= 1'b0;
+      rtx_smp_v_p4 <= 1'b0;
+      rtx_smp_v_p5 <= 1'b0;
+      rtx_smp_v_p6 <= 1'b0;
+    end else begin
+      rtx_smp_v_p1 <= rtx_ack_covers && !(con_init_valid && con_init_session == rtx_ack_session_e) &&
+          !(con_clear_valid && con_clear_session == rtx_ack_session_e);
+      rtx_smp_v_p2 <= rtx_smp_v_p1 && !rtx_smp_kill_p1;
+      rtx_smp_v_p3 <= rtx_smp_v_p2 && !rtx_smp_kill_p2;
+      rtx_smp_v_p4 <= rtx_smp_v_p3 && !rtx_smp_kill_p3;
+      rtx_smp_v_p5 <= rtx_smp_v_p4 && !rtx_smp_kill_p4;
+      rtx_smp_v_p6 <= rtx_smp_v_p5 && !rtx_smp_kill_p5;
+    end
+  end
+
+  wire rtx_smp_small_p2 = (rtx_smp_high_p2 == 0 && !rtx_smp_low_p2[BK_RTO_W]) ||
+      (rtx_smp_high_p2 == 1 && rtx_smp_low_p2[BK_RTO_W]);
+  wire [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p2 = rtx_smp_small_p2 ? rtx_smp_low_p2[BK_RTO_W-1:0] :
+      {BK_RTX_SAMPLE_W{1'b1}};
+
+  // Estimate: SRTT += (R - SRTT) / 8, RTTVAR += (|SRTT - R| - RTTVAR) / 4, by shifts
+  wire [BK_RTO_W-1:0] rtx_smp_delta_p4 = rtx_smp_above_p4[BK_RTO_W] ? rtx_smp_below_p4 :
+      rtx_smp_above_p4[BK_RTO_W-1:0];
+  wire [BK_RTO_W-1:0] rtx_smp_var_next_p4 = rtx_smp_var_p4 - {2'd0, rtx_smp_var_p4[BK_RTO_W-1:2]} +
+      (rtx_smp_delta_p4 >> 2);
+  wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p4 = rtx_smp_keep_p4 + {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:3]};
+  wire [BK_RTO_W+1:0] rtx_smp_spread_p5 = (rtx_smp_var_p5 == 0) ? {2'd0, BK_RTX_CLOCK_G_NS} :
+      {rtx_smp_var_p5, 2'b00};
+
+  always @(posedge clk) begin
+    rtx_smp_ses_p1 <= rtx_ack_session_e;
+    rtx_smp_at_p1 <= rtx_timed_at_q[rtx_ack_session_e];
+    rtx_smp_ses_p2 <= rtx_smp_ses_p1;
+    rtx_smp_low_p2 <= {1'b0, time_clock_ns[BK_RTO_W-1:0]} - {1'b0, rtx_smp_at_p1[BK_RTO_W-1:0]};
+    rtx_smp_high_p2 <= time_clock_ns[BK_TIME_W-1:BK_RTO_W] - rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W];
+    rtx_smp_ses_p3 <= rtx_smp_ses_p2;
+    rtx_smp_rtt_p3 <= rtx_smp_rtt_p2;
+    rtx_smp_srtt_p3 <= rtx_srtt_q[rtx_smp_ses_p2];
+    rtx_smp_var_p3 <= rtx_rttvar_q[rtx_smp_ses_p2];
+    rtx_smp_first_p3 <= !rtx_measured_q[rtx_smp_ses_p2];
+    rtx_smp_ses_p4 <= rtx_smp_ses_p3;
+    rtx_smp_rtt_p4 <= rtx_smp_rtt_p3;
+    rtx_smp_var_p4 <= rtx_smp_var_p3;
+    rtx_smp_above_p4 <= {1'b0, rtx_smp_srtt_p3} - {1'b0, rtx_smp_rtt_p3};
+    rtx_smp_below_p4 <= rtx_smp_rtt_p3 - rtx_smp_srtt_p3;
+    rtx_smp_keep_p4 <= rtx_smp_srtt_p3 - {3'd0, rtx_smp_srtt_p3[BK_RTO_W-1:3]};
+    rtx_smp_first_p4 <= rtx_smp_first_p3;
+    rtx_smp_ses_p5 <= rtx_smp_ses_p4;
+    rtx_smp_srtt_p5 <= rtx_smp_first_p4 ? rtx_smp_rtt_p4 : rtx_smp_srtt_next_p4;
+    rtx_smp_var_p5 <= rtx_smp_first_p4 ? {1'b0, rtx_smp_rtt_p4[BK_RTO_W-1:1]} : rtx_smp_var_next_p4;
+    rtx_smp_ses_p6 <= rtx_smp_ses_p5;
+    rtx_smp_srtt_p6 <= rtx_smp_srtt_p5;
+    rtx_smp_var_p6 <= rtx_smp_var_p5;
+    rtx_smp_raw_p6 <= {3'd0, rtx_smp_srtt_p5} + {1'b0, rtx_smp_spread_p5};
+  end
+
+endmodule
