@@ -135,6 +135,7 @@ localparam [2:0] BK_CTRL_ACK        = 3'd3;
 localparam [2:0] BK_CTRL_KEEPALIVE  = 3'd4;
 localparam [2:0] BK_CTRL_ARP_REQ    = 3'd5;
 localparam [2:0] BK_CTRL_ARP_REPLY  = 3'd6;
+localparam [2:0] BK_CTRL_RST_ACK    = 3'd7;
 
 // TCP flags
 localparam [7:0] BK_TCP_FIN         = 8'h01;

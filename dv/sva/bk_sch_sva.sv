@@ -1,0 +1,166 @@
+// Scheduler bound checker
+
+module bk_sch_sva (
+    input wire          clk,
+    input wire          rst_n,
+    input wire          bat_sch_valid,
+    input wire [   5:0] bat_sch_session,
+    input wire [  31:0] bat_sch_closed_seq,
+    input wire          con_sch_ctrl_valid,
+    input wire          sch_con_ctrl_ready,
+    input wire [   5:0] con_sch_ctrl_session,
+    input wire [   2:0] con_sch_ctrl_kind,
+    input wire          con_init_valid,
+    input wire [   5:0] con_init_session,
+    input wire [  31:0] con_init_iss1,
+    input wire [2047:0] trx_snd_una,
+    input wire [2047:0] trx_snd_wnd,
+    input wire [2047:0] trx_cwnd,
+    input wire [  63:0] cfg_ses_cc_en,
+    input wire [ 895:0] con_mss,
+    input wire          sch_tx_valid,
+    input wire          tx_sch_ready,
+    input wire [   2:0] sch_tx_kind,
+    input wire [   5:0] sch_tx_session,
+    input wire [  31:0] sch_tx_seq,
+    input wire [  13:0] sch_tx_len,
+    input wire          sch_tx_abort,
+    input wire          tx_sch_done_valid,
+    input wire          tx_sch_done_commit,
+    input wire [   5:0] tx_sch_done_session,
+    input wire [   2:0] tx_sch_done_kind,
+    input wire [  31:0] tx_sch_done_seq,
+    input wire [  13:0] tx_sch_done_len,
+    input wire          sch_rtx_commit_valid,
+    input wire [   5:0] sch_rtx_commit_session,
+    input wire [  31:0] sch_rtx_commit_seq,
+    input wire [  13:0] sch_rtx_commit_len,
+    input wire [  63:0] sch_con_busy,
+    input wire [  63:0] sch_con_drained,
+    input wire [  63:0] sch_open_q,
+    input wire [  31:0] sch_rd_q              [0:63],
+    input wire [  31:0] sch_closed_q          [0:63]
+);
+
+  `include "bk_defs.vh"
+
+  function automatic seq_lt(input [31:0] a, input [31:0] b);
+    reg [31:0] d;
+    begin
+      d = a - b;
+      seq_lt = d[31];
+    end
+  endfunction
+
+  // No ready while in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_no_ready_in_reset : assert (!sch_tx_valid && !sch_con_ctrl_ready && !sch_tx_abort);
+    end
+  end
+
+  // Grants are offered only with ready, so they never wait; control requests are taken only when offered
+  a_grant_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_tx_valid |-> tx_sch_ready);
+  a_ctrl_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_con_ctrl_ready |-> con_sch_ctrl_valid);
+  a_ctrl_fin_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_con_ctrl_ready && (con_sch_ctrl_kind == BK_CTRL_FIN) |-> !sch_con_busy[con_sch_ctrl_session]);
+
+  // Grants in order, each committed frame matching its grant
+  localparam integer DEPTH = 4;
+  reg [ 5:0] fifo_session[0:DEPTH-1];
+  reg [ 2:0] fifo_kind   [0:DEPTH-1];
+  reg [31:0] fifo_seq    [0:DEPTH-1];
+  reg [13:0] fifo_len    [0:DEPTH-1];
+  reg [ 1:0] wr_ptr;
+  reg [ 1:0] rd_ptr;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= 2'd0;
+      rd_ptr <= 2'd0;
+    end else begin
+      if (sch_tx_valid && tx_sch_ready) begin
+        fifo_session[wr_ptr] <= sch_tx_session;
+        fifo_kind[wr_ptr] <= sch_tx_kind;
+        fifo_seq[wr_ptr] <= sch_tx_seq;
+        fifo_len[wr_ptr] <= sch_tx_len;
+        wr_ptr <= wr_ptr + 2'd1;
+      end
+      if (tx_sch_done_valid) begin
+        rd_ptr <= rd_ptr + 2'd1;
+      end
+    end
+  end
+  a_commit_matches_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid && tx_sch_done_commit && (tx_sch_done_kind != BK_FR_CTRL) |->
+        (tx_sch_done_session == fifo_session[rd_ptr]) && (tx_sch_done_seq == fifo_seq[rd_ptr]) &&
+        (tx_sch_done_len == fifo_len[rd_ptr]));
+
+  // Commits toward bk_rtx carry the committed frame
+  a_rtx_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_rtx_commit_valid |-> (sch_rtx_commit_len != 14'd0) &&
+        (sch_rtx_commit_seq == $past(
+      tx_sch_done_seq, 2
+  )) && (sch_rtx_commit_session == $past(
+      tx_sch_done_session, 2
+  )));
+
+  // Data never beyond the closed boundary, never above the MSS
+  wire [5:0] gs = sch_tx_session;
+  wire grant_data = sch_tx_valid && ((sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_RETX));
+  a_data_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_data |-> !seq_lt(
+      sch_closed_q[gs], sch_tx_seq +{18'd0, sch_tx_len}
+  ));
+  a_data_mss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_data |-> (sch_tx_len != 14'd0) && (sch_tx_len <= con_mss[14*gs+:14]));
+
+  // New data only into a positive usable window, checked once the window has settled
+  wire [31:0] una = trx_snd_una[32*gs+:32];
+  wire [31:0] snd_wnd = trx_snd_wnd[32*gs+:32];
+  wire [31:0] cwnd = trx_cwnd[32*gs+:32];
+  wire [31:0] limit = (cfg_ses_cc_en[gs] && (cwnd < snd_wnd)) ? cwnd : snd_wnd;
+  wire [32:0] used = {1'b0, sch_tx_seq - una} + {19'd0, sch_tx_len};
+  a_usable_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && (sch_tx_kind == BK_FR_DATA) && ($past(
+      trx_snd_wnd, 6
+  ) == trx_snd_wnd) && ($past(
+      trx_cwnd, 6
+  ) == trx_cwnd) && ($past(
+      trx_snd_una, 6
+  ) == trx_snd_una) |-> used <= {1'b0, limit});
+
+  // rd stays between una and the closed boundary (one more for a FIN)
+  genvar s;
+  generate
+    for (s = 0; s < 64; s = s + 1) begin : g_rd
+      a_rd_closed :
+      assert property (@(posedge clk) disable iff (!rst_n) sch_open_q[s] |-> !seq_lt(
+          sch_closed_q[s] + 32'd1, sch_rd_q[s]
+      ));
+    end
+  endgenerate
+
+  // An abort only while a frame is out, and a drained session is idle
+  a_abort_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_tx_abort |-> (sch_con_busy != 64'd0));
+  a_drained_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ((sch_con_drained & sch_con_busy) == 64'd0));
+
+  // Coverage of the classes
+  c_retx :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_RETX));
+  c_probe :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_PROBE));
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_tx_abort);
+
+endmodule
+
+bind bk_sch bk_sch_sva u_bk_sch_sva (.*);

@@ -1,0 +1,186 @@
+// Segment builder bound checker
+
+module bk_tx_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        sch_tx_valid,
+    input wire        tx_sch_ready,
+    input wire [ 2:0] sch_tx_kind,
+    input wire [ 5:0] sch_tx_session,
+    input wire [31:0] sch_tx_seq,
+    input wire [13:0] sch_tx_len,
+    input wire [ 2:0] sch_tx_ctrl,
+    input wire        sch_tx_abort,
+    input wire        tx_sch_done_valid,
+    input wire        tx_sch_done_commit,
+    input wire [ 5:0] tx_sch_done_session,
+    input wire [ 2:0] tx_sch_done_kind,
+    input wire [ 2:0] tx_sch_done_ctrl,
+    input wire [31:0] tx_sch_done_seq,
+    input wire [13:0] tx_sch_done_len,
+    input wire        tx_rtx_seg_valid,
+    input wire        rtx_tx_seg_ready,
+    input wire [ 5:0] tx_rtx_seg_session,
+    input wire [31:0] tx_rtx_seg_seq,
+    input wire [13:0] tx_rtx_seg_len,
+    input wire        tx_rtx_seg_cancel,
+    input wire        rtx_tx_row_valid,
+    input wire        tx_rtx_row_ready,
+    input wire        rtx_tx_row_last,
+    input wire        tx_mac_valid,
+    input wire        mac_tx_ready,
+    input wire [63:0] tx_mac_data,
+    input wire        tx_mac_last,
+    input wire [ 3:0] tx_mac_bytes,
+    input wire        tx_mac_abort
+);
+
+  `include "bk_defs.vh"
+
+  // No ready while in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_no_ready_in_reset : assert (!tx_sch_ready && !tx_rtx_row_ready && !tx_mac_valid);
+    end
+  end
+
+  // Handshakes hold their fields until taken
+  a_mac_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_mac_valid && !mac_tx_ready |=> tx_mac_valid && $stable(
+      tx_mac_data
+  ) && $stable(
+      tx_mac_last
+  ) && $stable(
+      tx_mac_bytes
+  ) && $stable(
+      tx_mac_abort
+  ));
+  a_seg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_rtx_seg_valid && !rtx_tx_seg_ready |=> tx_rtx_seg_valid && $stable(
+      tx_rtx_seg_session
+  ) && $stable(
+      tx_rtx_seg_seq
+  ) && $stable(
+      tx_rtx_seg_len
+  ));
+
+  // Beat format
+  a_bytes_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_mac_valid |-> (tx_mac_bytes >= 4'd1) && (tx_mac_bytes <= 4'd8) && (tx_mac_last || tx_mac_bytes == 4'd8));
+  a_abort_last :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_mac_valid && tx_mac_abort |-> tx_mac_last);
+
+  // One segment read at a time, and a cancel only for an accepted read
+  reg read_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_open <= 1'b0;
+    end else if (tx_rtx_seg_valid && rtx_tx_seg_ready) begin
+      read_open <= 1'b1;
+    end else if (tx_rtx_seg_cancel || (rtx_tx_row_valid && tx_rtx_row_ready && rtx_tx_row_last)) begin
+      read_open <= 1'b0;
+    end
+  end
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_rtx_seg_valid |-> !read_open);
+  a_cancel_open :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_rtx_seg_cancel |-> read_open && !tx_rtx_row_ready);
+  a_row_open :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_rtx_row_ready |-> read_open);
+  a_read_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_rtx_seg_valid |-> (tx_rtx_seg_len != 14'd0) && (tx_rtx_seg_len <= 14'd9000));
+
+  // One done per grant, in grant order
+  localparam integer DEPTH = 4;
+  reg  [ 5:0] fifo_session                         [0:DEPTH-1];
+  reg  [ 2:0] fifo_kind                            [0:DEPTH-1];
+  reg  [31:0] fifo_seq                             [0:DEPTH-1];
+  reg  [13:0] fifo_len                             [0:DEPTH-1];
+  reg  [ 2:0] fifo_ctrl                            [0:DEPTH-1];
+  reg  [ 1:0] wr_ptr;
+  reg  [ 1:0] rd_ptr;
+  reg  [ 2:0] count;
+  wire        grant = sch_tx_valid && tx_sch_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr <= 2'd0;
+      rd_ptr <= 2'd0;
+      count  <= 3'd0;
+    end else begin
+      if (grant) begin
+        fifo_session[wr_ptr] <= sch_tx_session;
+        fifo_kind[wr_ptr] <= sch_tx_kind;
+        fifo_seq[wr_ptr] <= sch_tx_seq;
+        fifo_len[wr_ptr] <= sch_tx_len;
+        fifo_ctrl[wr_ptr] <= sch_tx_ctrl;
+        wr_ptr <= wr_ptr + 2'd1;
+      end
+      if (tx_sch_done_valid) begin
+        rd_ptr <= rd_ptr + 2'd1;
+      end
+      count <= count + {2'd0, grant} - {2'd0, tx_sch_done_valid};
+    end
+  end
+  a_done_has_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_sch_done_valid |-> count != 3'd0);
+  a_frames_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= 3'd3);
+  a_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid |-> (tx_sch_done_session == fifo_session[rd_ptr]) &&
+        (tx_sch_done_kind == fifo_kind[rd_ptr]) && (tx_sch_done_seq == fifo_seq[rd_ptr]) &&
+        (tx_sch_done_ctrl == fifo_ctrl[rd_ptr]));
+  a_done_aborted_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid && !tx_sch_done_commit |-> (tx_sch_done_kind == BK_FR_DATA) ||
+        (tx_sch_done_kind == BK_FR_PROBE));
+
+  // Bytes of each frame against what its done reports
+  reg [13:0] frame_bytes;
+  reg [13:0] last_frame_bytes;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_bytes <= 14'd0;
+      last_frame_bytes <= 14'd0;
+    end else if (tx_mac_valid && mac_tx_ready) begin
+      if (tx_mac_last) begin
+        frame_bytes <= 14'd0;
+        last_frame_bytes <= frame_bytes + {10'd0, tx_mac_bytes};
+      end else begin
+        frame_bytes <= frame_bytes + 14'd8;
+      end
+    end
+  end
+  wire done_data = (tx_sch_done_kind == BK_FR_DATA) || (tx_sch_done_kind == BK_FR_RETX) ||
+      (tx_sch_done_kind == BK_FR_PROBE);
+  wire done_arp = (tx_sch_done_kind == BK_FR_CTRL) &&
+      ((tx_sch_done_ctrl == BK_CTRL_ARP_REQ) || (tx_sch_done_ctrl == BK_CTRL_ARP_REPLY));
+  wire done_syn = (tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_SYN);
+  wire [13:0] expected_bytes = done_arp ? 14'd42 : (done_syn ? 14'd62 :
+      (done_data ? 14'd54 + tx_sch_done_len : 14'd54));
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid && tx_sch_done_commit |-> last_frame_bytes == expected_bytes);
+  a_done_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid && done_data |-> tx_sch_done_len == fifo_len[rd_ptr]);
+
+  // An abort request is a single pulse
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_tx_abort |=> !sch_tx_abort);
+
+  // Coverage of the unusual paths
+  c_abort_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_mac_valid && mac_tx_ready && tx_mac_abort);
+  c_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_sch_done_valid && !tx_sch_done_commit);
+  c_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_rtx_seg_cancel);
+
+endmodule
+
+bind bk_tx bk_tx_sva u_bk_tx_sva (.*);

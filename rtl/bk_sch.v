@@ -1,0 +1,641 @@
+// Transmit scheduler
+
+module bk_sch (
+    input  wire          clk,
+    input  wire          rst_n,
+    // closed batches
+    input  wire          bat_sch_valid,
+    input  wire [   5:0] bat_sch_session,
+    input  wire [  31:0] bat_sch_closed_seq,
+    // control frames from bk_con
+    input  wire          con_sch_ctrl_valid,
+    output wire          sch_con_ctrl_ready,
+    input  wire [   5:0] con_sch_ctrl_session,
+    input  wire [   2:0] con_sch_ctrl_kind,
+    input  wire [  31:0] con_sch_ctrl_seq,
+    input  wire          con_sch_ctrl_seq_set,
+    input  wire [  31:0] con_sch_ctrl_ack,
+    input  wire [  47:0] con_sch_ctrl_arp_mac,
+    input  wire [  31:0] con_sch_ctrl_arp_ip,
+    output wire [  63:0] sch_con_busy,
+    output wire [  63:0] sch_con_drained,
+    // session events from bk_con
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire [  31:0] con_init_iss1,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    input  wire [ 895:0] con_mss,
+    // receive state
+    input  wire [2047:0] trx_snd_una,
+    input  wire [2047:0] trx_snd_wnd,
+    input  wire [2047:0] trx_cwnd,
+    input  wire [  63:0] trx_ack_pend,
+    input  wire          trx_sch_resend_valid,
+    input  wire [   5:0] trx_sch_resend_session,
+    input  wire          rtx_sch_rewind_valid,
+    input  wire [   5:0] rtx_sch_rewind_session,
+    input  wire [  63:0] rtx_sch_probe,
+    input  wire [  63:0] cfg_ses_cc_en,
+    // grants to bk_tx
+    output wire          sch_tx_valid,
+    input  wire          tx_sch_ready,
+    output reg  [   2:0] sch_tx_kind,
+    output reg  [   5:0] sch_tx_session,
+    output reg  [  31:0] sch_tx_seq,
+    output reg  [  13:0] sch_tx_len,
+    output reg  [   2:0] sch_tx_ctrl,
+    output reg  [  31:0] sch_tx_ctrl_ack,
+    output reg  [  47:0] sch_tx_arp_mac,
+    output reg  [  31:0] sch_tx_arp_ip,
+    output reg           sch_tx_abort,
+    // frame done from bk_tx
+    input  wire          tx_sch_done_valid,
+    input  wire          tx_sch_done_commit,
+    input  wire [   5:0] tx_sch_done_session,
+    input  wire [   2:0] tx_sch_done_kind,
+    input  wire [   2:0] tx_sch_done_ctrl,
+    input  wire [  31:0] tx_sch_done_seq,
+    input  wire [  13:0] tx_sch_done_len,
+    input  wire [  31:0] tx_sch_done_ack,
+    // commits
+    output reg           sch_rtx_commit_valid,
+    output reg  [   5:0] sch_rtx_commit_session,
+    output reg  [  31:0] sch_rtx_commit_seq,
+    output reg  [  13:0] sch_rtx_commit_len,
+    output reg           sch_rtx_commit_retx,
+    output reg           sch_trx_ackd_valid,
+    output reg  [   5:0] sch_trx_ackd_session,
+    output reg  [  31:0] sch_trx_ackd_ack,
+    // counters
+    output reg           sch_cnt_valid,
+    output reg  [   5:0] sch_cnt_session,
+    output reg  [   3:0] sch_cnt_id,
+    output reg  [  13:0] sch_cnt_amount,
+
+    // Published per-session state
+    output wire [2047:0] sch_snd_max
+);
+
+  `include "bk_defs.vh"
+  `include "bk_tx_defs.vh"
+
+  localparam integer N = BK_SESSIONS;
+  localparam [2:0] STALE = BK_SCH_STALE[2:0];
+  localparam [2:0] HOLD = BK_SCH_HOLD[2:0];
+
+  // Classes of the decided frame
+  localparam [2:0] CL_CTRL = 3'd0;
+  localparam [2:0] CL_RESEND = 3'd1;
+  localparam [2:0] CL_GOBACK = 3'd2;
+  localparam [2:0] CL_ACK = 3'd3;
+  localparam [2:0] CL_DATA = 3'd4;
+  localparam [2:0] CL_PROBE = 3'd5;
+
+  // Lowest set bit at or above a start index, else the lowest set bit
+  function automatic [6:0] rr_pick;
+    input [N-1:0] request;
+    input [5:0] start;
+    reg [N-1:0] upper;
+    integer b;
+    begin
+      upper   = request & ({N{1'b1}} << start);
+      rr_pick = 7'd0;
+      for (b = N - 1; b >= 0; b = b - 1) begin
+        if (request[b]) begin
+          rr_pick = {1'b1, b[5:0]};
+        end
+      end
+      for (b = N - 1; b >= 0; b = b - 1) begin
+        if (upper[b]) begin
+          rr_pick = {1'b1, b[5:0]};
+        end
+      end
+    end
+  endfunction
+
+  // Sequence order modulo 2^32
+  function automatic seq_before;
+    input [31:0] a;
+    input [31:0] b;
+    // Only the sign of the difference is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [31:0] diff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      diff = a - b;
+      seq_before = diff[31];
+    end
+  endfunction
+
+  // Leave reset before taking requests
+  reg sch_run_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_run_q <= 1'b0;
+    end else begin
+      sch_run_q <= 1'b1;
+    end
+  end
+
+  // Session state
+  reg  [ 31:0] sch_rd_q            [0:N-1];
+  reg  [ 31:0] sch_max_q           [0:N-1];
+  reg  [ 31:0] sch_closed_q        [0:N-1];
+  reg  [ 31:0] sch_una_q           [0:N-1];
+  reg  [  2:0] sch_frames_q        [0:N-1];
+  reg  [  2:0] sch_pframes_q       [0:N-1];
+  reg  [  2:0] sch_stale_q         [0:N-1];
+  reg  [  2:0] sch_hold_q          [0:N-1];
+  reg  [N-1:0] sch_open_q;
+  reg  [N-1:0] sch_rewind_q;
+  reg  [N-1:0] sch_resend_q;
+
+  // Decided frame
+  reg          sch_dec_valid_s5;
+  reg          sch_dec_stale_s5;
+  reg  [  2:0] sch_dec_class_s5;
+
+  // Done stage
+  reg          sch_done_valid_d1;
+  reg          sch_done_commit_d1;
+  reg  [  5:0] sch_done_session_d1;
+  reg  [  2:0] sch_done_kind_d1;
+  reg  [  2:0] sch_done_ctrl_d1;
+  reg  [ 31:0] sch_done_seq_d1;
+  reg  [ 13:0] sch_done_len_d1;
+  reg  [ 31:0] sch_done_ack_d1;
+  reg  [ 31:0] sch_done_end_d1;
+
+  // Window pipelines
+  wire [N-1:0] sch_win_data_ok;
+  wire [N-1:0] sch_win_below_max;
+  wire [N-1:0] sch_win_below_una;
+  wire [N-1:0] sch_win_probe_ok;
+  wire [N-1:0] sch_win_drained;
+  wire [ 13:0] sch_win_len         [0:N-1];
+  wire [ 13:0] sch_win_resend_len  [0:N-1];
+
+  genvar s;
+  generate
+    for (s = 0; s < N; s = s + 1) begin : g_win
+      assign sch_snd_max[32*s+:32] = sch_max_q[s];
+
+      wire sch_bypass = bat_sch_valid && (bat_sch_session == s);
+      wire [BK_SCH_SPAN_W-1:0] sch_closed_now = sch_bypass ? bat_sch_closed_seq[BK_SCH_SPAN_W-1:0] :
+          sch_closed_q[s][BK_SCH_SPAN_W-1:0];
+      bk_sch_win #(
+          .SPAN_W(BK_SCH_SPAN_W)
+      ) u_win (
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .sch_win_init         (con_init_valid && (con_init_session == s)),
+          .sch_win_rd           (sch_rd_q[s][BK_SCH_SPAN_W-1:0]),
+          .sch_win_snd_max      (sch_max_q[s][BK_SCH_SPAN_W-1:0]),
+          .sch_win_closed       (sch_closed_now),
+          .sch_win_una          (trx_snd_una[32*s+:BK_SCH_SPAN_W]),
+          .sch_win_snd_wnd      (trx_snd_wnd[32*s+:32]),
+          .sch_win_cwnd         (trx_cwnd[32*s+:32]),
+          .sch_win_cc_en        (cfg_ses_cc_en[s]),
+          .sch_win_mss          (con_mss[14*s+:14]),
+          .sch_win_data_ok_s4   (sch_win_data_ok[s]),
+          .sch_win_len_s4       (sch_win_len[s]),
+          .sch_win_below_max_s4 (sch_win_below_max[s]),
+          .sch_win_below_una_s4 (sch_win_below_una[s]),
+          .sch_win_probe_ok_s4  (sch_win_probe_ok[s]),
+          .sch_win_resend_len_s4(sch_win_resend_len[s]),
+          .sch_win_drained_s4   (sch_win_drained[s])
+      );
+    end
+  endgenerate
+
+  // Per-session flags for the pick
+  reg [N-1:0] sch_fresh;
+  reg [N-1:0] sch_idle;
+  reg [N-1:0] sch_held;
+  reg [N-1:0] sch_una_moved;
+  reg [N-1:0] sch_resend_empty;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0);
+      sch_idle[i] = (sch_frames_q[i] == 3'd0);
+      sch_held[i] = (sch_hold_q[i] != 3'd0);
+      sch_una_moved[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);
+      sch_resend_empty[i] = (sch_win_resend_len[i] == 14'd0);
+    end
+  end
+
+  // Preemption: a pending retransmission stops new data and aborts what bk_tx holds
+  wire [N-1:0] sch_retx_wait = (sch_resend_q | sch_rewind_q) & sch_open_q;
+  wire sch_block_new = |sch_retx_wait;
+
+  // Candidates of each class
+  wire [N-1:0] sch_resend_req = sch_resend_q & sch_fresh & sch_idle & ~sch_resend_empty;
+  wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind_q;
+  wire [N-1:0] sch_ack_req = trx_ack_pend & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
+  wire [N-1:0] sch_new_ok = {N{!sch_block_new}};
+  wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind_q &
+      ~sch_resend_q & sch_new_ok;
+  wire [N-1:0] sch_probe_req = sch_win_probe_ok & rtx_sch_probe & sch_fresh & sch_idle & ~sch_held &
+      sch_new_ok;
+
+  // Control frames: FIN waits for the session to drain, the others use rd unless bk_con sets the seq
+  reg  [N-1:0] sch_fin_sent_q;
+  wire [5:0] sch_ctrl_session = con_sch_ctrl_session;
+  wire sch_ctrl_uses_rd = !con_sch_ctrl_seq_set;
+  wire [31:0] sch_ctrl_closed = sch_closed_q[sch_ctrl_session];
+  wire sch_ctrl_fin_again = sch_fin_sent_q[sch_ctrl_session] &&
+      (sch_rd_q[sch_ctrl_session] == sch_ctrl_closed + 32'd1);
+  wire sch_ctrl_drained = (sch_win_drained[sch_ctrl_session] || sch_ctrl_fin_again) &&
+      sch_idle[sch_ctrl_session];
+  wire sch_ctrl_req = con_sch_ctrl_valid && sch_run_q &&
+      (!sch_ctrl_uses_rd || sch_fresh[sch_ctrl_session]) &&
+      ((con_sch_ctrl_kind != BK_CTRL_FIN) || sch_ctrl_drained);
+
+  // Round-robin pointers, one per class
+  reg [5:0] sch_ptr_retx_q;
+  reg [5:0] sch_ptr_ack_q;
+  reg [5:0] sch_ptr_data_q;
+  reg [5:0] sch_ptr_probe_q;
+  wire [6:0] sch_pick_retx = rr_pick(sch_resend_req | sch_goback_req, sch_ptr_retx_q);
+  wire [6:0] sch_pick_ack = rr_pick(sch_ack_req, sch_ptr_ack_q);
+  wire [6:0] sch_pick_data = rr_pick(sch_data_req, sch_ptr_data_q);
+  wire [6:0] sch_pick_probe = rr_pick(sch_probe_req, sch_ptr_probe_q);
+
+  // Choose the class and build the frame
+  reg sch_found;
+  reg [2:0] sch_pick_class;
+  reg [5:0] sch_pick_session;
+  reg [2:0] sch_pick_kind;
+  reg [31:0] sch_pick_seq;
+  reg [13:0] sch_pick_len;
+  always @(*) begin
+    sch_found = 1'b1;
+    sch_pick_class = CL_CTRL;
+    sch_pick_session = sch_ctrl_session;
+    sch_pick_kind = BK_FR_CTRL;
+    sch_pick_seq = con_sch_ctrl_seq;
+    sch_pick_len = 14'd0;
+    if (sch_ctrl_req) begin
+      // A FIN always sits at the end of the data, also when it is sent again
+      if (sch_ctrl_uses_rd && (con_sch_ctrl_kind == BK_CTRL_FIN)) begin
+        sch_pick_seq = sch_ctrl_closed;
+      end else if (sch_ctrl_uses_rd && (con_sch_ctrl_kind == BK_CTRL_KEEPALIVE)) begin
+        sch_pick_seq = sch_rd_q[sch_ctrl_session] - 32'd1;
+      end else if (sch_ctrl_uses_rd) begin
+        sch_pick_seq = sch_rd_q[sch_ctrl_session];
+      end
+    end else if (sch_pick_retx[6]) begin
+      sch_pick_session = sch_pick_retx[5:0];
+      sch_pick_kind = BK_FR_RETX;
+      if (sch_resend_req[sch_pick_retx[5:0]]) begin
+        sch_pick_class = CL_RESEND;
+        sch_pick_seq   = trx_snd_una[32*sch_pick_retx[5:0]+:32];
+        sch_pick_len   = sch_win_resend_len[sch_pick_retx[5:0]];
+      end else begin
+        sch_pick_class = CL_GOBACK;
+        sch_pick_seq   = sch_rd_q[sch_pick_retx[5:0]];
+        sch_pick_len   = sch_win_len[sch_pick_retx[5:0]];
+      end
+    end else if (sch_pick_ack[6]) begin
+      sch_pick_class = CL_ACK;
+      sch_pick_session = sch_pick_ack[5:0];
+      sch_pick_kind = BK_FR_ACK;
+      sch_pick_seq = sch_rd_q[sch_pick_ack[5:0]];
+    end else if (sch_pick_data[6]) begin
+      sch_pick_class = CL_DATA;
+      sch_pick_session = sch_pick_data[5:0];
+      sch_pick_kind = BK_FR_DATA;
+      sch_pick_seq = sch_rd_q[sch_pick_data[5:0]];
+      sch_pick_len = sch_win_len[sch_pick_data[5:0]];
+    end else if (sch_pick_probe[6]) begin
+      sch_pick_class = CL_PROBE;
+      sch_pick_session = sch_pick_probe[5:0];
+      sch_pick_kind = BK_FR_PROBE;
+      sch_pick_seq = sch_rd_q[sch_pick_probe[5:0]];
+      sch_pick_len = 14'd1;
+    end else begin
+      sch_found = 1'b0;
+    end
+  end
+
+  // Events that change a session's state this cycle
+  wire sch_done_ev = sch_done_valid_d1;
+  wire sch_init_ev = con_init_valid;
+  wire sch_clear_ev = con_clear_valid;
+  wire sch_dec_new = (sch_dec_class_s5 == CL_DATA) || (sch_dec_class_s5 == CL_PROBE);
+  wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
+      (sch_init_ev && (con_init_session == sch_tx_session)) ||
+      (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
+      ((sch_dec_class_s5 != CL_CTRL) && sch_una_moved[sch_tx_session]) ||
+      (sch_dec_new && sch_block_new);
+  // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
+  // without withdrawing a valid that was already shown.
+  assign sch_tx_valid = sch_dec_valid_s5 && !sch_dec_stale_s5 && !sch_dec_hit && tx_sch_ready &&
+      sch_run_q;
+  wire sch_grant = sch_tx_valid;
+  assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL);
+
+  // Rewind once nothing of the session is in flight, and lift rd back to una after late ACKs
+  reg [N-1:0] sch_rewind_now;
+  reg [N-1:0] sch_lift_now;
+  reg [N-1:0] sch_touched;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_rewind_now[i] = sch_rewind_q[i] && sch_open_q[i] && sch_idle[i] &&
+          !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
+      sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
+          !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
+      sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved[i] ||
+          (sch_grant && (sch_tx_session == i[5:0])) ||
+          (sch_done_ev && (sch_done_session_d1 == i[5:0])) ||
+          (sch_init_ev && (con_init_session == i[5:0])) ||
+          (sch_clear_ev && (con_clear_session == i[5:0]));
+    end
+  end
+
+  // Decision register, revised every cycle until bk_tx takes it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_dec_valid_s5 <= 1'b0;
+      sch_dec_stale_s5 <= 1'b0;
+      sch_dec_class_s5 <= CL_CTRL;
+      sch_tx_kind <= BK_FR_DATA;
+      sch_tx_session <= {BK_SESSION_W{1'b0}};
+      sch_tx_seq <= 32'd0;
+      sch_tx_len <= {BK_LEN_W{1'b0}};
+      sch_tx_ctrl <= BK_CTRL_SYN;
+      sch_tx_ctrl_ack <= 32'd0;
+      sch_tx_arp_mac <= 48'd0;
+      sch_tx_arp_ip <= 32'd0;
+    end else begin
+      sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
+      sch_dec_stale_s5 <= sch_touched[sch_pick_session];
+      sch_dec_class_s5 <= sch_pick_class;
+      sch_tx_kind <= sch_pick_kind;
+      sch_tx_session <= sch_pick_session;
+      sch_tx_seq <= sch_pick_seq;
+      sch_tx_len <= sch_pick_len;
+      sch_tx_ctrl <= con_sch_ctrl_kind;
+      sch_tx_ctrl_ack <= con_sch_ctrl_ack;
+      sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
+      sch_tx_arp_ip <= con_sch_ctrl_arp_ip;
+    end
+  end
+
+  // Round-robin pointers move past the granted session
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ptr_retx_q  <= 6'd0;
+      sch_ptr_ack_q   <= 6'd0;
+      sch_ptr_data_q  <= 6'd0;
+      sch_ptr_probe_q <= 6'd0;
+    end else if (sch_grant) begin
+      case (sch_dec_class_s5)
+        CL_RESEND, CL_GOBACK: sch_ptr_retx_q <= sch_tx_session + 6'd1;
+        CL_ACK: sch_ptr_ack_q <= sch_tx_session + 6'd1;
+        CL_DATA: sch_ptr_data_q <= sch_tx_session + 6'd1;
+        CL_PROBE: sch_ptr_probe_q <= sch_tx_session + 6'd1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Register each done and compute the end of its sequence space
+  wire sch_done_one = (tx_sch_done_kind == BK_FR_PROBE) ||
+      ((tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_FIN));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_done_valid_d1 <= 1'b0;
+      sch_done_commit_d1 <= 1'b0;
+      sch_done_session_d1 <= {BK_SESSION_W{1'b0}};
+      sch_done_kind_d1 <= BK_FR_DATA;
+      sch_done_ctrl_d1 <= BK_CTRL_SYN;
+      sch_done_seq_d1 <= 32'd0;
+      sch_done_len_d1 <= {BK_LEN_W{1'b0}};
+      sch_done_ack_d1 <= 32'd0;
+      sch_done_end_d1 <= 32'd0;
+    end else begin
+      sch_done_valid_d1 <= tx_sch_done_valid;
+      sch_done_commit_d1 <= tx_sch_done_commit;
+      sch_done_session_d1 <= tx_sch_done_session;
+      sch_done_kind_d1 <= tx_sch_done_kind;
+      sch_done_ctrl_d1 <= tx_sch_done_ctrl;
+      sch_done_seq_d1 <= tx_sch_done_seq;
+      sch_done_len_d1 <= tx_sch_done_len;
+      sch_done_ack_d1 <= tx_sch_done_ack;
+      sch_done_end_d1 <= tx_sch_done_seq + (sch_done_one ? 32'd1 : {18'd0, tx_sch_done_len});
+    end
+  end
+
+  wire [5:0] sch_done_ses = sch_done_session_d1;
+  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE);
+  wire       sch_done_pay = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_RETX) ||
+      (sch_done_kind_d1 == BK_FR_PROBE);
+  wire sch_done_fin = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_FIN);
+  wire       sch_done_arp = (sch_done_kind_d1 == BK_FR_CTRL) &&
+      ((sch_done_ctrl_d1 == BK_CTRL_ARP_REQ) || (sch_done_ctrl_d1 == BK_CTRL_ARP_REPLY));
+  wire       sch_done_no_ack = (sch_done_kind_d1 == BK_FR_CTRL) &&
+      ((sch_done_ctrl_d1 == BK_CTRL_SYN) || (sch_done_ctrl_d1 == BK_CTRL_RST) || sch_done_arp);
+  wire sch_end_below_max = seq_before(sch_done_end_d1, sch_max_q[sch_done_ses]);
+  wire sch_seq_below_max = seq_before(sch_done_seq_d1, sch_max_q[sch_done_ses]);
+  wire sch_seq_below_rd = seq_before(sch_done_seq_d1, sch_rd_q[sch_done_ses]);
+  wire sch_done_live = sch_done_ev && sch_open_q[sch_done_ses];
+  wire sch_commit_ev = sch_done_live && sch_done_commit_d1;
+  wire sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd;
+  wire sch_advance_max = sch_commit_ev && (sch_done_pay || sch_done_fin) && !sch_end_below_max;
+
+  // Per-session state updates
+  wire sch_grant_advance = sch_grant && ((sch_dec_class_s5 == CL_GOBACK)
+      || (sch_dec_class_s5 == CL_DATA));
+  wire sch_grant_fin = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN);
+  wire sch_grant_pre = sch_grant && sch_dec_new;
+
+  genvar t;
+  generate
+    for (t = 0; t < N; t = t + 1) begin : g_state
+      wire sch_me_grant = sch_grant && (sch_tx_session == t);
+      wire sch_me_done = sch_done_ev && (sch_done_ses == t);
+      wire sch_me_init = sch_init_ev && (con_init_session == t);
+      wire sch_me_clear = sch_clear_ev && (con_clear_session == t);
+      wire [2:0] sch_frames_up = {2'b00, sch_me_grant};
+      wire [2:0] sch_frames_down = {2'b00, sch_me_done};
+      wire [2:0] sch_pframes_up = {2'b00, sch_me_grant && sch_grant_pre};
+      wire [2:0] sch_pframes_down = {2'b00, sch_me_done && sch_done_pre};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sch_rd_q[t] <= 32'd0;
+          sch_max_q[t] <= 32'd0;
+          sch_closed_q[t] <= 32'd0;
+          sch_una_q[t] <= 32'd0;
+          sch_frames_q[t] <= 3'd0;
+          sch_pframes_q[t] <= 3'd0;
+          sch_stale_q[t] <= 3'd0;
+          sch_hold_q[t] <= 3'd0;
+          sch_open_q[t] <= 1'b0;
+          sch_rewind_q[t] <= 1'b0;
+          sch_resend_q[t] <= 1'b0;
+          sch_fin_sent_q[t] <= 1'b0;
+        end else begin
+          sch_una_q[t] <= trx_snd_una[32*t+:32];
+          sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
+          sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
+
+          // Mask the session while its window pipeline catches up
+          if (sch_touched[t]) begin
+            sch_stale_q[t] <= STALE;
+          end else if (sch_stale_q[t] != 3'd0) begin
+            sch_stale_q[t] <= sch_stale_q[t] - 3'd1;
+          end
+
+          // Hold level requests until bk_trx and bk_rtx have seen the commit
+          if (sch_me_done && sch_done_commit_d1) begin
+            sch_hold_q[t] <= HOLD;
+          end else if (sch_hold_q[t] != 3'd0) begin
+            sch_hold_q[t] <= sch_hold_q[t] - 3'd1;
+          end
+
+          if (bat_sch_valid && (bat_sch_session == t)) begin
+            sch_closed_q[t] <= bat_sch_closed_seq;
+          end
+
+          if (sch_me_init) begin
+            sch_open_q[t] <= 1'b1;
+            sch_rd_q[t] <= con_init_iss1;
+            sch_max_q[t] <= con_init_iss1;
+            sch_closed_q[t] <= con_init_iss1;
+            sch_rewind_q[t] <= 1'b0;
+            sch_resend_q[t] <= 1'b0;
+            sch_fin_sent_q[t] <= 1'b0;
+          end else if (sch_me_clear) begin
+            sch_fin_sent_q[t] <= 1'b0;
+            sch_open_q[t]   <= 1'b0;
+            sch_rewind_q[t] <= 1'b0;
+            sch_resend_q[t] <= 1'b0;
+          end else begin
+            // Move rd: rewind, lift, rollback or advance at the grant
+            if (sch_rewind_now[t] || sch_lift_now[t]) begin
+              sch_rd_q[t] <= trx_snd_una[32*t+:32];
+            end else if (sch_me_done && sch_rollback_ev) begin
+              sch_rd_q[t] <= sch_done_seq_d1;
+            end else if (sch_me_grant && sch_grant_advance) begin
+              sch_rd_q[t] <= sch_rd_q[t] + {18'd0, sch_tx_len};
+            end else if (sch_me_grant && sch_grant_fin) begin
+              sch_rd_q[t] <= sch_closed_q[t] + 32'd1;
+            end
+
+            if (sch_me_grant && sch_grant_fin) begin
+              sch_fin_sent_q[t] <= 1'b1;
+            end
+
+            if (sch_me_done && sch_advance_max) begin
+              sch_max_q[t] <= sch_done_end_d1;
+            end
+
+            // Retransmission requests
+            if (rtx_sch_rewind_valid && (rtx_sch_rewind_session == t) && sch_open_q[t]) begin
+              sch_rewind_q[t] <= 1'b1;
+            end else if (sch_rewind_now[t]) begin
+              sch_rewind_q[t] <= 1'b0;
+            end
+
+            if (trx_sch_resend_valid && (trx_sch_resend_session == t) && sch_open_q[t]) begin
+              sch_resend_q[t] <= 1'b1;
+            end else if (sch_rewind_now[t] || (sch_me_grant && (sch_dec_class_s5 == CL_RESEND)) ||
+                         (sch_resend_q[t] && sch_fresh[t] && sch_idle[t]
+                             && sch_resend_empty[t])) begin
+              sch_resend_q[t] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Abort what bk_tx holds once, then wait for those frames to come back
+  reg [N-1:0] sch_preempt_ready;
+  reg         sch_any_pframes;
+  always @(*) begin
+    sch_any_pframes = 1'b0;
+    for (i = 0; i < N; i = i + 1) begin
+      sch_preempt_ready[i] = sch_retx_wait[i] && (sch_frames_q[i] == sch_pframes_q[i]);
+      sch_any_pframes = sch_any_pframes || (sch_pframes_q[i] != 3'd0);
+    end
+  end
+
+  reg sch_abort_wait_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tx_abort <= 1'b0;
+      sch_abort_wait_q <= 1'b0;
+    end else begin
+      sch_tx_abort <= !sch_abort_wait_q && sch_any_pframes && (|sch_preempt_ready) && !sch_tx_abort;
+      if (sch_tx_abort) begin
+        sch_abort_wait_q <= 1'b1;
+      end else if (!sch_any_pframes) begin
+        sch_abort_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // Commits, carried ACKs and counters
+  reg sch_retx_cnt_q;
+  reg [5:0] sch_retx_session_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rtx_commit_valid <= 1'b0;
+      sch_rtx_commit_session <= {BK_SESSION_W{1'b0}};
+      sch_rtx_commit_seq <= 32'd0;
+      sch_rtx_commit_len <= {BK_LEN_W{1'b0}};
+      sch_rtx_commit_retx <= 1'b0;
+      sch_trx_ackd_valid <= 1'b0;
+      sch_trx_ackd_session <= {BK_SESSION_W{1'b0}};
+      sch_trx_ackd_ack <= 32'd0;
+      sch_cnt_valid <= 1'b0;
+      sch_cnt_session <= {BK_SESSION_W{1'b0}};
+      sch_cnt_id <= BK_CNT_TX_SEGMENTS;
+      sch_cnt_amount <= {BK_CNT_AMOUNT_W{1'b0}};
+      sch_retx_cnt_q <= 1'b0;
+      sch_retx_session_q <= {BK_SESSION_W{1'b0}};
+    end else begin
+      sch_rtx_commit_valid <= sch_commit_ev && sch_done_pay;
+      sch_rtx_commit_session <= sch_done_ses;
+      sch_rtx_commit_seq <= sch_done_seq_d1;
+      sch_rtx_commit_len <= sch_done_len_d1;
+      sch_rtx_commit_retx <= sch_seq_below_max;
+      sch_trx_ackd_valid <= sch_commit_ev && !sch_done_no_ack;
+      sch_trx_ackd_session <= sch_done_ses;
+      sch_trx_ackd_ack <= sch_done_ack_d1;
+
+      // Segments first, then a retransmission count in the next cycle
+      sch_retx_cnt_q <= sch_commit_ev && sch_done_pay && sch_seq_below_max;
+      sch_retx_session_q <= sch_done_ses;
+      if (sch_commit_ev && !sch_done_arp) begin
+        sch_cnt_valid <= 1'b1;
+        sch_cnt_session <= sch_done_ses;
+        sch_cnt_id <= BK_CNT_TX_SEGMENTS;
+        sch_cnt_amount <= sch_done_len_d1;
+      end else if (sch_retx_cnt_q) begin
+        sch_cnt_valid <= 1'b1;
+        sch_cnt_session <= sch_retx_session_q;
+        sch_cnt_id <= BK_CNT_RETRANSMITS;
+        sch_cnt_amount <= {{(BK_CNT_AMOUNT_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        sch_cnt_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Status toward bk_con
+  genvar u;
+  generate
+    for (u = 0; u < N; u = u + 1) begin : g_status
+      assign sch_con_busy[u] = !sch_idle[u];
+      assign sch_con_drained[u] = sch_open_q[u] && sch_win_drained[u] && sch_idle[u] &&
+          (sch_stale_q[u] == 3'd0);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,221 @@
+// Scheduler send window of one session
+
+module bk_sch_win #(
+    parameter integer SPAN_W = 21
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    // session state
+    input  wire              sch_win_init,
+    input  wire [SPAN_W-1:0] sch_win_rd,
+    input  wire [SPAN_W-1:0] sch_win_snd_max,
+    input  wire [SPAN_W-1:0] sch_win_closed,
+    input  wire [SPAN_W-1:0] sch_win_una,
+    input  wire [      31:0] sch_win_snd_wnd,
+    input  wire [      31:0] sch_win_cwnd,
+    input  wire              sch_win_cc_en,
+    input  wire [      13:0] sch_win_mss,
+    // eligibility, one cycle after the closed boundary
+    output reg               sch_win_data_ok_s4,
+    output reg  [      13:0] sch_win_len_s4,
+    output reg               sch_win_below_max_s4,
+    output reg               sch_win_below_una_s4,
+    output reg               sch_win_probe_ok_s4,
+    output reg  [      13:0] sch_win_resend_len_s4,
+    output reg               sch_win_drained_s4
+);
+
+  `include "bk_tx_defs.vh"
+
+  localparam integer W = SPAN_W;
+  localparam [W-1:0] SPAN_MAX = {1'b0, {(W - 1) {1'b1}}};
+  localparam [W-1:0] ZERO = {W{1'b0}};
+
+  // Clamp a window to the span, which is far above any partition
+  function automatic [W-1:0] clamp_span;
+    input [31:0] value;
+    begin
+      if (value[31:W-1] != {(33 - W) {1'b0}}) begin
+        clamp_span = SPAN_MAX;
+      end else begin
+        clamp_span = value[W-1:0];
+      end
+    end
+  endfunction
+
+  // Stage 1: offsets from rd, window and largest window seen
+  wire [W-1:0] sch_rd_w = sch_win_rd;
+  wire [W-1:0] sch_mss_w = {{(W - 14) {1'b0}}, sch_win_mss};
+  wire [W-1:0] sch_wnd_w = clamp_span(sch_win_snd_wnd);
+  wire [W-1:0] sch_cwnd_w = clamp_span(sch_win_cwnd);
+  wire [W-1:0] sch_max_minus_closed = sch_win_snd_max - sch_win_closed;
+  wire [W-1:0] sch_rd_minus_max = sch_rd_w - sch_win_snd_max;
+  wire [W-1:0] sch_infl = sch_rd_w - sch_win_una;
+  wire [W-1:0] sch_wnd_half = (sch_wnd_w + 1'b1) >> 1;
+
+  reg  [W-1:0] sch_rd_mss_s1;
+  reg  [W-1:0] sch_rd_half_s1;
+  reg  [W-1:0] sch_wnd_s1;
+  reg  [W-1:0] sch_infl_s1;
+  reg  [W-1:0] sch_una_s1;
+  reg  [W-1:0] sch_sent_end_s1;
+  reg  [W-1:0] sch_half_s1;
+  reg  [W-1:0] sch_max_half;
+  reg  [ 13:0] sch_mss_s1;
+  reg          sch_below_max_s1;
+  reg          sch_wnd_zero_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rd_mss_s1 <= ZERO;
+      sch_rd_half_s1 <= ZERO;
+      sch_wnd_s1 <= ZERO;
+      sch_infl_s1 <= ZERO;
+      sch_una_s1 <= ZERO;
+      sch_sent_end_s1 <= ZERO;
+      sch_half_s1 <= ZERO;
+      sch_mss_s1 <= 14'd0;
+      sch_below_max_s1 <= 1'b0;
+      sch_wnd_zero_s1 <= 1'b0;
+    end else begin
+      sch_rd_mss_s1 <= sch_rd_w + sch_mss_w;
+      sch_rd_half_s1 <= sch_rd_w + sch_max_half;
+      sch_wnd_s1 <= (sch_win_cc_en && (sch_cwnd_w < sch_wnd_w)) ? sch_cwnd_w : sch_wnd_w;
+      sch_infl_s1 <= sch_infl;
+      sch_una_s1 <= sch_win_una;
+      sch_sent_end_s1 <= sch_max_minus_closed[W-1] ? sch_win_snd_max : sch_win_closed;
+      sch_half_s1 <= sch_wnd_half;
+      sch_mss_s1 <= sch_win_mss;
+      sch_below_max_s1 <= sch_rd_minus_max[W-1];
+      sch_wnd_zero_s1 <= (sch_win_snd_wnd == 32'd0);
+    end
+  end
+
+  // Track half the largest window for the silly-window rule
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_max_half <= ZERO;
+    end else if (sch_win_init) begin
+      sch_max_half <= ZERO;
+    end else if (sch_half_s1 > sch_max_half) begin
+      sch_max_half <= sch_half_s1;
+    end
+  end
+
+  // Stage 2: right window edge, usable window and resend span
+  reg [W-1:0] sch_edge_s2;
+  reg [W-1:0] sch_usable_s2;
+  reg [W-1:0] sch_resend_s2;
+  reg [W-1:0] sch_rd_mss_s2;
+  reg [W-1:0] sch_rd_half_s2;
+  reg [W-1:0] sch_half_s2;
+  reg [ 13:0] sch_mss_s2;
+  reg         sch_below_max_s2;
+  reg         sch_below_una_s2;
+  reg         sch_wnd_zero_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_edge_s2 <= ZERO;
+      sch_usable_s2 <= ZERO;
+      sch_resend_s2 <= ZERO;
+      sch_rd_mss_s2 <= ZERO;
+      sch_rd_half_s2 <= ZERO;
+      sch_half_s2 <= ZERO;
+      sch_mss_s2 <= 14'd0;
+      sch_below_max_s2 <= 1'b0;
+      sch_below_una_s2 <= 1'b0;
+      sch_wnd_zero_s2 <= 1'b0;
+    end else begin
+      sch_edge_s2 <= sch_una_s1 + sch_wnd_s1;
+      sch_usable_s2 <= sch_wnd_s1 - sch_infl_s1;
+      sch_resend_s2 <= sch_sent_end_s1 - sch_una_s1;
+      sch_rd_mss_s2 <= sch_rd_mss_s1;
+      sch_rd_half_s2 <= sch_rd_half_s1;
+      sch_half_s2 <= sch_max_half;
+      sch_mss_s2 <= sch_mss_s1;
+      sch_below_max_s2 <= sch_below_max_s1;
+      sch_below_una_s2 <= sch_infl_s1[W-1];
+      sch_wnd_zero_s2 <= sch_wnd_zero_s1;
+    end
+  end
+
+  // Stage 3: segment limit and the thresholds against the closed boundary
+  wire [W-1:0] sch_mss_w2 = {{(W - 14) {1'b0}}, sch_mss_s2};
+  wire [W-1:0] sch_edge_minus_mss = sch_edge_s2 - sch_rd_mss_s2;
+  wire         sch_usable_pos = !sch_usable_s2[W-1] && (sch_usable_s2 != ZERO);
+  wire         sch_usable_ge_mss = !sch_usable_s2[W-1] && (sch_usable_s2 >= sch_mss_w2);
+  wire         sch_usable_ge_half = !sch_usable_s2[W-1] && (sch_usable_s2 >= sch_half_s2);
+  wire         sch_resend_neg = sch_resend_s2[W-1];
+
+  reg  [W-1:0] sch_limit_s3;
+  reg  [W-1:0] sch_rd_mss_s3;
+  reg  [W-1:0] sch_rd_half_s3;
+  reg  [ 13:0] sch_cap_s3;
+  reg          sch_full_s3;
+  reg          sch_half_ok_s3;
+  reg  [ 13:0] sch_resend_len_s3;
+  reg          sch_below_max_s3;
+  reg          sch_below_una_s3;
+  reg          sch_wnd_zero_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_limit_s3 <= ZERO;
+      sch_rd_mss_s3 <= ZERO;
+      sch_rd_half_s3 <= ZERO;
+      sch_cap_s3 <= 14'd0;
+      sch_full_s3 <= 1'b0;
+      sch_half_ok_s3 <= 1'b0;
+      sch_resend_len_s3 <= 14'd0;
+      sch_below_max_s3 <= 1'b0;
+      sch_below_una_s3 <= 1'b0;
+      sch_wnd_zero_s3 <= 1'b0;
+    end else begin
+      sch_limit_s3 <= sch_edge_minus_mss[W-1] ? sch_edge_s2 : sch_rd_mss_s2;
+      sch_rd_mss_s3 <= sch_rd_mss_s2;
+      sch_rd_half_s3 <= sch_rd_half_s2;
+      sch_cap_s3 <= !sch_usable_pos ? 14'd0 : (sch_usable_ge_mss ? sch_mss_s2
+          : sch_usable_s2[13:0]);
+      sch_full_s3 <= sch_usable_ge_mss;
+      sch_half_ok_s3 <= sch_usable_ge_half;
+      sch_resend_len_s3 <= sch_resend_neg ? 14'd0 : ((sch_resend_s2 >= sch_mss_w2) ? sch_mss_s2
+          : sch_resend_s2[13:0]);
+      sch_below_max_s3 <= sch_below_max_s2;
+      sch_below_una_s3 <= sch_below_una_s2;
+      sch_wnd_zero_s3 <= sch_wnd_zero_s2;
+    end
+  end
+
+  // Stage 4: queued bytes against the limits (the closed boundary may be this cycle's)
+  wire [W-1:0] sch_queued = sch_win_closed - sch_rd_w;
+  wire [W-1:0] sch_limit_minus_closed = sch_limit_s3 - sch_win_closed;
+  wire [W-1:0] sch_closed_minus_mss = sch_win_closed - sch_rd_mss_s3;
+  wire [W-1:0] sch_closed_minus_half = sch_win_closed - sch_rd_half_s3;
+  wire         sch_queued_pos = !sch_queued[W-1] && (sch_queued != ZERO);
+  wire         sch_fits_all = !sch_limit_minus_closed[W-1];
+  wire         sch_full_seg = sch_full_s3 && !sch_closed_minus_mss[W-1];
+  wire         sch_half_seg = sch_half_ok_s3 && !sch_closed_minus_half[W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_win_data_ok_s4 <= 1'b0;
+      sch_win_len_s4 <= 14'd0;
+      sch_win_below_max_s4 <= 1'b0;
+      sch_win_below_una_s4 <= 1'b0;
+      sch_win_probe_ok_s4 <= 1'b0;
+      sch_win_resend_len_s4 <= 14'd0;
+      sch_win_drained_s4 <= 1'b0;
+    end else begin
+      sch_win_data_ok_s4 <= sch_queued_pos && (sch_cap_s3 != 14'd0) && !sch_below_una_s3 &&
+          (sch_fits_all || sch_full_seg || sch_half_seg);
+      sch_win_len_s4 <= sch_fits_all ? sch_queued[13:0] : sch_cap_s3;
+      sch_win_below_max_s4 <= sch_below_max_s3;
+      sch_win_below_una_s4 <= sch_below_una_s3;
+      sch_win_probe_ok_s4 <= sch_wnd_zero_s3 && sch_queued_pos && !sch_below_una_s3;
+      sch_win_resend_len_s4 <= sch_resend_len_s3;
+      sch_win_drained_s4 <= (sch_queued == ZERO);
+    end
+  end
+
+endmodule
