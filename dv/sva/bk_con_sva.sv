@@ -1,0 +1,128 @@
+// Connection unit checker
+
+module bk_con_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [255:0] con_state,
+    input logic [ 63:0] con_gen,
+    input logic [ 63:0] con_ing_accept,
+    input logic [ 63:0] ing_con_idle,
+    input logic [ 63:0] bat_con_empty,
+    input logic [ 63:0] sch_con_busy,
+    input logic [ 63:0] sch_con_drained,
+    input logic         con_clear_valid,
+    input logic [  5:0] con_clear_session,
+    input logic         con_init_valid,
+    input logic [  5:0] con_init_session,
+    input logic         con_sch_ctrl_valid,
+    input logic         sch_con_ctrl_ready,
+    input logic [  5:0] con_sch_ctrl_session,
+    input logic [  2:0] con_sch_ctrl_kind,
+    input logic [ 31:0] con_sch_ctrl_seq,
+    input logic [ 31:0] con_sch_ctrl_ack,
+    input logic         con_vrx_evt_valid,
+    input logic         vrx_con_evt_ready,
+    input logic [  5:0] con_vrx_evt_session,
+    input logic [  3:0] con_vrx_evt_state,
+    input logic [  3:0] con_vrx_evt_cause,
+    input logic         csr_cmd_valid,
+    input logic         trx_con_evt_valid,
+    input logic         cmd_full,
+    input logic         trx_full,
+    input logic         ctrl_full,
+    input logic         evq_full,
+    input logic         wb_ctrl_q,
+    input logic         wb_event_q,
+    input logic         wb_cancel
+);
+
+  localparam logic [3:0] ST_CLOSED = 4'd0;
+  localparam logic [3:0] ST_ESTABLISHED = 4'd3;
+  localparam logic [3:0] ST_DRAINING = 4'd10;
+  localparam logic [3:0] ST_CLEARING = 4'd11;
+
+  // Control and event channels hold until taken
+  a_ctrl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      con_sch_ctrl_valid && !sch_con_ctrl_ready |=> con_sch_ctrl_valid && $stable(
+      {con_sch_ctrl_session, con_sch_ctrl_kind, con_sch_ctrl_seq, con_sch_ctrl_ack}
+  ));
+  a_evt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      con_vrx_evt_valid && !vrx_con_evt_ready |=> con_vrx_evt_valid && $stable(
+      {con_vrx_evt_session, con_vrx_evt_state, con_vrx_evt_cause}
+  ));
+
+  // Valid-only inputs are never dropped, and queues never overflow
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cmd_valid |-> !cmd_full);
+  a_trx_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trx_con_evt_valid |-> !trx_full);
+  a_ctrl_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_ctrl_q |-> !ctrl_full);
+  a_evq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_event_q && !wb_cancel |-> !evq_full);
+
+  // Last cycle's view, indexed by session below
+  logic [ 63:0] empty_prev_q;
+  logic [255:0] state_prev_q;
+
+  always_ff @(posedge clk) begin
+    empty_prev_q <= ing_con_idle & ~sch_con_busy;
+    state_prev_q <= con_state;
+  end
+
+  // A clear only when no order or frame of the session is left
+  a_clear_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      con_clear_valid |-> empty_prev_q[con_clear_session]);
+
+  // Init only on the way into ESTABLISHED
+  a_init_established :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      con_init_valid |-> con_state[con_init_session*4+:4] == ST_ESTABLISHED &&
+      state_prev_q[con_init_session*4+:4] != ST_ESTABLISHED);
+
+  generate
+    for (genvar s = 0; s < 64; s++) begin : g_session
+      // Admissions only while ESTABLISHED, and the generation flips when they stop
+      a_accept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          con_ing_accept[s] == (con_state[s*4+:4] == ST_ESTABLISHED));
+      a_gen_flip :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          con_ing_accept[s]
+      ) |-> con_gen[s] != $past(
+          con_gen[s]
+      ));
+      a_gen_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) !$fell(
+          con_ing_accept[s]
+      ) |-> $stable(
+          con_gen[s]
+      ));
+
+      // FIN only after the session's data has drained
+      a_fin_drained :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          con_state[s*4+:4]
+      ) == ST_DRAINING && con_state[s*4+:4] != ST_DRAINING &&
+          con_state[s*4+:4] != ST_CLEARING |-> $past(
+          ing_con_idle[s] && bat_con_empty[s] && sch_con_drained[s]
+      ));
+
+      // CLEARING ends only in CLOSED, with a clear
+      a_clearing_exit :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          con_state[s*4+:4]
+      ) == ST_CLEARING && con_state[s*4+:4] != ST_CLEARING |-> con_state[s*4+:4] == ST_CLOSED &&
+          con_clear_valid && con_clear_session == 6'(s));
+    end
+  endgenerate
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !con_sch_ctrl_valid && !con_vrx_evt_valid);
+
+endmodule
+
+bind bk_con bk_con_sva u_bk_con_sva (.*);

@@ -1,0 +1,788 @@
+// Connection unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_con;
+
+  localparam int SESSIONS = 64;
+
+  // State and cause codes of the interface specification
+  localparam int CLOSED = 0, ARP_WAIT = 1, SYN_SENT = 2, ESTABLISHED = 3, FIN_WAIT_1 = 4;
+  localparam int FIN_WAIT_2 = 5, CLOSING = 6, TIME_WAIT = 7, CLOSE_WAIT = 8, LAST_ACK = 9;
+  localparam int DRAINING = 10, CLEARING = 11;
+  localparam int C_COMMAND = 0, C_PEER = 1, C_PEER_RESET = 2, C_SYN = 3, C_RTO = 4;
+  localparam int C_KEEPALIVE = 5, C_BAD = 6, C_ARP = 7, C_TIMEOUT = 8, C_REFUSED = 9;
+  localparam int K_SYN = 0, K_FIN = 1, K_RST = 2, K_ACK = 3, K_KEEPALIVE = 4, K_ARP_REQ = 5;
+  localparam int K_ARP_REPLY = 6;
+  localparam int E_SYN_ACK = 0, E_FIN = 1, E_RST = 2, E_FIN_ACKED = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  bit   running = 1'b1;
+
+  // Stop the clock at the end, so that the simulation ends with the tally
+  initial while (running) #1 clk = ~clk;
+
+  logic [63:0] time_clock_ns;
+  logic csr_cmd_valid;
+  logic [5:0] csr_cmd_session;
+  logic [2:0] csr_cmd_code;
+  logic [47:0] cfg_mac_addr;
+  logic [31:0] cfg_ip_addr;
+  logic [2047:0] cfg_ses_remote_ip;
+  logic [1023:0] cfg_ses_local_port;
+  logic [1023:0] cfg_ses_remote_port;
+  logic [3071:0] cfg_ses_nexthop_mac;
+  logic [63:0] cfg_ses_nexthop_static;
+  logic [895:0] cfg_ses_mss_cap;
+  logic [255:0] cfg_ses_rcv_wscale;
+  logic [383:0] cfg_ses_part_base;
+  logic [447:0] cfg_ses_part_size;
+  logic [63:0] cfg_ses_ka_en;
+  logic [1791:0] cfg_ses_ka_idle_us;
+  logic [255:0] cfg_ses_ka_count;
+  logic [127:0] cfg_iss_key;
+  logic [31:0] cfg_syn_rto_ns;
+  logic [3:0] cfg_syn_retries;
+  logic [3:0] cfg_arp_retries;
+  logic [31:0] cfg_time_wait_ns;
+  logic [31:0] cfg_arp_timeout_ns;
+  logic [255:0] con_state;
+  logic [63:0] con_gen;
+  logic [895:0] con_mss;
+  logic [255:0] con_snd_wscale;
+  logic [255:0] con_rcv_wscale;
+  logic [3071:0] con_nexthop_mac;
+  logic con_init_valid;
+  logic [5:0] con_init_session;
+  logic [31:0] con_init_iss1;
+  logic [31:0] con_init_irs1;
+  logic [15:0] con_init_snd_wnd;
+  logic con_clear_valid;
+  logic [5:0] con_clear_session;
+  logic [63:0] con_ing_accept;
+  logic [63:0] ing_con_idle;
+  logic [63:0] bat_con_empty;
+  logic [63:0] sch_con_busy;
+  logic [63:0] sch_con_drained;
+  logic con_sch_ctrl_valid;
+  logic sch_con_ctrl_ready;
+  logic [5:0] con_sch_ctrl_session;
+  logic [2:0] con_sch_ctrl_kind;
+  logic [31:0] con_sch_ctrl_seq;
+  logic con_sch_ctrl_seq_set;
+  logic [31:0] con_sch_ctrl_ack;
+  logic [47:0] con_sch_ctrl_arp_mac;
+  logic [31:0] con_sch_ctrl_arp_ip;
+  logic trx_con_evt_valid;
+  logic [5:0] trx_con_evt_session;
+  logic [2:0] trx_con_evt_code;
+  logic [31:0] trx_con_evt_seq;
+  logic [31:0] trx_con_evt_ack;
+  logic [15:0] trx_con_evt_wnd;
+  logic [15:0] trx_con_evt_mss;
+  logic trx_con_evt_mss_ok;
+  logic [3:0] trx_con_evt_wscale;
+  logic trx_con_evt_wscale_ok;
+  logic trx_con_rx_valid;
+  logic [5:0] trx_con_rx_session;
+  logic [2047:0] trx_rcv_nxt;
+  logic rxp_con_arp_valid;
+  logic [1:0] rxp_con_arp_op;
+  logic [47:0] rxp_con_arp_sha;
+  logic [31:0] rxp_con_arp_spa;
+  logic [31:0] rxp_con_arp_tpa;
+  logic rtx_con_giveup_valid;
+  logic [5:0] rtx_con_giveup_session;
+  logic vrx_con_bad_valid;
+  logic [5:0] vrx_con_bad_session;
+  logic con_vrx_evt_valid;
+  logic vrx_con_evt_ready;
+  logic [5:0] con_vrx_evt_session;
+  logic [3:0] con_vrx_evt_state;
+  logic [3:0] con_vrx_evt_cause;
+  logic con_irq_valid;
+  logic [5:0] con_irq_session;
+
+  bk_con dut (.*);
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Free-running clock, advanced by a step each cycle
+  longint unsigned tstep = 2;
+  always @(posedge clk) time_clock_ns <= time_clock_ns + tstep;
+
+  // Logs of what the unit produced
+  typedef struct {
+    int session;
+    int kind;
+    longint unsigned seq;
+    bit seq_set;
+    longint unsigned ack;
+    longint unsigned mac;
+    longint unsigned ip;
+    longint unsigned t;
+  } ctrl_t;
+  typedef struct {
+    int session;
+    int state;
+    int cause;
+    longint unsigned t;
+  } evt_t;
+  ctrl_t ctrl_log[$];
+  evt_t evt_log[$];
+  int clear_log[$];
+  int irq_count = 0;
+  int evt_count = 0;
+  int init_session = -1;
+  longint unsigned init_iss1, init_irs1, init_wnd;
+  int ready_random = 0;
+
+  always @(negedge clk) begin
+    sch_con_ctrl_ready <= ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    vrx_con_evt_ready  <= ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (con_sch_ctrl_valid && sch_con_ctrl_ready) begin
+        ctrl_t c;
+        c.session = con_sch_ctrl_session;
+        c.kind = con_sch_ctrl_kind;
+        c.seq = con_sch_ctrl_seq;
+        c.seq_set = con_sch_ctrl_seq_set;
+        c.ack = con_sch_ctrl_ack;
+        c.mac = con_sch_ctrl_arp_mac;
+        c.ip = con_sch_ctrl_arp_ip;
+        c.t = time_clock_ns;
+        ctrl_log.push_back(c);
+      end
+      if (con_vrx_evt_valid && vrx_con_evt_ready) begin
+        evt_t e;
+        e.session = con_vrx_evt_session;
+        e.state = con_vrx_evt_state;
+        e.cause = con_vrx_evt_cause;
+        e.t = time_clock_ns;
+        evt_log.push_back(e);
+        evt_count++;
+      end
+      if (con_clear_valid) clear_log.push_back(con_clear_session);
+      if (con_irq_valid) irq_count++;
+      if (con_init_valid) begin
+        init_session = con_init_session;
+        init_iss1 = con_init_iss1;
+        init_irs1 = con_init_irs1;
+        init_wnd = con_init_snd_wnd;
+      end
+    end
+  end
+
+  // Settings
+  task automatic set_session(int s, int base, int size, bit is_static);
+    cfg_ses_remote_ip[s*32+:32] = 32'h0A00_0100 + s;
+    cfg_ses_local_port[s*16+:16] = 16'(40000 + s);
+    cfg_ses_remote_port[s*16+:16] = 16'(9000 + s);
+    cfg_ses_nexthop_mac[s*48+:48] = 48'h0200_0000_0000 + s;
+    cfg_ses_nexthop_static[s] = is_static;
+    cfg_ses_mss_cap[s*14+:14] = 14'd1460;
+    cfg_ses_rcv_wscale[s*4+:4] = 4'd7;
+    cfg_ses_part_base[s*6+:6] = 6'(base);
+    cfg_ses_part_size[s*7+:7] = 7'(size);
+    cfg_ses_ka_en[s] = 1'b0;
+    cfg_ses_ka_idle_us[s*28+:28] = 28'd50;
+    cfg_ses_ka_count[s*4+:4] = 4'd2;
+  endtask
+
+  // Reference ISS: tick of 4,096 ns plus the keyed mix of the 4-tuple
+  function automatic logic [31:0] rotl(logic [31:0] v, int n);
+    return (v << n) | (v >> (32 - n));
+  endfunction
+
+  function automatic logic [31:0] iss_mix(int s);
+    logic [31:0] k0, k1, k2, k3, x, y;
+    k0 = cfg_iss_key[31:0];
+    k1 = cfg_iss_key[63:32];
+    k2 = cfg_iss_key[95:64];
+    k3 = cfg_iss_key[127:96];
+    x  = (cfg_ses_remote_ip[s*32+:32] ^ k1) + (cfg_ip_addr ^ k2);
+    y  = {cfg_ses_local_port[s*16+:16], cfg_ses_remote_port[s*16+:16]} ^ k3;
+    y  = y + rotl(x, 13);
+    x  = x + rotl(y ^ k1, 7);
+    y  = y + rotl(x ^ k2, 17);
+    x  = x + rotl(y ^ k3, 9);
+    return (x ^ rotl(y, 11)) + k0;
+  endfunction
+
+  // Stimulus helpers
+  task automatic cmd(int s, int code);
+    @(negedge clk);
+    csr_cmd_valid = 1'b1;
+    csr_cmd_session = 6'(s);
+    csr_cmd_code = 3'(code);
+    @(negedge clk);
+    csr_cmd_valid = 1'b0;
+  endtask
+
+  task automatic trx_evt(int s, int code, longint unsigned seq, longint unsigned ack, int wnd,
+                         int mss, bit mss_ok, int wscale, bit wscale_ok);
+    @(negedge clk);
+    trx_con_evt_valid = 1'b1;
+    trx_con_evt_session = 6'(s);
+    trx_con_evt_code = 3'(code);
+    trx_con_evt_seq = 32'(seq);
+    trx_con_evt_ack = 32'(ack);
+    trx_con_evt_wnd = 16'(wnd);
+    trx_con_evt_mss = 16'(mss);
+    trx_con_evt_mss_ok = mss_ok;
+    trx_con_evt_wscale = 4'(wscale);
+    trx_con_evt_wscale_ok = wscale_ok;
+    @(negedge clk);
+    trx_con_evt_valid = 1'b0;
+  endtask
+
+  task automatic pulse_arp(int op, longint unsigned sha, longint unsigned spa,
+                           longint unsigned tpa);
+    @(negedge clk);
+    rxp_con_arp_valid = 1'b1;
+    rxp_con_arp_op = 2'(op);
+    rxp_con_arp_sha = 48'(sha);
+    rxp_con_arp_spa = 32'(spa);
+    rxp_con_arp_tpa = 32'(tpa);
+    @(negedge clk);
+    rxp_con_arp_valid = 1'b0;
+  endtask
+
+  // Wait for the next event or frame of a session and check it
+  task automatic expect_evt(int s, int state, int cause, int limit = 4000);
+    int n = 0;
+    int idx;
+    do begin
+      idx = -1;
+      foreach (evt_log[i]) if (evt_log[i].session == s && idx < 0) idx = i;
+      if (idx < 0) @(negedge clk);
+      n++;
+    end while (idx < 0 && n < limit);
+    if (idx < 0) begin
+      check(0, $sformatf("session %0d: no event, expected state %0d cause %0d", s, state, cause));
+      return;
+    end
+    check(evt_log[idx].state == state && evt_log[idx].cause == cause, $sformatf(
+          "session %0d: event state %0d cause %0d, expected %0d %0d",
+          s,
+          evt_log[idx].state,
+          evt_log[idx].cause,
+          state,
+          cause
+          ));
+    check(con_state[s*4+:4] == 4'(state) || evt_log.size() > 1, $sformatf(
+          "session %0d: published state %0d", s, con_state[s*4+:4]));
+    evt_log.delete(idx);
+  endtask
+
+  task automatic expect_ctrl(int s, int kind, output ctrl_t c, input int limit = 4000);
+    int n = 0;
+    int idx;
+    do begin
+      idx = -1;
+      foreach (ctrl_log[i]) if (ctrl_log[i].session == s && idx < 0) idx = i;
+      if (idx < 0) @(negedge clk);
+      n++;
+    end while (idx < 0 && n < limit);
+    if (idx < 0) begin
+      check(0, $sformatf("session %0d: no control frame, expected kind %0d", s, kind));
+      c.kind = -1;
+      return;
+    end
+    c = ctrl_log[idx];
+    ctrl_log.delete(idx);
+    check(c.kind == kind, $sformatf("session %0d: control kind %0d, expected %0d", s, c.kind, kind
+          ));
+  endtask
+
+  task automatic expect_quiet(int s, int cycles);
+    bit seen = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      foreach (ctrl_log[i]) if (ctrl_log[i].session == s) seen = 1;
+      foreach (evt_log[i]) if (evt_log[i].session == s) seen = 1;
+    end
+    check(!seen, $sformatf("session %0d: quiet for %0d cycles", s, cycles));
+  endtask
+
+  task automatic expect_clear(int s, int limit = 4000);
+    int n = 0;
+    int idx;
+    do begin
+      idx = -1;
+      foreach (clear_log[i]) if (clear_log[i] == s && idx < 0) idx = i;
+      if (idx < 0) @(negedge clk);
+      n++;
+    end while (idx < 0 && n < limit);
+    check(idx >= 0, $sformatf("session %0d: clear broadcast", s));
+    if (idx >= 0) clear_log.delete(idx);
+  endtask
+
+  // Open with a static next hop and finish the handshake
+  task automatic open_static(int s, bit mss_ok, int peer_mss, bit ws_ok, int peer_ws,
+                             output longint unsigned iss);
+    ctrl_t c;
+    longint unsigned t0, t1;
+    longint unsigned irs = 64'h1234_0000 + s * 977;
+    t0 = time_clock_ns;
+    cmd(s, 1);
+    expect_evt(s, SYN_SENT, C_COMMAND);
+    expect_ctrl(s, K_SYN, c);
+    t1  = time_clock_ns;
+    iss = c.seq;
+    check(c.seq_set, "SYN carries its own sequence number");
+    check(32'(iss) == 32'(iss_mix(s) + 32'(t0 >> 12)) || 32'(iss) == 32'(iss_mix(s
+          ) + 32'(t1 >> 12)), $sformatf("session %0d: ISS %08x from the key and clock", s, iss));
+    trx_evt(s, E_SYN_ACK, irs, 32'(iss + 1), 5000 + s, peer_mss, mss_ok, peer_ws, ws_ok);
+    expect_ctrl(s, K_ACK, c);
+    check(c.seq == 32'(iss + 1) && c.ack == 32'(irs + 1) && c.seq_set, $sformatf(
+          "session %0d: ACK of the SYN-ACK seq %08x ack %08x", s, c.seq, c.ack));
+    expect_evt(s, ESTABLISHED, C_PEER);
+    check(
+        init_session == s && init_iss1 == 32'(iss + 1) && init_irs1 == 32'(irs + 1) &&
+          init_wnd == 5000 + s,
+        $sformatf("session %0d: init broadcast", s));
+    begin
+      int exp_mss = mss_ok ? (peer_mss < 1460 ? peer_mss : 1460) : 536;
+      int exp_snd = (ws_ok) ? (peer_ws > 14 ? 14 : peer_ws) : 0;
+      int exp_rcv = ws_ok ? 7 : 0;
+      check(con_mss[s*14+:14] == 14'(exp_mss), $sformatf(
+            "session %0d: MSS %0d expected %0d", s, con_mss[s*14+:14], exp_mss));
+      check(con_snd_wscale[s*4+:4] == 4'(exp_snd) && con_rcv_wscale[s*4+:4] == 4'(exp_rcv),
+            $sformatf(
+            "session %0d: scales %0d/%0d", s, con_snd_wscale[s*4+:4], con_rcv_wscale[s*4+:4]));
+      check(con_ing_accept[s] && con_nexthop_mac[s*48+:48] == cfg_ses_nexthop_mac[s*48+:48],
+            "admissions open with the static next hop");
+    end
+  endtask
+
+  task automatic drain_ok(int s, bit idle);
+    @(negedge clk);
+    ing_con_idle[s] = idle;
+    bat_con_empty[s] = idle;
+    sch_con_drained[s] = idle;
+  endtask
+
+  task automatic reset_everything();
+    cfg_ses_remote_ip = '0;
+    cfg_ses_local_port = '0;
+    cfg_ses_remote_port = '0;
+    cfg_ses_nexthop_mac = '0;
+    cfg_ses_nexthop_static = '0;
+    cfg_ses_mss_cap = '0;
+    cfg_ses_rcv_wscale = '0;
+    cfg_ses_part_base = '0;
+    cfg_ses_part_size = '0;
+    cfg_ses_ka_en = '0;
+    cfg_ses_ka_idle_us = '0;
+    cfg_ses_ka_count = '0;
+    ing_con_idle = '1;
+    bat_con_empty = '1;
+    sch_con_busy = '0;
+    sch_con_drained = '1;
+    trx_rcv_nxt = '0;
+    for (int s = 0; s < SESSIONS; s++) trx_rcv_nxt[s*32+:32] = 32'h5000_0000 + s;
+  endtask
+
+  longint unsigned iss_v;
+  longint unsigned t_syn;
+  ctrl_t c;
+  int gen_before;
+
+  initial begin
+    time_clock_ns = 64'h0000_0001_0000_0000;
+    csr_cmd_valid = 0;
+    trx_con_evt_valid = 0;
+    trx_con_rx_valid = 0;
+    rxp_con_arp_valid = 0;
+    rtx_con_giveup_valid = 0;
+    vrx_con_bad_valid = 0;
+    cfg_mac_addr = 48'h0000_5E00_0001;
+    cfg_ip_addr = 32'h0A00_0001;
+    cfg_iss_key = 128'h0123_4567_89AB_CDEF_FEDC_BA98_7654_3210;
+    cfg_syn_rto_ns = 32'd2000;
+    cfg_syn_retries = 4'd3;
+    cfg_arp_retries = 4'd2;
+    cfg_time_wait_ns = 32'd5000;
+    cfg_arp_timeout_ns = 32'd3000;
+    reset_everything();
+    #0.1 rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    $display("con: static opens with every option combination");
+    for (int s = 1; s <= 4; s++) set_session(s, (s - 1) * 4, 4, 1);
+    open_static(1, 1, 1400, 1, 9, iss_v);
+    open_static(2, 0, 0, 1, 15, iss_v);
+    open_static(3, 1, 9000, 0, 3, iss_v);
+    open_static(4, 0, 0, 0, 0, iss_v);
+
+    $display("con: refused opens");
+    set_session(10, 2, 4, 1);  // overlaps session 1
+    cmd(10, 1);
+    expect_evt(10, CLOSED, C_REFUSED);
+    set_session(11, 40, 0, 1);  // size 0
+    cmd(11, 1);
+    expect_evt(11, CLOSED, C_REFUSED);
+    set_session(12, 60, 8, 1);  // past the end
+    cmd(12, 1);
+    expect_evt(12, CLOSED, C_REFUSED);
+    set_session(13, 48, 4, 1);
+    cfg_ses_remote_ip[13*32+:32] = 0;  // no remote address
+    cmd(13, 1);
+    expect_evt(13, CLOSED, C_REFUSED);
+    check(con_state[10*4+:4] == 0 && con_state[13*4+:4] == 0, "refused sessions stay CLOSED");
+    drain_ok(1, 0);
+    cmd(1, 2);  // close on CLOSED session 13 is ignored, open session 1 closes below
+    cmd(13, 2);
+    expect_quiet(13, 200);
+
+    $display("con: two opens back to back on overlapping partitions");
+    set_session(14, 48, 8, 1);
+    set_session(15, 52, 8, 1);
+    @(negedge clk);
+    csr_cmd_valid = 1'b1;
+    csr_cmd_session = 14;
+    csr_cmd_code = 1;
+    @(negedge clk);
+    csr_cmd_session = 15;
+    @(negedge clk);
+    csr_cmd_valid = 1'b0;
+    expect_evt(14, SYN_SENT, C_COMMAND);
+    expect_ctrl(14, K_SYN, c);
+    expect_evt(15, CLOSED, C_REFUSED);
+    cmd(14, 3);
+    expect_evt(14, CLOSED, C_COMMAND);
+    expect_clear(14);
+
+    $display("con: close from our side through TIME_WAIT");
+    expect_evt(1, DRAINING, C_COMMAND);
+    check(!con_ing_accept[1], "admissions stop at the close");
+    expect_quiet(1, 300);
+    drain_ok(1, 1);
+    expect_ctrl(1, K_FIN, c);
+    check(!c.seq_set && c.ack == 32'h5000_0001, "FIN takes its sequence number from the scheduler");
+    expect_evt(1, FIN_WAIT_1, C_COMMAND);
+    trx_evt(1, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(1, FIN_WAIT_2, C_PEER);
+    trx_evt(1, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(1, TIME_WAIT, C_PEER);
+    begin
+      longint unsigned tw;
+      tw = time_clock_ns;
+      expect_evt(1, CLOSED, C_TIMEOUT);
+      check(time_clock_ns - tw >= 4900 && time_clock_ns - tw < 5000 + 600, $sformatf(
+            "TIME_WAIT lasted %0d ns", time_clock_ns - tw));
+      expect_clear(1);
+    end
+
+    $display("con: peer close, then ours");
+    trx_evt(2, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(2, CLOSE_WAIT, C_PEER);
+    cmd(2, 2);
+    expect_evt(2, DRAINING, C_COMMAND);
+    expect_ctrl(2, K_FIN, c);
+    expect_evt(2, LAST_ACK, C_COMMAND);
+    trx_evt(2, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(2, CLOSED, C_PEER);
+    expect_clear(2);
+
+    $display("con: simultaneous close and FIN retransmission");
+    cmd(3, 2);
+    expect_evt(3, DRAINING, C_COMMAND);
+    expect_ctrl(3, K_FIN, c);
+    expect_evt(3, FIN_WAIT_1, C_COMMAND);
+    expect_ctrl(3, K_FIN, c, 4000);  // repeated after the SYN timeout
+    trx_evt(3, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(3, CLOSING, C_PEER);
+    trx_evt(3, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(3, TIME_WAIT, C_PEER);
+    expect_evt(3, CLOSED, C_TIMEOUT);
+    expect_clear(3);
+
+    $display("con: abort waits for the order path before clearing");
+    gen_before = con_gen[4];
+    drain_ok(4, 0);
+    @(negedge clk);
+    sch_con_busy[4] = 1'b1;
+    cmd(4, 3);
+    expect_ctrl(4, K_RST, c);
+    check(!c.seq_set, "abort RST takes its sequence number from the scheduler");
+    expect_evt(4, CLEARING, C_COMMAND);
+    check(con_gen[4] != gen_before, "generation flips at the abort");
+    repeat (200) @(negedge clk);
+    check(clear_log.size() == 0 && con_state[4*4+:4] == CLEARING, "clear waits for the order path");
+    drain_ok(4, 1);
+    repeat (100) @(negedge clk);
+    check(clear_log.size() == 0, "clear waits for the frame in flight");
+    sch_con_busy[4] = 1'b0;
+    expect_evt(4, CLOSED, C_COMMAND);
+    expect_clear(4);
+
+    $display("con: peer reset with the order path busy");
+    set_session(20, 16, 8, 1);
+    open_static(20, 1, 1000, 1, 2, iss_v);
+    @(negedge clk);
+    ing_con_idle[20] = 1'b0;
+    sch_con_busy[20] = 1'b1;
+    trx_evt(20, E_RST, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(20, CLEARING, C_PEER_RESET);
+    expect_quiet(20, 200);
+    check(clear_log.size() == 0, "no clear while busy");
+    @(negedge clk);
+    ing_con_idle[20] = 1'b1;
+    repeat (50) @(negedge clk);
+    check(clear_log.size() == 0, "no clear while a frame is granted");
+    sch_con_busy[20] = 1'b0;
+    expect_evt(20, CLOSED, C_PEER_RESET);
+    expect_clear(20);
+
+    $display("con: retransmission give-up and bad venue length");
+    set_session(21, 24, 4, 1);
+    open_static(21, 1, 1000, 1, 2, iss_v);
+    @(negedge clk);
+    rtx_con_giveup_valid   = 1'b1;
+    rtx_con_giveup_session = 21;
+    @(negedge clk);
+    rtx_con_giveup_valid = 1'b0;
+    expect_ctrl(21, K_RST, c);
+    expect_evt(21, CLEARING, C_RTO);
+    expect_evt(21, CLOSED, C_RTO);
+    expect_clear(21);
+    open_static(21, 1, 1000, 1, 2, iss_v);
+    @(negedge clk);
+    vrx_con_bad_valid   = 1'b1;
+    vrx_con_bad_session = 21;
+    @(negedge clk);
+    vrx_con_bad_valid = 1'b0;
+    expect_ctrl(21, K_RST, c);
+    expect_evt(21, CLEARING, C_BAD);
+    expect_evt(21, CLOSED, C_BAD);
+    expect_clear(21);
+
+    $display("con: SYN retries with backoff, give-up, bad SYN-ACK");
+    set_session(22, 28, 4, 1);
+    cmd(22, 1);
+    expect_evt(22, SYN_SENT, C_COMMAND);
+    expect_ctrl(22, K_SYN, c);
+    iss_v = c.seq;
+    t_syn = c.t;
+    trx_evt(22, E_SYN_ACK, 77, 32'(iss_v + 5), 100, 0, 0, 0, 0);
+    expect_ctrl(22, K_RST, c);
+    check(c.seq == 32'(iss_v + 5) && c.seq_set, "RST for an unacceptable SYN-ACK carries its ack");
+    check(con_state[22*4+:4] == SYN_SENT, "still SYN_SENT");
+    begin
+      longint unsigned last;
+      last = t_syn;
+      for (int r = 0; r < 3; r++) begin
+        longint unsigned gap;
+        expect_ctrl(22, K_SYN, c, 20000);
+        gap = c.t - last;
+        check(c.seq == iss_v, "SYN retry keeps the ISS");
+        check(gap >= (2000 << r) - 200 && gap <= (2000 << r) + 600, $sformatf(
+              "SYN retry %0d after %0d ns", r + 1, gap));
+        last = c.t;
+      end
+      expect_evt(22, CLOSED, C_SYN, 40000);
+      check(time_clock_ns - last >= 16000, "give-up after the last backoff");
+      expect_clear(22);
+    end
+
+    $display("con: open through ARP, retries, replies and give-up");
+    set_session(23, 32, 4, 0);
+    cmd(23, 1);
+    expect_evt(23, ARP_WAIT, C_COMMAND);
+    expect_ctrl(23, K_ARP_REQ, c);
+    check(c.ip == cfg_ses_remote_ip[23*32+:32], "ARP request for the remote address");
+    expect_ctrl(23, K_ARP_REQ, c, 5000);
+    pulse_arp(2, 48'h0AAB_BCCD_DEEF, cfg_ses_remote_ip[23*32+:32], cfg_ip_addr);
+    expect_evt(23, SYN_SENT, C_PEER);
+    expect_ctrl(23, K_SYN, c);
+    check(con_nexthop_mac[23*48+:48] == 48'h0AAB_BCCD_DEEF, "next hop from the ARP reply");
+    cmd(23, 3);
+    expect_evt(23, CLOSED, C_COMMAND);
+    expect_clear(23);
+    set_session(24, 36, 4, 0);
+    cmd(24, 1);
+    expect_evt(24, ARP_WAIT, C_COMMAND);
+    for (int r = 0; r < 3; r++) expect_ctrl(24, K_ARP_REQ, c, 8000);
+    expect_evt(24, CLOSED, C_ARP, 8000);
+    expect_clear(24);
+    pulse_arp(1, 48'h0011_2233_4455, 32'h0A00_0063, cfg_ip_addr);
+    expect_ctrl(0, K_ARP_REPLY, c);
+    check(c.mac == 48'h0011_2233_4455 && c.ip == 32'h0A00_0063, "ARP reply to the requester");
+    pulse_arp(1, 48'h0011_2233_4455, 32'h0A00_0063, 32'h0A00_0002);
+    expect_quiet(0, 100);
+
+    $display("con: ISS placed near 2^32 by the key");
+    set_session(25, 40, 4, 1);
+    begin
+      logic [31:0] want;
+      want = 32'hFFFF_FFFF;
+      cfg_iss_key[31:0] = 0;
+      cfg_iss_key[31:0] = want - iss_mix(25) - 32'(time_clock_ns >> 12);
+      open_static(25, 1, 1460, 1, 14, iss_v);
+      check(32'(iss_v) == want || 32'(iss_v) == want + 1, $sformatf("ISS %08x placed", iss_v));
+      check(init_iss1 == 32'(iss_v + 1), "init carries ISS + 1 across the wrap");
+    end
+
+    $display("con: keepalive probes and reset");
+    set_session(26, 44, 4, 1);
+    cfg_ses_ka_en[26] = 1'b1;
+    cfg_ses_ka_idle_us[26*28+:28] = 28'd3;
+    cfg_ses_ka_count[26*4+:4] = 4'd2;
+    open_static(26, 1, 1460, 0, 0, iss_v);
+    // Activity keeps the probes away
+    repeat (40) begin
+      repeat (500) @(negedge clk);
+      trx_con_rx_valid   = 1'b1;
+      trx_con_rx_session = 26;
+      @(negedge clk);
+      trx_con_rx_valid = 1'b0;
+    end
+    expect_quiet(26, 10);
+    expect_ctrl(26, K_KEEPALIVE, c, 8000);
+    check(c.ack == 32'h5000_001A, "keepalive carries rcv_nxt");
+    expect_ctrl(26, K_KEEPALIVE, c, 8000);
+    expect_ctrl(26, K_RST, c, 8000);
+    expect_evt(26, CLEARING, C_KEEPALIVE);
+    expect_evt(26, CLOSED, C_KEEPALIVE);
+    expect_clear(26);
+
+    $display("con: close and reset in the opening states");
+    set_session(27, 56, 4, 1);
+    cmd(27, 1);
+    expect_evt(27, SYN_SENT, C_COMMAND);
+    expect_ctrl(27, K_SYN, c);
+    iss_v = c.seq;
+    trx_evt(27, E_RST, 0, 32'(iss_v + 9), 0, 0, 0, 0, 0);
+    expect_quiet(27, 100);
+    trx_evt(27, E_RST, 0, 32'(iss_v + 1), 0, 0, 0, 0, 0);
+    expect_evt(27, CLOSED, C_PEER_RESET);
+    expect_clear(27);
+    cmd(27, 1);
+    expect_evt(27, SYN_SENT, C_COMMAND);
+    expect_ctrl(27, K_SYN, c);
+    cmd(27, 2);
+    expect_evt(27, CLOSED, C_COMMAND);
+    expect_clear(27);
+    cfg_ses_nexthop_static[27] = 1'b0;
+    cmd(27, 1);
+    expect_evt(27, ARP_WAIT, C_COMMAND);
+    expect_ctrl(27, K_ARP_REQ, c);
+    cmd(27, 2);
+    expect_evt(27, CLOSED, C_COMMAND);
+    expect_clear(27);
+    expect_quiet(27, 4000);
+
+    $display("con: peer FIN while draining, abort in TIME_WAIT, FIN give-up");
+    set_session(28, 56, 4, 1);
+    open_static(28, 1, 1460, 1, 4, iss_v);
+    trx_evt(28, 4, 0, 0, 0, 0, 0, 0, 0);  // challenge ACK, no state change
+    drain_ok(28, 0);
+    cmd(28, 2);
+    expect_evt(28, DRAINING, C_COMMAND);
+    trx_evt(28, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    expect_quiet(28, 100);
+    drain_ok(28, 1);
+    expect_ctrl(28, K_FIN, c);
+    expect_evt(28, LAST_ACK, C_COMMAND);
+    trx_evt(28, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(28, CLOSED, C_PEER);
+    expect_clear(28);
+    open_static(28, 1, 1460, 1, 4, iss_v);
+    cmd(28, 2);
+    expect_evt(28, DRAINING, C_COMMAND);
+    expect_ctrl(28, K_FIN, c);
+    expect_evt(28, FIN_WAIT_1, C_COMMAND);
+    trx_evt(28, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(28, FIN_WAIT_2, C_PEER);
+    trx_evt(28, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(28, TIME_WAIT, C_PEER);
+    cmd(28, 3);
+    expect_evt(28, CLEARING, C_COMMAND);
+    expect_evt(28, CLOSED, C_COMMAND);
+    expect_clear(28);
+    check(ctrl_log.size() == 0, "no RST for an abort in TIME_WAIT");
+    open_static(28, 1, 1460, 1, 4, iss_v);
+    cmd(28, 2);
+    expect_evt(28, DRAINING, C_COMMAND);
+    expect_ctrl(28, K_FIN, c);
+    expect_evt(28, FIN_WAIT_1, C_COMMAND);
+    for (int r = 0; r < 3; r++) expect_ctrl(28, K_FIN, c, 20000);
+    expect_ctrl(28, K_RST, c, 40000);
+    expect_evt(28, CLEARING, C_TIMEOUT, 40000);
+    expect_evt(28, CLOSED, C_TIMEOUT);
+    expect_clear(28);
+
+    $display("con: reset in mid-traffic");
+    ready_random = 1;
+    set_session(30, 48, 4, 1);
+    set_session(31, 52, 4, 0);
+    cmd(30, 1);
+    cmd(31, 1);
+    repeat (30) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    check(con_state == '0 && !con_sch_ctrl_valid && !con_vrx_evt_valid,
+          "everything CLOSED in reset");
+    ctrl_log.delete();
+    evt_log.delete();
+    clear_log.delete();
+    irq_count = 0;
+    evt_count = 0;
+    // Command in the first cycle after the reset
+    rst_n = 1'b1;
+    csr_cmd_valid = 1'b1;
+    csr_cmd_session = 30;
+    csr_cmd_code = 1;
+    @(negedge clk);
+    csr_cmd_valid = 1'b0;
+    expect_evt(30, SYN_SENT, C_COMMAND);
+    expect_ctrl(30, K_SYN, c);
+    cmd(31, 1);
+    expect_evt(31, ARP_WAIT, C_COMMAND);
+    expect_ctrl(31, K_ARP_REQ, c);
+    cmd(30, 3);
+    cmd(31, 3);
+    expect_evt(30, CLOSED, C_COMMAND);
+    expect_evt(31, CLOSED, C_COMMAND);
+    repeat (50) @(negedge clk);
+    check(evt_log.size() == 0, "no event left over");
+    check(irq_count == evt_count, $sformatf(
+          "one interrupt per event (%0d, %0d)", irq_count, evt_count));
+
+    $display("con: %0d passed, %0d failed", passed, failed);
+    running = 1'b0;
+  end
+
+  // Watchdog
+  initial begin
+    int waited;
+    waited = 0;
+    while (running && waited < 4000) begin
+      #1000;
+      waited++;
+    end
+    if (running) begin
+      $display("con: timeout");
+      $display("con: %0d passed, %0d failed", passed, failed + 1);
+      running = 1'b0;
+    end
+  end
+
+endmodule

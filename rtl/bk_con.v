@@ -1,0 +1,844 @@
+// Connection state machines
+
+module bk_con (
+    input  wire          clk,
+    input  wire          rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Timers use 48 bits of the clock, about three days, compared modulo 2^48
+    input  wire [  63:0] time_clock_ns,
+    // verilator lint_on UNUSEDSIGNAL
+    // commands and settings from bk_csr
+    input  wire          csr_cmd_valid,
+    input  wire [   5:0] csr_cmd_session,
+    input  wire [   2:0] csr_cmd_code,
+    // verilator lint_off UNUSEDSIGNAL
+    // The station MAC of ARP frames is filled in by bk_tx
+    input  wire [  47:0] cfg_mac_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire [  31:0] cfg_ip_addr,
+    input  wire [2047:0] cfg_ses_remote_ip,
+    input  wire [1023:0] cfg_ses_local_port,
+    input  wire [1023:0] cfg_ses_remote_port,
+    input  wire [3071:0] cfg_ses_nexthop_mac,
+    input  wire [  63:0] cfg_ses_nexthop_static,
+    input  wire [ 895:0] cfg_ses_mss_cap,
+    input  wire [ 255:0] cfg_ses_rcv_wscale,
+    input  wire [ 383:0] cfg_ses_part_base,
+    input  wire [ 447:0] cfg_ses_part_size,
+    input  wire [  63:0] cfg_ses_ka_en,
+    input  wire [1791:0] cfg_ses_ka_idle_us,
+    input  wire [ 255:0] cfg_ses_ka_count,
+    input  wire [ 127:0] cfg_iss_key,
+    input  wire [  31:0] cfg_syn_rto_ns,
+    input  wire [   3:0] cfg_syn_retries,
+    input  wire [   3:0] cfg_arp_retries,
+    input  wire [  31:0] cfg_time_wait_ns,
+    input  wire [  31:0] cfg_arp_timeout_ns,
+    // published session state
+    output wire [ 255:0] con_state,
+    output wire [  63:0] con_gen,
+    output wire [ 895:0] con_mss,
+    output wire [ 255:0] con_snd_wscale,
+    output wire [ 255:0] con_rcv_wscale,
+    output wire [3071:0] con_nexthop_mac,
+    output reg           con_init_valid,
+    output reg  [   5:0] con_init_session,
+    output reg  [  31:0] con_init_iss1,
+    output reg  [  31:0] con_init_irs1,
+    output reg  [  15:0] con_init_snd_wnd,
+    output reg           con_clear_valid,
+    output reg  [   5:0] con_clear_session,
+    // order path
+    output wire [  63:0] con_ing_accept,
+    input  wire [  63:0] ing_con_idle,
+    input  wire [  63:0] bat_con_empty,
+    input  wire [  63:0] sch_con_busy,
+    input  wire [  63:0] sch_con_drained,
+    // control frames
+    output wire          con_sch_ctrl_valid,
+    input  wire          sch_con_ctrl_ready,
+    output wire [   5:0] con_sch_ctrl_session,
+    output wire [   2:0] con_sch_ctrl_kind,
+    output wire [  31:0] con_sch_ctrl_seq,
+    output wire          con_sch_ctrl_seq_set,
+    output wire [  31:0] con_sch_ctrl_ack,
+    output wire [  47:0] con_sch_ctrl_arp_mac,
+    output wire [  31:0] con_sch_ctrl_arp_ip,
+    // receive side
+    input  wire          trx_con_evt_valid,
+    input  wire [   5:0] trx_con_evt_session,
+    input  wire [   2:0] trx_con_evt_code,
+    input  wire [  31:0] trx_con_evt_seq,
+    input  wire [  31:0] trx_con_evt_ack,
+    input  wire [  15:0] trx_con_evt_wnd,
+    input  wire [  15:0] trx_con_evt_mss,
+    input  wire          trx_con_evt_mss_ok,
+    input  wire [   3:0] trx_con_evt_wscale,
+    input  wire          trx_con_evt_wscale_ok,
+    input  wire          trx_con_rx_valid,
+    input  wire [   5:0] trx_con_rx_session,
+    input  wire [2047:0] trx_rcv_nxt,
+    input  wire          rxp_con_arp_valid,
+    input  wire [   1:0] rxp_con_arp_op,
+    input  wire [  47:0] rxp_con_arp_sha,
+    input  wire [  31:0] rxp_con_arp_spa,
+    input  wire [  31:0] rxp_con_arp_tpa,
+    input  wire          rtx_con_giveup_valid,
+    input  wire [   5:0] rtx_con_giveup_session,
+    input  wire          vrx_con_bad_valid,
+    input  wire [   5:0] vrx_con_bad_session,
+    // session events
+    output wire          con_vrx_evt_valid,
+    input  wire          vrx_con_evt_ready,
+    output wire [   5:0] con_vrx_evt_session,
+    output wire [   3:0] con_vrx_evt_state,
+    output wire [   3:0] con_vrx_evt_cause,
+    output reg           con_irq_valid,
+    output reg  [   5:0] con_irq_session
+);
+
+  `include "bk_defs.vh"
+  `include "bk_con_defs.vh"
+
+  integer s;
+
+  // Run enable, low in reset
+  reg con_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      con_run_q <= 1'b0;
+    end else begin
+      con_run_q <= 1'b1;
+    end
+  end
+
+  // Per-session state
+
+  reg [3:0] state_q[0:BK_SESSIONS-1];
+  reg [3:0] cause_q[0:BK_SESSIONS-1];
+  reg [3:0] retry_q[0:BK_SESSIONS-1];
+  reg [13:0] mss_q[0:BK_SESSIONS-1];
+  reg [3:0] snd_wscale_q[0:BK_SESSIONS-1];
+  reg [3:0] rcv_wscale_q[0:BK_SESSIONS-1];
+  reg [47:0] nexthop_q[0:BK_SESSIONS-1];
+  reg [31:0] iss_q[0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] gen_q;
+  reg [BK_SESSIONS-1:0] peer_fin_q;
+  reg [BK_SESSIONS-1:0] activity_q;
+  reg [BK_SESSIONS-1:0] giveup_pend_q;
+  reg [BK_SESSIONS-1:0] bad_pend_q;
+  reg [BK_SESSIONS-1:0] resolved_pend_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_publish
+      assign con_state[g*4+:4] = state_q[g];
+      assign con_mss[g*14+:14] = mss_q[g];
+      assign con_snd_wscale[g*4+:4] = snd_wscale_q[g];
+      assign con_rcv_wscale[g*4+:4] = rcv_wscale_q[g];
+      assign con_nexthop_mac[g*48+:48] = nexthop_q[g];
+      assign con_ing_accept[g] = (state_q[g] == BK_ST_ESTABLISHED);
+    end
+  endgenerate
+
+  assign con_gen = gen_q;
+
+  // Conditions that a session waits on
+  reg [BK_SESSIONS-1:0] fin_ready;
+  reg [BK_SESSIONS-1:0] clear_ready;
+  reg [BK_SESSIONS-1:0] part_active;
+  reg [BK_SESSIONS-1:0] part_overlap;
+
+  // Input queues
+
+  wire [CON_CMD_ENTRY_W-1:0] cmd_head;
+  wire cmd_empty;
+  wire cmd_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Status read only by the bound checker
+  wire cmd_full;
+  wire [CON_CMD_PTR_W:0] cmd_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bk_con_fifo #(
+      .WIDTH(CON_CMD_ENTRY_W),
+      .DEPTH(CON_CMD_DEPTH),
+      .PTR_W(CON_CMD_PTR_W)
+  ) u_cmd_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (csr_cmd_valid),
+      .fifo_wdata({csr_cmd_session, csr_cmd_code}),
+      .fifo_pop  (cmd_pop),
+      .fifo_rdata(cmd_head),
+      .fifo_empty(cmd_empty),
+      .fifo_full (cmd_full),
+      .fifo_count(cmd_count)
+  );
+
+  wire [CON_TRX_ENTRY_W-1:0] trx_head;
+  wire trx_empty;
+  wire trx_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // Status read only by the bound checker
+  wire trx_full;
+  wire [CON_TRX_PTR_W:0] trx_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bk_con_fifo #(
+      .WIDTH(CON_TRX_ENTRY_W),
+      .DEPTH(CON_TRX_DEPTH),
+      .PTR_W(CON_TRX_PTR_W)
+  ) u_trx_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(trx_con_evt_valid),
+      .fifo_wdata({
+        trx_con_evt_session,
+        trx_con_evt_code,
+        trx_con_evt_seq,
+        trx_con_evt_ack,
+        trx_con_evt_wnd,
+        trx_con_evt_mss,
+        trx_con_evt_mss_ok,
+        trx_con_evt_wscale,
+        trx_con_evt_wscale_ok
+      }),
+      .fifo_pop(trx_pop),
+      .fifo_rdata(trx_head),
+      .fifo_empty(trx_empty),
+      .fifo_full(trx_full),
+      .fifo_count(trx_count)
+  );
+
+  wire [5:0] cmd_head_session = cmd_head[8:3];
+  wire [2:0] cmd_head_code = cmd_head[2:0];
+  wire [5:0] trx_head_session = trx_head[110:105];
+
+  // ARP frames: replies resolve, requests for the station are answered
+  reg arp_valid_q;
+  reg [1:0] arp_op_q;
+  reg [47:0] arp_sha_q;
+  reg [31:0] arp_spa_q;
+  reg [31:0] arp_tpa_q;
+  reg reply_pend_q;
+  reg [47:0] reply_mac_q;
+  reg [31:0] reply_ip_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arp_valid_q <= 1'b0;
+      arp_op_q <= 2'd0;
+      arp_sha_q <= 48'd0;
+      arp_spa_q <= 32'd0;
+      arp_tpa_q <= 32'd0;
+    end else begin
+      arp_valid_q <= rxp_con_arp_valid;
+      arp_op_q <= rxp_con_arp_op;
+      arp_sha_q <= rxp_con_arp_sha;
+      arp_spa_q <= rxp_con_arp_spa;
+      arp_tpa_q <= rxp_con_arp_tpa;
+    end
+  end
+
+  wire arp_request_hit = arp_valid_q && (arp_op_q == CON_ARP_REQUEST) && (arp_tpa_q == cfg_ip_addr);
+  wire arp_reply_seen = arp_valid_q && (arp_op_q == CON_ARP_REPLY);
+
+  // Timers
+
+  wire tm_valid_q;
+  wire [5:0] tm_session_q;
+  wire [CON_TAG_W-1:0] tm_tag_q;
+  wire tm_take;
+  wire [BK_SESSIONS-1:0] timer_on;
+  wire [BK_SESSIONS*CON_TAG_W-1:0] timer_tag;
+
+  // Work item selection
+
+  // ISS ready for the open in progress
+  wire hash_done;
+  wire [5:0] hash_done_session;
+  wire [31:0] hash_iss;
+  reg iss_valid_q;
+  reg [5:0] iss_session_q;
+  reg open_busy_q;
+
+  // Execute stage
+  reg ex_valid_q;
+  reg [CON_SRC_W-1:0] ex_src_q;
+  reg [5:0] ex_session_q;
+  reg [2:0] ex_code_q;
+  reg [31:0] ex_ack_q;
+  reg [31:0] ex_ack_m1_q;
+  reg [31:0] ex_irs1_q;
+  reg [15:0] ex_wnd_q;
+  reg [15:0] ex_mss_q;
+  reg ex_mss_ok_q;
+  reg [3:0] ex_wscale_q;
+  reg ex_wscale_ok_q;
+  reg [CON_TAG_W-1:0] ex_tag_q;
+
+  // Output queue room for the item in execution and the new one
+  wire [CON_CTRL_PTR_W:0] ctrl_count;
+  wire [CON_EVQ_PTR_W:0] evq_count;
+  reg wb_valid_q;
+  reg [5:0] wb_session_q;
+  wire [1:0] in_flight = {1'b0, ex_valid_q} + {1'b0, wb_valid_q};
+  wire [CON_CTRL_PTR_W:0] ctrl_claim = ctrl_count + {{(CON_CTRL_PTR_W - 1) {1'b0}}, in_flight};
+  wire [CON_EVQ_PTR_W:0] evq_claim = evq_count + {{(CON_EVQ_PTR_W - 1) {1'b0}}, in_flight};
+  wire sel_room = (ctrl_claim < CON_CTRL_FULL) && (evq_claim < CON_EVQ_FULL);
+
+  // Keep the sessions in execute and write-back out of the picks
+  wire [BK_SESSIONS-1:0] ex_onehot = {{(BK_SESSIONS - 1) {1'b0}}, ex_valid_q} << ex_session_q;
+  wire [BK_SESSIONS-1:0] wb_onehot = {{(BK_SESSIONS - 1) {1'b0}}, wb_valid_q} << wb_session_q;
+  wire [BK_SESSIONS-1:0] ex_mask = ~(ex_onehot | wb_onehot);
+  wire [BK_SESSIONS-1:0] giveup_cand = giveup_pend_q & ex_mask;
+  wire [BK_SESSIONS-1:0] bad_cand = bad_pend_q & ex_mask;
+  wire [BK_SESSIONS-1:0] resolved_cand = resolved_pend_q & ex_mask;
+  wire [BK_SESSIONS-1:0] clear_cand = clear_ready & ex_mask;
+  wire [BK_SESSIONS-1:0] fin_cand = fin_ready & ex_mask;
+
+  function [6:0] first_set;
+    input [BK_SESSIONS-1:0] vector;
+    integer k;
+    begin
+      first_set = 7'd0;
+      for (k = BK_SESSIONS - 1; k >= 0; k = k - 1) begin
+        if (vector[k]) begin
+          first_set = {1'b1, k[5:0]};
+        end
+      end
+    end
+  endfunction
+
+  wire [6:0] giveup_pick = first_set(giveup_cand);
+  wire [6:0] bad_pick = first_set(bad_cand);
+  wire [6:0] resolved_pick = first_set(resolved_cand);
+  wire [6:0] clear_pick = first_set(clear_cand);
+  wire [6:0] fin_pick = first_set(fin_cand);
+
+  wire cmd_ok = !cmd_empty && !open_busy_q && ex_mask[cmd_head_session];
+  wire trx_ok = !trx_empty && ex_mask[trx_head_session];
+  wire tm_ok = tm_valid_q && ex_mask[tm_session_q];
+
+  reg sel_valid;
+  reg [CON_SRC_W-1:0] sel_src;
+  reg [5:0] sel_session;
+
+  always @(*) begin
+    sel_valid   = con_run_q && sel_room;
+    sel_src     = CON_SRC_ARP_REPLY;
+    sel_session = 6'd0;
+    if (iss_valid_q) begin
+      sel_src = CON_SRC_ISS;
+      sel_session = iss_session_q;
+    end else if (cmd_ok) begin
+      sel_src = CON_SRC_CMD;
+      sel_session = cmd_head_session;
+    end else if (trx_ok) begin
+      sel_src = CON_SRC_TRX;
+      sel_session = trx_head_session;
+    end else if (giveup_pick[6]) begin
+      sel_src = CON_SRC_GIVEUP;
+      sel_session = giveup_pick[5:0];
+    end else if (bad_pick[6]) begin
+      sel_src = CON_SRC_BAD;
+      sel_session = bad_pick[5:0];
+    end else if (resolved_pick[6]) begin
+      sel_src = CON_SRC_RESOLVED;
+      sel_session = resolved_pick[5:0];
+    end else if (clear_pick[6]) begin
+      sel_src = CON_SRC_CLEAR;
+      sel_session = clear_pick[5:0];
+    end else if (fin_pick[6]) begin
+      sel_src = CON_SRC_FIN;
+      sel_session = fin_pick[5:0];
+    end else if (tm_ok) begin
+      sel_src = CON_SRC_TIMER;
+      sel_session = tm_session_q;
+    end else if (!reply_pend_q) begin
+      sel_valid = 1'b0;
+    end
+  end
+
+  wire sel_fire = sel_valid;
+  assign cmd_pop = sel_fire && (sel_src == CON_SRC_CMD);
+  assign trx_pop = sel_fire && (sel_src == CON_SRC_TRX);
+  assign tm_take = sel_fire && (sel_src == CON_SRC_TIMER);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_valid_q <= 1'b0;
+      ex_src_q <= CON_SRC_ISS;
+      ex_session_q <= 6'd0;
+      ex_code_q <= 3'd0;
+      ex_ack_q <= 32'd0;
+      ex_ack_m1_q <= 32'd0;
+      ex_irs1_q <= 32'd0;
+      ex_wnd_q <= 16'd0;
+      ex_mss_q <= 16'd0;
+      ex_mss_ok_q <= 1'b0;
+      ex_wscale_q <= 4'd0;
+      ex_wscale_ok_q <= 1'b0;
+      ex_tag_q <= {CON_TAG_W{1'b0}};
+    end else begin
+      ex_valid_q <= sel_fire;
+      ex_src_q <= sel_src;
+      ex_session_q <= sel_session;
+      ex_code_q <= (sel_src == CON_SRC_CMD) ? cmd_head_code : trx_head[104:102];
+      ex_ack_q <= trx_head[69:38];
+      ex_ack_m1_q <= trx_head[69:38] - 32'd1;
+      ex_irs1_q <= trx_head[101:70] + 32'd1;
+      ex_wnd_q <= trx_head[37:22];
+      ex_mss_q <= trx_head[21:6];
+      ex_mss_ok_q <= trx_head[5];
+      ex_wscale_q <= trx_head[4:1];
+      ex_wscale_ok_q <= trx_head[0];
+      ex_tag_q <= tm_tag_q;
+    end
+  end
+
+  // Execute: one item on one session
+
+  wire [5:0] xs = ex_session_q;
+  wire [3:0] ex_state = state_q[xs];
+  wire [3:0] ex_retry = retry_q[xs];
+  wire [31:0] ex_iss = iss_q[xs];
+  wire [13:0] ex_mss_cap = cfg_ses_mss_cap[xs*14+:14];
+  wire [31:0] ex_rcv_nxt = trx_rcv_nxt[xs*32+:32];
+  wire ex_static = cfg_ses_nexthop_static[xs];
+  wire [5:0] ex_part_base = cfg_ses_part_base[xs*6+:6];
+  wire [6:0] ex_part_size = cfg_ses_part_size[xs*7+:7];
+  wire [6:0] ex_part_end = {1'b0, ex_part_base} + ex_part_size;
+  wire ex_remote_ok = (cfg_ses_remote_ip[xs*32+:32] != 32'd0);
+  wire ex_timer_live = timer_on[xs] && (timer_tag[xs*CON_TAG_W+:CON_TAG_W] == ex_tag_q);
+
+  // Partition overlap against every open session
+  always @(*) begin
+    for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+      part_active[s] = (state_q[s] != BK_ST_CLOSED) && (s[5:0] != xs);
+      part_overlap[s] = part_active[s] &&
+          ({1'b0, ex_part_base} < ({1'b0, cfg_ses_part_base[s*6+:6]} + cfg_ses_part_size[s*7+:7])) &&
+          ({1'b0, cfg_ses_part_base[s*6+:6]} < ex_part_end);
+      fin_ready[s] = (state_q[s] == BK_ST_DRAINING) && ing_con_idle[s] && bat_con_empty[s] &&
+          sch_con_drained[s];
+      clear_ready[s] = (state_q[s] == BK_ST_CLEARING) && ing_con_idle[s] && !sch_con_busy[s];
+    end
+  end
+
+  wire ex_part_ok = (ex_part_size != 7'd0) && (ex_part_end <= CON_PART_UNITS) && !(|part_overlap);
+
+  // Negotiated values from the SYN-ACK
+  wire [15:0] ex_peer_mss = ex_mss_ok_q ? ex_mss_q : CON_DEFAULT_MSS;
+  wire [13:0] ex_mss_new = ({2'd0, ex_mss_cap} < ex_peer_mss) ? ex_mss_cap : ex_peer_mss[13:0];
+  wire [3:0] ex_peer_wscale = (ex_wscale_q > CON_MAX_WSCALE) ? CON_MAX_WSCALE : ex_wscale_q;
+
+
+  // Decisions of the item
+  wire [3:0] nx_state;
+  wire [3:0] nx_cause;
+  wire [3:0] nx_retry;
+  wire nx_refused;
+  wire nx_ctrl;
+  wire [2:0] nx_ctrl_kind;
+  wire [31:0] nx_ctrl_seq;
+  wire nx_ctrl_seq_set;
+  wire [31:0] nx_ctrl_ack;
+  wire nx_arm;
+  wire [1:0] nx_dur;
+  wire nx_stop;
+  wire nx_clear;
+  wire nx_init;
+  wire nx_hash;
+  wire nx_open_done;
+  wire nx_peer_fin;
+  wire nx_activity_clear;
+
+  bk_con_next u_next (
+      .ex_src_q(ex_src_q),
+      .ex_code_q(ex_code_q),
+      .ex_state(ex_state),
+      .ex_retry(ex_retry),
+      .ex_cause(cause_q[xs]),
+      .ex_peer_fin(peer_fin_q[xs]),
+      .ex_activity(activity_q[xs]),
+      .ex_ka_en(cfg_ses_ka_en[xs]),
+      .ex_ka_count(cfg_ses_ka_count[xs*4+:4]),
+      .cfg_arp_retries(cfg_arp_retries),
+      .cfg_syn_retries(cfg_syn_retries),
+      .ex_ack_q(ex_ack_q),
+      .ex_ack_m1_q(ex_ack_m1_q),
+      .ex_irs1_q(ex_irs1_q),
+      .ex_iss(ex_iss),
+      .ex_rcv_nxt(ex_rcv_nxt),
+      .ex_part_ok(ex_part_ok),
+      .ex_remote_ok(ex_remote_ok),
+      .ex_static(ex_static),
+      .ex_timer_live(ex_timer_live),
+      .ex_idle(ing_con_idle[xs]),
+      .ex_empty(bat_con_empty[xs]),
+      .ex_drained(sch_con_drained[xs]),
+      .ex_busy(sch_con_busy[xs]),
+      .nx_state(nx_state),
+      .nx_cause(nx_cause),
+      .nx_retry(nx_retry),
+      .nx_refused(nx_refused),
+      .nx_ctrl(nx_ctrl),
+      .nx_ctrl_kind(nx_ctrl_kind),
+      .nx_ctrl_seq(nx_ctrl_seq),
+      .nx_ctrl_seq_set(nx_ctrl_seq_set),
+      .nx_ctrl_ack(nx_ctrl_ack),
+      .nx_arm(nx_arm),
+      .nx_dur(nx_dur),
+      .nx_stop(nx_stop),
+      .nx_clear(nx_clear),
+      .nx_init(nx_init),
+      .nx_hash(nx_hash),
+      .nx_open_done(nx_open_done),
+      .nx_peer_fin(nx_peer_fin),
+      .nx_activity_clear(nx_activity_clear)
+  );
+
+  wire ex_changed = ex_valid_q && (nx_state != ex_state);
+  wire ex_event = ex_changed || (ex_valid_q && nx_refused);
+  wire [47:0] ex_arp_mac = (ex_src_q == CON_SRC_ARP_REPLY) ? reply_mac_q : 48'd0;
+  wire [31:0] ex_arp_ip = (ex_src_q == CON_SRC_ARP_REPLY) ? reply_ip_q : cfg_ses_remote_ip[xs*32+:32];
+
+  // Write-back stage. The results of the item are applied a cycle later, so
+  // that the session decode and its fanout have a cycle of their own.
+  reg [3:0] wb_state_q;
+  reg [3:0] wb_cause_q;
+  reg [3:0] wb_retry_q;
+  reg wb_peer_fin_q;
+  reg wb_gen_flip_q;
+  reg wb_activity_clear_q;
+  reg wb_init_q;
+  reg [13:0] wb_mss_q;
+  reg [3:0] wb_snd_wscale_q;
+  reg [3:0] wb_rcv_wscale_q;
+  reg [31:0] wb_iss1_q;
+  reg [31:0] wb_irs1_q;
+  reg [15:0] wb_wnd_q;
+  reg wb_hash_q;
+  reg wb_open_cmd_q;
+  reg wb_open_done_q;
+  reg wb_static_q;
+  reg wb_clear_q;
+  reg wb_event_q;
+  reg [3:0] wb_ev_state_q;
+  reg [3:0] wb_ev_cause_q;
+  reg wb_ctrl_q;
+  reg [CON_CTRL_ENTRY_W-1:0] wb_ctrl_entry_q;
+  reg wb_clear_check_q;
+  reg wb_tmr_q;
+  reg wb_arm_q;
+  reg [1:0] wb_dur_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_valid_q <= 1'b0;
+      wb_session_q <= 6'd0;
+      wb_state_q <= BK_ST_CLOSED;
+      wb_cause_q <= BK_CAUSE_COMMAND;
+      wb_retry_q <= 4'd0;
+      wb_peer_fin_q <= 1'b0;
+      wb_gen_flip_q <= 1'b0;
+      wb_activity_clear_q <= 1'b0;
+      wb_init_q <= 1'b0;
+      wb_mss_q <= 14'd0;
+      wb_snd_wscale_q <= 4'd0;
+      wb_rcv_wscale_q <= 4'd0;
+      wb_iss1_q <= 32'd0;
+      wb_irs1_q <= 32'd0;
+      wb_wnd_q <= 16'd0;
+      wb_hash_q <= 1'b0;
+      wb_open_cmd_q <= 1'b0;
+      wb_open_done_q <= 1'b0;
+      wb_static_q <= 1'b0;
+      wb_clear_q <= 1'b0;
+      wb_event_q <= 1'b0;
+      wb_ev_state_q <= BK_ST_CLOSED;
+      wb_ev_cause_q <= BK_CAUSE_COMMAND;
+      wb_ctrl_q <= 1'b0;
+      wb_ctrl_entry_q <= {CON_CTRL_ENTRY_W{1'b0}};
+      wb_clear_check_q <= 1'b0;
+      wb_tmr_q <= 1'b0;
+      wb_arm_q <= 1'b0;
+      wb_dur_q <= CON_DUR_SYN;
+    end else begin
+      wb_valid_q <= ex_valid_q;
+      wb_session_q <= xs;
+      wb_state_q <= nx_state;
+      wb_cause_q <= nx_cause;
+      wb_retry_q <= nx_retry;
+      wb_peer_fin_q <= nx_peer_fin;
+      wb_gen_flip_q <= (ex_state == BK_ST_ESTABLISHED) && (nx_state != BK_ST_ESTABLISHED);
+      wb_activity_clear_q <= nx_activity_clear;
+      wb_init_q <= ex_valid_q && nx_init;
+      wb_mss_q <= ex_mss_new;
+      wb_snd_wscale_q <= ex_wscale_ok_q ? ex_peer_wscale : 4'd0;
+      wb_rcv_wscale_q <= ex_wscale_ok_q ? cfg_ses_rcv_wscale[xs*4+:4] : 4'd0;
+      wb_iss1_q <= ex_ack_q;
+      wb_irs1_q <= ex_irs1_q;
+      wb_wnd_q <= ex_wnd_q;
+      wb_hash_q <= ex_valid_q && nx_hash;
+      wb_open_cmd_q <= ex_valid_q && (ex_src_q == CON_SRC_CMD) && (ex_code_q == BK_CMD_OPEN);
+      wb_open_done_q <= ex_valid_q && nx_open_done;
+      wb_static_q <= ex_static;
+      wb_clear_q <= ex_valid_q && nx_clear;
+      wb_event_q <= ex_event;
+      wb_ev_state_q <= nx_refused ? BK_ST_CLOSED : nx_state;
+      wb_ev_cause_q <= nx_refused ? CON_CAUSE_REFUSED : nx_cause;
+      wb_ctrl_q <= ex_valid_q && nx_ctrl;
+      wb_ctrl_entry_q <= {
+        xs, nx_ctrl_kind, nx_ctrl_seq, nx_ctrl_seq_set, nx_ctrl_ack, ex_arp_mac, ex_arp_ip
+      };
+      wb_clear_check_q <= ex_valid_q && (ex_src_q == CON_SRC_CLEAR);
+      wb_tmr_q <= ex_valid_q && (nx_arm || nx_stop);
+      wb_arm_q <= nx_arm;
+      wb_dur_q <= nx_dur;
+    end
+  end
+
+  wire [5:0] ws = wb_session_q;
+
+  // Check the order path once more at write-back, because a frame granted in
+  // the execute cycle must still hold the clear
+  wire wb_cancel = wb_clear_check_q && !(ing_con_idle[ws] && !sch_con_busy[ws]);
+  wire wb_go = wb_valid_q && !wb_cancel;
+
+  // Output queues
+
+  wire [CON_CTRL_ENTRY_W-1:0] ctrl_head;
+  wire ctrl_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  // Status read only by the bound checker
+  wire ctrl_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bk_con_fifo #(
+      .WIDTH(CON_CTRL_ENTRY_W),
+      .DEPTH(CON_CTRL_DEPTH),
+      .PTR_W(CON_CTRL_PTR_W)
+  ) u_ctrl_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(wb_ctrl_q),
+      .fifo_wdata(wb_ctrl_entry_q),
+      .fifo_pop(con_sch_ctrl_valid && sch_con_ctrl_ready),
+      .fifo_rdata(ctrl_head),
+      .fifo_empty(ctrl_empty),
+      .fifo_full(ctrl_full),
+      .fifo_count(ctrl_count)
+  );
+
+  assign con_sch_ctrl_valid = con_run_q && !ctrl_empty;
+  assign con_sch_ctrl_session = ctrl_head[153:148];
+  assign con_sch_ctrl_kind = ctrl_head[147:145];
+  assign con_sch_ctrl_seq = ctrl_head[144:113];
+  assign con_sch_ctrl_seq_set = ctrl_head[112];
+  assign con_sch_ctrl_ack = ctrl_head[111:80];
+  assign con_sch_ctrl_arp_mac = ctrl_head[79:32];
+  assign con_sch_ctrl_arp_ip = ctrl_head[31:0];
+
+  wire [CON_EVQ_ENTRY_W-1:0] evq_head;
+  wire evq_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  // Status read only by the bound checker
+  wire evq_full;
+  // verilator lint_on UNUSEDSIGNAL
+
+  bk_con_fifo #(
+      .WIDTH(CON_EVQ_ENTRY_W),
+      .DEPTH(CON_EVQ_DEPTH),
+      .PTR_W(CON_EVQ_PTR_W)
+  ) u_evq_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (wb_event_q && !wb_cancel),
+      .fifo_wdata({ws, wb_ev_state_q, wb_ev_cause_q}),
+      .fifo_pop  (con_vrx_evt_valid && vrx_con_evt_ready),
+      .fifo_rdata(evq_head),
+      .fifo_empty(evq_empty),
+      .fifo_full (evq_full),
+      .fifo_count(evq_count)
+  );
+
+  assign con_vrx_evt_valid   = con_run_q && !evq_empty;
+  assign con_vrx_evt_session = evq_head[13:8];
+  assign con_vrx_evt_state   = evq_head[7:4];
+  assign con_vrx_evt_cause   = evq_head[3:0];
+
+  // ISS
+
+  bk_con_hash u_hash (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hash_start       (wb_hash_q),
+      .hash_session     (ws),
+      .hash_remote_ip   (cfg_ses_remote_ip[ws*32+:32]),
+      .hash_local_ip    (cfg_ip_addr),
+      .hash_local_port  (cfg_ses_local_port[ws*16+:16]),
+      .hash_remote_port (cfg_ses_remote_port[ws*16+:16]),
+      .hash_key         (cfg_iss_key),
+      .hash_tick        (time_clock_ns[43:12]),
+      .hash_done        (hash_done),
+      .hash_done_session(hash_done_session),
+      .hash_iss         (hash_iss)
+  );
+
+  bk_con_timer u_timer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tmr_now_ns        (time_clock_ns[CON_DL_W-1:0]),
+      .cfg_syn_rto_ns    (cfg_syn_rto_ns),
+      .cfg_arp_timeout_ns(cfg_arp_timeout_ns),
+      .cfg_time_wait_ns  (cfg_time_wait_ns),
+      .cfg_ses_ka_idle_us(cfg_ses_ka_idle_us),
+      .tmr_set_valid     (wb_tmr_q),
+      .tmr_set_session   (ws),
+      .tmr_set_arm       (wb_arm_q),
+      .tmr_set_dur       (wb_dur_q),
+      .tmr_set_retry     (wb_retry_q),
+      .tmr_exp_valid     (tm_valid_q),
+      .tmr_exp_session   (tm_session_q),
+      .tmr_exp_tag       (tm_tag_q),
+      .tmr_exp_take      (tm_take),
+      .tmr_on            (timer_on),
+      .tmr_tag           (timer_tag)
+  );
+
+  // State update
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        state_q[s] <= BK_ST_CLOSED;
+        cause_q[s] <= BK_CAUSE_COMMAND;
+        retry_q[s] <= 4'd0;
+        mss_q[s] <= 14'd0;
+        snd_wscale_q[s] <= 4'd0;
+        rcv_wscale_q[s] <= 4'd0;
+        nexthop_q[s] <= 48'd0;
+        iss_q[s] <= 32'd0;
+      end
+      gen_q <= {BK_SESSIONS{1'b0}};
+      peer_fin_q <= {BK_SESSIONS{1'b0}};
+      activity_q <= {BK_SESSIONS{1'b0}};
+      giveup_pend_q <= {BK_SESSIONS{1'b0}};
+      bad_pend_q <= {BK_SESSIONS{1'b0}};
+      resolved_pend_q <= {BK_SESSIONS{1'b0}};
+      iss_valid_q <= 1'b0;
+      iss_session_q <= 6'd0;
+      open_busy_q <= 1'b0;
+      reply_pend_q <= 1'b0;
+      reply_mac_q <= 48'd0;
+      reply_ip_q <= 32'd0;
+      con_init_valid <= 1'b0;
+      con_init_session <= 6'd0;
+      con_init_iss1 <= 32'd0;
+      con_init_irs1 <= 32'd0;
+      con_init_snd_wnd <= 16'd0;
+      con_clear_valid <= 1'b0;
+      con_clear_session <= 6'd0;
+      con_irq_valid <= 1'b0;
+      con_irq_session <= 6'd0;
+    end else begin
+      con_init_valid  <= 1'b0;
+      con_clear_valid <= 1'b0;
+      con_irq_valid   <= 1'b0;
+
+      // Consumed picks; an open holds every later command until its ISS is ready
+      if (sel_fire && (sel_src == CON_SRC_CMD) && (cmd_head_code == BK_CMD_OPEN)) begin
+        open_busy_q <= 1'b1;
+      end
+      if (sel_fire) begin
+        case (sel_src)
+          CON_SRC_ISS: iss_valid_q <= 1'b0;
+          CON_SRC_GIVEUP: giveup_pend_q[sel_session] <= 1'b0;
+          CON_SRC_BAD: bad_pend_q[sel_session] <= 1'b0;
+          CON_SRC_RESOLVED: resolved_pend_q[sel_session] <= 1'b0;
+          CON_SRC_ARP_REPLY: reply_pend_q <= 1'b0;
+          default: ;
+        endcase
+      end
+
+      // Write back
+      if (wb_go) begin
+        state_q[ws] <= wb_state_q;
+        cause_q[ws] <= wb_cause_q;
+        retry_q[ws] <= wb_retry_q;
+        peer_fin_q[ws] <= wb_peer_fin_q;
+        if (wb_gen_flip_q) begin
+          gen_q[ws] <= ~gen_q[ws];
+        end
+        if (wb_activity_clear_q) begin
+          activity_q[ws] <= 1'b0;
+        end
+        if (wb_event_q) begin
+          con_irq_valid   <= 1'b1;
+          con_irq_session <= ws;
+        end
+      end
+      if (wb_init_q) begin
+        mss_q[ws] <= wb_mss_q;
+        snd_wscale_q[ws] <= wb_snd_wscale_q;
+        rcv_wscale_q[ws] <= wb_rcv_wscale_q;
+        con_init_valid <= 1'b1;
+        con_init_session <= ws;
+        con_init_iss1 <= wb_iss1_q;
+        con_init_irs1 <= wb_irs1_q;
+        con_init_snd_wnd <= wb_wnd_q;
+      end
+      if (wb_open_cmd_q && !wb_hash_q) begin
+        open_busy_q <= 1'b0;
+      end
+      if (wb_open_done_q) begin
+        open_busy_q <= 1'b0;
+        resolved_pend_q[ws] <= 1'b0;
+        if (wb_static_q) begin
+          nexthop_q[ws] <= cfg_ses_nexthop_mac[ws*48+:48];
+        end
+      end
+      if (wb_clear_q && !wb_cancel) begin
+        con_clear_valid   <= 1'b1;
+        con_clear_session <= ws;
+      end
+
+      // ISS ready
+      if (hash_done) begin
+        iss_q[hash_done_session] <= hash_iss;
+        iss_valid_q <= 1'b1;
+        iss_session_q <= hash_done_session;
+      end
+
+      // Events from other units
+      if (rtx_con_giveup_valid) begin
+        giveup_pend_q[rtx_con_giveup_session] <= 1'b1;
+      end
+      if (vrx_con_bad_valid) begin
+        bad_pend_q[vrx_con_bad_session] <= 1'b1;
+      end
+      if (trx_con_rx_valid) begin
+        activity_q[trx_con_rx_session] <= 1'b1;
+      end
+
+      // ARP
+      if (arp_request_hit) begin
+        reply_pend_q <= 1'b1;
+        reply_mac_q  <= arp_sha_q;
+        reply_ip_q   <= arp_spa_q;
+      end
+      if (arp_reply_seen) begin
+        for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+          if ((state_q[s] == BK_ST_ARP_WAIT) && (cfg_ses_remote_ip[s*32+:32] == arp_spa_q)) begin
+            resolved_pend_q[s] <= 1'b1;
+            nexthop_q[s] <= arp_sha_q;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

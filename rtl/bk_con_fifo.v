@@ -1,0 +1,48 @@
+// Small flop FIFO for bk_con
+
+module bk_con_fifo #(
+    parameter integer WIDTH = 8,
+    parameter integer DEPTH = 4,
+    parameter integer PTR_W = 2
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             fifo_push,
+    input  wire [WIDTH-1:0] fifo_wdata,
+    input  wire             fifo_pop,
+    output wire [WIDTH-1:0] fifo_rdata,
+    output wire             fifo_empty,
+    output wire             fifo_full,
+    output wire [  PTR_W:0] fifo_count
+);
+
+  reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+  reg [  PTR_W:0] wr_q;
+  reg [  PTR_W:0] rd_q;
+
+  assign fifo_count = wr_q - rd_q;
+  assign fifo_empty = (wr_q == rd_q);
+  assign fifo_full  = (fifo_count == DEPTH[PTR_W:0]);
+  assign fifo_rdata = mem_q[rd_q[PTR_W-1:0]];
+
+  always @(posedge clk) begin
+    if (fifo_push && !fifo_full) begin
+      mem_q[wr_q[PTR_W-1:0]] <= fifo_wdata;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q <= {(PTR_W + 1) {1'b0}};
+      rd_q <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      if (fifo_push && !fifo_full) begin
+        wr_q <= wr_q + 1'b1;
+      end
+      if (fifo_pop && !fifo_empty) begin
+        rd_q <= rd_q + 1'b1;
+      end
+    end
+  end
+
+endmodule

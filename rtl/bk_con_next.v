@@ -1,0 +1,359 @@
+// Next-state decisions of one bk_con work item
+
+module bk_con_next (
+    input  wire [ 3:0] ex_src_q,
+    input  wire [ 2:0] ex_code_q,
+    input  wire [ 3:0] ex_state,
+    input  wire [ 3:0] ex_retry,
+    input  wire [ 3:0] ex_cause,
+    input  wire        ex_peer_fin,
+    input  wire        ex_activity,
+    input  wire        ex_ka_en,
+    input  wire [ 3:0] ex_ka_count,
+    input  wire [ 3:0] cfg_arp_retries,
+    input  wire [ 3:0] cfg_syn_retries,
+    input  wire [31:0] ex_ack_q,
+    input  wire [31:0] ex_ack_m1_q,
+    input  wire [31:0] ex_irs1_q,
+    input  wire [31:0] ex_iss,
+    input  wire [31:0] ex_rcv_nxt,
+    input  wire        ex_part_ok,
+    input  wire        ex_remote_ok,
+    input  wire        ex_static,
+    input  wire        ex_timer_live,
+    input  wire        ex_idle,
+    input  wire        ex_empty,
+    input  wire        ex_drained,
+    input  wire        ex_busy,
+    output reg  [ 3:0] nx_state,
+    output reg  [ 3:0] nx_cause,
+    output reg  [ 3:0] nx_retry,
+    output reg         nx_refused,
+    output reg         nx_ctrl,
+    output reg  [ 2:0] nx_ctrl_kind,
+    output reg  [31:0] nx_ctrl_seq,
+    output reg         nx_ctrl_seq_set,
+    output reg  [31:0] nx_ctrl_ack,
+    output reg         nx_arm,
+    output reg  [ 1:0] nx_dur,
+    output reg         nx_stop,
+    output reg         nx_clear,
+    output reg         nx_init,
+    output reg         nx_hash,
+    output reg         nx_open_done,
+    output reg         nx_peer_fin,
+    output reg         nx_activity_clear
+);
+
+  `include "bk_defs.vh"
+  `include "bk_con_defs.vh"
+
+  // Synchronized states, and those that wait for our FIN to be acknowledged
+  wire ex_sync = (ex_state == BK_ST_ESTABLISHED) || (ex_state == BK_ST_DRAINING) ||
+      (ex_state == BK_ST_FIN_WAIT_1) || (ex_state == BK_ST_FIN_WAIT_2) ||
+      (ex_state == BK_ST_CLOSING) || (ex_state == BK_ST_CLOSE_WAIT) ||
+      (ex_state == BK_ST_LAST_ACK);
+  wire ex_fin_wait = (ex_state == BK_ST_FIN_WAIT_1) || (ex_state == BK_ST_CLOSING) ||
+      (ex_state == BK_ST_LAST_ACK);
+
+  // Reset of a synchronized session: RST, then clear once the order path is empty
+  task reset_session;
+    input [3:0] cause;
+    input [31:0] ack;
+    begin
+      nx_state = BK_ST_CLEARING;
+      nx_cause = cause;
+      nx_ctrl = 1'b1;
+      nx_ctrl_kind = BK_CTRL_RST;
+      nx_ctrl_ack = ack;
+      nx_stop = 1'b1;
+    end
+  endtask
+
+  task close_now;
+    input [3:0] cause;
+    begin
+      nx_state = BK_ST_CLOSED;
+      nx_cause = cause;
+      nx_clear = 1'b1;
+      nx_stop  = 1'b1;
+    end
+  endtask
+
+  always @(*) begin
+    nx_state = ex_state;
+    nx_cause = ex_cause;
+    nx_retry = ex_retry;
+    nx_refused = 1'b0;
+    nx_ctrl = 1'b0;
+    nx_ctrl_kind = BK_CTRL_SYN;
+    nx_ctrl_seq = 32'd0;
+    nx_ctrl_seq_set = 1'b0;
+    nx_ctrl_ack = 32'd0;
+    nx_arm = 1'b0;
+    nx_dur = CON_DUR_SYN;
+    nx_stop = 1'b0;
+    nx_clear = 1'b0;
+    nx_init = 1'b0;
+    nx_hash = 1'b0;
+    nx_open_done = 1'b0;
+    nx_peer_fin = ex_peer_fin;
+    nx_activity_clear = 1'b0;
+
+    case (ex_src_q)
+      CON_SRC_ISS: begin
+        nx_open_done = 1'b1;
+        nx_retry = 4'd0;
+        nx_cause = BK_CAUSE_COMMAND;
+        nx_peer_fin = 1'b0;
+        nx_ctrl = 1'b1;
+        nx_arm = 1'b1;
+        if (ex_static) begin
+          nx_state = BK_ST_SYN_SENT;
+          nx_ctrl_kind = BK_CTRL_SYN;
+          nx_ctrl_seq = ex_iss;
+          nx_ctrl_seq_set = 1'b1;
+          nx_dur = CON_DUR_SYN;
+        end else begin
+          nx_state = BK_ST_ARP_WAIT;
+          nx_ctrl_kind = BK_CTRL_ARP_REQ;
+          nx_dur = CON_DUR_ARP;
+        end
+      end
+
+      CON_SRC_CMD: begin
+        case (ex_code_q)
+          BK_CMD_OPEN: begin
+            if (ex_state == BK_ST_CLOSED) begin
+              if (ex_part_ok && ex_remote_ok) begin
+                nx_hash = 1'b1;
+              end else begin
+                nx_refused = 1'b1;
+              end
+            end
+          end
+          BK_CMD_CLOSE: begin
+            if ((ex_state == BK_ST_ESTABLISHED) || (ex_state == BK_ST_CLOSE_WAIT)) begin
+              nx_state = BK_ST_DRAINING;
+              nx_cause = BK_CAUSE_COMMAND;
+              nx_stop  = 1'b1;
+            end else if ((ex_state == BK_ST_ARP_WAIT) || (ex_state == BK_ST_SYN_SENT)) begin
+              close_now(BK_CAUSE_COMMAND);
+            end
+          end
+          BK_CMD_ABORT: begin
+            if (ex_sync) begin
+              reset_session(BK_CAUSE_COMMAND, ex_rcv_nxt);
+            end else if (ex_state == BK_ST_TIME_WAIT) begin
+              nx_state = BK_ST_CLEARING;
+              nx_cause = BK_CAUSE_COMMAND;
+              nx_stop  = 1'b1;
+            end else if ((ex_state == BK_ST_ARP_WAIT) || (ex_state == BK_ST_SYN_SENT)) begin
+              close_now(BK_CAUSE_COMMAND);
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      CON_SRC_TRX: begin
+        case (ex_code_q)
+          CON_EVT_SYN_ACK: begin
+            if (ex_state == BK_ST_SYN_SENT) begin
+              if (ex_ack_m1_q == ex_iss) begin
+                nx_state = BK_ST_ESTABLISHED;
+                nx_cause = BK_CAUSE_PEER;
+                nx_init = 1'b1;
+                nx_ctrl = 1'b1;
+                nx_ctrl_kind = BK_CTRL_ACK;
+                nx_ctrl_seq = ex_ack_q;
+                nx_ctrl_seq_set = 1'b1;
+                nx_ctrl_ack = ex_irs1_q;
+                nx_retry = 4'd0;
+                nx_arm = 1'b1;
+                nx_dur = CON_DUR_KEEPALIVE;
+                nx_activity_clear = 1'b1;
+              end else begin
+                // Unacceptable ACK in SYN-SENT (RFC 9293 section 3.10.7.3)
+                nx_ctrl = 1'b1;
+                nx_ctrl_kind = BK_CTRL_RST;
+                nx_ctrl_seq = ex_ack_q;
+                nx_ctrl_seq_set = 1'b1;
+              end
+            end
+          end
+          CON_EVT_RST: begin
+            if (ex_state == BK_ST_SYN_SENT) begin
+              if (ex_ack_m1_q == ex_iss) begin
+                close_now(BK_CAUSE_PEER_RESET);
+              end
+            end else if (ex_sync || (ex_state == BK_ST_TIME_WAIT)) begin
+              nx_state = BK_ST_CLEARING;
+              nx_cause = BK_CAUSE_PEER_RESET;
+              nx_stop  = 1'b1;
+            end
+          end
+          CON_EVT_FIN: begin
+            case (ex_state)
+              BK_ST_ESTABLISHED: begin
+                nx_state = BK_ST_CLOSE_WAIT;
+                nx_cause = BK_CAUSE_PEER;
+                nx_peer_fin = 1'b1;
+              end
+              BK_ST_DRAINING: nx_peer_fin = 1'b1;
+              BK_ST_FIN_WAIT_1: begin
+                nx_state = BK_ST_CLOSING;
+                nx_cause = BK_CAUSE_PEER;
+              end
+              BK_ST_FIN_WAIT_2: begin
+                nx_state = BK_ST_TIME_WAIT;
+                nx_cause = BK_CAUSE_PEER;
+                nx_arm   = 1'b1;
+                nx_dur   = CON_DUR_TIME_WAIT;
+              end
+              default: ;
+            endcase
+          end
+          CON_EVT_FIN_ACKED: begin
+            case (ex_state)
+              BK_ST_FIN_WAIT_1: begin
+                nx_state = BK_ST_FIN_WAIT_2;
+                nx_cause = BK_CAUSE_PEER;
+                nx_stop  = 1'b1;
+              end
+              BK_ST_CLOSING: begin
+                nx_state = BK_ST_TIME_WAIT;
+                nx_cause = BK_CAUSE_PEER;
+                nx_arm   = 1'b1;
+                nx_dur   = CON_DUR_TIME_WAIT;
+              end
+              BK_ST_LAST_ACK: close_now(BK_CAUSE_PEER);
+              default: ;
+            endcase
+          end
+          // Challenge ACKs are answered by bk_trx
+          CON_EVT_CHALLENGE: ;
+          default: ;
+        endcase
+      end
+
+      CON_SRC_GIVEUP: begin
+        if (ex_sync) begin
+          reset_session(BK_CAUSE_RTO_RETRIES, ex_rcv_nxt);
+        end
+      end
+
+      CON_SRC_BAD: begin
+        if (ex_sync) begin
+          reset_session(BK_CAUSE_BAD_LENGTH, ex_rcv_nxt);
+        end
+      end
+
+      CON_SRC_RESOLVED: begin
+        if (ex_state == BK_ST_ARP_WAIT) begin
+          nx_state = BK_ST_SYN_SENT;
+          nx_cause = BK_CAUSE_PEER;
+          nx_retry = 4'd0;
+          nx_ctrl = 1'b1;
+          nx_ctrl_kind = BK_CTRL_SYN;
+          nx_ctrl_seq = ex_iss;
+          nx_ctrl_seq_set = 1'b1;
+          nx_arm = 1'b1;
+          nx_dur = CON_DUR_SYN;
+        end
+      end
+
+      CON_SRC_CLEAR: begin
+        // Check again here, so that a frame granted meanwhile holds the clear
+        if ((ex_state == BK_ST_CLEARING) && ex_idle && !ex_busy) begin
+          close_now(ex_cause);
+        end
+      end
+
+      CON_SRC_FIN: begin
+        if ((ex_state == BK_ST_DRAINING) && ex_idle && ex_empty && ex_drained) begin
+          nx_state = ex_peer_fin ? BK_ST_LAST_ACK : BK_ST_FIN_WAIT_1;
+          nx_cause = BK_CAUSE_COMMAND;
+          nx_retry = 4'd0;
+          nx_ctrl = 1'b1;
+          nx_ctrl_kind = BK_CTRL_FIN;
+          nx_ctrl_ack = ex_rcv_nxt;
+          nx_arm = 1'b1;
+          nx_dur = CON_DUR_SYN;
+        end
+      end
+
+      CON_SRC_TIMER: begin
+        if (ex_timer_live) begin
+          // Stop a timer that the new state does not use
+          nx_stop = 1'b1;
+          case (ex_state)
+            BK_ST_ARP_WAIT: begin
+              if (ex_retry == cfg_arp_retries) begin
+                close_now(BK_CAUSE_ARP_RETRIES);
+              end else begin
+                nx_retry = ex_retry + 4'd1;
+                nx_ctrl = 1'b1;
+                nx_ctrl_kind = BK_CTRL_ARP_REQ;
+                nx_arm = 1'b1;
+                nx_dur = CON_DUR_ARP;
+              end
+            end
+            BK_ST_SYN_SENT: begin
+              if (ex_retry == cfg_syn_retries) begin
+                close_now(BK_CAUSE_SYN_RETRIES);
+              end else begin
+                nx_retry = ex_retry + 4'd1;
+                nx_ctrl = 1'b1;
+                nx_ctrl_kind = BK_CTRL_SYN;
+                nx_ctrl_seq = ex_iss;
+                nx_ctrl_seq_set = 1'b1;
+                nx_arm = 1'b1;
+                nx_dur = CON_DUR_SYN;
+              end
+            end
+            BK_ST_TIME_WAIT: close_now(BK_CAUSE_TIMEOUT);
+            BK_ST_ESTABLISHED: begin
+              nx_arm = 1'b1;
+              nx_dur = CON_DUR_KEEPALIVE;
+              nx_activity_clear = 1'b1;
+              if (!ex_ka_en || ex_activity) begin
+                nx_retry = 4'd0;
+              end else if (ex_retry == ex_ka_count) begin
+                nx_arm = 1'b0;
+                reset_session(BK_CAUSE_KEEPALIVE, ex_rcv_nxt);
+              end else begin
+                nx_retry = ex_retry + 4'd1;
+                nx_ctrl = 1'b1;
+                nx_ctrl_kind = BK_CTRL_KEEPALIVE;
+                nx_ctrl_ack = ex_rcv_nxt;
+              end
+            end
+            default: begin
+              if (ex_fin_wait) begin
+                if (ex_retry == cfg_syn_retries) begin
+                  reset_session(BK_CAUSE_TIMEOUT, ex_rcv_nxt);
+                end else begin
+                  nx_retry = ex_retry + 4'd1;
+                  nx_ctrl = 1'b1;
+                  nx_ctrl_kind = BK_CTRL_FIN;
+                  nx_ctrl_ack = ex_rcv_nxt;
+                  nx_arm = 1'b1;
+                  nx_dur = CON_DUR_SYN;
+                end
+              end
+            end
+          endcase
+        end
+      end
+
+      default: begin
+        // ARP reply on the session 0 control channel
+        nx_ctrl = 1'b1;
+        nx_ctrl_kind = BK_CTRL_ARP_REPLY;
+      end
+    endcase
+  end
+
+
+endmodule

@@ -1,0 +1,204 @@
+// Session timers for bk_con
+
+module bk_con_timer (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  47:0] tmr_now_ns,
+    input  wire [  31:0] cfg_syn_rto_ns,
+    input  wire [  31:0] cfg_arp_timeout_ns,
+    input  wire [  31:0] cfg_time_wait_ns,
+    input  wire [1791:0] cfg_ses_ka_idle_us,
+    // stop or restart one session's timer
+    input  wire          tmr_set_valid,
+    input  wire [   5:0] tmr_set_session,
+    input  wire          tmr_set_arm,
+    input  wire [   1:0] tmr_set_dur,
+    input  wire [   3:0] tmr_set_retry,
+    // expiries found by the scan
+    output reg           tmr_exp_valid,
+    output reg  [   5:0] tmr_exp_session,
+    output reg  [   2:0] tmr_exp_tag,
+    input  wire          tmr_exp_take,
+    output wire [  63:0] tmr_on,
+    output wire [ 191:0] tmr_tag
+);
+
+  `include "bk_defs.vh"
+  `include "bk_con_defs.vh"
+
+  integer s;
+
+  reg [CON_DL_W-1:0] deadline_q[0:BK_SESSIONS-1];
+  reg [CON_TAG_W-1:0] tag_q[0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] on_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_publish
+      assign tmr_tag[g*CON_TAG_W+:CON_TAG_W] = tag_q[g];
+    end
+  endgenerate
+
+  assign tmr_on = on_q;
+
+  // Scan one session a cycle, comparing in two 24-bit halves
+  reg [5:0] scan_idx_q;
+  reg scan1_on_q;
+  reg [5:0] scan1_idx_q;
+  reg [CON_TAG_W-1:0] scan1_tag_q;
+  reg [CON_DL_HALF_W-1:0] scan1_dl_hi_q;
+  reg [CON_DL_HALF_W-1:0] scan1_now_hi_q;
+  reg scan1_borrow_q;
+
+  wire [CON_DL_W-1:0] scan_dl = deadline_q[scan_idx_q];
+  wire [CON_DL_HALF_W:0] scan_lo_diff = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} -
+      {1'b0, scan_dl[CON_DL_HALF_W-1:0]};
+  wire [CON_DL_HALF_W-1:0] scan_hi_diff = scan1_now_hi_q - scan1_dl_hi_q -
+      {{(CON_DL_HALF_W - 1) {1'b0}}, scan1_borrow_q};
+  wire scan_expired = scan1_on_q && !scan_hi_diff[CON_DL_HALF_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_idx_q <= 6'd0;
+      scan1_on_q <= 1'b0;
+      scan1_idx_q <= 6'd0;
+      scan1_tag_q <= {CON_TAG_W{1'b0}};
+      scan1_dl_hi_q <= {CON_DL_HALF_W{1'b0}};
+      scan1_now_hi_q <= {CON_DL_HALF_W{1'b0}};
+      scan1_borrow_q <= 1'b0;
+      tmr_exp_valid <= 1'b0;
+      tmr_exp_session <= 6'd0;
+      tmr_exp_tag <= {CON_TAG_W{1'b0}};
+    end else begin
+      scan_idx_q <= scan_idx_q + 6'd1;
+      scan1_on_q <= on_q[scan_idx_q];
+      scan1_idx_q <= scan_idx_q;
+      scan1_tag_q <= tag_q[scan_idx_q];
+      scan1_dl_hi_q <= scan_dl[CON_DL_W-1:CON_DL_HALF_W];
+      scan1_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
+      scan1_borrow_q <= scan_lo_diff[CON_DL_HALF_W];
+
+      // An expiry found while one waits is found again on the next lap
+      if (tmr_exp_take) begin
+        tmr_exp_valid <= 1'b0;
+      end else if (!tmr_exp_valid && scan_expired) begin
+        tmr_exp_valid   <= 1'b1;
+        tmr_exp_session <= scan1_idx_q;
+        tmr_exp_tag     <= scan1_tag_q;
+      end
+    end
+  end
+
+  // Arm: pick the duration, then add it to the clock in two halves
+  reg arm1_valid_q;
+  reg [5:0] arm1_session_q;
+  reg [CON_TAG_W-1:0] arm1_tag_q;
+  reg [1:0] arm1_dur_q;
+  reg [3:0] arm1_retry_q;
+  reg arm2_valid_q;
+  reg [5:0] arm2_session_q;
+  reg [CON_TAG_W-1:0] arm2_tag_q;
+  reg [46:0] arm2_base_q;
+  reg [37:0] arm2_ka_sub_q;
+  reg arm2_ka_q;
+  reg arm3_valid_q;
+  reg [5:0] arm3_session_q;
+  reg [CON_TAG_W-1:0] arm3_tag_q;
+  reg [CON_DL_W-1:0] arm3_dur_q;
+  reg arm4_valid_q;
+  reg [5:0] arm4_session_q;
+  reg [CON_TAG_W-1:0] arm4_tag_q;
+  reg [CON_DL_HALF_W-1:0] arm4_lo_q;
+  reg arm4_carry_q;
+  reg [CON_DL_HALF_W-1:0] arm4_dur_hi_q;
+  reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
+
+  wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
+  wire [27:0] arm1_ka_us = cfg_ses_ka_idle_us[arm1_session_q*28+:28];
+  wire [27:0] arm1_ka_floor = (arm1_ka_us == 28'd0) ? 28'd1 : arm1_ka_us;
+  wire [CON_DL_HALF_W:0] arm3_lo_sum = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} +
+      {1'b0, arm3_dur_q[CON_DL_HALF_W-1:0]};
+  wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_dur_hi_q +
+      {{(CON_DL_HALF_W - 1) {1'b0}}, arm4_carry_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm1_valid_q <= 1'b0;
+      arm1_session_q <= 6'd0;
+      arm1_tag_q <= {CON_TAG_W{1'b0}};
+      arm1_dur_q <= CON_DUR_ARP;
+      arm1_retry_q <= 4'd0;
+      arm2_valid_q <= 1'b0;
+      arm2_session_q <= 6'd0;
+      arm2_tag_q <= {CON_TAG_W{1'b0}};
+      arm2_base_q <= 47'd0;
+      arm2_ka_sub_q <= 38'd0;
+      arm2_ka_q <= 1'b0;
+      arm3_valid_q <= 1'b0;
+      arm3_session_q <= 6'd0;
+      arm3_tag_q <= {CON_TAG_W{1'b0}};
+      arm3_dur_q <= {CON_DL_W{1'b0}};
+      arm4_valid_q <= 1'b0;
+      arm4_session_q <= 6'd0;
+      arm4_tag_q <= {CON_TAG_W{1'b0}};
+      arm4_lo_q <= {CON_DL_HALF_W{1'b0}};
+      arm4_carry_q <= 1'b0;
+      arm4_dur_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm4_now_hi_q <= {CON_DL_HALF_W{1'b0}};
+    end else begin
+      arm1_valid_q <= tmr_set_valid && tmr_set_arm;
+      arm1_session_q <= tmr_set_session;
+      arm1_tag_q <= set_tag_next;
+      arm1_dur_q <= tmr_set_dur;
+      arm1_retry_q <= tmr_set_retry;
+
+      // The keepalive idle in ns is us * 1024 - us * 24
+      arm2_valid_q <= arm1_valid_q;
+      arm2_session_q <= arm1_session_q;
+      arm2_tag_q <= arm1_tag_q;
+      arm2_ka_q <= (arm1_dur_q == CON_DUR_KEEPALIVE);
+      arm2_ka_sub_q <= {6'd0, arm1_ka_floor, 4'd0} + {7'd0, arm1_ka_floor, 3'd0};
+      case (arm1_dur_q)
+        CON_DUR_ARP: arm2_base_q <= {15'd0, cfg_arp_timeout_ns};
+        CON_DUR_SYN: arm2_base_q <= {15'd0, cfg_syn_rto_ns} << arm1_retry_q;
+        CON_DUR_TIME_WAIT: arm2_base_q <= {15'd0, cfg_time_wait_ns};
+        default: arm2_base_q <= {9'd0, arm1_ka_floor, 10'd0};
+      endcase
+
+      arm3_valid_q <= arm2_valid_q;
+      arm3_session_q <= arm2_session_q;
+      arm3_tag_q <= arm2_tag_q;
+      arm3_dur_q <= arm2_ka_q ? {1'b0, arm2_base_q - {9'd0, arm2_ka_sub_q}} : {1'b0, arm2_base_q};
+
+      arm4_valid_q <= arm3_valid_q;
+      arm4_session_q <= arm3_session_q;
+      arm4_tag_q <= arm3_tag_q;
+      arm4_lo_q <= arm3_lo_sum[CON_DL_HALF_W-1:0];
+      arm4_carry_q <= arm3_lo_sum[CON_DL_HALF_W];
+      arm4_dur_hi_q <= arm3_dur_q[CON_DL_W-1:CON_DL_HALF_W];
+      arm4_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
+    end
+  end
+
+  // Timer state. A stop or restart bumps the tag, so that an expiry or an arm
+  // still in flight for the old setting is dropped.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        deadline_q[s] <= {CON_DL_W{1'b0}};
+        tag_q[s] <= {CON_TAG_W{1'b0}};
+      end
+      on_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      if (arm4_valid_q && (tag_q[arm4_session_q] == arm4_tag_q)) begin
+        on_q[arm4_session_q] <= 1'b1;
+        deadline_q[arm4_session_q] <= {arm4_hi, arm4_lo_q};
+      end
+      if (tmr_set_valid) begin
+        tag_q[tmr_set_session] <= set_tag_next;
+        on_q[tmr_set_session]  <= 1'b0;
+      end
+    end
+  end
+
+endmodule
