@@ -58,6 +58,7 @@ module bk_sch (
     input  wire [  31:0] tx_sch_done_seq,
     input  wire [  13:0] tx_sch_done_len,
     input  wire [  31:0] tx_sch_done_ack,
+    input  wire [  31:0] tx_sch_done_stamp,
     // commits
     output reg           sch_rtx_commit_valid,
     output reg  [   5:0] sch_rtx_commit_session,
@@ -67,6 +68,7 @@ module bk_sch (
     output reg           sch_trx_ackd_valid,
     output reg  [   5:0] sch_trx_ackd_session,
     output reg  [  31:0] sch_trx_ackd_ack,
+    output reg  [  31:0] sch_trx_ackd_stamp,
     // counters
     output reg           sch_cnt_valid,
     output reg  [   5:0] sch_cnt_session,
@@ -165,6 +167,7 @@ module bk_sch (
   reg  [ 31:0] sch_done_seq_d1;
   reg  [ 13:0] sch_done_len_d1;
   reg  [ 31:0] sch_done_ack_d1;
+  reg  [ 31:0] sch_done_stamp_d1;
   reg  [ 31:0] sch_done_end_d1;
 
   // Window pipelines
@@ -415,6 +418,7 @@ module bk_sch (
       sch_done_seq_d1 <= 32'd0;
       sch_done_len_d1 <= {BK_LEN_W{1'b0}};
       sch_done_ack_d1 <= 32'd0;
+      sch_done_stamp_d1 <= 32'd0;
       sch_done_end_d1 <= 32'd0;
     end else begin
       sch_done_valid_d1 <= tx_sch_done_valid;
@@ -425,6 +429,7 @@ module bk_sch (
       sch_done_seq_d1 <= tx_sch_done_seq;
       sch_done_len_d1 <= tx_sch_done_len;
       sch_done_ack_d1 <= tx_sch_done_ack;
+      sch_done_stamp_d1 <= tx_sch_done_stamp;
       sch_done_end_d1 <= tx_sch_done_seq + (sch_done_one ? 32'd1 : {18'd0, tx_sch_done_len});
     end
   end
@@ -593,6 +598,7 @@ module bk_sch (
       sch_trx_ackd_valid <= 1'b0;
       sch_trx_ackd_session <= {BK_SESSION_W{1'b0}};
       sch_trx_ackd_ack <= 32'd0;
+      sch_trx_ackd_stamp <= 32'd0;
       sch_cnt_valid <= 1'b0;
       sch_cnt_session <= {BK_SESSION_W{1'b0}};
       sch_cnt_id <= BK_CNT_TX_SEGMENTS;
@@ -608,6 +614,7 @@ module bk_sch (
       sch_trx_ackd_valid <= sch_commit_ev && !sch_done_no_ack;
       sch_trx_ackd_session <= sch_done_ses;
       sch_trx_ackd_ack <= sch_done_ack_d1;
+      sch_trx_ackd_stamp <= sch_done_stamp_d1;
 
       // Segments first, then a retransmission count in the next cycle
       sch_retx_cnt_q <= sch_commit_ev && sch_done_pay && sch_seq_below_max;

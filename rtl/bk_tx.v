@@ -24,6 +24,7 @@ module bk_tx (
     output reg  [  31:0] tx_sch_done_seq,
     output reg  [  13:0] tx_sch_done_len,
     output reg  [  31:0] tx_sch_done_ack,
+    output reg  [  31:0] tx_sch_done_stamp,
     // segment reads from bk_rtx
     output reg           tx_rtx_seg_valid,
     input  wire          rtx_tx_seg_ready,
@@ -58,7 +59,10 @@ module bk_tx (
     input  wire [2047:0] cfg_ses_rcv_wnd,
     input  wire [3071:0] con_nexthop_mac,
     input  wire [ 255:0] con_rcv_wscale,
-    input  wire [2047:0] trx_rcv_nxt
+    input  wire [2047:0] trx_rcv_nxt,
+
+    // Free-running clock, low word stamps each ack field
+    input  wire [  31:0] time_clock_low
 );
 
   `include "bk_defs.vh"
@@ -99,6 +103,7 @@ module bk_tx (
   wire [                31:0] tx_hdr_seq;
   wire [                13:0] tx_hdr_len;
   wire [                31:0] tx_hdr_ack;
+  wire [                31:0] tx_hdr_stamp;
   wire                        tx_hdr_has_pay;
   wire                        tx_hdr_abortable;
   wire [BK_TX_BEAT_IDX_W-1:0] tx_hdr_last_beat;
@@ -147,6 +152,8 @@ module bk_tx (
       .tx_hdr_seq         (tx_hdr_seq),
       .tx_hdr_len         (tx_hdr_len),
       .tx_hdr_ack         (tx_hdr_ack),
+      .tx_hdr_stamp       (tx_hdr_stamp),
+      .tx_time_low        (time_clock_low),
       .tx_hdr_has_pay     (tx_hdr_has_pay),
       .tx_hdr_abortable   (tx_hdr_abortable),
       .tx_hdr_last_beat   (tx_hdr_last_beat),
@@ -164,6 +171,7 @@ module bk_tx (
   reg [31:0] tx_pay_seq;
   reg [13:0] tx_pay_len;
   reg [31:0] tx_pay_ack;
+  reg [31:0] tx_pay_stamp;
   reg [BK_TX_BEAT_IDX_W-1:0] tx_pay_beat;
   reg [BK_TX_BEAT_IDX_W-1:0] tx_pay_last_beat;
   reg [3:0] tx_pay_last_bytes;
@@ -313,6 +321,7 @@ module bk_tx (
       tx_pay_seq <= 32'd0;
       tx_pay_len <= {BK_LEN_W{1'b0}};
       tx_pay_ack <= 32'd0;
+      tx_pay_stamp <= 32'd0;
       tx_pay_beat <= {BK_TX_BEAT_IDX_W{1'b0}};
       tx_pay_last_beat <= {BK_TX_BEAT_IDX_W{1'b0}};
       tx_pay_last_bytes <= 4'd8;
@@ -328,6 +337,7 @@ module bk_tx (
       tx_pay_seq <= tx_hdr_seq;
       tx_pay_len <= tx_hdr_len;
       tx_pay_ack <= tx_hdr_ack;
+      tx_pay_stamp <= tx_hdr_stamp;
       tx_pay_beat <= PAY_BEAT;
       tx_pay_last_beat <= tx_hdr_last_beat;
       tx_pay_last_bytes <= tx_hdr_last_bytes;
@@ -513,6 +523,7 @@ module bk_tx (
   reg [31:0] tx_out_seq;
   reg [13:0] tx_out_len;
   reg [31:0] tx_out_ack;
+  reg [31:0] tx_out_stamp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,6 +539,7 @@ module bk_tx (
       tx_out_seq <= 32'd0;
       tx_out_len <= {BK_LEN_W{1'b0}};
       tx_out_ack <= 32'd0;
+      tx_out_stamp <= 32'd0;
     end else if (tx_emit_pay) begin
       tx_mac_valid <= 1'b1;
       tx_mac_data <= tx_pay_data;
@@ -541,6 +553,7 @@ module bk_tx (
       tx_out_seq <= tx_pay_seq;
       tx_out_len <= tx_pay_len;
       tx_out_ack <= tx_pay_ack;
+      tx_out_stamp <= tx_pay_stamp;
     end else if (tx_emit_head) begin
       tx_mac_valid <= 1'b1;
       tx_mac_data <= tx_head_poison ? 64'd0 : tx_hdr_beat_data;
@@ -554,6 +567,7 @@ module bk_tx (
       tx_out_seq <= tx_hdr_seq;
       tx_out_len <= tx_hdr_len;
       tx_out_ack <= tx_hdr_ack;
+      tx_out_stamp <= tx_hdr_stamp;
     end else if (mac_tx_ready) begin
       tx_mac_valid <= 1'b0;
     end
@@ -571,6 +585,7 @@ module bk_tx (
       tx_sch_done_seq <= 32'd0;
       tx_sch_done_len <= {BK_LEN_W{1'b0}};
       tx_sch_done_ack <= 32'd0;
+      tx_sch_done_stamp <= 32'd0;
     end else begin
       tx_sch_done_valid <= tx_out_done || tx_head_drop;
       if (tx_out_done) begin
@@ -581,6 +596,7 @@ module bk_tx (
         tx_sch_done_seq <= tx_out_seq;
         tx_sch_done_len <= tx_out_len;
         tx_sch_done_ack <= tx_out_ack;
+        tx_sch_done_stamp <= tx_out_stamp;
       end else if (tx_head_drop) begin
         tx_sch_done_commit <= 1'b0;
         tx_sch_done_session <= tx_hdr_session;
@@ -589,6 +605,7 @@ module bk_tx (
         tx_sch_done_seq <= tx_hdr_seq;
         tx_sch_done_len <= tx_hdr_len;
         tx_sch_done_ack <= tx_hdr_ack;
+        tx_sch_done_stamp <= tx_hdr_stamp;
       end
     end
   end

@@ -43,6 +43,8 @@ module bk_tx_hdr (
     output reg  [  31:0] tx_hdr_seq,
     output reg  [  13:0] tx_hdr_len,
     output reg  [  31:0] tx_hdr_ack,
+    output reg  [  31:0] tx_hdr_stamp,
+    input  wire [  31:0] tx_time_low,
     output reg           tx_hdr_has_pay,
     output reg           tx_hdr_abortable,
     output reg  [  10:0] tx_hdr_last_beat,
@@ -130,6 +132,7 @@ module bk_tx_hdr (
       tx_hdr_seq <= 32'd0;
       tx_hdr_len <= {BK_LEN_W{1'b0}};
       tx_hdr_ack <= 32'd0;
+      tx_hdr_stamp <= 32'd0;
       tx_hdr_has_pay <= 1'b0;
       tx_hdr_abortable <= 1'b0;
       tx_hdr_is_arp <= 1'b0;
@@ -159,6 +162,7 @@ module bk_tx_hdr (
       tx_hdr_seq <= sch_tx_seq;
       tx_hdr_len <= tx_grant_len;
       tx_hdr_ack <= tx_grant_ctrl ? sch_tx_ctrl_ack : tx_sel_rcv_nxt;
+      tx_hdr_stamp <= tx_time_low;
       tx_hdr_has_pay <= tx_grant_has_pay;
       tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE);
       tx_hdr_is_arp <= tx_grant_arp;

@@ -68,6 +68,7 @@ module tb_schtx;
   logic [  31:0] tx_sch_done_seq;
   logic [  13:0] tx_sch_done_len;
   logic [  31:0] tx_sch_done_ack;
+  logic [  31:0] tx_sch_done_stamp;
 
   // bk_sch outputs
   logic          sch_rtx_commit_valid;
@@ -78,6 +79,8 @@ module tb_schtx;
   logic          sch_trx_ackd_valid;
   logic [   5:0] sch_trx_ackd_session;
   logic [  31:0] sch_trx_ackd_ack;
+  logic [  31:0] sch_trx_ackd_stamp;
+  logic [  31:0] time_clock_low;
   logic          sch_cnt_valid;
   logic [   5:0] sch_cnt_session;
   logic [   3:0] sch_cnt_id;
@@ -170,6 +173,7 @@ module tb_schtx;
       .tx_sch_done_seq       (tx_sch_done_seq),
       .tx_sch_done_len       (tx_sch_done_len),
       .tx_sch_done_ack       (tx_sch_done_ack),
+      .tx_sch_done_stamp     (tx_sch_done_stamp),
       .sch_rtx_commit_valid  (sch_rtx_commit_valid),
       .sch_rtx_commit_session(sch_rtx_commit_session),
       .sch_rtx_commit_seq    (sch_rtx_commit_seq),
@@ -178,6 +182,7 @@ module tb_schtx;
       .sch_trx_ackd_valid    (sch_trx_ackd_valid),
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),
+      .sch_trx_ackd_stamp    (sch_trx_ackd_stamp),
       .sch_cnt_valid         (sch_cnt_valid),
       .sch_cnt_session       (sch_cnt_session),
       .sch_cnt_id            (sch_cnt_id),
@@ -206,6 +211,7 @@ module tb_schtx;
       .tx_sch_done_seq    (tx_sch_done_seq),
       .tx_sch_done_len    (tx_sch_done_len),
       .tx_sch_done_ack    (tx_sch_done_ack),
+      .tx_sch_done_stamp  (tx_sch_done_stamp),
       .tx_rtx_seg_valid   (tx_rtx_seg_valid),
       .rtx_tx_seg_ready   (rtx_tx_seg_ready),
       .tx_rtx_seg_session (tx_rtx_seg_session),
@@ -237,7 +243,8 @@ module tb_schtx;
       .cfg_ses_rcv_wnd    (cfg_ses_rcv_wnd),
       .con_nexthop_mac    (con_nexthop_mac),
       .con_rcv_wscale     (con_rcv_wscale),
-      .trx_rcv_nxt        (trx_rcv_nxt)
+      .trx_rcv_nxt        (trx_rcv_nxt),
+      .time_clock_low     (time_clock_low)
   );
 
   // ------------------------------------------------------------------
@@ -247,6 +254,9 @@ module tb_schtx;
   int failed = 0;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Free-running clock low word, two ticks a cycle
+  always @(posedge clk) time_clock_low <= time_clock_low + 32'd2;
   bit debug = 0;
   initial debug = $test$plusargs("debug");
   always @(posedge clk) begin
@@ -723,11 +733,21 @@ module tb_schtx;
     bit [31:0] ack;
   } ack_t;
   ack_t peer_acks[$];
+  bit [31:0] last_done_stamp;
+  bit last_done_stamp_valid;
 
   always @(posedge clk) begin
     if (rst_n && tx_sch_done_valid) begin
       grant_t g;
       check(grant_q.size() != 0, "done without a grant");
+
+      // Headers are built in grant order, so their stamps never fall
+      if (last_done_stamp_valid) begin
+        check(tx_sch_done_stamp - last_done_stamp < 32'h8000_0000 &&
+              time_clock_low - tx_sch_done_stamp < 32'h8000_0000, "ack stamp in order and not ahead");
+      end
+      last_done_stamp = tx_sch_done_stamp;
+      last_done_stamp_valid = 1'b1;
       if (grant_q.size() != 0) begin
         g = grant_q.pop_front();
         check(
