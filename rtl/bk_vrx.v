@@ -24,6 +24,7 @@ module bk_vrx (
     input  wire [   3:0] ing_vrx_rej_reason,
     input  wire [   5:0] ing_vrx_rej_session,
     input  wire [   7:0] ing_vrx_rej_type,
+    input  wire          ing_vrx_rej_session_msg,
     // session events from bk_con
     input  wire          con_vrx_evt_valid,
     output wire          vrx_con_evt_ready,
@@ -653,6 +654,7 @@ module bk_vrx (
   reg rej_valid_q;
   reg [BK_STREAM_W-1:0] rej_data_q;
   reg [13:0] rej_dest_q;
+  reg [ 1:0] rej_kind_q;
   reg evt_valid_q;
   reg [BK_STREAM_W-1:0] evt_data_q;
   reg [13:0] evt_dest_q;
@@ -688,6 +690,7 @@ module bk_vrx (
       rej_valid_q <= 1'b0;
       rej_data_q  <= {BK_STREAM_W{1'b0}};
       rej_dest_q  <= 14'd0;
+      rej_kind_q  <= BK_OUT_REJECT;
       evt_valid_q <= 1'b0;
       evt_data_q  <= {BK_STREAM_W{1'b0}};
       evt_dest_q  <= 14'd0;
@@ -695,7 +698,9 @@ module bk_vrx (
       if (ing_vrx_rej_valid && vrx_ing_rej_ready) begin
         rej_valid_q <= 1'b1;
         rej_data_q  <= rej_beat;
-        rej_dest_q  <= ing_vrx_rej_user;
+        // Route a session message's reject to its session
+        rej_dest_q  <= ing_vrx_rej_session_msg ? {8'd0, ing_vrx_rej_session} : ing_vrx_rej_user;
+        rej_kind_q  <= ing_vrx_rej_session_msg ? BK_OUT_SESSION_MSG : BK_OUT_REJECT;
       end else if (rej_take) begin
         rej_valid_q <= 1'b0;
       end
@@ -777,7 +782,7 @@ module bk_vrx (
         m_rsp_tdata <= rej_data_q;
         m_rsp_tkeep <= {BK_STREAM_KEEP_W{1'b1}};
         m_rsp_tlast <= 1'b1;
-        m_rsp_tuser <= BK_OUT_REJECT;
+        m_rsp_tuser <= rej_kind_q;
         m_rsp_tdest <= rej_dest_q;
         arb_next_q  <= VRX_SRC_EVENT;
       end else if (evt_take) begin

@@ -101,6 +101,15 @@ module bk_vrx_sva (
   // Every accepted reject and event leaves exactly once
   int rej_open_q;
   int evt_open_q;
+  logic rsp_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_first_q <= 1'b1;
+    end else if (m_rsp_tvalid && m_rsp_tready) begin
+      rsp_first_q <= m_rsp_tlast;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +117,9 @@ module bk_vrx_sva (
       evt_open_q <= 0;
     end else begin
       rej_open_q <= rej_open_q + int'(ing_vrx_rej_valid && vrx_ing_rej_ready) -
-          int'(m_rsp_tvalid && m_rsp_tready && m_rsp_tuser == 2'd1);
+          int'(m_rsp_tvalid && m_rsp_tready && (m_rsp_tuser == 2'd1 ||
+                                                  (m_rsp_tuser == 2'd2 && rsp_first_q &&
+                                                   m_rsp_tdata[23:16] == 8'h20)));
       evt_open_q <= evt_open_q + int'(con_vrx_evt_valid && vrx_con_evt_ready) -
           int'(m_rsp_tvalid && m_rsp_tready && m_rsp_tuser == 2'd3);
     end

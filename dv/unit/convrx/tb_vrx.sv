@@ -40,6 +40,7 @@ module tb_vrx;
   logic [3:0] ing_vrx_rej_reason;
   logic [5:0] ing_vrx_rej_session;
   logic [7:0] ing_vrx_rej_type;
+  logic ing_vrx_rej_session_msg;
   logic con_vrx_evt_valid;
   logic vrx_con_evt_ready;
   logic [5:0] con_vrx_evt_session;
@@ -284,6 +285,7 @@ module tb_vrx;
     logic [3:0] reason = 4'($urandom_range(1, 7));
     logic [5:0] ses = 6'($urandom);
     logic [7:0] typ = 8'($urandom_range(0, 15));
+    logic session_msg = ($urandom_range(0, 3) == 0);
     m.len = 32;
     m.b   = new[32];
     foreach (m.b[i]) m.b[i] = 0;
@@ -293,8 +295,8 @@ module tb_vrx;
     for (int i = 0; i < 8; i++) m.b[8+i] = coid[i*8+:8];
     m.b[16] = 8'(ses);
     m.b[17] = typ;
-    m.user  = 1;
-    m.dest  = int'(user);
+    m.user  = session_msg ? 2 : 1;
+    m.dest  = session_msg ? int'(ses) : int'(user);
     rej_q.push_back(m);
     ing_vrx_rej_valid = 1'b1;
     ing_vrx_rej_user = user;
@@ -302,6 +304,7 @@ module tb_vrx;
     ing_vrx_rej_reason = reason;
     ing_vrx_rej_session = ses;
     ing_vrx_rej_type = typ;
+    ing_vrx_rej_session_msg = session_msg;
     wait_ready(1);
     @(negedge clk);
     ing_vrx_rej_valid = 1'b0;
@@ -359,7 +362,8 @@ module tb_vrx;
   task automatic finish_message();
     Msg m;
     int s;
-    if (rx_user == 1) begin
+    // A session message's reject leaves as a session-level message of type 0x20
+    if (rx_user == 1 || (rx_user == 2 && rx_bytes.size() >= 3 && rx_bytes[2] == 8'h20)) begin
       if (rej_q.size() == 0) begin
         check(0, "reject with none expected");
         return;
