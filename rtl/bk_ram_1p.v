@@ -13,6 +13,43 @@ module bk_ram_1p #(
     output reg  [ WIDTH-1:0] ram_rdata
 );
 
+`ifdef SYNTHESIS
+  // Arrays over 4,096 bits go to macros, smaller ones to flip-flops
+  generate
+    if (WIDTH * DEPTH > 4096) begin : g_macro
+      wire [WIDTH-1:0] macro_rdata;
+
+      bk_ram_macro_1p #(
+          .WIDTH (WIDTH),
+          .DEPTH (DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_macro (
+          .clk      (clk),
+          .ram_en   (ram_en),
+          .ram_we   (ram_we),
+          .ram_addr (ram_addr),
+          .ram_wdata(ram_wdata),
+          .ram_rdata(macro_rdata)
+      );
+
+      always @* begin
+        ram_rdata = macro_rdata;
+      end
+    end else begin : g_flops
+      reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+
+      always @(posedge clk) begin
+        if (ram_en) begin
+          if (ram_we) begin
+            mem_q[ram_addr] <= ram_wdata;
+          end else begin
+            ram_rdata <= mem_q[ram_addr];
+          end
+        end
+      end
+    end
+  endgenerate
+`else
   // Behavioral model, replaced by a macro or flops in synthesis
   reg [WIDTH-1:0] mem_q[0:DEPTH-1];
 
@@ -25,5 +62,7 @@ module bk_ram_1p #(
       end
     end
   end
+
+`endif
 
 endmodule

@@ -1,0 +1,105 @@
+# Balchik-TOE timing constraints, ASAP7 (ps)
+#
+# The same file times the top and each unit alone. Ports that a unit lacks
+# are skipped, and a port between two units gets the budget of a top-level
+# port, so two units that meet there leave a fifth of the period to the wire.
+
+set core_period 1739
+set mac_period 2560
+set port_share 0.6
+set port_hold 50
+
+# A run that times the logic between registers alone sets io_budget to 0
+if {![info exists io_budget]} {
+  set io_budget 1
+}
+
+set has_mac [expr {[llength [get_ports -quiet mac_clk]] > 0}]
+
+# Clocks
+create_clock -name clk -period $core_period [get_ports clk]
+if {$has_mac} {
+  create_clock -name mac_clk -period $mac_period [get_ports mac_clk]
+}
+
+# Leave room for skew and jitter until the clock tree is built
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 10 [all_clocks]
+
+# Clock crossings
+# The domains meet only in the Gray-coded FIFOs and synchronizers. Each
+# crossing is held to the core period, without clock latency, so that a Gray
+# pointer settles before the next edge of either clock. Hold is not checked
+# across them because the phase between the clocks is free.
+if {$has_mac} {
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks mac_clk] $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks mac_clk] -to [get_clocks clk] $core_period
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks mac_clk]
+  set_false_path -hold -from [get_clocks mac_clk] -to [get_clocks clk]
+}
+
+# Sort the ports by domain
+set core_inputs {}
+set mac_inputs {}
+set core_outputs {}
+set mac_outputs {}
+foreach port [all_inputs] {
+  set name [get_name $port]
+  if {[regexp {^(clk|mac_clk|rst_n|mac_rst_n)$} $name]} {
+    continue
+  } elseif {[string match xgmii_* $name]} {
+    lappend mac_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[string match xgmii_* [get_name $port]]} {
+    lappend mac_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+# Core ports: the logic outside gets 60 percent of the period each way
+if {!$io_budget} {
+  set core_inputs {}
+  set core_outputs {}
+  set mac_inputs {}
+  set mac_outputs {}
+}
+if {[llength $core_inputs] > 0} {
+  set_input_delay -clock clk -max [expr {$port_share * $core_period}] $core_inputs
+  set_input_delay -clock clk -min $port_hold $core_inputs
+}
+if {[llength $core_outputs] > 0} {
+  set_output_delay -clock clk -max [expr {$port_share * $core_period}] $core_outputs
+  set_output_delay -clock clk -min $port_hold $core_outputs
+}
+
+# 25GMII ports toward the PCS, registered on both sides
+if {$has_mac && [llength $mac_inputs] > 0} {
+  set_input_delay -clock mac_clk -max [expr {0.5 * $mac_period}] $mac_inputs
+  set_input_delay -clock mac_clk -min $port_hold $mac_inputs
+}
+if {$has_mac && [llength $mac_outputs] > 0} {
+  set_output_delay -clock mac_clk -max [expr {0.5 * $mac_period}] $mac_outputs
+  set_output_delay -clock mac_clk -min $port_hold $mac_outputs
+}
+
+# Port drive and load
+set data_inputs [concat $core_inputs $mac_inputs]
+if {[llength $data_inputs] > 0} {
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+}
+set_load 2 [all_outputs]
+
+# Limit fan-out, so that the address nets of tiled macros get their buffer
+# trees in synthesis and are timed as layout will build them
+set_max_fanout 20 [current_design]
+
+# Resets are asynchronous and released through a synchronizer in each domain
+set_false_path -from [get_ports {rst_n}]
+if {[llength [get_ports -quiet mac_rst_n]] > 0} {
+  set_false_path -from [get_ports {mac_rst_n}]
+}

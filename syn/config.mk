@@ -1,0 +1,31 @@
+# Balchik-TOE layout settings for OpenROAD-flow-scripts on ASAP7
+#
+# DESIGN_NAME picks the block: bk_toe, or one unit for a layout unit by unit.
+# SYNTH_NETLIST_FILES may name a netlist that synthesis has already written.
+
+BK_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+BK_ROOT ?= $(abspath $(BK_SYN_DIR)..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= bk_toe
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(sort $(wildcard $(BK_ROOT)/rtl/bk_*.v))
+export VERILOG_INCLUDE_DIRS = $(BK_ROOT)/rtl/include
+export SDC_FILE = $(BK_ROOT)/syn/bk_toe.sdc
+
+# Memory macros behind the RAM wrappers, at both corners
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow corner for synthesis and repair, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export HOLD_SLACK_MARGIN ?= 10
