@@ -3,12 +3,61 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
-# Elaboration check: no latch, loop, undriven or multiply driven net
+# Elaboration check: no latch, loop, undriven or multiply driven net. The RAM
+# wrappers are black boxes read without SYNTHESIS, because their macro tiling
+# needs the PDK's macro views, which only the synthesis run loads.
 elab:
 	@echo "elab: synthesis front end reads $(TOP) under chip rules"
 	@mkdir -p $(BUILD)/elab
-	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -I $(RTL_INCLUDE) \
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -U SYNTHESIS -I $(RTL_INCLUDE) \
 	  --blackbox bk_ram_1p --blackbox bk_ram_1w1r -f $(RTL_FILELIST) \
 	  > $(BUILD)/elab/lint.log 2>&1 || { cat $(BUILD)/elab/lint.log; exit 1; }
 	@cat $(BUILD)/elab/lint.log
 	@echo "elab: clean"
+
+# Synthesis on the ASAP7 slow corner, whole top and unit by unit
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_DIR := $(BUILD)/syn
+SYNTH_SDC := $(BK_ROOT)/syn/bk_toe.sdc
+SYNTH_UNITS := bk_mac bk_thr bk_ing bk_bat bk_rtx bk_sch bk_tx bk_rxp bk_trx bk_vrx bk_con bk_csr
+SYNTH_THREADS ?= 2
+SYNTH_INPUTS := $(wildcard $(BK_ROOT)/rtl/*.v $(RTL_INCLUDE)/*.vh) $(SYNTH_SDC) $(BK_ROOT)/tools/synth.tcl
+SYNTH_HEAD := block       cells     regs macros         area   clk_all   clk_reg    clk_in   clk_out  mclk_all  mclk_reg   mclk_in  mclk_out
+
+.PHONY: synth synth-units
+
+# Run one synthesis and show its notes on the clock
+define synth_run
+	@mkdir -p $(dir $@)
+	cd $(SYNTH_DIR) && BK_ROOT=$(BK_ROOT) FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) \
+	  $(GATESYN) $(BK_ROOT)/tools/synth.tcl $(1) $(SYNTH_SDC) $(dir $@) $(2) \
+	  > $(dir $@)synth.log 2>&1 || { tail -20 $(dir $@)synth.log; exit 1; }
+	@grep -h "FLOW-04[02]" $(dir $@)synth.log | sed 's/^/  /'
+endef
+
+$(SYNTH_DIR)/$(TOP)/summary.txt: $(SYNTH_INPUTS)
+	@echo "synth: $(TOP), ports timed"
+	$(call synth_run,$(TOP),ports)
+
+$(SYNTH_DIR)/units/%/ports/summary.txt: $(SYNTH_INPUTS)
+	@echo "synth: $*, ports timed"
+	$(call synth_run,$*,ports)
+
+$(SYNTH_DIR)/units/%/core/summary.txt: $(SYNTH_INPUTS)
+	@echo "synth: $*, logic between registers alone"
+	$(call synth_run,$*,core)
+
+synth: $(SYNTH_DIR)/$(TOP)/summary.txt
+	@echo "synth: $(TOP) (slack in ps; - for a clock the block lacks)"
+	@echo "$(SYNTH_HEAD)"
+	@cat $<
+	@echo "synth: ten worst endpoints"
+	@cat $(SYNTH_DIR)/$(TOP)/worst10.txt
+
+synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summary.txt $(SYNTH_DIR)/units/$(unit)/ports/summary.txt)
+	@echo "synth-units: logic between registers alone (slack in ps)"
+	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/core.txt
+	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summary.txt) | tee -a $(SYNTH_DIR)/units/core.txt
+	@echo "synth-units: ports timed at 60 percent of the period outside"
+	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/ports.txt
+	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/ports/summary.txt) | tee -a $(SYNTH_DIR)/units/ports.txt
