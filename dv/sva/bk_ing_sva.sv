@@ -1,0 +1,143 @@
+// bk_ing bound checker
+
+module bk_ing_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [255:0] s_ord_tdata,
+    input logic [ 31:0] s_ord_tkeep,
+    input logic         s_ord_tlast,
+    input logic         s_ord_tvalid,
+    input logic         s_ord_tready,
+    input logic [  1:0] s_ord_tuser,
+    input logic [  5:0] s_ord_tdest,
+    input logic         thr_ing_slot,
+    input logic         ing_thr_start,
+    input logic [ 13:0] ing_thr_user,
+    input logic         ing_thr_chk_valid,
+    input logic [  5:0] ing_thr_chk_session,
+    input logic         thr_vrd_valid,
+    input logic [  5:0] thr_vrd_session,
+    input logic [ 13:0] thr_vrd_user,
+    input logic         ing_rtx_wr_valid,
+    input logic         rtx_ing_wr_ready,
+    input logic [  5:0] ing_rtx_wr_session,
+    input logic [ 12:0] ing_rtx_wr_row,
+    input logic [ 12:0] ing_rtx_wr_next_row,
+    input logic [  1:0] ing_rtx_wr_lane,
+    input logic [  2:0] ing_rtx_wr_words,
+    input logic [255:0] ing_rtx_wr_data,
+    input logic         ing_vrx_rej_valid,
+    input logic         vrx_ing_rej_ready,
+    input logic [ 63:0] ing_vrx_rej_coid,
+    input logic [  3:0] ing_vrx_rej_reason,
+    input logic [  5:0] ing_vrx_rej_session,
+    input logic [  7:0] ing_wp_q,
+    input logic [  7:0] ing_rp,
+    input logic [  7:0] ing_vp_q,
+    input logic         ing_chk_v_s2,
+    input logic         ing_vrd_v,
+    input logic [  6:0] ing_vrd_start,
+    input logic         ing_held_neg_s2,
+    input logic         ing_issued_q,
+    input logic         ing_issue
+);
+
+  `include "bk_defs.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold the ingress stream while stalled
+  a_ord_stable :
+  assert property (s_ord_tvalid && !s_ord_tready |=> s_ord_tvalid && $stable(
+      s_ord_tdata
+  ) && $stable(
+      s_ord_tkeep
+  ) && $stable(
+      s_ord_tlast
+  ) && $stable(
+      s_ord_tuser
+  ) && $stable(
+      s_ord_tdest
+  ));
+
+  // Hold the write port while stalled
+  a_wr_stable :
+  assert property (ing_rtx_wr_valid && !rtx_ing_wr_ready |=> ing_rtx_wr_valid && $stable(
+      ing_rtx_wr_session
+  ) && $stable(
+      ing_rtx_wr_row
+  ) && $stable(
+      ing_rtx_wr_next_row
+  ) && $stable(
+      ing_rtx_wr_lane
+  ) && $stable(
+      ing_rtx_wr_words
+  ) && $stable(
+      ing_rtx_wr_data
+  ));
+  a_wr_words :
+  assert property (ing_rtx_wr_valid |-> ing_rtx_wr_words inside {[3'd1 : 3'd4]});
+
+  // Hold the reject port while stalled
+  a_rej_stable :
+  assert property (ing_vrx_rej_valid && !vrx_ing_rej_ready |=> ing_vrx_rej_valid && $stable(
+      ing_vrx_rej_coid
+  ) && $stable(
+      ing_vrx_rej_reason
+  ) && $stable(
+      ing_vrx_rej_session
+  ));
+  a_rej_reason :
+  assert property (ing_vrx_rej_valid |-> ing_vrx_rej_reason inside {[4'd1 : 4'd7]});
+
+  // Keep staging within its rows and verdicts between the pointers
+  a_stage_room :
+  assert property (8'(ing_wp_q - ing_rp) <= 8'd128);
+  a_stage_order :
+  assert property (8'(ing_vp_q - ing_rp) <= 8'(ing_wp_q - ing_rp));
+
+  // Take verdicts in staging order
+  a_vrd_row :
+  assert property (ing_vrd_v |-> ing_vrd_start == ing_vp_q[6:0]);
+
+  // Never hold negative bytes
+  a_held :
+  assert property (ing_chk_v_s2 |-> !ing_held_neg_s2);
+
+  // Start decisions in slots, one every two cycles
+  a_start_slot :
+  assert property (ing_thr_start |-> thr_ing_slot);
+  a_issue_rate :
+  assert property (ing_issued_q |-> !ing_issue);
+
+  // Check result and verdict follow at fixed delays, in start order
+  a_chk_delay :
+  assert property (ing_thr_start |-> ##BK_THR_CHK_DELAY ing_thr_chk_valid);
+  a_chk_only :
+  assert property (ing_thr_chk_valid |-> $past(ing_thr_start, BK_THR_CHK_DELAY));
+  a_vrd_delay :
+  assert property (ing_thr_start |-> ##BK_THR_LATENCY thr_vrd_valid && thr_vrd_user == $past(
+      ing_thr_user, BK_THR_LATENCY
+  ));
+  a_vrd_only :
+  assert property (thr_vrd_valid |-> $past(ing_thr_start, BK_THR_LATENCY));
+  a_vrd_session :
+  assert property (thr_vrd_valid |-> thr_vrd_session == $past(
+      ing_thr_chk_session, BK_THR_LATENCY - BK_THR_CHK_DELAY
+  ));
+
+  // Refuse transfers in reset
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !s_ord_tready);
+
+endmodule
+
+bind bk_ing bk_ing_sva u_bk_ing_sva (
+    .ing_chk_v_s2(ing_v_s[2]),
+    .ing_vrd_v(ing_v_s[V]),
+    .ing_vrd_start(ing_start_s[V]),
+    .ing_held_neg_s2(ing_held_s2[19]),
+    .*
+);

@@ -1,0 +1,253 @@
+// Batch assembly
+
+module bk_bat (
+    input  wire          clk,
+    input  wire          rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Deadlines are 24-bit offsets of the clock
+    input  wire [  63:0] time_clock_ns,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire          ing_bat_valid,
+    input  wire [   5:0] ing_bat_session,
+    input  wire          ing_bat_flush,
+    input  wire [   8:0] ing_bat_len,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [  63:0] ing_bat_arrival_ns,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire          csr_cmd_valid,
+    input  wire [   5:0] csr_cmd_session,
+    input  wire [   2:0] csr_cmd_code,
+    input  wire [1279:0] cfg_ses_cutoff_ns,
+    input  wire [1023:0] cfg_ses_order_limit,
+    input  wire [ 895:0] con_mss,
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire [  31:0] con_init_iss1,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    output reg           bat_sch_valid,
+    output reg  [   5:0] bat_sch_session,
+    output reg  [  31:0] bat_sch_closed_seq,
+    output wire [  63:0] bat_con_empty
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // Shared include files hold more names than one unit uses
+  `include "bk_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer DL_W = 24;
+
+  integer i;
+
+  // Keep the open batch of each session
+  reg bat_open_q[0:BK_SESSIONS-1];
+  reg [BK_MSS_W-1:0] bat_bytes_q[0:BK_SESSIONS-1];
+  reg [BK_OLIMIT_W-1:0] bat_orders_q[0:BK_SESSIONS-1];
+  reg [DL_W-1:0] bat_dl_q[0:BK_SESSIONS-1];
+  reg [BK_SEQ_W-1:0] bat_end_q[0:BK_SESSIONS-1];
+  reg [BK_SEQ_W-1:0] bat_closed_q[0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] bat_pend_q;
+
+  // Register the event with its session settings
+  reg bat_v_e1;
+  reg bat_flush_e1;
+  reg [5:0] bat_ses_e1;
+  reg [8:0] bat_len_e1;
+  reg [DL_W-1:0] bat_dl_e1;
+  reg [BK_MSS_W-1:0] bat_mss_e1;
+  reg [BK_OLIMIT_W-1:0] bat_limit_e1;
+  reg [8:0] bat_rem_e1;
+  reg [8:0] bat_fullm_e1;
+
+  // Split an order at whole multiples of the MSS
+  wire [BK_MSS_W-1:0] bat_mss_in = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
+  wire [BK_MSS_W:0] bat_len_x = {6'd0, ing_bat_len};
+  wire [BK_MSS_W:0] bat_rem1 = bat_len_x - {1'b0, bat_mss_in};
+  wire [8:0] bat_rem2 = bat_rem1[8:0] - bat_mss_in[8:0];
+  wire bat_one = bat_len_x < {1'b0, bat_mss_in};
+  wire bat_two = bat_rem1 < {1'b0, bat_mss_in};
+  wire [8:0] bat_rem_in = bat_one ? ing_bat_len : bat_two ? bat_rem1[8:0] : bat_rem2;
+  wire [BK_CUTOFF_W-1:0] bat_cut_in = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bat_v_e1     <= 1'b0;
+      bat_flush_e1 <= 1'b0;
+      bat_ses_e1   <= 6'd0;
+      bat_len_e1   <= 9'd0;
+      bat_dl_e1    <= {DL_W{1'b0}};
+      bat_mss_e1   <= {BK_MSS_W{1'b0}};
+      bat_limit_e1 <= {BK_OLIMIT_W{1'b0}};
+      bat_rem_e1   <= 9'd0;
+      bat_fullm_e1 <= 9'd0;
+    end else begin
+      bat_v_e1     <= ing_bat_valid;
+      bat_flush_e1 <= ing_bat_flush;
+      bat_ses_e1   <= ing_bat_session;
+      bat_len_e1   <= ing_bat_len;
+      bat_dl_e1    <= ing_bat_arrival_ns[DL_W-1:0] + {4'd0, bat_cut_in};
+      bat_mss_e1   <= bat_mss_in;
+      bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
+      bat_rem_e1   <= bat_rem_in;
+      bat_fullm_e1 <= ing_bat_len - bat_rem_in;
+    end
+  end
+
+  // Compare every deadline with the clock
+  wire [       DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
+  reg  [BK_SESSIONS-1:0] bat_tmr;
+  reg  [BK_SESSIONS-1:0] bat_cmd_flush;
+  reg  [       DL_W-1:0] bat_since;
+
+  always @(*) begin
+    for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+      bat_since = bat_now - bat_dl_q[i];
+      bat_tmr[i] = bat_open_q[i] & !bat_since[DL_W-1];
+      bat_cmd_flush[i] = csr_cmd_valid & (csr_cmd_code == BK_CMD_FLUSH) & (csr_cmd_session == i[5:0]);
+    end
+  end
+
+  // Place the event in its session's batch
+  wire bat_open_e2 = bat_open_q[bat_ses_e1];
+  wire [BK_MSS_W-1:0] bat_bytes_e2 = bat_bytes_q[bat_ses_e1];
+  wire [BK_OLIMIT_W-1:0] bat_orders_e2 = bat_orders_q[bat_ses_e1];
+  wire [BK_SEQ_W-1:0] bat_end_e2 = bat_end_q[bat_ses_e1];
+  wire bat_stop_e2 = bat_tmr[bat_ses_e1] | bat_cmd_flush[bat_ses_e1];
+  wire [BK_MSS_W:0] bat_sum_e2 = {1'b0, bat_bytes_e2} + {6'd0, bat_len_e1};
+  wire bat_join_e2 = bat_open_e2 & (bat_sum_e2 <= {1'b0, bat_mss_e1});
+  wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
+  wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
+  wire [BK_SEQ_W-1:0] bat_endf_e2 = bat_end_e2 + {23'd0, bat_fullm_e1};
+  wire [DL_W-1:0] bat_since_e2 = bat_now - bat_dl_e1;
+  wire bat_limit1_e2 = bat_limit_e1 == {{(BK_OLIMIT_W - 1) {1'b0}}, 1'b1};
+
+  // Close a joined batch that fills the MSS exactly, since no order can follow it
+  // into that segment, or on the order limit, the deadline or a command
+  wire bat_jclose_e2 = (bat_sum_e2 == {1'b0, bat_mss_e1}) |
+      ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_orders1_e2 == bat_limit_e1)) | bat_stop_e2;
+  // A new batch holds the remainder, closed at once by its own deadline or the limit
+  wire bat_nopen_e2 = bat_rem_e1 != 9'd0;
+  wire bat_nclose_e2 = !bat_since_e2[DL_W-1] | bat_limit1_e2 | bat_cmd_flush[bat_ses_e1];
+
+  reg bat_close_e2;
+  reg [BK_SEQ_W-1:0] bat_bound_e2;
+  reg bat_nxopen_e2;
+  reg [BK_MSS_W-1:0] bat_nxbytes_e2;
+  reg [BK_OLIMIT_W-1:0] bat_nxorders_e2;
+  reg [DL_W-1:0] bat_nxdl_e2;
+
+  always @(*) begin
+    bat_close_e2    = 1'b0;
+    bat_bound_e2    = bat_end_e2;
+    bat_nxopen_e2   = bat_open_e2;
+    bat_nxbytes_e2  = bat_bytes_e2;
+    bat_nxorders_e2 = bat_orders_e2;
+    bat_nxdl_e2     = bat_dl_q[bat_ses_e1];
+    if (bat_flush_e1) begin
+      bat_close_e2  = bat_open_e2;
+      bat_nxopen_e2 = 1'b0;
+    end else if (bat_join_e2) begin
+      bat_close_e2    = bat_jclose_e2;
+      bat_bound_e2    = bat_endl_e2;
+      bat_nxopen_e2   = !bat_jclose_e2;
+      bat_nxbytes_e2  = bat_sum_e2[BK_MSS_W-1:0];
+      bat_nxorders_e2 = bat_orders1_e2;
+    end else begin
+      bat_nxbytes_e2  = {5'd0, bat_rem_e1};
+      bat_nxorders_e2 = {{(BK_OLIMIT_W - 1) {1'b0}}, 1'b1};
+      bat_nxdl_e2     = bat_dl_e1;
+      if (!bat_nopen_e2 | bat_nclose_e2) begin
+        bat_close_e2  = 1'b1;
+        bat_bound_e2  = bat_endl_e2;
+        bat_nxopen_e2 = 1'b0;
+      end else begin
+        bat_close_e2  = bat_open_e2 | (bat_fullm_e1 != 9'd0);
+        bat_bound_e2  = bat_endf_e2;
+        bat_nxopen_e2 = 1'b1;
+      end
+    end
+  end
+
+  // Pick one closed session to announce
+  wire [BK_SESSIONS-1:0] bat_pick = bat_pend_q & ~(bat_pend_q - 1'b1);
+  reg  [            5:0] bat_pick_ses;
+
+  always @(*) begin
+    bat_pick_ses = 6'd0;
+    for (i = BK_SESSIONS - 1; i >= 0; i = i - 1) begin
+      if (bat_pick[i]) begin
+        bat_pick_ses = i[5:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        bat_open_q[i]   <= 1'b0;
+        bat_bytes_q[i]  <= {BK_MSS_W{1'b0}};
+        bat_orders_q[i] <= {BK_OLIMIT_W{1'b0}};
+        bat_dl_q[i]     <= {DL_W{1'b0}};
+        bat_end_q[i]    <= {BK_SEQ_W{1'b0}};
+        bat_closed_q[i] <= {BK_SEQ_W{1'b0}};
+      end
+      bat_pend_q         <= {BK_SESSIONS{1'b0}};
+      bat_sch_valid      <= 1'b0;
+      bat_sch_session    <= 6'd0;
+      bat_sch_closed_seq <= {BK_SEQ_W{1'b0}};
+    end else begin
+      // Announce one closed boundary a cycle
+      bat_sch_valid      <= |bat_pend_q;
+      bat_sch_session    <= bat_pick_ses;
+      bat_sch_closed_seq <= bat_closed_q[bat_pick_ses];
+      bat_pend_q         <= bat_pend_q & ~bat_pick;
+
+      // Close on deadlines and flush commands
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        if (bat_open_q[i] & (bat_tmr[i] | bat_cmd_flush[i])) begin
+          bat_open_q[i]   <= 1'b0;
+          bat_closed_q[i] <= bat_end_q[i];
+          bat_pend_q[i]   <= 1'b1;
+        end
+      end
+
+      // Let the event's session override
+      if (bat_v_e1) begin
+        bat_open_q[bat_ses_e1]   <= bat_nxopen_e2;
+        bat_bytes_q[bat_ses_e1]  <= bat_nxbytes_e2;
+        bat_orders_q[bat_ses_e1] <= bat_nxorders_e2;
+        bat_dl_q[bat_ses_e1]     <= bat_nxdl_e2;
+        if (!bat_flush_e1) begin
+          bat_end_q[bat_ses_e1] <= bat_endl_e2;
+        end
+        if (bat_close_e2) begin
+          bat_closed_q[bat_ses_e1] <= bat_bound_e2;
+          bat_pend_q[bat_ses_e1]   <= 1'b1;
+        end
+      end
+
+      // Let open and clear win
+      if (con_clear_valid) begin
+        bat_open_q[con_clear_session] <= 1'b0;
+        bat_pend_q[con_clear_session] <= 1'b0;
+      end
+      if (con_init_valid) begin
+        bat_open_q[con_init_session]   <= 1'b0;
+        bat_bytes_q[con_init_session]  <= {BK_MSS_W{1'b0}};
+        bat_orders_q[con_init_session] <= {BK_OLIMIT_W{1'b0}};
+        bat_end_q[con_init_session]    <= con_init_iss1;
+        bat_closed_q[con_init_session] <= con_init_iss1;
+        bat_pend_q[con_init_session]   <= 1'b0;
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_empty
+      assign bat_con_empty[g] = !bat_open_q[g] & !bat_pend_q[g];
+    end
+  endgenerate
+
+endmodule

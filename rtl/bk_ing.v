@@ -1,0 +1,694 @@
+// Ingress validation and queue check
+
+module bk_ing (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [  63:0] time_clock_ns,
+    input  wire [ 255:0] s_ord_tdata,
+    input  wire [  31:0] s_ord_tkeep,
+    input  wire          s_ord_tlast,
+    input  wire          s_ord_tvalid,
+    output wire          s_ord_tready,
+    input  wire [   1:0] s_ord_tuser,
+    input  wire [   5:0] s_ord_tdest,
+    input  wire          csr_ut_req,
+    input  wire          csr_ut_we,
+    input  wire [  13:0] csr_ut_index,
+    input  wire [  10:0] csr_ut_wdata,
+    output reg           ing_ut_ack,
+    output wire [  10:0] ing_ut_rdata,
+    input  wire          thr_ing_slot,
+    output wire          ing_thr_start,
+    output wire [  13:0] ing_thr_user,
+    output wire          ing_thr_chk_valid,
+    output wire          ing_thr_chk_ok,
+    output wire [   5:0] ing_thr_chk_session,
+    input  wire          thr_vrd_valid,
+    input  wire          thr_vrd_admit,
+    input  wire          thr_vrd_user_ok,
+    input  wire          thr_vrd_venue_ok,
+    // verilator lint_off UNUSEDSIGNAL
+    // Checked against the order by the bound checker only
+    input  wire [   5:0] thr_vrd_session,
+    input  wire [  13:0] thr_vrd_user,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire          ing_rtx_wr_valid,
+    input  wire          rtx_ing_wr_ready,
+    output wire [   5:0] ing_rtx_wr_session,
+    output wire [  12:0] ing_rtx_wr_row,
+    output wire [  12:0] ing_rtx_wr_next_row,
+    output wire [   1:0] ing_rtx_wr_lane,
+    output wire [   2:0] ing_rtx_wr_words,
+    output wire [ 255:0] ing_rtx_wr_data,
+    input  wire          rtx_ing_free_valid,
+    input  wire [   5:0] rtx_ing_free_session,
+    // verilator lint_off UNUSEDSIGNAL
+    // Held bytes never reach 2^20, so the low bits of sequence numbers suffice
+    input  wire [  31:0] rtx_ing_free_seq,
+    // verilator lint_on UNUSEDSIGNAL
+    output wire          ing_bat_valid,
+    output wire [   5:0] ing_bat_session,
+    output wire          ing_bat_flush,
+    output wire [   8:0] ing_bat_len,
+    output wire [  63:0] ing_bat_arrival_ns,
+    output wire          ing_vrx_rej_valid,
+    input  wire          vrx_ing_rej_ready,
+    output wire [  13:0] ing_vrx_rej_user,
+    output wire [  63:0] ing_vrx_rej_coid,
+    output wire [   3:0] ing_vrx_rej_reason,
+    output wire [   5:0] ing_vrx_rej_session,
+    output wire [   7:0] ing_vrx_rej_type,
+    output wire          ing_vrx_rej_session_msg,
+    output wire [  63:0] ing_con_idle,
+    input  wire [  63:0] con_ing_accept,
+    input  wire [  63:0] con_gen,
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    // verilator lint_off UNUSEDSIGNAL
+    input  wire [  31:0] con_init_iss1,
+    // verilator lint_on UNUSEDSIGNAL
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    input  wire [3071:0] cfg_profile_len,
+    input  wire [ 255:0] cfg_ses_profile,
+    input  wire [ 383:0] cfg_ses_part_base,
+    input  wire [ 447:0] cfg_ses_part_size,
+    input  wire [1215:0] cfg_ses_queue_limit,
+    output wire          ing_cnt_valid,
+    output wire [   5:0] ing_cnt_session,
+    output wire [   3:0] ing_cnt_id,
+    output wire [  13:0] ing_cnt_amount,
+    output wire          ing_err_in_malformed,
+    output wire          ing_err_in_user_disabled,
+    output wire          ing_err_in_session_down
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // Shared include files hold more names than one unit uses
+  `include "bk_defs.vh"
+  `include "bk_msg.vh"
+  `include "bk_ing_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer UT_W = 11;
+  localparam integer PROF_ROW_W = BK_MSG_TYPES * 6;
+
+  integer i;
+
+  // Accept beats
+  reg     ing_rdy_q;
+  wire    ing_acc = s_ord_tvalid & ing_rdy_q;
+
+  assign s_ord_tready = ing_rdy_q;
+
+  // Track the message being received
+  reg ing_first_q;
+  reg [BK_ING_BEAT_W-1:0] ing_beat_q;
+  reg [1:0] ing_kind_q;
+  reg [5:0] ing_dest_q;
+  reg [8:0] ing_len_q;
+  reg ing_lenok_q;
+  reg [4:0] ing_type_q;
+  reg [13:0] ing_user_q;
+  reg ing_hdr_q;
+  reg ing_bad_q;
+  reg [BK_ING_ROW_W-1:0] ing_start_q;
+  reg [BK_ING_PTR_W-1:0] ing_wp_q;
+  wire [BK_ING_PTR_W-1:0] ing_rp;
+
+  // Decode the header of beat 0
+  wire [15:0] ing_hlen = s_ord_tdata[15:0];
+  wire [7:0] ing_htype = s_ord_tdata[23:16];
+  wire ing_hhdr = &s_ord_tkeep[15:0];
+  wire ing_hlenok = ing_hhdr & (ing_hlen >= 16'd32) & (ing_hlen <= 16'd256) &
+      (ing_hlen[2:0] == 3'd0) & (ing_htype[7:4] == 4'd0);
+
+  wire [1:0] ing_kind_c = ing_first_q ? s_ord_tuser : ing_kind_q;
+  wire [5:0] ing_dest_c = ing_first_q ? s_ord_tdest : ing_dest_q;
+  wire [8:0] ing_len_c = ing_first_q ? ing_hlen[8:0] : ing_len_q;
+  wire ing_lenok_c = ing_first_q ? ing_hlenok : ing_lenok_q;
+  wire [4:0] ing_type_c = ing_first_q ? ing_htype[4:0] : ing_type_q;
+  wire [13:0] ing_user_c = ing_first_q ? s_ord_tdata[BK_MSG_USER_LSB+:14] : ing_user_q;
+  wire ing_hdr_c = ing_first_q ? ing_hhdr : ing_hdr_q;
+  wire [BK_ING_BEAT_W-1:0] ing_idx_c = ing_first_q ? {BK_ING_BEAT_W{1'b0}} : ing_beat_q;
+  wire [BK_ING_ROW_W-1:0] ing_start_c = ing_first_q ? ing_wp_q[BK_ING_ROW_W-1:0] : ing_start_q;
+
+  // Check tkeep and tlast against the length
+  wire [4:0] ing_exp_c = {1'b0, ing_len_c[8:5]} + {4'd0, |ing_len_c[4:0]};
+  wire ing_at_end = ({1'b0, ing_idx_c} + 5'd1) == ing_exp_c;
+  reg [31:0] ing_lastkeep_c;
+
+  always @(*) begin
+    case (ing_len_c[4:3])
+      2'd1: ing_lastkeep_c = 32'h0000_00FF;
+      2'd2: ing_lastkeep_c = 32'h0000_FFFF;
+      2'd3: ing_lastkeep_c = 32'h00FF_FFFF;
+      default: ing_lastkeep_c = 32'hFFFF_FFFF;
+    endcase
+  end
+
+  wire ing_data_bad = !ing_lenok_c | (s_ord_tlast ?
+      (!ing_at_end | (s_ord_tkeep != ing_lastkeep_c)) : (!(&s_ord_tkeep) | ing_at_end));
+  wire ing_beat_bad = (ing_kind_c == BK_IN_RESERVED) |
+      ((ing_kind_c == BK_IN_FLUSH) ? !s_ord_tlast : ing_data_bad);
+  wire ing_msg_bad = (!ing_first_q & ing_bad_q) | ing_beat_bad;
+
+  // Write beats to staging, dropping those past the eighth
+  wire ing_idx_row = !ing_idx_c[BK_ING_BEAT_W-1];
+  wire ing_stage_we = ing_acc & ing_idx_row;
+  wire [BK_ING_PTR_W-1:0] ing_wp_next = ing_wp_q + {{(BK_ING_PTR_W - 1) {1'b0}}, ing_stage_we};
+  wire [BK_ING_BEAT_W-1:0] ing_rows_c = ing_idx_row ? ing_idx_c + 1'b1 :
+      BK_ING_MSG_ROWS[BK_ING_BEAT_W-1:0];
+  wire ing_push = ing_acc & s_ord_tlast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_first_q <= 1'b1;
+      ing_beat_q  <= {BK_ING_BEAT_W{1'b0}};
+      ing_kind_q  <= 2'd0;
+      ing_dest_q  <= 6'd0;
+      ing_len_q   <= 9'd0;
+      ing_lenok_q <= 1'b0;
+      ing_type_q  <= 5'd0;
+      ing_user_q  <= 14'd0;
+      ing_hdr_q   <= 1'b0;
+      ing_bad_q   <= 1'b0;
+      ing_start_q <= {BK_ING_ROW_W{1'b0}};
+      ing_wp_q    <= {BK_ING_PTR_W{1'b0}};
+    end else begin
+      ing_wp_q <= ing_wp_next;
+      if (ing_acc) begin
+        ing_first_q <= s_ord_tlast;
+        ing_beat_q  <= (&ing_idx_c) ? ing_idx_c : ing_idx_c + 1'b1;
+        ing_kind_q  <= ing_kind_c;
+        ing_dest_q  <= ing_dest_c;
+        ing_len_q   <= ing_len_c;
+        ing_lenok_q <= ing_lenok_c;
+        ing_type_q  <= ing_type_c;
+        ing_user_q  <= ing_user_c;
+        ing_hdr_q   <= ing_hdr_c;
+        ing_bad_q   <= ing_msg_bad;
+        ing_start_q <= ing_start_c;
+      end
+    end
+  end
+
+  // Look up the user table, lookups win the port
+  wire            ing_ut_look = ing_acc & ing_first_q;
+  wire            ing_ut_csr = csr_ut_req & !ing_ut_ack & !ing_ut_look;
+  wire [UT_W-1:0] ing_ut_q;
+
+  bk_ram_1p #(
+      .WIDTH (UT_W),
+      .DEPTH (BK_USERS),
+      .ADDR_W(BK_USER_W)
+  ) u_user_table (
+      .clk      (clk),
+      .ram_en   (ing_ut_look | ing_ut_csr),
+      .ram_we   (ing_ut_csr & csr_ut_we),
+      .ram_addr (ing_ut_look ? s_ord_tdata[BK_MSG_USER_LSB+:14] : csr_ut_index),
+      .ram_wdata(csr_ut_wdata),
+      .ram_rdata(ing_ut_q)
+  );
+
+  assign ing_ut_rdata = ing_ut_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ut_ack <= 1'b0;
+    end else begin
+      ing_ut_ack <= ing_ut_csr;
+    end
+  end
+
+  // Store staging data and arrival times
+  wire                     ing_drn_rd_en;
+  wire [ BK_ING_ROW_W-1:0] ing_drn_rd_addr;
+  wire [  BK_STREAM_W-1:0] ing_drn_row;
+  wire [             63:0] ing_drn_arrival;
+  wire [BK_ING_META_W-1:0] ing_drn_meta;
+
+  bk_ram_1w1r #(
+      .WIDTH (BK_STREAM_W),
+      .DEPTH (BK_ING_ROWS),
+      .ADDR_W(BK_ING_ROW_W)
+  ) u_stage_data (
+      .clk        (clk),
+      .ram_wr_en  (ing_stage_we),
+      .ram_wr_addr(ing_wp_q[BK_ING_ROW_W-1:0]),
+      .ram_wr_data(s_ord_tdata),
+      .ram_rd_en  (ing_drn_rd_en),
+      .ram_rd_addr(ing_drn_rd_addr),
+      .ram_rd_data(ing_drn_row)
+  );
+
+  bk_ram_1w1r #(
+      .WIDTH (64),
+      .DEPTH (BK_ING_ROWS),
+      .ADDR_W(BK_ING_ROW_W)
+  ) u_stage_time (
+      .clk        (clk),
+      .ram_wr_en  (ing_push),
+      .ram_wr_addr(ing_start_c),
+      .ram_wr_data(time_clock_ns),
+      .ram_rd_en  (ing_drn_rd_en),
+      .ram_rd_addr(ing_drn_rd_addr),
+      .ram_rd_data(ing_drn_arrival)
+  );
+
+  // Queue received messages for issue, two deep
+  reg [1:0] ing_iq_kind_q[0:1];
+  reg ing_iq_bad_q[0:1];
+  reg [8:0] ing_iq_len_q[0:1];
+  reg [4:0] ing_iq_type_q[0:1];
+  reg [13:0] ing_iq_user_q[0:1];
+  reg [5:0] ing_iq_dest_q[0:1];
+  reg ing_iq_hdr_q[0:1];
+  reg [BK_ING_ROW_W-1:0] ing_iq_start_q[0:1];
+  reg [BK_ING_BEAT_W-1:0] ing_iq_rows_q[0:1];
+  reg [UT_W-1:0] ing_iq_ut_q[0:1];
+  reg ing_iq_wr_q;
+  reg ing_iq_rd_q;
+  reg [1:0] ing_iq_cnt_q;
+  reg ing_ut_pend_q;
+  reg ing_ut_idx_q;
+  reg ing_issued_q;
+
+  wire ing_head_v = ing_iq_cnt_q != 2'd0;
+  wire ing_head_thr = (ing_iq_kind_q[ing_iq_rd_q] == BK_IN_ORDER) & !ing_iq_bad_q[ing_iq_rd_q];
+  // A one-beat message can issue in the cycle its entry leaves the RAM, so bypass the queue
+  wire [          UT_W-1:0] ing_head_ut = (ing_ut_pend_q & (ing_ut_idx_q == ing_iq_rd_q)) ?
+      ing_ut_q : ing_iq_ut_q[ing_iq_rd_q];
+  wire ing_issue = ing_head_v & !ing_issued_q & (!ing_head_thr | thr_ing_slot);
+  wire [1:0] ing_iq_cnt_next = ing_iq_cnt_q + {1'b0, ing_push} - {1'b0, ing_issue};
+  wire [BK_ING_PTR_W-1:0] ing_used_next = ing_wp_next - ing_rp;
+
+  assign ing_thr_start = ing_issue & ing_head_thr;
+  assign ing_thr_user  = ing_iq_user_q[ing_iq_rd_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        ing_iq_kind_q[i]  <= 2'd0;
+        ing_iq_bad_q[i]   <= 1'b0;
+        ing_iq_len_q[i]   <= 9'd0;
+        ing_iq_type_q[i]  <= 5'd0;
+        ing_iq_user_q[i]  <= 14'd0;
+        ing_iq_dest_q[i]  <= 6'd0;
+        ing_iq_hdr_q[i]   <= 1'b0;
+        ing_iq_start_q[i] <= {BK_ING_ROW_W{1'b0}};
+        ing_iq_rows_q[i]  <= {BK_ING_BEAT_W{1'b0}};
+        ing_iq_ut_q[i]    <= {UT_W{1'b0}};
+      end
+      ing_iq_wr_q   <= 1'b0;
+      ing_iq_rd_q   <= 1'b0;
+      ing_iq_cnt_q  <= 2'd0;
+      ing_ut_pend_q <= 1'b0;
+      ing_ut_idx_q  <= 1'b0;
+      ing_issued_q  <= 1'b0;
+      ing_rdy_q     <= 1'b0;
+    end else begin
+      if (ing_push) begin
+        ing_iq_kind_q[ing_iq_wr_q]  <= ing_kind_c;
+        ing_iq_bad_q[ing_iq_wr_q]   <= ing_msg_bad;
+        ing_iq_len_q[ing_iq_wr_q]   <= ing_len_c;
+        ing_iq_type_q[ing_iq_wr_q]  <= ing_type_c;
+        ing_iq_user_q[ing_iq_wr_q]  <= ing_user_c;
+        ing_iq_dest_q[ing_iq_wr_q]  <= ing_dest_c;
+        ing_iq_hdr_q[ing_iq_wr_q]   <= ing_hdr_c;
+        ing_iq_start_q[ing_iq_wr_q] <= ing_start_c;
+        ing_iq_rows_q[ing_iq_wr_q]  <= ing_rows_c;
+        ing_iq_wr_q                 <= !ing_iq_wr_q;
+      end
+      if (ing_ut_pend_q) begin
+        ing_iq_ut_q[ing_ut_idx_q] <= ing_ut_q;
+      end
+      if (ing_issue) begin
+        ing_iq_rd_q <= !ing_iq_rd_q;
+      end
+      ing_iq_cnt_q  <= ing_iq_cnt_next;
+      ing_ut_pend_q <= ing_ut_look;
+      if (ing_ut_look) begin
+        ing_ut_idx_q <= ing_iq_wr_q;
+      end
+      ing_issued_q <= ing_issue;
+      // Leave room for one more beat and one more message
+      ing_rdy_q <= (ing_iq_cnt_next < 2'd2) & (ing_used_next < BK_ING_ROWS[BK_ING_PTR_W-1:0]);
+    end
+  end
+
+  // Hold each message k cycles after its start in stage k
+  reg ing_v_s[1:BK_ING_CHK_STAGES];
+  reg ing_thr_s[1:BK_ING_CHK_STAGES];
+  reg [1:0] ing_kind_s[1:BK_ING_CHK_STAGES];
+  reg [8:0] ing_len_s[1:BK_ING_CHK_STAGES];
+  reg ing_hdr_s[1:BK_ING_CHK_STAGES];
+  reg [BK_ING_ROW_W-1:0] ing_start_s[1:BK_ING_CHK_STAGES];
+  reg [BK_ING_BEAT_W-1:0] ing_rows_s[1:BK_ING_CHK_STAGES];
+  reg [5:0] ing_ses_s[2:BK_ING_CHK_STAGES];
+  reg ing_hasses_s[2:BK_ING_CHK_STAGES];
+  reg ing_gen_s[2:BK_ING_CHK_STAGES];
+  reg [3:0] ing_rsn_s[3:BK_ING_CHK_STAGES];
+  reg ing_res_s[4:BK_ING_CHK_STAGES];
+
+  // Keep stage 1 fields
+  reg ing_bad_s1;
+  reg [4:0] ing_type_s1;
+  reg [5:0] ing_dest_s1;
+  reg [UT_W-1:0] ing_ut_s1;
+
+  // Keep reservation state per session
+  reg [BK_ING_RESV_W-1:0] ing_resv_q[0:BK_SESSIONS-1];
+  reg [BK_ING_RESV_W-1:0] ing_free_q[0:BK_SESSIONS-1];
+
+  // Select session, profile and queue state in stage 1
+  wire ing_order_s1 = ing_kind_s[1] == BK_IN_ORDER;
+  wire [5:0] ing_ses_s1 = ing_order_s1 ? ing_ut_s1[5:0] : ing_dest_s1;
+  wire ing_hasses_s1 = ing_order_s1 ? (ing_hdr_s[1] & ing_ut_s1[10]) :
+      (ing_kind_s[1] != BK_IN_RESERVED);
+  wire [BK_PROFILE_W-1:0] ing_prof_s1 = ing_order_s1 ? ing_ut_s1[9:6] :
+      cfg_ses_profile[ing_dest_s1*BK_PROFILE_W+:BK_PROFILE_W];
+  wire [   BK_PART_SIZE_W-1:0] ing_size_s1 = cfg_ses_part_size[ing_ses_s1*BK_PART_SIZE_W+:BK_PART_SIZE_W];
+  wire [BK_QLIMIT_W-1:0] ing_lim_s1 = cfg_ses_queue_limit[ing_ses_s1*BK_QLIMIT_W+:BK_QLIMIT_W];
+  wire [BK_QLIMIT_W-1:0] ing_sizeb_s1 = {ing_size_s1, 12'd0};
+  wire [      BK_QLIMIT_W-1:0] ing_efflim_s1 = ((ing_lim_s1 == {BK_QLIMIT_W{1'b0}}) |
+      (ing_lim_s1 > ing_sizeb_s1)) ? ing_sizeb_s1 : ing_lim_s1;
+  wire ing_res_s3;
+  // The reservation two cycles ahead lands after this read, so add its length here.
+  // A return landing now is missed for a cycle, which only rejects early.
+  wire ing_fwd_s1 = ing_res_s3 & (ing_ses_s[3] == ing_ses_s1);
+  wire [9:0] ing_need_s1 = {1'b0, ing_len_s[1]} + (ing_fwd_s1 ? {1'b0, ing_len_s[3]} : 10'd0);
+
+  reg ing_bad_s2;
+  reg [4:0] ing_type_s2;
+  reg ing_uten_s2;
+  reg ing_accept_s2;
+  reg [PROF_ROW_W-1:0] ing_prow_s2;
+  reg [BK_ING_RESV_W-1:0] ing_resv_s2;
+  reg [BK_ING_RESV_W-1:0] ing_free_s2;
+  reg [BK_QLIMIT_W-1:0] ing_efflim_s2;
+  reg [9:0] ing_need_s2;
+
+  // Compute profile length, held bytes and budget in stage 2
+  wire [5:0] ing_plen_s2 = ing_prow_s2[ing_type_s2*6+:6];
+  wire ing_lenok_s2 = (ing_kind_s[2] == BK_IN_FLUSH) | ((ing_plen_s2 >= 6'd4) &
+      (ing_plen_s2 <= 6'd32) & ({ing_plen_s2, 3'd0} == ing_len_s[2]));
+  wire [BK_ING_RESV_W-1:0] ing_held_s2 = ing_resv_s2 - ing_free_s2;
+  wire [BK_ING_RESV_W:0] ing_budget_s2 = {2'b00, ing_efflim_s2} - {11'd0, ing_need_s2};
+  reg [3:0] ing_rsn_pre_s2;
+
+  always @(*) begin
+    if (ing_bad_s2 | !ing_lenok_s2) begin
+      ing_rsn_pre_s2 = BK_RSN_MALFORMED;
+    end else if ((ing_kind_s[2] == BK_IN_ORDER) & !ing_uten_s2) begin
+      ing_rsn_pre_s2 = BK_RSN_USER_DISABLED;
+    end else if ((ing_kind_s[2] != BK_IN_FLUSH) & !ing_accept_s2) begin
+      ing_rsn_pre_s2 = BK_RSN_SESSION_DOWN;
+    end else begin
+      ing_rsn_pre_s2 = BK_RSN_NONE;
+    end
+  end
+
+  reg [BK_ING_RESV_W-1:0] ing_held_s3;
+  reg [BK_ING_RESV_W:0] ing_budget_s3;
+
+  // Decide queue room and reserve in stage 3
+  wire ing_room_s3 = !ing_budget_s3[BK_ING_RESV_W] &
+      (ing_held_s3 <= ing_budget_s3[BK_ING_RESV_W-1:0]);
+  wire ing_flush_s3 = ing_kind_s[3] == BK_IN_FLUSH;
+  wire ing_ok_s3 = (ing_rsn_s[3] == BK_RSN_NONE) & (ing_room_s3 | ing_flush_s3);
+  wire [3:0] ing_rsnq_s3 = ((ing_rsn_s[3] == BK_RSN_NONE) & !ing_ok_s3) ? BK_RSN_QUEUE_FULL :
+      ing_rsn_s[3];
+  reg ing_ok_s4;
+
+  assign ing_res_s3          = ing_v_s[3] & ing_ok_s3 & !ing_flush_s3;
+
+  assign ing_thr_chk_valid   = ing_v_s[BK_THR_CHK_DELAY] & ing_thr_s[BK_THR_CHK_DELAY];
+  assign ing_thr_chk_ok      = ing_ok_s4;
+  assign ing_thr_chk_session = ing_ses_s[BK_THR_CHK_DELAY];
+
+  // Merge the verdict
+  localparam integer V = BK_ING_CHK_STAGES;
+  wire ing_vrd_admit = ing_thr_s[V] ? (thr_vrd_valid & thr_vrd_admit) : (ing_rsn_s[V] == BK_RSN_NONE);
+  reg [3:0] ing_vrd_rsn;
+
+  always @(*) begin
+    if (ing_rsn_s[V] != BK_RSN_NONE) begin
+      ing_vrd_rsn = ing_rsn_s[V];
+    end else if (!ing_thr_s[V] | ing_vrd_admit) begin
+      ing_vrd_rsn = BK_RSN_NONE;
+    end else if (!thr_vrd_user_ok | thr_vrd_venue_ok) begin
+      ing_vrd_rsn = BK_RSN_USER_RATE;
+    end else begin
+      ing_vrd_rsn = BK_RSN_VENUE_RATE;
+    end
+  end
+
+  // A verdict for an old generation becomes a close reject and returns nothing
+  wire ing_stale_sv = ing_res_s[V] & (ing_gen_s[V] != con_gen[ing_ses_s[V]]);
+  wire ing_ret_sv = ing_v_s[V] & ing_res_s[V] & !ing_stale_sv & !ing_vrd_admit;
+  wire [BK_ING_META_W-1:0] ing_meta_sv = {
+    ing_hdr_s[V],
+    ing_rows_s[V],
+    ing_len_s[V],
+    ing_gen_s[V],
+    ing_hasses_s[V],
+    ing_ses_s[V],
+    ing_kind_s[V],
+    ing_stale_sv ? BK_RSN_SESSION_CLOSED : ing_vrd_rsn,
+    ing_vrd_admit & !ing_stale_sv
+  };
+  reg [BK_ING_PTR_W-1:0] ing_vp_q;
+
+  bk_ram_1w1r #(
+      .WIDTH (BK_ING_META_W),
+      .DEPTH (BK_ING_ROWS),
+      .ADDR_W(BK_ING_ROW_W)
+  ) u_stage_meta (
+      .clk        (clk),
+      .ram_wr_en  (ing_v_s[V]),
+      .ram_wr_addr(ing_start_s[V]),
+      .ram_wr_data(ing_meta_sv),
+      .ram_rd_en  (ing_drn_rd_en),
+      .ram_rd_addr(ing_drn_rd_addr),
+      .ram_rd_data(ing_drn_meta)
+  );
+
+  // Update reservations, combining a return and a reservation of one session
+  wire ing_same_s3 = ing_ret_sv & (ing_ses_s[V] == ing_ses_s[3]);
+  wire [BK_ING_RESV_W-1:0] ing_resv_add_s3 = ing_resv_q[ing_ses_s[3]] + {11'd0, ing_len_s[3]} -
+      (ing_same_s3 ? {11'd0, ing_len_s[V]} : {BK_ING_RESV_W{1'b0}});
+  wire [BK_ING_RESV_W-1:0] ing_resv_sub_sv = ing_resv_q[ing_ses_s[V]] - {11'd0, ing_len_s[V]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        ing_resv_q[i] <= {BK_ING_RESV_W{1'b0}};
+        ing_free_q[i] <= {BK_ING_RESV_W{1'b0}};
+      end
+    end else begin
+      if (rtx_ing_free_valid) begin
+        ing_free_q[rtx_ing_free_session] <= rtx_ing_free_seq[BK_ING_RESV_W-1:0];
+      end
+      if (ing_ret_sv) begin
+        ing_resv_q[ing_ses_s[V]] <= ing_resv_sub_sv;
+      end
+      if (ing_res_s3) begin
+        ing_resv_q[ing_ses_s[3]] <= ing_resv_add_s3;
+      end
+      if (con_clear_valid) begin
+        ing_resv_q[con_clear_session] <= ing_free_q[con_clear_session];
+      end
+      if (con_init_valid) begin
+        ing_resv_q[con_init_session] <= con_init_iss1[BK_ING_RESV_W-1:0];
+        ing_free_q[con_init_session] <= con_init_iss1[BK_ING_RESV_W-1:0];
+      end
+    end
+  end
+
+  // Advance the pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 1; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_v_s[i]     <= 1'b0;
+        ing_thr_s[i]   <= 1'b0;
+        ing_kind_s[i]  <= 2'd0;
+        ing_len_s[i]   <= 9'd0;
+        ing_hdr_s[i]   <= 1'b0;
+        ing_start_s[i] <= {BK_ING_ROW_W{1'b0}};
+        ing_rows_s[i]  <= {BK_ING_BEAT_W{1'b0}};
+      end
+      for (i = 2; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_ses_s[i]    <= 6'd0;
+        ing_hasses_s[i] <= 1'b0;
+        ing_gen_s[i]    <= 1'b0;
+      end
+      for (i = 3; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_rsn_s[i] <= 4'd0;
+      end
+      for (i = 4; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_res_s[i] <= 1'b0;
+      end
+      ing_bad_s1    <= 1'b0;
+      ing_type_s1   <= 5'd0;
+      ing_dest_s1   <= 6'd0;
+      ing_ut_s1     <= {UT_W{1'b0}};
+      ing_bad_s2    <= 1'b0;
+      ing_type_s2   <= 5'd0;
+      ing_uten_s2   <= 1'b0;
+      ing_accept_s2 <= 1'b0;
+      ing_prow_s2   <= {PROF_ROW_W{1'b0}};
+      ing_resv_s2   <= {BK_ING_RESV_W{1'b0}};
+      ing_free_s2   <= {BK_ING_RESV_W{1'b0}};
+      ing_efflim_s2 <= {BK_QLIMIT_W{1'b0}};
+      ing_need_s2   <= 10'd0;
+      ing_held_s3   <= {BK_ING_RESV_W{1'b0}};
+      ing_budget_s3 <= {(BK_ING_RESV_W + 1) {1'b0}};
+      ing_ok_s4     <= 1'b0;
+      ing_vp_q      <= {BK_ING_PTR_W{1'b0}};
+    end else begin
+      // Load stage 1 from the queue head
+      ing_v_s[1]     <= ing_issue;
+      ing_thr_s[1]   <= ing_issue & ing_head_thr;
+      ing_kind_s[1]  <= ing_iq_kind_q[ing_iq_rd_q];
+      ing_len_s[1]   <= ing_iq_len_q[ing_iq_rd_q];
+      ing_hdr_s[1]   <= ing_iq_hdr_q[ing_iq_rd_q];
+      ing_start_s[1] <= ing_iq_start_q[ing_iq_rd_q];
+      ing_rows_s[1]  <= ing_iq_rows_q[ing_iq_rd_q];
+      ing_bad_s1     <= ing_iq_bad_q[ing_iq_rd_q];
+      ing_type_s1    <= ing_iq_type_q[ing_iq_rd_q];
+      ing_dest_s1    <= ing_iq_dest_q[ing_iq_rd_q];
+      ing_ut_s1      <= ing_head_ut;
+
+      // Shift the common fields
+      for (i = 2; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_v_s[i]     <= ing_v_s[i-1];
+        ing_thr_s[i]   <= ing_thr_s[i-1];
+        ing_kind_s[i]  <= ing_kind_s[i-1];
+        ing_len_s[i]   <= ing_len_s[i-1];
+        ing_hdr_s[i]   <= ing_hdr_s[i-1];
+        ing_start_s[i] <= ing_start_s[i-1];
+        ing_rows_s[i]  <= ing_rows_s[i-1];
+      end
+      for (i = 3; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_ses_s[i]    <= ing_ses_s[i-1];
+        ing_hasses_s[i] <= ing_hasses_s[i-1];
+        ing_gen_s[i]    <= ing_gen_s[i-1];
+      end
+      for (i = 5; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_rsn_s[i] <= ing_rsn_s[i-1];
+        ing_res_s[i] <= ing_res_s[i-1];
+      end
+
+      // Load stage 2
+      ing_ses_s[2]    <= ing_ses_s1;
+      ing_hasses_s[2] <= ing_hasses_s1;
+      ing_gen_s[2]    <= con_gen[ing_ses_s1];
+      ing_bad_s2      <= ing_bad_s1;
+      ing_type_s2     <= ing_type_s1;
+      ing_uten_s2     <= ing_ut_s1[10];
+      ing_accept_s2   <= con_ing_accept[ing_ses_s1];
+      ing_prow_s2     <= cfg_profile_len[ing_prof_s1*PROF_ROW_W+:PROF_ROW_W];
+      ing_resv_s2     <= ing_resv_q[ing_ses_s1];
+      ing_free_s2     <= ing_free_q[ing_ses_s1];
+      ing_efflim_s2   <= ing_efflim_s1;
+      ing_need_s2     <= ing_need_s1;
+
+      // Load stage 3
+      ing_rsn_s[3]    <= ing_rsn_pre_s2;
+      ing_held_s3     <= ing_held_s2;
+      ing_budget_s3   <= ing_budget_s2;
+
+      // Load stage 4
+      ing_rsn_s[4]    <= ing_rsnq_s3;
+      ing_res_s[4]    <= ing_res_s3;
+      ing_ok_s4       <= ing_ok_s3;
+
+      if (ing_v_s[V]) begin
+        ing_vp_q <= ing_vp_q + {{(BK_ING_PTR_W - BK_ING_BEAT_W) {1'b0}}, ing_rows_s[V]};
+      end
+    end
+  end
+
+  // Count messages per session from the check to the end of the drain
+  reg [BK_ING_BUSY_W-1:0] ing_busy_q[0:BK_SESSIONS-1];
+  wire ing_done_valid;
+  wire [5:0] ing_done_session;
+  wire ing_inc_s1 = ing_v_s[1] & ing_hasses_s1;
+  wire [BK_SESSIONS-1:0] ing_inc_oh = {{(BK_SESSIONS - 1) {1'b0}}, ing_inc_s1} << ing_ses_s1;
+  wire [  BK_SESSIONS-1:0] ing_dec_oh = {{(BK_SESSIONS - 1) {1'b0}}, ing_done_valid} << ing_done_session;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        ing_busy_q[i] <= {BK_ING_BUSY_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        if (ing_inc_oh[i] & !ing_dec_oh[i]) begin
+          ing_busy_q[i] <= ing_busy_q[i] + 1'b1;
+        end else if (!ing_inc_oh[i] & ing_dec_oh[i]) begin
+          ing_busy_q[i] <= ing_busy_q[i] - 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_idle
+      assign ing_con_idle[g] = ing_busy_q[g] == {BK_ING_BUSY_W{1'b0}};
+    end
+  endgenerate
+
+  // Drain into the partitions
+  bk_ing_drain u_drain (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ing_vp                  (ing_vp_q),
+      .ing_byp_valid           (ing_v_s[V]),
+      .ing_byp_meta            (ing_meta_sv),
+      .ing_rp                  (ing_rp),
+      .ing_drn_rd_en           (ing_drn_rd_en),
+      .ing_drn_rd_addr         (ing_drn_rd_addr),
+      .ing_drn_row             (ing_drn_row),
+      .ing_drn_meta            (ing_drn_meta),
+      .ing_drn_arrival         (ing_drn_arrival),
+      .con_gen                 (con_gen),
+      .con_init_valid          (con_init_valid),
+      .con_init_session        (con_init_session),
+      .cfg_ses_part_base       (cfg_ses_part_base),
+      .cfg_ses_part_size       (cfg_ses_part_size),
+      .ing_rtx_wr_valid        (ing_rtx_wr_valid),
+      .rtx_ing_wr_ready        (rtx_ing_wr_ready),
+      .ing_rtx_wr_session      (ing_rtx_wr_session),
+      .ing_rtx_wr_row          (ing_rtx_wr_row),
+      .ing_rtx_wr_next_row     (ing_rtx_wr_next_row),
+      .ing_rtx_wr_lane         (ing_rtx_wr_lane),
+      .ing_rtx_wr_words        (ing_rtx_wr_words),
+      .ing_rtx_wr_data         (ing_rtx_wr_data),
+      .ing_bat_valid           (ing_bat_valid),
+      .ing_bat_session         (ing_bat_session),
+      .ing_bat_flush           (ing_bat_flush),
+      .ing_bat_len             (ing_bat_len),
+      .ing_bat_arrival_ns      (ing_bat_arrival_ns),
+      .ing_vrx_rej_valid       (ing_vrx_rej_valid),
+      .vrx_ing_rej_ready       (vrx_ing_rej_ready),
+      .ing_vrx_rej_user        (ing_vrx_rej_user),
+      .ing_vrx_rej_coid        (ing_vrx_rej_coid),
+      .ing_vrx_rej_reason      (ing_vrx_rej_reason),
+      .ing_vrx_rej_session     (ing_vrx_rej_session),
+      .ing_vrx_rej_type        (ing_vrx_rej_type),
+      .ing_vrx_rej_session_msg (ing_vrx_rej_session_msg),
+      .ing_cnt_valid           (ing_cnt_valid),
+      .ing_cnt_session         (ing_cnt_session),
+      .ing_cnt_id              (ing_cnt_id),
+      .ing_cnt_amount          (ing_cnt_amount),
+      .ing_err_in_malformed    (ing_err_in_malformed),
+      .ing_err_in_user_disabled(ing_err_in_user_disabled),
+      .ing_err_in_session_down (ing_err_in_session_down),
+      .ing_done_valid          (ing_done_valid),
+      .ing_done_session        (ing_done_session)
+  );
+
+endmodule
