@@ -1,0 +1,117 @@
+// Receive parser bound checker
+
+module bk_rxp_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        mac_rx_valid,
+    input wire        mac_rx_last,
+    input wire [ 3:0] mac_rx_bytes,
+    input wire        rxp_trx_valid,
+    input wire        trx_rxp_ready,
+    input wire [ 5:0] rxp_trx_session,
+    input wire [31:0] rxp_trx_seq,
+    input wire [31:0] rxp_trx_ack,
+    input wire [13:0] rxp_trx_len,
+    input wire [13:0] rxp_trx_ptr,
+    input wire        vrx_rxp_free_valid,
+    input wire [13:0] vrx_rxp_free_ptr,
+    input wire        rxp_err_ip_checksum,
+    input wire        rxp_err_tcp_checksum,
+    input wire        rxp_err_unmatched,
+    input wire        rxp_err_fragment,
+    input wire        rxp_err_malformed,
+    input wire        rxp_err_ring_full,
+    // Internal
+    input wire        rxp_ring_we,
+    input wire [11:0] rxp_ring_wr_q,
+    input wire [11:0] rxp_ring_valwr_q,
+    input wire [11:0] rxp_ring_rd_q,
+    input wire        rxp_wr_en_s2,
+    input wire        rxp_tail_en_s3,
+    input wire        rxp_end_v,
+    input wire        rxp_good_v,
+    input wire        rxp_desc_full_v
+);
+
+  `include "bk_defs.vh"
+  `include "bk_rxp_defs.vh"
+
+  wire [11:0] ring_used = rxp_ring_wr_q - rxp_ring_rd_q;
+  wire [11:0] ring_valid = rxp_ring_valwr_q - rxp_ring_rd_q;
+  wire [10:0] free_word = vrx_rxp_free_ptr[13:3];
+
+  // Input beats follow the contract
+  a_bytes_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_rx_valid && mac_rx_last |-> mac_rx_bytes >= 4'd1 && mac_rx_bytes <= 4'd8);
+
+  // The ring never overflows and the validated pointer stays behind the write pointer
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= BK_RING_CAPACITY);
+  a_ring_validated :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_valid <= ring_used);
+
+  // The descriptor FIFO is never written when full
+  a_desc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_end_v && rxp_good_v |-> !rxp_desc_full_v);
+
+  // Nothing becomes visible except through a good verdict
+  a_ring_validate_only_good :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_ring_valwr_q != $past(
+      rxp_ring_valwr_q
+  ) |-> $past(
+      rxp_end_v && rxp_good_v
+  ));
+
+  // A verdict never meets a payload write, so a rollback loses no later frame
+  a_verdict_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rxp_end_v && rxp_ring_we));
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rxp_wr_en_s2 && rxp_tail_en_s3));
+
+  // Frees stay inside validated data
+  a_free_validated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vrx_rxp_free_valid |-> 12'(free_word - rxp_ring_rd_q[10:0]) % 12'd2048 <= ring_valid);
+
+  // One error pulse a cycle
+  a_one_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        rxp_err_ip_checksum,
+        rxp_err_tcp_checksum,
+        rxp_err_unmatched,
+        rxp_err_fragment,
+        rxp_err_malformed,
+        rxp_err_ring_full
+      }
+  ));
+
+  // Descriptor handshake holds until taken
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_trx_valid && !trx_rxp_ready |=> rxp_trx_valid && $stable(
+      rxp_trx_session
+  ) && $stable(
+      rxp_trx_seq
+  ) && $stable(
+      rxp_trx_ack
+  ) && $stable(
+      rxp_trx_len
+  ) && $stable(
+      rxp_trx_ptr
+  ));
+  a_desc_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_trx_valid |-> rxp_trx_ptr[2:0] == 3'd0);
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_err_ring_full);
+  c_rollback_with_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rxp_end_v && !rxp_good_v && rxp_ring_wr_q != rxp_ring_valwr_q);
+  c_desc_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_trx_valid && !trx_rxp_ready);
+
+endmodule
+
+bind bk_rxp bk_rxp_sva u_bk_rxp_sva (.*);

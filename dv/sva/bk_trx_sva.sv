@@ -1,0 +1,107 @@
+// Receive state bound checker
+
+module bk_trx_sva (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             rxp_trx_valid,
+    input wire             trx_rxp_ready,
+    input wire [64*32-1:0] sch_snd_max,
+    input wire [64*32-1:0] trx_rcv_nxt,
+    input wire [     63:0] trx_ack_pend,
+    input wire             con_init_valid,
+    input wire             con_clear_valid,
+    input wire [      5:0] con_clear_session,
+    input wire             trx_rtx_ack_valid,
+    input wire [      5:0] trx_rtx_ack_session,
+    input wire [     31:0] trx_rtx_ack_seq,
+    input wire             trx_vrx_valid,
+    input wire             vrx_trx_ready,
+    input wire [      5:0] trx_vrx_session,
+    input wire [     13:0] trx_vrx_ptr,
+    input wire [     13:0] trx_vrx_len,
+    input wire [     13:0] trx_vrx_end,
+    input wire             trx_cnt_valid,
+    input wire             trx_con_evt_valid,
+    // Internal
+    input wire [      5:0] trx_sid,
+    input wire             trx_wb,
+    input wire [     31:0] trx_rn_new_s6,
+    input wire [     13:0] trx_deliver_len_s6,
+    input wire             trx_fin_in_s6,
+    input wire             trx_init_s2,
+    input wire [      5:0] trx_init_session_s2,
+    input wire             trx_ackd_clear,
+    input wire [      5:0] trx_ackd_session_s1,
+    input wire [      6:1] trx_stage_q
+);
+
+  // snd_una never passes snd_max
+  a_una_le_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trx_rtx_ack_valid |->
+      32'(sch_snd_max[trx_rtx_ack_session*32+:32] - trx_rtx_ack_seq) < 32'h8000_0000);
+
+  // rcv_nxt moves by the delivered bytes only, from its current value
+  a_rcv_nxt_delivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trx_wb |-> trx_rn_new_s6 == trx_rcv_nxt[trx_sid*32+:32] + {18'd0, trx_deliver_len_s6} + {31'd0, trx_fin_in_s6});
+
+  genvar s;
+  generate
+    for (s = 0; s < 64; s = s + 1) begin : g_session
+      a_rcv_nxt_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) trx_rcv_nxt[s*32+:32] != $past(
+          trx_rcv_nxt[s*32+:32]
+      ) |-> $past(
+          trx_wb && trx_sid == s
+      ) || $past(
+          trx_init_s2 && trx_init_session_s2 == s
+      ) || $past(
+          con_clear_valid && con_clear_session == s
+      ));
+      a_ack_pend_clear :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          trx_ack_pend[s]
+      ) |-> $past(
+          trx_ackd_clear && trx_ackd_session_s1 == s
+      ) || $past(
+          trx_init_s2 && trx_init_session_s2 == s
+      ) || $past(
+          con_clear_valid && con_clear_session == s
+      ));
+    end
+  endgenerate
+
+  // One descriptor in the pipeline at a time
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_trx_valid && trx_rxp_ready |=> !trx_rxp_ready [* 6]);
+  a_stage_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(trx_stage_q));
+
+  // Hand-off to bk_vrx holds until taken and never delivers past the segment
+  a_vrx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trx_vrx_valid && !vrx_trx_ready |=> trx_vrx_valid && $stable(
+      trx_vrx_session
+  ) && $stable(
+      trx_vrx_ptr
+  ) && $stable(
+      trx_vrx_len
+  ) && $stable(
+      trx_vrx_end
+  ));
+  a_vrx_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trx_vrx_valid |-> 14'(trx_vrx_end - trx_vrx_ptr) >= trx_vrx_len);
+
+  c_fast_retx :
+  cover property (@(posedge clk) disable iff (!rst_n) trx_cnt_valid && trx_con_evt_valid);
+  c_vrx_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) trx_vrx_valid && !vrx_trx_ready);
+  c_init :
+  cover property (@(posedge clk) disable iff (!rst_n) con_init_valid);
+
+endmodule
+
+bind bk_trx bk_trx_sva u_bk_trx_sva (.*);

@@ -1,0 +1,636 @@
+// Per-session TCP receive state
+
+module bk_trx (
+    input wire        clk,
+    input wire        rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Timers compare the low word modulo 2^32, well past the longest delayed ACK
+    input wire [63:0] time_clock_ns,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Validated segments from bk_rxp
+    input  wire        rxp_trx_valid,
+    output wire        trx_rxp_ready,
+    input  wire [ 5:0] rxp_trx_session,
+    input  wire [31:0] rxp_trx_seq,
+    input  wire [31:0] rxp_trx_ack,
+    input  wire [ 7:0] rxp_trx_flags,
+    input  wire [15:0] rxp_trx_wnd,
+    input  wire [13:0] rxp_trx_len,
+    input  wire [13:0] rxp_trx_ptr,
+    input  wire [15:0] rxp_trx_mss,
+    input  wire        rxp_trx_mss_ok,
+    input  wire [ 3:0] rxp_trx_wscale,
+    input  wire        rxp_trx_wscale_ok,
+
+    // Connection state from bk_con
+    input wire [ 64*4-1:0] con_state,
+    input wire [ 64*4-1:0] con_snd_wscale,
+    input wire [64*14-1:0] con_mss,
+    input wire             con_init_valid,
+    input wire [      5:0] con_init_session,
+    input wire [     31:0] con_init_iss1,
+    input wire [     31:0] con_init_irs1,
+    input wire [     15:0] con_init_snd_wnd,
+    input wire             con_clear_valid,
+    input wire [      5:0] con_clear_session,
+
+    // Settings
+    input wire [     63:0] cfg_ses_cc_en,
+    input wire [64*24-1:0] cfg_ses_delack_ns,
+    input wire [64*32-1:0] cfg_ses_rcv_wnd,
+
+    // Transmit side
+    input wire [64*32-1:0] sch_snd_max,
+    input wire [     63:0] rtx_sch_probe,
+    input wire             sch_trx_ackd_valid,
+    input wire [      5:0] sch_trx_ackd_session,
+    input wire [     31:0] sch_trx_ackd_ack,
+    input wire [     31:0] sch_trx_ackd_stamp,
+
+    // Published per-session state
+    output wire [64*32-1:0] trx_snd_una,
+    output wire [64*32-1:0] trx_snd_wnd,
+    output wire [64*32-1:0] trx_cwnd,
+    output wire [64*32-1:0] trx_rcv_nxt,
+    output wire [     63:0] trx_ack_pend,
+
+    // Events
+    output reg        trx_sch_resend_valid,
+    output reg [ 5:0] trx_sch_resend_session,
+    output reg        trx_rtx_ack_valid,
+    output reg [ 5:0] trx_rtx_ack_session,
+    output reg [31:0] trx_rtx_ack_seq,
+    output reg        trx_con_evt_valid,
+    output reg [ 5:0] trx_con_evt_session,
+    output reg [ 2:0] trx_con_evt_code,
+    output reg [31:0] trx_con_evt_seq,
+    output reg [31:0] trx_con_evt_ack,
+    output reg [15:0] trx_con_evt_wnd,
+    output reg [15:0] trx_con_evt_mss,
+    output reg        trx_con_evt_mss_ok,
+    output reg [ 3:0] trx_con_evt_wscale,
+    output reg        trx_con_evt_wscale_ok,
+
+    // Payload hand-off to bk_vrx
+    output reg         trx_vrx_valid,
+    input  wire        vrx_trx_ready,
+    output reg  [ 5:0] trx_vrx_session,
+    output reg  [13:0] trx_vrx_ptr,
+    output reg  [13:0] trx_vrx_len,
+    output reg  [13:0] trx_vrx_end,
+
+    // Counters
+    output reg        trx_cnt_valid,
+    output reg [ 5:0] trx_cnt_session,
+    output reg [ 3:0] trx_cnt_id,
+    output reg [13:0] trx_cnt_amount,
+
+    // Every segment taken, for the keepalive idle timer
+    output reg        trx_con_rx_valid,
+    output reg [ 5:0] trx_con_rx_session
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bk_defs.vh"
+  `include "bk_trx_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Per-session state
+  reg [31:0] trx_rcv_nxt_q  [0:BK_SESSIONS-1];
+  reg [31:0] trx_snd_una_q  [0:BK_SESSIONS-1];
+  reg [31:0] trx_snd_wnd_q  [0:BK_SESSIONS-1];
+  reg [31:0] trx_wl1_q      [0:BK_SESSIONS-1];
+  reg [31:0] trx_wl2_q      [0:BK_SESSIONS-1];
+  reg [31:0] trx_cwnd_q     [0:BK_SESSIONS-1];
+  reg [31:0] trx_ssthresh_q [0:BK_SESSIONS-1];
+  reg [31:0] trx_recover_q  [0:BK_SESSIONS-1];
+  reg [31:0] trx_acked_q    [0:BK_SESSIONS-1];
+  reg [ 1:0] trx_dup_q      [0:BK_SESSIONS-1];
+  reg [31:0] trx_deadline_q [0:BK_SESSIONS-1];
+  reg [31:0] trx_stamp_q    [0:BK_SESSIONS-1];
+  reg [63:0] trx_recovery_q;
+  reg [63:0] trx_ack_pend_q;
+  reg [63:0] trx_armed_q;
+  reg [63:0] trx_full_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_publish
+      assign trx_snd_una[g*32+:32] = trx_snd_una_q[g];
+      assign trx_snd_wnd[g*32+:32] = trx_snd_wnd_q[g];
+      assign trx_cwnd[g*32+:32] = trx_cwnd_q[g];
+      assign trx_rcv_nxt[g*32+:32] = trx_rcv_nxt_q[g];
+    end
+  endgenerate
+  assign trx_ack_pend = trx_ack_pend_q;
+
+  wire [31:0] trx_now = time_clock_ns[31:0];
+
+  // Session init, one cycle to form the initial window
+  reg         trx_init_s1;
+  reg  [ 5:0] trx_init_session_s1;
+  reg  [31:0] trx_init_iss1_s1;
+  reg  [31:0] trx_init_irs1_s1;
+  reg  [15:0] trx_init_wnd_s1;
+  reg         trx_init_s2;
+  reg  [ 5:0] trx_init_session_s2;
+  reg  [31:0] trx_init_iss1_s2;
+  reg  [31:0] trx_init_irs1_s2;
+  reg  [15:0] trx_init_wnd_s2;
+  reg  [31:0] trx_init_wl1_s2;
+  reg  [31:0] trx_init_recover_s2;
+  reg  [31:0] trx_init_cwnd_s2;
+  wire [13:0] trx_init_mss_s1 = con_mss[trx_init_session_s1*BK_MSS_W+:BK_MSS_W];
+  wire [15:0] trx_init_mss2_s1 = {1'b0, trx_init_mss_s1, 1'b0};
+  wire [15:0] trx_init_mss3_s1 = trx_init_mss2_s1 + {2'b00, trx_init_mss_s1};
+  wire [15:0] trx_init_mss4_s1 = {trx_init_mss_s1, 2'b00};
+  reg  [15:0] trx_init_iw_s1;
+
+  // Initial window of RFC 5681 section 3.1
+  always @* begin
+    if (trx_init_mss_s1 > BK_IW_MSS_2[13:0]) begin
+      trx_init_iw_s1 = trx_init_mss2_s1;
+    end else if (trx_init_mss_s1 > BK_IW_MSS_3[13:0]) begin
+      trx_init_iw_s1 = trx_init_mss3_s1;
+    end else begin
+      trx_init_iw_s1 = trx_init_mss4_s1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_init_s1 <= 1'b0;
+      trx_init_s2 <= 1'b0;
+    end else begin
+      trx_init_s1 <= con_init_valid;
+      trx_init_s2 <= trx_init_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (con_init_valid) begin
+      trx_init_session_s1 <= con_init_session;
+      trx_init_iss1_s1 <= con_init_iss1;
+      trx_init_irs1_s1 <= con_init_irs1;
+      trx_init_wnd_s1 <= con_init_snd_wnd;
+    end
+    if (trx_init_s1) begin
+      trx_init_session_s2 <= trx_init_session_s1;
+      trx_init_iss1_s2 <= trx_init_iss1_s1;
+      trx_init_irs1_s2 <= trx_init_irs1_s1;
+      trx_init_wnd_s2 <= trx_init_wnd_s1;
+      trx_init_wl1_s2 <= trx_init_irs1_s1 - 32'd1;
+      trx_init_recover_s2 <= trx_init_iss1_s1 - 32'd1;
+      trx_init_cwnd_s2 <= cfg_ses_cc_en[trx_init_session_s1] ? {16'd0, trx_init_iw_s1} : BK_WND_MAX;
+    end
+  end
+
+  // Segment pipeline: accept, read, compare, decide, compute, write back
+  reg  [6:1] trx_stage_q;
+  reg        trx_kill_q;
+
+  // One segment at a time, at most eight cycles each: the next one is read
+  // only after this one's write-back, so the read never sees stale state
+  wire       trx_busy = |trx_stage_q || (trx_vrx_valid && !vrx_trx_ready);
+  assign trx_rxp_ready = !trx_busy;
+  wire        trx_accept = rxp_trx_valid && trx_rxp_ready;
+
+  // Report each segment taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_con_rx_valid   <= 1'b0;
+      trx_con_rx_session <= 6'd0;
+    end else begin
+      trx_con_rx_valid   <= trx_accept;
+      trx_con_rx_session <= rxp_trx_session;
+    end
+  end
+
+  reg  [ 5:0] trx_seg_session_q;
+  reg  [31:0] trx_seg_seq_q;
+  reg  [31:0] trx_seg_ack_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // PSH, URG and the ECN bits change nothing here
+  reg  [ 7:0] trx_seg_flags_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [15:0] trx_seg_wnd_q;
+  reg  [13:0] trx_seg_len_q;
+  reg  [13:0] trx_seg_ptr_q;
+  reg  [15:0] trx_seg_mss_q;
+  reg         trx_seg_mss_ok_q;
+  reg  [ 3:0] trx_seg_wscale_q;
+  reg         trx_seg_wscale_ok_q;
+
+  wire [ 5:0] trx_sid = trx_seg_session_q;
+  wire        trx_seg_syn = trx_seg_flags_q[1];
+  wire        trx_seg_fin = trx_seg_flags_q[0];
+  wire        trx_seg_rst = trx_seg_flags_q[2];
+  wire        trx_seg_ackf = trx_seg_flags_q[4];
+
+  // A session reset or reopened under the pipeline loses its write-back
+  wire        trx_init_hit = trx_init_s2 && trx_init_session_s2 == trx_sid;
+  wire        trx_clear_hit = con_clear_valid && con_clear_session == trx_sid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_stage_q <= 6'd0;
+      trx_kill_q  <= 1'b0;
+    end else begin
+      trx_stage_q <= {trx_stage_q[5:1], trx_accept};
+      if (trx_accept) begin
+        trx_kill_q <= 1'b0;
+      end else if (|trx_stage_q && (trx_init_hit || trx_clear_hit)) begin
+        trx_kill_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trx_accept) begin
+      trx_seg_session_q <= rxp_trx_session;
+      trx_seg_seq_q <= rxp_trx_seq;
+      trx_seg_ack_q <= rxp_trx_ack;
+      trx_seg_flags_q <= rxp_trx_flags;
+      trx_seg_wnd_q <= rxp_trx_wnd;
+      trx_seg_len_q <= rxp_trx_len;
+      trx_seg_ptr_q <= rxp_trx_ptr;
+      trx_seg_mss_q <= rxp_trx_mss;
+      trx_seg_mss_ok_q <= rxp_trx_mss_ok;
+      trx_seg_wscale_q <= rxp_trx_wscale;
+      trx_seg_wscale_ok_q <= rxp_trx_wscale_ok;
+    end
+  end
+
+  // Stage 1: read the session
+  reg [31:0] trx_rn_s2;
+  reg [31:0] trx_una_s2;
+  reg [31:0] trx_wnd_s2;
+  reg [31:0] trx_wl1_s2;
+  reg [31:0] trx_wl2_s2;
+  reg [31:0] trx_max_s2;
+  reg [31:0] trx_cw_s2;
+  reg [31:0] trx_ssth_s2;
+  reg [31:0] trx_rec_s2;
+  reg [31:0] trx_bacc_s2;
+  reg [ 1:0] trx_dup_count_s2;
+  reg        trx_inrec_s2;
+  reg [13:0] trx_mss_s2;
+  reg [ 3:0] trx_scale_s2;
+  reg [ 3:0] trx_state_s2;
+  reg [31:0] trx_rwnd_s2;
+  reg        trx_probe_s2;
+  reg        trx_cc_s2;
+
+  always @(posedge clk) begin
+    trx_rn_s2 <= trx_rcv_nxt_q[trx_sid];
+    trx_una_s2 <= trx_snd_una_q[trx_sid];
+    trx_wnd_s2 <= trx_snd_wnd_q[trx_sid];
+    trx_wl1_s2 <= trx_wl1_q[trx_sid];
+    trx_wl2_s2 <= trx_wl2_q[trx_sid];
+    trx_max_s2 <= sch_snd_max[trx_sid*32+:32];
+    trx_cw_s2 <= trx_cwnd_q[trx_sid];
+    trx_ssth_s2 <= trx_ssthresh_q[trx_sid];
+    trx_rec_s2 <= trx_recover_q[trx_sid];
+    trx_bacc_s2 <= trx_acked_q[trx_sid];
+    trx_dup_count_s2 <= trx_dup_q[trx_sid];
+    trx_inrec_s2 <= trx_recovery_q[trx_sid];
+    trx_mss_s2 <= con_mss[trx_sid*BK_MSS_W+:BK_MSS_W];
+    trx_scale_s2 <= con_snd_wscale[trx_sid*BK_WSCALE_W+:BK_WSCALE_W];
+    trx_state_s2 <= con_state[trx_sid*BK_STATE_W+:BK_STATE_W];
+    trx_rwnd_s2 <= cfg_ses_rcv_wnd[trx_sid*32+:32];
+    trx_probe_s2 <= rtx_sch_probe[trx_sid];
+    trx_cc_s2 <= cfg_ses_cc_en[trx_sid];
+  end
+
+  // Stages 2 to 5: compare, decide and compute
+  wire [31:0] trx_bacc_new_s6;
+  wire [31:0] trx_cw_new_s6;
+  wire [13:0] trx_deliver_len_s6;
+  wire [13:0] trx_deliver_ptr_s6;
+  wire        trx_drop_s6;
+  wire [ 1:0] trx_dup_count_s6;
+  wire        trx_dup_s6;
+  wire [ 2:0] trx_evt_code_s6;
+  wire        trx_evt_s6;
+  wire        trx_fast_retx_s6;
+  wire        trx_fin_evt_both_s6;
+  wire        trx_fin_in_s6;
+  wire        trx_full_seg_s6;
+  wire        trx_imm_ack_s6;
+  wire        trx_inrec_new_s6;
+  wire        trx_new_ack_s6;
+  wire [31:0] trx_rec_new_s6;
+  wire        trx_rec_write_s6;
+  wire        trx_resend_s6;
+  wire [31:0] trx_rn_new_s6;
+  wire [13:0] trx_seg_end_s6;
+  wire [31:0] trx_ssth_new_s6;
+  wire        trx_sync_s6;
+  wire [31:0] trx_wnd_scaled_s6;
+  wire        trx_wnd_upd_s6;
+
+  bk_trx_seg u_seg (
+      .clk(clk),
+      .trx_bacc_s2(trx_bacc_s2),
+      .trx_cc_s2(trx_cc_s2),
+      .trx_cw_s2(trx_cw_s2),
+      .trx_dup_count_s2(trx_dup_count_s2),
+      .trx_inrec_s2(trx_inrec_s2),
+      .trx_max_s2(trx_max_s2),
+      .trx_mss_s2(trx_mss_s2),
+      .trx_probe_s2(trx_probe_s2),
+      .trx_rec_s2(trx_rec_s2),
+      .trx_rn_s2(trx_rn_s2),
+      .trx_rwnd_s2(trx_rwnd_s2),
+      .trx_scale_s2(trx_scale_s2),
+      .trx_seg_ack_q(trx_seg_ack_q),
+      .trx_seg_ackf(trx_seg_ackf),
+      .trx_seg_fin(trx_seg_fin),
+      .trx_seg_len_q(trx_seg_len_q),
+      .trx_seg_ptr_q(trx_seg_ptr_q),
+      .trx_seg_rst(trx_seg_rst),
+      .trx_seg_seq_q(trx_seg_seq_q),
+      .trx_seg_syn(trx_seg_syn),
+      .trx_seg_wnd_q(trx_seg_wnd_q),
+      .trx_ssth_s2(trx_ssth_s2),
+      .trx_state_s2(trx_state_s2),
+      .trx_una_s2(trx_una_s2),
+      .trx_wl1_s2(trx_wl1_s2),
+      .trx_wl2_s2(trx_wl2_s2),
+      .trx_wnd_s2(trx_wnd_s2),
+      .trx_bacc_new_s6(trx_bacc_new_s6),
+      .trx_cw_new_s6(trx_cw_new_s6),
+      .trx_deliver_len_s6(trx_deliver_len_s6),
+      .trx_deliver_ptr_s6(trx_deliver_ptr_s6),
+      .trx_drop_s6(trx_drop_s6),
+      .trx_dup_count_s6(trx_dup_count_s6),
+      .trx_dup_s6(trx_dup_s6),
+      .trx_evt_code_s6(trx_evt_code_s6),
+      .trx_evt_s6(trx_evt_s6),
+      .trx_fast_retx_s6(trx_fast_retx_s6),
+      .trx_fin_evt_both_s6(trx_fin_evt_both_s6),
+      .trx_fin_in_s6(trx_fin_in_s6),
+      .trx_full_seg_s6(trx_full_seg_s6),
+      .trx_imm_ack_s6(trx_imm_ack_s6),
+      .trx_inrec_new_s6(trx_inrec_new_s6),
+      .trx_new_ack_s6(trx_new_ack_s6),
+      .trx_rec_new_s6(trx_rec_new_s6),
+      .trx_rec_write_s6(trx_rec_write_s6),
+      .trx_resend_s6(trx_resend_s6),
+      .trx_rn_new_s6(trx_rn_new_s6),
+      .trx_seg_end_s6(trx_seg_end_s6),
+      .trx_ssth_new_s6(trx_ssth_new_s6),
+      .trx_sync_s6(trx_sync_s6),
+      .trx_wnd_scaled_s6(trx_wnd_scaled_s6),
+      .trx_wnd_upd_s6(trx_wnd_upd_s6)
+  );
+
+  // Stage 6: write back
+  wire trx_wb = trx_stage_q[6] && !trx_kill_q && !trx_init_hit && !trx_clear_hit;
+  wire trx_wb_ack_path = trx_wb && trx_sync_s6;
+  wire trx_delivered = trx_deliver_len_s6 != 14'd0 || trx_fin_in_s6;
+  wire trx_second_full = trx_full_seg_s6 && trx_full_q[trx_sid];
+  wire trx_ack_now = trx_imm_ack_s6 || trx_second_full;
+  wire [31:0] trx_deadline_new = trx_now + {8'd0, cfg_ses_delack_ns[trx_sid*BK_DELACK_W+:BK_DELACK_W]};
+
+  // Carried ACKs: clear only an ACK request older than the frame's header
+  reg trx_ackd_s1;
+  reg [5:0] trx_ackd_session_s1;
+  reg [31:0] trx_ackd_ack_s1;
+  reg [31:0] trx_ackd_stamp_s1;
+  wire [31:0] trx_ackd_age = trx_ackd_stamp_s1 - trx_stamp_q[trx_ackd_session_s1];
+  wire trx_ackd_clear = trx_ackd_s1 && trx_ackd_ack_s1 == trx_rcv_nxt_q[trx_ackd_session_s1] &&
+                        !trx_ackd_age[31] && trx_ackd_age != 32'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_ackd_s1 <= 1'b0;
+    end else begin
+      trx_ackd_s1 <= sch_trx_ackd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sch_trx_ackd_valid) begin
+      trx_ackd_session_s1 <= sch_trx_ackd_session;
+      trx_ackd_ack_s1 <= sch_trx_ackd_ack;
+      trx_ackd_stamp_s1 <= sch_trx_ackd_stamp;
+    end
+  end
+
+  // Delayed-ACK timers, one group of sessions per cycle
+  reg [2:0] trx_group_q;
+  reg [63:0] trx_fire;
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Only the sign of the lateness is needed
+  reg [31:0] trx_late;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer t;
+
+  always @* begin
+    trx_fire = 64'd0;
+    trx_late = 32'd0;
+    for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
+      trx_late = trx_now - trx_deadline_q[{trx_group_q, t[2:0]}];
+      trx_fire[{trx_group_q, t[2:0]}] = trx_armed_q[{trx_group_q, t[2:0]}] && !trx_late[31];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_group_q <= 3'd0;
+    end else begin
+      trx_group_q <= trx_group_q + 3'd1;
+    end
+  end
+
+  // State registers
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (k = 0; k < BK_SESSIONS; k = k + 1) begin
+        trx_rcv_nxt_q[k] <= 32'd0;
+        trx_snd_una_q[k] <= 32'd0;
+        trx_snd_wnd_q[k] <= 32'd0;
+        trx_wl1_q[k] <= 32'd0;
+        trx_wl2_q[k] <= 32'd0;
+        trx_cwnd_q[k] <= 32'd0;
+        trx_ssthresh_q[k] <= 32'd0;
+        trx_recover_q[k] <= 32'd0;
+        trx_acked_q[k] <= 32'd0;
+        trx_dup_q[k] <= 2'd0;
+        trx_deadline_q[k] <= 32'd0;
+        trx_stamp_q[k] <= 32'd0;
+      end
+      trx_recovery_q <= 64'd0;
+      trx_ack_pend_q <= 64'd0;
+      trx_armed_q <= 64'd0;
+      trx_full_q <= 64'd0;
+    end else begin
+      // Timer expiry and carried ACKs first, so the pipeline and con win
+      trx_ack_pend_q <= trx_ack_pend_q | trx_fire;
+      trx_armed_q <= trx_armed_q & ~trx_fire;
+      if (trx_ackd_clear && !(trx_wb && trx_ackd_session_s1 == trx_sid)) begin
+        trx_ack_pend_q[trx_ackd_session_s1] <= 1'b0;
+        trx_armed_q[trx_ackd_session_s1] <= 1'b0;
+        trx_full_q[trx_ackd_session_s1] <= 1'b0;
+      end
+
+      if (trx_wb) begin
+        if (trx_ack_now) begin
+          trx_ack_pend_q[trx_sid] <= 1'b1;
+          trx_armed_q[trx_sid] <= 1'b0;
+          trx_full_q[trx_sid] <= 1'b0;
+        end else begin
+          if (trx_full_seg_s6) begin
+            trx_full_q[trx_sid] <= 1'b1;
+          end
+          if (trx_delivered && !trx_armed_q[trx_sid]) begin
+            trx_armed_q[trx_sid] <= 1'b1;
+            trx_deadline_q[trx_sid] <= trx_deadline_new;
+          end
+        end
+        if (trx_ack_now || trx_delivered) begin
+          trx_stamp_q[trx_sid] <= trx_now;
+        end
+        trx_rcv_nxt_q[trx_sid] <= trx_rn_new_s6;
+      end
+
+      if (trx_wb_ack_path && trx_new_ack_s6) begin
+        trx_snd_una_q[trx_sid] <= trx_seg_ack_q;
+      end
+      if (trx_wb_ack_path && trx_wnd_upd_s6) begin
+        trx_snd_wnd_q[trx_sid] <= trx_wnd_scaled_s6;
+        trx_wl1_q[trx_sid] <= trx_seg_seq_q;
+        trx_wl2_q[trx_sid] <= trx_seg_ack_q;
+      end
+      if (trx_wb_ack_path && (trx_new_ack_s6 || trx_dup_s6)) begin
+        trx_dup_q[trx_sid] <= trx_dup_count_s6;
+        trx_cwnd_q[trx_sid] <= trx_cw_new_s6;
+        trx_ssthresh_q[trx_sid] <= trx_ssth_new_s6;
+        trx_acked_q[trx_sid] <= trx_bacc_new_s6;
+        trx_recovery_q[trx_sid] <= trx_inrec_new_s6;
+        if (trx_rec_write_s6) begin
+          trx_recover_q[trx_sid] <= trx_rec_new_s6;
+        end
+      end
+
+      // Session open and close from bk_con
+      if (trx_init_s2) begin
+        trx_rcv_nxt_q[trx_init_session_s2] <= trx_init_irs1_s2;
+        trx_snd_una_q[trx_init_session_s2] <= trx_init_iss1_s2;
+        trx_snd_wnd_q[trx_init_session_s2] <= {16'd0, trx_init_wnd_s2};
+        trx_wl1_q[trx_init_session_s2] <= trx_init_wl1_s2;
+        trx_wl2_q[trx_init_session_s2] <= trx_init_iss1_s2;
+        trx_cwnd_q[trx_init_session_s2] <= trx_init_cwnd_s2;
+        trx_ssthresh_q[trx_init_session_s2] <= BK_WND_MAX;
+        trx_recover_q[trx_init_session_s2] <= trx_init_recover_s2;
+        trx_acked_q[trx_init_session_s2] <= 32'd0;
+        trx_dup_q[trx_init_session_s2] <= 2'd0;
+        trx_stamp_q[trx_init_session_s2] <= trx_now;
+        trx_recovery_q[trx_init_session_s2] <= 1'b0;
+        trx_ack_pend_q[trx_init_session_s2] <= 1'b0;
+        trx_armed_q[trx_init_session_s2] <= 1'b0;
+        trx_full_q[trx_init_session_s2] <= 1'b0;
+      end
+      if (con_clear_valid) begin
+        trx_rcv_nxt_q[con_clear_session] <= 32'd0;
+        trx_snd_una_q[con_clear_session] <= 32'd0;
+        trx_snd_wnd_q[con_clear_session] <= 32'd0;
+        trx_cwnd_q[con_clear_session] <= 32'd0;
+        trx_dup_q[con_clear_session] <= 2'd0;
+        trx_recovery_q[con_clear_session] <= 1'b0;
+        trx_ack_pend_q[con_clear_session] <= 1'b0;
+        trx_armed_q[con_clear_session] <= 1'b0;
+        trx_full_q[con_clear_session] <= 1'b0;
+      end
+    end
+  end
+
+  // Outputs of the write-back stage
+  reg        trx_cnt_dup_q;
+  reg        trx_cnt_fast_q;
+  reg  [5:0] trx_cnt_session_q;
+  reg        trx_evt_second_q;
+  wire       trx_cnt_first = trx_stage_q[6] && !trx_kill_q;
+  wire       trx_cnt_dropped = trx_drop_s6 || (!trx_sync_s6 && !trx_evt_s6);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_vrx_valid <= 1'b0;
+      trx_rtx_ack_valid <= 1'b0;
+      trx_sch_resend_valid <= 1'b0;
+      trx_con_evt_valid <= 1'b0;
+      trx_cnt_valid <= 1'b0;
+      trx_cnt_dup_q <= 1'b0;
+      trx_cnt_fast_q <= 1'b0;
+      trx_evt_second_q <= 1'b0;
+    end else begin
+      if (trx_stage_q[6]) begin
+        trx_vrx_valid <= 1'b1;
+      end else if (vrx_trx_ready) begin
+        trx_vrx_valid <= 1'b0;
+      end
+      trx_rtx_ack_valid <= trx_wb_ack_path && trx_new_ack_s6;
+      trx_sch_resend_valid <= trx_wb_ack_path && trx_resend_s6;
+
+      // A FIN that also acknowledges ours gives two events, FIN acknowledged first
+      trx_con_evt_valid <= (trx_wb && trx_evt_s6) || trx_evt_second_q;
+      trx_evt_second_q <= trx_wb && trx_fin_evt_both_s6;
+
+      // One counter event a cycle: segment or drop, duplicate ACK, fast retransmit
+      trx_cnt_valid <= trx_cnt_first || trx_cnt_dup_q || trx_cnt_fast_q;
+      if (trx_cnt_first) begin
+        trx_cnt_dup_q  <= trx_wb_ack_path && trx_dup_s6;
+        trx_cnt_fast_q <= trx_wb_ack_path && trx_fast_retx_s6;
+      end else if (trx_cnt_dup_q) begin
+        trx_cnt_dup_q <= 1'b0;
+      end else begin
+        trx_cnt_fast_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trx_stage_q[6]) begin
+      trx_vrx_session <= trx_sid;
+      trx_vrx_ptr <= trx_deliver_ptr_s6;
+      trx_vrx_len <= trx_wb ? trx_deliver_len_s6 : 14'd0;
+      trx_vrx_end <= trx_seg_end_s6;
+      trx_rtx_ack_session <= trx_sid;
+      trx_rtx_ack_seq <= trx_seg_ack_q;
+      trx_sch_resend_session <= trx_sid;
+      trx_con_evt_session <= trx_sid;
+      trx_con_evt_code <= trx_fin_evt_both_s6 ? BK_EVT_FIN_ACKED : trx_evt_code_s6;
+      trx_con_evt_seq <= trx_seg_seq_q;
+      trx_con_evt_ack <= trx_seg_ack_q;
+      trx_con_evt_wnd <= trx_seg_wnd_q;
+      trx_con_evt_mss <= trx_seg_mss_q;
+      trx_con_evt_mss_ok <= trx_seg_mss_ok_q;
+      trx_con_evt_wscale <= trx_seg_wscale_q;
+      trx_con_evt_wscale_ok <= trx_seg_wscale_ok_q;
+      trx_cnt_session_q <= trx_sid;
+    end
+    if (trx_evt_second_q) begin
+      trx_con_evt_code <= BK_EVT_FIN;
+    end
+    if (trx_cnt_first) begin
+      trx_cnt_session <= trx_sid;
+      trx_cnt_id <= trx_cnt_dropped ? BK_CNT_RX_DROPPED : BK_CNT_RX_SEGMENTS;
+      trx_cnt_amount <= trx_cnt_dropped ? 14'd1 : trx_deliver_len_s6;
+    end else if (trx_cnt_dup_q) begin
+      trx_cnt_session <= trx_cnt_session_q;
+      trx_cnt_id <= BK_CNT_DUP_ACKS;
+      trx_cnt_amount <= 14'd1;
+    end else if (trx_cnt_fast_q) begin
+      trx_cnt_session <= trx_cnt_session_q;
+      trx_cnt_id <= BK_CNT_FAST_RETX;
+      trx_cnt_amount <= 14'd1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,470 @@
+// Receive segment decisions
+
+module bk_trx_seg (
+    input  wire        clk,
+    input  wire [31:0] trx_bacc_s2,
+    input  wire        trx_cc_s2,
+    input  wire [31:0] trx_cw_s2,
+    input  wire [ 1:0] trx_dup_count_s2,
+    input  wire        trx_inrec_s2,
+    input  wire [31:0] trx_max_s2,
+    input  wire [13:0] trx_mss_s2,
+    input  wire        trx_probe_s2,
+    input  wire [31:0] trx_rec_s2,
+    input  wire [31:0] trx_rn_s2,
+    input  wire [31:0] trx_rwnd_s2,
+    input  wire [ 3:0] trx_scale_s2,
+    input  wire [31:0] trx_seg_ack_q,
+    input  wire        trx_seg_ackf,
+    input  wire        trx_seg_fin,
+    input  wire [13:0] trx_seg_len_q,
+    input  wire [13:0] trx_seg_ptr_q,
+    input  wire        trx_seg_rst,
+    input  wire [31:0] trx_seg_seq_q,
+    input  wire        trx_seg_syn,
+    input  wire [15:0] trx_seg_wnd_q,
+    input  wire [31:0] trx_ssth_s2,
+    input  wire [ 3:0] trx_state_s2,
+    input  wire [31:0] trx_una_s2,
+    input  wire [31:0] trx_wl1_s2,
+    input  wire [31:0] trx_wl2_s2,
+    input  wire [31:0] trx_wnd_s2,
+    output reg  [31:0] trx_bacc_new_s6,
+    output reg  [31:0] trx_cw_new_s6,
+    output reg  [13:0] trx_deliver_len_s6,
+    output reg  [13:0] trx_deliver_ptr_s6,
+    output reg         trx_drop_s6,
+    output reg  [ 1:0] trx_dup_count_s6,
+    output reg         trx_dup_s6,
+    output reg  [ 2:0] trx_evt_code_s6,
+    output reg         trx_evt_s6,
+    output reg         trx_fast_retx_s6,
+    output reg         trx_fin_evt_both_s6,
+    output reg         trx_fin_in_s6,
+    output reg         trx_full_seg_s6,
+    output reg         trx_imm_ack_s6,
+    output reg         trx_inrec_new_s6,
+    output reg         trx_new_ack_s6,
+    output reg  [31:0] trx_rec_new_s6,
+    output reg         trx_rec_write_s6,
+    output reg         trx_resend_s6,
+    output reg  [31:0] trx_rn_new_s6,
+    output reg  [13:0] trx_seg_end_s6,
+    output reg  [31:0] trx_ssth_new_s6,
+    output reg         trx_sync_s6,
+    output reg  [31:0] trx_wnd_scaled_s6,
+    output reg         trx_wnd_upd_s6
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bk_defs.vh"
+  `include "bk_trx_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [31:0] CWND_GROW_LIMIT = 32'h4000_0000;
+
+  // Stage 2: differences against the session
+  reg [31:0] trx_seq_off_s3;
+  reg [31:0] trx_ack_una_s3;
+  reg [31:0] trx_max_una_s3;
+  reg [31:0] trx_seq_wl1_s3;
+  reg        trx_ack_wl2_neg_s3;
+  reg [31:0] trx_ack_rec_s3;
+  reg [31:0] trx_wnd_scaled_s3;
+  reg [14:0] trx_seglen_m1_s3;
+  reg        trx_seglen_zero_s3;
+  reg        trx_rwnd_zero_s3;
+  reg        trx_cw_below_ss_s3;
+  reg [31:0] trx_cw_plus_mss_s3;
+  reg [15:0] trx_mss2_s3;
+  reg        trx_grow_ok_s3;
+  reg        trx_sync_s3;
+  reg        trx_data_ok_s3;
+  reg        trx_fin_wait_s3;
+  reg        trx_syn_sent_s3;
+
+  always @(posedge clk) begin
+    trx_seq_off_s3 <= trx_seg_seq_q - trx_rn_s2;
+    trx_ack_una_s3 <= trx_seg_ack_q - trx_una_s2;
+    trx_max_una_s3 <= trx_max_s2 - trx_una_s2;
+    trx_seq_wl1_s3 <= trx_seg_seq_q - trx_wl1_s2;
+    trx_ack_wl2_neg_s3 <= trx_seg_ack_q - trx_wl2_s2 > 32'h7FFF_FFFF;
+    trx_ack_rec_s3 <= trx_seg_ack_q - trx_rec_s2;
+    trx_wnd_scaled_s3 <= {16'd0, trx_seg_wnd_q} << trx_scale_s2;
+    trx_seglen_m1_s3 <= {1'b0, trx_seg_len_q} + {14'd0, trx_seg_syn} + {14'd0, trx_seg_fin} - 15'd1;
+    trx_seglen_zero_s3 <= trx_seg_len_q == 14'd0 && !trx_seg_syn && !trx_seg_fin;
+    trx_rwnd_zero_s3 <= trx_rwnd_s2 == 32'd0;
+    trx_cw_below_ss_s3 <= trx_cw_s2 < trx_ssth_s2;
+    trx_cw_plus_mss_s3 <= trx_cw_s2 + {18'd0, trx_mss_s2};
+    trx_mss2_s3 <= {1'b0, trx_mss_s2, 1'b0};
+    trx_grow_ok_s3 <= trx_cw_s2 < CWND_GROW_LIMIT;
+    trx_sync_s3 <= trx_state_s2 == BK_ST_ESTABLISHED || trx_state_s2 == BK_ST_DRAINING ||
+               trx_state_s2 == BK_ST_FIN_WAIT_1 || trx_state_s2 == BK_ST_FIN_WAIT_2 ||
+               trx_state_s2 == BK_ST_CLOSING || trx_state_s2 == BK_ST_TIME_WAIT ||
+               trx_state_s2 == BK_ST_CLOSE_WAIT || trx_state_s2 == BK_ST_LAST_ACK;
+    trx_data_ok_s3 <= trx_state_s2 == BK_ST_ESTABLISHED || trx_state_s2 == BK_ST_DRAINING ||
+                  trx_state_s2 == BK_ST_FIN_WAIT_1 || trx_state_s2 == BK_ST_FIN_WAIT_2;
+    trx_fin_wait_s3 <= trx_state_s2 == BK_ST_FIN_WAIT_1 || trx_state_s2 == BK_ST_CLOSING ||
+                   trx_state_s2 == BK_ST_LAST_ACK;
+    trx_syn_sent_s3 <= trx_state_s2 == BK_ST_SYN_SENT;
+  end
+
+  reg [31:0] trx_rn_s3;
+  reg [31:0] trx_cw_s3;
+  reg [31:0] trx_ssth_s3;
+  reg [31:0] trx_bacc_s3;
+  reg [ 1:0] trx_dup_count_s3;
+  reg        trx_inrec_s3;
+  reg [13:0] trx_mss_s3;
+  reg [31:0] trx_rwnd_s3;
+  reg        trx_probe_s3;
+  reg        trx_cc_s3;
+  reg [31:0] trx_wnd_s3;
+  reg [31:0] trx_max_s3;
+
+  always @(posedge clk) begin
+    trx_rn_s3 <= trx_rn_s2;
+    trx_cw_s3 <= trx_cw_s2;
+    trx_ssth_s3 <= trx_ssth_s2;
+    trx_bacc_s3 <= trx_bacc_s2;
+    trx_dup_count_s3 <= trx_dup_count_s2;
+    trx_inrec_s3 <= trx_inrec_s2;
+    trx_mss_s3 <= trx_mss_s2;
+    trx_rwnd_s3 <= trx_rwnd_s2;
+    trx_probe_s3 <= trx_probe_s2;
+    trx_cc_s3 <= trx_cc_s2;
+    trx_wnd_s3 <= trx_wnd_s2;
+    trx_max_s3 <= trx_max_s2;
+  end
+
+  // Stage 3: window tests and congestion sums
+  reg  [31:0] trx_end_off_s4;
+  reg         trx_seq_in_wnd_s4;
+  reg         trx_seq_zero_s4;
+  reg         trx_seq_neg_s4;
+  reg         trx_ack_advances_s4;
+  reg         trx_ack_eq_una_s4;
+  reg         trx_ack_old_s4;
+  reg         trx_ack_beyond_s4;
+  reg         trx_ack_eq_max_s4;
+  reg         trx_wnd_changed_s4;
+  reg         trx_wl_ok_s4;
+  reg  [13:0] trx_skip_s4;
+  reg         trx_full_ack_s4;
+  reg         trx_above_rec_s4;
+  reg  [31:0] trx_ssth_new_s4;
+  reg         trx_acked_ge_mss_s4;
+  reg  [31:0] trx_bacc_sum_s4;
+  reg  [15:0] trx_mss3_s4;
+  reg         trx_outstanding_s4;
+  wire [31:0] trx_flight_half_s3 = {1'b0, trx_max_una_s3[31:1]};
+  wire [31:0] trx_ssth_floor_s3 = {16'd0, trx_mss2_s3};
+
+  always @(posedge clk) begin
+    trx_end_off_s4 <= trx_seq_off_s3 + {{17{trx_seglen_m1_s3[14]}}, trx_seglen_m1_s3};
+    trx_seq_in_wnd_s4 <= trx_seq_off_s3 < trx_rwnd_s3;
+    trx_seq_zero_s4 <= trx_seq_off_s3 == 32'd0;
+    trx_seq_neg_s4 <= trx_seq_off_s3[31];
+    trx_ack_advances_s4 <= trx_ack_una_s3 != 32'd0 && trx_ack_una_s3 <= trx_max_una_s3;
+    trx_ack_eq_una_s4 <= trx_ack_una_s3 == 32'd0;
+    trx_ack_old_s4 <= trx_ack_una_s3[31];
+    trx_ack_beyond_s4 <= !trx_ack_una_s3[31] && trx_ack_una_s3 > trx_max_una_s3;
+    trx_ack_eq_max_s4 <= trx_ack_una_s3 == trx_max_una_s3;
+    trx_wnd_changed_s4 <= trx_wnd_scaled_s3 != trx_wnd_s3;
+    trx_wl_ok_s4 <= (trx_seq_wl1_s3 != 32'd0 && !trx_seq_wl1_s3[31]) || (trx_seq_wl1_s3 == 32'd0 && !trx_ack_wl2_neg_s3);
+    trx_skip_s4 <= 14'd0 - trx_seq_off_s3[13:0];
+    trx_full_ack_s4 <= !trx_ack_rec_s3[31];
+    trx_above_rec_s4 <= !trx_ack_rec_s3[31] && trx_ack_rec_s3 != 32'd0;
+    trx_ssth_new_s4 <= (trx_flight_half_s3 > trx_ssth_floor_s3) ? trx_flight_half_s3 : trx_ssth_floor_s3;
+    trx_acked_ge_mss_s4 <= trx_ack_una_s3 >= {18'd0, trx_mss_s3};
+    trx_bacc_sum_s4 <= trx_bacc_s3 + trx_ack_una_s3;
+    trx_mss3_s4 <= trx_mss2_s3 + {2'd0, trx_mss_s3};
+    trx_outstanding_s4 <= trx_max_una_s3 != 32'd0;
+  end
+
+  reg [31:0] trx_rn_s4;
+  reg [31:0] trx_cw_s4;
+  reg [31:0] trx_ssth_s4;
+  reg [31:0] trx_ack_una_s4;
+  reg [ 1:0] trx_dup_count_s4;
+  reg        trx_inrec_s4;
+  reg [13:0] trx_mss_s4;
+  reg [31:0] trx_rwnd_s4;
+  reg        trx_probe_s4;
+  reg        trx_cc_s4;
+  reg        trx_seglen_zero_s4;
+  reg        trx_rwnd_zero_s4;
+  reg        trx_cw_below_ss_s4;
+  reg [31:0] trx_cw_plus_mss_s4;
+  reg        trx_grow_ok_s4;
+  reg        trx_sync_s4;
+  reg        trx_data_ok_s4;
+  reg        trx_fin_wait_s4;
+  reg        trx_syn_sent_s4;
+  reg [31:0] trx_wnd_scaled_s4;
+  reg [31:0] trx_max_s4;
+
+  always @(posedge clk) begin
+    trx_rn_s4 <= trx_rn_s3;
+    trx_cw_s4 <= trx_cw_s3;
+    trx_ssth_s4 <= trx_ssth_s3;
+    trx_ack_una_s4 <= trx_ack_una_s3;
+    trx_dup_count_s4 <= trx_dup_count_s3;
+    trx_inrec_s4 <= trx_inrec_s3;
+    trx_mss_s4 <= trx_mss_s3;
+    trx_rwnd_s4 <= trx_rwnd_s3;
+    trx_probe_s4 <= trx_probe_s3;
+    trx_cc_s4 <= trx_cc_s3;
+    trx_seglen_zero_s4 <= trx_seglen_zero_s3;
+    trx_rwnd_zero_s4 <= trx_rwnd_zero_s3;
+    trx_cw_below_ss_s4 <= trx_cw_below_ss_s3;
+    trx_cw_plus_mss_s4 <= trx_cw_plus_mss_s3;
+    trx_grow_ok_s4 <= trx_grow_ok_s3;
+    trx_sync_s4 <= trx_sync_s3;
+    trx_data_ok_s4 <= trx_data_ok_s3;
+    trx_fin_wait_s4 <= trx_fin_wait_s3;
+    trx_syn_sent_s4 <= trx_syn_sent_s3;
+    trx_wnd_scaled_s4 <= trx_wnd_scaled_s3;
+    trx_max_s4 <= trx_max_s3;
+  end
+
+  // Stage 4: RFC 9293 section 3.10.7.4 decisions
+  wire trx_end_in_wnd_s4 = trx_end_off_s4 < trx_rwnd_s4;
+  wire trx_acceptable_s4 = trx_rwnd_zero_s4 ? (trx_seglen_zero_s4 && trx_seq_zero_s4) :
+                       trx_seglen_zero_s4 ? trx_seq_in_wnd_s4 : (trx_seq_in_wnd_s4 || trx_end_in_wnd_s4);
+  wire trx_rst_in_wnd_s4 = trx_rwnd_zero_s4 ? trx_seq_zero_s4 : trx_seq_in_wnd_s4;
+  wire trx_in_order_s4 = trx_seq_zero_s4 || trx_seq_neg_s4;
+
+  reg trx_synced_s4;
+  reg trx_drop_s4;
+  reg trx_imm_ack_s4;
+  reg trx_evt_s4;
+  reg [2:0] trx_evt_code_s4;
+  reg trx_new_ack_s4;
+  reg trx_dup_s4;
+  reg trx_wnd_upd_s4;
+  reg trx_deliver_s4;
+  reg trx_fin_in_s4;
+  reg trx_fin_acked_s4;
+
+  always @* begin
+    trx_synced_s4 = 1'b0;
+    trx_drop_s4 = 1'b0;
+    trx_imm_ack_s4 = 1'b0;
+    trx_evt_s4 = 1'b0;
+    trx_evt_code_s4 = BK_EVT_SEGMENT;
+    trx_new_ack_s4 = 1'b0;
+    trx_dup_s4 = 1'b0;
+    trx_wnd_upd_s4 = 1'b0;
+    trx_deliver_s4 = 1'b0;
+    trx_fin_in_s4 = 1'b0;
+    trx_fin_acked_s4 = 1'b0;
+    if (trx_syn_sent_s4) begin
+      trx_evt_s4 = 1'b1;
+      if (trx_seg_syn && trx_seg_ackf) begin
+        trx_evt_code_s4 = BK_EVT_SYN_ACK;
+      end else if (trx_seg_rst) begin
+        trx_evt_code_s4 = BK_EVT_RST;
+      end
+    end else if (trx_sync_s4) begin
+      trx_synced_s4 = 1'b1;
+      if (trx_seg_rst) begin
+        // Reset only on the exact sequence number, else a challenge ACK
+        if (trx_seq_zero_s4) begin
+          trx_evt_s4 = 1'b1;
+          trx_evt_code_s4 = BK_EVT_RST;
+        end else if (trx_rst_in_wnd_s4) begin
+          trx_imm_ack_s4 = 1'b1;
+          trx_evt_s4 = 1'b1;
+          trx_evt_code_s4 = BK_EVT_CHALLENGE;
+        end
+      end else if (!trx_acceptable_s4) begin
+        trx_imm_ack_s4 = 1'b1;
+        trx_drop_s4 = trx_seg_len_q != 14'd0;
+      end else if (trx_seg_syn) begin
+        trx_imm_ack_s4 = 1'b1;
+        trx_evt_s4 = 1'b1;
+        trx_evt_code_s4 = BK_EVT_CHALLENGE;
+      end else if (!trx_seg_ackf) begin
+        trx_drop_s4 = trx_seg_len_q != 14'd0;
+      end else if (trx_ack_beyond_s4) begin
+        trx_imm_ack_s4 = 1'b1;
+        trx_drop_s4 = trx_seg_len_q != 14'd0;
+      end else begin
+        trx_new_ack_s4 = trx_ack_advances_s4;
+        // Duplicate ACK: nothing else carried and data outstanding; a probe
+        // reply while the persist timer runs is not a loss signal
+        trx_dup_s4 = trx_ack_eq_una_s4 && trx_seglen_zero_s4 && !trx_wnd_changed_s4 && trx_outstanding_s4 &&
+                   !trx_probe_s4;
+        trx_wnd_upd_s4 = !trx_ack_old_s4 && trx_wl_ok_s4;
+        trx_fin_acked_s4 = trx_fin_wait_s4 && trx_ack_advances_s4 && trx_ack_eq_max_s4;
+        if (trx_data_ok_s4 && trx_in_order_s4) begin
+          trx_deliver_s4 = 1'b1;
+          trx_fin_in_s4  = trx_seg_fin;
+          trx_imm_ack_s4 = trx_seg_fin;
+        end else if (trx_data_ok_s4) begin
+          trx_imm_ack_s4 = 1'b1;
+          trx_drop_s4 = 1'b1;
+        end else begin
+          trx_drop_s4 = trx_seg_len_q != 14'd0;
+        end
+        if (trx_fin_acked_s4) begin
+          trx_evt_s4 = 1'b1;
+          trx_evt_code_s4 = BK_EVT_FIN_ACKED;
+        end
+        if (trx_fin_in_s4) begin
+          trx_evt_s4 = 1'b1;
+          trx_evt_code_s4 = BK_EVT_FIN;
+        end
+      end
+    end else begin
+      trx_drop_s4 = 1'b1;
+    end
+  end
+
+  reg        trx_sync_s5;
+  reg        trx_drop_s5;
+  reg        trx_imm_ack_s5;
+  reg        trx_evt_s5;
+  reg [ 2:0] trx_evt_code_s5;
+  reg        trx_new_ack_s5;
+  reg        trx_dup_s5;
+  reg        trx_wnd_upd_s5;
+  reg        trx_fin_in_s5;
+  reg        trx_fin_evt_both_s5;
+  reg [13:0] trx_deliver_len_s5;
+  reg [13:0] trx_deliver_ptr_s5;
+  reg [13:0] trx_seg_end_s5;
+  reg        trx_full_seg_s5;
+  reg        trx_enter_rec_s5;
+  reg        trx_partial_s5;
+  reg        trx_exit_rec_s5;
+  reg [31:0] trx_ss_inc_s5;
+  reg        trx_ca_step_s5;
+  reg [31:0] trx_rn_s5;
+  reg [31:0] trx_cw_s5;
+  reg [31:0] trx_ssth_s5;
+  reg [31:0] trx_ssth_new_s5;
+  reg [31:0] trx_cw_plus_mss_s5;
+  reg [31:0] trx_cw_minus_acked_s5;
+  reg        trx_cw_under_s5;
+  reg        trx_acked_ge_mss_s5;
+  reg [31:0] trx_bacc_sum_s5;
+  reg [15:0] trx_mss3_s5;
+  reg [13:0] trx_mss_s5;
+  reg [ 1:0] trx_dup_next_s5;
+  reg        trx_inrec_s5;
+  reg        trx_cc_s5;
+  reg        trx_grow_ok_s5;
+  reg        trx_cw_below_ss_s5;
+  reg [31:0] trx_wnd_scaled_s5;
+  reg [31:0] trx_max_s5;
+
+  always @(posedge clk) begin
+    trx_sync_s5 <= trx_synced_s4;
+    trx_drop_s5 <= trx_drop_s4;
+    trx_imm_ack_s5 <= trx_imm_ack_s4;
+    trx_evt_s5 <= trx_evt_s4;
+    trx_evt_code_s5 <= trx_evt_code_s4;
+    trx_new_ack_s5 <= trx_new_ack_s4;
+    trx_dup_s5 <= trx_dup_s4;
+    trx_wnd_upd_s5 <= trx_wnd_upd_s4;
+    trx_fin_in_s5 <= trx_fin_in_s4;
+    trx_fin_evt_both_s5 <= trx_fin_in_s4 && trx_fin_acked_s4;
+    trx_deliver_len_s5 <= !trx_deliver_s4 ? 14'd0 : trx_seq_neg_s4 ? trx_seg_len_q - trx_skip_s4 : trx_seg_len_q;
+    trx_deliver_ptr_s5 <= trx_seg_ptr_q + (trx_seq_neg_s4 ? trx_skip_s4 : 14'd0);
+    trx_seg_end_s5 <= trx_seg_ptr_q + {trx_seg_len_q[13:3] + {10'd0, |trx_seg_len_q[2:0]}, 3'b000};
+    trx_full_seg_s5 <= trx_deliver_s4 && !trx_seq_neg_s4 && trx_seg_len_q >= trx_mss_s4;
+    trx_enter_rec_s5 <= trx_dup_s4 && trx_dup_count_s4 == 2'd2 && !trx_inrec_s4 && trx_above_rec_s4;
+    trx_partial_s5 <= trx_new_ack_s4 && trx_inrec_s4 && !trx_full_ack_s4;
+    trx_exit_rec_s5 <= trx_new_ack_s4 && trx_inrec_s4 && trx_full_ack_s4;
+    trx_ss_inc_s5 <= trx_acked_ge_mss_s4 ? {18'd0, trx_mss_s4} : trx_ack_una_s4;
+    trx_ca_step_s5 <= trx_bacc_sum_s4 >= trx_cw_s4;
+    trx_rn_s5 <= trx_rn_s4;
+    trx_cw_s5 <= trx_cw_s4;
+    trx_ssth_s5 <= trx_ssth_s4;
+    trx_ssth_new_s5 <= trx_ssth_new_s4;
+    trx_cw_plus_mss_s5 <= trx_cw_plus_mss_s4;
+    {trx_cw_under_s5, trx_cw_minus_acked_s5} <= {1'b0, trx_cw_s4} - {1'b0, trx_ack_una_s4};
+    trx_acked_ge_mss_s5 <= trx_acked_ge_mss_s4;
+    trx_bacc_sum_s5 <= trx_bacc_sum_s4;
+    trx_mss3_s5 <= trx_mss3_s4;
+    trx_mss_s5 <= trx_mss_s4;
+    trx_dup_next_s5 <= (trx_dup_count_s4 == 2'd3) ? 2'd3 : trx_dup_count_s4 + 2'd1;
+    trx_inrec_s5 <= trx_inrec_s4;
+    trx_cc_s5 <= trx_cc_s4;
+    trx_grow_ok_s5 <= trx_grow_ok_s4;
+    trx_cw_below_ss_s5 <= trx_cw_below_ss_s4;
+    trx_wnd_scaled_s5 <= trx_wnd_scaled_s4;
+    trx_max_s5 <= trx_max_s4;
+  end
+
+  // Stage 5: new sequence and congestion values
+
+  wire [31:0] trx_cw_slow_s5 = trx_cw_s5 + trx_ss_inc_s5;
+  wire [31:0] trx_cw_enter_s5 = trx_ssth_new_s5 + {16'd0, trx_mss3_s5};
+  wire [31:0] trx_cw_partial_s5 = trx_cw_minus_acked_s5 + (trx_acked_ge_mss_s5 ? {18'd0, trx_mss_s5} : 32'd0);
+  wire [31:0] trx_bacc_left_s5 = trx_bacc_sum_s5 - trx_cw_s5;
+
+  always @(posedge clk) begin
+    trx_rn_new_s6 <= trx_rn_s5 + {18'd0, trx_deliver_len_s5} + {31'd0, trx_fin_in_s5};
+    trx_cw_new_s6 <= trx_cw_s5;
+    trx_ssth_new_s6 <= trx_ssth_s5;
+    trx_bacc_new_s6 <= trx_bacc_sum_s5;
+    trx_inrec_new_s6 <= trx_inrec_s5;
+    trx_rec_new_s6 <= trx_max_s5;
+    trx_rec_write_s6 <= 1'b0;
+    trx_dup_count_s6 <= trx_new_ack_s5 ? 2'd0 : trx_dup_next_s5;
+    trx_resend_s6 <= 1'b0;
+    if (trx_new_ack_s5) begin
+      if (trx_exit_rec_s5) begin
+        trx_cw_new_s6 <= trx_ssth_s5;
+        trx_inrec_new_s6 <= 1'b0;
+        trx_bacc_new_s6 <= 32'd0;
+      end else if (trx_partial_s5) begin
+        // Deflate by the new data and resend from una, RFC 6582 section 3.2
+        trx_cw_new_s6   <= trx_cw_under_s5 ? {18'd0, trx_mss_s5} : trx_cw_partial_s5;
+        trx_bacc_new_s6 <= 32'd0;
+        trx_resend_s6   <= 1'b1;
+      end else if (trx_cw_below_ss_s5) begin
+        trx_cw_new_s6   <= trx_grow_ok_s5 ? trx_cw_slow_s5 : trx_cw_s5;
+        trx_bacc_new_s6 <= 32'd0;
+      end else if (trx_ca_step_s5) begin
+        trx_cw_new_s6   <= trx_grow_ok_s5 ? trx_cw_plus_mss_s5 : trx_cw_s5;
+        trx_bacc_new_s6 <= trx_bacc_left_s5;
+      end
+    end else if (trx_dup_s5) begin
+      if (trx_enter_rec_s5) begin
+        trx_ssth_new_s6 <= trx_ssth_new_s5;
+        trx_cw_new_s6 <= trx_cw_enter_s5;
+        trx_inrec_new_s6 <= 1'b1;
+        trx_rec_write_s6 <= 1'b1;
+        trx_resend_s6 <= 1'b1;
+        trx_bacc_new_s6 <= 32'd0;
+      end else if (trx_inrec_s5) begin
+        trx_cw_new_s6 <= trx_grow_ok_s5 ? trx_cw_plus_mss_s5 : trx_cw_s5;
+      end
+    end
+    // Congestion control off: keep the window out of the way
+    if (!trx_cc_s5) begin
+      trx_cw_new_s6 <= BK_WND_MAX;
+    end
+    trx_sync_s6 <= trx_sync_s5;
+    trx_drop_s6 <= trx_drop_s5;
+    trx_imm_ack_s6 <= trx_imm_ack_s5;
+    trx_evt_s6 <= trx_evt_s5;
+    trx_evt_code_s6 <= trx_evt_code_s5;
+    trx_new_ack_s6 <= trx_new_ack_s5;
+    trx_dup_s6 <= trx_dup_s5;
+    trx_fast_retx_s6 <= trx_dup_s5 && trx_enter_rec_s5;
+    trx_wnd_upd_s6 <= trx_wnd_upd_s5;
+    trx_fin_in_s6 <= trx_fin_in_s5;
+    trx_fin_evt_both_s6 <= trx_fin_evt_both_s5;
+    trx_deliver_len_s6 <= trx_deliver_len_s5;
+    trx_deliver_ptr_s6 <= trx_deliver_ptr_s5;
+    trx_seg_end_s6 <= trx_seg_end_s5;
+    trx_full_seg_s6 <= trx_full_seg_s5;
+    trx_wnd_scaled_s6 <= trx_wnd_scaled_s5;
+  end
+
+endmodule
