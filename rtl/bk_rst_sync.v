@@ -6,8 +6,11 @@ module bk_rst_sync (
     output wire rst_out_n
 );
 
-  // Assert at once, release after two edges of clk
+  // Assert at once, release after two edges of clk. The last stage drives the
+  // domain's asynchronous resets, which is what this wrapper is for.
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_in_n) begin
     if (!rst_in_n) begin
