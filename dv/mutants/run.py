@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Apply each drawn fault to a copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+SUMMARY_FAILED = re.compile(r"^\w[\w-]*: \d+ passed, [1-9]\d* failed", re.MULTILINE)
+RUNTIME_FAILURE = re.compile(r"Assertion failed|%Fatal|watchdog", re.IGNORECASE)
+
+
+def classify(returncode, output):
+    """Return killed, survived or no-build for one test run."""
+    if returncode == 0:
+        return "survived"
+    if SUMMARY_FAILED.search(output) or RUNTIME_FAILURE.search(output):
+        return "killed"
+    return "no-build"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--waivers", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--units", required=True, help="space-separated units whose rows run")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=1)
+    args = parser.parse_args()
+
+    root = pathlib.Path(".").resolve()
+    build = pathlib.Path(args.build).resolve()
+    units = set(args.units.split())
+    with open(args.table) as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["unit"] in units]
+    with open(args.waivers) as handle:
+        waived = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+    if not rows:
+        sys.exit("mutants: no rows for the units given")
+
+    def run_one(row):
+        """Build and test one mutant copy, returning its status."""
+        copy = build / ("mutant" + row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(root, copy / "tree", ignore=shutil.ignore_patterns("build", ".git"))
+
+        # Apply the fault, refusing a row whose line has changed
+        target = copy / "tree" / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            print(f"mutant {row['id']}: line gone in {row['file']}:{number}", flush=True)
+            return "line-gone"
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+
+        # Run the row's test on the copy
+        print(f"mutant {row['id']}: {row['file']}:{number} under {row['test']}", flush=True)
+        try:
+            run = subprocess.run(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}"],
+                                 capture_output=True, text=True, timeout=args.timeout)
+            status = classify(run.returncode, run.stdout + run.stderr)
+            (copy / "test.log").write_text(run.stdout + run.stderr)
+        except subprocess.TimeoutExpired:
+            status = "timeout"
+        if status == "survived" and row["id"] in waived:
+            status = "waived"
+        print(f"mutant {row['id']}: {status}", flush=True)
+        if status == "killed":
+            shutil.rmtree(copy, ignore_errors=True)
+        return status
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(zip(rows, pool.map(run_one, rows)))
+
+    with open(build / "results.tsv", "w") as handle:
+        for row, status in results:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\n")
+    counts = {name: sum(1 for _, status in results if status == name)
+              for name in ("killed", "survived", "waived", "no-build", "line-gone", "timeout")}
+    print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items()))
+    if counts["survived"] or counts["timeout"] or counts["no-build"] or counts["line-gone"] or len(waived) > 2:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
