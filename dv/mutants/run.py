@@ -54,8 +54,12 @@ def main():
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"])
         if number > len(lines) or lines[number - 1].strip() != row["old"]:
-            print(f"mutant {row['id']}: line gone in {row['file']}:{number}", flush=True)
-            return "line-gone"
+            # Follow a line that edits elsewhere have moved, if its text is still unique
+            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+            if len(matches) != 1:
+                print(f"mutant {row['id']}: line gone in {row['file']}:{number}", flush=True)
+                return "line-gone"
+            number = matches[0]
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
