@@ -139,14 +139,15 @@ module bk_csr (
   localparam [1:0] RD_COUNTER = 2'd2;
   localparam [1:0] RD_RESPOND = 2'd3;
 
-  // Ports open one cycle after reset
-  reg csr_up_q;
+  // Ports open once the counters are cleared after reset
+  reg  csr_up_q;
+  wire csr_cnt_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_up_q <= 1'b0;
     end else begin
-      csr_up_q <= 1'b1;
+      csr_up_q <= csr_cnt_ready;
     end
   end
 
@@ -588,7 +589,8 @@ module bk_csr (
       .rd_index(csr_cnt_rd_index),
       .rd_ack(csr_cnt_rd_ack),
       .rd_data(csr_cnt_rd_data),
-      .cnt_overflow(csr_cnt_overflow)
+      .cnt_overflow(csr_cnt_overflow),
+      .cnt_ready(csr_cnt_ready)
   );
 
   // Byte counters travel with the segment counters

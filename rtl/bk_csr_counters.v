@@ -13,7 +13,8 @@ module bk_csr_counters (
     input  wire [ 9:0] rd_index,
     output reg         rd_ack,
     output reg  [31:0] rd_data,
-    output wire        cnt_overflow
+    output wire        cnt_overflow,
+    output wire        cnt_ready
 );
 
   `include "bk_defs.vh"
@@ -80,6 +81,7 @@ module bk_csr_counters (
   endgenerate
 
   assign cnt_overflow = |cnt_overflow_q;
+  assign cnt_ready = !cnt_clear_all_q;
 
   // Round-robin cnt_pick among sources, padded to a power of two
   wire    [        7:0] cnt_fifo_empty_pad = {{(8 - SOURCES) {1'b1}}, cnt_fifo_empty};
@@ -106,6 +108,7 @@ module bk_csr_counters (
 
   // Clear sequencer for a newly opened session
   reg                        cnt_clear_busy_q;
+  reg                        cnt_clear_all_q;
   reg  [   BK_SESSION_W-1:0] cnt_clear_session_q;
   reg  [       BK_CNT_W-1:0] cnt_clear_id_q;
 
@@ -146,7 +149,9 @@ module bk_csr_counters (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_rr_last_q       <= 3'd0;
-      cnt_clear_busy_q    <= 1'b0;
+      // Clear every counter after reset, because the RAM keeps old values
+      cnt_clear_busy_q    <= 1'b1;
+      cnt_clear_all_q     <= 1'b1;
       cnt_clear_session_q <= {BK_SESSION_W{1'b0}};
       cnt_clear_id_q      <= {BK_CNT_W{1'b0}};
       cnt_rd_pending_q    <= 1'b0;
@@ -161,7 +166,12 @@ module bk_csr_counters (
       end else if (cnt_clear_busy_q) begin
         cnt_clear_id_q <= cnt_clear_id_q + 1'b1;
         if (&cnt_clear_id_q) begin
-          cnt_clear_busy_q <= 1'b0;
+          if (cnt_clear_all_q && !(&cnt_clear_session_q)) begin
+            cnt_clear_session_q <= cnt_clear_session_q + 1'b1;
+          end else begin
+            cnt_clear_busy_q <= 1'b0;
+            cnt_clear_all_q  <= 1'b0;
+          end
         end
       end
       if (cnt_op_s0 == OP_READ) begin
