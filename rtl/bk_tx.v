@@ -245,6 +245,7 @@ module bk_tx (
   wire tx_pay_end = tx_pay_poison || (tx_pay_beat == tx_pay_last_beat);
 
   // Emit from the header slot once the payload slot is empty
+  reg  tx_head_sum_in_q;
   reg  tx_head_ok;
   reg  tx_head_poison;
   always @(*) begin
@@ -254,6 +255,10 @@ module bk_tx (
       if (tx_head_abort) begin
         tx_head_ok = (tx_head_beat != 3'd0);
         tx_head_poison = 1'b1;
+      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_head_sum_in_q) begin
+        // Start a frame with payload only once its payload sum is in, so
+        // that the line never waits between the header and the payload
+        tx_head_ok = 1'b0;
       end else if (tx_head_beat <= 3'd2) begin
         tx_head_ok = 1'b1;
       end else if (tx_head_beat <= 3'd5) begin
@@ -436,6 +441,17 @@ module bk_tx (
   assign tx_rtx_row_ready = (tx_read_state == RD_ACTIVE) && !tx_row_valid;
   assign tx_hdr_psum_valid = rtx_tx_sum_valid && !tx_sum_skip && tx_head_live &&
       (tx_head_id == tx_read_id) && (tx_read_state == RD_ACTIVE);
+
+  // Note the head frame's payload sum
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_head_sum_in_q <= 1'b0;
+    end else if (tx_grant) begin
+      tx_head_sum_in_q <= 1'b0;
+    end else if (tx_hdr_psum_valid) begin
+      tx_head_sum_in_q <= 1'b1;
+    end
+  end
 
   // A cancelled read still returns its sum if it was not out yet, so drop the next sum.
   always @(posedge clk or negedge rst_n) begin
