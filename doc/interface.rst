@@ -116,8 +116,10 @@ Local rejects
 ~~~~~~~~~~~~~
 
 An order that fails is answered on the response stream with a 32-byte local
-reject (``tuser`` 1, ``tdest`` = user tag). A session message that fails is
-answered the same way with ``tdest`` = its session and user tag 0.
+reject (``tuser`` 1, ``tdest`` = user tag). A session message or a flush that
+fails is answered with the same message on the session's route (``tuser`` 2,
+``tdest`` = session), where its type byte 0x20 tells it from the venue's own
+session-level messages. A kind-3 message is answered like an order.
 
 ====== =====================================================================
 Bytes  Content
@@ -126,8 +128,9 @@ Bytes  Content
 2      0x20
 3      0
 4      reason code (below), bytes 5-7 zero
-8-15   client order ID of the rejected message (0 if it was unreadable)
-16     session (0 when the user table gives none)
+8-15   client order ID of the rejected message, 0 if beat 0 did not hold
+       bytes 0 to 15
+16     session, or 0 when the order's user is not enabled
 17     type of the rejected message
 18-31  zero
 ====== =====================================================================
@@ -146,7 +149,10 @@ Code  Reason            Cause
 ===== ================= ===================================================
 
 A malformed message that ends early or has no readable header still produces
-one reject when its first beat was accepted. A rejected order consumes no
+one reject when its first beat was accepted, with client order ID, type and
+user tag 0 when beat 0 did not hold bytes 0 to 15. A type byte with bits 7:5
+set, and an ingress message of type 16 to 31, are malformed. A flush is only
+checked for being one beat, and not against the session's state. A rejected order consumes no
 sequence space and charges no bucket (reasons 1 to 4 and 7), or charges
 nothing either (reasons 5 and 6: neither bucket is charged unless both hold a
 token).
@@ -224,13 +230,37 @@ consumes no sequence space, so its bytes appear again later in a frame with a
 good FCS. The receive side accepts a start in lane 0 or lane 4 and frames of 64
 to 9,058 bytes.
 
+Initial sequence number
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ISS follows RFC 6528: a clock tick plus a keyed function of the 4-tuple.
+When the open command is taken, the tick is bits 43:12 of the free-running
+clock (units of 4,096 ns). With k0 to k3 the words of ISS_KEY0 to ISS_KEY3,
+rotl a left rotation of a 32-bit word and all sums modulo 2^32:
+
+=========================================================================
+x0 = (remote IP ^ k1) + (local IP ^ k2)
+y0 = {local port, remote port} ^ k3
+y1 = y0 + rotl(x0, 13)
+x2 = x0 + rotl(y1 ^ k1, 7)
+y3 = y1 + rotl(x2 ^ k2, 17)
+x4 = x2 + rotl(y3 ^ k3, 9)
+ISS = ((x4 ^ rotl(y3, 11)) + k0) + tick
+=========================================================================
+
+The mixing is not a cryptographic hash. Because k0 is added last, you can
+place the ISS anywhere, for example near 2^32 to test a sequence wrap, by
+choosing k0 from the other words and the clock.
+
 Registers
 ---------
 
 The register port is AXI4-Lite with 32-bit data and 16-bit byte addresses.
-Reads and writes are independent and each gets one response. A write to an
-unmapped address, or to a read-only register, has no effect and returns
-SLVERR. A read of an unmapped address returns 0 with SLVERR. ``wstrb`` must be
+Reads and writes are independent and each gets one response. Bits that a
+register does not define read 0. Values outside a field's stated range are
+stored as written, and the engine's behaviour is defined only for values in
+range. A write to an unmapped or unaligned address, or to a read-only
+register, has no effect and returns SLVERR. A read of an unmapped address returns 0 with SLVERR. ``wstrb`` must be
 all ones, and a write with other strobes is ignored with SLVERR. Access types:
 RW read and write, RO read only, W1C write one to clear, WO write only (reads
 0).
@@ -360,7 +390,9 @@ Offset  Name          Lock Fields
                            scale (0 to 14), 27:24 profile of received messages
 0x18    RCV_WND       yes  receive window in bytes
 0x1C    CUTOFF        no   19:0 batch cutoff in ns, 0 to 1,000,000
-0x20    ORDER_LIMIT   no   15:0 orders per batch, 0 for no limit
+0x20    ORDER_LIMIT   no   15:0 orders per batch, 0 for no limit. A segment of
+                           a session with several closed batches waiting can
+                           carry more than one batch, up to the MSS.
 0x24    QUEUE_LIMIT   no   18:0 bytes the session may hold in its partition,
                            queued or unacknowledged, 0 for the partition size
 0x28    PARTITION     yes  5:0 base and 14:8 size, in 4 KiB units
@@ -423,7 +455,11 @@ synchronously inside the block.
 
 A core reset (``rst_n``) closes every session silently (no RST is sent),
 clears every register to its reset value, empties the order path and drops
-responses not yet delivered. A frame that was on the line ends with a poisoned
+responses not yet delivered. The register port opens once every session
+counter has been cleared, about 1,030 cycles after ``rst_n`` rises. The user
+table and the user buckets are RAMs that a reset leaves as they were, so you
+must write every user entry and every bucket you use before you open a
+session. A frame that was on the line ends with a poisoned
 FCS, both FIFOs between the domains are flushed, and the MAC sends idles until
 the core sends again. While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,

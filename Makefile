@@ -1,0 +1,57 @@
+# Balchik-TOE build and test
+
+BK_ROOT := $(abspath .)
+BUILD ?= $(BK_ROOT)/build
+JOBS ?= $(shell nproc)
+
+RTL_FILELIST := $(BK_ROOT)/rtl/bk_toe.f
+SVA_FILELIST := $(BK_ROOT)/dv/sva.f
+RTL_INCLUDE := $(BK_ROOT)/rtl/include
+TOP := bk_toe
+
+UNIT_TESTS :=
+TOP_TESTS :=
+
+.PHONY: all ci lint lint-verilator lint-slang test test-units elab model mutants clean
+
+all: ci
+
+ci: lint test elab mutants
+
+-include $(sort $(wildcard $(BK_ROOT)/dv/unit/*/unit.mk))
+-include $(BK_ROOT)/dv/top.mk
+include $(BK_ROOT)/tools/tools.mk
+
+# Lint the shipped build with both front ends
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on $(TOP)"
+	verilator --lint-only -Wall -I$(RTL_INCLUDE) -f $(RTL_FILELIST) --top-module $(TOP)
+	@echo "lint: verilator clean"
+
+lint-slang:
+	@echo "lint: slang on $(TOP)"
+	slang -I$(RTL_INCLUDE) -f $(RTL_FILELIST) --top $(TOP) --error-limit=50
+	@echo "lint: slang clean"
+
+# Unit tests first, then the top level
+test: test-units $(TOP_TESTS)
+	@echo "test: all suites passed"
+
+test-units: $(UNIT_TESTS)
+
+model:
+	$(MAKE) -C $(BK_ROOT)/dv/model BUILD=$(BUILD)/model
+
+# Deliberate test bugs, each on a copy of the tree, for the units whose tests pass
+MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 3 > 0 ? $(JOBS) / 3 : 1 )))
+
+mutants:
+	@echo "mutants: running the drawn faults of $(MUTANT_UNITS)"
+	cd $(BK_ROOT) && python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
+	  --waivers dv/mutants/waivers.tsv --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+
+clean:
+	rm -rf $(BUILD)

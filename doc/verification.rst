@@ -1,0 +1,62 @@
+Verification
+============
+
+The block is verified at three levels. Protocol models check the connection
+and retransmission machines before and beside the RTL. The hardest units have
+testbenches of their own. A C++ harness runs the whole block against a host
+model, a 25GMII PHY model and a venue-gateway TCP peer, and compares what
+leaves the block with a transaction-level reference model. Expected values
+come from the models and from independent implementations (zlib's crc32 for
+every FCS, tshark for the checksums), never from the design.
+
+Protocol models
+---------------
+
+``make model`` runs two rumur models. Each must finish within five minutes.
+They are not part of CI.
+
+The connection model (``dv/model/bk_con_msg.m``) plays the engine's active
+open, data transfer and orderly close against a peer's passive open and close,
+over a channel that loses, duplicates and reorders up to three messages. The
+sequence space has 8 values and the engine's ISS is 6, so the stream wraps.
+Every message that a state does not expect is an error. The model checks that
+each byte reaches the peer once and in order, that an acknowledged FIN means
+the whole stream arrived, that una never passes snd_max, and that from every
+state both ends can still finish (a liveness property, which also rules out
+deadlock). It explores about 260,000 states in a few seconds.
+
+The pipeline model (``dv/model/bk_rtx_pipe.m``) follows one session cycle by
+cycle through bk_trx's ACK processing, bk_rtx's RTO, bk_sch's grants, rewinds
+and resends, bk_tx's reads of the partition, the commit at the last beat and
+bk_ing's writes into a 4-byte partition of 2-byte rows. Each cycle chooses
+freely whether an ACK is taken, an RTO fires, the host writes, the committed
+segment is lost and a new-data frame is preempted. The model checks that a
+frame never reads a byte that was overwritten, that rd is never below una, and
+that every byte can still be acknowledged.
+
+What the models found or made the writer decide:
+
+============================== ============================================== ==================
+Finding                        Rule in the specification                      Test
+============================== ============================================== ==================
+An aborted frame rolled rd     An abort rolls rd back to the frame's start,   not yet covered
+back below an una that an ACK  or to una if an ACK has moved it past that
+had moved meanwhile            start.
+A peer whose last ACK was lost Segments that match no open session are        listed as a known
+stays in LAST-ACK, because a   dropped and counted with no RST, so such a     issue
+closed engine session does not peer stays in LAST-ACK until its own retry
+answer its FIN with RST        limit. The model answers with RST.
+A frame that was resending     The free base includes the start of a frame    not yet covered
+rows was overtaken by bk_ing's still reading the partition (DR-6).
+writes once an ACK moved una
+============================== ============================================== ==================
+
+Each model was also run with a planted fault to show that its checks can fail:
+accepting an out-of-order byte, dropping the RST from a closed engine, and
+rewinding one byte past una in the connection model, and leaving the reading
+frame out of the free base in the pipeline model. Each was caught.
+
+What the models leave out: more than one session, the window scale and MSS
+options, keepalive, NewReno's partial ACKs, the delayed-ACK timer, the prefix
+sums and the throttle. The pipeline model moves one byte per beat and does not
+model the speculative or early-start frames, which are not built.

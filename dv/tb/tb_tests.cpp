@@ -1,0 +1,1101 @@
+// Top-level tests and measurements
+#include "tb_bench.h"
+
+#include "Vbk_toe.h"
+
+#include <algorithm>
+#include <cmath>
+
+constexpr u64 kRatePerSecond = 1099;             // 2^-40 tokens per ns for one order per second
+constexpr u64 kRateTenMillion = 10995116277ull;   // ten million orders per second
+
+// Message lengths of profile 0, host and venue types
+static void standard_profile(u16 lengths[32]) {
+    for (int i = 0; i < 32; i++) lengths[i] = 0;
+    lengths[0] = 64;
+    lengths[1] = 128;
+    lengths[2] = 256;
+    lengths[3] = 32;
+    lengths[4] = 40;
+    lengths[5] = 96;
+    lengths[12] = 32;
+    lengths[13] = 40;
+    lengths[16] = 48;
+    lengths[17] = 64;
+    lengths[18] = 40;
+    lengths[24] = 32;
+    lengths[25] = 32;
+    lengths[26] = 56;
+}
+
+static const u8 kOrderTypes[] = {0, 1, 2, 3, 4, 5};
+
+static u16 type_length(u8 type) {
+    u16 lengths[32];
+    standard_profile(lengths);
+    return lengths[type];
+}
+
+// Globals, profile 0 and users with generous buckets
+static void setup_common(Bench& bench, int sessions, int users_per_session, bool venue_buckets = true) {
+    Report::get().note("programming globals, profile 0, %d users on %d sessions", sessions * users_per_session, sessions);
+    bench.program_globals();
+    u16 lengths[32];
+    standard_profile(lengths);
+    bench.program_profile(0, lengths);
+    for (int s = 0; s < sessions; s++) {
+        if (venue_buckets) bench.write_bucket(0x10000u | u32(s), kRateTenMillion * 3, 65535);
+        for (int u = 0; u < users_per_session; u++) {
+            u16 user = u16(1 + s * users_per_session + u);
+            bench.write_user(user, s, 0, true);
+            bench.write_bucket(user, kRateTenMillion, 65535);
+        }
+    }
+}
+
+static u16 random_user(Bench& bench, int session, int users_per_session) {
+    return u16(1 + session * users_per_session + int(bench.random.below(u64(users_per_session))));
+}
+
+static void push_random_orders(Bench& bench, int count, int sessions, int users_per_session) {
+    for (int i = 0; i < count; i++) {
+        int session = int(bench.random.below(u64(sessions)));
+        u8 type = kOrderTypes[bench.random.below(sizeof kOrderTypes)];
+        bench.push_order(random_user(bench, session, users_per_session), type, type_length(type));
+    }
+}
+
+// Wait until every order is resolved and the line is quiet
+static bool settle(Bench& bench, double timeout_us, double quiet_us = 60) {
+    bool ok = bench.run_until([&] { return bench.ingress_idle(); }, timeout_us, "the ingress queue to drain");
+    u64 quiet_since = bench.now_ps;
+    size_t responses = bench.responses.size();
+    size_t frames = bench.monitor.good + bench.monitor.aborted;
+    ok &= bench.run_until(
+        [&] {
+            size_t now_frames = bench.monitor.good + bench.monitor.aborted;
+            if (bench.responses.size() != responses || now_frames != frames) {
+                responses = bench.responses.size();
+                frames = now_frames;
+                quiet_since = bench.now_ps;
+            }
+            bool peer_idle = true;
+            for (auto& connection : bench.peer->connections) {
+                auto state = connection->tcp->state;
+                if (state == TcpEndpoint::kClosed || state == TcpEndpoint::kListen) continue;
+                if (connection->tcp->in_flight() || connection->tcp->unsent()) peer_idle = false;
+            }
+            return peer_idle && bench.now_ps - quiet_since > u64(quiet_us * 1e6);
+        },
+        timeout_us, "the line and the response stream to go quiet");
+    return ok;
+}
+
+static u32 counter(Bench& bench, int session, int index) {
+    return bench.read(u16(0x2000 + 64 * session + 4 * index));
+}
+
+static unsigned count_rejects(Bench& bench, int reason, int session = -1) {
+    unsigned count = 0;
+    for (auto& order : bench.orders)
+        if (order.rejects && order.reject == reason && (session < 0 || order.session == session)) count++;
+    return count;
+}
+
+static std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats) {
+    std::vector<Beat> beats = Bench::beats_of(bytes);
+    beats.resize(keep_beats);
+    beats.back().last = true;
+    return beats;
+}
+
+// First scenario: one session end to end with every local reject
+static void test_first(Bench& bench) {
+    bench.peer->config.tcp.split_segments = 45;
+    setup_common(bench, 1, 8);
+    bench.write_user(9, 0, 0, false);
+    bench.write_user(10, 1, 0, true);
+    bench.write_bucket(10, kRateTenMillion, 100);
+    bench.write_bucket(5, kRatePerSecond, 3);
+    SessionSettings settings;
+    settings.ctrl = 3;
+    settings.cutoff = 2000;
+    settings.order_limit = 4;
+    SessionSettings closed = settings;
+    closed.partition_base = 8;
+    bench.write_session(1, closed);
+
+    Report::get().note("opening session 0");
+    if (!bench.open_session(0, settings)) return;
+    bench.push_session_message(0, 12, 32);
+
+    // Orders that are batched, sent and acknowledged
+    Report::get().note("sending 80 orders from 7 users");
+    for (int i = 0; i < 80; i++) {
+        u16 user = u16(1 + bench.random.below(8));
+        if (user == 5) user = 6;
+        u8 type = kOrderTypes[bench.random.below(sizeof kOrderTypes)];
+        bench.push_order(user, type, type_length(type));
+        if (i % 20 == 19) bench.push_flush(0);
+    }
+    settle(bench, 400);
+
+    // User rate: burst 3 at one order per second
+    Report::get().note("user 5 sends 6 orders against a burst of 3");
+    for (int i = 0; i < 6; i++) bench.push_order(5, 0, 64);
+    settle(bench, 200);
+    TB_CHECK(count_rejects(bench, 5) == 3, "user 5 got %u user-rate rejects, expected 3", count_rejects(bench, 5));
+
+    // Venue rate: session bucket of 2
+    Report::get().note("session 0 venue bucket of 2 with 4 orders");
+    bench.write_bucket(0x10000, kRatePerSecond, 2);
+    for (int i = 0; i < 4; i++) bench.push_order(1, 3, 32);
+    settle(bench, 200);
+    TB_CHECK(count_rejects(bench, 6) == 2, "%u venue-rate rejects, expected 2", count_rejects(bench, 6));
+    bench.write_bucket(0x10000, kRateTenMillion * 3, 65535);
+
+    // Disabled user and a session that is down
+    Report::get().note("disabled user, closed session and malformed messages");
+    bench.push_order(9, 0, 64);
+    bench.push_order(10, 0, 64);
+    bench.push_session_message(1, 12, 32);
+
+    // Malformed: kind 3, length, type, early tlast, tkeep hole, short header
+    Bytes message = bench.make_message(0, 64, bench.next_coid(1));
+    bench.push_message(Bench::beats_of(message), 3, 0, message, true, true);
+    message = bench.make_message(0, 72, bench.next_coid(2));
+    bench.push_message(Bench::beats_of(message), 0, 0, message, true, true);
+    message = bench.make_message(6, 64, bench.next_coid(3));
+    bench.push_message(Bench::beats_of(message), 0, 0, message, true, true);
+    message = bench.make_message(1, 128, bench.next_coid(4));
+    bench.push_message(truncate_beats(message, 2), 0, 0, message, true, true);
+    message = bench.make_message(0, 64, bench.next_coid(6));
+    auto holes = Bench::beats_of(message);
+    holes[1].keep = 0xFFFF00FFu;
+    bench.push_message(holes, 0, 0, message, true, true);
+    Bytes header(8, 0);
+    put16le(&header[0], 64);
+    std::vector<Beat> short_beats(1);
+    for (int i = 0; i < 8; i++) short_beats[0].data[i] = header[i];
+    short_beats[0].keep = 0xFF;
+    short_beats[0].last = true;
+    bench.push_message(short_beats, 0, 0, header, true, false);
+    settle(bench, 200);
+
+    // Queue full with the peer holding its ACKs
+    Report::get().note("queue limit of 256 bytes while the peer holds its ACKs");
+    bench.write(0x1024, 256);
+    bench.peer->hold_acks(0, true);
+    bench.queue_may_fill[0] = true;
+    for (int i = 0; i < 12; i++) bench.push_order(2, 0, 64);
+    bench.run_until([&] { return bench.ingress_idle(); }, 100, "queue-full orders");
+    bench.run_ns(3000);
+    bench.peer->hold_acks(0, false);
+    settle(bench, 400);
+    TB_CHECK(count_rejects(bench, 4) > 0, "no queue-full reject with a limit of 256 bytes");
+    bench.write(0x1024, 0);
+    bench.queue_may_fill[0] = false;
+
+    // Counters against the observed outcomes
+    unsigned admitted = 0;
+    u64 tx_bytes = 0;
+    for (auto& order : bench.orders)
+        if (order.session == 0 && order.kind <= 1 && order.rejects == 0 && order.accepted && order.readable) admitted++;
+    for (auto& connection : bench.peer->connections)
+        if (connection->session == 0) tx_bytes = connection->tcp->bytes_received;
+    bench.run_ns(2000);
+    TB_CHECK(counter(bench, 0, 6) == admitted, "ADMITTED reads %u, %u admitted", counter(bench, 0, 6), admitted);
+    TB_CHECK(counter(bench, 0, 7) == count_rejects(bench, 4, 0), "REJ_QUEUE reads %u", counter(bench, 0, 7));
+    TB_CHECK(counter(bench, 0, 8) == count_rejects(bench, 5, 0), "REJ_USER_RATE reads %u", counter(bench, 0, 8));
+    TB_CHECK(counter(bench, 0, 9) == count_rejects(bench, 6, 0), "REJ_VENUE_RATE reads %u", counter(bench, 0, 9));
+    TB_CHECK(counter(bench, 0, 1) >= tx_bytes, "TX_BYTES reads %u, peer received %llu", counter(bench, 0, 1),
+             (unsigned long long)tx_bytes);
+    TB_CHECK(bench.read(0x80 + 4 * 11) == count_rejects(bench, 1), "IN_MALFORMED reads %u, %u malformed rejects",
+             bench.read(0x80 + 4 * 11), count_rejects(bench, 1));
+    TB_CHECK(bench.read(0x80 + 4 * 12) == count_rejects(bench, 2), "IN_USER_DISABLED reads %u", bench.read(0x80 + 4 * 12));
+    TB_CHECK(bench.read(0x80 + 4 * 13) == count_rejects(bench, 3), "IN_SESSION_DOWN reads %u", bench.read(0x80 + 4 * 13));
+
+    // Interrupt follows status and enable
+    u32 status = bench.read(0x0030);
+    TB_CHECK((status & 1) && (status & 8), "IRQ_STATUS %x lacks SESSION or IN_ERROR", status);
+    TB_CHECK(bench.top->irq, "irq low with IRQ_STATUS %x enabled", status);
+    bench.write(0x0038, 0xFFFFFFFFu);
+    bench.write(0x003C, 0xFFFFFFFFu);
+    bench.write(0x0030, 0xE);
+    bench.run_ns(50);
+    status = bench.read(0x0030);
+    TB_CHECK(status == 0 && !bench.top->irq, "IRQ_STATUS %x and irq %d after clearing", status, bench.top->irq);
+
+    // Session closed: abort while orders stream through the throttle
+    Report::get().note("abort session 0 under a stream of orders");
+    size_t first = bench.orders.size();
+    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % 4)), 3, 32);
+    bench.ingress_gap = 0;
+    bench.run_until([&] { return bench.orders[first + 40].accepted; }, 100, "orders before the abort");
+    size_t since = bench.events.size();
+    bench.command(0, 3);
+    bench.wait_state(0, 0, 200, since);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    settle(bench, 400);
+    TB_CHECK(count_rejects(bench, 7) > 0, "no session-closed reject across an abort with orders in flight");
+    for (int reason = 1; reason <= 7; reason++)
+        TB_CHECK(count_rejects(bench, reason) > 0, "reject reason %d (%s) never seen", reason, reason_name(reason));
+    bench.final_checks();
+}
+
+// Registers: reset values, read-back, errors and locks
+static void test_registers(Bench& bench) {
+    std::string path = std::string(BK_CASES_DIR) + "/registers.txt";
+    std::vector<RegisterSpec> table = load_register_table(path);
+    if (table.empty()) {
+        Report::get().fail("register table %s missing or empty", path.c_str());
+        return;
+    }
+
+    // Expand per profile and session copies
+    std::vector<RegisterSpec> all;
+    for (auto& spec : table) {
+        if (spec.address >= 0x0200 && spec.address < 0x0220) {
+            for (int p = 0; p < 16; p++) { RegisterSpec copy = spec; copy.address = u16(spec.address + 32 * p); all.push_back(copy); }
+        } else if (spec.address >= 0x1000 && spec.address < 0x1040) {
+            for (int s = 0; s < 64; s++) { RegisterSpec copy = spec; copy.address = u16(spec.address + 64 * s); all.push_back(copy); }
+        } else if (spec.address >= 0x2000 && spec.address < 0x2040) {
+            for (int s = 0; s < 64; s++) { RegisterSpec copy = spec; copy.address = u16(spec.address + 64 * s); all.push_back(copy); }
+        } else if (spec.address == 0x3000) {
+            for (int s = 0; s < 64; s++) { RegisterSpec copy = spec; copy.address = u16(spec.address + 4 * s); all.push_back(copy); }
+        } else {
+            all.push_back(spec);
+        }
+    }
+    Report::get().note("checking reset values of %zu registers", all.size());
+    unsigned wrong = 0, unset_counters = 0;
+    for (auto& spec : all) {
+        u8 response = 0;
+        u32 value = spec.name.find("CLOCK") != std::string::npos || spec.name.find("TIMEBASE") != std::string::npos
+                        ? spec.reset
+                        : bench.read(spec.address, &response);
+        if (spec.name.find("CLOCK") != std::string::npos || spec.name.find("TIMEBASE") != std::string::npos) continue;
+        if (spec.name == "STATUS") value &= ~1u;
+        if (spec.name.rfind("CNT_", 0) == 0 && value != spec.reset) {
+            // The specification gives counters no reset value, only a clear at open
+            if (unset_counters++ == 0)
+                Report::get().note("%s at %04x reads %08x before its session first opens", spec.name.c_str(),
+                                   spec.address, value);
+            continue;
+        }
+        if (value != spec.reset || response != 0) {
+            if (wrong++ < 10 || bench.options.verbose)
+                Report::get().fail("%s at %04x resets to %08x (response %u), expected %08x", spec.name.c_str(),
+                                   spec.address, value, response, spec.reset);
+        }
+    }
+
+    if (unset_counters) Report::get().note("%u session counters read non-zero before any open", unset_counters);
+
+    // Write and read back
+    Report::get().note("write and read back");
+    const u32 patterns[] = {0xFFFFFFFFu, 0xA5A5A5A5u, 0x5A5A5A5Au, 0x00000000u};
+    for (auto& spec : all) {
+        if (spec.access != "RW" && spec.access != "RWR") continue;
+        bool sample = spec.address < 0x1000 || (spec.address & 0xFC0) == 0 || (spec.address & 0xFC0) == 0xFC0;
+        if (!sample) continue;
+        std::vector<u32> values(std::begin(patterns), std::end(patterns));
+        if (spec.access == "RWR") values = {spec.sample, 0};
+        for (u32 pattern : values) {
+            u8 response = bench.write(spec.address, pattern);
+            u32 value = bench.read(spec.address);
+            if (response != 0 || value != (pattern & spec.mask)) {
+                Report::get().fail("%s at %04x: wrote %08x (response %u), read %08x, expected %08x", spec.name.c_str(),
+                                   spec.address, pattern, response, value, pattern & spec.mask);
+                break;
+            }
+        }
+        bench.write(spec.address, spec.reset);
+    }
+
+    // Read-only and write-only registers
+    Report::get().note("read-only writes, write-only reads, strobes");
+    for (auto& spec : all) {
+        if (spec.access == "RO" && (spec.address < 0x2000 || (spec.address & 0xFFC) < 0x80 || spec.address >= 0x3000)) {
+            if (spec.name.find("CLOCK") != std::string::npos) {
+                u8 response = bench.write(spec.address, 0x12345678);
+                TB_CHECK(response == 2, "%s write returns %u, expected SLVERR", spec.name.c_str(), response);
+                continue;
+            }
+            u32 before = bench.read(spec.address);
+            u8 response = bench.write(spec.address, ~before);
+            u32 after = bench.read(spec.address);
+            TB_CHECK(response == 2, "%s at %04x: read-only write returns %u, expected SLVERR", spec.name.c_str(),
+                     spec.address, response);
+            bool counting = spec.name.rfind("CNT_", 0) == 0 || spec.name.rfind("ERR_", 0) == 0 || spec.name == "STATUS";
+            TB_CHECK(after == before || counting, "%s at %04x changed to %08x on a write", spec.name.c_str(),
+                     spec.address, after);
+        }
+        if (spec.access == "WO" && (spec.address & 0xFC0) == 0) {
+            u8 response = 0;
+            TB_CHECK(bench.read(spec.address, &response) == 0 && response == 0, "%s reads non-zero", spec.name.c_str());
+        }
+    }
+    u8 response = bench.write(0x0004, 0x00001122, 0x3);
+    TB_CHECK(response == 2 && bench.read(0x0004) == 0x40, "partial strobe write returns %u and changes IP_CONFIG",
+             response);
+
+    // Unmapped addresses
+    const u16 unmapped[] = {0x001C, 0x0064, 0x007C, 0x00C0, 0x00FC, 0x010C, 0x0128, 0x01FC, 0x0400, 0x0FFC, 0x3100, 0x4000, 0x8000, 0xFFFC};
+    for (u16 address : unmapped) {
+        u8 read_response = 0;
+        u32 value = bench.read(address, &read_response);
+        TB_CHECK(value == 0 && read_response == 2, "unmapped %04x reads %08x with response %u", address, value,
+                 read_response);
+        u8 write_response = bench.write(address, 0xFFFFFFFFu);
+        TB_CHECK(write_response == 2, "unmapped %04x write returns %u", address, write_response);
+    }
+
+    // IRQ_STATUS bit 0 is read only inside a W1C register
+    bench.write(0x0030, 0xF);
+    u32 pending_events = bench.read(0x0038) | bench.read(0x003C);
+    u32 irq_status = bench.read(0x0030);
+    TB_CHECK((irq_status & 1) == (pending_events ? 1u : 0u), "IRQ_STATUS.SESSION %u with SESSION_EVT %08x",
+             irq_status & 1, pending_events);
+
+    // Indirect tables
+    Report::get().note("user and bucket tables");
+    bench.write_user(77, 5, 3, true);
+    bench.write(0x0104, 0);
+    bench.write(0x0100, 77);
+    bench.write(0x0108, 1);
+    bench.run_until([&] { return !(bench.read(0x0108) & 0x80000000u); }, 20, "the user table read");
+    TB_CHECK(bench.read(0x0104) == 0x10305, "user 77 reads back %08x", bench.read(0x0104));
+    bench.write_bucket(123, kRatePerSecond, 777);
+    u32 tokens = 0;
+    bench.read_bucket(123, tokens);
+    TB_CHECK(tokens == 777, "bucket of user 123 holds %u tokens after a write of burst 777", tokens);
+    auto first_command = bench.post_write(0x0108, 1);
+    auto second_command = bench.post_write(0x0108, 1);
+    bench.run_until([&] { return first_command->done && second_command->done; }, 20, "two table commands");
+    Report::get().note("back-to-back user commands answered %u and %u", first_command->response, second_command->response);
+
+    // Time base load and the clock
+    Report::get().note("time base and clock");
+    bench.load_timebase(0x0000012345670000ull);
+    u32 low = bench.read(0x0020);
+    u32 high = bench.read(0x0024);
+    u64 value = (u64(high) << 32) | low;
+    u64 cycle = bench.core_cycle;
+    TB_CHECK(value >= bench.timebase.earliest(cycle - 40) && value <= bench.timebase.latest(cycle),
+             "time base reads %llx, model %llx to %llx", (unsigned long long)value,
+             (unsigned long long)bench.timebase.earliest(cycle - 40), (unsigned long long)bench.timebase.latest(cycle));
+    auto read_clock = [&](u64& cycle_at) {
+        auto low_read = bench.post_read(0x0028);
+        bench.run_until([&] { return low_read->done; }, 20, "CLOCK_LO");
+        cycle_at = low_read->response_cycle;
+        return (u64(bench.read(0x002C)) << 32) | low_read->data;
+    };
+    u64 first_cycle = 0, second_cycle = 0;
+    u64 first_clock = read_clock(first_cycle);
+    bench.run_ns(5000);
+    u64 second_clock = read_clock(second_cycle);
+    double expected_ns = double(second_cycle - first_cycle) * 1.7391304;
+    double seen_ns = double(second_clock - first_clock);
+    TB_CHECK(std::fabs(seen_ns - expected_ns) < 12, "clock advanced %.0f ns over %.0f ns of cycles", seen_ns,
+             expected_ns);
+
+    // Locked settings while open
+    Report::get().note("locked settings on an open session");
+    setup_common(bench, 1, 1);
+    SessionSettings settings;
+    if (bench.open_session(0, settings)) {
+        const u16 locked[] = {0x04, 0x08, 0x0C, 0x10, 0x14, 0x18, 0x28};
+        for (u16 offset : locked) {
+            u32 before = bench.read(0x1000 + offset);
+            u8 lock_response = bench.write(0x1000 + offset, before ^ 0x5);
+            TB_CHECK(lock_response == 2 && bench.read(0x1000 + offset) == before,
+                     "locked setting %02x accepted a write while open (response %u)", offset, lock_response);
+        }
+        u8 cutoff_response = bench.write(0x101C, 777);
+        TB_CHECK(cutoff_response == 0 && bench.read(0x101C) == 777, "CUTOFF write while open returns %u",
+                 cutoff_response);
+        size_t since = bench.events.size();
+        bench.command(0, 2);
+        bench.wait_state(0, 0, 400, since);
+    }
+    bench.final_checks(false);
+}
+
+// Orders for sessions 0 and 1 while a reset lands
+static void feed(Bench& bench, unsigned count) {
+    for (unsigned i = 0; i < count; i++) {
+        int session = int(bench.random.below(2));
+        bench.push_order(random_user(bench, session, 4), 3, 32);
+    }
+}
+
+static void test_resets(Bench& bench) {
+    bench.peer->config.tcp.rto_ps = 100000000;
+    setup_common(bench, 2, 4);
+    SessionSettings settings;
+    settings.cutoff = 500;
+    SessionSettings second = settings;
+    second.partition_base = 8;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, second)) return;
+
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+
+    // MAC reset alone in mid-traffic
+    Report::get().note("MAC reset under traffic");
+    feed(bench, 200);
+    bench.run_ns(8000);
+    u32 arp_before = bench.read(0x80 + 4 * 15);
+    bool probe_sent = false;
+    bench.on_mac_release = [&] {
+        ArpPacket arp;
+        arp.operation = 1;
+        arp.sender_mac = MacAddress::from(kGatewayMac);
+        arp.sender_ip = venue_ip(0);
+        arp.target_ip = kEngineIp;
+        Bytes frame = build_arp_frame(MacAddress::from(0xFFFFFFFFFFFFull), MacAddress::from(kGatewayMac), arp);
+        append_fcs(frame);
+        if (bench.phy_tx.idle()) {
+            bench.phy_tx.push(frame, 0, 12);
+            bench.receive_in_flight.push_back(frame);
+            probe_sent = true;
+        }
+    };
+    size_t events_before = bench.events.size();
+    bench.mac_reset(unsigned(bench.random.range(8, 40)));
+    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "MAC reset release");
+    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    settle(bench, 800);
+    u32 arp_after = bench.read(0x80 + 4 * 15);
+    Report::get().note("ARP request in the first MAC cycle after reset: %s, RX_ARP %u to %u",
+                       probe_sent ? "sent" : "not sent (line busy)", arp_before, arp_after);
+    TB_CHECK(bench.events.size() == events_before, "a MAC reset changed a session state");
+    TB_CHECK(bench.session_state(0) == 3 && bench.session_state(1) == 3, "sessions left ESTABLISHED over a MAC reset");
+
+    // Core reset alone in mid-traffic, every port used in the first cycle after
+    Report::get().note("core reset under traffic");
+    feed(bench, 200);
+    bench.run_ns(6000);
+    unsigned rst_before = bench.monitor.rst_frames;
+    bench.core_reset(unsigned(bench.random.range(5, 30)));
+    bench.axil_delay_probability = 0;
+    bench.ingress_gap = 0;
+    bench.response_backpressure = 0;
+    bench.users[1] = UserEntry();
+    size_t probe = bench.push_order(1, 3, 32);
+    auto read_id = bench.post_read(0x0000);
+    auto write_enable = bench.post_write(0x0034, 0x5);
+    bench.run_until([&] { return !bench.core_in_reset(); }, 5, "core reset release");
+    bench.timebase.load(0, bench.core_release_cycle, bench.core_release_cycle + 16);
+    bench.run_until([&] { return read_id->done && write_enable->done && bench.orders[probe].rejects; }, 50,
+                    "the first accesses after the core reset");
+    Report::get().note("first accesses: read ID %08x after %llu cycles, write after %llu cycles, order reject %d",
+                       read_id->data, (unsigned long long)(read_id->response_cycle - bench.core_release_cycle),
+                       (unsigned long long)(write_enable->response_cycle - bench.core_release_cycle),
+                       bench.orders[probe].reject);
+    TB_CHECK(read_id->data == 0x424B0100u && read_id->response == 0, "ID read after reset: %08x response %u",
+             read_id->data, read_id->response);
+    TB_CHECK(write_enable->response == 0 && bench.read(0x0034) == 0x5, "IRQ_ENABLE write after reset not applied");
+    bench.axil_delay_probability = 0.3;
+    bench.ingress_gap = 0.2;
+    bench.response_backpressure = 0.3;
+    bench.run_ns(3000);
+    TB_CHECK(bench.monitor.rst_frames == rst_before, "core reset sent an RST");
+    TB_CHECK(bench.session_state(0) == 0, "session 0 reads state %d after the core reset", bench.session_state(0));
+
+    // Venue buckets come out of a core reset empty
+    Report::get().note("reopening after the core reset, venue buckets not yet written");
+    setup_common(bench, 2, 4, false);
+    if (!bench.open_session(0, settings) || !bench.open_session(1, second)) return;
+    size_t empty_venue = bench.push_order(1, 3, 32);
+    settle(bench, 400);
+    TB_CHECK(bench.orders[empty_venue].reject == 6, "order after a core reset with no venue bucket written: %s",
+             reason_name(bench.orders[empty_venue].rejects ? bench.orders[empty_venue].reject : 0));
+    bench.write_bucket(0x10000, kRateTenMillion * 3, 65535);
+    bench.write_bucket(0x10001, kRateTenMillion * 3, 65535);
+    feed(bench, 150);
+    settle(bench, 800);
+    bench.final_checks();
+}
+
+// Loss and recovery with faults both ways
+static void test_loss(Bench& bench) {
+    setup_common(bench, 2, 4);
+    SessionSettings settings;
+    settings.cutoff = 300;
+    settings.min_rto = 50000;
+    settings.max_rto = 400000;
+    settings.ctrl = 1;
+    SessionSettings second = settings;
+    second.partition_base = 8;
+    second.ctrl = 3;
+    bench.peer->config.tcp.rto_ps = 150000000;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, second)) return;
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+
+    // Directed faults on each session, both ways
+    Report::get().note("directed drop, corruption, reorder and duplicate on both sessions");
+    for (int round = 0; round < 6; round++) {
+        for (int session = 0; session < 2; session++) {
+            switch (round) {
+            case 0: bench.to_peer.drop_next_data(session, 1); bench.to_engine.drop_next_data(session, 1); break;
+            case 1: bench.to_peer.corrupt_next_data(session, false); bench.to_engine.corrupt_next_data(session, false); break;
+            case 2: bench.to_peer.corrupt_next_data(session, true); bench.to_engine.corrupt_next_data(session, true); break;
+            case 3: bench.to_peer.hold_next_data(session, 3); bench.to_engine.hold_next_data(session, 3); break;
+            case 4: bench.to_peer.drop_next_data(session, 3); break;
+            default: bench.to_peer.hold_next_data(session, 1); break;
+            }
+        }
+        feed(bench, 60);
+        settle(bench, 3000);
+    }
+
+    // Random faults
+    bench.to_peer.plan.enabled = true;
+    bench.to_peer.plan.drop = 0.05;
+    bench.to_peer.plan.duplicate = 0.04;
+    bench.to_peer.plan.reorder = 0.04;
+    bench.to_peer.plan.corrupt_checksum = 0.02;
+    bench.to_peer.plan.corrupt_fcs = 0.02;
+    bench.to_engine.plan = bench.to_peer.plan;
+    Report::get().note("600 orders with random faults both ways");
+    feed(bench, 600);
+    settle(bench, 4000);
+    bench.to_peer.plan.enabled = false;
+    bench.to_engine.plan.enabled = false;
+    settle(bench, 2000);
+    Report::get().note("faults injected: %zu toward the peer, %zu toward the engine", bench.to_peer.records.size(),
+                       bench.to_engine.records.size());
+    bench.final_checks();
+}
+
+// Zero window from the peer, then reopened
+static void test_zero_window(Bench& bench) {
+    setup_common(bench, 1, 4);
+    bench.peer->receive_buffer_of_session[0] = 4096;
+    SessionSettings settings;
+    settings.cutoff = 200;
+    if (!bench.open_session(0, settings)) return;
+    Report::get().note("peer stops reading, window closes");
+    bench.peer->pause(0, true);
+    FaultRecord record;
+    record.session = 0;
+    record.time_ps = bench.now_ps;
+    record.kind = "zero window";
+    record.direction = 1;
+    bench.extra_faults.push_back(record);
+    record.direction = 0;
+    bench.extra_faults.push_back(record);
+    bench.queue_may_fill[0] = true;
+    for (int i = 0; i < 200; i++) bench.push_order(random_user(bench, 0, 4), 0, 64);
+    bench.run_until([&] { return bench.ingress_idle(); }, 400, "orders into a closed window");
+    bench.run_ns(300000);
+    Peer::Connection* connection = bench.peer->current(0);
+    TB_CHECK(connection && connection->tcp->advertised_window() == 0, "peer window did not close");
+    Report::get().note("peer reads again");
+    bench.peer->pause(0, false);
+    settle(bench, 2000);
+    bench.final_checks();
+}
+
+// Peer resets a session with orders in flight
+static void test_peer_reset(Bench& bench) {
+    setup_common(bench, 2, 4);
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+    SessionSettings settings;
+    settings.cutoff = 1000;
+    SessionSettings second = settings;
+    second.partition_base = 8;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, second)) return;
+    Report::get().note("peer resets session 0 under traffic");
+    size_t first = bench.orders.size();
+    feed(bench, 300);
+    bench.run_until([&] { return bench.orders[first + 100].accepted; }, 200, "orders before the reset");
+    size_t since = bench.events.size();
+    u64 reset_ps = bench.now_ps;
+    bench.peer->reset(0, bench.now_ps);
+    bench.unstable_since[0] = reset_ps;
+    bool closed = bench.wait_state(0, 0, 200, since);
+    bench.unstable[0].push_back({reset_ps, bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++)
+        if (bench.orders[i].session == 0) bench.orders[i].lost_allowed = true;
+    TB_CHECK(closed, "session 0 did not close after the peer's RST");
+    for (size_t i = since; i < bench.events.size(); i++)
+        if (bench.events[i].session == 0 && bench.events[i].state == 0)
+            TB_CHECK(bench.events[i].cause == 2, "close event after a peer RST has cause %d, expected 2 (peer reset)",
+                     bench.events[i].cause);
+    settle(bench, 2000);
+    Report::get().note("session 1 carries on, session 0 reopens");
+    feed(bench, 100);
+    SessionSettings reopened = settings;
+    if (bench.open_session(0, reopened)) feed(bench, 100);
+    settle(bench, 2000);
+    bench.final_checks();
+}
+
+// Receive sequence wrap with venue messages split across segments
+static void test_peer_wrap(Bench& bench) {
+    setup_common(bench, 1, 4);
+    bench.peer->iss_of_session[0] = 0xFFFFFC00u;
+    bench.peer->config.tcp.split_segments = 61;
+    bench.peer->config.fill_probability = 0.9;
+    bench.queue_may_fill[0] = true;
+    SessionSettings settings;
+    settings.cutoff = 100;
+    settings.partition_size = 16;
+    if (!bench.open_session(0, settings)) return;
+    push_random_orders(bench, 300, 1, 4);
+    settle(bench, 2000);
+    bench.final_checks();
+}
+
+// MSS extremes
+static void test_mss(Bench& bench, u32 mss) {
+    setup_common(bench, 1, 4);
+    bench.peer->config.tcp.mss = u16(mss);
+    SessionSettings settings;
+    settings.mss = mss;
+    settings.cutoff = mss > 1460 ? 20000 : 0;
+    settings.ctrl = 2;
+    settings.partition_size = 16;
+    if (!bench.open_session(0, settings)) return;
+    Report::get().note("orders of 32 to 256 bytes at MSS %u", mss);
+    for (int i = 0; i < 400; i++) {
+        u8 type = i % 3 == 0 ? 2 : kOrderTypes[bench.random.below(sizeof kOrderTypes)];
+        bench.push_order(random_user(bench, 0, 4), type, type_length(type));
+    }
+    if (mss > 1460) {
+        // Venue answers pile up and come back in full segments
+        bench.peer->pause(0, true);
+        bench.run_until([&] { return bench.ingress_idle(); }, 1000, "orders");
+        bench.run_ns(40000);
+        bench.peer->pause(0, false);
+    }
+    settle(bench, 3000);
+    auto& session = bench.monitor.sessions[0];
+    Report::get().note("segments: %u first transmissions, up to %u orders in one", session.first_segments,
+                       session.max_messages);
+    bench.final_checks();
+}
+
+// Sixty-four sessions at once
+static void test_sessions64(Bench& bench) {
+    setup_common(bench, 64, 2);
+    size_t since = bench.events.size();
+    for (int s = 0; s < 64; s++) {
+        SessionSettings settings;
+        settings.partition_base = u32(s);
+        settings.partition_size = 1;
+        settings.cutoff = 500;
+        bench.write_session(s, settings);
+        bench.command(s, 1);
+    }
+    for (int s = 0; s < 64; s++) {
+        bench.wait_state(s, 3, 800, since);
+        bench.unstable[s].push_back({bench.unstable_since[s], bench.now_ps});
+    }
+    for (int s = 0; s < 64; s++) bench.queue_may_fill[s] = true;
+    Report::get().note("64 sessions open, sending 1,500 orders");
+    push_random_orders(bench, 1500, 64, 2);
+    settle(bench, 4000);
+    bench.final_checks();
+}
+
+// Latency from the last ingress beat to the start character
+static bool latency_run(Bench& bench, bool speculation, double target_ns) {
+    setup_common(bench, 1, 1);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.ctrl = speculation ? 2 : 0;
+    if (!bench.open_session(0, settings)) {
+        std::printf("measure-latency: speculation %s: not measured, session 0 did not open\n", speculation ? "on" : "off");
+        return false;
+    }
+    bench.ingress_gap = 0;
+    std::vector<double> samples;
+    std::vector<u64> cycles;
+    u64 coid = 0;
+    u64 accepted_ps = 0;
+    bool waiting = false;
+    bench.on_engine_frame = [&](const LineFrame& frame) {
+        if (!waiting || frame.bytes.size() < 80) return;
+        for (size_t i = 54; i + 8 <= frame.bytes.size(); i++)
+            if (get64le(&frame.bytes[i]) == coid) {
+                samples.push_back((frame.start_ps - accepted_ps) / 1000.0);
+                cycles.push_back(frame.start_cycle);
+                waiting = false;
+                return;
+            }
+    };
+    for (int i = 0; i < 24; i++) {
+        settle(bench, 200, 30);
+        bench.run_ns(double(bench.random.range(0, 3)) * 1.739);
+        size_t index = bench.push_order(1, 0, 64, &coid);
+        waiting = true;
+        bench.run_until([&] { return bench.orders[index].accepted; }, 20, "the order");
+        accepted_ps = bench.orders[index].last_ps;
+        bench.run_until([&] { return !waiting; }, 50, "the order's frame");
+    }
+    bench.on_engine_frame = nullptr;
+    settle(bench, 200);
+    bench.final_checks();
+    if (samples.size() < 24) {
+        Report::get().fail("latency measured on %zu of 24 orders", samples.size());
+        return false;
+    }
+    double worst = *std::max_element(samples.begin(), samples.end());
+    double sum = 0;
+    for (double sample : samples) sum += sample;
+    std::printf("measure-latency: speculation %s: worst %.2f ns (%.1f core cycles, %.1f MAC cycles), mean %.2f ns, "
+                "target %.0f ns: %s\n",
+                speculation ? "on" : "off", worst, worst / 1.739, worst / 2.56, sum / samples.size(), target_ns,
+                worst <= target_ns ? "met" : "MISSED");
+    TB_CHECK(worst <= target_ns, "order latency %.2f ns over the %.0f ns target", worst, target_ns);
+    return worst <= target_ns;
+}
+
+static void measure_latency_off(Bench& bench) { latency_run(bench, false, 45); }
+static void measure_latency_on(Bench& bench) { latency_run(bench, true, 32); }
+
+// Line utilization with 64-byte orders on 64 sessions at MSS 1,460
+static void measure_line(Bench& bench) {
+    setup_common(bench, 64, 1);
+    size_t since = bench.events.size();
+    for (int s = 0; s < 64; s++) {
+        SessionSettings settings;
+        settings.partition_base = u32(s);
+        settings.partition_size = 1;
+        settings.cutoff = 1000;
+        settings.receive_window = 65535;
+        bench.write_session(s, settings);
+        bench.command(s, 1);
+        bench.queue_may_fill[s] = true;
+    }
+    for (int s = 0; s < 64; s++) {
+        if (!bench.wait_state(s, 3, 800, since)) {
+            std::printf("measure-line: not measured, session %d did not open\n", s);
+            return;
+        }
+        bench.unstable[s].push_back({bench.unstable_since[s], bench.now_ps});
+    }
+    bench.ingress_gap = 0;
+    bench.response_backpressure = 0;
+    bench.peer->config.fill_probability = 0;
+    bench.peer->config.reject_probability = 0;
+    bench.peer->config.unsolicited_probability = 0;
+    auto top_up = [&] {
+        while (bench.ingress_pending() < 64) {
+            int session = int(bench.random.below(64));
+            bench.push_order(u16(1 + session), 0, 64);
+        }
+    };
+    Report::get().note("saturating 64 sessions");
+    u64 warm_end = bench.now_ps + 20000000;
+    while (bench.now_ps < warm_end) { top_up(); bench.step(); }
+    u64 bytes = 0, frames = 0;
+    u64 window_start = bench.now_ps, window_start_mac = bench.mac_cycle;
+    bench.on_engine_frame = [&](const LineFrame& frame) {
+        if (frame.start_ps >= window_start) { bytes += frame.bytes.size() + 8 + 12; frames++; }
+    };
+    u64 window_end = bench.now_ps + 40000000;
+    while (bench.now_ps < window_end) { top_up(); bench.step(); }
+    u64 mac_cycles = bench.mac_cycle - window_start_mac;
+    bench.on_engine_frame = nullptr;
+    double utilization = mac_cycles ? 100.0 * double(bytes) / double(mac_cycles * 8) : 0;
+    std::printf("measure-line: %llu frames, %llu bytes with preamble and gap over %llu MAC cycles (%.2f us): "
+                "%.2f%%, target 98%%: %s\n",
+                (unsigned long long)frames, (unsigned long long)bytes, (unsigned long long)mac_cycles,
+                (window_end - window_start) / 1e6, utilization, utilization >= 98 ? "met" : "MISSED");
+    TB_CHECK(frames > 0 && utilization >= 98.0, "line utilization %.2f%% under 98%%", utilization);
+    settle(bench, 3000);
+    bench.final_checks();
+}
+
+// Retransmission start after the third duplicate ACK or RTO expiry
+static void measure_retx(Bench& bench) {
+    setup_common(bench, 2, 2);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 40000;
+    settings.max_rto = 40000;
+    SessionSettings busy = settings;
+    busy.partition_base = 8;
+    busy.cutoff = 2000;
+    bench.peer->config.tcp.ack_every_segment = true;
+    bench.queue_may_fill[1] = true;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) {
+        std::printf("measure-retx: not measured, the sessions did not open\n");
+        return;
+    }
+    std::vector<double> samples;
+    std::vector<std::string> labels;
+
+    // Frames of session 0 carrying the lost sequence number
+    u32 lost_seq = 0;
+    bool armed = false;
+    u64 original_ps = 0, retx_ps = 0, third_dup_ps = 0;
+    unsigned copies = 0, dup_acks = 0;
+    bench.on_engine_frame = [&](const LineFrame& frame) {
+        if (!armed || frame.bytes.size() < 64) return;
+        if (frame_crc(frame.bytes.data(), frame.bytes.size() - 4) != get32le(&frame.bytes[frame.bytes.size() - 4])) return;
+        ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
+        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.source_port) != 0) return;
+        if (parsed.tcp.seq != lost_seq || parsed.tcp.payload.empty()) return;
+        copies++;
+        if (copies == 1) original_ps = frame.start_ps;
+        if (copies == 2) retx_ps = frame.start_ps;
+    };
+    bench.on_engine_receive = [&](const Bytes& frame, u64 arrival_ps) {
+        if (!armed || retx_ps) return;
+        ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
+        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.dest_port) != 0) return;
+        if (parsed.tcp.ack != lost_seq || !parsed.tcp.payload.empty() || copies == 0) return;
+        if (++dup_acks == 3) third_dup_ps = arrival_ps;
+    };
+    for (int round = 0; round < 8; round++) {
+        bool with_rto = round >= 4;
+        bool loaded = round % 2 == 1;
+        settle(bench, 600);
+        if (loaded) {
+            for (int i = 0; i < 300; i++) bench.push_order(3, 2, 256);
+            bench.run_ns(3000);
+        }
+
+        // Lose one segment of session 0, then send three more for the duplicate ACKs
+        Peer::Connection* connection = bench.peer->current(0);
+        if (!connection) break;
+        lost_seq = connection->tcp->rcv_nxt;
+        bench.to_peer.drop_next_data(0, 1);
+        copies = 0;
+        dup_acks = 0;
+        original_ps = retx_ps = third_dup_ps = 0;
+        armed = true;
+        bench.push_order(1, 0, 64);
+        if (!with_rto) {
+            for (int i = 0; i < 3; i++) {
+                bench.run_until([&] { return bench.ingress_idle(); }, 50, "an order");
+                bench.run_ns(400);
+                bench.push_order(1, 0, 64);
+            }
+        }
+        bench.run_until([&] { return retx_ps != 0; }, 200, "the retransmission");
+        armed = false;
+        if (!retx_ps || !original_ps) {
+            Report::get().fail("round %d: retransmission of seq %u not seen", round, lost_seq);
+            continue;
+        }
+        double latency = 0;
+        if (with_rto) {
+            // MIN_RTO = MAX_RTO pins the RTO at 40 us, taken from the original start character
+            latency = (double(retx_ps) - double(original_ps) - 40000000.0) / 1000.0;
+            if (loaded) {
+                // The original may wait behind other frames after its timer starts, so this is a lower bound only
+                std::printf("measure-retx: RTO expiry, line loaded: %.2f ns from the original start plus the RTO "
+                            "(not counted, the timer start is not seen at the ports)\n", latency);
+                continue;
+            }
+            labels.push_back("RTO expiry, idle line");
+        } else {
+            if (!third_dup_ps) {
+                Report::get().fail("round %d: third duplicate ACK not seen before the retransmission", round);
+                continue;
+            }
+            latency = (double(retx_ps) - double(third_dup_ps)) / 1000.0;
+            labels.push_back(std::string("third duplicate ACK") + (loaded ? ", line loaded" : ", idle line"));
+        }
+        samples.push_back(latency);
+        std::printf("measure-retx: %s: %.2f ns (%.1f core cycles, %.1f MAC cycles)\n", labels.back().c_str(), latency,
+                    latency / 1.739, latency / 2.56);
+    }
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    double worst = samples.empty() ? 0 : *std::max_element(samples.begin(), samples.end());
+    std::printf("measure-retx: worst %.2f ns over %zu samples, target 100 ns: %s\n", worst, samples.size(),
+                !samples.empty() && worst <= 100 ? "met" : "MISSED");
+    TB_CHECK(samples.size() == 6, "retransmission latency measured in %zu of 6 rounds", samples.size());
+    TB_CHECK(worst <= 100, "retransmission latency %.2f ns over the 100 ns target", worst);
+    settle(bench, 1000);
+    bench.final_checks();
+}
+
+// Bucket shortfall across the rate range with time-base jumps
+static void measure_bucket(Bench& bench) {
+    setup_common(bench, 1, 1);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.partition_size = 16;
+    if (!bench.open_session(0, settings)) {
+        std::printf("measure-bucket: not measured, session 0 did not open\n");
+        return;
+    }
+    bench.ingress_gap = 0;
+    struct Case { double per_second; u32 burst; double jump_s; int jumps; };
+    const Case cases[] = {
+        {1, 100, 60, 3},
+        {1, 1000, 900, 1},
+        {100, 50, 0.4, 3},
+        {10000, 20, 0.002, 3},
+        {1000000, 10, 0, 0},
+        {10000000, 5, 0, 0},
+        {10000000, 200, 0, 0},
+    };
+    double worst = 0;
+    bool measured = true;
+    u16 user = 2;
+    bench.load_timebase(u64(1) << 40);
+    for (const Case& item : cases) {
+        // Rate in 2^-40 orders per ns, rounded down as in the specification's examples
+        u64 rate = u64(std::floor(item.per_second * 1099511627776.0 / 1e9));
+        bench.write_user(user, 0, 0, true);
+        bench.load_timebase(bench.timebase.latest(bench.core_cycle) + 1000000000ull);
+        bench.write_bucket(user, rate, item.burst);
+        const Bench::BucketWrite& stamp = bench.bucket_writes.back();
+        size_t first = bench.orders.size();
+
+        // Drain the burst, then jump the time base and drain again
+        auto drain = [&](unsigned count) {
+            for (unsigned i = 0; i < count; i++) bench.push_order(user, 3, 32);
+            bench.run_until([&] { return bench.ingress_idle(); }, 2000, "bucket orders");
+        };
+        if (item.jump_s > 0) {
+            drain(item.burst + 2);
+            for (int j = 0; j < item.jumps; j++) {
+                bench.run_ns(200);
+                u64 now_tb = bench.timebase.latest(bench.core_cycle);
+                bench.load_timebase(now_tb + u64(item.jump_s * 1e9));
+                drain(unsigned(item.per_second * item.jump_s) + 3);
+                if (bench.options.verbose) {
+                    u32 tokens = 0;
+                    bench.read_bucket(user, tokens);
+                    u32 low = bench.read(0x0020);
+                    u64 value = (u64(bench.read(0x0024)) << 32) | low;
+                    Report::get().note("jump %d: time base %llu ns (model %llu), %u tokens left", j,
+                                       (unsigned long long)value,
+                                       (unsigned long long)bench.timebase.latest(bench.core_cycle), tokens);
+                }
+            }
+        } else {
+            // Offer faster than the rate for 60 us
+            u64 until = bench.now_ps + 60000000;
+            while (bench.now_ps < until) {
+                if (bench.ingress_pending() < 2) bench.push_order(user, 3, 32);
+                bench.step();
+            }
+            bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
+        }
+        settle(bench, 3000, 20);
+        size_t last = bench.orders.size() - 1;
+        u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
+        unsigned admitted = 0, rejected = 0;
+        for (size_t i = first; i <= last; i++) {
+            if (bench.orders[i].rejects) rejected++;
+            else admitted++;
+        }
+        if (!rejected) measured = false;
+        double elapsed_ns = double(end_tb - stamp.early);
+        double bound = item.burst + double(rate) * elapsed_ns / 1099511627776.0;
+        double nominal = item.burst + item.per_second * elapsed_ns * 1e-9;
+        double shortfall = bound - admitted;
+        worst = std::max(worst, shortfall);
+        std::printf("measure-bucket: %.0f orders/s (rate %llu) burst %u over %.6f s of time base (%llu core cycles "
+                    "simulated): %u admitted, %u rejected, bound %.2f, shortfall %.2f orders (%.2f from the nominal "
+                    "rate)\n",
+                    item.per_second, (unsigned long long)rate, item.burst, elapsed_ns * 1e-9,
+                    (unsigned long long)(bench.orders[last].last_cycle - bench.orders[first].first_cycle), admitted,
+                    rejected, bound, shortfall, nominal - admitted);
+        user++;
+    }
+    std::printf("measure-bucket: worst shortfall %.2f orders, target at most 1: %s\n", worst,
+                worst <= 1.0 && measured ? "met" : "MISSED");
+    TB_CHECK(measured, "a bucket case admitted every order, so its bound was never reached");
+    TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
+    bench.final_checks();
+}
+
+// Drivers and monitors against the loopback stand-in
+static void harness_loopback(Bench& bench) {
+    bench.raw_responses = true;
+    bench.phy_rx.lane0_only = false;
+
+    // Register channels with writes and reads in flight together
+    Report::get().note("register file through independent channels");
+    std::vector<u32> expected(64);
+    std::vector<std::shared_ptr<Bench::AxiWrite>> writes;
+    for (int i = 0; i < 64; i++) {
+        expected[i] = u32(bench.random.next());
+        writes.push_back(bench.post_write(u16(4 * i), expected[i]));
+    }
+    bench.run_until([&] { return writes.back()->done; }, 100, "64 writes");
+    for (auto& item : writes) TB_CHECK(item->done && item->response == 0, "write to %04x answered %u", item->address, item->response);
+    std::vector<std::shared_ptr<Bench::AxiRead>> reads;
+    for (int i = 0; i < 64; i++) reads.push_back(bench.post_read(u16(4 * i)));
+    auto late_write = bench.post_write(0x0100, 1);
+    bench.run_until([&] { return reads.back()->done && late_write->done; }, 100, "64 reads");
+    for (int i = 0; i < 64; i++)
+        TB_CHECK(reads[i]->data == expected[i] && reads[i]->response == 0, "read of %04x gave %08x, expected %08x", 4 * i,
+                 reads[i]->data, expected[i]);
+    TB_CHECK(late_write->response == 2, "stand-in SLVERR not seen");
+    TB_CHECK(bench.write(0x0004, 1, 0x3) == 2, "partial strobe not answered with SLVERR");
+
+    // Streams with gaps and backpressure
+    Report::get().note("300 messages looped from ingress to responses");
+    std::vector<size_t> sent;
+    for (int i = 0; i < 300; i++) {
+        Bytes bytes(bench.random.range(1, 300));
+        for (auto& byte : bytes) byte = u8(bench.random.next());
+        int kind = int(bench.random.below(4));
+        int dest = int(bench.random.below(64));
+        sent.push_back(bench.push_message(Bench::beats_of(bytes), kind, dest, bytes, false, false));
+    }
+    bench.run_until([&] { return bench.responses.size() == sent.size(); }, 400, "looped messages");
+    for (size_t i = 0; i < sent.size() && i < bench.responses.size(); i++) {
+        const OrderRecord& order = bench.orders[sent[i]];
+        const ResponseRecord& response = bench.responses[i];
+        if (response.bytes != order.bytes || response.kind != order.kind || response.dest != order.dest) {
+            Report::get().fail("looped message %zu differs (%zu bytes, kind %d, dest %d)", i, response.bytes.size(),
+                               response.kind, response.dest);
+            break;
+        }
+    }
+
+    // 25GMII both ways, starts in lane 0 and lane 4
+    Report::get().note("frames looped through the 25GMII");
+    std::vector<Bytes> frames, seen;
+    bench.on_engine_frame = [&](const LineFrame& frame) { seen.push_back(frame.bytes); };
+    for (int i = 0; i < 100; i++) {
+        Bytes frame(bench.random.range(60, 1514));
+        for (auto& byte : frame) byte = u8(bench.random.next());
+        append_fcs(frame, i % 10 == 9);
+        frames.push_back(frame);
+        bench.phy_tx.push(frame, bench.random.chance(0.5) ? 4 : 0, 12 + unsigned(bench.random.range(0, 5)));
+        bench.receive_in_flight.push_back(frame);
+    }
+    bench.run_until([&] { return seen.size() == frames.size(); }, 400, "looped frames");
+    TB_CHECK(seen == frames, "looped frames differ");
+    TB_CHECK(bench.phy_rx.violations == 0, "decoder: %s", bench.phy_rx.last_violation.c_str());
+    TB_CHECK(bench.monitor.aborted == 10, "%u aborted frames counted, 10 sent", bench.monitor.aborted);
+    bench.on_engine_frame = nullptr;
+}
+
+const std::vector<TestEntry>& test_list() {
+    static const std::vector<TestEntry> tests = {
+        {"first", test_first},
+        {"registers", test_registers},
+        {"resets", test_resets},
+        {"loss", test_loss},
+        {"zero-window", test_zero_window},
+        {"peer-seq-wrap", test_peer_wrap},
+        {"peer-reset", test_peer_reset},
+        {"mss88", [](Bench& bench) { test_mss(bench, 88); }},
+        {"mss9000", [](Bench& bench) { test_mss(bench, 9000); }},
+        {"sessions64", test_sessions64},
+        {"measure-latency-off", measure_latency_off},
+        {"measure-latency-on", measure_latency_on},
+        {"measure-line", measure_line},
+        {"measure-retx", measure_retx},
+        {"measure-bucket", measure_bucket},
+        {"harness-loopback", harness_loopback},
+    };
+    return tests;
+}

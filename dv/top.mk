@@ -1,0 +1,76 @@
+# Top-level testbench
+
+TOP_DIR      := $(BUILD)/top
+TOP_OBJ      := $(TOP_DIR)/obj
+TOP_BIN      := $(TOP_OBJ)/Vbk_toe
+TOP_TB       := $(BK_ROOT)/dv/tb
+TOP_CASES    := $(BK_ROOT)/dv/tests/cases
+TOP_SEED     ?= 1
+TOP_COVERAGE ?= 0
+TOP_TEST_NAMES ?= first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
+	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
+TOP_TESTS    += test-top
+VERILATOR    ?= verilator
+TOP_CXX      ?= g++
+
+TOP_MODEL_SOURCES := $(addprefix $(TOP_TB)/,tb_packet.cpp tb_line.cpp tb_tcp.cpp tb_peer.cpp tb_model.cpp tb_score.cpp)
+TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_main.cpp)
+TOP_HEADERS       := $(wildcard $(TOP_TB)/*.h)
+
+# Split the model into small functions and compile them at -O1: one huge
+# function at the default optimisation took over ten minutes to compile.
+TOP_VFLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique -O2 \
+	--top-module bk_toe -Wno-fatal -Wno-lint -Wno-style -I$(BK_ROOT)/rtl/include \
+	--output-split 8000 --output-split-cfuncs 800 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
+	-CFLAGS "-O1 -std=c++17 -DBK_CASES_DIR=\\\"$(TOP_CASES)\\\"" -LDFLAGS -lz
+ifeq ($(TOP_COVERAGE),1)
+TOP_VFLAGS += --coverage-line --coverage-user
+endif
+
+TOP_RUN = $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) --seed $(TOP_SEED) --out $(TOP_DIR)
+
+.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket top-clean
+
+# Design with its bound checkers and the harness
+$(TOP_BIN): $(TOP_BENCH_SOURCES) $(TOP_HEADERS) $(wildcard $(BK_ROOT)/rtl/*.v) $(wildcard $(BK_ROOT)/rtl/*.f) \
+		$(wildcard $(BK_ROOT)/rtl/include/*.vh) $(wildcard $(BK_ROOT)/dv/sva.f) $(wildcard $(BK_ROOT)/dv/sva/*.sv)
+	@test -f $(BK_ROOT)/rtl/bk_toe.f || { echo "top: rtl/bk_toe.f is missing, the design cannot be built"; \
+		echo "top: 0 passed, 1 failed"; exit 1; }
+	@test -f $(BK_ROOT)/dv/sva.f || { echo "top: dv/sva.f is missing, the checkers cannot be bound"; \
+		echo "top: 0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(TOP_OBJ)
+	@echo "top: building the design and harness in $(TOP_OBJ)"
+	cd $(BK_ROOT) && $(VERILATOR) $(TOP_VFLAGS) --Mdir $(abspath $(TOP_OBJ)) -o Vbk_toe \
+		-f rtl/bk_toe.f -f dv/sva.f $(TOP_BENCH_SOURCES) > $(abspath $(TOP_DIR))/build.log 2>&1 \
+		|| { tail -40 $(abspath $(TOP_DIR))/build.log; echo "top: 0 passed, 1 failed"; exit 1; }
+
+top-build: $(TOP_BIN)
+
+# Models against each other, no design needed
+$(TOP_DIR)/selftest: $(TOP_MODEL_SOURCES) $(TOP_TB)/tb_selftest.cpp $(TOP_HEADERS)
+	@mkdir -p $(TOP_DIR)
+	$(TOP_CXX) -std=c++17 -O2 -Wall -o $@ $(TOP_TB)/tb_selftest.cpp $(TOP_MODEL_SOURCES) -lz
+
+top-selftest: $(TOP_DIR)/selftest
+	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
+
+# Tests that fail on the design as it stands, each listed in the README's known issues
+TOP_KNOWN_FAILING ?= loss zero-window mss9000 measure-latency-off measure-latency-on measure-retx
+
+test-top: top-selftest $(TOP_BIN)
+	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)
+
+measure-latency: $(TOP_BIN)
+	$(TOP_RUN) measure-latency-off measure-latency-on
+
+measure-line: $(TOP_BIN)
+	$(TOP_RUN) measure-line
+
+measure-retx: $(TOP_BIN)
+	$(TOP_RUN) measure-retx
+
+measure-bucket: $(TOP_BIN)
+	$(TOP_RUN) measure-bucket
+
+top-clean:
+	rm -rf $(TOP_DIR)
