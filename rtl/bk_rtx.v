@@ -502,6 +502,7 @@ module bk_rtx (
   // Free base: una, or an open read's start if lower, rounded down to its row
   reg                        rtx_free_v_f2;
   reg     [BK_SESSION_W-1:0] rtx_free_ses_f2;
+  reg     [    BK_SEQ_W-1:0] rtx_free_una_f2;
   reg                        rtx_free_v_f3;
   reg     [BK_SESSION_W-1:0] rtx_free_ses_f3;
   reg     [    BK_SEQ_W-1:0] rtx_free_una_f3;
@@ -534,6 +535,20 @@ module bk_rtx (
       ({{(BK_SESSIONS - 1) {1'b0}}, con_init_valid} << con_init_session);
   wire [BK_SESSIONS-1:0] rtx_dirty_take = {{(BK_SESSIONS - 1) {1'b0}}, rtx_pick_v_f1} << rtx_pick_f1;
 
+  // Select una a stage ahead of the compares, taking a write in the same cycle as the pointer
+  // state does, so the value equals a read of rtx_una_q in f2
+  always @(posedge clk) begin
+    if (con_init_valid && con_init_session == rtx_pick_f1) begin
+      rtx_free_una_f2 <= con_init_iss1;
+    end else if (con_clear_valid && con_clear_session == rtx_pick_f1) begin
+      rtx_free_una_f2 <= {BK_SEQ_W{1'b0}};
+    end else if (rtx_ack_adv_k1 && rtx_ack_ses_k1 == rtx_pick_f1) begin
+      rtx_free_una_f2 <= rtx_ack_una_k1;
+    end else begin
+      rtx_free_una_f2 <= rtx_una_q[rtx_pick_f1];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_dirty_q     <= {BK_SESSIONS{1'b0}};
@@ -547,7 +562,6 @@ module bk_rtx (
   end
 
   // Compare open reads of the session, and a request waiting at the port, with una
-  wire [BK_SEQ_W-1:0] rtx_free_una_f2 = rtx_una_q[rtx_free_ses_f2];
   wire [3*BK_SEQ_W-1:0] rtx_free_start_f2 = {tx_rtx_seg_seq, rtx_rd_slot_seq};
   wire [2:0] rtx_free_open_f2 = {
     tx_rtx_seg_valid && tx_rtx_seg_session == rtx_free_ses_f2,

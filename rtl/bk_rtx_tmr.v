@@ -52,6 +52,7 @@ module bk_rtx_tmr (
   localparam integer ScanW = BK_RTX_SCAN_WIDTH;
   localparam integer GroupW = 2;
   localparam integer SlotW = 4;
+  localparam integer HalfW = BK_RTO_W / 2;
 
   // Per-session timer state
   reg [ BK_RTX_MODE_W-1:0] rtx_mode_q     [0:BK_SESSIONS-1];
@@ -67,15 +68,24 @@ module bk_rtx_tmr (
   reg [   BK_SESSIONS-1:0] rtx_probe_q;
   reg [   BK_SESSIONS-1:0] rtx_giveup_q;
 
-  // Clamp to the session's RTO range, ceiling first
+  // Clamp to the session's RTO range, ceiling first. The three compares run side by side rather
+  // than testing the capped value against the floor after the first select.
   function automatic [BK_RTO_W-1:0] rtx_clamp;
     input [BK_RTO_W+2:0] value;
     input [BK_RTO_W-1:0] floor;
     input [BK_RTO_W-1:0] ceiling;
-    reg [BK_RTO_W-1:0] capped;
+    reg over;
+    reg ceiling_low;
+    reg value_low;
     begin
-      capped = (value > {3'd0, ceiling}) ? ceiling : value[BK_RTO_W-1:0];
-      rtx_clamp = (capped < floor) ? floor : capped;
+      over = value > {3'd0, ceiling};
+      ceiling_low = ceiling < floor;
+      value_low = value < {3'd0, floor};
+      if (over) begin
+        rtx_clamp = ceiling_low ? floor : ceiling;
+      end else begin
+        rtx_clamp = value_low ? floor : value[BK_RTO_W-1:0];
+      end
     end
   endfunction
 
@@ -118,6 +128,8 @@ module bk_rtx_tmr (
   reg [BK_RTO_W-1:0] rtx_smp_srtt_p6;
   reg [BK_RTO_W-1:0] rtx_smp_var_p6;
   reg [BK_RTO_W+2:0] rtx_smp_raw_p6;
+  reg [BK_RTO_W-1:0] rtx_smp_floor_p6;
+  reg [BK_RTO_W-1:0] rtx_smp_ceiling_p6;
 
   // Scanner
   reg [GroupW-1:0] rtx_group_q;
@@ -162,15 +174,29 @@ module bk_rtx_tmr (
   wire [BK_SEQ_W-1:0] rtx_ack_past = rtx_ack_una_e - rtx_timed_seq_q[rtx_ack_session_e];
   wire rtx_ack_covers = rtx_ack_valid_e && rtx_timed_q[rtx_ack_session_e] && !rtx_ack_past[BK_SEQ_W-1];
   wire rtx_ack_same = rtx_ack_valid_e && rtx_cmt_valid_e && rtx_ack_session_e == rtx_cmt_session_e;
-  wire rtx_cmt_running = rtx_ack_same ? !rtx_ack_all_e :
-      rtx_mode_q[rtx_cmt_session_e] == BK_RTX_MODE_RTO;
-  wire rtx_cmt_restart = rtx_cmt_retx_e || (rtx_cmt_ext_e && !rtx_cmt_running);
-  wire rtx_cmt_touch = rtx_cmt_valid_e && (rtx_cmt_restart || rtx_probe_q[rtx_cmt_session_e]);
+
+  // Decide the commit restart for every session at once, from its own mode. Selecting the
+  // committed session's mode first put a 64:1 select ahead of the timer write enables.
+  reg [BK_SESSIONS-1:0] rtx_cmt_restart_set;
+  reg [BK_SESSIONS-1:0] rtx_cmt_touch_set;
+  reg cmt_running;
+  reg cmt_restart;
+  integer cmt_ses;
+  always @(*) begin
+    for (cmt_ses = 0; cmt_ses < BK_SESSIONS; cmt_ses = cmt_ses + 1) begin
+      cmt_running = rtx_ack_same ? !rtx_ack_all_e : rtx_mode_q[cmt_ses] == BK_RTX_MODE_RTO;
+      cmt_restart = rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running);
+      rtx_cmt_restart_set[cmt_ses] = rtx_cmt_valid_e &&
+          rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] && cmt_restart;
+      rtx_cmt_touch_set[cmt_ses] = rtx_cmt_valid_e &&
+          rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] && (cmt_restart || rtx_probe_q[cmt_ses]);
+    end
+  end
 
   // An arriving ACK holds off the session's expiry until it is applied, so it always acts first
   assign rtx_touch_now = ({{(BK_SESSIONS - 1) {1'b0}}, trx_rtx_ack_valid} << trx_rtx_ack_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e} << rtx_ack_session_e) |
-      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_cmt_touch} << rtx_cmt_session_e) |
+      rtx_cmt_touch_set |
       ({{(BK_SESSIONS - 1) {1'b0}}, con_init_valid} << con_init_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, con_clear_valid} << con_clear_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_smp_write} << rtx_smp_ses_p6);
@@ -354,7 +380,6 @@ module bk_rtx_tmr (
       rtx_giveup_q   <= {BK_SESSIONS{1'b0}};
       for (s = 0; s < BK_SESSIONS; s = s + 1) begin
         rtx_mode_q[s]      <= BK_RTX_MODE_IDLE;
-        rtx_start_q[s]     <= {BK_TIME_W{1'b0}};
         rtx_rto_q[s]       <= BK_RTX_INIT_RTO_NS;
         rtx_srtt_q[s]      <= {BK_RTO_W{1'b0}};
         rtx_rttvar_q[s]    <= {BK_RTO_W{1'b0}};
@@ -369,7 +394,6 @@ module bk_rtx_tmr (
           BK_RTX_ACT_RTO: begin
             rtx_rto_q[rtx_act_ses_t3] <= rtx_act_backoff_t3;
             rtx_retry_q[rtx_act_ses_t3] <= rtx_retry_q[rtx_act_ses_t3] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
-            rtx_start_q[rtx_act_ses_t3] <= time_clock_ns;
             if (rtx_act_giveup_t3) begin
               rtx_mode_q[rtx_act_ses_t3]   <= BK_RTX_MODE_IDLE;
               rtx_giveup_q[rtx_act_ses_t3] <= 1'b1;
@@ -381,8 +405,7 @@ module bk_rtx_tmr (
             rtx_probe_q[rtx_act_ses_t3] <= 1'b1;
           end
           BK_RTX_ACT_ARM: begin
-            rtx_mode_q[rtx_act_ses_t3]  <= BK_RTX_MODE_PERSIST;
-            rtx_start_q[rtx_act_ses_t3] <= time_clock_ns;
+            rtx_mode_q[rtx_act_ses_t3] <= BK_RTX_MODE_PERSIST;
           end
           BK_RTX_ACT_DISARM: begin
             rtx_mode_q[rtx_act_ses_t3] <= BK_RTX_MODE_IDLE;
@@ -401,8 +424,7 @@ module bk_rtx_tmr (
         if (rtx_ack_all_e) begin
           rtx_mode_q[rtx_ack_session_e] <= BK_RTX_MODE_IDLE;
         end else begin
-          rtx_mode_q[rtx_ack_session_e]  <= BK_RTX_MODE_RTO;
-          rtx_start_q[rtx_ack_session_e] <= time_clock_ns;
+          rtx_mode_q[rtx_ack_session_e] <= BK_RTX_MODE_RTO;
         end
         if (rtx_ack_covers) begin
           rtx_timed_q[rtx_ack_session_e] <= 1'b0;
@@ -420,9 +442,10 @@ module bk_rtx_tmr (
         if (rtx_cmt_retx_e) begin
           rtx_timed_q[rtx_cmt_session_e] <= 1'b0;
         end
-        if (rtx_cmt_restart) begin
-          rtx_mode_q[rtx_cmt_session_e]  <= BK_RTX_MODE_RTO;
-          rtx_start_q[rtx_cmt_session_e] <= time_clock_ns;
+        for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+          if (rtx_cmt_restart_set[s]) begin
+            rtx_mode_q[s] <= BK_RTX_MODE_RTO;
+          end
         end
       end
 
@@ -431,9 +454,7 @@ module bk_rtx_tmr (
         rtx_srtt_q[rtx_smp_ses_p6] <= rtx_smp_srtt_p6;
         rtx_rttvar_q[rtx_smp_ses_p6] <= rtx_smp_var_p6;
         rtx_rto_q[rtx_smp_ses_p6] <= rtx_clamp(
-            rtx_smp_raw_p6,
-            cfg_ses_min_rto_ns[BK_RTO_W*rtx_smp_ses_p6+:BK_RTO_W],
-            cfg_ses_max_rto_ns[BK_RTO_W*rtx_smp_ses_p6+:BK_RTO_W]
+            rtx_smp_raw_p6, rtx_smp_floor_p6, rtx_smp_ceiling_p6
         );
         rtx_measured_q[rtx_smp_ses_p6] <= 1'b1;
       end
@@ -460,6 +481,29 @@ module bk_rtx_tmr (
         rtx_measured_q[con_init_session] <= 1'b0;
         rtx_probe_q[con_init_session]    <= 1'b0;
         rtx_giveup_q[con_init_session]   <= 1'b0;
+      end
+    end
+  end
+
+  // Restart timers; every writer stores the current time
+  wire rtx_scan_start_t3 = rtx_scan_v_t3 &&
+      (rtx_act_code_t3 == BK_RTX_ACT_RTO || rtx_act_code_t3 == BK_RTX_ACT_ARM);
+  wire [BK_SESSIONS-1:0] rtx_start_set =
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_scan_start_t3} << rtx_act_ses_t3) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e && !rtx_ack_all_e} << rtx_ack_session_e) |
+      rtx_cmt_restart_set;
+
+  integer start_ses;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (start_ses = 0; start_ses < BK_SESSIONS; start_ses = start_ses + 1) begin
+        rtx_start_q[start_ses] <= {BK_TIME_W{1'b0}};
+      end
+    end else begin
+      for (start_ses = 0; start_ses < BK_SESSIONS; start_ses = start_ses + 1) begin
+        if (rtx_start_set[start_ses]) begin
+          rtx_start_q[start_ses] <= time_clock_ns;
+        end
       end
     end
   end
@@ -495,6 +539,20 @@ module bk_rtx_tmr (
     end
   end
 
+  // Subtract in 16-bit halves, upper half for either borrow, to keep the carry chain short
+  wire [HalfW:0] rtx_smp_low_lo_p1 = {1'b0, time_clock_ns[HalfW-1:0]} -
+      {1'b0, rtx_smp_at_p1[HalfW-1:0]};
+  wire [HalfW:0] rtx_smp_low_hi0_p1 = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} -
+      {1'b0, rtx_smp_at_p1[BK_RTO_W-1:HalfW]};
+  wire [HalfW:0] rtx_smp_low_hi1_p1 = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} +
+      {1'b1, ~rtx_smp_at_p1[BK_RTO_W-1:HalfW]};
+  wire [HalfW:0] rtx_smp_high_lo_p1 = {1'b0, time_clock_ns[BK_RTO_W+HalfW-1:BK_RTO_W]} -
+      {1'b0, rtx_smp_at_p1[BK_RTO_W+HalfW-1:BK_RTO_W]};
+  wire [HalfW-1:0] rtx_smp_high_hi0_p1 = time_clock_ns[BK_TIME_W-1:BK_RTO_W+HalfW] -
+      rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W+HalfW];
+  wire [HalfW-1:0] rtx_smp_high_hi1_p1 = time_clock_ns[BK_TIME_W-1:BK_RTO_W+HalfW] +
+      ~rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W+HalfW];
+
   wire rtx_smp_small_p2 = (rtx_smp_high_p2 == 0 && !rtx_smp_low_p2[BK_RTO_W]) ||
       (rtx_smp_high_p2 == 1 && rtx_smp_low_p2[BK_RTO_W]);
   wire [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p2 = rtx_smp_small_p2 ? rtx_smp_low_p2[BK_RTO_W-1:0] :
@@ -513,8 +571,14 @@ module bk_rtx_tmr (
     rtx_smp_ses_p1 <= rtx_ack_session_e;
     rtx_smp_at_p1 <= rtx_timed_at_q[rtx_ack_session_e];
     rtx_smp_ses_p2 <= rtx_smp_ses_p1;
-    rtx_smp_low_p2 <= {1'b0, time_clock_ns[BK_RTO_W-1:0]} - {1'b0, rtx_smp_at_p1[BK_RTO_W-1:0]};
-    rtx_smp_high_p2 <= time_clock_ns[BK_TIME_W-1:BK_RTO_W] - rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W];
+    rtx_smp_low_p2 <= {
+      (rtx_smp_low_lo_p1[HalfW] ? rtx_smp_low_hi1_p1 : rtx_smp_low_hi0_p1),
+      rtx_smp_low_lo_p1[HalfW-1:0]
+    };
+    rtx_smp_high_p2 <= {
+      (rtx_smp_high_lo_p1[HalfW] ? rtx_smp_high_hi1_p1 : rtx_smp_high_hi0_p1),
+      rtx_smp_high_lo_p1[HalfW-1:0]
+    };
     rtx_smp_ses_p3 <= rtx_smp_ses_p2;
     rtx_smp_rtt_p3 <= rtx_smp_rtt_p2;
     rtx_smp_srtt_p3 <= rtx_srtt_q[rtx_smp_ses_p2];
@@ -534,6 +598,8 @@ module bk_rtx_tmr (
     rtx_smp_srtt_p6 <= rtx_smp_srtt_p5;
     rtx_smp_var_p6 <= rtx_smp_var_p5;
     rtx_smp_raw_p6 <= {3'd0, rtx_smp_srtt_p5} + {1'b0, rtx_smp_spread_p5};
+    rtx_smp_floor_p6 <= cfg_ses_min_rto_ns[BK_RTO_W*rtx_smp_ses_p5+:BK_RTO_W];
+    rtx_smp_ceiling_p6 <= cfg_ses_max_rto_ns[BK_RTO_W*rtx_smp_ses_p5+:BK_RTO_W];
   end
 
 endmodule
