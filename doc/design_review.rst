@@ -23,7 +23,7 @@ suite yet, and the known-issues list in the README names it.
      - decision
      - A 16-bit prefix sum per 32-byte row gives any range's sum in a fixed few
        cycles.
-     - not yet covered
+     - ``make test-rtx``: range sums from odd and even bytes across partition and sequence wraps
    * - DR-1
      - A resend ending at the written end on a row boundary read the prefix of
        a row not yet written in this lap, and a full partition with una in
@@ -31,13 +31,13 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - P(b) is taken from row(b - 1), and the free base is una rounded down to
        its row.
-     - not yet covered
+     - ``make test-rtx``: both cases
    * - DR-2
      - With the staging buffer backed up, a cutoff-0 batch was granted before
        its payload was written, so old bytes went out under the new sum.
      - serious
      - bk_bat learns of an order only when its last word is written.
-     - not yet covered
+     - ``make test-ingbat``: a cutoff-0 session while other sessions back up the staging buffer
    * - DR-3
      - A speculative frame started with five decisions queued reached its last
        beat with no verdict.
@@ -50,7 +50,7 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - usable = min(snd_wnd, cwnd) - (rd - una), and the one-segment resend is
        not limited by the window.
-     - not yet covered
+     - ``make test-schtx``: RTO with six segments in flight, resend with eight
    * - DR-5
      - An early-started batch overtook its own session's queued data.
      - serious
@@ -63,7 +63,7 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - Space returns to bk_ing only up to the start of any frame still reading
        the partition.
-     - not yet covered
+     - ``make test-rtx``: free base held while a resend reads; ``make model``
    * - DR-7
      - An order in the throttle when a peer RST cleared its session was written
        at offset 0 of the next connection, and an orderly close under steady
@@ -72,7 +72,7 @@ suite yet, and the known-issues list in the README names it.
      - Admissions stop at once, a generation bit turns stale verdicts into
        "session closed", the FIN follows the last admitted byte, and clearing
        waits for the order path to empty.
-     - not yet covered
+     - ``make test-ingbat``: generation change with orders in flight; ``make test-con``: clearing waits
    * - DR-8
      - Protocol timers on the loadable time base fired or stalled when the
        harness jumped it.
@@ -85,33 +85,33 @@ suite yet, and the known-issues list in the README names it.
        limit.
      - serious
      - The receive limit is 9,058 bytes.
-     - not yet covered
+     - ``make test-mac``: 9,058 and 9,059-byte frames
    * - DR-10
      - A third duplicate ACK during a long frame waited up to 5.8 us for the
        line.
      - serious
      - A retransmission aborts an in-flight new-data, probe or keepalive frame
        with a poisoned FCS.
-     - not yet covered
+     - ``make test-schtx``: preemption of a 9,000-byte frame; ``make measure-retx`` misses (known issue)
    * - DR-11
      - The speculation-off order latency added up to 45.8 ns.
      - serious
      - The bucket decision starts in parallel with bk_ing's lookup, and the
        verdict goes straight to bk_bat.
-     - not yet covered
+     - ``make measure-latency`` misses the target (known issue)
    * - DR-12
      - A speculative reject cleared the pending delayed ACK, which never
        reached the peer.
      - moderate
      - The pending ACK clears only when a frame commits.
-     - not yet covered
+     - ``make test-rxptrx``: the carried-ACK rule
    * - DR-13
      - An RTO rewind during an unresolved speculative frame was overtaken by
        the frame's admit, which skipped bytes.
      - moderate
      - A rewind or a one-segment resend waits until its session has no
        uncommitted frame.
-     - not yet covered
+     - ``make model``: the pipeline model
    * - DR-14
      - At MSS 88 the fast path sent a 256-byte order as one segment.
      - moderate
@@ -121,7 +121,7 @@ suite yet, and the known-issues list in the README names it.
      - A register access to the bucket RAM starved at the full decision rate.
      - moderate
      - A pending register access takes the next decision slot.
-     - not yet covered
+     - ``make test-thr``: table writes in saturated traffic, wait of at most 12 cycles
    * - DR-16
      - The staging buffer's write share was stated wrongly.
      - moderate
@@ -141,27 +141,27 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - The commit carries the ack value the frame sent, and the pending ACK
        clears only if it still equals rcv_nxt with no request since.
-     - not yet covered
+     - ``make test-rxptrx``: the carried-ACK stamp rule; ``make test-schtx``: stamps in order
    * - R-3
      - A throttle verdict that started at beat 0 fell due before a paused
        multi-beat order had arrived, so the order was admitted unchecked.
      - serious
      - The decision starts when the order's last beat is accepted.
-     - not yet covered
+     - ``make test-ingbat``: multi-beat orders with tvalid gaps
    * - R-4
      - A frame still being sent when a peer reset cleared its session later
        committed into the cleared partition.
      - serious
      - Clearing also waits until the session has no granted or uncommitted
        frame.
-     - not yet covered
+     - ``make test-con``: peer reset while frames are in flight
    * - R-5
      - A refused zero-window probe left a hole in the stream, and its replies
        counted as duplicate ACKs and started false recovery.
      - serious
      - A committed probe advances snd_max but leaves rd at the probed byte, and
        no duplicate ACK is counted while the persist timer runs.
-     - not yet covered
+     - ``make test-schtx``: probes leave rd at the probed byte; ``make test-rxptrx``: the persist-timer rule
    * - R-6
      - A core reset alone left the FIFO pointers between the clock domains
        inconsistent, so old beats were sent as a frame with a good FCS.
@@ -169,4 +169,4 @@ suite yet, and the known-issues list in the README names it.
      - Either reset flushes both sides of both FIFOs through a synchronized,
        acknowledged handshake, and beats up to the next frame start are
        discarded.
-     - not yet covered
+     - ``make test-mac``: core reset alone in mid-frame

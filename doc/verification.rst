@@ -39,14 +39,14 @@ What the models found or made the writer decide:
 ============================== ============================================== ==================
 Finding                        Rule in the specification                      Test
 ============================== ============================================== ==================
-An aborted frame rolled rd     An abort rolls rd back to the frame's start,   not yet covered
+An aborted frame rolled rd     An abort rolls rd back to the frame's start,   ``make model``
 back below an una that an ACK  or to una if an ACK has moved it past that
 had moved meanwhile            start.
 A peer whose last ACK was lost Segments that match no open session are        listed as a known
 stays in LAST-ACK, because a   dropped and counted with no RST, so such a     issue
 closed engine session does not peer stays in LAST-ACK until its own retry
 answer its FIN with RST        limit. The model answers with RST.
-A frame that was resending     The free base includes the start of a frame    not yet covered
+A frame that was resending     The free base includes the start of a frame    ``make test-rtx``
 rows was overtaken by bk_ing's still reading the partition (DR-6).
 writes once an ACK moved una
 ============================== ============================================== ==================
