@@ -60,3 +60,70 @@ What the models leave out: more than one session, the window scale and MSS
 options, keepalive, NewReno's partial ACKs, the delayed-ACK timer, the prefix
 sums and the throttle. The pipeline model moves one byte per beat and does not
 model the speculative or early-start frames, which are not built.
+
+Unit testbenches
+----------------
+
+Each testbench is self-checking against a model written in the testbench,
+runs on a fixed seed from a random initial state with the bound checkers of
+``dv/sva`` compiled in, and resets its unit in mid-traffic.
+
+============== ==================== ===============================================
+Target         Units                Main checks
+============== ==================== ===============================================
+test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
+                                    8, lengths 64 to 9,058, aborts, lane-4 starts,
+                                    error characters, minimum gap, either reset
+test-thr       bk_thr               every decision against exact integer arithmetic,
+                                    the bucket bound at both ends of the rate and
+                                    burst ranges with time-base jumps, forwarding at
+                                    every spacing, table access during traffic
+test-ingbat    bk_ing, bk_bat       every reject reason, malformed shapes, queue
+                                    limits, written-before-visible, generation
+                                    changes, every batch-close cause
+test-rtx       bk_rtx               range sums, partition and sequence wraps, free
+                                    base during resends, RFC 6298 samples and backoff
+test-schtx     bk_sch, bk_tx        every header field and both checksums, payload
+                                    bytes, window and silly-window rules, rewinds,
+                                    resends, probes, preemption, control frames
+test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
+                                    sequence acceptance, duplicate ACKs, NewReno,
+                                    delayed ACKs, RST and SYN handling
+test-con       bk_con               open with ARP and static next hop, SYN retries,
+                                    options, ISS, close from both ends, abort, reset
+test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
+                                    lengths, rejects and events under backpressure
+============== ==================== ===============================================
+
+Top level
+---------
+
+``make test-top`` builds the block with its checkers and runs the C++ harness
+(``dv/tb``): a host model on both streams and the register port, a 25GMII PHY
+model that checks every FCS with zlib's crc32 and writes pcap files, and a
+venue-gateway peer written from RFC 9293 that drops, duplicates, reorders and
+corrupts segments. A reference model gives admissions, reject reasons, each
+session's byte stream and response routing. At the end of each test tshark
+reads the capture and must find no checksum error, and retransmissions only
+where faults were injected. The tests run in parallel, one process each.
+
+Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
+in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
+and their failures are printed but do not fail it.
+
+Deliberate test bugs
+--------------------
+
+``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn
+once with shuf across the units, half in control logic, each with its old and
+new text and the test that must catch it. ``make mutants`` applies each fault
+to a copy of the tree and runs that test. A fault counts as caught only when
+the test reports a failure or a checker fires. A build error or a time-out is
+not a catch. Rows for bk_csr are not drawn yet, because its only test is the
+top-level harness.
+
+Not built yet
+-------------
+
+Line and branch coverage, formal proofs and runs of the harness in the team's
+simulator are not part of the suite yet.
