@@ -392,3 +392,116 @@ session's state after an abort, a reset or the end of a close.
 Session events go to bk_vrx (``con_vrx_evt_valid``, ``vrx_con_evt_ready``,
 ``con_vrx_evt_session``, ``con_vrx_evt_state``, ``con_vrx_evt_cause``) and to
 bk_csr (``con_irq_valid``, ``con_irq_session``).
+
+Units
+-----
+
+This section gives, for each unit, the pipeline and the rules that its
+neighbours rely on beyond the signal tables above.
+
+bk_ing
+~~~~~~
+
+A message's throttle decision starts in the first decision slot after its
+last beat is accepted (1 to 6 cycles, 1.65 on average under load), so a
+paused multi-beat order is never admitted before it has arrived. The user
+table is read with beat 0's user tag. Its check result reaches bk_thr
+exactly ``BK_THR_CHK_DELAY`` cycles after the start. Reservations are taken
+at the check and returned when a verdict rejects. The generation bit is
+checked at the verdict and again when an admitted message starts to drain,
+and a message whose first row passed that check is written whole.
+``ing_bat_valid`` rises in the cycle of the message's last write handshake,
+three cycles after the verdict when the write port is free. Admission counters
+and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
+marks the reject of a session message or a flush, which bk_vrx routes by
+session.
+
+bk_thr
+~~~~~~
+
+A decision takes a pair of cycles. The user bucket is read from its RAM in the
+start cycle, dt takes two stages and the shared multiplier takes the user
+operands in odd cycles and the venue operands in even ones. The venue bucket
+is read from flip-flops when the session arrives in cycle 4, its dt takes
+cycle 5 and its multiply cycles 6 and 7. The add, cap and compare of both
+buckets take cycles 8 and 9, and the verdict is registered for cycle 10. The
+user RAM is written in cycle 11. Forwarding covers a following decision of
+the same user 2 to 10 cycles later, and of the same session 2 to 6 cycles
+later. A register access takes the next decision slot, waits at most two
+cycles for it and is acknowledged ten cycles after it. A core reset clears the
+venue buckets to rate 0 and burst 0 and leaves the user RAM as it was.
+
+bk_bat
+~~~~~~
+
+One close notice leaves per cycle, the lowest session first, and several
+closes of one session before its notice merge into one with the latest
+boundary. A batch that fills the MSS exactly closes at once. An order longer
+than the MSS is split into at most two pieces, which holds for an MSS of 86
+bytes or more. A flush command in the same cycle as an order of its session
+applies after the order.
+
+bk_rtx
+~~~~~~
+
+A segment read is accepted at most every other cycle, with two outstanding.
+The payload sum comes exactly ``BK_RTX_SUM_LATENCY`` cycles after acceptance,
+and the rows follow it. A cancel drops the oldest read not yet cancelled, whose
+sum is still returned. ``rtx_ing_wr_ready`` is low for three cycles after each
+accepted read and for one cycle per row read. A free-space event is sent at
+init, on every ACK that moves una and when a read finishes, and may repeat a
+value. The timers of 16 sessions are checked per cycle, so every expiry is
+acted on within eight cycles. On the expiry that reaches the retry limit,
+``rtx_con_giveup`` is pulsed instead of a rewind. ``rtx_sch_probe`` rises only
+when data is queued, and stays high until a commit of the session or until the
+window opens. An ACK beyond snd_max is clamped to it.
+
+bk_sch and bk_tx
+~~~~~~~~~~~~~~~~
+
+``sch_tx_valid`` rises only in a cycle where ``tx_sch_ready`` is high, so a
+grant transfers in the cycle it is offered. A closed batch on an idle session
+is granted two cycles after its notice. A control frame takes its sequence
+number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
+SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
+RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
+also when the FIN is sent again. ``sch_tx_abort`` asks bk_tx to abort every
+new-data and probe frame whose last beat has not gone, for a retransmission.
+bk_tx starts a frame without payload two cycles after its grant. A frame with
+payload starts once its payload sum is in, two cycles after the sum, so that
+the MAC is never left without a beat between the header and the payload. The
+done event of a frame comes one cycle after its last beat and carries the ack
+field and its time stamp.
+
+bk_rxp and bk_trx
+~~~~~~~~~~~~~~~~~
+
+The option walker reads eight bytes of TCP options per cycle and finishes in
+at most five cycles, before the next minimum frame's options arrive. Frames
+with a bad MAC status, for another MAC address, or broadcast frames that are
+not ARP are dropped without a count. Every well-formed ARP frame goes to
+bk_con. bk_trx takes one segment at a time, in at most eight cycles, and
+writes the session's state back before it reads the next. Its events to bk_con
+are SYN-ACK (0), FIN (1), RST (2), FIN acknowledged (3), challenge (4) and any
+other segment in SYN-SENT (5). It raises the challenge ACK itself. The initial
+send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
+``trx_vrx_end`` is the segment's end rounded up to eight bytes, the next
+payload's pointer. The delayed-ACK timers of eight sessions are checked per
+cycle.
+
+bk_con and bk_vrx
+~~~~~~~~~~~~~~~~~
+
+bk_con handles one command, bk_trx event, ARP frame or timer expiry at a time
+through a select, execute and write-back pipeline. Its timers are scanned one
+session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
+up after 1 + the configured retries. Admissions stop whenever a session leaves
+ESTABLISHED. bk_vrx keeps each session's partial message in a 512 x 256
+one-port RAM, loaded and written back when the session changes, which costs up
+to 16 cycles per switch.
+
+bk_mac
+~~~~~~
+
+See the paragraph on bk_mac under the receive path. An RX FIFO overflow at a
+frame's last beat loses that frame without a status.
