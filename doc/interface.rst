@@ -421,7 +421,8 @@ cleared when the session opens). The status of session s is at 0x3000 + 4 s:
 ===== =================== =========================================
 k     Counter             Counts
 ===== =================== =========================================
-0     TX_SEGMENTS         segments sent with a good FCS
+0     TX_SEGMENTS         TCP segments sent with a good FCS, pure ACKs and
+                          control segments included
 1     TX_BYTES            payload bytes of those segments
 2     RETRANSMITS         segments sent again
 3     RTO_EXPIRIES        retransmission timeouts
@@ -433,9 +434,9 @@ k     Counter             Counts
 9     REJ_VENUE_RATE      rejects by the venue bucket
 10    REJ_CLOSED          rejects for a session closed meanwhile
 11    SPEC_ABORTS         speculative frames aborted
-12    RX_SEGMENTS         valid segments received
+12    RX_SEGMENTS         valid segments taken, pure ACKs included
 13    RX_BYTES            payload bytes of those segments
-14    RX_DROPPED          segments dropped (out of order, no room)
+14    RX_DROPPED          segments dropped as out of order or unacceptable
 15    RX_MESSAGES         venue messages delivered
 ===== =================== =========================================
 
