@@ -55,7 +55,7 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-TOP_KNOWN_FAILING ?= loss zero-window mss9000 measure-latency-off measure-latency-on measure-retx
+TOP_KNOWN_FAILING ?= mss9000 measure-latency-off measure-latency-on measure-retx
 
 test-top: top-selftest $(TOP_BIN)
 	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)

@@ -85,6 +85,16 @@ static bool settle(Bench& bench, double timeout_us, double quiet_us = 60) {
                 if (state == TcpEndpoint::kClosed || state == TcpEndpoint::kListen) continue;
                 if (connection->tcp->in_flight() || connection->tcp->unsent()) peer_idle = false;
             }
+
+            // Wait for the engine's own recovery too. Its RTO can reach MAX_RTO, far longer than the
+            // quiet time, so a lost segment leaves the line quiet with bytes still undelivered.
+            for (auto& entry : bench.monitor.sessions) {
+                Peer::Connection* connection = bench.peer->current(entry.first);
+                if (!entry.second.open || !connection || connection->aborted) continue;
+                auto state = connection->tcp->state;
+                if (state == TcpEndpoint::kClosed || state == TcpEndpoint::kListen) continue;
+                if (connection->tcp->stream.size() < entry.second.stream.size()) peer_idle = false;
+            }
             return peer_idle && bench.now_ps - quiet_since > u64(quiet_us * 1e6);
         },
         timeout_us, "the line and the response stream to go quiet");
@@ -573,7 +583,10 @@ static void test_loss(Bench& bench) {
 // Zero window from the peer, then reopened
 static void test_zero_window(Bench& bench) {
     setup_common(bench, 1, 4);
-    bench.peer->receive_buffer_of_session[0] = 4096;
+
+    // Keep the peer's buffer under one MSS. The engine avoids silly windows, so a remainder below
+    // both the MSS and half the largest window is never filled and would keep the window open.
+    bench.peer->receive_buffer_of_session[0] = 1024;
     SessionSettings settings;
     settings.cutoff = 200;
     if (!bench.open_session(0, settings)) return;
@@ -676,6 +689,9 @@ static void test_mss(Bench& bench, u32 mss) {
     auto& session = bench.monitor.sessions[0];
     Report::get().note("segments: %u first transmissions, up to %u orders in one", session.first_segments,
                        session.max_messages);
+    Report::get().note("engine counters: %u RTO expiries, %u segments received and dropped, %u of them for want of "
+                       "receive ring space",
+                       counter(bench, 0, 3), counter(bench, 0, 14), bench.read(0x80 + 4 * 10));
     bench.final_checks();
 }
 
@@ -835,22 +851,39 @@ static void measure_retx(Bench& bench) {
     u32 lost_seq = 0;
     bool armed = false;
     u64 original_ps = 0, retx_ps = 0, third_dup_ps = 0;
-    unsigned copies = 0, dup_acks = 0;
+    unsigned copies = 0, dup_acks = 0, later_segments = 0;
     bench.on_engine_frame = [&](const LineFrame& frame) {
         if (!armed || frame.bytes.size() < 64) return;
         if (frame_crc(frame.bytes.data(), frame.bytes.size() - 4) != get32le(&frame.bytes[frame.bytes.size() - 4])) return;
         ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
         if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.source_port) != 0) return;
-        if (parsed.tcp.seq != lost_seq || parsed.tcp.payload.empty()) return;
+        if (parsed.tcp.payload.empty()) return;
+        if (parsed.tcp.seq != lost_seq) {
+            if (seq_gt(parsed.tcp.seq, lost_seq)) later_segments++;
+            return;
+        }
         copies++;
         if (copies == 1) original_ps = frame.start_ps;
         if (copies == 2) retx_ps = frame.start_ps;
     };
+
+    // Count duplicate ACKs as RFC 5681 defines them, so an ACK whose window differs from the last
+    // one is a window update and not a duplicate
+    u64 last_window = 0;
+    bool window_known = false;
     bench.on_engine_receive = [&](const Bytes& frame, u64 arrival_ps) {
-        if (!armed || retx_ps) return;
+        if (frame.size() < 64 || frame_crc(frame.data(), frame.size() - 4) != get32le(&frame[frame.size() - 4])) return;
         ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
         if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.dest_port) != 0) return;
-        if (parsed.tcp.ack != lost_seq || !parsed.tcp.payload.empty() || copies == 0) return;
+        if (!(parsed.tcp.flags & kTcpAck)) return;
+        Peer::Connection* connection = bench.peer->current(0);
+        int shift = connection && !(parsed.tcp.flags & kTcpSyn) ? connection->tcp->receive_shift : 0;
+        u64 window = u64(parsed.tcp.window) << shift;
+        bool same_window = window_known && window == last_window;
+        last_window = window;
+        window_known = true;
+        if (!armed || retx_ps) return;
+        if (parsed.tcp.ack != lost_seq || !parsed.tcp.payload.empty() || copies == 0 || !same_window) return;
         if (++dup_acks == 3) third_dup_ps = arrival_ps;
     };
     for (int round = 0; round < 8; round++) {
@@ -862,25 +895,38 @@ static void measure_retx(Bench& bench) {
             bench.run_ns(3000);
         }
 
-        // Lose one segment of session 0, then send three more for the duplicate ACKs
+        // Lose one segment of session 0
+        u32 engine_dups_before = counter(bench, 0, 5), engine_fast_before = counter(bench, 0, 4);
         Peer::Connection* connection = bench.peer->current(0);
         if (!connection) break;
         lost_seq = connection->tcp->rcv_nxt;
         bench.to_peer.drop_next_data(0, 1);
         copies = 0;
         dup_acks = 0;
+        later_segments = 0;
         original_ps = retx_ps = third_dup_ps = 0;
         armed = true;
         bench.push_order(1, 0, 64);
+        bench.run_until([&] { return copies > 0; }, 50, "the segment to be lost");
+
+        // Send more orders for three duplicate ACKs. Each waits until the one before has left, because
+        // orders queued behind a loaded line may share a segment and then draw fewer ACKs.
         if (!with_rto) {
-            for (int i = 0; i < 3; i++) {
-                bench.run_until([&] { return bench.ingress_idle(); }, 50, "an order");
-                bench.run_ns(400);
+            for (int extra = 0; extra < 6 && dup_acks < 3 && !retx_ps; extra++) {
+                unsigned before = later_segments;
                 bench.push_order(1, 0, 64);
+                bench.run_until([&] { return later_segments > before || retx_ps != 0; }, 50,
+                                "a segment after the lost one");
+                bench.run_ns(400);
             }
         }
         bench.run_until([&] { return retx_ps != 0; }, 200, "the retransmission");
         armed = false;
+        if (!with_rto)
+            Report::get().note("round %d: %u duplicate ACKs reached the engine, which counted %u and made %u fast "
+                               "retransmits",
+                               round, dup_acks, counter(bench, 0, 5) - engine_dups_before,
+                               counter(bench, 0, 4) - engine_fast_before);
         if (!retx_ps || !original_ps) {
             Report::get().fail("round %d: retransmission of seq %u not seen", round, lost_seq);
             continue;
