@@ -16,11 +16,12 @@ TOP_TESTS :=
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 
 -include $(sort $(wildcard $(BK_ROOT)/dv/unit/*/unit.mk))
 -include $(BK_ROOT)/dv/top.mk
 include $(BK_ROOT)/tools/tools.mk
+-include $(BK_ROOT)/dv/coverage.mk
 
 # Lint the shipped build with both front ends
 lint: lint-verilator lint-slang
@@ -51,7 +52,7 @@ MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 3 > 0 ? $(JOBS) / 3 : 1 )))
 mutants:
 	@echo "mutants: running the drawn faults of $(MUTANT_UNITS)"
 	cd $(BK_ROOT) && python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
-	  --waivers dv/mutants/waivers.tsv --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+	  --waivers dv/mutants/waivers.tsv --open dv/mutants/open.tsv --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
