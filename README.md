@@ -74,6 +74,7 @@ packages it needs. It runs:
 | `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/bk_toe.f` |
 | `make test` | the unit testbenches, then the top-level harness with its measurements |
 | `make elab` | the synthesis front end reads the design under chip rules: no latch, loop, undriven or multiply driven net |
+| `make coverage` | the unit and top-level tests again with line and branch coverage, merged |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
 Outside CI: `make model` runs the protocol models, `make synth` and
@@ -93,8 +94,10 @@ the synthesis results, and `design_review.rst` the review of the plan.
 | Bucket bound, 1 to 10^7 orders/s | short by at most one order | worst 1.00 order | `make measure-bucket` |
 | Order latency, speculation off | at most 45 ns | 69.99 ns (40.2 core and 27.3 MAC cycles), missed | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 69.99 ns, missed (speculation not built) | `make measure-latency` |
-| Retransmission start after the third duplicate ACK or RTO | within 100 ns | 72 to 82 ns in four rounds, 38.8 us in one, missed | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO | within 100 ns | 74 to 84 ns in most rounds, 36.7 us in two, missed | `make measure-retx` |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | worst -802 ps on the full design, missed | `make synth` |
+| Line and branch coverage | at least 90% | 99.7% of lines, 98.0% of branches, no exclusions | `make coverage` |
+| Deliberate test bugs caught | every one, at most two waived | 23 of 30, none waived | `make mutants` |
 
 Each figure above was measured once on seed 1. The unit testbenches print
 their own figures, for example the MAC's transmit latency of 4.7 to 5.7 MAC
@@ -107,19 +110,17 @@ Each line is a test that fails, a target that is missed or a feature that is
 not built. Failing top-level tests are listed in `dv/top.mk`, run in every CI
 run and reported as known issues, so they do not fail CI.
 
-- Top-level test `loss`: after injected losses the stream is not complete by
-  the end of the test, so orders are neither delivered nor rejected.
-- Top-level test `zero-window`: the peer's window never closes in the test, so
-  the zero-window path is not exercised at the top level.
-- Top-level test `mss9000`: with 9,000-byte segments the engine retransmits
-  segments with no loss injected, which points at an RTO that expires before
-  the peer's delayed ACK.
+- Top-level test `mss9000`: the 16 KiB receive ring cannot hold a second
+  9,000-byte segment while the first drains, so bk_rxp drops it unacknowledged
+  and the peer resends it after its own RTO. A ring of 32 KiB would hold both.
 - Order latency misses both targets (70 ns against 45 ns and 32 ns). The
   decision start waits for a throttle slot, the verdict takes six cycles to
   reach bk_sch instead of three, a frame with payload waits for its payload
   sum, and the speculative fast path is not built.
-- Retransmission latency misses 100 ns in one round of `measure-retx`, where no
-  third duplicate ACK was seen before the retransmission.
+- Retransmission latency misses 100 ns in `measure-retx`: the first loss after
+  a completed fast recovery is resent only at the RTO, because bk_trx enters
+  fast retransmit only when the ACK passes the previous recovery point, not
+  when it equals it (RFC 6582 section 3.2).
 - Synthesis at 575 MHz fails: between registers bk_thr (-126 ps), bk_rtx
   (-96 ps), bk_rxp, bk_trx, bk_con, bk_vrx and bk_csr (-24 to -39 ps), and up to
   -802 ps on paths between units at the top level. `make pnr` was not run.
@@ -132,5 +133,9 @@ run and reported as known issues, so they do not fail CI.
   were. Software must write every entry it uses before it opens a session.
 - A MAC reset cuts a frame on the line without its terminate character rather
   than ending it with a poisoned FCS.
-- Coverage and formal targets are not built yet, and the top-level harness was
-  not run in the team's simulator.
+- Seven of the 30 deliberate test bugs survive: four reset values of pipeline
+  registers and one comparison that look equivalent but have no equivalence
+  proof yet, the persist timer's queued-data condition, and the IP ID sequence,
+  which the specification leaves free. `dv/mutants/open.tsv` lists them.
+- The formal target is not built yet, and the top-level harness was not run in
+  the team's simulator.
