@@ -81,7 +81,6 @@ module bk_csr_counters (
   endgenerate
 
   assign cnt_overflow = |cnt_overflow_q;
-  assign cnt_ready = !cnt_clear_all_q;
 
   // Round-robin cnt_pick among sources, padded to a power of two
   wire    [        7:0] cnt_fifo_empty_pad = {{(8 - SOURCES) {1'b1}}, cnt_fifo_empty};
@@ -109,6 +108,8 @@ module bk_csr_counters (
   // Clear sequencer for a newly opened session
   reg                        cnt_clear_busy_q;
   reg                        cnt_clear_all_q;
+
+  assign cnt_ready = !cnt_clear_all_q;
   reg  [   BK_SESSION_W-1:0] cnt_clear_session_q;
   reg  [       BK_CNT_W-1:0] cnt_clear_id_q;
 
