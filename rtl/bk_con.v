@@ -612,6 +612,7 @@ module bk_con (
 
   wire [CON_CTRL_ENTRY_W-1:0] ctrl_head;
   wire ctrl_empty;
+  wire ctrl_load;
   // verilator lint_off UNUSEDSIGNAL
   // Status read only by the bound checker
   wire ctrl_full;
@@ -626,21 +627,42 @@ module bk_con (
       .rst_n(rst_n),
       .fifo_push(wb_ctrl_q),
       .fifo_wdata(wb_ctrl_entry_q),
-      .fifo_pop(con_sch_ctrl_valid && sch_con_ctrl_ready),
+      .fifo_pop(ctrl_load),
       .fifo_rdata(ctrl_head),
       .fifo_empty(ctrl_empty),
       .fifo_full(ctrl_full),
       .fifo_count(ctrl_count)
   );
 
-  assign con_sch_ctrl_valid = con_run_q && !ctrl_empty;
-  assign con_sch_ctrl_session = ctrl_head[153:148];
-  assign con_sch_ctrl_kind = ctrl_head[147:145];
-  assign con_sch_ctrl_seq = ctrl_head[144:113];
-  assign con_sch_ctrl_seq_set = ctrl_head[112];
-  assign con_sch_ctrl_ack = ctrl_head[111:80];
-  assign con_sch_ctrl_arp_mac = ctrl_head[79:32];
-  assign con_sch_ctrl_arp_ip = ctrl_head[31:0];
+  // Register the head of the queue at the port. The scheduler picks among 64
+  // sessions from these fields in the same cycle, so they must start at a flop.
+  reg ctrl_out_valid_q;
+  reg [CON_CTRL_ENTRY_W-1:0] ctrl_out_q;
+
+  assign ctrl_load = con_run_q && !ctrl_empty && (!ctrl_out_valid_q || sch_con_ctrl_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_out_valid_q <= 1'b0;
+      ctrl_out_q <= {CON_CTRL_ENTRY_W{1'b0}};
+    end else begin
+      if (ctrl_load) begin
+        ctrl_out_valid_q <= 1'b1;
+        ctrl_out_q <= ctrl_head;
+      end else if (sch_con_ctrl_ready) begin
+        ctrl_out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign con_sch_ctrl_valid = ctrl_out_valid_q;
+  assign con_sch_ctrl_session = ctrl_out_q[153:148];
+  assign con_sch_ctrl_kind = ctrl_out_q[147:145];
+  assign con_sch_ctrl_seq = ctrl_out_q[144:113];
+  assign con_sch_ctrl_seq_set = ctrl_out_q[112];
+  assign con_sch_ctrl_ack = ctrl_out_q[111:80];
+  assign con_sch_ctrl_arp_mac = ctrl_out_q[79:32];
+  assign con_sch_ctrl_arp_ip = ctrl_out_q[31:0];
 
   wire [CON_EVQ_ENTRY_W-1:0] evq_head;
   wire evq_empty;

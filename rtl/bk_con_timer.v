@@ -95,6 +95,7 @@ module bk_con_timer (
   reg [CON_TAG_W-1:0] arm1_tag_q;
   reg [1:0] arm1_dur_q;
   reg [3:0] arm1_retry_q;
+  reg [27:0] arm1_ka_floor_q;
   reg arm2_valid_q;
   reg [5:0] arm2_session_q;
   reg [CON_TAG_W-1:0] arm2_tag_q;
@@ -114,8 +115,8 @@ module bk_con_timer (
   reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
 
   wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
-  wire [27:0] arm1_ka_us = cfg_ses_ka_idle_us[arm1_session_q*28+:28];
-  wire [27:0] arm1_ka_floor = (arm1_ka_us == 28'd0) ? 28'd1 : arm1_ka_us;
+  wire [27:0] set_ka_us = cfg_ses_ka_idle_us[tmr_set_session*28+:28];
+  wire [27:0] set_ka_floor = (set_ka_us == 28'd0) ? 28'd1 : set_ka_us;
   wire [CON_DL_HALF_W:0] arm3_lo_sum = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} +
       {1'b0, arm3_dur_q[CON_DL_HALF_W-1:0]};
   wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_dur_hi_q +
@@ -128,6 +129,7 @@ module bk_con_timer (
       arm1_tag_q <= {CON_TAG_W{1'b0}};
       arm1_dur_q <= CON_DUR_ARP;
       arm1_retry_q <= 4'd0;
+      arm1_ka_floor_q <= 28'd1;
       arm2_valid_q <= 1'b0;
       arm2_session_q <= 6'd0;
       arm2_tag_q <= {CON_TAG_W{1'b0}};
@@ -152,17 +154,20 @@ module bk_con_timer (
       arm1_dur_q <= tmr_set_dur;
       arm1_retry_q <= tmr_set_retry;
 
+      // Select the idle time here, a stage ahead of its scaling add
+      arm1_ka_floor_q <= set_ka_floor;
+
       // The keepalive idle in ns is us * 1024 - us * 24
       arm2_valid_q <= arm1_valid_q;
       arm2_session_q <= arm1_session_q;
       arm2_tag_q <= arm1_tag_q;
       arm2_ka_q <= (arm1_dur_q == CON_DUR_KEEPALIVE);
-      arm2_ka_sub_q <= {6'd0, arm1_ka_floor, 4'd0} + {7'd0, arm1_ka_floor, 3'd0};
+      arm2_ka_sub_q <= {6'd0, arm1_ka_floor_q, 4'd0} + {7'd0, arm1_ka_floor_q, 3'd0};
       case (arm1_dur_q)
         CON_DUR_ARP: arm2_base_q <= {15'd0, cfg_arp_timeout_ns};
         CON_DUR_SYN: arm2_base_q <= {15'd0, cfg_syn_rto_ns} << arm1_retry_q;
         CON_DUR_TIME_WAIT: arm2_base_q <= {15'd0, cfg_time_wait_ns};
-        default: arm2_base_q <= {9'd0, arm1_ka_floor, 10'd0};
+        default: arm2_base_q <= {9'd0, arm1_ka_floor_q, 10'd0};
       endcase
 
       arm3_valid_q <= arm2_valid_q;

@@ -341,20 +341,44 @@ module bk_rxp (
   end
 
   // Options: capture the beats that hold them, then walk them
-  reg     [OPT_SLOTS*64-1:0] rxp_opt_raw_q;
-  wire    [      BEAT_W-1:0] rxp_opt_slot_s1 = rxp_beat_s1 - {7'd0, rxp_tcp_beat0_q} - 1'b1;
-  wire    [            15:0] rxp_opt_mss;
-  wire                       rxp_opt_mss_ok;
-  wire    [             3:0] rxp_opt_wscale;
-  wire                       rxp_opt_wscale_ok;
+  reg  [OPT_SLOTS*64-1:0] rxp_opt_raw_q;
+  reg  [   OPT_SLOTS-1:0] rxp_opt_slot_q;
+  wire [            15:0] rxp_opt_mss;
+  wire                    rxp_opt_mss_ok;
+  wire [             3:0] rxp_opt_wscale;
+  wire                    rxp_opt_wscale_ok;
 
-  integer                    slot;
-  always @(posedge clk) begin
-    for (slot = 0; slot < OPT_SLOTS; slot = slot + 1) begin
-      if (rxp_valid_s1 && rxp_opt_slot_s1 == slot[BEAT_W-1:0]) begin
-        rxp_opt_raw_q[slot*64+:64] <= rxp_data_s1;
+  reg  [OPT_SLOTS*64-1:0] rxp_opt_raw_d;
+
+  // Mark the slot of the next beat in a one-hot register, so that the
+  // capture and the option walk behind it need no beat arithmetic
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_opt_slot_q <= {OPT_SLOTS{1'b0}};
+    end else if (rxp_valid_s1) begin
+      if (rxp_last_s1) begin
+        rxp_opt_slot_q <= {OPT_SLOTS{1'b0}};
+      end else if (rxp_beat_s1 == {7'd0, rxp_tcp_beat0_q}) begin
+        rxp_opt_slot_q <= {{(OPT_SLOTS - 1) {1'b0}}, 1'b1};
+      end else begin
+        rxp_opt_slot_q <= {rxp_opt_slot_q[OPT_SLOTS-2:0], 1'b0};
       end
     end
+  end
+
+  integer slot;
+
+  always @* begin
+    rxp_opt_raw_d = rxp_opt_raw_q;
+    for (slot = 0; slot < OPT_SLOTS; slot = slot + 1) begin
+      if (rxp_valid_s1 && rxp_opt_slot_q[slot]) begin
+        rxp_opt_raw_d[slot*64+:64] = rxp_data_s1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    rxp_opt_raw_q <= rxp_opt_raw_d;
   end
 
   bk_rxp_opt u_opt (
@@ -364,7 +388,7 @@ module bk_rxp (
       .rxp_opt_start    (rxp_opt_start_s1),
       .rxp_opt_shift6   (rxp_tcp_shift6_q),
       .rxp_opt_len      (rxp_opt_len_q),
-      .rxp_opt_raw      (rxp_opt_raw_q),
+      .rxp_opt_raw      (rxp_opt_raw_d),
       .rxp_opt_mss      (rxp_opt_mss),
       .rxp_opt_mss_ok   (rxp_opt_mss_ok),
       .rxp_opt_wscale   (rxp_opt_wscale),

@@ -22,8 +22,9 @@ module bk_rxp_opt (
   `include "bk_rxp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VIEW_BYTES = 44;
+  localparam integer VIEW_BYTES = 43;
   localparam integer POS_W = 9;
+  localparam integer STEP_BYTES = 11;
 
   reg rxp_opt_busy;
   reg [2:0] rxp_opt_step_q;
@@ -32,84 +33,176 @@ module bk_rxp_opt (
   reg [5:0] rxp_opt_len_q;
 
   // Realign the captured beats so option byte 0 is byte 0 of the view
-  wire [VIEW_BYTES*8-1:0] rxp_opt_view = rxp_opt_shift6_q ? rxp_opt_raw[80+:VIEW_BYTES*8] :
+  wire rxp_opt_shift6_d = rxp_opt_start ? rxp_opt_shift6 : rxp_opt_shift6_q;
+  wire [VIEW_BYTES*8-1:0] rxp_opt_view = rxp_opt_shift6_d ? rxp_opt_raw[80+:VIEW_BYTES*8] :
                                                     rxp_opt_raw[48+:VIEW_BYTES*8];
 
-  // Pad the view to 64 bytes so every index lands inside it
-  wire [511:0] rxp_opt_window = {{(512 - VIEW_BYTES * 8) {1'b0}}, rxp_opt_view};
+  // Fetch the bytes of the next step a cycle ahead. The port carries the
+  // captured beats as they will stand after this edge, so the first step can
+  // load while its last beat is still arriving.
+  wire [2:0] rxp_opt_load_step = rxp_opt_start ? 3'd0 : rxp_opt_step_q + 3'd1;
+  reg [STEP_BYTES*8-1:0] rxp_opt_bytes_d;
+  reg [STEP_BYTES*8-1:0] rxp_opt_bytes_q;
 
-  function [7:0] view_byte;
-    input [511:0] window;
-    input [5:0] index;
+  // Option bytes left from the first position of the next step, floored at 0
+  wire [5:0] rxp_opt_len_d = rxp_opt_start ? rxp_opt_len : rxp_opt_len_q;
+  wire [6:0] rxp_opt_room_diff = {1'b0, rxp_opt_len_d} - {1'b0, rxp_opt_load_step, 3'd0};
+  wire [5:0] rxp_opt_room_d = rxp_opt_room_diff[6] ? 6'd0 : rxp_opt_room_diff[5:0];
+  reg [5:0] rxp_opt_room_q;
+
+  always @* begin
+    case (rxp_opt_load_step)
+      3'd0: rxp_opt_bytes_d = rxp_opt_view[0+:STEP_BYTES*8];
+      3'd1: rxp_opt_bytes_d = rxp_opt_view[64+:STEP_BYTES*8];
+      3'd2: rxp_opt_bytes_d = rxp_opt_view[128+:STEP_BYTES*8];
+      3'd3: rxp_opt_bytes_d = rxp_opt_view[192+:STEP_BYTES*8];
+      3'd4: rxp_opt_bytes_d = rxp_opt_view[256+:STEP_BYTES*8];
+      default: rxp_opt_bytes_d = {STEP_BYTES * 8{1'b0}};
+    endcase
+  end
+
+  function [7:0] step_byte;
+    input [STEP_BYTES*8-1:0] bytes;
+    input integer index;
     begin
-      view_byte = window[{index, 3'b000}+:8];
+      step_byte = bytes[index*8+:8];
     end
   endfunction
 
+  // Decode every position of the next step against the room left: where an
+  // option ends, whether it fits, and which later position it lands on
+  reg [7:0] rxp_opt_in_len_d;
+  reg [7:0] rxp_opt_cont_d;
+  reg [7:0] rxp_opt_mss_at_d;
+  reg [7:0] rxp_opt_ws_at_d;
+  reg [7:0] rxp_opt_leaves_d;
+  reg [7:0] rxp_opt_past_at_d;
+  reg [8*POS_W-1:0] rxp_opt_end_d;
+  reg [63:0] rxp_opt_lands_d;
+
+  integer i;
+  integer j;
+  reg [7:0] rxp_opt_kind;
+  reg [7:0] rxp_opt_size;
+  reg [POS_W-1:0] rxp_opt_rel_end;
+  reg [7:0] rxp_opt_gap;
+  reg rxp_opt_fits;
+
+  always @* begin
+    rxp_opt_in_len_d = 8'd0;
+    rxp_opt_cont_d = 8'd0;
+    rxp_opt_mss_at_d = 8'd0;
+    rxp_opt_ws_at_d = 8'd0;
+    rxp_opt_leaves_d = 8'd0;
+    rxp_opt_past_at_d = 8'd0;
+    rxp_opt_end_d = {8 * POS_W{1'b0}};
+    rxp_opt_lands_d = 64'd0;
+    for (i = 0; i < 8; i = i + 1) begin
+      rxp_opt_kind = step_byte(rxp_opt_bytes_d, i);
+      rxp_opt_size = step_byte(rxp_opt_bytes_d, i + 1);
+      rxp_opt_fits = (rxp_opt_kind == BK_OPT_NOP) ||
+          (rxp_opt_size >= 8'd2 && {1'b0, rxp_opt_size} + i[POS_W-1:0] <= {3'd0, rxp_opt_room_d});
+      rxp_opt_rel_end = (rxp_opt_kind == BK_OPT_NOP) ? i[POS_W-1:0] + 1'b1 :
+          {1'b0, rxp_opt_size} + i[POS_W-1:0];
+      rxp_opt_in_len_d[i] = (i < rxp_opt_room_d);
+      rxp_opt_cont_d[i] = (rxp_opt_kind != BK_OPT_EOL) && rxp_opt_fits;
+      rxp_opt_mss_at_d[i] = (rxp_opt_kind == BK_OPT_MSS) && (rxp_opt_size == 8'd4) && rxp_opt_fits;
+      rxp_opt_ws_at_d[i] = (rxp_opt_kind == BK_OPT_WSCALE) && (rxp_opt_size == 8'd3) && rxp_opt_fits;
+      rxp_opt_leaves_d[i] = (rxp_opt_rel_end >= 9'd8);
+      rxp_opt_past_at_d[i] = (rxp_opt_rel_end >= {3'd0, rxp_opt_room_d});
+      rxp_opt_end_d[i*POS_W+:POS_W] = rxp_opt_rel_end - 9'd8;
+      for (j = i + 1; j < 8; j = j + 1) begin
+        rxp_opt_gap = j[7:0] - i[7:0];
+        rxp_opt_lands_d[i*8+j] = (rxp_opt_kind == BK_OPT_NOP) ? (rxp_opt_gap == 8'd1) :
+            (rxp_opt_size == rxp_opt_gap);
+      end
+    end
+  end
+
+  reg [7:0] rxp_opt_in_len_q;
+  reg [7:0] rxp_opt_cont_q;
+  reg [7:0] rxp_opt_mss_at_q;
+  reg [7:0] rxp_opt_ws_at_q;
+  reg [7:0] rxp_opt_leaves_q;
+  reg [7:0] rxp_opt_past_at_q;
+  reg [8*POS_W-1:0] rxp_opt_end_q;
+  reg [63:0] rxp_opt_lands_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_opt_bytes_q <= {STEP_BYTES * 8{1'b0}};
+      rxp_opt_room_q <= 6'd0;
+      rxp_opt_in_len_q <= 8'd0;
+      rxp_opt_cont_q <= 8'd0;
+      rxp_opt_mss_at_q <= 8'd0;
+      rxp_opt_ws_at_q <= 8'd0;
+      rxp_opt_leaves_q <= 8'd0;
+      rxp_opt_past_at_q <= 8'd0;
+      rxp_opt_end_q <= {8 * POS_W{1'b0}};
+      rxp_opt_lands_q <= 64'd0;
+    end else begin
+      rxp_opt_bytes_q <= rxp_opt_bytes_d;
+      rxp_opt_room_q <= rxp_opt_room_d;
+      rxp_opt_in_len_q <= rxp_opt_in_len_d;
+      rxp_opt_cont_q <= rxp_opt_cont_d;
+      rxp_opt_mss_at_q <= rxp_opt_mss_at_d;
+      rxp_opt_ws_at_q <= rxp_opt_ws_at_d;
+      rxp_opt_leaves_q <= rxp_opt_leaves_d;
+      rxp_opt_past_at_q <= rxp_opt_past_at_d;
+      rxp_opt_end_q <= rxp_opt_end_d;
+      rxp_opt_lands_q <= rxp_opt_lands_d;
+    end
+  end
+
   reg [7:0] rxp_opt_start_pos;
-  reg [7:0] rxp_opt_cont;
-  reg [8*POS_W-1:0] rxp_opt_after;
   reg [POS_W-1:0] rxp_opt_next_d;
+  reg rxp_opt_past_d;
   reg rxp_opt_stop_d;
   reg rxp_opt_mss_hit_d;
   reg [15:0] rxp_opt_mss_d;
   reg rxp_opt_ws_hit_d;
   reg [7:0] rxp_opt_ws_d;
-
-  integer i;
-  integer j;
-  reg [POS_W-1:0] rxp_opt_pos;
-  reg [7:0] rxp_opt_kind;
-  reg [7:0] rxp_opt_size;
   reg rxp_opt_reach;
-  reg rxp_opt_fits;
 
   // Walk eight positions per cycle; a position is an option start when the
-  // carried pointer or an earlier start of this window lands on it
+  // carried pointer or an earlier start of this window lands on it. The
+  // pointer and the positions count from the first byte of the step, and the
+  // pointer passed on counts from the next one.
   always @* begin
     rxp_opt_start_pos = 8'd0;
-    rxp_opt_cont = 8'd0;
-    rxp_opt_after = {8 * POS_W{1'b0}};
-    rxp_opt_next_d = rxp_opt_next_q;
+    rxp_opt_next_d = rxp_opt_next_q - 9'd8;
+    rxp_opt_past_d = (rxp_opt_next_q >= {3'd0, rxp_opt_room_q});
     rxp_opt_stop_d = 1'b0;
     rxp_opt_mss_hit_d = 1'b0;
     rxp_opt_mss_d = 16'd0;
     rxp_opt_ws_hit_d = 1'b0;
     rxp_opt_ws_d = 8'd0;
     for (i = 0; i < 8; i = i + 1) begin
-      rxp_opt_pos   = {3'd0, rxp_opt_step_q, 3'd0} + i[POS_W-1:0];
-      rxp_opt_kind  = view_byte(rxp_opt_window, rxp_opt_pos[5:0]);
-      rxp_opt_size  = view_byte(rxp_opt_window, rxp_opt_pos[5:0] + 6'd1);
-      rxp_opt_reach = (rxp_opt_next_q == rxp_opt_pos);
+      rxp_opt_reach = (rxp_opt_next_q == i[POS_W-1:0]);
       for (j = 0; j < i; j = j + 1) begin
-        if (rxp_opt_start_pos[j] && rxp_opt_cont[j] && rxp_opt_after[j*POS_W+:POS_W] == rxp_opt_pos) begin
+        if (rxp_opt_start_pos[j] && rxp_opt_cont_q[j] && rxp_opt_lands_q[j*8+i]) begin
           rxp_opt_reach = 1'b1;
         end
       end
-      rxp_opt_fits = (rxp_opt_kind == BK_OPT_NOP) || (rxp_opt_size >= 8'd2 && rxp_opt_pos + {1'b0, rxp_opt_size} <= {3'd0, rxp_opt_len_q});
-      if (rxp_opt_reach && rxp_opt_pos < {3'd0, rxp_opt_len_q}) begin
+      if (rxp_opt_reach && rxp_opt_in_len_q[i]) begin
         rxp_opt_start_pos[i] = 1'b1;
-        rxp_opt_cont[i] = (rxp_opt_kind != BK_OPT_EOL) && rxp_opt_fits;
-        rxp_opt_after[i*POS_W+:POS_W] = (rxp_opt_kind == BK_OPT_NOP) ? rxp_opt_pos + 1'b1 : rxp_opt_pos + {1'b0, rxp_opt_size};
-        if (!rxp_opt_cont[i]) begin
+        if (!rxp_opt_cont_q[i]) begin
           rxp_opt_stop_d = 1'b1;
-        end else if (rxp_opt_after[i*POS_W+:POS_W] >= {3'd0, rxp_opt_step_q, 3'd0} + 9'd8) begin
-          rxp_opt_next_d = rxp_opt_after[i*POS_W+:POS_W];
+        end else if (rxp_opt_leaves_q[i]) begin
+          rxp_opt_next_d = rxp_opt_end_q[i*POS_W+:POS_W];
+          rxp_opt_past_d = rxp_opt_past_at_q[i];
         end
-        if (rxp_opt_kind == BK_OPT_MSS && rxp_opt_size == 8'd4 && rxp_opt_fits) begin
+        if (rxp_opt_mss_at_q[i]) begin
           rxp_opt_mss_hit_d = 1'b1;
-          rxp_opt_mss_d = {
-            view_byte(rxp_opt_window, rxp_opt_pos[5:0] + 6'd2),
-            view_byte(rxp_opt_window, rxp_opt_pos[5:0] + 6'd3)
-          };
+          rxp_opt_mss_d = {step_byte(rxp_opt_bytes_q, i + 2), step_byte(rxp_opt_bytes_q, i + 3)};
         end
-        if (rxp_opt_kind == BK_OPT_WSCALE && rxp_opt_size == 8'd3 && rxp_opt_fits) begin
+        if (rxp_opt_ws_at_q[i]) begin
           rxp_opt_ws_hit_d = 1'b1;
-          rxp_opt_ws_d = view_byte(rxp_opt_window, rxp_opt_pos[5:0] + 6'd2);
+          rxp_opt_ws_d = step_byte(rxp_opt_bytes_q, i + 2);
         end
       end
     end
-    if (rxp_opt_next_d >= {3'd0, rxp_opt_len_q}) begin
+    if (rxp_opt_past_d) begin
       rxp_opt_stop_d = 1'b1;
     end
   end

@@ -218,6 +218,9 @@ module bk_sch (
   reg [N-1:0] sch_held;
   reg [N-1:0] sch_una_moved;
   reg [N-1:0] sch_resend_empty;
+  reg [N-1:0] sch_rewind_now;
+  reg [N-1:0] sch_lift_now;
+  reg [N-1:0] sch_touched;
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
@@ -244,7 +247,7 @@ module bk_sch (
       sch_new_ok;
 
   // Control frames: FIN waits for the session to drain, the others use rd unless bk_con sets the seq
-  reg  [N-1:0] sch_fin_sent_q;
+  reg [N-1:0] sch_fin_sent_q;
   wire [5:0] sch_ctrl_session = con_sch_ctrl_session;
   wire sch_ctrl_uses_rd = !con_sch_ctrl_seq_set;
   wire [31:0] sch_ctrl_closed = sch_closed_q[sch_ctrl_session];
@@ -252,8 +255,40 @@ module bk_sch (
       (sch_rd_q[sch_ctrl_session] == sch_ctrl_closed + 32'd1);
   wire sch_ctrl_drained = (sch_win_drained[sch_ctrl_session] || sch_ctrl_fin_again) &&
       sch_idle[sch_ctrl_session];
+
+  // Pick the sequence number of a control frame a cycle ahead. The candidate
+  // is used only if the request was held and the session's rd and closed were
+  // left alone since, so a request that uses rd waits one more cycle.
+  reg [31:0] sch_ctrl_seq_q;
+  reg sch_ctrl_seq_ok_q;
+  reg [31:0] sch_ctrl_seq_d;
+
+  // A FIN always sits at the end of the data, also when it is sent again
+  always @(*) begin
+    if (con_sch_ctrl_kind == BK_CTRL_FIN) begin
+      sch_ctrl_seq_d = sch_ctrl_closed;
+    end else if (con_sch_ctrl_kind == BK_CTRL_KEEPALIVE) begin
+      sch_ctrl_seq_d = sch_rd_q[sch_ctrl_session] - 32'd1;
+    end else begin
+      sch_ctrl_seq_d = sch_rd_q[sch_ctrl_session];
+    end
+  end
+
+  wire sch_ctrl_closing = bat_sch_valid && (bat_sch_session == sch_ctrl_session);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ctrl_seq_q <= 32'd0;
+      sch_ctrl_seq_ok_q <= 1'b0;
+    end else begin
+      sch_ctrl_seq_q <= sch_ctrl_seq_d;
+      sch_ctrl_seq_ok_q <= con_sch_ctrl_valid && !sch_con_ctrl_ready &&
+          !sch_touched[sch_ctrl_session] && !sch_ctrl_closing;
+    end
+  end
+
   wire sch_ctrl_req = con_sch_ctrl_valid && sch_run_q &&
-      (!sch_ctrl_uses_rd || sch_fresh[sch_ctrl_session]) &&
+      (!sch_ctrl_uses_rd || (sch_fresh[sch_ctrl_session] && sch_ctrl_seq_ok_q)) &&
       ((con_sch_ctrl_kind != BK_CTRL_FIN) || sch_ctrl_drained);
 
   // Round-robin pointers, one per class
@@ -281,13 +316,8 @@ module bk_sch (
     sch_pick_seq = con_sch_ctrl_seq;
     sch_pick_len = 14'd0;
     if (sch_ctrl_req) begin
-      // A FIN always sits at the end of the data, also when it is sent again
-      if (sch_ctrl_uses_rd && (con_sch_ctrl_kind == BK_CTRL_FIN)) begin
-        sch_pick_seq = sch_ctrl_closed;
-      end else if (sch_ctrl_uses_rd && (con_sch_ctrl_kind == BK_CTRL_KEEPALIVE)) begin
-        sch_pick_seq = sch_rd_q[sch_ctrl_session] - 32'd1;
-      end else if (sch_ctrl_uses_rd) begin
-        sch_pick_seq = sch_rd_q[sch_ctrl_session];
+      if (sch_ctrl_uses_rd) begin
+        sch_pick_seq = sch_ctrl_seq_q;
       end
     end else if (sch_pick_retx[6]) begin
       sch_pick_session = sch_pick_retx[5:0];
@@ -341,9 +371,6 @@ module bk_sch (
   assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL);
 
   // Rewind once nothing of the session is in flight, and lift rd back to una after late ACKs
-  reg [N-1:0] sch_rewind_now;
-  reg [N-1:0] sch_lift_now;
-  reg [N-1:0] sch_touched;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       sch_rewind_now[i] = sch_rewind_q[i] && sch_open_q[i] && sch_idle[i] &&
@@ -516,7 +543,7 @@ module bk_sch (
             sch_fin_sent_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
             sch_fin_sent_q[t] <= 1'b0;
-            sch_open_q[t]   <= 1'b0;
+            sch_open_q[t] <= 1'b0;
             sch_rewind_q[t] <= 1'b0;
             sch_resend_q[t] <= 1'b0;
           end else begin

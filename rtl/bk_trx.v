@@ -87,8 +87,8 @@ module bk_trx (
     output reg [13:0] trx_cnt_amount,
 
     // Every segment taken, for the keepalive idle timer
-    output reg        trx_con_rx_valid,
-    output reg [ 5:0] trx_con_rx_session
+    output reg       trx_con_rx_valid,
+    output reg [5:0] trx_con_rx_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -191,10 +191,12 @@ module bk_trx (
   reg        trx_kill_q;
 
   // One segment at a time, at most eight cycles each: the next one is read
-  // only after this one's write-back, so the read never sees stale state
-  wire       trx_busy = |trx_stage_q || (trx_vrx_valid && !vrx_trx_ready);
+  // only after this one's write-back, so the read never sees stale state.
+  // A payload hand-off keeps the unit busy for its whole cycle, also when
+  // bk_vrx takes it, so that the ready to bk_rxp starts at a flop.
+  wire       trx_busy = |trx_stage_q || trx_vrx_valid;
   assign trx_rxp_ready = !trx_busy;
-  wire        trx_accept = rxp_trx_valid && trx_rxp_ready;
+  wire trx_accept = rxp_trx_valid && trx_rxp_ready;
 
   // Report each segment taken
   always @(posedge clk or negedge rst_n) begin

@@ -368,12 +368,11 @@ module bk_vrx (
   // Ring data arrives with tag2
   wire skid_push = tag2_valid_q;
   wire skid_pop;
+  wire [VRX_SKID_ENTRY_W-1:0] skid_push_entry = {tag2_last_q, tag2_n_q, tag2_lo_q, rxp_vrx_rd_data};
 
   always @(posedge clk) begin
     if (skid_push) begin
-      skid_mem_q[skid_wr_q[VRX_SKID_PTR_W-1:0]] <= {
-        tag2_last_q, tag2_n_q, tag2_lo_q, rxp_vrx_rd_data
-      };
+      skid_mem_q[skid_wr_q[VRX_SKID_PTR_W-1:0]] <= skid_push_entry;
     end
   end
 
@@ -391,11 +390,29 @@ module bk_vrx (
     end
   end
 
-  wire [VRX_SKID_ENTRY_W-1:0] skid_head = skid_mem_q[skid_rd_q[VRX_SKID_PTR_W-1:0]];
-  wire [63:0] in_data = skid_head[63:0];
-  wire [2:0] in_lo = skid_head[66:64];
-  wire [3:0] in_n = skid_head[70:67];
-  wire in_last = skid_head[71];
+  // Keep the head entry in a register, bypassing a push into its slot. The
+  // aligner and the per-session fill update then start from a flop.
+  wire [VRX_SKID_PTR_W-1:0] skid_rd_idx = skid_rd_q[VRX_SKID_PTR_W-1:0];
+  wire [VRX_SKID_PTR_W-1:0] skid_adv_idx = skid_rd_idx + 1'b1;
+  wire [VRX_SKID_PTR_W-1:0] skid_wr_idx = skid_wr_q[VRX_SKID_PTR_W-1:0];
+  wire [VRX_SKID_ENTRY_W-1:0] skid_stay_entry = (skid_push && skid_wr_idx == skid_rd_idx) ?
+      skid_push_entry : skid_mem_q[skid_rd_idx];
+  wire [VRX_SKID_ENTRY_W-1:0] skid_adv_entry = (skid_push && skid_wr_idx == skid_adv_idx) ?
+      skid_push_entry : skid_mem_q[skid_adv_idx];
+  reg [VRX_SKID_ENTRY_W-1:0] skid_head_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_head_q <= {VRX_SKID_ENTRY_W{1'b0}};
+    end else begin
+      skid_head_q <= skid_pop ? skid_adv_entry : skid_stay_entry;
+    end
+  end
+
+  wire [63:0] in_data = skid_head_q[63:0];
+  wire [2:0] in_lo = skid_head_q[66:64];
+  wire [3:0] in_n = skid_head_q[70:67];
+  wire in_last = skid_head_q[71];
 
   // Aligner: ring bytes to message words
 
@@ -654,15 +671,24 @@ module bk_vrx (
   reg rej_valid_q;
   reg [BK_STREAM_W-1:0] rej_data_q;
   reg [13:0] rej_dest_q;
-  reg [ 1:0] rej_kind_q;
+  reg [1:0] rej_kind_q;
+  reg rej_spare_valid_q;
+  reg [BK_STREAM_W-1:0] rej_spare_data_q;
+  reg [13:0] rej_spare_dest_q;
+  reg [1:0] rej_spare_kind_q;
   reg evt_valid_q;
   reg [BK_STREAM_W-1:0] evt_data_q;
   reg [13:0] evt_dest_q;
+  reg evt_spare_valid_q;
+  reg [BK_STREAM_W-1:0] evt_spare_data_q;
+  reg [13:0] evt_spare_dest_q;
   wire rej_take;
   wire evt_take;
 
-  assign vrx_ing_rej_ready = vrx_run_q && (!rej_valid_q || rej_take);
-  assign vrx_con_evt_ready = vrx_run_q && (!evt_valid_q || evt_take);
+  // Each buffer has a spare entry, so that its ready comes from a flop and
+  // never from m_rsp_tready, and still takes one message a cycle
+  assign vrx_ing_rej_ready = vrx_run_q && !rej_spare_valid_q;
+  assign vrx_con_evt_ready = vrx_run_q && !evt_spare_valid_q;
 
   // Engine messages as one 32-byte beat
   reg [BK_STREAM_W-1:0] rej_beat;
@@ -685,29 +711,66 @@ module bk_vrx (
     evt_beat[BK_MSG_EVT_CAUSE_LSB+:4] = con_vrx_evt_cause;
   end
 
+  wire rej_push = ing_vrx_rej_valid && vrx_ing_rej_ready;
+  wire evt_push = con_vrx_evt_valid && vrx_con_evt_ready;
+
+  // Route a session message's reject to its session
+  wire [13:0] rej_dest = ing_vrx_rej_session_msg ? {8'd0, ing_vrx_rej_session} : ing_vrx_rej_user;
+  wire [1:0] rej_kind = ing_vrx_rej_session_msg ? BK_OUT_SESSION_MSG : BK_OUT_REJECT;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rej_valid_q <= 1'b0;
-      rej_data_q  <= {BK_STREAM_W{1'b0}};
-      rej_dest_q  <= 14'd0;
-      rej_kind_q  <= BK_OUT_REJECT;
-      evt_valid_q <= 1'b0;
-      evt_data_q  <= {BK_STREAM_W{1'b0}};
-      evt_dest_q  <= 14'd0;
+      rej_data_q <= {BK_STREAM_W{1'b0}};
+      rej_dest_q <= 14'd0;
+      rej_kind_q <= BK_OUT_REJECT;
+      rej_spare_valid_q <= 1'b0;
+      rej_spare_data_q <= {BK_STREAM_W{1'b0}};
+      rej_spare_dest_q <= 14'd0;
+      rej_spare_kind_q <= BK_OUT_REJECT;
     end else begin
-      if (ing_vrx_rej_valid && vrx_ing_rej_ready) begin
+      if (rej_take && rej_spare_valid_q) begin
+        rej_data_q <= rej_spare_data_q;
+        rej_dest_q <= rej_spare_dest_q;
+        rej_kind_q <= rej_spare_kind_q;
+        rej_spare_valid_q <= 1'b0;
+      end else if (rej_push && (!rej_valid_q || rej_take)) begin
         rej_valid_q <= 1'b1;
         rej_data_q  <= rej_beat;
-        // Route a session message's reject to its session
-        rej_dest_q  <= ing_vrx_rej_session_msg ? {8'd0, ing_vrx_rej_session} : ing_vrx_rej_user;
-        rej_kind_q  <= ing_vrx_rej_session_msg ? BK_OUT_SESSION_MSG : BK_OUT_REJECT;
+        rej_dest_q  <= rej_dest;
+        rej_kind_q  <= rej_kind;
+      end else if (rej_push) begin
+        rej_spare_valid_q <= 1'b1;
+        rej_spare_data_q  <= rej_beat;
+        rej_spare_dest_q  <= rej_dest;
+        rej_spare_kind_q  <= rej_kind;
       end else if (rej_take) begin
         rej_valid_q <= 1'b0;
       end
-      if (con_vrx_evt_valid && vrx_con_evt_ready) begin
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_valid_q <= 1'b0;
+      evt_data_q <= {BK_STREAM_W{1'b0}};
+      evt_dest_q <= 14'd0;
+      evt_spare_valid_q <= 1'b0;
+      evt_spare_data_q <= {BK_STREAM_W{1'b0}};
+      evt_spare_dest_q <= 14'd0;
+    end else begin
+      if (evt_take && evt_spare_valid_q) begin
+        evt_data_q <= evt_spare_data_q;
+        evt_dest_q <= evt_spare_dest_q;
+        evt_spare_valid_q <= 1'b0;
+      end else if (evt_push && (!evt_valid_q || evt_take)) begin
         evt_valid_q <= 1'b1;
         evt_data_q  <= evt_beat;
         evt_dest_q  <= {8'd0, con_vrx_evt_session};
+      end else if (evt_push) begin
+        evt_spare_valid_q <= 1'b1;
+        evt_spare_data_q  <= evt_beat;
+        evt_spare_dest_q  <= {8'd0, con_vrx_evt_session};
       end else if (evt_take) begin
         evt_valid_q <= 1'b0;
       end

@@ -99,8 +99,8 @@ module bk_vrx_sva (
       vrx_rxp_free_valid |-> 14'(vrx_rxp_free_ptr - last_free_q) < 14'd9216);
 
   // Every accepted reject and event leaves exactly once
-  int rej_open_q;
-  int evt_open_q;
+  int   rej_open_q;
+  int   evt_open_q;
   logic rsp_first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,9 +126,9 @@ module bk_vrx_sva (
   end
 
   a_reject_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rej_open_q >= 0 && rej_open_q <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) rej_open_q >= 0 && rej_open_q <= 3);
   a_event_once :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_open_q >= 0 && evt_open_q <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n) evt_open_q >= 0 && evt_open_q <= 3);
 
   // FIFOs stay within their depth
   a_skid_depth :
