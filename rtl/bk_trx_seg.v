@@ -63,15 +63,29 @@ module bk_trx_seg (
 
   localparam [31:0] CWND_GROW_LIMIT = 32'h4000_0000;
 
+  // Find the last sequence number of the segment while the session state is
+  // read, because the segment fields hold from accept to write-back. The SYN
+  // and FIN adjustment is a third operand so that two adds do not run in series.
+  reg  [31:0] trx_seg_end_s2;
+  wire [ 1:0] trx_seg_adjust = {1'b0, trx_seg_syn} + {1'b0, trx_seg_fin} - 2'd1;
+
+  always @(posedge clk) begin
+    trx_seg_end_s2 <= trx_seg_seq_q + {18'd0, trx_seg_len_q} + {{30{trx_seg_adjust[1]}}, trx_seg_adjust};
+  end
+
   // Stage 2: differences against the session
   reg [31:0] trx_seq_off_s3;
+  reg [16:0] trx_end_low_s3;
+  reg [15:0] trx_end_high_s3;
   reg [31:0] trx_ack_una_s3;
   reg [31:0] trx_max_una_s3;
   reg [31:0] trx_seq_wl1_s3;
   reg        trx_ack_wl2_neg_s3;
+  // Only the sign of ack - recover is used
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [31:0] trx_ack_rec_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [31:0] trx_wnd_scaled_s3;
-  reg [14:0] trx_seglen_m1_s3;
   reg        trx_seglen_zero_s3;
   reg        trx_rwnd_zero_s3;
   reg        trx_cw_below_ss_s3;
@@ -85,13 +99,17 @@ module bk_trx_seg (
 
   always @(posedge clk) begin
     trx_seq_off_s3 <= trx_seg_seq_q - trx_rn_s2;
+
+    // Split the segment end offset at the half; the borrow is taken next stage
+    trx_end_low_s3 <= {1'b0, trx_seg_end_s2[15:0]} - {1'b0, trx_rn_s2[15:0]};
+    trx_end_high_s3 <= trx_seg_end_s2[31:16] - trx_rn_s2[31:16];
+
     trx_ack_una_s3 <= trx_seg_ack_q - trx_una_s2;
     trx_max_una_s3 <= trx_max_s2 - trx_una_s2;
     trx_seq_wl1_s3 <= trx_seg_seq_q - trx_wl1_s2;
     trx_ack_wl2_neg_s3 <= trx_seg_ack_q - trx_wl2_s2 > 32'h7FFF_FFFF;
     trx_ack_rec_s3 <= trx_seg_ack_q - trx_rec_s2;
     trx_wnd_scaled_s3 <= {16'd0, trx_seg_wnd_q} << trx_scale_s2;
-    trx_seglen_m1_s3 <= {1'b0, trx_seg_len_q} + {14'd0, trx_seg_syn} + {14'd0, trx_seg_fin} - 15'd1;
     trx_seglen_zero_s3 <= trx_seg_len_q == 14'd0 && !trx_seg_syn && !trx_seg_fin;
     trx_rwnd_zero_s3 <= trx_rwnd_s2 == 32'd0;
     trx_cw_below_ss_s3 <= trx_cw_s2 < trx_ssth_s2;
@@ -151,7 +169,6 @@ module bk_trx_seg (
   reg         trx_wl_ok_s4;
   reg  [13:0] trx_skip_s4;
   reg         trx_full_ack_s4;
-  reg         trx_above_rec_s4;
   reg  [31:0] trx_ssth_new_s4;
   reg         trx_acked_ge_mss_s4;
   reg  [31:0] trx_bacc_sum_s4;
@@ -161,7 +178,7 @@ module bk_trx_seg (
   wire [31:0] trx_ssth_floor_s3 = {16'd0, trx_mss2_s3};
 
   always @(posedge clk) begin
-    trx_end_off_s4 <= trx_seq_off_s3 + {{17{trx_seglen_m1_s3[14]}}, trx_seglen_m1_s3};
+    trx_end_off_s4 <= {trx_end_high_s3 - {15'd0, trx_end_low_s3[16]}, trx_end_low_s3[15:0]};
     trx_seq_in_wnd_s4 <= trx_seq_off_s3 < trx_rwnd_s3;
     trx_seq_zero_s4 <= trx_seq_off_s3 == 32'd0;
     trx_seq_neg_s4 <= trx_seq_off_s3[31];
@@ -174,7 +191,6 @@ module bk_trx_seg (
     trx_wl_ok_s4 <= (trx_seq_wl1_s3 != 32'd0 && !trx_seq_wl1_s3[31]) || (trx_seq_wl1_s3 == 32'd0 && !trx_ack_wl2_neg_s3);
     trx_skip_s4 <= 14'd0 - trx_seq_off_s3[13:0];
     trx_full_ack_s4 <= !trx_ack_rec_s3[31];
-    trx_above_rec_s4 <= !trx_ack_rec_s3[31] && trx_ack_rec_s3 != 32'd0;
     trx_ssth_new_s4 <= (trx_flight_half_s3 > trx_ssth_floor_s3) ? trx_flight_half_s3 : trx_ssth_floor_s3;
     trx_acked_ge_mss_s4 <= trx_ack_una_s3 >= {18'd0, trx_mss_s3};
     trx_bacc_sum_s4 <= trx_bacc_s3 + trx_ack_una_s3;
@@ -184,6 +200,8 @@ module bk_trx_seg (
 
   reg [31:0] trx_rn_s4;
   reg [31:0] trx_cw_s4;
+  reg [16:0] trx_cwa_low_s4;
+  reg [16:0] trx_cwa_high_s4;
   reg [31:0] trx_ssth_s4;
   reg [31:0] trx_ack_una_s4;
   reg [ 1:0] trx_dup_count_s4;
@@ -207,6 +225,11 @@ module bk_trx_seg (
   always @(posedge clk) begin
     trx_rn_s4 <= trx_rn_s3;
     trx_cw_s4 <= trx_cw_s3;
+
+    // Split cwnd minus the acked bytes at the half; the borrow is taken next stage
+    trx_cwa_low_s4 <= {1'b0, trx_cw_s3[15:0]} - {1'b0, trx_ack_una_s3[15:0]};
+    trx_cwa_high_s4 <= {1'b0, trx_cw_s3[31:16]} - {1'b0, trx_ack_una_s3[31:16]};
+
     trx_ssth_s4 <= trx_ssth_s3;
     trx_ack_una_s4 <= trx_ack_una_s3;
     trx_dup_count_s4 <= trx_dup_count_s3;
@@ -375,7 +398,9 @@ module bk_trx_seg (
     trx_deliver_ptr_s5 <= trx_seg_ptr_q + (trx_seq_neg_s4 ? trx_skip_s4 : 14'd0);
     trx_seg_end_s5 <= trx_seg_ptr_q + {trx_seg_len_q[13:3] + {10'd0, |trx_seg_len_q[2:0]}, 3'b000};
     trx_full_seg_s5 <= trx_deliver_s4 && !trx_seq_neg_s4 && trx_seg_len_q >= trx_mss_s4;
-    trx_enter_rec_s5 <= trx_dup_s4 && trx_dup_count_s4 == 2'd2 && !trx_inrec_s4 && trx_above_rec_s4;
+    // recover holds snd_max, one past the highest byte sent, so an ACK equal to it
+    // already covers the previous recovery (RFC 6582 section 3.2)
+    trx_enter_rec_s5 <= trx_dup_s4 && trx_dup_count_s4 == 2'd2 && !trx_inrec_s4 && trx_full_ack_s4;
     trx_partial_s5 <= trx_new_ack_s4 && trx_inrec_s4 && !trx_full_ack_s4;
     trx_exit_rec_s5 <= trx_new_ack_s4 && trx_inrec_s4 && trx_full_ack_s4;
     trx_ss_inc_s5 <= trx_acked_ge_mss_s4 ? {18'd0, trx_mss_s4} : trx_ack_una_s4;
@@ -385,7 +410,9 @@ module bk_trx_seg (
     trx_ssth_s5 <= trx_ssth_s4;
     trx_ssth_new_s5 <= trx_ssth_new_s4;
     trx_cw_plus_mss_s5 <= trx_cw_plus_mss_s4;
-    {trx_cw_under_s5, trx_cw_minus_acked_s5} <= {1'b0, trx_cw_s4} - {1'b0, trx_ack_una_s4};
+    {trx_cw_under_s5, trx_cw_minus_acked_s5[31:16]} <= trx_cwa_high_s4 -
+        {16'd0, trx_cwa_low_s4[16]};
+    trx_cw_minus_acked_s5[15:0] <= trx_cwa_low_s4[15:0];
     trx_acked_ge_mss_s5 <= trx_acked_ge_mss_s4;
     trx_bacc_sum_s5 <= trx_bacc_sum_s4;
     trx_mss3_s5 <= trx_mss3_s4;

@@ -473,7 +473,8 @@ module tb_rxptrx;
         end else if (dup) begin
           exp_cnt[BK_CNT_DUP_ACKS]++;
           exp_cnt_amount[BK_CNT_DUP_ACKS]++;
-          if (m_dup[s] == 2 && !m_inrec[s] && ack_rec != 0 && !ack_rec[31]) begin
+          // recover is snd_max, so an ACK equal to it already covers the last recovery
+          if (m_dup[s] == 2 && !m_inrec[s] && !ack_rec[31]) begin
             logic [31:0] half = flight >> 1;
             m_ssth[s] = (half > 2 * mss) ? half : 2 * mss;
             m_cw[s] = m_ssth[s] + 3 * mss;
@@ -1364,6 +1365,22 @@ module tb_rxptrx;
       a.ack = m_una[5] + 32'd2920;
       send_good(a);
       wait_idle();
+      a = new(5);
+      a.seq = peer_seq[5];
+      a.ack = ses_smax[5];
+      send_good(a);
+      wait_idle();
+      // A loss right after a completed recovery: three duplicates at the old
+      // recovery point start a new one
+      ses_smax[5] = m_una[5] + 32'd14600;
+      for (int i = 0; i < 3; i++) begin
+        a = new(5);
+        a.seq = peer_seq[5];
+        a.ack = m_una[5];
+        send_good(a);
+        wait_idle();
+      end
+      check(act_cnt[BK_CNT_FAST_RETX] == 2 && act_resend == 3, "recovery again right after a completed one");
       a = new(5);
       a.seq = peer_seq[5];
       a.ack = ses_smax[5];
