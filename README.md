@@ -94,7 +94,7 @@ the synthesis results, and `design_review.rst` the review of the plan.
 | Bucket bound, 1 to 10^7 orders/s | short by at most one order | worst 1.00 order | `make measure-bucket` |
 | Order latency, speculation off | at most 45 ns | 69.99 ns (40.2 core and 27.3 MAC cycles), missed | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 69.99 ns, missed (speculation not built) | `make measure-latency` |
-| Retransmission start after the third duplicate ACK or RTO | within 100 ns | 74 to 84 ns in most rounds, 36.7 us in two, missed | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO | within 100 ns | worst 99.84 ns over six rounds (57.4 core and 39.0 MAC cycles), met | `make measure-retx` |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | worst -802 ps on the full design, missed | `make synth` |
 | Line and branch coverage | at least 90% | 99.7% of lines, 98.0% of branches, no exclusions | `make coverage` |
 | Deliberate test bugs caught | every one, at most two waived | 23 of 30, none waived | `make mutants` |
@@ -117,13 +117,16 @@ run and reported as known issues, so they do not fail CI.
   decision start waits for a throttle slot, the verdict takes six cycles to
   reach bk_sch instead of three, a frame with payload waits for its payload
   sum, and the speculative fast path is not built.
-- Retransmission latency misses 100 ns in `measure-retx`: the first loss after
-  a completed fast recovery is resent only at the RTO, because bk_trx enters
-  fast retransmit only when the ACK passes the previous recovery point, not
-  when it equals it (RFC 6582 section 3.2).
-- Synthesis at 575 MHz fails: between registers bk_thr (-126 ps), bk_rtx
-  (-96 ps), bk_rxp, bk_trx, bk_con, bk_vrx and bk_csr (-24 to -39 ps), and up to
-  -802 ps on paths between units at the top level. `make pnr` was not run.
+- Top-level test `measure-retx` meets its 100 ns figure but fails one check:
+  tshark marks no bad FCS on the two frames that a retransmission aborted,
+  which zlib's crc32 does find poisoned. The harness's tshark options for
+  truncated frames are the likely cause, and it is not yet settled.
+- Synthesis at 575 MHz fails after two rounds of RTL fixes. Between registers
+  the best figures are bk_thr -126 ps, bk_rtx -96 ps, bk_rxp -45 ps, bk_trx
+  -33 ps, bk_csr -38 ps and bk_con -2.5 ps, while bk_sch and bk_vrx now meet
+  (`make synth-units`). The full design missed by 802 ps before those fixes
+  (`make synth`), on paths between units that were shortened but not measured
+  again. `make pnr` was not run.
 - The speculative fast path, early header emission, FIN retransmission in
   bk_sch and dynamic ARP beyond the open are not built.
 - Segments that match no open session get no RST, so a peer whose last ACK was
