@@ -125,6 +125,12 @@ builds, is listed beside them.
 Results
 -------
 
+The figures in this section were measured before the RTL of bk_rtx, bk_sch,
+bk_con, bk_rxp, bk_trx and bk_vrx was re-timed. After it, ``make synth-units``
+gave these slacks between registers, in ps: bk_rtx -96.3, bk_sch +46.0,
+bk_con -2.5, bk_rxp -44.6, bk_trx -33.0 and bk_vrx +49.4. The full design was
+not synthesized again.
+
 The tables give the worst setup slack in ps for all paths of a clock, for
 paths between registers and macros (reg), from input ports (in) and to output
 ports (out), then the slack of ``clk`` by the layout estimate of the synthesis
