@@ -16,12 +16,13 @@ TOP_TESTS :=
 
 all: ci
 
-ci: lint test elab coverage mutants
+ci: lint test elab coverage formal mutants
 
 -include $(sort $(wildcard $(BK_ROOT)/dv/unit/*/unit.mk))
 -include $(BK_ROOT)/dv/top.mk
 include $(BK_ROOT)/tools/tools.mk
 -include $(BK_ROOT)/dv/coverage.mk
+-include $(BK_ROOT)/dv/formal/formal.mk
 
 # Lint the shipped build with both front ends
 lint: lint-verilator lint-slang

@@ -1,0 +1,24 @@
+[tasks]
+steady
+resets
+
+[options]
+steady: mode bmc
+steady: depth 28
+resets: mode prove
+multiclock on
+
+[engines]
+steady: smtbmc bitwuzla
+resets: abc pdr
+
+[script]
+steady: read_slang -D FORMAL -I . bk_sync2.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
+resets: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
+prep -top bk_async_fifo_formal
+
+[files]
+../../rtl/bk_sync2.v
+../../rtl/bk_async_fifo.v
+../../rtl/include/bk_mac_defs.vh
+bk_async_fifo_formal.sv

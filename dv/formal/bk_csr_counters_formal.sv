@@ -1,0 +1,100 @@
+// Counter RAM proof wrapper
+
+module bk_csr_counters_formal (
+    input wire        clk,
+    input wire [ 4:0] src_valid,
+    input wire [29:0] src_session,
+    input wire [19:0] src_id,
+    input wire [69:0] src_amount,
+    input wire        clear_valid,
+    input wire [ 5:0] clear_session,
+    input wire        rd_req,
+    input wire [ 9:0] rd_index
+);
+
+  localparam [1:0] OP_UPDATE = 2'd1;
+  localparam [1:0] OP_CLEAR = 2'd2;
+  localparam [1:0] OP_READ = 2'd3;
+
+  // Reset once at the start
+  reg rst_n;
+
+  initial begin
+    rst_n = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  wire        rd_ack;
+  wire [31:0] rd_data;
+  wire        cnt_overflow;
+  wire        cnt_ready;
+
+  bk_csr_counters u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_valid    (src_valid),
+      .src_session  (src_session),
+      .src_id       (src_id),
+      .src_amount   (src_amount),
+      .clear_valid  (clear_valid),
+      .clear_session(clear_session),
+      .rd_req       (rd_req),
+      .rd_index     (rd_index),
+      .rd_ack       (rd_ack),
+      .rd_data      (rd_data),
+      .cnt_overflow (cnt_overflow),
+      .cnt_ready    (cnt_ready)
+  );
+
+  // Count the chosen counter's events as they are applied
+  wire [ 9:0] chosen = u_dut.u_counter_ram.chosen_addr;
+  wire [ 1:0] op_s1 = u_dut.cnt_op_s1;
+  wire        hit_s1 = (u_dut.cnt_index_s1 == chosen);
+  wire        segments = (chosen[3:0] == 4'd0) || (chosen[3:0] == 4'd12);
+  wire [31:0] step_s1 = segments ? 32'd1 : {18'd0, u_dut.cnt_amount_s1};
+  reg  [31:0] expect_q;
+  reg         known_q;
+
+  initial begin
+    known_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (hit_s1 && op_s1 == OP_CLEAR) begin
+      expect_q <= 32'd0;
+      known_q  <= 1'b1;
+    end else if (hit_s1 && op_s1 == OP_UPDATE) begin
+      expect_q <= expect_q + step_s1;
+    end
+  end
+
+  wire [31:0] old_s1 = u_dut.cnt_old_s1;
+  wire [31:0] write_s1 = u_dut.cnt_wr_data_s1;
+  wire        write_en_s1 = u_dut.cnt_wr_en_s1;
+  wire [31:0] stored = u_dut.u_counter_ram.chosen_word;
+  wire [31:0] ram_read = u_dut.cnt_ram_rd_data;
+  wire        last_hit = u_dut.cnt_last_wr_valid_q && (u_dut.cnt_last_wr_index_q == chosen);
+  wire [31:0] last_data = u_dut.cnt_last_wr_data_q;
+
+`ifdef FORMAL
+  // Read the chosen counter through the forwarding path and write it back
+  always @(posedge clk) begin
+    assert property (!(rst_n && known_q && hit_s1 && (op_s1 == OP_UPDATE || op_s1 == OP_READ)) ||
+                     old_s1 == expect_q);
+    assert property (!(rst_n && known_q && hit_s1 && op_s1 == OP_UPDATE) ||
+                     (write_en_s1 && write_s1 == expect_q + step_s1));
+    assert property (!(rst_n && hit_s1 && op_s1 == OP_CLEAR) || (write_en_s1 && write_s1 == 32'd0));
+  end
+
+  // Hold the stored word, the forwarded word and the read word to the count
+  always @(posedge clk) begin
+    assert property (!known_q || stored == expect_q);
+    assert property (!last_hit || last_data == stored);
+    assert property (!(rst_n && hit_s1 && op_s1 != 2'd0 && !last_hit) || ram_read == stored);
+  end
+`endif
+
+endmodule
