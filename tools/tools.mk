@@ -61,3 +61,6 @@ synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summa
 	@echo "synth-units: ports timed at 60 percent of the period outside"
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/ports.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/ports/summary.txt) | tee -a $(SYNTH_DIR)/units/ports.txt
+
+-include $(BK_ROOT)/tools/formal_sim.mk
+-include $(BK_ROOT)/tools/sim.mk
