@@ -75,10 +75,14 @@ packages it needs. It runs:
 | `make test` | the unit testbenches, then the top-level harness with its measurements |
 | `make elab` | the synthesis front end reads the design under chip rules: no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit and top-level tests again with line and branch coverage, merged |
+| `make formal` | proofs of the async FIFO and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
 Outside CI: `make model` runs the protocol models, `make synth` and
-`make synth-units` synthesize the design. Which tool runs each step, and the
+`make synth-units` synthesize the design, `make test-top-sim` runs the
+top-level harness in the team's simulator (`first`, `registers` and `resets`
+pass there) and `make formal-sim` runs the proofs' properties as concurrent
+assertions in it. Which tool runs each step, and the
 tool versions, are in `tools/README.rst`.
 
 The documents are in `doc/`: `interface.rst` specifies the ports, messages and
@@ -140,5 +144,7 @@ run and reported as known issues, so they do not fail CI.
   registers and one comparison that look equivalent but have no equivalence
   proof yet, the persist timer's queued-data condition, and the IP ID sequence,
   which the specification leaves free. `dv/mutants/open.tsv` lists them.
-- The formal target is not built yet, and the top-level harness was not run in
-  the team's simulator.
+- The formal proof of the async FIFO with a reset of either side in mid-traffic
+  finds a counterexample in which stale data is read after a flush, which
+  points at bk_mac's flush handshake. The proof without resets and the proof
+  of the counter pipeline pass.
