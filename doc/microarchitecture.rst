@@ -505,3 +505,17 @@ bk_mac
 
 See the paragraph on bk_mac under the receive path. An RX FIFO overflow at a
 frame's last beat loses that frame without a status.
+
+Not built
+---------
+
+The speculative fast path and early header emission are not built. When they
+are, they follow these rules. A speculative frame is requested only when the
+order's throttle decision starts with nothing queued ahead, its session is
+idle, the order fits the MSS and the usable window, and the line is free, so
+that the grant is immediate. A request that cannot be granted at once is
+withdrawn, and the order goes out from its partition after its verdict,
+because a waiting frame would read a staging slot that other orders have
+reused. An early-started frame starts only at rd, with no uncommitted frame of
+its session. A rejected speculative frame ends with a poisoned FCS, consumes
+no sequence space and leaves the pending ACK in place.

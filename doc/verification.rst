@@ -127,3 +127,13 @@ Not built yet
 
 Line and branch coverage, formal proofs and runs of the harness in the team's
 simulator are not part of the suite yet.
+
+Test plan for parts not built
+-----------------------------
+
+When the speculative fast path is built, its tests add: an order for an idle
+session while another session sends a 9,000-byte segment, where the frame must
+not wait for the line and the stream must carry the order's own bytes; a
+speculative order during a burst of 32-byte orders on other sessions, with no
+MAC underrun; MSS 88 with 256-byte orders; a reject with a delayed ACK pending;
+and an RTO expiry during an unresolved speculative frame.
