@@ -169,4 +169,5 @@ suite yet, and the known-issues list in the README names it.
      - Either reset flushes both sides of both FIFOs through a synchronized,
        acknowledged handshake, and beats up to the next frame start are
        discarded.
-     - ``make test-mac``: core reset alone in mid-frame
+     - ``make test-mac``: core reset alone in mid-frame; ``make formal`` finds a
+       counterexample with resets of either side (known issue)
