@@ -103,8 +103,14 @@ def main():
         source.flush()
         shuffled = subprocess.run(["shuf", "--random-source=" + source.name], input="\n".join(pool) + "\n",
                                   capture_output=True, text=True, check=True).stdout.splitlines()
+    # Fill the table up to the count, half control and half data, after the rows it holds
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
-    next_id = len(rows) + 1
+    for row in rows:
+        want[row["kind"]] -= 1
+    want = {kind: max(0, number) for kind, number in want.items()}
+    if not any(want.values()):
+        sys.exit("draw: the table already holds the count")
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
     for entry in shuffled:
         unit, test, path, number, kind, old, new = entry.split(SEP)
         if want[kind] == 0:

@@ -101,7 +101,7 @@ the synthesis results, and `design_review.rst` the review of the plan.
 | Retransmission start after the third duplicate ACK or RTO | within 100 ns | worst 99.84 ns over six rounds (57.4 core and 39.0 MAC cycles), met | `make measure-retx` |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | worst -802 ps on the full design, missed | `make synth` |
 | Line and branch coverage | at least 90% | 99.7% of lines, 98.0% of branches, no exclusions | `make coverage` |
-| Deliberate test bugs caught | every one, at most two waived | 23 of 30, none waived | `make mutants` |
+| Deliberate test bugs caught | every one, at most two waived | 22 of 30, none waived | `make mutants` |
 
 Each figure above was measured once on seed 1. The unit testbenches print
 their own figures, for example the MAC's transmit latency of 4.7 to 5.7 MAC
@@ -140,10 +140,12 @@ run and reported as known issues, so they do not fail CI.
   were. Software must write every entry it uses before it opens a session.
 - A MAC reset cuts a frame on the line without its terminate character rather
   than ending it with a poisoned FCS.
-- Seven of the 30 deliberate test bugs survive: four reset values of pipeline
+- Eight of the 30 deliberate test bugs survive: four reset values of pipeline
   registers and one comparison that look equivalent but have no equivalence
-  proof yet, the persist timer's queued-data condition, and the IP ID sequence,
-  which the specification leaves free. `dv/mutants/open.tsv` lists them.
+  proof yet, the reset value of bk_vrx's in-message flag, the persist timer's
+  queued-data condition, and the IP ID sequence, which the specification
+  leaves free. `dv/mutants/open.tsv` lists them. One drawn row left the table
+  because its line was rewritten, and a later draw added one in its place.
 - The formal proof of the async FIFO with a reset of either side in mid-traffic
   finds a counterexample in which stale data is read after a flush, which
   points at bk_mac's flush handshake. The proof without resets and the proof
