@@ -62,7 +62,7 @@ module bk_tx (
     input  wire [2047:0] trx_rcv_nxt,
 
     // Free-running clock, low word stamps each ack field
-    input  wire [  31:0] time_clock_low
+    input wire [31:0] time_clock_low
 );
 
   `include "bk_defs.vh"
@@ -112,6 +112,7 @@ module bk_tx (
   wire [                47:0] tx_hdr_pay_lead;
   wire                        tx_hdr_ip_ok;
   wire                        tx_hdr_csum_ok;
+  wire                        tx_hdr_psum_ok;
   wire                        tx_hdr_psum_valid;
 
   bk_tx_hdr u_hdr (
@@ -146,6 +147,7 @@ module bk_tx (
       .tx_hdr_pay_lead    (tx_hdr_pay_lead),
       .tx_hdr_ip_ok       (tx_hdr_ip_ok),
       .tx_hdr_csum_ok     (tx_hdr_csum_ok),
+      .tx_hdr_psum_ok     (tx_hdr_psum_ok),
       .tx_hdr_kind        (tx_hdr_kind),
       .tx_hdr_ctrl        (tx_hdr_ctrl),
       .tx_hdr_session     (tx_hdr_session),
@@ -245,7 +247,6 @@ module bk_tx (
   wire tx_pay_end = tx_pay_poison || (tx_pay_beat == tx_pay_last_beat);
 
   // Emit from the header slot once the payload slot is empty
-  reg  tx_head_sum_in_q;
   reg  tx_head_ok;
   reg  tx_head_poison;
   always @(*) begin
@@ -255,7 +256,7 @@ module bk_tx (
       if (tx_head_abort) begin
         tx_head_ok = (tx_head_beat != 3'd0);
         tx_head_poison = 1'b1;
-      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_head_sum_in_q) begin
+      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_hdr_psum_ok) begin
         // Start a frame with payload only once its payload sum is in, so
         // that the line never waits between the header and the payload
         tx_head_ok = 1'b0;
@@ -441,17 +442,6 @@ module bk_tx (
   assign tx_rtx_row_ready = (tx_read_state == RD_ACTIVE) && !tx_row_valid;
   assign tx_hdr_psum_valid = rtx_tx_sum_valid && !tx_sum_skip && tx_head_live &&
       (tx_head_id == tx_read_id) && (tx_read_state == RD_ACTIVE);
-
-  // Note the head frame's payload sum
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_head_sum_in_q <= 1'b0;
-    end else if (tx_grant) begin
-      tx_head_sum_in_q <= 1'b0;
-    end else if (tx_hdr_psum_valid) begin
-      tx_head_sum_in_q <= 1'b1;
-    end
-  end
 
   // A cancelled read still returns its sum if it was not out yet, so drop the next sum.
   always @(posedge clk or negedge rst_n) begin

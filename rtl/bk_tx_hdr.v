@@ -36,6 +36,7 @@ module bk_tx_hdr (
     output wire [  47:0] tx_hdr_pay_lead,
     output wire          tx_hdr_ip_ok,
     output wire          tx_hdr_csum_ok,
+    output wire          tx_hdr_psum_ok,
     // frame description
     output reg  [   2:0] tx_hdr_kind,
     output reg  [   2:0] tx_hdr_ctrl,
@@ -313,6 +314,7 @@ module bk_tx_hdr (
 
   assign tx_hdr_ip_ok   = tx_hdr_is_arp || (tx_hdr_age >= 3'd3);
   assign tx_hdr_csum_ok = tx_csum_ok;
+  assign tx_hdr_psum_ok = tx_psum_ok;
 
   // Lay out the first 64 frame bytes
   reg [7:0] tx_frame_byte[0:63];
