@@ -7,14 +7,21 @@ TOP_TB       := $(BK_ROOT)/dv/tb
 TOP_CASES    := $(BK_ROOT)/dv/tests/cases
 TOP_SEED     ?= 1
 TOP_COVERAGE ?= 0
-TOP_TEST_NAMES ?= first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
+# Tests of each test file; a test joins its list once it is written
+TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
 	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
+TOP_TESTS_FAST     :=
+TOP_TESTS_RECOVERY :=
+TOP_TESTS_LINK     :=
+TOP_TESTS_SCALE    :=
+TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
 TOP_CXX      ?= g++
 
 TOP_MODEL_SOURCES := $(addprefix $(TOP_TB)/,tb_packet.cpp tb_line.cpp tb_tcp.cpp tb_peer.cpp tb_model.cpp tb_score.cpp)
-TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_main.cpp)
+TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_tests_fast.cpp \
+	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_main.cpp)
 TOP_HEADERS       := $(wildcard $(TOP_TB)/*.h)
 
 # Split the model into small functions and compile them at -O1: one huge
@@ -55,7 +62,12 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-TOP_KNOWN_FAILING ?= mss9000 measure-latency-off measure-latency-on measure-retx
+KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on measure-retx
+KNOWN_FAST     :=
+KNOWN_RECOVERY :=
+KNOWN_LINK     :=
+KNOWN_SCALE    :=
+TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
 test-top: top-selftest $(TOP_BIN)
 	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)

@@ -1,16 +1,14 @@
 // Top-level tests and measurements
-#include "tb_bench.h"
+#include "tb_tests.h"
 
 #include "Vbk_toe.h"
 
 #include <algorithm>
 #include <cmath>
 
-constexpr u64 kRatePerSecond = 1099;             // 2^-40 tokens per ns for one order per second
-constexpr u64 kRateTenMillion = 10995116277ull;   // ten million orders per second
 
 // Message lengths of profile 0, host and venue types
-static void standard_profile(u16 lengths[32]) {
+void standard_profile(u16 lengths[32]) {
     for (int i = 0; i < 32; i++) lengths[i] = 0;
     lengths[0] = 64;
     lengths[1] = 128;
@@ -28,16 +26,17 @@ static void standard_profile(u16 lengths[32]) {
     lengths[26] = 56;
 }
 
-static const u8 kOrderTypes[] = {0, 1, 2, 3, 4, 5};
+const u8 kOrderTypes[] = {0, 1, 2, 3, 4, 5};
+const size_t kOrderTypeCount = sizeof kOrderTypes;
 
-static u16 type_length(u8 type) {
+u16 type_length(u8 type) {
     u16 lengths[32];
     standard_profile(lengths);
     return lengths[type];
 }
 
 // Globals, profile 0 and users with generous buckets
-static void setup_common(Bench& bench, int sessions, int users_per_session, bool venue_buckets = true) {
+void setup_common(Bench& bench, int sessions, int users_per_session, bool venue_buckets) {
     Report::get().note("programming globals, profile 0, %d users on %d sessions", sessions * users_per_session, sessions);
     bench.program_globals();
     u16 lengths[32];
@@ -53,20 +52,20 @@ static void setup_common(Bench& bench, int sessions, int users_per_session, bool
     }
 }
 
-static u16 random_user(Bench& bench, int session, int users_per_session) {
+u16 random_user(Bench& bench, int session, int users_per_session) {
     return u16(1 + session * users_per_session + int(bench.random.below(u64(users_per_session))));
 }
 
-static void push_random_orders(Bench& bench, int count, int sessions, int users_per_session) {
+void push_random_orders(Bench& bench, int count, int sessions, int users_per_session) {
     for (int i = 0; i < count; i++) {
         int session = int(bench.random.below(u64(sessions)));
-        u8 type = kOrderTypes[bench.random.below(sizeof kOrderTypes)];
+        u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
         bench.push_order(random_user(bench, session, users_per_session), type, type_length(type));
     }
 }
 
 // Wait until every order is resolved and the line is quiet
-static bool settle(Bench& bench, double timeout_us, double quiet_us = 60) {
+bool settle(Bench& bench, double timeout_us, double quiet_us) {
     bool ok = bench.run_until([&] { return bench.ingress_idle(); }, timeout_us, "the ingress queue to drain");
     u64 quiet_since = bench.now_ps;
     size_t responses = bench.responses.size();
@@ -101,18 +100,18 @@ static bool settle(Bench& bench, double timeout_us, double quiet_us = 60) {
     return ok;
 }
 
-static u32 counter(Bench& bench, int session, int index) {
+u32 counter(Bench& bench, int session, int index) {
     return bench.read(u16(0x2000 + 64 * session + 4 * index));
 }
 
-static unsigned count_rejects(Bench& bench, int reason, int session = -1) {
+unsigned count_rejects(Bench& bench, int reason, int session) {
     unsigned count = 0;
     for (auto& order : bench.orders)
         if (order.rejects && order.reject == reason && (session < 0 || order.session == session)) count++;
     return count;
 }
 
-static std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats) {
+std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats) {
     std::vector<Beat> beats = Bench::beats_of(bytes);
     beats.resize(keep_beats);
     beats.back().last = true;
@@ -144,7 +143,7 @@ static void test_first(Bench& bench) {
     for (int i = 0; i < 80; i++) {
         u16 user = u16(1 + bench.random.below(8));
         if (user == 5) user = 6;
-        u8 type = kOrderTypes[bench.random.below(sizeof kOrderTypes)];
+        u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
         bench.push_order(user, type, type_length(type));
         if (i % 20 == 19) bench.push_flush(0);
     }
@@ -675,7 +674,7 @@ static void test_mss(Bench& bench, u32 mss) {
     if (!bench.open_session(0, settings)) return;
     Report::get().note("orders of 32 to 256 bytes at MSS %u", mss);
     for (int i = 0; i < 400; i++) {
-        u8 type = i % 3 == 0 ? 2 : kOrderTypes[bench.random.below(sizeof kOrderTypes)];
+        u8 type = i % 3 == 0 ? 2 : kOrderTypes[bench.random.below(kOrderTypeCount)];
         bench.push_order(random_user(bench, 0, 4), type, type_length(type));
     }
     if (mss > 1460) {
@@ -1124,8 +1123,9 @@ static void harness_loopback(Bench& bench) {
     bench.on_engine_frame = nullptr;
 }
 
+// Tests of this file, then those of the other test files
 const std::vector<TestEntry>& test_list() {
-    static const std::vector<TestEntry> tests = {
+    static std::vector<TestEntry> tests = {
         {"first", test_first},
         {"registers", test_registers},
         {"resets", test_resets},
@@ -1143,5 +1143,11 @@ const std::vector<TestEntry>& test_list() {
         {"measure-bucket", measure_bucket},
         {"harness-loopback", harness_loopback},
     };
+    static bool joined = false;
+    if (!joined) {
+        for (auto* more : {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests})
+            for (auto& entry : (*more)()) tests.push_back(entry);
+        joined = true;
+    }
     return tests;
 }
