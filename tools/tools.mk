@@ -2,6 +2,7 @@
 
 GATESYN ?= gatesyn
 POPPY ?= poppy
+EQCHECK ?= eqcheck
 
 # Elaboration check: no latch, loop, undriven or multiply driven net. The RAM
 # wrappers are black boxes read without SYNTHESIS, because their macro tiling
@@ -24,7 +25,7 @@ SYNTH_THREADS ?= 2
 SYNTH_INPUTS := $(wildcard $(BK_ROOT)/rtl/*.v $(RTL_INCLUDE)/*.vh) $(SYNTH_SDC) $(BK_ROOT)/tools/synth.tcl
 SYNTH_HEAD := block       cells     regs macros         area   clk_all   clk_reg    clk_in   clk_out  mclk_all  mclk_reg   mclk_in  mclk_out
 
-.PHONY: synth synth-units
+.PHONY: synth synth-units synth-paths
 
 # Run one synthesis and show its notes on the clock
 define synth_run
@@ -62,5 +63,16 @@ synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summa
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/ports.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/ports/summary.txt) | tee -a $(SYNTH_DIR)/units/ports.txt
 
+# Every failing endpoint of the full design, grouped by start and end unit
+SYNTH_PATH_COUNT ?= 100000
+
+synth-paths: $(SYNTH_DIR)/$(TOP)/summary.txt
+	@echo "synth-paths: failing endpoints of $(TOP) by unit"
+	cd $(SYNTH_DIR) && FLOW_HOME=$(FLOW_HOME) $(GATESYN) $(BK_ROOT)/tools/paths.tcl $(SYNTH_DIR)/$(TOP)/$(TOP).v $(TOP) \
+	  $(SYNTH_SDC) $(SYNTH_DIR)/$(TOP)/paths $(SYNTH_PATH_COUNT) > $(SYNTH_DIR)/$(TOP)/paths.log 2>&1 \
+	  || { tail -20 $(SYNTH_DIR)/$(TOP)/paths.log; exit 1; }
+	@cat $(SYNTH_DIR)/$(TOP)/paths/groups.txt
+
 -include $(BK_ROOT)/tools/formal_sim.mk
 -include $(BK_ROOT)/tools/sim.mk
+-include $(BK_ROOT)/tools/equiv.mk
