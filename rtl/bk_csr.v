@@ -574,15 +574,43 @@ module bk_csr (
   wire        csr_open_cmd = csr_wr_do && csr_wr_in_session && (csr_wr_ses_reg == BK_SES_CMD) &&
                          (csr_wd[2:0] == BK_CMD_OPEN) && csr_wr_session_closed;
 
+  // Register the counter events where they enter, so that the wires from
+  // the other units end at a flop and not at the session select below.
+  reg [ 4:0] csr_cnt_valid_q;
+  reg [29:0] csr_cnt_session_q;
+  reg [19:0] csr_cnt_id_q;
+  reg [69:0] csr_cnt_amount_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cnt_valid_q   <= 5'd0;
+      csr_cnt_session_q <= 30'd0;
+      csr_cnt_id_q      <= 20'd0;
+      csr_cnt_amount_q  <= 70'd0;
+    end else begin
+      csr_cnt_valid_q   <= {vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid};
+      csr_cnt_session_q <= {vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session};
+      csr_cnt_id_q      <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
+      csr_cnt_amount_q  <= {vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount};
+    end
+  end
+
+  wire        csr_sch_cnt_valid = csr_cnt_valid_q[1];
+  wire [ 5:0] csr_sch_cnt_session = csr_cnt_session_q[11:6];
+  wire [ 3:0] csr_sch_cnt_id = csr_cnt_id_q[7:4];
+  wire [13:0] csr_sch_cnt_amount = csr_cnt_amount_q[27:14];
+  wire        csr_trx_cnt_valid = csr_cnt_valid_q[3];
+  wire [ 5:0] csr_trx_cnt_session = csr_cnt_session_q[23:18];
+  wire [ 3:0] csr_trx_cnt_id = csr_cnt_id_q[15:12];
+  wire [13:0] csr_trx_cnt_amount = csr_cnt_amount_q[55:42];
+
   bk_csr_counters u_counters (
       .clk(clk),
       .rst_n(rst_n),
-      .src_valid({vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid}),
-      .src_session({
-        vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session
-      }),
-      .src_id({vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id}),
-      .src_amount({vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount}),
+      .src_valid(csr_cnt_valid_q),
+      .src_session(csr_cnt_session_q),
+      .src_id(csr_cnt_id_q),
+      .src_amount(csr_cnt_amount_q),
       .clear_valid(csr_open_cmd),
       .clear_session(csr_wr_session),
       .rd_req(csr_cnt_rd_req),
@@ -608,11 +636,13 @@ module bk_csr (
         csr_tx_bytes_q[csr_wr_session] <= 32'd0;
         csr_rx_bytes_q[csr_wr_session] <= 32'd0;
       end
-      if (sch_cnt_valid && (sch_cnt_id == BK_CNT_TX_SEGMENTS)) begin
-        csr_tx_bytes_q[sch_cnt_session] <= csr_tx_bytes_q[sch_cnt_session] + {18'd0, sch_cnt_amount};
+      if (csr_sch_cnt_valid && (csr_sch_cnt_id == BK_CNT_TX_SEGMENTS)) begin
+        csr_tx_bytes_q[csr_sch_cnt_session] <= csr_tx_bytes_q[csr_sch_cnt_session] +
+            {18'd0, csr_sch_cnt_amount};
       end
-      if (trx_cnt_valid && (trx_cnt_id == BK_CNT_RX_SEGMENTS)) begin
-        csr_rx_bytes_q[trx_cnt_session] <= csr_rx_bytes_q[trx_cnt_session] + {18'd0, trx_cnt_amount};
+      if (csr_trx_cnt_valid && (csr_trx_cnt_id == BK_CNT_RX_SEGMENTS)) begin
+        csr_rx_bytes_q[csr_trx_cnt_session] <= csr_rx_bytes_q[csr_trx_cnt_session] +
+            {18'd0, csr_trx_cnt_amount};
       end
     end
   end
