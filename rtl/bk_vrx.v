@@ -781,7 +781,10 @@ module bk_vrx (
 
   reg in_venue_q;
   reg [1:0] arb_next_q;
-  wire out_load = !m_rsp_tvalid || m_rsp_tready;
+  reg rsp_skid_valid_q;
+  // The arbiter fills the output register, or the skid register while the
+  // output is held, so that m_rsp_tready drives only the output load select.
+  wire out_load = !rsp_skid_valid_q;
   wire venue_ok = head_valid_q && (in_venue_q || (msgs_ready_q != 0));
 
   // Round robin from arb_next_q over venue, reject, event
@@ -819,6 +822,57 @@ module bk_vrx (
   assign rej_take  = out_fire && (arb_pick == VRX_SRC_REJECT);
   assign evt_take  = out_fire && (arb_pick == VRX_SRC_EVENT);
 
+  // Select the beat of the source picked
+  reg [BK_STREAM_W-1:0] arb_tdata;
+  reg [BK_STREAM_KEEP_W-1:0] arb_tkeep;
+  reg arb_tlast;
+  reg [1:0] arb_tuser;
+  reg [13:0] arb_tdest;
+
+  always @(*) begin
+    arb_tdata = rej_data_q;
+    arb_tkeep = {BK_STREAM_KEEP_W{1'b1}};
+    arb_tlast = 1'b1;
+    arb_tuser = rej_kind_q;
+    arb_tdest = rej_dest_q;
+    if (arb_pick == VRX_SRC_VENUE) begin
+      arb_tdata = beat_rd_data[VRX_BEAT_DATA_LSB+:BK_STREAM_W];
+      arb_tkeep = beat_rd_data[VRX_BEAT_KEEP_LSB+:BK_STREAM_KEEP_W];
+      arb_tlast = head_last;
+      arb_tuser = beat_rd_data[VRX_BEAT_USER_LSB+:2];
+      arb_tdest = beat_rd_data[VRX_BEAT_DEST_LSB+:14];
+    end else if (arb_pick == VRX_SRC_EVENT) begin
+      arb_tdata = evt_data_q;
+      arb_tuser = BK_OUT_EVENT;
+      arb_tdest = evt_dest_q;
+    end
+  end
+
+  // Track the message in progress and the next source
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_venue_q   <= 1'b0;
+      arb_next_q   <= VRX_SRC_VENUE;
+    end else if (head_take) begin
+      in_venue_q  <= !head_last;
+      if (head_last) begin
+        arb_next_q <= VRX_SRC_REJECT;
+      end
+    end else if (rej_take) begin
+      arb_next_q <= VRX_SRC_EVENT;
+    end else if (evt_take) begin
+      arb_next_q <= VRX_SRC_VENUE;
+    end
+  end
+
+  // Output and skid registers
+  reg [BK_STREAM_W-1:0] rsp_skid_tdata_q;
+  reg [BK_STREAM_KEEP_W-1:0] rsp_skid_tkeep_q;
+  reg rsp_skid_tlast_q;
+  reg [1:0] rsp_skid_tuser_q;
+  reg [13:0] rsp_skid_tdest_q;
+  wire rsp_move = !m_rsp_tvalid || m_rsp_tready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_rsp_tvalid <= 1'b0;
@@ -827,35 +881,36 @@ module bk_vrx (
       m_rsp_tlast  <= 1'b0;
       m_rsp_tuser  <= 2'd0;
       m_rsp_tdest  <= 14'd0;
-      in_venue_q   <= 1'b0;
-      arb_next_q   <= VRX_SRC_VENUE;
-    end else if (out_load) begin
-      m_rsp_tvalid <= arb_any;
-      if (head_take) begin
-        m_rsp_tdata <= beat_rd_data[VRX_BEAT_DATA_LSB+:BK_STREAM_W];
-        m_rsp_tkeep <= beat_rd_data[VRX_BEAT_KEEP_LSB+:BK_STREAM_KEEP_W];
-        m_rsp_tlast <= head_last;
-        m_rsp_tuser <= beat_rd_data[VRX_BEAT_USER_LSB+:2];
-        m_rsp_tdest <= beat_rd_data[VRX_BEAT_DEST_LSB+:14];
-        in_venue_q  <= !head_last;
-        if (head_last) begin
-          arb_next_q <= VRX_SRC_REJECT;
-        end
-      end else if (rej_take) begin
-        m_rsp_tdata <= rej_data_q;
-        m_rsp_tkeep <= {BK_STREAM_KEEP_W{1'b1}};
-        m_rsp_tlast <= 1'b1;
-        m_rsp_tuser <= rej_kind_q;
-        m_rsp_tdest <= rej_dest_q;
-        arb_next_q  <= VRX_SRC_EVENT;
-      end else if (evt_take) begin
-        m_rsp_tdata <= evt_data_q;
-        m_rsp_tkeep <= {BK_STREAM_KEEP_W{1'b1}};
-        m_rsp_tlast <= 1'b1;
-        m_rsp_tuser <= BK_OUT_EVENT;
-        m_rsp_tdest <= evt_dest_q;
-        arb_next_q  <= VRX_SRC_VENUE;
+      rsp_skid_valid_q <= 1'b0;
+      rsp_skid_tdata_q <= {BK_STREAM_W{1'b0}};
+      rsp_skid_tkeep_q <= {BK_STREAM_KEEP_W{1'b0}};
+      rsp_skid_tlast_q <= 1'b0;
+      rsp_skid_tuser_q <= 2'd0;
+      rsp_skid_tdest_q <= 14'd0;
+    end else if (rsp_move && rsp_skid_valid_q) begin
+      m_rsp_tvalid <= 1'b1;
+      m_rsp_tdata  <= rsp_skid_tdata_q;
+      m_rsp_tkeep  <= rsp_skid_tkeep_q;
+      m_rsp_tlast  <= rsp_skid_tlast_q;
+      m_rsp_tuser  <= rsp_skid_tuser_q;
+      m_rsp_tdest  <= rsp_skid_tdest_q;
+      rsp_skid_valid_q <= 1'b0;
+    end else if (rsp_move) begin
+      m_rsp_tvalid <= out_fire;
+      if (out_fire) begin
+        m_rsp_tdata <= arb_tdata;
+        m_rsp_tkeep <= arb_tkeep;
+        m_rsp_tlast <= arb_tlast;
+        m_rsp_tuser <= arb_tuser;
+        m_rsp_tdest <= arb_tdest;
       end
+    end else if (out_fire) begin
+      rsp_skid_valid_q <= 1'b1;
+      rsp_skid_tdata_q <= arb_tdata;
+      rsp_skid_tkeep_q <= arb_tkeep;
+      rsp_skid_tlast_q <= arb_tlast;
+      rsp_skid_tuser_q <= arb_tuser;
+      rsp_skid_tdest_q <= arb_tdest;
     end
   end
 

@@ -125,10 +125,11 @@ module bk_vrx_sva (
     end
   end
 
+  // Buffer, spare, skid and output register hold at most four
   a_reject_once :
-  assert property (@(posedge clk) disable iff (!rst_n) rej_open_q >= 0 && rej_open_q <= 3);
+  assert property (@(posedge clk) disable iff (!rst_n) rej_open_q >= 0 && rej_open_q <= 4);
   a_event_once :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_open_q >= 0 && evt_open_q <= 3);
+  assert property (@(posedge clk) disable iff (!rst_n) evt_open_q >= 0 && evt_open_q <= 4);
 
   // FIFOs stay within their depth
   a_skid_depth :
