@@ -700,6 +700,32 @@ module tb_vrx;
 
     check(cnt_messages >= delivered, "RX_MESSAGES counted for every message");
     $display("vrx: %0d venue messages delivered", delivered);
+
+    // Engine messages first after a reset, with no venue data behind them.
+    // No message is open after a reset, so the arbiter must not wait for a
+    // venue message's last beat before it sends a reject or an event.
+    $display("vrx: reject and event first after a reset");
+    traffic_on = 0;
+    rst_n = 0;
+    reset_models();
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    traffic_on = 1;
+    ready_mode = 0;
+    send_reject();
+    send_event();
+    begin
+      int waited;
+      waited = 0;
+      while ((rej_q.size() != 0 || evt_q.size() != 0) && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(rej_q.size() == 0 && evt_q.size() == 0,
+            $sformatf("reject and event out within 100 cycles of the reset, %0d cycles waited", waited));
+      $display("vrx: reject and event out %0d cycles after they were taken", waited);
+    end
+
     $display("vrx: %0d passed, %0d failed", passed, failed);
     running = 1'b0;
   end
