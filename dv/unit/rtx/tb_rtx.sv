@@ -1086,6 +1086,35 @@ module tb_rtx;
     close_session(s);
   endtask
 
+  // Zero window with nothing queued: neither a persist timer nor a probe.
+  // The ISS keeps twice the written end below 2^31, so that a queued-data
+  // test that adds instead of subtracting would see data queued here.
+  task automatic test_persist_idle();
+    int s = 13;
+    longint unsigned now;
+    $display("rtx: zero window with nothing queued");
+    time_step  = 0;
+    min_rto[s] = 10_000;
+    max_rto[s] = 1_000_000_000;
+    snd_wnd[s] = 65535;
+    open_session(s, 23, 1, 32'h1000_0000);
+    write_bytes(s, 104);
+    now = time_clock_ns + 10;
+    set_time(now);
+    commit_new(s, 104);
+    wait_cycles(8);
+    snd_wnd[s] = 0;
+    set_time(now + 10_000);
+    ack_to(s, 104);
+    wait_cycles(20);
+    check(dut.u_tmr.rtx_mode_q[s] != 2'd2, "no persist timer with nothing queued");
+    set_time(now + 10_000 + 4_000_000);
+    wait_cycles(40);
+    check(rtx_sch_probe[s] == 1'b0, "no probe with nothing queued");
+    snd_wnd[s] = 65535;
+    close_session(s);
+  endtask
+
   // An ACK of everything around the expiry: applied first, no rewind after it
   task automatic test_ack_at_rewind();
     int s = 12;
@@ -1152,6 +1181,7 @@ module tb_rtx;
     test_full_buffer();
     test_rto();
     test_persist();
+    test_persist_idle();
     test_ack_at_rewind();
     $display("rtx: %0d sums, %0d rows checked, %0d cancels", sums_checked, rows_checked, cancels);
     if (tb_rtx_errors() != 0) $display("rtx: %0d checker assertions failed", tb_rtx_errors());
