@@ -30,6 +30,8 @@ def main():
     parser.add_argument("--open", required=True, help="survivors still waiting for a test or a proof")
     parser.add_argument("--build", required=True)
     parser.add_argument("--units", required=True, help="space-separated units whose rows run")
+    parser.add_argument("--ids", default="", help="space-separated row ids; all rows of the units if empty")
+    parser.add_argument("--proofs", help="rows proved equivalent instead of tested, with the module to prove")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
@@ -37,8 +39,14 @@ def main():
     root = pathlib.Path(".").resolve()
     build = pathlib.Path(args.build).resolve()
     units = set(args.units.split())
+    ids = set(args.ids.split())
     with open(args.table) as handle:
-        rows = [row for row in csv.DictReader(handle, delimiter="\t") if row["unit"] in units]
+        rows = [row for row in csv.DictReader(handle, delimiter="\t")
+                if row["unit"] in units and (not ids or row["id"] in ids)]
+    proofs = {}
+    if args.proofs:
+        with open(args.proofs) as handle:
+            proofs = {row["id"]: row["module"] for row in csv.DictReader(handle, delimiter="\t")}
     with open(args.waivers) as handle:
         waived = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
     with open(args.open) as handle:
@@ -67,6 +75,22 @@ def main():
         lines[number - 1] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
+        # Prove a row of the proof table equivalent instead of testing it
+        if row["id"] in proofs:
+            module = proofs[row["id"]]
+            print(f"mutant {row['id']}: {row['file']}:{number} proved at {module}", flush=True)
+            try:
+                run = subprocess.run(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}",
+                                      f"EQUIV_TOP={module}", f"EQUIV_CANDIDATE={copy / 'tree' / 'rtl'}",
+                                      f"EQUIV_DIR={copy / 'equiv'}"],
+                                     capture_output=True, text=True, timeout=args.timeout)
+                (copy / "equiv.log").write_text(run.stdout + run.stderr)
+                status = "proved" if run.returncode == 0 else "unproved"
+            except subprocess.TimeoutExpired:
+                status = "timeout"
+            print(f"mutant {row['id']}: {status}", flush=True)
+            return status
+
         # Run the row's test on the copy
         print(f"mutant {row['id']}: {row['file']}:{number} under {row['test']}", flush=True)
         try:
@@ -92,12 +116,13 @@ def main():
         for row, status in results:
             handle.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\n")
     counts = {name: sum(1 for _, status in results if status == name)
-              for name in ("killed", "survived", "open", "waived", "no-build", "line-gone", "timeout")}
+              for name in ("killed", "proved", "survived", "unproved", "open", "waived", "no-build", "line-gone",
+                           "timeout")}
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items()))
     for row, status in results:
         if status == "open":
             print(f"mutants: {row['id']} survives, a known issue: {still_open[row['id']]}")
-    if counts["survived"] or counts["timeout"] or counts["no-build"] or counts["line-gone"] or len(waived) > 2:
+    if counts["survived"] or counts["unproved"] or counts["timeout"] or counts["no-build"] or counts["line-gone"] or len(waived) > 2:
         sys.exit(1)
 
 
