@@ -36,7 +36,7 @@ endif
 
 TOP_RUN = $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) --seed $(TOP_SEED) --out $(TOP_DIR)
 
-.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket top-clean
+.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket test-csr top-clean
 
 # Design with its bound checkers and the harness
 $(TOP_BIN): $(TOP_BENCH_SOURCES) $(TOP_HEADERS) $(wildcard $(BK_ROOT)/rtl/*.v) $(wildcard $(BK_ROOT)/rtl/*.f) \
@@ -83,6 +83,10 @@ measure-retx: $(TOP_BIN)
 
 measure-bucket: $(TOP_BIN)
 	$(TOP_RUN) measure-bucket
+
+# The register block has no unit testbench, so its mutants run these top-level tests
+test-csr: $(TOP_BIN)
+	$(TOP_RUN) registers resets
 
 top-clean:
 	rm -rf $(TOP_DIR)
