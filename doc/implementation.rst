@@ -109,6 +109,8 @@ Target              What it does
 =================== ============================================================
 make synth          synthesizes ``bk_toe`` into ``build/syn/bk_toe``
 make synth-units    synthesizes each unit twice into ``build/syn/units``
+make synth-paths    times the netlist of ``make synth`` again and groups every
+                    failing endpoint by clock, kind, start unit and end unit
 =================== ============================================================
 
 The ``ports`` run of a unit times its ports at the budget above. The ``core``
@@ -125,34 +127,155 @@ builds, is listed beside them.
 Results
 -------
 
-The figures in this section were measured before the RTL of bk_rtx, bk_sch,
-bk_con, bk_rxp, bk_trx and bk_vrx was re-timed. After it, ``make synth-units``
-gave these slacks between registers, in ps: bk_rtx -96.3, bk_sch +46.0,
-bk_con -2.5, bk_rxp -44.6, bk_trx -33.0 and bk_vrx +49.4. The full design was
-not synthesized again.
+The slacks below are those of the synthesized netlist under ideal clocks with
+wires estimated by fan-out. The estimate column is the slack of ``clk`` by the
+layout estimate of the synthesis tool. Area is in um2 and includes the macros.
+A ``none`` means that no path of that kind is timed, and ``-`` that the block
+has no such clock. Each figure names the RTL it was measured on.
 
-The tables give the worst setup slack in ps for all paths of a clock, for
-paths between registers and macros (reg), from input ports (in) and to output
-ports (out), then the slack of ``clk`` by the layout estimate of the synthesis
-tool. A
-``none`` means that no path of that kind is timed, and ``-`` that the block
-has no such clock. Area is in um2 and includes the macros.
+Full design
+~~~~~~~~~~~
 
-Full-size top (``make synth``, ports timed):
+``make synth`` on the whole of ``bk_toe``, ports timed:
 
-====== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
-Block  Cells  Flops  Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg Estimate
-====== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
-bk_toe 824686 191889 302    384964.1 -802.2 -802.2  -421.0 204.8   -44.3   -44.3       -737
-====== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
+======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
+RTL                      Cells  Flops  Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg Estimate
+======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
+Before the re-timing     824686 191889 302    384964.1 -802.2 -802.2  -421.0 204.8   -44.3   -44.3       -737
+After the re-timing      829785 193124 302    385971.6 -814.8 -814.8  -487.1 252.7   96.9    96.9        -789
+======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
-The top misses ``clk`` by far, so synthesis aims the whole clock lower and
-many paths miss by up to the worst. Its ten worst paths end at
-``u_sch.sch_tx_seq`` (from ``u_con.u_ctrl_fifo.rd_q``, ``u_sch.sch_frames_q``
-and ``u_sch.g_win[*].u_win.sch_win_resend_len_s4``) and at
-``u_rtx.rtx_free_below_f3`` (from ``u_rtx.rtx_free_ses_f2``).
+The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
+bk_rxp, bk_trx and bk_vrx and the top-level test split (commit ``e1a5d53``),
+before the counter input registers of bk_csr and the output skid register of
+bk_vrx. On it, ``mac_clk`` meets with 96.9 ps to spare at every path group
+(1,192.3 ps from its inputs and 1,114.1 ps to its outputs), so the MAC and its
+FCS need no change. ``clk`` misses by 814.8 ps between registers and by
+487.1 ps from the inputs.
 
-Logic between registers alone (``core`` runs of ``make synth-units``):
+Because the worst path is far out of reach, synthesis aims the whole clock at
+about 1,976 ps instead of 1,739 ps. Paths that miss by less than about 240 ps
+may therefore meet once the worst paths are fixed, while those that miss by
+more are too long in the RTL.
+
+Worst paths by unit
+~~~~~~~~~~~~~~~~~~~
+
+``make synth-paths`` on the same netlist lists every failing endpoint and
+keeps the worst of each group. On the design after the re-timing it found
+these groups of ``clk`` (``mac_clk`` has none). The listing was cut at 20,000
+endpoints, so the counts of the larger groups are lower bounds.
+
+====== ========== ========== ========= ====== =============================================================
+Kind   Start      End        Endpoints Slack  Worst path (start, end)
+====== ========== ========== ========= ====== =============================================================
+reg    bk_con     bk_con     334       -814.8 ``u_timer.arm2_ka_q``, ``u_timer.arm3_dur_q[46]``
+reg    bk_rtx     bk_rtx     11900     -704.2 ``u_tmr.rtx_smp_above_p4[32]``, ``u_tmr.rtx_smp_var_p5[31]``
+reg    bk_sch     bk_sch     1341      -675.9 ``sch_stale_q[51][0]``, ``sch_tx_seq[18]``
+reg    bk_trx     bk_trx     340       -592.1 ``trx_seg_seq_q[0]``, ``u_seg.trx_seq_wl1_s3[30]``
+reg    bk_thr     bk_thr     136       -568.9 ``thr_op_p[5][0]``, ``u_mul.thr_pp11_m1[32]``
+reg    bk_csr     timebase   23        -516.9 ``csr_time_inc_frac_q[0]``, ``u_base.tb_frac_q[31]``
+reg    bk_ing     bk_bat     2424      -495.6 ``u_drain.ing_rtx_wr_session[3]``, ``bat_dl_e1[22]``
+in     port       bk_vrx     133       -487.1 ``m_rsp_tready``, ``rej_spare_kind_q[0]``
+reg    timebase   bk_rtx     7         -482.3 ``u_clock.tb_high_q[0]``, ``u_tmr.rtx_smp_high_p2[31]``
+reg    bk_bat     bk_sch     290       -481.5 ``bat_sch_session[3]``, ``g_win[8].u_win.sch_sent_end_s1[1]``
+reg    bk_csr     bk_csr     67        -475.2 counter RAM ``read_row_q[1]``, ``cnt_last_wr_data_q[31]``
+reg    bk_con     bk_sch     9         -467.2 ``ctrl_out_q[151]``, ``sch_ctrl_seq_q[31]``
+reg    bk_ing     bk_ing     603       -454.0 ``ing_ses_s[3][2]``, ``ing_resv_q[59][19]``
+reg    bk_rxp     bk_rxp     73        -416.2 ``rxp_cks_first_s4``, ``rxp_tcp_acc_q[31]``
+reg    bk_csr     bk_con     18        -394.6 ``csr_iss_key_q[3][23]``, ``u_hash.x_q[4][31]``
+reg    bk_bat     bk_bat     32        -386.0 ``bat_pend_q[0]``, ``bat_sch_closed_seq[26]``
+reg    bk_sch     bk_csr     639       -366.5 ``sch_cnt_session[1]``, ``csr_tx_bytes_q[33][31]``
+reg    bk_trx     bk_csr     1021      -362.3 ``trx_cnt_session[0]``, ``csr_rx_bytes_q[14][31]``
+in     port       bk_ing     130       -277.4 ``s_ord_tvalid``, ``ing_rdy_q``
+reg    bk_vrx     bk_vrx     477       -265.6 ``ctx_hc_q[0]``, ``ses_fill_q[51][5]``
+reg    bk_tx      bk_tx      3         -248.3 ``u_hdr.tx_psum_ok``, ``u_hdr.tx_tcp_csum[15]``
+====== ========== ========== ========= ====== =============================================================
+
+The paths fall into four kinds. Long carry chains in one cycle (the keepalive
+subtract of bk_con, the RTTVAR update of bk_rtx, the time base add) need a
+second stage or a split add. A select among 64 sessions followed by arithmetic
+in the same cycle (bk_sch, the bk_rtx timer scan, bk_ing and the bk_csr byte
+counters) needs the session picked one cycle ahead or a registered lookup.
+Inputs from another unit that enter such a select (bk_ing to bk_bat, bk_bat to
+bk_sch, bk_con to bk_sch) need a register at the receiving unit. Ready paths
+from the top-level ports (``m_rsp_tready``, ``s_ord_tvalid``) need a skid
+register, so that the port drives only a load select.
+
+The bk_csr and bk_vrx paths are fixed in the RTL. bk_csr registers the five
+counter event inputs before the counter FIFOs and the byte counters, so the
+wires from bk_sch and bk_trx end at a flop. Counters therefore move one cycle
+later. bk_vrx has a skid register behind its response output, so that
+``m_rsp_tready`` selects only what the output register loads. Neither adds a
+cycle to a path of the cycle tables. The path from the bk_csr time increment
+into the time base is a 32-bit add that meets in the unit runs and misses here
+only under the lowered aim.
+
+State per session
+~~~~~~~~~~~~~~~~~
+
+Of the 193,124 flops of the design after the re-timing, about 149,000 hold
+state of the 64 sessions. The counts below are the flops of the netlist of
+``make synth`` whose names carry an index that runs over all 64 sessions.
+
+====== ======== =========== =========================================================
+Unit   Flops    Per session Largest arrays
+====== ======== =========== =========================================================
+bk_sch 37268    36736       ``g_win`` (28,928), ``sch_closed_q``, ``sch_rd_q``, ``sch_max_q``
+bk_rtx 33886    27136       ``rtx_timed_at_q``, ``rtx_start_q`` (4,096 each), ``rtx_lap_q``, ``rtx_srtt_q``
+bk_csr 32704    27136       session registers, 2,048 each (``REMOTE_IP``, ``PORTS``, ``NEXTHOP``, ``RCV_WND``)
+bk_trx 25521    22848       ``trx_rcv_nxt_q``, ``trx_snd_una_q``, ``trx_cwnd_q``, ``trx_ssthresh_q``
+bk_con 14651    11008       ``nexthop_q``, ``deadline_q`` (3,072 each), ``iss_q``, ``mss_q``
+bk_thr 14772    11008       ``thr_vb_last_q`` (4,096), ``thr_vb_tokens_q`` (3,584), ``thr_vb_rate_q``
+bk_bat 7802     7680        ``bat_closed_q``, ``bat_end_q``, ``bat_dl_q``, ``bat_orders_q``
+bk_ing 10764    4160        ``ing_free_q``, ``ing_resv_q`` (1,280 each), ``ing_woff_q``
+bk_vrx 5478     576         ``ses_fill_q`` (512), ``ses_bad_q``
+====== ======== =========== =========================================================
+
+An array can move to a RAM only where one session is read at a time. The
+others are read for all sessions in the same cycle, and a RAM would need a
+scan that visits the sessions in turn.
+
+====== ================================== ===================================================
+Unit   Arrays                             Read pattern and cost in a RAM
+====== ================================== ===================================================
+bk_csr session registers                  Read by the register port one at a time, but every
+                                          unit reads them as parallel ``cfg_ses_*`` buses. A
+                                          RAM needs each reader to look its session up a
+                                          cycle ahead, one cycle on each such path.
+bk_thr venue buckets (``thr_vb_*``)       One session per order. A registered lookup adds
+                                          one cycle to the throttle, which is on the order
+                                          path.
+bk_rtx timer arrays                       Scanned a group of sessions per cycle. A RAM read
+                                          one group a cycle adds one cycle to an RTO expiry,
+                                          which the retransmission start has no margin for
+                                          (99.84 ns measured against 100 ns).
+bk_con ``nexthop_q``, ``iss_q``, ``mss_q`` One session per control frame. A RAM adds one
+                                          cycle to control frames, which have no latency
+                                          target.
+bk_ing ``ing_resv_q``, ``ing_free_q``     One session per message in stage 1. A RAM read
+                                          from the stage-0 session adds no cycle.
+bk_sch ``g_win``, ``sch_*_q``             Every session each cycle for the round robin.
+                                          These stay in flops.
+bk_trx ``trx_cwnd_q``, ``trx_snd_*_q``    One session per segment inside bk_trx, but
+                                          exported to bk_sch and bk_rtx for all sessions.
+                                          These stay in flops.
+====== ================================== ===================================================
+
+These costs are read from the RTL. None of the moves was made or synthesized.
+
+Units alone
+~~~~~~~~~~~
+
+The unit tables below were measured before the re-timing of bk_rtx, bk_sch,
+bk_con, bk_rxp, bk_trx and bk_vrx. After it, ``make synth-units`` gave these
+slacks between registers, in ps: bk_rtx -96.3, bk_sch +46.0, bk_con -2.5,
+bk_rxp -44.6, bk_trx -33.0 and bk_vrx +49.4. On the design after the
+re-timing, the ``core`` run of bk_csr meets with 42.1 ps to spare (127,629
+cells, 33,133 flops), its worst path running from ``cnt_fifo_rd_q`` to the
+counter RAM read address.
+
+Logic between registers alone (``core`` runs of ``make synth-units``, before the re-timing):
 
 ====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
 Block  Cells  Flops Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg Estimate
@@ -171,7 +294,7 @@ bk_con 65596  14471 0      10388.7  -33.1  -33.1   none   none    -       -     
 bk_csr 127586 33132 8      23172.9  -38.3  -38.3   none   none    -       -           +17
 ====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
-Ports timed at the budget of the constraints (``ports`` runs):
+Ports timed at the budget of the constraints (``ports`` runs, before the re-timing):
 
 ====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
 Block  Cells  Flops Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg Estimate
