@@ -98,6 +98,8 @@ Each counting unit has one event port: ``<u>_cnt_valid``, ``<u>_cnt_session``
 counter ``id`` of the session, except that ``TX_SEGMENTS`` and ``RX_SEGMENTS``
 add one to the segment counter and the amount to the matching byte counter.
 Global errors are one-cycle pulses ``<u>_err_<name>`` counted by bk_csr.
+bk_csr registers each event port where it enters, one cycle ahead of its
+counter FIFOs and byte counters.
 
 Order path
 ----------
@@ -498,7 +500,9 @@ session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
 up after 1 + the configured retries. Admissions stop whenever a session leaves
 ESTABLISHED. bk_vrx keeps each session's partial message in a 512 x 256
 one-port RAM, loaded and written back when the session changes, which costs up
-to 16 cycles per switch.
+to 16 cycles per switch. Its response output has a skid register behind the
+output register, so the arbiter never waits for ``m_rsp_tready``. Without
+backpressure a beat leaves in the same cycle as before.
 
 bk_mac
 ~~~~~~
