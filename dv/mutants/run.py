@@ -12,12 +12,16 @@ import sys
 
 SUMMARY_FAILED = re.compile(r"^\w[\w-]*: \d+ passed, [1-9]\d* failed", re.MULTILINE)
 RUNTIME_FAILURE = re.compile(r"Assertion failed|%Fatal|watchdog", re.IGNORECASE)
+# The top-level build prints a failing tally of its own when the design does not compile
+BUILD_FAILURE = re.compile(r"%Error: Exiting due to|^\S+\.(?:cpp|h):\d+:\d+: error:", re.MULTILINE)
 
 
 def classify(returncode, output):
     """Return killed, survived or no-build for one test run."""
     if returncode == 0:
         return "survived"
+    if BUILD_FAILURE.search(output):
+        return "no-build"
     if SUMMARY_FAILED.search(output) or RUNTIME_FAILURE.search(output):
         return "killed"
     return "no-build"
