@@ -47,7 +47,7 @@ model:
 	$(MAKE) -C $(BK_ROOT)/dv/model BUILD=$(BUILD)/model
 
 # Deliberate test bugs, each on a copy of the tree, for the units whose tests pass
-MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx
+MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx csr
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 3 > 0 ? $(JOBS) / 3 : 1 )))
 
 mutants:

@@ -111,22 +111,86 @@ Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
 
+Coverage
+--------
+
+``make coverage`` runs the unit testbenches and seven top-level tests with
+line and branch coverage, merges the data and fails below 90 percent of
+either. It also lists every cover statement of ``dv/sva`` with its hits, and
+fails when a cover statement is compiled into no run.
+
+The range ends of the specification are cover points of
+``dv/sva/bk_toe_cover_sva.sv``, bound to the top:
+
+================ ===============================================================
+Cover point      Event
+================ ===============================================================
+c_mss_88         a data segment of 88 bytes on a session whose MSS is 88
+c_mss_9000       a data segment of 9,000 bytes on a session whose MSS is 9,000
+c_cutoff_0       an order batched on a session with a cutoff of 0
+c_cutoff_1ms     an order batched on a session with a cutoff of 1,000,000 ns
+c_wscale_0       a session opened with a receive window scale of 0
+c_wscale_14      a session opened with a receive window scale of 14
+c_min_rto_10us   a session opened with an RTO floor of 10,000 ns
+c_min_rto_1s     a session opened with an RTO floor of 1,000,000,000 ns
+c_part_4k        a session opened with a partition of 4 KiB
+c_part_256k      a session opened with a partition of 256 KiB
+c_msg_32         an order of 32 bytes batched
+c_msg_256        an order of 256 bytes batched
+================ ===============================================================
+
 Deliberate test bugs
 --------------------
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn
-once with shuf across the units, half in control logic, each with its old and
-new text and the test that must catch it. ``make mutants`` applies each fault
-to a copy of the tree and runs that test. A fault counts as caught only when
-the test reports a failure or a checker fires. A build error or a time-out is
-not a catch. Rows for bk_csr are not drawn yet, because its only test is the
-top-level harness.
+with shuf across the units, half in control logic, each with its old and new
+text and the test that must catch it. ``make mutants`` applies each fault to a
+copy of the tree and runs that test. A fault counts as caught only when the
+test reports a failure or a checker fires. A build error or a time-out is not
+a catch, and a row whose fault does not build leaves the table.
+
+bk_csr has no unit testbench, so its rows run ``make test-csr``, which runs
+the top-level tests ``registers`` and ``resets``. Its three rows were drawn
+with ``draw.py --seed 33 --count 33 --unit csr test-csr 'rtl/bk_csr*.v'``.
+One of them turned an assignment into a comparison and did not build, so it
+left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
+and 35 are caught.
+
+A fault that survives its test gets a new test, an equivalence proof or a
+waiver, and at most two are waived:
+
+=============================== ================================================
+Table                           Meaning
+=============================== ================================================
+``dv/mutants/proofs.tsv``       rows proved equivalent from reset instead of
+                                tested, with the module of the proof
+``dv/mutants/waivers.tsv``      rows that no test can catch, with the reason
+``dv/mutants/open.tsv``         survivors still waiting for a test or a proof
+=============================== ================================================
+
+For a proof row, ``make mutants`` synthesizes the faulty copy of the module
+and checks it against the original RTL from a reset held for one clock, with
+the RAM wrappers compared at their pins. Only an equivalent verdict counts.
+The same check on a caught fault of bk_ing (row 6) reports a difference.
+
+==== ============ =========================================================
+Row  Outcome      Reason
+==== ============ =========================================================
+12   waived       reset value seen at one output of bk_sch_win for one clock
+13   proved       reset value of a bk_ing stage-2 register (``bk_ing``)
+15   proved       reset value of a drain register (``bk_ing_drain``)
+17   proved       reset value of a bk_ing stage-1 register (``bk_ing``)
+18   caught       ``test-rtx``, zero window with nothing queued
+22   proved       tie of the queue limit and the partition size (``bk_ing``)
+28   waived       the IPv4 identification is free under the specification
+31   caught       ``test-vrx``, reject and event first after a reset
+==== ============ =========================================================
 
 Not built yet
 -------------
 
-Line and branch coverage, formal proofs and runs of the harness in the team's
-simulator are not part of the suite yet.
+Formal proofs and runs of the harness in the team's simulator are not part of
+the suite yet.
 
 Test plan for parts not built
 -----------------------------
