@@ -10,3 +10,4 @@ dv/sva/bk_thr_sva.sv
 dv/sva/bk_trx_sva.sv
 dv/sva/bk_tx_sva.sv
 dv/sva/bk_vrx_sva.sv
+dv/sva/bk_toe_cover_sva.sv
