@@ -24,7 +24,7 @@ $(RTX_BUILD)/Vtb_rtx: $(UNIT_RTL_rtx) $(RTX_TB) $(BK_ROOT)/rtl/include/bk_defs.v
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique --timescale 1ns/1ps \
 		-I$(BK_ROOT)/rtl/include --top-module tb_rtx \
-		-Mdir $(RTX_BUILD)/obj -o ../Vtb_rtx -j 0 \
+		-Mdir $(RTX_BUILD)/obj -o ../Vtb_rtx -j $(JOBS) \
 		$(UNIT_RTL_rtx) $(RTX_TB)
 
 UNIT_TESTS += test-rtx
