@@ -1,6 +1,8 @@
 // Per-session TCP receive state
 
-module bk_trx (
+module bk_trx #(
+    parameter integer RING_PTR_W = 14
+) (
     input wire        clk,
     input wire        rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -17,7 +19,7 @@ module bk_trx (
     input  wire [ 7:0] rxp_trx_flags,
     input  wire [15:0] rxp_trx_wnd,
     input  wire [13:0] rxp_trx_len,
-    input  wire [13:0] rxp_trx_ptr,
+    input  wire [RING_PTR_W-1:0] rxp_trx_ptr,
     input  wire [15:0] rxp_trx_mss,
     input  wire        rxp_trx_mss_ok,
     input  wire [ 3:0] rxp_trx_wscale,
@@ -76,9 +78,9 @@ module bk_trx (
     output reg         trx_vrx_valid,
     input  wire        vrx_trx_ready,
     output reg  [ 5:0] trx_vrx_session,
-    output reg  [13:0] trx_vrx_ptr,
+    output reg  [RING_PTR_W-1:0] trx_vrx_ptr,
     output reg  [13:0] trx_vrx_len,
-    output reg  [13:0] trx_vrx_end,
+    output reg  [RING_PTR_W-1:0] trx_vrx_end,
 
     // Counters
     output reg        trx_cnt_valid,
@@ -219,7 +221,7 @@ module bk_trx (
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [15:0] trx_seg_wnd_q;
   reg  [13:0] trx_seg_len_q;
-  reg  [13:0] trx_seg_ptr_q;
+  reg  [RING_PTR_W-1:0] trx_seg_ptr_q;
   reg  [15:0] trx_seg_mss_q;
   reg         trx_seg_mss_ok_q;
   reg  [ 3:0] trx_seg_wscale_q;
@@ -310,7 +312,7 @@ module bk_trx (
   wire [31:0] trx_bacc_new_s6;
   wire [31:0] trx_cw_new_s6;
   wire [13:0] trx_deliver_len_s6;
-  wire [13:0] trx_deliver_ptr_s6;
+  wire [RING_PTR_W-1:0] trx_deliver_ptr_s6;
   wire        trx_drop_s6;
   wire [ 1:0] trx_dup_count_s6;
   wire        trx_dup_s6;
@@ -327,13 +329,15 @@ module bk_trx (
   wire        trx_rec_write_s6;
   wire        trx_resend_s6;
   wire [31:0] trx_rn_new_s6;
-  wire [13:0] trx_seg_end_s6;
+  wire [RING_PTR_W-1:0] trx_seg_end_s6;
   wire [31:0] trx_ssth_new_s6;
   wire        trx_sync_s6;
   wire [31:0] trx_wnd_scaled_s6;
   wire        trx_wnd_upd_s6;
 
-  bk_trx_seg u_seg (
+  bk_trx_seg #(
+      .RING_PTR_W(RING_PTR_W)
+  ) u_seg (
       .clk(clk),
       .trx_bacc_s2(trx_bacc_s2),
       .trx_cc_s2(trx_cc_s2),

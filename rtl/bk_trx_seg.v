@@ -1,6 +1,8 @@
 // Receive segment decisions
 
-module bk_trx_seg (
+module bk_trx_seg #(
+    parameter integer RING_PTR_W = 14
+) (
     input  wire        clk,
     input  wire [31:0] trx_bacc_s2,
     input  wire        trx_cc_s2,
@@ -18,7 +20,7 @@ module bk_trx_seg (
     input  wire        trx_seg_ackf,
     input  wire        trx_seg_fin,
     input  wire [13:0] trx_seg_len_q,
-    input  wire [13:0] trx_seg_ptr_q,
+    input  wire [RING_PTR_W-1:0] trx_seg_ptr_q,
     input  wire        trx_seg_rst,
     input  wire [31:0] trx_seg_seq_q,
     input  wire        trx_seg_syn,
@@ -32,7 +34,7 @@ module bk_trx_seg (
     output reg  [31:0] trx_bacc_new_s6,
     output reg  [31:0] trx_cw_new_s6,
     output reg  [13:0] trx_deliver_len_s6,
-    output reg  [13:0] trx_deliver_ptr_s6,
+    output reg  [RING_PTR_W-1:0] trx_deliver_ptr_s6,
     output reg         trx_drop_s6,
     output reg  [ 1:0] trx_dup_count_s6,
     output reg         trx_dup_s6,
@@ -49,7 +51,7 @@ module bk_trx_seg (
     output reg         trx_rec_write_s6,
     output reg         trx_resend_s6,
     output reg  [31:0] trx_rn_new_s6,
-    output reg  [13:0] trx_seg_end_s6,
+    output reg  [RING_PTR_W-1:0] trx_seg_end_s6,
     output reg  [31:0] trx_ssth_new_s6,
     output reg         trx_sync_s6,
     output reg  [31:0] trx_wnd_scaled_s6,
@@ -345,6 +347,16 @@ module bk_trx_seg (
     end
   end
 
+  wire [13:0] trx_len_round_s4 = {trx_seg_len_q[13:3] + {10'd0, |trx_seg_len_q[2:0]}, 3'b000};
+  wire [13:0] trx_skip_used_s4 = trx_seq_neg_s4 ? trx_skip_s4 : 14'd0;
+  // Zero-extend the skip and rounded length through a wide vector, which holds at any pointer width
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RING_PTR_W+13:0] trx_skip_wide_s4 = {{RING_PTR_W{1'b0}}, trx_skip_used_s4};
+  wire [RING_PTR_W+13:0] trx_len_wide_s4 = {{RING_PTR_W{1'b0}}, trx_len_round_s4};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RING_PTR_W-1:0] trx_skip_ptr_s4 = trx_skip_wide_s4[RING_PTR_W-1:0];
+  wire [RING_PTR_W-1:0] trx_len_ptr_s4 = trx_len_wide_s4[RING_PTR_W-1:0];
+
   reg        trx_sync_s5;
   reg        trx_drop_s5;
   reg        trx_imm_ack_s5;
@@ -356,8 +368,8 @@ module bk_trx_seg (
   reg        trx_fin_in_s5;
   reg        trx_fin_evt_both_s5;
   reg [13:0] trx_deliver_len_s5;
-  reg [13:0] trx_deliver_ptr_s5;
-  reg [13:0] trx_seg_end_s5;
+  reg [RING_PTR_W-1:0] trx_deliver_ptr_s5;
+  reg [RING_PTR_W-1:0] trx_seg_end_s5;
   reg        trx_full_seg_s5;
   reg        trx_enter_rec_s5;
   reg        trx_partial_s5;
@@ -395,8 +407,8 @@ module bk_trx_seg (
     trx_fin_in_s5 <= trx_fin_in_s4;
     trx_fin_evt_both_s5 <= trx_fin_in_s4 && trx_fin_acked_s4;
     trx_deliver_len_s5 <= !trx_deliver_s4 ? 14'd0 : trx_seq_neg_s4 ? trx_seg_len_q - trx_skip_s4 : trx_seg_len_q;
-    trx_deliver_ptr_s5 <= trx_seg_ptr_q + (trx_seq_neg_s4 ? trx_skip_s4 : 14'd0);
-    trx_seg_end_s5 <= trx_seg_ptr_q + {trx_seg_len_q[13:3] + {10'd0, |trx_seg_len_q[2:0]}, 3'b000};
+    trx_deliver_ptr_s5 <= trx_seg_ptr_q + trx_skip_ptr_s4;
+    trx_seg_end_s5 <= trx_seg_ptr_q + trx_len_ptr_s4;
     trx_full_seg_s5 <= trx_deliver_s4 && !trx_seq_neg_s4 && trx_seg_len_q >= trx_mss_s4;
     // recover holds snd_max, one past the highest byte sent, so an ACK equal to it
     // already covers the previous recovery (RFC 6582 section 3.2)
