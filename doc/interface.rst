@@ -252,6 +252,48 @@ The mixing is not a cryptographic hash. Because k0 is added last, you can
 place the ISS anywhere, for example near 2^32 to test a sequence wrap, by
 choosing k0 from the other words and the clock.
 
+Retransmission and congestion control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every session keeps one retransmission timer (RFC 6298). It starts at 1 s,
+clamped to the session's MIN_RTO and MAX_RTO, and runs while any byte or our
+FIN is unacknowledged. An RTT sample is taken from new data only, never from a
+segment that was sent again (Karn's rule). Each expiry doubles the RTO up to
+MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s. An
+expiry sends the data again from snd_una, and when RETRIES bits 15:8 expiries
+come in a row without an ACK that moves snd_una, the engine sends an RST,
+closes the session with cause 4 and raises IRQ_STATUS.SESSION instead.
+
+With congestion control on (CTRL bit 0), the window follows RFC 5681 and
+NewReno (RFC 6582):
+
+================================ ==================================================
+Event                            Engine action
+================================ ==================================================
+Third duplicate ACK, snd_una at  ssthresh = max(FlightSize / 2, 2 SMSS), cwnd =
+or above recover                 ssthresh + 3 SMSS, recover = snd_max, one segment
+                                 is sent again from snd_una, FAST_RETX counts it
+Further duplicate ACK in         cwnd grows by one SMSS
+recovery
+Partial ACK (below recover)      cwnd shrinks by the bytes acknowledged and grows by
+                                 one SMSS if they were at least one SMSS, and one
+                                 segment is sent again from the new snd_una
+Full ACK (at or above recover)   recovery ends with cwnd = ssthresh
+Timeout                          recovery ends, ssthresh = max(FlightSize / 2,
+                                 2 SMSS), cwnd = 1 SMSS, recover = snd_max
+================================ ==================================================
+
+A segment that is sent again is at most one MSS long and may start at any byte,
+so its boundaries need not match the original segments. With congestion control
+off, the same duplicate and partial ACKs send the same segments again, and cwnd
+never limits the send window.
+
+Our FIN is covered by the same timer. It is sent after the last data byte, also
+when that data is still unacknowledged, and after an expiry the data from
+snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
+LAST_ACK, and the retry limit applies as for data. A FIN sent again counts as a
+retransmission (RETRANSMITS).
+
 Registers
 ---------
 

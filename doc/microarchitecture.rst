@@ -241,7 +241,8 @@ tx_sch_done_ack      32    ack field the frame carried
 
 bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
 ``sch_rtx_commit_seq``, ``sch_rtx_commit_len``, ``sch_rtx_commit_retx`` (the
-segment starts below snd_max). bk_sch to bk_trx, carried ACKs:
+segment starts below snd_max) and ``sch_rtx_commit_fin`` (our FIN, with length
+0 and the sequence number of the FIN). bk_sch to bk_trx, carried ACKs:
 ``sch_trx_ackd_valid``, ``sch_trx_ackd_session``, ``sch_trx_ackd_ack``.
 bk_trx clears the session's pending ACK only when that value equals rcv_nxt and
 no ACK was requested after the frame's header was built.
@@ -357,8 +358,8 @@ asks for one segment from una (third duplicate ACK or partial ACK).
 
 bk_trx to bk_rtx, new ACKs: ``trx_rtx_ack_valid``, ``trx_rtx_ack_session``,
 ``trx_rtx_ack_seq``. bk_rtx to bk_sch: ``rtx_sch_rewind_valid`` and
-``rtx_sch_rewind_session`` (RTO expiry), and ``rtx_sch_probe`` (64, persist
-probe due). bk_rtx to bk_con: ``rtx_con_giveup_valid``,
+``rtx_sch_rewind_session`` (RTO expiry, also taken by bk_trx), and
+``rtx_sch_probe`` (64, persist probe due). bk_rtx to bk_con: ``rtx_con_giveup_valid``,
 ``rtx_con_giveup_session``.
 
 bk_trx to bk_con, connection events (valid only): ``trx_con_evt_valid``,
@@ -456,6 +457,12 @@ acted on within eight cycles. On the expiry that reaches the retry limit,
 when data is queued, and stays high until a commit of the session or until the
 window opens. An ACK beyond snd_max is clamped to it.
 
+bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
+commit has been seen, an ACK equal to snd_max leaves the timer running, and
+only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
+the timer if it is not running, a FIN sent again restarts it, and neither
+gives an RTT sample.
+
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
 
@@ -473,6 +480,15 @@ the MAC is never left without a beat between the header and the payload. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
+After our FIN has been granted, bk_sch sends it again by itself whenever rd is
+back at the closed boundary, which happens after an RTO rewind has resent the
+data from una or after the FIN frame was aborted. The FIN is offered after the
+retransmission classes and ahead of pure ACKs, with the closed boundary as its
+sequence number and the session's rcv_nxt as its ack, both looked up two cycles
+before the grant. It waits while the session has a frame in flight or a rewind
+or resend pending. A FIN request from bk_con is still served as before, so a
+FIN may be sent once more than needed.
+
 bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
 
@@ -488,6 +504,16 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 ``trx_vrx_end`` is the segment's end rounded up to eight bytes, the next
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
+
+An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
+through the segment pipeline as an empty segment ahead of the next segment
+from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
+(unlimited with congestion control off), recover = snd_max, clears the
+duplicate-ACK count and ends recovery. It gives no event, counter or hand-off
+to bk_vrx. The new cwnd is published 8 cycles after the rewind when bk_trx is
+idle, or 7 cycles after the hand-off of the segment that holds the pipeline.
+The first segment that bk_sch resends after a rewind can therefore go out
+under the old cwnd.
 
 bk_con and bk_vrx
 ~~~~~~~~~~~~~~~~~

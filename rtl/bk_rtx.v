@@ -44,6 +44,7 @@ module bk_rtx (
     input  wire [  31:0] sch_rtx_commit_seq,
     input  wire [  13:0] sch_rtx_commit_len,
     input  wire          sch_rtx_commit_retx,
+    input  wire          sch_rtx_commit_fin,
     // new ACKs
     input  wire          trx_rtx_ack_valid,
     input  wire [   5:0] trx_rtx_ack_session,
@@ -87,6 +88,7 @@ module bk_rtx (
   reg  [                     4:0] rtx_iss1_low_q  [0:BK_SESSIONS-1];
   reg  [                SumW-1:0] rtx_run_q       [0:BK_SESSIONS-1];
   reg  [         BK_SESSIONS-1:0] rtx_dirty_q;
+  reg  [         BK_SESSIONS-1:0] rtx_fin_q;
 
   wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_una;
   wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_snd_max;
@@ -357,7 +359,7 @@ module bk_rtx (
       rtx_ack_valid_e   <= rtx_ack_adv_k1;
       rtx_ack_session_e <= rtx_ack_ses_k1;
       rtx_ack_una_e     <= rtx_ack_una_k1;
-      rtx_ack_all_e     <= rtx_ack_beyond_k1 || (rtx_ack_over_max_k1 == 0);
+      rtx_ack_all_e     <= rtx_ack_beyond_k1 || ((rtx_ack_over_max_k1 == 0) && !rtx_fin_q[rtx_ack_ses_k1]);
       rtx_lap_v_k2      <= rtx_ack_adv_k1;
       rtx_lap_ses_k2    <= rtx_ack_ses_k1;
     end
@@ -397,15 +399,18 @@ module bk_rtx (
   reg [BK_SEQ_W-1:0] rtx_cmt_seq_m1;
   reg [BK_LEN_W-1:0] rtx_cmt_len_m1;
   reg rtx_cmt_retx_m1;
+  reg rtx_cmt_fin_m1;
   reg rtx_cmt_v_m2;
   reg [BK_SESSION_W-1:0] rtx_cmt_ses_m2;
   reg [BK_SEQ_W-1:0] rtx_cmt_end_m2;
   reg rtx_cmt_retx_m2;
+  reg rtx_cmt_fin_m2;
   reg rtx_cmt_valid_e;
   reg [BK_SESSION_W-1:0] rtx_cmt_session_e;
   reg [BK_SEQ_W-1:0] rtx_cmt_end_e;
   reg rtx_cmt_ext_e;
   reg rtx_cmt_retx_e;
+  reg rtx_cmt_fin_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,10 +428,12 @@ module bk_rtx (
       rtx_cmt_seq_m1  <= sch_rtx_commit_seq;
       rtx_cmt_len_m1  <= sch_rtx_commit_len;
       rtx_cmt_retx_m1 <= sch_rtx_commit_retx;
+      rtx_cmt_fin_m1  <= sch_rtx_commit_fin;
     end
     rtx_cmt_ses_m2  <= rtx_cmt_ses_m1;
     rtx_cmt_end_m2  <= rtx_cmt_seq_m1 + {{(BK_SEQ_W - BK_LEN_W) {1'b0}}, rtx_cmt_len_m1};
     rtx_cmt_retx_m2 <= rtx_cmt_retx_m1;
+    rtx_cmt_fin_m2  <= rtx_cmt_fin_m1;
   end
 
   wire [BK_SEQ_W-1:0] rtx_cmt_over_m2 = rtx_cmt_end_m2 - rtx_max_q[rtx_cmt_ses_m2];
@@ -442,12 +449,14 @@ module bk_rtx (
       rtx_cmt_end_e     <= {BK_SEQ_W{1'b0}};
       rtx_cmt_ext_e     <= 1'b0;
       rtx_cmt_retx_e    <= 1'b0;
+      rtx_cmt_fin_e     <= 1'b0;
     end else begin
       rtx_cmt_valid_e   <= rtx_cmt_take_m2;
       rtx_cmt_session_e <= rtx_cmt_ses_m2;
       rtx_cmt_end_e     <= rtx_cmt_end_m2;
-      rtx_cmt_ext_e     <= rtx_cmt_ext_m2;
+      rtx_cmt_ext_e     <= rtx_cmt_ext_m2 || (rtx_cmt_fin_m2 && !rtx_cmt_retx_m2);
       rtx_cmt_retx_e    <= rtx_cmt_retx_m2;
+      rtx_cmt_fin_e     <= rtx_cmt_fin_m2;
     end
   end
 
@@ -456,6 +465,7 @@ module bk_rtx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_active_q <= {BK_SESSIONS{1'b0}};
+      rtx_fin_q    <= {BK_SESSIONS{1'b0}};
       for (s = 0; s < BK_SESSIONS; s = s + 1) begin
         rtx_una_q[s]      <= {BK_SEQ_W{1'b0}};
         rtx_max_q[s]      <= {BK_SEQ_W{1'b0}};
@@ -478,8 +488,12 @@ module bk_rtx (
       if (rtx_cmt_take_m2 && rtx_cmt_ext_m2) begin
         rtx_max_q[rtx_cmt_ses_m2] <= rtx_cmt_end_m2;
       end
+      if (rtx_cmt_take_m2 && rtx_cmt_fin_m2) begin
+        rtx_fin_q[rtx_cmt_ses_m2] <= 1'b1;
+      end
       if (con_clear_valid) begin
         rtx_active_q[con_clear_session]   <= 1'b0;
+        rtx_fin_q[con_clear_session]      <= 1'b0;
         rtx_una_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
         rtx_max_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
         rtx_wr_q[con_clear_session]       <= {BK_SEQ_W{1'b0}};
@@ -489,6 +503,7 @@ module bk_rtx (
       end
       if (con_init_valid) begin
         rtx_active_q[con_init_session]   <= 1'b1;
+        rtx_fin_q[con_init_session]      <= 1'b0;
         rtx_una_q[con_init_session]      <= con_init_iss1;
         rtx_max_q[con_init_session]      <= con_init_iss1;
         rtx_wr_q[con_init_session]       <= con_init_iss1;
@@ -667,6 +682,7 @@ module bk_rtx (
       .rtx_cmt_end_e         (rtx_cmt_end_e),
       .rtx_cmt_ext_e         (rtx_cmt_ext_e),
       .rtx_cmt_retx_e        (rtx_cmt_retx_e),
+      .rtx_cmt_fin_e         (rtx_cmt_fin_e),
       .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
       .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .rtx_sch_probe         (rtx_sch_probe),

@@ -31,6 +31,7 @@ module bk_rtx_tmr (
     input  wire [  31:0] rtx_cmt_end_e,
     input  wire          rtx_cmt_ext_e,
     input  wire          rtx_cmt_retx_e,
+    input  wire          rtx_cmt_fin_e,
     // events
     output reg           rtx_sch_rewind_valid,
     output reg  [   5:0] rtx_sch_rewind_session,
@@ -434,7 +435,7 @@ module bk_rtx_tmr (
       // Commit: start timing new data, drop it on a resend (Karn), start or restart the RTO
       if (rtx_cmt_valid_e) begin
         rtx_probe_q[rtx_cmt_session_e] <= 1'b0;
-        if (rtx_cmt_ext_e && !rtx_cmt_retx_e && !rtx_timed_q[rtx_cmt_session_e]) begin
+        if (rtx_cmt_ext_e && !rtx_cmt_retx_e && !rtx_cmt_fin_e && !rtx_timed_q[rtx_cmt_session_e]) begin
           rtx_timed_q[rtx_cmt_session_e]     <= 1'b1;
           rtx_timed_seq_q[rtx_cmt_session_e] <= rtx_cmt_end_e;
           rtx_timed_at_q[rtx_cmt_session_e]  <= time_clock_ns;

@@ -30,6 +30,7 @@ module bk_sch (
     input  wire [2047:0] trx_snd_una,
     input  wire [2047:0] trx_snd_wnd,
     input  wire [2047:0] trx_cwnd,
+    input  wire [2047:0] trx_rcv_nxt,
     input  wire [  63:0] trx_ack_pend,
     input  wire          trx_sch_resend_valid,
     input  wire [   5:0] trx_sch_resend_session,
@@ -65,6 +66,7 @@ module bk_sch (
     output reg  [  31:0] sch_rtx_commit_seq,
     output reg  [  13:0] sch_rtx_commit_len,
     output reg           sch_rtx_commit_retx,
+    output reg           sch_rtx_commit_fin,
     output reg           sch_trx_ackd_valid,
     output reg  [   5:0] sch_trx_ackd_session,
     output reg  [  31:0] sch_trx_ackd_ack,
@@ -93,6 +95,7 @@ module bk_sch (
   localparam [2:0] CL_ACK = 3'd3;
   localparam [2:0] CL_DATA = 3'd4;
   localparam [2:0] CL_PROBE = 3'd5;
+  localparam [2:0] CL_FIN = 3'd6;
 
   // Lowest set bit at or above a start index, else the lowest set bit
   function automatic [6:0] rr_pick;
@@ -291,6 +294,44 @@ module bk_sch (
       (!sch_ctrl_uses_rd || (sch_fresh[sch_ctrl_session] && sch_ctrl_seq_ok_q)) &&
       ((con_sch_ctrl_kind != BK_CTRL_FIN) || sch_ctrl_drained);
 
+  // Send the FIN again once rd is back at the end of the data, after a rewind or a rollback
+  reg [N-1:0] sch_fin_req;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_fin_req[i] = sch_fin_sent_q[i] && sch_fresh[i] && sch_idle[i] && !sch_held[i] &&
+          sch_win_drained[i] && !sch_win_below_una[i] && !sch_rewind_q[i] && !sch_resend_q[i];
+    end
+  end
+
+  // Look up the FIN's sequence number and ack a cycle ahead of the pick
+  wire [6:0] sch_pick_fin = rr_pick(sch_fin_req, 6'd0);
+  reg sch_fin_v_q;
+  reg [5:0] sch_fin_ses_q;
+  reg sch_fin_ok_q;
+  reg [5:0] sch_fin_ses_f2;
+  reg [31:0] sch_fin_seq_q;
+  reg [31:0] sch_fin_ack_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fin_v_q <= 1'b0;
+      sch_fin_ses_q <= 6'd0;
+      sch_fin_ok_q <= 1'b0;
+      sch_fin_ses_f2 <= 6'd0;
+      sch_fin_seq_q <= 32'd0;
+      sch_fin_ack_q <= 32'd0;
+    end else begin
+      sch_fin_v_q <= sch_pick_fin[6];
+      sch_fin_ses_q <= sch_pick_fin[5:0];
+      sch_fin_ok_q <= sch_fin_v_q && !sch_touched[sch_fin_ses_q];
+      sch_fin_ses_f2 <= sch_fin_ses_q;
+      sch_fin_seq_q <= sch_closed_q[sch_fin_ses_q];
+      sch_fin_ack_q <= trx_rcv_nxt[32*sch_fin_ses_q+:32];
+    end
+  end
+
+  wire sch_fin_cand = sch_fin_ok_q && sch_fin_req[sch_fin_ses_f2];
+
   // Round-robin pointers, one per class
   reg [5:0] sch_ptr_retx_q;
   reg [5:0] sch_ptr_ack_q;
@@ -331,6 +372,10 @@ module bk_sch (
         sch_pick_seq   = sch_rd_q[sch_pick_retx[5:0]];
         sch_pick_len   = sch_win_len[sch_pick_retx[5:0]];
       end
+    end else if (sch_fin_cand) begin
+      sch_pick_class = CL_FIN;
+      sch_pick_session = sch_fin_ses_f2;
+      sch_pick_seq = sch_fin_seq_q;
     end else if (sch_pick_ack[6]) begin
       sch_pick_class = CL_ACK;
       sch_pick_session = sch_pick_ack[5:0];
@@ -352,6 +397,8 @@ module bk_sch (
       sch_found = 1'b0;
     end
   end
+
+  wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && sch_fin_cand;
 
   // Events that change a session's state this cycle
   wire sch_done_ev = sch_done_valid_d1;
@@ -407,8 +454,8 @@ module bk_sch (
       sch_tx_session <= sch_pick_session;
       sch_tx_seq <= sch_pick_seq;
       sch_tx_len <= sch_pick_len;
-      sch_tx_ctrl <= con_sch_ctrl_kind;
-      sch_tx_ctrl_ack <= con_sch_ctrl_ack;
+      sch_tx_ctrl <= sch_pick_fin_again ? BK_CTRL_FIN : con_sch_ctrl_kind;
+      sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
       sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
       sch_tx_arp_ip <= con_sch_ctrl_arp_ip;
     end
@@ -481,7 +528,8 @@ module bk_sch (
   // Per-session state updates
   wire sch_grant_advance = sch_grant && ((sch_dec_class_s5 == CL_GOBACK)
       || (sch_dec_class_s5 == CL_DATA));
-  wire sch_grant_fin = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN);
+  wire sch_grant_fin = sch_grant && (((sch_dec_class_s5 == CL_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN)) ||
+      (sch_dec_class_s5 == CL_FIN));
   wire sch_grant_pre = sch_grant && sch_dec_new;
 
   genvar t;
@@ -618,6 +666,7 @@ module bk_sch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rtx_commit_valid <= 1'b0;
+      sch_rtx_commit_fin <= 1'b0;
       sch_rtx_commit_session <= {BK_SESSION_W{1'b0}};
       sch_rtx_commit_seq <= 32'd0;
       sch_rtx_commit_len <= {BK_LEN_W{1'b0}};
@@ -633,7 +682,8 @@ module bk_sch (
       sch_retx_cnt_q <= 1'b0;
       sch_retx_session_q <= {BK_SESSION_W{1'b0}};
     end else begin
-      sch_rtx_commit_valid <= sch_commit_ev && sch_done_pay;
+      sch_rtx_commit_valid <= sch_commit_ev && (sch_done_pay || sch_done_fin);
+      sch_rtx_commit_fin <= sch_done_fin;
       sch_rtx_commit_session <= sch_done_ses;
       sch_rtx_commit_seq <= sch_done_seq_d1;
       sch_rtx_commit_len <= sch_done_len_d1;
@@ -644,7 +694,7 @@ module bk_sch (
       sch_trx_ackd_stamp <= sch_done_stamp_d1;
 
       // Segments first, then a retransmission count in the next cycle
-      sch_retx_cnt_q <= sch_commit_ev && sch_done_pay && sch_seq_below_max;
+      sch_retx_cnt_q <= sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;
       sch_retx_session_q <= sch_done_ses;
       if (sch_commit_ev && !sch_done_arp) begin
         sch_cnt_valid <= 1'b1;

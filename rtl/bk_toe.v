@@ -259,6 +259,7 @@ module bk_toe (
   wire [            63:0] sch_con_drained;
   wire [            13:0] sch_rtx_commit_len;
   wire                    sch_rtx_commit_retx;
+  wire                    sch_rtx_commit_fin;
   wire [            31:0] sch_rtx_commit_seq;
   wire [             5:0] sch_rtx_commit_session;
   wire                    sch_rtx_commit_valid;
@@ -702,6 +703,7 @@ module bk_toe (
       .sch_rtx_commit_seq(sch_rtx_commit_seq),
       .sch_rtx_commit_len(sch_rtx_commit_len),
       .sch_rtx_commit_retx(sch_rtx_commit_retx),
+      .sch_rtx_commit_fin(sch_rtx_commit_fin),
       .trx_rtx_ack_valid(trx_rtx_ack_valid),
       .trx_rtx_ack_session(trx_rtx_ack_session),
       .trx_rtx_ack_seq(trx_rtx_ack_seq),
@@ -748,6 +750,7 @@ module bk_toe (
       .trx_snd_una(trx_snd_una),
       .trx_snd_wnd(trx_snd_wnd),
       .trx_cwnd(trx_cwnd),
+      .trx_rcv_nxt(trx_rcv_nxt),
       .trx_ack_pend(trx_ack_pend),
       .trx_sch_resend_valid(trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
@@ -780,6 +783,7 @@ module bk_toe (
       .sch_rtx_commit_seq(sch_rtx_commit_seq),
       .sch_rtx_commit_len(sch_rtx_commit_len),
       .sch_rtx_commit_retx(sch_rtx_commit_retx),
+      .sch_rtx_commit_fin(sch_rtx_commit_fin),
       .sch_trx_ackd_valid(sch_trx_ackd_valid),
       .sch_trx_ackd_session(sch_trx_ackd_session),
       .sch_trx_ackd_ack(sch_trx_ackd_ack),

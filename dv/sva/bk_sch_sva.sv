@@ -35,6 +35,8 @@ module bk_sch_sva (
     input wire [   5:0] sch_rtx_commit_session,
     input wire [  31:0] sch_rtx_commit_seq,
     input wire [  13:0] sch_rtx_commit_len,
+    input wire          sch_rtx_commit_fin,
+    input wire          sch_rtx_commit_retx,
     input wire [  63:0] sch_con_busy,
     input wire [  63:0] sch_con_drained,
     input wire [  63:0] sch_open_q,
@@ -99,10 +101,10 @@ module bk_sch_sva (
         (tx_sch_done_session == fifo_session[rd_ptr]) && (tx_sch_done_seq == fifo_seq[rd_ptr]) &&
         (tx_sch_done_len == fifo_len[rd_ptr]));
 
-  // Commits toward bk_rtx carry the committed frame
+  // Commits toward bk_rtx carry the committed frame, a FIN with no payload
   a_rtx_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_rtx_commit_valid |-> (sch_rtx_commit_len != 14'd0) &&
+    sch_rtx_commit_valid |-> ((sch_rtx_commit_len != 14'd0) != sch_rtx_commit_fin) &&
         (sch_rtx_commit_seq == $past(
       tx_sch_done_seq, 2
   )) && (sch_rtx_commit_session == $past(
@@ -160,6 +162,9 @@ module bk_sch_sva (
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_PROBE));
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_abort);
+  c_fin_again :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sch_rtx_commit_valid && sch_rtx_commit_fin && sch_rtx_commit_retx);
 
 endmodule
 

@@ -58,6 +58,7 @@ module tb_rtx;
   logic [31:0] sch_rtx_commit_seq;
   logic [13:0] sch_rtx_commit_len;
   logic sch_rtx_commit_retx;
+  logic sch_rtx_commit_fin;
   logic trx_rtx_ack_valid;
   logic [5:0] trx_rtx_ack_session;
   logic [31:0] trx_rtx_ack_seq;
@@ -220,6 +221,7 @@ module tb_rtx;
     sch_rtx_commit_seq = '0;
     sch_rtx_commit_len = '0;
     sch_rtx_commit_retx = 1'b0;
+    sch_rtx_commit_fin = 1'b0;
     trx_rtx_ack_session = '0;
     trx_rtx_ack_seq = '0;
     con_init_session = '0;
@@ -420,6 +422,7 @@ module tb_rtx;
     sch_rtx_commit_seq = iss1_m[s] + offset;
     sch_rtx_commit_len = 14'(len);
     sch_rtx_commit_retx = retx;
+    sch_rtx_commit_fin = 1'b0;
     if (offset + len > max_m[s]) max_m[s] = offset + len;
   endtask
 
@@ -445,6 +448,7 @@ module tb_rtx;
     for (int age = ACK_AGE - 1; age > 0; age--) max_hist[age] = max_hist[age-1];
     max_hist[0] = max_m;
     sch_rtx_commit_valid = 1'b0;
+    sch_rtx_commit_fin = 1'b0;
     trx_rtx_ack_valid = 1'b0;
     if (commit_q.size() > 0) begin
       send_commit(commit_q[0].s, commit_q[0].offset, commit_q[0].len, commit_q[0].retx);
@@ -1126,6 +1130,157 @@ module tb_rtx;
     end
   endtask
 
+  // Commit our FIN at the end of the committed data
+  task automatic commit_fin(input int s, input bit again);
+    while (commit_q.size() > 0) @(negedge clk);
+    @(negedge clk);
+    #0.1;
+    sch_rtx_commit_valid = 1'b1;
+    sch_rtx_commit_session = 6'(s);
+    sch_rtx_commit_seq = iss1_m[s] + max_m[s];
+    sch_rtx_commit_len = 14'd0;
+    sch_rtx_commit_retx = again;
+    sch_rtx_commit_fin = 1'b1;
+    @(negedge clk);
+    #0.1;
+    sch_rtx_commit_valid = 1'b0;
+    sch_rtx_commit_fin = 1'b0;
+    wait_cycles(ACK_AGE);
+  endtask
+
+  // FIN under the RTO: it holds the timer past the data's ACK, is sent again, and gives up
+  task automatic test_fin();
+    int s = 13;
+    longint unsigned now;
+    longint unsigned rto;
+    $display("rtx: FIN held by the RTO across a sequence wrap");
+    time_step = 0;
+    cfg_data_retries = 8'd3;
+    min_rto[s] = 20_000;
+    max_rto[s] = 60_000;
+    snd_wnd[s] = 65535;
+    open_session(s, 23, 1, 32'hFFFF_FF40);
+    write_bytes(s, 192);
+    now = time_clock_ns + 10;
+    set_time(now);
+    commit_new(s, 192);
+    commit_fin(s, 0);
+    check(dut.rtx_fin_q[s] && dut.u_tmr.rtx_mode_q[s] == 2'd1, "FIN commit seen, timer running");
+
+    // The data's ACK (wrapped to 0x00000000) moves una and leaves the timer running for the FIN
+    now += 1000;
+    set_time(now);
+    ack_to(s, 192);
+    wait_cycles(8);
+    check(dut.rtx_una_q[s] == 32'h0000_0000 && dut.u_tmr.rtx_mode_q[s] == 2'd1,
+          $sformatf("ACK of the data keeps the FIN timed (una %08x mode %0d)", dut.rtx_una_q[s],
+                    dut.u_tmr.rtx_mode_q[s]));
+    rto = 20_000;
+    expect_expiry(s, now + rto, 0, "FIN expiry from the data's ACK");
+    now += rto;
+    rto = 40_000;
+    check(dut.u_tmr.rtx_rto_q[s] == 32'(rto), "RTO doubled after the FIN expiry");
+
+    // The FIN sent again restarts the timer, and its own ACK, one beyond the data, stops it
+    now += 300;
+    set_time(now);
+    commit_fin(s, 1);
+    expect_expiry(s, now + rto, 0, "expiry restarted by the FIN sent again");
+    now += rto;
+    rto = 60_000;
+    check(dut.u_tmr.rtx_rto_q[s] == 32'(rto), "RTO capped after the second FIN expiry");
+    now += 300;
+    set_time(now);
+    commit_fin(s, 1);
+    set_time(now + 2000);
+    ack_to(s, 193);
+    wait_cycles(8);
+    check(dut.rtx_una_q[s] == 32'h0000_0000 && dut.u_tmr.rtx_mode_q[s] == 2'd0 &&
+              dut.u_tmr.rtx_retry_q[s] == 8'd0,
+          "FIN's ACK stops the timer and leaves una at the end of the data");
+    tmr_log.delete();
+    set_time(now + 10 * rto);
+    wait_cycles(20);
+    check(tmr_log.size() == 0, "no expiry once the FIN is acknowledged");
+    now += 10 * rto;
+    close_session(s);
+
+    // A FIN that is never acknowledged reaches the retry limit
+    min_rto[s] = 20_000;
+    max_rto[s] = 20_000;
+    open_session(s, 23, 1, 32'h0000_1000);
+    write_bytes(s, 64);
+    set_time(now);
+    commit_new(s, 64);
+    ack_to(s, 64);
+    wait_cycles(8);
+    check(dut.u_tmr.rtx_mode_q[s] == 2'd0, "timer idle with everything acknowledged");
+    now += 100;
+    set_time(now);
+    commit_fin(s, 0);
+    expect_expiry(s, now + 20_000, 0, "first FIN expiry");
+    now += 20_000;
+    commit_fin(s, 1);
+    expect_expiry(s, now + 20_000, 0, "second FIN expiry");
+    now += 20_000;
+    commit_fin(s, 1);
+    expect_expiry(s, now + 20_000, 1, "give-up on the FIN at the retry limit");
+    now += 20_000;
+    set_time(now + 100);
+    close_session(s);
+    cfg_data_retries = 8'd8;
+  endtask
+
+  // RTO floor at both ends of its range, 10 us and 1 s
+  task automatic test_rto_floor();
+    int s = 14;
+    longint unsigned now;
+    $display("rtx: RTO floor of 10 us and of 1 s");
+    time_step = 0;
+    min_rto[s] = 10_000;
+    max_rto[s] = 10_000;
+    snd_wnd[s] = 65535;
+    open_session(s, 24, 1, 32'h1234_5678);
+    check(dut.u_tmr.rtx_rto_q[s] == 32'd10_000, "initial RTO clamped to 10 us");
+    write_bytes(s, 64);
+    now = time_clock_ns + 10;
+    set_time(now);
+    commit_new(s, 64);
+    expect_expiry(s, now + 10_000, 0, "expiry at 10 us");
+    check(dut.u_tmr.rtx_rto_q[s] == 32'd10_000, "backoff held at a 10 us ceiling");
+    now += 10_000;
+    set_time(now + 50);
+    ack_to(s, 64);
+    now += 50;
+    close_session(s);
+
+    min_rto[s] = 1_000_000_000;
+    max_rto[s] = 3_000_000_000;
+    open_session(s, 24, 1, 32'h1234_5678);
+    write_bytes(s, 128);
+    now += 10;
+    set_time(now);
+    commit_new(s, 64);
+    wait_cycles(8);
+    set_time(now + 700);
+    ack_to(s, 64);
+    wait_cycles(12);
+    check(dut.u_tmr.rtx_measured_q[s] && dut.u_tmr.rtx_rto_q[s] == 32'd1_000_000_000,
+          $sformatf("700 ns sample raised to the 1 s floor (rto %0d)", dut.u_tmr.rtx_rto_q[s]));
+    now += 800;
+    set_time(now);
+    commit_new(s, 64);
+    expect_expiry(s, now + 1_000_000_000, 0, "expiry at 1 s");
+    now += 1_000_000_000;
+    check(dut.u_tmr.rtx_rto_q[s] == 32'd2_000_000_000, "backoff from the 1 s floor to 2 s");
+    expect_expiry(s, now + 2_000_000_000, 0, "expiry at 2 s");
+    now += 2_000_000_000;
+    check(dut.u_tmr.rtx_rto_q[s] == 32'd3_000_000_000, "backoff capped at 3 s");
+    set_time(now + 50);
+    ack_to(s, 128);
+    close_session(s);
+  endtask
+
   initial begin
     $display("rtx: start");
     drive_idle();
@@ -1153,6 +1308,8 @@ module tb_rtx;
     test_rto();
     test_persist();
     test_ack_at_rewind();
+    test_fin();
+    test_rto_floor();
     $display("rtx: %0d sums, %0d rows checked, %0d cancels", sums_checked, rows_checked, cancels);
     if (tb_rtx_errors() != 0) $display("rtx: %0d checker assertions failed", tb_rtx_errors());
     failed += tb_rtx_errors();

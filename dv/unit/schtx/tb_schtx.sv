@@ -72,6 +72,7 @@ module tb_schtx;
 
   // bk_sch outputs
   logic          sch_rtx_commit_valid;
+  logic          sch_rtx_commit_fin;
   logic [   5:0] sch_rtx_commit_session;
   logic [  31:0] sch_rtx_commit_seq;
   logic [  13:0] sch_rtx_commit_len;
@@ -147,6 +148,7 @@ module tb_schtx;
       .trx_snd_una           (trx_snd_una),
       .trx_snd_wnd           (trx_snd_wnd),
       .trx_cwnd              (trx_cwnd),
+      .trx_rcv_nxt           (trx_rcv_nxt),
       .trx_ack_pend          (trx_ack_pend),
       .trx_sch_resend_valid  (trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
@@ -179,6 +181,7 @@ module tb_schtx;
       .sch_rtx_commit_seq    (sch_rtx_commit_seq),
       .sch_rtx_commit_len    (sch_rtx_commit_len),
       .sch_rtx_commit_retx   (sch_rtx_commit_retx),
+      .sch_rtx_commit_fin    (sch_rtx_commit_fin),
       .sch_trx_ackd_valid    (sch_trx_ackd_valid),
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),
