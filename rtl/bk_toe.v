@@ -934,6 +934,8 @@ module bk_toe (
       .cfg_ses_rcv_wnd(cfg_ses_rcv_wnd),
       .sch_snd_max(sch_snd_max),
       .rtx_sch_probe(rtx_sch_probe),
+      .rtx_sch_rewind_valid(rtx_sch_rewind_valid),
+      .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .sch_trx_ackd_valid(sch_trx_ackd_valid),
       .sch_trx_ackd_session(sch_trx_ackd_session),
       .sch_trx_ackd_ack(sch_trx_ackd_ack),

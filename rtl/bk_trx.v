@@ -45,6 +45,8 @@ module bk_trx #(
     // Transmit side
     input wire [64*32-1:0] sch_snd_max,
     input wire [     63:0] rtx_sch_probe,
+    input wire             rtx_sch_rewind_valid,
+    input wire [      5:0] rtx_sch_rewind_session,
     input wire             sch_trx_ackd_valid,
     input wire [      5:0] sch_trx_ackd_session,
     input wire [     31:0] sch_trx_ackd_ack,
@@ -192,13 +194,48 @@ module bk_trx #(
   reg  [6:1] trx_stage_q;
   reg        trx_kill_q;
 
+  // Retransmission timeouts waiting for a pass through the pipeline
+  reg  [63:0] trx_rto_pend_q;
+  reg         trx_rto_any_q;
+
   // One segment at a time, at most eight cycles each: the next one is read
   // only after this one's write-back, so the read never sees stale state.
   // A payload hand-off keeps the unit busy for its whole cycle, also when
-  // bk_vrx takes it, so that the ready to bk_rxp starts at a flop.
+  // bk_vrx takes it, so that the ready to bk_rxp starts at a flop. A pending
+  // timeout takes the next free pass ahead of bk_rxp's segments.
   wire       trx_busy = |trx_stage_q || trx_vrx_valid;
-  assign trx_rxp_ready = !trx_busy;
+  assign trx_rxp_ready = !trx_busy && !trx_rto_any_q;
   wire trx_accept = rxp_trx_valid && trx_rxp_ready;
+  wire trx_rto_start = !trx_busy && trx_rto_any_q;
+
+  // Pick the lowest session with a pending timeout
+  reg [5:0] trx_rto_pick;
+  integer r;
+  always @* begin
+    trx_rto_pick = 6'd0;
+    for (r = BK_SESSIONS - 1; r >= 0; r = r - 1) begin
+      if (trx_rto_pend_q[r]) begin
+        trx_rto_pick = r[5:0];
+      end
+    end
+  end
+
+  // Note each timeout, and drop it when its session opens or closes
+  wire [63:0] trx_rto_set = {63'd0, rtx_sch_rewind_valid} << rtx_sch_rewind_session;
+  wire [63:0] trx_rto_take = {63'd0, trx_rto_start} << trx_rto_pick;
+  wire [63:0] trx_rto_drop = ({63'd0, con_init_valid} << con_init_session) |
+      ({63'd0, con_clear_valid} << con_clear_session);
+  wire [63:0] trx_rto_next = ((trx_rto_pend_q & ~trx_rto_take) | trx_rto_set) & ~trx_rto_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_rto_pend_q <= 64'd0;
+      trx_rto_any_q  <= 1'b0;
+    end else begin
+      trx_rto_pend_q <= trx_rto_next;
+      trx_rto_any_q  <= |trx_rto_next;
+    end
+  end
 
   // Report each segment taken
   always @(posedge clk or negedge rst_n) begin
@@ -212,6 +249,7 @@ module bk_trx #(
   end
 
   reg  [ 5:0] trx_seg_session_q;
+  reg         trx_seg_rto_q;
   reg  [31:0] trx_seg_seq_q;
   reg  [31:0] trx_seg_ack_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -242,8 +280,8 @@ module bk_trx #(
       trx_stage_q <= 6'd0;
       trx_kill_q  <= 1'b0;
     end else begin
-      trx_stage_q <= {trx_stage_q[5:1], trx_accept};
-      if (trx_accept) begin
+      trx_stage_q <= {trx_stage_q[5:1], trx_accept || trx_rto_start};
+      if (trx_accept || trx_rto_start) begin
         trx_kill_q <= 1'b0;
       end else if (|trx_stage_q && (trx_init_hit || trx_clear_hit)) begin
         trx_kill_q <= 1'b1;
@@ -251,8 +289,21 @@ module bk_trx #(
     end
   end
 
+  // A timeout passes as an empty segment with no flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_seg_rto_q <= 1'b0;
+    end else if (trx_accept || trx_rto_start) begin
+      trx_seg_rto_q <= trx_rto_start;
+    end
+  end
+
   always @(posedge clk) begin
-    if (trx_accept) begin
+    if (trx_rto_start) begin
+      trx_seg_session_q <= trx_rto_pick;
+      trx_seg_flags_q <= 8'd0;
+      trx_seg_len_q <= 14'd0;
+    end else if (trx_accept) begin
       trx_seg_session_q <= rxp_trx_session;
       trx_seg_seq_q <= rxp_trx_seq;
       trx_seg_ack_q <= rxp_trx_ack;
@@ -357,6 +408,7 @@ module bk_trx #(
       .trx_seg_len_q(trx_seg_len_q),
       .trx_seg_ptr_q(trx_seg_ptr_q),
       .trx_seg_rst(trx_seg_rst),
+      .trx_seg_rto(trx_seg_rto_q),
       .trx_seg_seq_q(trx_seg_seq_q),
       .trx_seg_syn(trx_seg_syn),
       .trx_seg_wnd_q(trx_seg_wnd_q),
@@ -394,7 +446,9 @@ module bk_trx #(
   );
 
   // Stage 6: write back
-  wire trx_wb = trx_stage_q[6] && !trx_kill_q && !trx_init_hit && !trx_clear_hit;
+  wire trx_wb_any = trx_stage_q[6] && !trx_kill_q && !trx_init_hit && !trx_clear_hit;
+  wire trx_wb = trx_wb_any && !trx_seg_rto_q;
+  wire trx_wb_rto = trx_wb_any && trx_seg_rto_q;
   wire trx_wb_ack_path = trx_wb && trx_sync_s6;
   wire trx_delivered = trx_deliver_len_s6 != 14'd0 || trx_fin_in_s6;
   wire trx_second_full = trx_full_seg_s6 && trx_full_q[trx_sid];
@@ -514,7 +568,7 @@ module bk_trx #(
         trx_wl1_q[trx_sid] <= trx_seg_seq_q;
         trx_wl2_q[trx_sid] <= trx_seg_ack_q;
       end
-      if (trx_wb_ack_path && (trx_new_ack_s6 || trx_dup_s6)) begin
+      if ((trx_wb_ack_path && (trx_new_ack_s6 || trx_dup_s6)) || trx_wb_rto) begin
         trx_dup_q[trx_sid] <= trx_dup_count_s6;
         trx_cwnd_q[trx_sid] <= trx_cw_new_s6;
         trx_ssthresh_q[trx_sid] <= trx_ssth_new_s6;
@@ -562,7 +616,7 @@ module bk_trx #(
   reg        trx_cnt_fast_q;
   reg  [5:0] trx_cnt_session_q;
   reg        trx_evt_second_q;
-  wire       trx_cnt_first = trx_stage_q[6] && !trx_kill_q;
+  wire       trx_cnt_first = trx_stage_q[6] && !trx_kill_q && !trx_seg_rto_q;
   wire       trx_cnt_dropped = trx_drop_s6 || (!trx_sync_s6 && !trx_evt_s6);
 
   always @(posedge clk or negedge rst_n) begin
@@ -576,7 +630,7 @@ module bk_trx #(
       trx_cnt_fast_q <= 1'b0;
       trx_evt_second_q <= 1'b0;
     end else begin
-      if (trx_stage_q[6]) begin
+      if (trx_stage_q[6] && !trx_seg_rto_q) begin
         trx_vrx_valid <= 1'b1;
       end else if (vrx_trx_ready) begin
         trx_vrx_valid <= 1'b0;

@@ -22,6 +22,7 @@ module bk_trx_seg #(
     input  wire [13:0] trx_seg_len_q,
     input  wire [RING_PTR_W-1:0] trx_seg_ptr_q,
     input  wire        trx_seg_rst,
+    input  wire        trx_seg_rto,
     input  wire [31:0] trx_seg_seq_q,
     input  wire        trx_seg_syn,
     input  wire [15:0] trx_seg_wnd_q,
@@ -392,6 +393,7 @@ module bk_trx_seg #(
   reg        trx_cc_s5;
   reg        trx_grow_ok_s5;
   reg        trx_cw_below_ss_s5;
+  reg        trx_rto_s5;
   reg [31:0] trx_wnd_scaled_s5;
   reg [31:0] trx_max_s5;
 
@@ -434,6 +436,7 @@ module bk_trx_seg #(
     trx_cc_s5 <= trx_cc_s4;
     trx_grow_ok_s5 <= trx_grow_ok_s4;
     trx_cw_below_ss_s5 <= trx_cw_below_ss_s4;
+    trx_rto_s5 <= trx_seg_rto;
     trx_wnd_scaled_s5 <= trx_wnd_scaled_s4;
     trx_max_s5 <= trx_max_s4;
   end
@@ -484,6 +487,17 @@ module bk_trx_seg #(
         trx_cw_new_s6 <= trx_grow_ok_s5 ? trx_cw_plus_mss_s5 : trx_cw_s5;
       end
     end
+    // Timeout: leave recovery, halve the flight into ssthresh and restart from one segment
+    // (RFC 5681 section 3.1, RFC 6582 section 3.2 step 5)
+    if (trx_rto_s5) begin
+      trx_cw_new_s6 <= {18'd0, trx_mss_s5};
+      trx_ssth_new_s6 <= trx_ssth_new_s5;
+      trx_inrec_new_s6 <= 1'b0;
+      trx_rec_write_s6 <= 1'b1;
+      trx_dup_count_s6 <= 2'd0;
+      trx_bacc_new_s6 <= 32'd0;
+    end
+
     // Congestion control off: keep the window out of the way
     if (!trx_cc_s5) begin
       trx_cw_new_s6 <= BK_WND_MAX;

@@ -55,6 +55,8 @@ module tb_rxptrx;
   logic [64*32-1:0] cfg_ses_rcv_wnd;
   logic [64*32-1:0] sch_snd_max;
   logic [     63:0] rtx_sch_probe;
+  logic             rtx_sch_rewind_valid;
+  logic [      5:0] rtx_sch_rewind_session;
 
   wire              rxp_trx_valid;
   wire              trx_rxp_ready;
@@ -207,6 +209,8 @@ module tb_rxptrx;
       .cfg_ses_rcv_wnd       (cfg_ses_rcv_wnd),
       .sch_snd_max           (sch_snd_max),
       .rtx_sch_probe         (rtx_sch_probe),
+      .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
+      .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .sch_trx_ackd_valid    (sch_trx_ackd_valid),
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),
@@ -974,6 +978,8 @@ module tb_rxptrx;
     seg_c   sg;
     bytes_t f;
     void'($urandom(32'd20261220));
+    rtx_sch_rewind_valid = 1'b0;
+    rtx_sch_rewind_session = 6'd0;
     for (int s = 0; s < NSES; s++) begin
       ses_remote_ip[s] = 32'h0A00_0001 + 32'(s);
       ses_local_port[s] = 16'(40000 + s);
