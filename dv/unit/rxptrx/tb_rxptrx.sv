@@ -904,6 +904,61 @@ module tb_rxptrx;
     repeat (extra) @(negedge clk);
   endtask
 
+  // Count cycles for the logs
+  int cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Pulse an RTO rewind and check the congestion state it leaves
+  task automatic rto_in_recovery(int s, bit busy);
+    logic [31:0] mss = {18'd0, ses_mss[s]};
+    logic [31:0] flight;
+    logic [31:0] half;
+    int pulse_at;
+    int seen_at;
+    string where;
+    if (busy) begin
+      for (int i = 0; i < 2000 && !(u_trx.trx_stage_q != 0 && u_trx.trx_seg_session_q == 6'(s)); i++) begin
+        @(negedge clk);
+      end
+      check(u_trx.trx_stage_q != 0 && !u_trx.trx_seg_rto_q, "RTO: segment of the session in the pipeline");
+    end else begin
+      wait_idle(4);
+    end
+    rtx_sch_rewind_valid = 1'b1;
+    rtx_sch_rewind_session = 6'(s);
+    pulse_at = cyc;
+    @(negedge clk);
+    rtx_sch_rewind_valid = 1'b0;
+    if (busy) begin
+      while (exp_deliv.size() != 0 || trx_vrx_valid) @(negedge clk);
+    end
+    flight = ses_smax[s] - m_una[s];
+    half = flight >> 1;
+    m_ssth[s] = (half > 2 * mss) ? half : 2 * mss;
+    m_cw[s] = ses_cc[s] ? mss : 32'hFFFF_FFFF;
+    m_inrec[s] = 0;
+    m_rec[s] = ses_smax[s];
+    m_dup[s] = 0;
+    m_bacc[s] = 0;
+    // The pass writes at the end of the cycle where it is in stage 6
+    seen_at = -1;
+    for (int i = 0; i < 40 && seen_at < 0; i++) begin
+      if (u_trx.trx_wb_rto && u_trx.trx_seg_session_q == 6'(s)) seen_at = cyc + 1;
+      @(negedge clk);
+    end
+    where = busy ? "with a segment of the session in the pipeline" : "with the pipeline idle";
+    $display("rxptrx: RTO pulse for session %0d in cycle %0d %s, state written for cycle %0d: cwnd %0d ssthresh %0d",
+             s, pulse_at, where, seen_at, trx_cwnd[s*32+:32], u_trx.trx_ssthresh_q[s]);
+    check(seen_at >= 0 && (busy || seen_at - pulse_at == 8),
+          $sformatf("RTO: state written %0d cycles after the pulse", seen_at - pulse_at));
+    check(trx_cwnd[s*32+:32] == m_cw[s] && !u_trx.trx_recovery_q[s],
+          $sformatf("RTO: cwnd %0d/%0d and recovery over", trx_cwnd[s*32+:32], m_cw[s]));
+    check(u_trx.trx_ssthresh_q[s] == m_ssth[s] && u_trx.trx_recover_q[s] == m_rec[s] &&
+              u_trx.trx_dup_q[s] == 2'd0,
+          $sformatf("RTO: ssthresh %0d/%0d recover %08x/%08x", u_trx.trx_ssthresh_q[s], m_ssth[s],
+                    u_trx.trx_recover_q[s], m_rec[s]));
+  endtask
+
   task automatic init_session(int s, logic [31:0] iss1, logic [31:0] irs1, logic [15:0] wnd);
     @(negedge clk);
     con_init_valid = 1;
@@ -1387,6 +1442,23 @@ module tb_rxptrx;
         wait_idle();
       end
       check(act_cnt[BK_CNT_FAST_RETX] == 2 && act_resend == 3, "recovery again right after a completed one");
+      // RTO in recovery: recovery ends, and duplicates below the new recover start none
+      rto_in_recovery(5, 0);
+      for (int i = 0; i < 3; i++) begin
+        a = new(5);
+        a.seq = peer_seq[5];
+        a.ack = m_una[5];
+        send_good(a);
+        wait_idle();
+      end
+      check(act_cnt[BK_CNT_FAST_RETX] == 2 && act_resend == 3, "no fast retransmit below recover after an RTO");
+      // RTO while a duplicate of the same session is in the pipeline: the segment goes first
+      a = new(5);
+      a.seq = peer_seq[5];
+      a.ack = m_una[5];
+      send_good(a);
+      rto_in_recovery(5, 1);
+      wait_idle();
       a = new(5);
       a.seq = peer_seq[5];
       a.ack = ses_smax[5];
