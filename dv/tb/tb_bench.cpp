@@ -1034,10 +1034,11 @@ void Bench::check_capture() {
         Report::get().fail("tshark on %s: %s", capture.path.c_str(), error.c_str());
         return;
     }
-    unsigned checksum_errors = 0, fcs_errors = 0;
+    unsigned checksum_errors = 0, fcs_errors = 0, fcs_unchecked = 0;
     for (auto& row : rows) {
         if (row.ip_status == 0 || row.tcp_status == 0) checksum_errors++;
         if (row.fcs_status == 0) fcs_errors++;
+        if (row.fcs_status != 0 && row.fcs_status != 1) fcs_unchecked++;
     }
     std::vector<FaultRecord> faults = to_peer.records;
     faults.insert(faults.end(), to_engine.records.begin(), to_engine.records.end());
@@ -1050,6 +1051,7 @@ void Bench::check_capture() {
                        audit.losses);
     TB_CHECK(checksum_errors == 0, "tshark found %u checksum errors", checksum_errors);
     TB_CHECK(fcs_errors == 0, "tshark found %u FCS errors among good frames", fcs_errors);
+    TB_CHECK(fcs_unchecked == 0, "tshark checked no FCS on %u frames", fcs_unchecked);
     TB_CHECK(audit.unexplained == 0, "%u retransmissions with no loss injected before them", audit.unexplained);
     TB_CHECK(audit.losses_covered == audit.losses, "%u losses never retransmitted", audit.losses - audit.losses_covered);
 
