@@ -18,6 +18,26 @@ void FaultInjector::record(const TcpSegment& segment, int session, u64 now_ps, c
 }
 
 void FaultInjector::process(const Bytes& frame, u64 now_ps, std::vector<Bytes>& out) {
+    std::vector<Bytes> ready;
+    process_now(frame, now_ps, ready);
+    release(now_ps, ready, out);
+}
+
+void FaultInjector::poll(u64 now_ps, std::vector<Bytes>& out) {
+    std::vector<Bytes> ready;
+    poll_now(now_ps, ready);
+    release(now_ps, ready, out);
+}
+
+void FaultInjector::release(u64 now_ps, std::vector<Bytes>& ready, std::vector<Bytes>& out) {
+    for (auto& frame : ready) delayed_.push_back({now_ps + latency_ps, frame});
+    while (!delayed_.empty() && delayed_.front().first <= now_ps) {
+        out.push_back(delayed_.front().second);
+        delayed_.pop_front();
+    }
+}
+
+void FaultInjector::process_now(const Bytes& frame, u64 now_ps, std::vector<Bytes>& out) {
     if (blackhole) return;
     if (frame.size() < 18) { out.push_back(frame); return; }
 
@@ -43,7 +63,17 @@ void FaultInjector::process(const Bytes& frame, u64 now_ps, std::vector<Bytes>& 
                     !(parsed.tcp.flags & (kTcpSyn | kTcpRst));
 
     // Directed faults
-    if (data && directed_drop_[session]) {
+    bool matched = false;
+    if (parsed.kind == ParsedFrame::kTcp)
+        for (auto it = directed_matches_.begin(); it != directed_matches_.end(); ++it)
+            if (it->session == session && it->match(parsed.tcp)) {
+                matched = true;
+                if (--it->count == 0) directed_matches_.erase(it);
+                break;
+            }
+    if (matched) {
+        record(parsed.tcp, session, now_ps, "drop");
+    } else if (data && directed_drop_[session]) {
         directed_drop_[session]--;
         record(parsed.tcp, session, now_ps, "drop");
     } else if (data && directed_corrupt_[session]) {
@@ -84,14 +114,14 @@ void FaultInjector::process(const Bytes& frame, u64 now_ps, std::vector<Bytes>& 
     } else {
         out.push_back(frame);
     }
-    poll(now_ps, out);
+    poll_now(now_ps, out);
 }
 
 void FaultInjector::hold(const Bytes& frame, const TcpSegment& segment, int session, unsigned distance, u64 now_ps) {
     held_.push_back({frame, distance, now_ps + plan.reorder_timeout_ps, distance, session, segment, now_ps});
 }
 
-void FaultInjector::poll(u64 now_ps, std::vector<Bytes>& out) {
+void FaultInjector::poll_now(u64 now_ps, std::vector<Bytes>& out) {
     for (size_t i = 0; i < held_.size();) {
         if (held_[i].remaining == 0 || now_ps >= held_[i].deadline_ps) {
             // Only a reorder by three or more segments must end in a retransmission

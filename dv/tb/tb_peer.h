@@ -40,9 +40,26 @@ public:
     void drop_next_data(int session, unsigned count) { directed_drop_[session] += count; }
     void corrupt_next_data(int session, bool fcs) { directed_corrupt_[session] = fcs ? 2 : 1; }
     void hold_next_data(int session, unsigned distance) { directed_reorder_[session] = distance; }
+    // Drop the next frames of a session that match, control segments and pure ACKs included
+    void drop_matching(int session, const std::function<bool(const TcpSegment&)>& match, unsigned count = 1) {
+        directed_matches_.push_back({session, match, count});
+    }
+    void clear_matches() { directed_matches_.clear(); }
     std::vector<FaultRecord> records;
     bool blackhole = false;
+    // Every frame that passes is held this long, in order, as a longer line would
+    u64 latency_ps = 0;
 private:
+    struct Match {
+        int session;
+        std::function<bool(const TcpSegment&)> match;
+        unsigned count;
+    };
+    std::vector<Match> directed_matches_;
+    std::deque<std::pair<u64, Bytes>> delayed_;
+    void process_now(const Bytes& frame, u64 now_ps, std::vector<Bytes>& out);
+    void poll_now(u64 now_ps, std::vector<Bytes>& out);
+    void release(u64 now_ps, std::vector<Bytes>& ready, std::vector<Bytes>& out);
     struct Held {
         Bytes frame;
         unsigned remaining;

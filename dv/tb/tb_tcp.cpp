@@ -142,6 +142,16 @@ void TcpEndpoint::take_data(const TcpSegment& segment, u64 now_ps) {
     }
     if (seq != rcv_nxt) {
         out_of_order++;
+        if (config_.reassemble && u32(seq - rcv_nxt) < window) {
+            bool known = false;
+            for (auto& item : held_) {
+                if (item.first != seq) continue;
+                known = true;
+                for (size_t i = 0; i < item.second.size() && i < length; i++)
+                    if (item.second[i] != segment.payload[i]) mismatched_bytes++;
+            }
+            if (!known) held_.push_back({seq, segment.payload});
+        }
         send_ack();
         return;
     }
@@ -159,6 +169,12 @@ void TcpEndpoint::take_data(const TcpSegment& segment, u64 now_ps) {
     rcv_nxt += take;
     bytes_received += take;
     ack_pending_++;
+
+    // A segment that fills a gap is acknowledged at once (RFC 5681 section 4.2)
+    if (config_.reassemble && drain_held(window - take) && !ack_hold) {
+        send_ack();
+        return;
+    }
     if (ack_hold) {
         if (!delack_deadline_) delack_deadline_ = now_ps + config_.delack_ps;
     } else if (take < length - offset || config_.ack_every_segment || ack_pending_ >= 2) {
@@ -166,6 +182,33 @@ void TcpEndpoint::take_data(const TcpSegment& segment, u64 now_ps) {
     } else if (!delack_deadline_) {
         delack_deadline_ = now_ps + config_.delack_ps;
     }
+}
+
+bool TcpEndpoint::drain_held(u32 window) {
+    bool moved = false;
+    for (bool found = true; found;) {
+        found = false;
+        for (size_t i = 0; i < held_.size(); i++) {
+            u32 start = held_[i].first;
+            if (seq_gt(start, rcv_nxt)) continue;
+            Bytes data = held_[i].second;
+            held_.erase(held_.begin() + long(i));
+            found = true;
+            u32 skip = rcv_nxt - start;
+            u32 take = data.size() > skip ? u32(data.size()) - skip : 0;
+            if (take > window) take = window;
+            for (u32 k = 0; k < take; k++) {
+                inbox.push_back(data[skip + k]);
+                stream.push_back(data[skip + k]);
+            }
+            rcv_nxt += take;
+            bytes_received += take;
+            window -= take;
+            moved |= take > 0;
+            break;
+        }
+    }
+    return moved;
 }
 
 void TcpEndpoint::receive(const TcpSegment& segment, u64 now_ps) {
@@ -264,6 +307,10 @@ void TcpEndpoint::receive(const TcpSegment& segment, u64 now_ps) {
         }
         send_ack();
         if (on_event) on_event("FIN received");
+    } else if ((segment.flags & kTcpFin) && fin_received && segment.seq + u32(segment.payload.size()) + 1 == rcv_nxt) {
+        // Acknowledge a resent FIN again, and restart TIME-WAIT as RFC 9293 asks
+        send_ack();
+        if (state == kTimeWait) time_wait_deadline_ = now_ps + config_.time_wait_ps;
     }
 }
 

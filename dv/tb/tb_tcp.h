@@ -16,6 +16,7 @@ struct TcpConfig {
     u32 iss = 0;
     u32 split_segments = 0;   // when set, each segment carries 1 to this many bytes
     bool ack_every_segment = false;
+    bool reassemble = false;  // hold out-of-order segments until the gap fills
 };
 
 class TcpEndpoint {
@@ -96,4 +97,6 @@ private:
     u32 last_window_sent_ = 0;
     bool recovery_ = false;
     u32 recovery_point_ = 0;
+    std::vector<std::pair<u32, Bytes>> held_;
+    bool drain_held(u32 window);
 };
