@@ -11,7 +11,8 @@ TOP_COVERAGE ?= 0
 TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
 	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
 TOP_TESTS_FAST     :=
-TOP_TESTS_RECOVERY :=
+TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
+	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind retx-seq-wrap
 TOP_TESTS_LINK     :=
 TOP_TESTS_SCALE    :=
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
@@ -64,7 +65,8 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on
 KNOWN_FAST     :=
-KNOWN_RECOVERY :=
+KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
+	ack-at-rewind
 KNOWN_LINK     :=
 KNOWN_SCALE    :=
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
