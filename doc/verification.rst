@@ -105,11 +105,80 @@ venue-gateway peer written from RFC 9293 that drops, duplicates, reorders and
 corrupts segments. A reference model gives admissions, reject reasons, each
 session's byte stream and response routing. At the end of each test tshark
 reads the capture and must find no checksum error, and retransmissions only
-where faults were injected. The tests run in parallel, one process each.
+where faults were injected. tshark is told that every frame ends with its FCS,
+because its own guess finds none in an aborted frame, which is shorter than its
+IP length says, and a frame whose FCS it did not check fails the test. The
+tests run in parallel, one process each.
 
 Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
+
+Loss recovery tests
+~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tb/tb_tests_recovery.cpp`` drive one session against the
+peer with directed losses in either direction and judge the engine only by
+what crosses the ports. Each records the session's frames with the time of
+their start character and the ACKs with the time they reach the engine, and
+takes its expected values from RFC 5681, RFC 6298, RFC 6582, RFC 9293 and the
+specification. In these tests the peer keeps out-of-order segments until the
+gap fills (RFC 9293 section 3.10.7.4), so that a correct engine resends only
+the lost segments, and acknowledges a resent FIN again. The NewReno tests also
+hold every frame toward the engine for 10 us, so that one window holds about
+30 segments of 1,024 bytes.
+
+===================== ======================================================
+Test                  Stimulus and expected result
+===================== ======================================================
+newreno               An initial window of at most 4 SMSS with the peer's
+                      ACKs held. Two and three losses in one window, each
+                      resent once, the first after the third duplicate ACK
+                      and the others at once on their partial ACK. A lost
+                      retransmission and an RTO during recovery, where the
+                      RTO resend is the only segment until the next ACK.
+                      After the full ACK the flight stays within
+                      max(FlightSize / 2, 2 SMSS) plus one SMSS per round
+                      trip.
+newreno-cc-off        The same losses with congestion control off: the
+                      initial flight is every queued byte, and the same
+                      segments are resent.
+rto-karn              The ACK of an RTO resend is held 15 us. The next RTO
+                      must follow from valid samples alone, at most
+                      max(MIN_RTO, 5 x the largest valid sample), where a
+                      sample from the resend would give about 18 us.
+rto-backoff-limit     Every copy of one segment is lost with the retry
+                      limit at 6. The intervals double from the first RTO
+                      up to MAX_RTO, and the sixth expiry sends RST, closes
+                      the session with cause 4 and raises SESSION and irq.
+rto-min-10us,         MIN_RTO at both ends of its range with a segment lost
+rto-min-1s            twice: the RTO and its double, timed by the clock. For
+                      1 s the clock advances 20,000 ns a cycle (TIME_INC_INT),
+                      so that a second takes 50,000 cycles.
+fin-retx-fin-wait-1   Close with the last segment unacknowledged, the
+                      segment and two FINs lost.
+fin-retx-closing      Our FIN lost, the peer closes at once, and its ACK of
+                      our FIN is lost in CLOSING.
+fin-retx-last-ack     The peer closes first and two of its ACKs of our FIN
+                      are lost in LAST-ACK.
+ack-at-rewind         An ACK of half the flight is placed at MAC cycle
+                      offsets around the RTO resend, found first with no
+                      ACK, in steps of 10 and then of one MAC cycle. No
+                      resend comes before MIN_RTO. An ACK 120 MAC cycles
+                      or more ahead restarts the timer (RFC 6298 rule 5.3),
+                      and every other resend starts at the old una or, when
+                      the ACK meets the rewind, at the new una. The log
+                      gives each ACK's offset from the resend in MAC and
+                      core cycles.
+retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
+                      the segment that holds the wrap is lost twice.
+===================== ======================================================
+
+Every FIN test expects each FIN at the end of the data, three FINs in all,
+resends after the RTO and then twice the RTO (the interval after a data
+resend is not checked in FIN-WAIT-1), and the states of the close in the
+session events. The timer checks allow 500 ns for the expiry scan and the
+start of the resend.
 
 Deliberate test bugs
 --------------------
