@@ -210,7 +210,9 @@ void Peer::flush_output(Connection& connection) {
 
 void Peer::receive(const Bytes& frame, u64 now_ps) {
     ParsedFrame parsed = parse_frame(frame);
-    if (!(parsed.dest == config.mac) && parsed.dest.value() != 0xFFFFFFFFFFFFull) {
+    bool alias = false;
+    for (auto& address : config.aliases) alias |= parsed.dest == address;
+    if (!(parsed.dest == config.mac) && !alias && parsed.dest.value() != 0xFFFFFFFFFFFFull) {
         unmatched++;
         return;
     }

@@ -79,6 +79,7 @@ struct PeerConfig {
     double unsolicited_probability = 0.02;
     u8 expected_ttl = 64;
     u8 expected_tos = 0;
+    std::vector<MacAddress> aliases;   // further addresses the gateway answers to
 };
 
 class Peer {

@@ -248,6 +248,13 @@ void TcpEndpoint::receive(const TcpSegment& segment, u64 now_ps) {
     if (state == kClosed || state == kListen) return;
     if (!(segment.flags & kTcpAck)) return;
 
+    // Answer a keepalive probe, which RFC 9293 section 3.10.7.4 treats as unacceptable
+    if (config_.answer_keepalive && segment.payload.empty() && !(segment.flags & kTcpFin) &&
+        seq_lt(segment.seq, rcv_nxt)) {
+        send_ack();
+        return;
+    }
+
     // Data, then FIN
     if (state == kEstablished || state == kFinWait1 || state == kFinWait2) take_data(segment, now_ps);
     if ((segment.flags & kTcpFin) && segment.seq + u32(segment.payload.size()) == rcv_nxt) {

@@ -16,6 +16,7 @@ struct TcpConfig {
     u32 iss = 0;
     u32 split_segments = 0;   // when set, each segment carries 1 to this many bytes
     bool ack_every_segment = false;
+    bool answer_keepalive = false;   // ACK an empty segment below rcv_nxt
 };
 
 class TcpEndpoint {
