@@ -12,7 +12,8 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
 TOP_TESTS_FAST     :=
 TOP_TESTS_RECOVERY :=
-TOP_TESTS_LINK     :=
+TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
+	counters interrupts rx-errors
 TOP_TESTS_SCALE    :=
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
@@ -65,7 +66,7 @@ top-selftest: $(TOP_DIR)/selftest
 KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on measure-retx
 KNOWN_FAST     :=
 KNOWN_RECOVERY :=
-KNOWN_LINK     :=
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
 KNOWN_SCALE    :=
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 

@@ -1,9 +1,1319 @@
-// Top-level tests: Connections, the link, counters and interrupts
+// Top-level tests: connections, the link, counters and interrupts
 #include "tb_tests.h"
 
 #include "Vbk_toe.h"
 
+#include <algorithm>
+
+namespace {
+
+enum ErrorCounter {
+    kMacRxFcs = 0, kMacRxLength = 1, kMacRxChar = 2, kMacRxOverflow = 3, kMacTxUnderrun = 4, kRxIpChecksum = 5,
+    kRxTcpChecksum = 6, kRxUnmatched = 7, kRxFragment = 8, kRxMalformed = 9, kRxRingFull = 10, kInMalformed = 11,
+    kInUserDisabled = 12, kInSessionDown = 13, kRspBadLength = 14, kRxArp = 15
+};
+const char* const kErrorNames[16] = {"MAC_RX_FCS", "MAC_RX_LENGTH", "MAC_RX_CHAR", "MAC_RX_OVERFLOW",
+                                     "MAC_TX_UNDERRUN", "RX_IP_CHECKSUM", "RX_TCP_CHECKSUM", "RX_UNMATCHED",
+                                     "RX_FRAGMENT", "RX_MALFORMED", "RX_RING_FULL", "IN_MALFORMED",
+                                     "IN_USER_DISABLED", "IN_SESSION_DOWN", "RSP_BAD_LENGTH", "RX_ARP"};
+const char* const kCounterNames[16] = {"TX_SEGMENTS", "TX_BYTES", "RETRANSMITS", "RTO_EXPIRIES", "FAST_RETX",
+                                       "DUP_ACKS", "ADMITTED", "REJ_QUEUE", "REJ_USER_RATE", "REJ_VENUE_RATE",
+                                       "REJ_CLOSED", "SPEC_ABORTS", "RX_SEGMENTS", "RX_BYTES", "RX_DROPPED",
+                                       "RX_MESSAGES"};
+
+constexpr u16 kIrqStatus = 0x0030;
+constexpr u16 kIrqEnable = 0x0034;
+constexpr u16 kSessionEventLow = 0x0038;
+constexpr u16 kSessionEventHigh = 0x003C;
+constexpr u32 kSilentIp = 0x0A0101F0;
+constexpr u64 kIdleWord = 0x0707070707070707ull;
+
+u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
+
+void read_errors(Bench& bench, u32 values[16]) {
+    for (int i = 0; i < 16; i++) values[i] = error_counter(bench, i);
+}
+
+void read_counters(Bench& bench, int session, u32 values[16]) {
+    for (int i = 0; i < 16; i++) values[i] = counter(bench, session, i);
+}
+
+u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
+
+// Engine frames with their FCS checked by zlib
+struct EngineFrame {
+    ParsedFrame parsed;
+    u64 start_ps = 0;
+    bool good = false, poisoned = false;
+    size_t size = 0;
+};
+
+struct EngineLog {
+    std::vector<EngineFrame> frames;
+    std::function<void(const EngineFrame&)> also;
+    void attach(Bench& bench) {
+        bench.on_engine_frame = [this](const LineFrame& frame) {
+            EngineFrame entry;
+            entry.start_ps = frame.start_ps;
+            entry.size = frame.bytes.size();
+            if (frame.bytes.size() >= 18) {
+                size_t length = frame.bytes.size() - 4;
+                u32 crc = frame_crc(frame.bytes.data(), length);
+                u32 fcs = get32le(&frame.bytes[length]);
+                entry.good = fcs == crc;
+                entry.poisoned = fcs == ~crc;
+                entry.parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.begin() + long(length)));
+            }
+            frames.push_back(entry);
+            if (also) also(entry);
+        };
+    }
+};
+
+// Frames that reached the engine's receive port
+struct ArrivalLog {
+    struct Entry {
+        ParsedFrame parsed;
+        u64 arrival_ps;
+        bool good;
+        Bytes bytes;
+    };
+    std::vector<Entry> frames;
+    std::function<void(const Entry&)> also;
+    void attach(Bench& bench) {
+        bench.on_engine_receive = [this](const Bytes& frame, u64 arrival_ps) {
+            Entry entry{ParsedFrame(), arrival_ps, false, frame};
+            if (frame.size() >= 18) {
+                size_t length = frame.size() - 4;
+                entry.good = frame_crc(frame.data(), length) == get32le(&frame[length]);
+                entry.parsed = parse_frame(Bytes(frame.begin(), frame.begin() + long(length)));
+            }
+            frames.push_back(entry);
+            if (also) also(frames.back());
+        };
+    }
+};
+
+bool is_tcp(const EngineFrame& frame) { return frame.good && frame.parsed.kind == ParsedFrame::kTcp; }
+
+// Frame from the line side, queued behind the peer's own frames
+void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
+    append_fcs(frame);
+    if (bad_fcs) frame[frame.size() - 1] ^= 0x5A;
+    bench.phy_tx.push(frame, 0, 12, error_character);
+    bench.receive_in_flight.push_back(frame);
+}
+
+void drain_injected(Bench& bench, double extra_ns = 4000) {
+    bench.run_until([&] { return bench.phy_tx.idle(); }, 200, "the injected frames to leave the PHY model");
+    bench.run_ns(extra_ns);
+}
+
+Bytes tcp_to_engine(const TcpSegment& segment) {
+    return build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(kGatewayMac), segment);
+}
+
+void refresh_ip_checksum(Bytes& frame) {
+    u8* ip = &frame[14];
+    put16be(ip + 10, 0);
+    put16be(ip + 10, u16(~ones_sum(ip, 20)));
+}
+
+Bytes arp_frame(u64 dest, u64 source, u16 operation, u64 sender_mac, u32 sender_ip, u64 target_mac, u32 target_ip) {
+    ArpPacket arp;
+    arp.operation = operation;
+    arp.sender_mac = MacAddress::from(sender_mac);
+    arp.sender_ip = sender_ip;
+    arp.target_mac = MacAddress::from(target_mac);
+    arp.target_ip = target_ip;
+    return build_arp_frame(MacAddress::from(dest), MacAddress::from(source), arp);
+}
+
+// Valid venue message for session 0's receive profile
+Bytes venue_message(Bench& bench, u8 type) {
+    u16 lengths[32];
+    standard_profile(lengths);
+    Bytes message(lengths[type], 0);
+    put16le(&message[0], lengths[type]);
+    message[2] = type;
+    put64le(&message[8], bench.random.next());
+    for (size_t i = 16; i < message.size(); i++) message[i] = u8(bench.random.next());
+    return message;
+}
+
+// Segment of the peer's connection for session 0, as the peer would send it next
+TcpSegment peer_segment(Bench& bench, int session, const Bytes& payload) {
+    TcpSegment segment;
+    Peer::Connection* connection = bench.peer->current(session);
+    segment.source_ip = venue_ip(session);
+    segment.dest_ip = kEngineIp;
+    segment.source_port = u16(kRemotePortBase + session);
+    segment.dest_port = bench.session_port(session);
+    if (connection) {
+        segment.seq = connection->tcp->snd_nxt;
+        segment.ack = connection->tcp->rcv_nxt;
+        segment.window = u16(connection->tcp->advertised_window());
+    }
+    segment.flags = kTcpAck | (payload.empty() ? 0 : kTcpPsh);
+    segment.payload = payload;
+    return segment;
+}
+
+bool irq_settled(Bench& bench, bool level) {
+    bench.run_ns(60);
+    return bool(bench.top->irq) == level;
+}
+
+}  // namespace
+
+// RST for segments that match no open session (RFC 9293 section 3.10.7.1)
+static void test_rst_unmatched(Bench& bench) {
+    setup_common(bench, 1, 2);
+    SessionSettings settings;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200);
+    EngineLog log;
+    log.attach(bench);
+
+    struct Case {
+        const char* name;
+        u8 flags;
+        u32 seq, ack;
+        size_t length;
+    };
+    const Case cases[] = {
+        {"ACK with data", kTcpAck | kTcpPsh, 0x11111111u, 0x22222222u, 40},
+        {"pure ACK", kTcpAck, 0x00001000u, 0x80000000u, 0},
+        {"FIN ACK", kTcpFin | kTcpAck, 0x66666666u, 0xFFFFFFF0u, 0},
+        {"SYN", kTcpSyn, 0x33333333u, 0, 0},
+        {"data without ACK", kTcpPsh, 0x44444444u, 0, 100},
+        {"FIN without ACK at the wrap", kTcpFin, 0xFFFFFFFFu, 0, 0},
+        {"RST", kTcpRst, 0x55555555u, 0, 0},
+        {"RST ACK", kTcpRst | kTcpAck, 0x77777777u, 0x12345678u, 0},
+    };
+    u32 unmatched_before = error_counter(bench, kRxUnmatched);
+    unsigned index = 0;
+    for (const Case& item : cases) {
+        TcpSegment segment;
+        segment.source_ip = venue_ip(1);
+        segment.dest_ip = kEngineIp;
+        segment.source_port = u16(5000 + index);
+        segment.dest_port = u16(20000 + index);
+        segment.seq = item.seq;
+        segment.ack = item.ack;
+        segment.flags = item.flags;
+        segment.window = 4096;
+        segment.payload.resize(item.length);
+        for (auto& byte : segment.payload) byte = u8(bench.random.next());
+        if (item.flags & kTcpSyn) segment.mss_option = 1460;
+        size_t first = log.frames.size();
+        inject(bench, tcp_to_engine(segment));
+        drain_injected(bench, 20000);
+        index++;
+
+        // Answers on the reversed 4-tuple
+        std::vector<TcpSegment> answers;
+        for (size_t i = first; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (!is_tcp(frame) || frame.parsed.tcp.dest_port != segment.source_port) continue;
+            answers.push_back(frame.parsed.tcp);
+        }
+        bool with_ack = item.flags & kTcpAck;
+        if (item.flags & kTcpRst) {
+            TB_CHECK(answers.empty(), "%s to no session drew %zu segments, expected none", item.name, answers.size());
+            Report::get().note("%s: %zu answers", item.name, answers.size());
+            continue;
+        }
+        if (answers.size() != 1) {
+            Report::get().fail("%s to no session drew %zu segments, expected one RST", item.name, answers.size());
+            continue;
+        }
+        const TcpSegment& reset = answers[0];
+        u32 expected_ack = item.seq + segment.seq_length();
+        Report::get().note("%s: answer flags %02x seq %08x ack %08x", item.name, reset.flags, reset.seq, reset.ack);
+        TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
+                     reset.source_port == segment.dest_port && reset.payload.empty(),
+                 "%s: RST addressed from %s:%u to %s:%u with %zu bytes", item.name, ip_text(reset.source_ip).c_str(),
+                 reset.source_port, ip_text(reset.dest_ip).c_str(), reset.dest_port, reset.payload.size());
+        if (with_ack) {
+            TB_CHECK(reset.flags == kTcpRst && reset.seq == item.ack,
+                     "%s: expected <SEQ=%08x><CTL=RST>, seen flags %02x seq %08x", item.name, item.ack, reset.flags,
+                     reset.seq);
+        } else {
+            TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
+                     "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", item.name,
+                     expected_ack, reset.flags, reset.seq, reset.ack);
+        }
+    }
+    u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
+    TB_CHECK(unmatched == index, "RX_UNMATCHED moved by %u over %u unmatched segments", unmatched, index);
+
+    // Peer in LAST-ACK whose last ACK is lost
+    Report::get().note("closing session 0 and losing the engine's ACK of the peer's FIN");
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    bool dropping = true;
+    unsigned dropped = 0;
+    log.also = [&](const EngineFrame& frame) {
+        if (!dropping || connection->tcp->state != TcpEndpoint::kLastAck) return;
+        bench.to_peer.blackhole = true;
+        if (is_tcp(frame)) dropped++;
+    };
+    TcpSegment peer_fin;
+    bool fin_again = false;
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    size_t since = bench.events.size();
+    bench.command(0, 2);
+    bool time_wait = bench.wait_state(0, 7, 400, since);
+    bool closed = bench.wait_state(0, 0, 400, since);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    dropping = false;
+    bench.to_peer.blackhole = false;
+    TB_CHECK(time_wait && closed, "session 0 did not pass through TIME-WAIT to CLOSED");
+    TB_CHECK(dropped > 0, "no engine segment was dropped while the peer was in LAST-ACK");
+    Report::get().note("engine CLOSED after TIME-WAIT, %u segments dropped, peer in %s", dropped,
+                       connection->tcp->state_name().c_str());
+    size_t first = log.frames.size();
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && (entry.parsed.tcp.flags & kTcpFin) &&
+            entry.parsed.tcp.dest_port == bench.session_port(0)) {
+            peer_fin = entry.parsed.tcp;
+            fin_again = true;
+        }
+    };
+    bench.run_until([&] { return connection->tcp->state == TcpEndpoint::kClosed; }, 2000,
+                    "the peer to leave LAST-ACK");
+    TB_CHECK(fin_again, "the peer's FIN was not sent again");
+    unsigned resets = 0;
+    for (size_t i = first; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!is_tcp(frame) || frame.parsed.tcp.source_port != bench.session_port(0)) continue;
+        const TcpSegment& segment = frame.parsed.tcp;
+        if (!(segment.flags & kTcpRst)) continue;
+        resets++;
+        TB_CHECK(segment.flags == kTcpRst && segment.seq == peer_fin.ack,
+                 "RST to the repeated FIN has flags %02x seq %08x, expected RST with seq %08x", segment.flags,
+                 segment.seq, peer_fin.ack);
+    }
+    TB_CHECK(resets == 1, "%u RSTs answered the repeated FIN of a closed session, expected one", resets);
+    TB_CHECK(connection->tcp->state == TcpEndpoint::kClosed && connection->tcp->resets_received > 0,
+             "peer still in %s after its FIN was sent again", connection->tcp->state_name().c_str());
+    log.also = nullptr;
+    arrivals.also = nullptr;
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Next-hop ARP: retries, give-up, updates and answers
+static void test_arp(Bench& bench) {
+    setup_common(bench, 9, 1);
+    const u32 timeout_ns = 20000;
+    const u32 retries = 2;
+    bench.write(0x005C, timeout_ns);
+    bench.write(0x0054, 0x805u | (retries << 4));
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    u32 arp_before = error_counter(bench, kRxArp);
+    size_t arrivals_first = arrivals.frames.size();
+
+    auto requests_for = [&](u32 address, size_t from) {
+        std::vector<const EngineFrame*> list;
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (frame.good && frame.parsed.kind == ParsedFrame::kArp && frame.parsed.arp.operation == 1 &&
+                frame.parsed.arp.target_ip == address)
+                list.push_back(&frame);
+        }
+        return list;
+    };
+
+    // Requests for the station's address and for another
+    Report::get().note("ARP requests for the station's address and another");
+    const u64 asker = 0x025500000001ull;
+    size_t first = log.frames.size();
+    inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000063, 0, kEngineIp));
+    inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000063, 0, 0x0A000077));
+    drain_injected(bench, 10000);
+    unsigned replies = 0;
+    for (size_t i = first; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kArp || frame.parsed.arp.operation != 2) continue;
+        replies++;
+        const ArpPacket& arp = frame.parsed.arp;
+        TB_CHECK(frame.parsed.dest.value() == asker && arp.sender_mac.value() == kEngineMac &&
+                     arp.sender_ip == kEngineIp && arp.target_mac.value() == asker && arp.target_ip == 0x0A000063,
+                 "ARP reply to %012llx: sender %012llx %s, target %012llx %s",
+                 (unsigned long long)frame.parsed.dest.value(), (unsigned long long)arp.sender_mac.value(),
+                 ip_text(arp.sender_ip).c_str(), (unsigned long long)arp.target_mac.value(),
+                 ip_text(arp.target_ip).c_str());
+    }
+    TB_CHECK(replies == 1, "%u ARP replies to one request for the station's address and one for another", replies);
+
+    // A static session, then two dynamic ones toward the same gateway address
+    const u64 bogus = 0x020000000099ull;
+    auto open = [&](int session, bool is_static, u32 base) {
+        SessionSettings settings;
+        settings.static_next_hop = is_static;
+        settings.partition_base = base;
+        settings.cutoff = 300;
+        bench.write_session(session, settings);
+        if (!is_static) {
+            MacAddress mac = MacAddress::from(bogus);
+            bench.write(session_address(session, 0x0C), get32le(mac.bytes));
+            bench.write(session_address(session, 0x10), get16le(mac.bytes + 4));
+        }
+        size_t events_since = bench.events.size();
+        size_t frames_since = log.frames.size();
+        bench.command(session, 1);
+        bool ok = bench.wait_state(session, 3, 400, events_since);
+        bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps});
+        size_t asked = requests_for(venue_ip(session), frames_since).size();
+        Report::get().note("session %d (%s next hop) opened with %zu ARP requests", session,
+                           is_static ? "static" : "dynamic", asked);
+        TB_CHECK(ok, "session %d did not reach ESTABLISHED", session);
+        TB_CHECK(asked == (is_static ? 0u : 1u), "session %d sent %zu ARP requests at its open", session, asked);
+    };
+    open(8, true, 16);
+    open(0, false, 0);
+    open(4, false, 8);
+    const int sessions[] = {0, 4, 8};
+    auto check_next_hop = [&](u64 dynamic_mac, const char* phase) {
+        size_t from = log.frames.size();
+        for (int round = 0; round < 12; round++)
+            for (int session : sessions) bench.push_order(u16(1 + session), 3, 32);
+        settle(bench, 600);
+        unsigned checked = 0;
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (!is_tcp(frame)) continue;
+            int session = bench.session_of_port(frame.parsed.tcp.source_port);
+            if (session != 0 && session != 4 && session != 8) continue;
+            u64 expected = session == 8 ? kGatewayMac : dynamic_mac;
+            checked++;
+            if (frame.parsed.dest.value() != expected) {
+                Report::get().fail("%s: session %d frame to %012llx, expected %012llx", phase, session,
+                                   (unsigned long long)frame.parsed.dest.value(), (unsigned long long)expected);
+                break;
+            }
+        }
+        Report::get().note("%s: %u frames of sessions 0, 4 and 8 checked for their next hop", phase, checked);
+        TB_CHECK(checked >= 3, "%s: only %u frames checked", phase, checked);
+    };
+    check_next_hop(kGatewayMac, "after the opens");
+
+    // Reply from the next hop with a new address
+    const u64 replied = 0x02AABB0000A1ull;
+    bench.peer->config.aliases.push_back(MacAddress::from(replied));
+    inject(bench, arp_frame(kEngineMac, replied, 2, replied, venue_ip(0), kEngineMac, kEngineIp));
+    drain_injected(bench);
+    check_next_hop(replied, "after an ARP reply");
+
+    // Gratuitous ARP from the next hop
+    const u64 gratuitous = 0x02AABB0000B2ull;
+    bench.peer->config.aliases.push_back(MacAddress::from(gratuitous));
+    inject(bench, arp_frame(0xFFFFFFFFFFFFull, gratuitous, 1, gratuitous, venue_ip(0), 0, venue_ip(0)));
+    drain_injected(bench);
+    check_next_hop(gratuitous, "after a gratuitous ARP");
+
+    // Give-up toward an address nobody answers
+    Report::get().note("session 1 toward %s, which nobody answers", ip_text(kSilentIp).c_str());
+    SessionSettings silent;
+    silent.static_next_hop = false;
+    silent.partition_base = 24;
+    bench.write_session(1, silent);
+    bench.write(session_address(1, 0x04), kSilentIp);
+    bench.write(kSessionEventLow, 0xFFFFFFFFu);
+    bench.write(kSessionEventHigh, 0xFFFFFFFFu);
+    size_t since = bench.events.size();
+    first = log.frames.size();
+    u64 open_ps = bench.now_ps;
+    bench.command(1, 1);
+    bool closed = bench.wait_state(1, 0, 600, since);
+    bench.unstable[1].push_back({bench.unstable_since[1], bench.now_ps});
+    TB_CHECK(closed, "session 1 did not close when its next hop never answered");
+    int waited = 0, cause = -1;
+    u64 closed_ps = 0;
+    for (size_t i = since; i < bench.events.size(); i++) {
+        if (bench.events[i].session != 1) continue;
+        if (bench.events[i].state == 1) waited++;
+        if (bench.events[i].state == 0) cause = bench.events[i].cause, closed_ps = bench.events[i].time_ps;
+    }
+    Report::get().note("session 1 closed %.3f us after its open command", double(closed_ps - open_ps) / 1e6);
+    TB_CHECK(waited == 1 && cause == 7, "session 1: %d ARP_WAIT events, close cause %d, expected 1 and 7 (ARP retries)",
+             waited, cause);
+    auto silent_requests = requests_for(kSilentIp, first);
+    TB_CHECK(silent_requests.size() == 1 + retries, "%zu ARP requests for %s, expected %u", silent_requests.size(),
+             ip_text(kSilentIp).c_str(), 1 + retries);
+    for (size_t i = 0; i < silent_requests.size(); i++) {
+        const ParsedFrame& parsed = silent_requests[i]->parsed;
+        TB_CHECK(parsed.dest.value() == 0xFFFFFFFFFFFFull && parsed.source.value() == kEngineMac &&
+                     parsed.arp.sender_mac.value() == kEngineMac && parsed.arp.sender_ip == kEngineIp,
+                 "ARP request %zu is not a broadcast from the station's own addresses", i);
+        if (i == 0) continue;
+        double gap_us = double(silent_requests[i]->start_ps - silent_requests[i - 1]->start_ps) / 1e6;
+        Report::get().note("ARP request %zu follows the one before by %.3f us", i, gap_us);
+        TB_CHECK(gap_us >= timeout_ns / 1000.0 && gap_us <= timeout_ns / 1000.0 + 2,
+                 "ARP retry after %.3f us, ARP_TIMEOUT is %.3f us", gap_us, timeout_ns / 1000.0);
+    }
+    if (!silent_requests.empty() && closed_ps) {
+        double last_us = double(closed_ps - silent_requests.back()->start_ps) / 1e6;
+        TB_CHECK(last_us >= timeout_ns / 1000.0, "session closed %.3f us after its last ARP request", last_us);
+    }
+    u32 status = bench.read(kIrqStatus);
+    u32 events_low = bench.read(kSessionEventLow);
+    TB_CHECK((status & 1) && (events_low & 2) && bench.top->irq,
+             "after the ARP give-up IRQ_STATUS %x, SESSION_EVT_LO %x, irq %d", status, events_low, bench.top->irq);
+
+    // Every well-formed ARP frame received is counted
+    unsigned arp_frames = 0;
+    for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
+        if (arrivals.frames[i].good && arrivals.frames[i].parsed.kind == ParsedFrame::kArp) arp_frames++;
+    u32 counted = error_counter(bench, kRxArp) - arp_before;
+    Report::get().note("RX_ARP moved by %u, %u ARP frames reached the engine", counted, arp_frames);
+    TB_CHECK(counted == arp_frames, "RX_ARP moved by %u, %u ARP frames reached the engine", counted, arp_frames);
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Keepalive probes, restarts, preemption and give-up
+static void test_keepalive(Bench& bench) {
+    bench.peer->config.tcp.answer_keepalive = true;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 2);
+    const u32 idle_us = 30;
+    const u32 probes = 3;
+    SessionSettings settings;
+    settings.ctrl = 4;
+    settings.keepalive = idle_us | (probes << 28);
+    settings.min_rto = 40000;
+    settings.max_rto = 40000;
+    settings.cutoff = 0;
+    EngineLog log;
+    ArrivalLog arrivals;
+    u32 snd_max = 0;
+    bool started = false;
+    u64 last_peer_ps = 0;
+    struct Probe {
+        u64 time_ps, after_peer_ps;
+        u32 seq;
+    };
+    std::vector<Probe> probe_list;
+    std::vector<std::pair<u64, u32>> data_frames;
+    const u16 port = bench.session_port(0);
+    log.also = [&](const EngineFrame& frame) {
+        if (!is_tcp(frame) || frame.parsed.tcp.source_port != port) return;
+        const TcpSegment& segment = frame.parsed.tcp;
+        u32 end = segment.seq + segment.seq_length();
+        bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
+        if (started && !control && segment.payload.size() <= 1 && segment.seq == snd_max - 1)
+            probe_list.push_back({frame.start_ps, last_peer_ps, segment.seq});
+        else if (!segment.payload.empty())
+            data_frames.push_back({frame.start_ps, segment.seq});
+        if (!started || seq_gt(end, snd_max)) snd_max = end;
+        started = true;
+    };
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port)
+            last_peer_ps = entry.arrival_ps;
+    };
+    log.attach(bench);
+    arrivals.attach(bench);
+    if (!bench.open_session(0, settings)) return;
+    const u64 idle_ps = u64(idle_us) * 1000000;
+
+    // Probes answered by the peer keep the session up
+    Report::get().note("idle session with the peer answering probes");
+    bench.run_ns(130000);
+    size_t answered = probe_list.size();
+    TB_CHECK(answered >= 3, "%zu keepalive probes in 130 us with an idle time of %u us", answered, idle_us);
+    TB_CHECK(bench.session_state(0) == 3, "session left ESTABLISHED with its probes answered");
+
+    // A venue message in the idle time restarts it
+    Report::get().note("venue message 15 us into the idle time");
+    bench.run_until([&] { return bench.now_ps > last_peer_ps + 15000000; }, 100, "15 us of idle time");
+    size_t before_message = probe_list.size();
+    bench.peer->send_unsolicited(0, 26);
+    u64 sent_ps = bench.now_ps;
+    bench.run_until([&] { return last_peer_ps > sent_ps; }, 20, "the venue message");
+    u64 message_ps = last_peer_ps;
+    bench.run_until([&] { return probe_list.size() > before_message; }, 100, "the probe after the venue message");
+    if (probe_list.size() > before_message) {
+        double after_us = double(probe_list[before_message].time_ps - message_ps) / 1e6;
+        Report::get().note("first probe after the venue message follows it by %.3f us", after_us);
+        TB_CHECK(probe_list[before_message].time_ps >= message_ps + idle_ps,
+                 "probe %.3f us after a venue message, idle time %u us", after_us, idle_us);
+    }
+
+    // A lost segment is resent on its RTO and no probe goes out meanwhile
+    Report::get().note("lost segment with the idle time shorter than the RTO");
+    bench.run_until([&] { return bench.now_ps > last_peer_ps + 1000000; }, 100, "an answered probe");
+    size_t before_loss = probe_list.size();
+    size_t data_before = data_frames.size();
+    bench.to_peer.drop_next_data(0, 1);
+    bench.push_order(1, 3, 32);
+    bench.run_until([&] { return data_frames.size() > data_before; }, 50, "the segment to be lost");
+    bench.run_until([&] { return data_frames.size() > data_before + 1; }, 120, "its retransmission");
+    if (data_frames.size() > data_before + 1) {
+        u32 lost = data_frames[data_before].second;
+        TB_CHECK(data_frames[data_before + 1].second == lost, "next data after the loss has seq %u, expected %u",
+                 data_frames[data_before + 1].second, lost);
+        unsigned between = 0;
+        for (size_t i = before_loss; i < probe_list.size(); i++)
+            if (probe_list[i].time_ps < data_frames[data_before + 1].first) between++;
+        Report::get().note("retransmission %.3f us after the lost segment, %u probes between",
+                           double(data_frames[data_before + 1].first - data_frames[data_before].first) / 1e6, between);
+        TB_CHECK(between == 0, "%u keepalive probes while a segment waited for its retransmission", between);
+    }
+    settle(bench, 400, 5);
+
+    // Every probe waited the whole idle time after the peer's last segment
+    for (size_t i = 0; i < probe_list.size(); i++) {
+        const Probe& probe = probe_list[i];
+        TB_CHECK(probe.time_ps >= probe.after_peer_ps + idle_ps && probe.time_ps <= probe.after_peer_ps + idle_ps + 3000000,
+                 "probe %zu sent %.3f us after the peer's last segment, idle time %u us", i,
+                 double(probe.time_ps - probe.after_peer_ps) / 1e6, idle_us);
+    }
+
+    // Unanswered probes end in a reset
+    Report::get().note("peer stops answering");
+    size_t before_silence = probe_list.size();
+    size_t frames_before = log.frames.size();
+    u64 silence_ps = bench.now_ps;
+    bench.to_engine.blackhole = true;
+    size_t since = bench.events.size();
+    bench.unstable_since[0] = silence_ps;
+    bool closed = bench.wait_state(0, 0, 400, since);
+    bench.unstable[0].push_back({silence_ps, bench.now_ps + 2000000});
+    bench.to_engine.blackhole = false;
+    size_t silent_probes = probe_list.size() - before_silence;
+    int cause = -1;
+    for (size_t i = since; i < bench.events.size(); i++)
+        if (bench.events[i].session == 0 && bench.events[i].state == 0) cause = bench.events[i].cause;
+    Report::get().note("%zu unanswered probes, session closed with cause %d", silent_probes, cause);
+    TB_CHECK(closed && cause == 5, "session did not close with cause 5 (keepalive), cause %d", cause);
+    TB_CHECK(silent_probes == probes, "%zu unanswered probes before the reset, KEEPALIVE asks for %u", silent_probes,
+             probes);
+    for (size_t i = before_silence + 1; i < probe_list.size(); i++)
+        TB_CHECK(probe_list[i].time_ps >= probe_list[i - 1].time_ps + idle_ps,
+                 "unanswered probe %zu only %.3f us after the one before", i - before_silence,
+                 double(probe_list[i].time_ps - probe_list[i - 1].time_ps) / 1e6);
+    unsigned resets = 0;
+    for (size_t i = frames_before; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!is_tcp(frame) || frame.parsed.tcp.source_port != port || !(frame.parsed.tcp.flags & kTcpRst)) continue;
+        resets++;
+        TB_CHECK(frame.parsed.tcp.seq == snd_max, "keepalive RST with seq %u, snd_max %u", frame.parsed.tcp.seq,
+                 snd_max);
+    }
+    Report::get().note("%u RSTs after the unanswered probes", resets);
+    TB_CHECK(resets <= 1, "%u RSTs after the unanswered probes", resets);
+    log.also = nullptr;
+    arrivals.also = nullptr;
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Session messages pass the throttles in order with the session's orders
+static void test_session_messages(Bench& bench) {
+    setup_common(bench, 1, 3);
+    bench.write_bucket(1, 0, 0);
+    SessionSettings settings;
+    settings.cutoff = 500;
+    if (!bench.open_session(0, settings)) return;
+    u32 before[16];
+    read_counters(bench, 0, before);
+
+    // User 1 at rate 0 around session messages and user 2's orders
+    Report::get().note("user 1 at rate 0, session messages between its orders");
+    std::vector<size_t> messages;
+    size_t first = bench.orders.size();
+    for (int i = 0; i < 60; i++) {
+        bench.push_order(1, 0, 64);
+        messages.push_back(bench.push_session_message(0, i % 2 ? 13 : 12, i % 2 ? 40 : 32));
+        bench.push_order(2, kOrderTypes[i % kOrderTypeCount], type_length(kOrderTypes[i % kOrderTypeCount]));
+    }
+    settle(bench, 600);
+
+    // Venue bucket at rate 0 as well, with no ingress gaps
+    Report::get().note("venue bucket at rate 0, back-to-back ingress");
+    bench.write_bucket(0x10000, 0, 0);
+    bench.ingress_gap = 0;
+    for (int i = 0; i < 60; i++) {
+        bench.push_order(u16(1 + i % 2), 3, 32);
+        messages.push_back(bench.push_session_message(0, 12, 32));
+    }
+    settle(bench, 600);
+    bench.ingress_gap = 0.2;
+    bench.final_checks();
+
+    unsigned passed = 0, user_rate = 0, venue_rate = 0, admitted = 0;
+    for (size_t index : messages)
+        if (bench.orders[index].stream_copies == 1 && !bench.orders[index].rejects) passed++;
+    for (size_t i = first; i < bench.orders.size(); i++) {
+        const OrderRecord& order = bench.orders[i];
+        if (order.rejects && order.reject == 5) user_rate++;
+        if (order.rejects && order.reject == 6) venue_rate++;
+        if (order.stream_copies == 1 && !order.rejects) admitted++;
+    }
+    TB_CHECK(passed == messages.size(), "%u of %zu session messages reached the peer", passed, messages.size());
+    TB_CHECK(user_rate == 90, "%u user-rate rejects, expected 90 from user 1 at rate 0", user_rate);
+    TB_CHECK(venue_rate == 30, "%u venue-rate rejects, expected 30 from user 2 at venue rate 0", venue_rate);
+    u32 after[16];
+    read_counters(bench, 0, after);
+    TB_CHECK(after[6] - before[6] == admitted, "ADMITTED moved by %u, %u admitted", after[6] - before[6], admitted);
+    TB_CHECK(after[8] - before[8] == user_rate, "REJ_USER_RATE moved by %u, %u rejects", after[8] - before[8],
+             user_rate);
+    TB_CHECK(after[9] - before[9] == venue_rate, "REJ_VENUE_RATE moved by %u, %u rejects", after[9] - before[9],
+             venue_rate);
+}
+
+// MAC reset in mid-frame
+static void test_mac_reset_frame(Bench& bench) {
+    bench.peer->config.tcp.rto_ps = 100000000;
+    setup_common(bench, 1, 4);
+    SessionSettings settings;
+    settings.cutoff = 2000;
+    settings.partition_size = 16;
+    if (!bench.open_session(0, settings)) return;
+    bench.queue_may_fill[0] = true;
+    EngineLog log;
+    log.attach(bench);
+    for (int i = 0; i < 300; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
+
+    // Cut a frame 30 MAC cycles after its start
+    u64 start_cycle = 0;
+    bench.phy_rx.on_start = [&](u64, u64 cycle) { start_cycle = cycle; };
+    bool found = bench.run_until(
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 30; }, 400,
+        "an engine frame 30 MAC cycles long");
+    bench.phy_rx.on_start = nullptr;
+    if (!found) return;
+    u64 cut_ps = bench.phy_rx.last_start_ps;
+    unsigned violations = bench.phy_rx.violations;
+    Report::get().note("MAC reset 30 MAC cycles into the frame started at %.3f us", cut_ps / 1e6);
+    bench.mac_reset(12);
+    unsigned starts = 0;
+    while (bench.mac_in_reset()) {
+        bench.step();
+        u64 data = bench.top->xgmii_txd;
+        u8 control = bench.top->xgmii_txc;
+        for (int lane = 0; lane < 8; lane++)
+            if (((control >> lane) & 1) && u8(data >> (8 * lane)) == kXgStart) starts++;
+    }
+    TB_CHECK(starts == 0, "%u start characters while mac_rst_n was low", starts);
+    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    bench.run_ns(2000);
+    const EngineFrame* cut = nullptr;
+    for (auto& frame : log.frames)
+        if (frame.start_ps == cut_ps) cut = &frame;
+    TB_CHECK(cut && bench.phy_rx.violations == violations,
+             "the cut frame %s, 25GMII violations %u (last: %s)", cut ? "ended with a terminate" : "has no terminate",
+             bench.phy_rx.violations - violations, bench.phy_rx.last_violation.c_str());
+    if (cut)
+        TB_CHECK(cut->poisoned, "the cut frame of %zu bytes ends with %s FCS", cut->size,
+                 cut->good ? "a good" : "a wrong, not poisoned");
+    settle(bench, 1500);
+    TB_CHECK(bench.session_state(0) == 3, "session 0 left ESTABLISHED over a MAC reset");
+    bench.on_engine_frame = nullptr;
+    bench.final_checks();
+}
+
+// Each reset alone, with an access in the first cycle after it
+static void test_link_resets(Bench& bench) {
+    bench.peer->config.tcp.rto_ps = 100000000;
+    setup_common(bench, 1, 4);
+    SessionSettings settings;
+    settings.cutoff = 500;
+    settings.partition_size = 16;
+    if (!bench.open_session(0, settings)) return;
+    bench.queue_may_fill[0] = true;
+    EngineLog log;
+    log.attach(bench);
+
+    // MAC reset on a quiet line, a venue message starting in its first cycle
+    Report::get().note("MAC reset, then a venue message in the first MAC cycle after it");
+    settle(bench, 400);
+    u32 received = counter(bench, 0, 12);
+    size_t responses = bench.responses.size();
+    Peer::Connection* connection = bench.peer->current(0);
+    unsigned resent = connection ? connection->tcp->retransmissions : 0;
+    bool sent = false;
+    bench.on_mac_release = [&] {
+        if (!bench.phy_tx.idle() || !connection) return;
+        bench.peer->send_unsolicited(0, 26);
+        sent = true;
+    };
+    u64 first_start = 0;
+    bench.mac_reset(20);
+    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+    bench.on_mac_release = nullptr;
+    u64 release_cycle = bench.mac_release_cycle;
+    bench.run_until([&] { return bench.mac_cycle >= release_cycle; }, 1, "the first MAC cycle");
+    for (int lane = 0; lane < 8; lane++)
+        if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
+            first_start = bench.mac_cycle;
+    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    bench.run_ns(20000);
+    TB_CHECK(sent && first_start, "the venue message did not start in the first MAC cycle after the reset");
+    u32 taken = counter(bench, 0, 12) - received;
+    size_t delivered = bench.responses.size() - responses;
+    unsigned again = connection ? connection->tcp->retransmissions - resent : 0;
+    Report::get().note("venue message from MAC cycle %llu (release %llu): RX_SEGMENTS +%u, %zu responses, %u resends",
+                       (unsigned long long)first_start, (unsigned long long)release_cycle, taken, delivered, again);
+    TB_CHECK(taken == 1 && delivered == 1 && again == 0,
+             "a segment in the first cycle after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
+             delivered, again);
+
+    // MAC reset alone under traffic
+    Report::get().note("MAC reset under traffic");
+    for (int i = 0; i < 200; i++) bench.push_order(random_user(bench, 0, 4), 3, 32);
+    bench.run_ns(8000);
+    size_t events_before = bench.events.size();
+    bench.mac_reset(unsigned(bench.random.range(8, 40)));
+    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    settle(bench, 1500);
+    TB_CHECK(bench.events.size() == events_before && bench.session_state(0) == 3,
+             "a MAC reset changed the state of session 0");
+
+    // Core reset with a frame on the line
+    Report::get().note("core reset with an engine frame on the line");
+    u32 admitted = counter(bench, 0, 6);
+    for (int i = 0; i < 300; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
+    bench.run_until([&] { return bench.ingress_idle(); }, 400, "the orders before the core reset");
+    u64 start_cycle = 0;
+    bench.phy_rx.on_start = [&](u64, u64 cycle) { start_cycle = cycle; };
+    bool found = bench.run_until(
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 20; }, 400,
+        "an engine frame 20 MAC cycles long");
+    bench.phy_rx.on_start = nullptr;
+    if (!found) return;
+    u64 cut_ps = bench.phy_rx.last_start_ps;
+    unsigned violations = bench.phy_rx.violations;
+    unsigned rst_before = bench.monitor.rst_frames;
+    bench.unstable[0].push_back({bench.now_ps, bench.now_ps + 2000000});
+    bench.core_reset(unsigned(bench.random.range(5, 30)));
+    bench.axil_delay_probability = 0;
+    bench.ingress_gap = 0;
+    bench.response_backpressure = 0;
+    size_t probe = bench.push_order(1, 3, 32);
+    bench.orders[probe].allowed.insert(3);
+    auto read_id = bench.post_read(0x0000);
+    auto read_admitted = bench.post_read(0x2000 + 4 * 6);
+    auto write_enable = bench.post_write(kIrqEnable, 0x5);
+    bench.run_until([&] { return !bench.core_in_reset(); }, 5, "the core reset release");
+    bench.timebase.load(0, bench.core_release_cycle, bench.core_release_cycle + 16);
+    bench.run_until([&] { return read_id->done && read_admitted->done && write_enable->done && bench.orders[probe].rejects; },
+                    50, "the first accesses after the core reset");
+    Report::get().note("first accesses: ID read after %llu cycles, write answered after %llu cycles, order reject %d",
+                       (unsigned long long)(read_id->response_cycle - bench.core_release_cycle),
+                       (unsigned long long)(write_enable->response_cycle - bench.core_release_cycle),
+                       bench.orders[probe].reject);
+    TB_CHECK(read_id->data == 0x424B0100u && read_id->response == 0, "ID read after the core reset: %08x response %u",
+             read_id->data, read_id->response);
+    TB_CHECK(read_admitted->data == 0 && admitted > 0, "ADMITTED reads %u after the core reset, %u before",
+             read_admitted->data, admitted);
+    TB_CHECK(write_enable->response == 0 && bench.read(kIrqEnable) == 0x5, "IRQ_ENABLE write after the reset lost");
+    const EngineFrame* cut = nullptr;
+    for (auto& frame : log.frames)
+        if (frame.start_ps == cut_ps) cut = &frame;
+    TB_CHECK(cut && cut->poisoned && bench.phy_rx.violations == violations,
+             "frame on the line at the core reset: %s, FCS %s", cut ? "terminated" : "not terminated",
+             cut ? (cut->poisoned ? "poisoned" : (cut->good ? "good" : "wrong")) : "none");
+    bench.axil_delay_probability = 0.3;
+    bench.ingress_gap = 0.2;
+    bench.response_backpressure = 0.3;
+    size_t after_reset = log.frames.size();
+    bench.run_ns(20000);
+    TB_CHECK(bench.monitor.rst_frames == rst_before, "the core reset sent an RST");
+    TB_CHECK(log.frames.size() == after_reset, "%zu frames after a core reset with every session closed",
+             log.frames.size() - after_reset);
+    TB_CHECK(bench.session_state(0) == 0, "session 0 reads state %d after the core reset", bench.session_state(0));
+    bench.on_engine_frame = nullptr;
+    bench.final_checks();
+}
+
+// Back-to-back 9,000-byte segments from the peer
+static void test_rx_jumbo(Bench& bench) {
+    setup_common(bench, 1, 4);
+    bench.peer->config.tcp.mss = 9000;
+    bench.peer->config.fill_probability = 0.9;
+    bench.response_backpressure = 0;
+    SessionSettings settings;
+    settings.mss = 9000;
+    settings.cutoff = 20000;
+    settings.partition_size = 16;
+    if (!bench.open_session(0, settings)) return;
+    u32 ring_full = error_counter(bench, kRxRingFull);
+    u32 dropped = counter(bench, 0, 14);
+    ArrivalLog arrivals;
+    std::vector<std::pair<u64, size_t>> jumbo;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.payload.size() == 9000)
+            jumbo.push_back({entry.arrival_ps, entry.bytes.size()});
+    };
+    arrivals.attach(bench);
+
+    // Venue answers pile up while the peer reads nothing
+    Report::get().note("200 orders while the peer holds its answers");
+    bench.queue_may_fill[0] = true;
+    bench.peer->pause(0, true);
+    for (int i = 0; i < 200; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
+    bench.run_until([&] { return bench.ingress_idle(); }, 1000, "orders");
+    bench.run_ns(40000);
+    bench.peer->pause(0, false);
+    settle(bench, 3000);
+
+    // Segments whose start follows the one before by no more than its own length on the line
+    unsigned pairs = 0;
+    for (size_t i = 1; i < jumbo.size(); i++)
+        if (jumbo[i].first - jumbo[i - 1].first <= u64(jumbo[i].second + 8 + 16) * kMacPeriodPs / 8) pairs++;
+    Peer::Connection* connection = bench.peer->current(0);
+    u32 ring_moved = error_counter(bench, kRxRingFull) - ring_full;
+    u32 dropped_moved = counter(bench, 0, 14) - dropped;
+    Report::get().note("%zu segments of 9,000 bytes, %u back to back, RX_RING_FULL +%u, RX_DROPPED +%u, peer "
+                       "retransmissions %u",
+                       jumbo.size(), pairs, ring_moved, dropped_moved, connection ? connection->tcp->retransmissions : 0);
+    TB_CHECK(pairs >= 1, "no two 9,000-byte segments reached the engine back to back");
+    TB_CHECK(ring_moved == 0 && dropped_moved == 0, "RX_RING_FULL moved by %u and RX_DROPPED by %u", ring_moved,
+             dropped_moved);
+    TB_CHECK(connection && connection->tcp->retransmissions == 0 && connection->tcp->rto_expiries == 0,
+             "the peer resent %u segments after %u RTO expiries", connection ? connection->tcp->retransmissions : 0,
+             connection ? connection->tcp->rto_expiries : 0);
+    arrivals.also = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Session counters against what the line and the streams show
+static void test_counters(Bench& bench) {
+    bench.peer->config.tcp.ack_every_segment = true;
+    bench.peer->config.unsolicited_probability = 0.05;
+    setup_common(bench, 2, 4);
+    bench.write_user(9, 0, 0, false);
+    bench.write_user(10, 0, 0, true);
+    bench.write_bucket(10, kRatePerSecond, 2);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 60000;
+    settings.max_rto = 60000;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 400);
+
+    // Observed counts from the line, by the rules of RFC 5681 for duplicate ACKs
+    const u16 port = bench.session_port(0);
+    unsigned tx_segments = 0, retransmits = 0, rx_segments = 0, dup_acks = 0;
+    u64 tx_bytes = 0, rx_bytes = 0;
+    u32 snd_max = 0, una = 0;
+    bool snd_known = false, una_known = false, window_known = false;
+    u16 last_window = 0;
+    std::set<Bytes> crafted;
+    EngineLog log;
+    log.also = [&](const EngineFrame& frame) {
+        if (!is_tcp(frame) || frame.parsed.tcp.source_port != port) return;
+        const TcpSegment& segment = frame.parsed.tcp;
+        tx_segments++;
+        tx_bytes += segment.payload.size();
+        u32 end = segment.seq + segment.seq_length();
+        if (segment.seq_length() && snd_known && seq_lt(segment.seq, snd_max)) retransmits++;
+        if (!snd_known || seq_gt(end, snd_max)) snd_max = end;
+        snd_known = true;
+    };
+    ArrivalLog arrivals;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.bytes)) return;
+        const TcpSegment& segment = entry.parsed.tcp;
+        rx_segments++;
+        rx_bytes += segment.payload.size();
+        if (!(segment.flags & kTcpAck)) return;
+        bool duplicate = una_known && segment.ack == una && segment.payload.empty() &&
+                         !(segment.flags & (kTcpSyn | kTcpFin | kTcpRst)) && window_known &&
+                         segment.window == last_window && snd_known && snd_max != una;
+        if (duplicate) dup_acks++;
+        if (!una_known || seq_gt(segment.ack, una)) una = segment.ack;
+        una_known = true;
+        last_window = segment.window;
+        window_known = true;
+    };
+    log.attach(bench);
+    arrivals.attach(bench);
+    settle(bench, 200);
+    u32 before[16], errors_before[16];
+    read_counters(bench, 0, before);
+    read_errors(bench, errors_before);
+    tx_segments = retransmits = rx_segments = dup_acks = 0;
+    tx_bytes = rx_bytes = 0;
+    size_t first_order = bench.orders.size();
+    size_t first_response = bench.responses.size();
+
+    // Orders, session messages and each local reject that is certain
+    Report::get().note("orders, session messages and local rejects");
+    push_random_orders(bench, 120, 1, 4);
+    for (int i = 0; i < 5; i++) bench.push_session_message(0, 12, 32);
+    for (int i = 0; i < 5; i++) bench.push_order(10, 3, 32);
+    bench.push_order(9, 0, 64);
+    bench.push_order(9, 3, 32);
+    bench.push_session_message(1, 12, 32);
+    Bytes message = bench.make_message(0, 64, bench.next_coid(1));
+    bench.push_message(Bench::beats_of(message), 3, 0, message, true, true);
+    message = bench.make_message(0, 72, bench.next_coid(2));
+    bench.push_message(Bench::beats_of(message), 0, 0, message, true, true);
+    settle(bench, 800);
+
+    // One loss recovered by fast retransmit
+    Report::get().note("one loss recovered by three duplicate ACKs");
+    size_t data_before = bench.monitor.sessions[0].first_segments;
+    bench.to_peer.drop_next_data(0, 1);
+    bench.push_order(1, 0, 64);
+    bench.run_until([&] { return bench.monitor.sessions[0].first_segments > data_before; }, 50, "the lost segment");
+    for (int extra = 0; extra < 5; extra++) {
+        unsigned before_extra = bench.monitor.sessions[0].first_segments;
+        bench.push_order(1, 0, 64);
+        bench.run_until([&] { return bench.monitor.sessions[0].first_segments > before_extra; }, 50,
+                        "a segment after the lost one");
+        bench.run_ns(400);
+    }
+    settle(bench, 800);
+
+    // One loss recovered by the RTO
+    Report::get().note("one loss recovered by the RTO");
+    bench.to_peer.drop_next_data(0, 1);
+    bench.push_order(2, 3, 32);
+    settle(bench, 800);
+
+    // Segments the engine must drop: one beyond rcv_nxt, one wholly old
+    Report::get().note("an out-of-order segment and an old one");
+    Peer::Connection* connection = bench.peer->current(0);
+    if (connection) {
+        TcpSegment ahead = peer_segment(bench, 0, venue_message(bench, 24));
+        ahead.seq += 1000;
+        TcpSegment old = peer_segment(bench, 0, venue_message(bench, 24));
+        old.seq -= 5000;
+        for (auto* segment : {&ahead, &old}) {
+            Bytes frame = tcp_to_engine(*segment);
+            Bytes with_fcs = frame;
+            append_fcs(with_fcs);
+            crafted.insert(with_fcs);
+            inject(bench, frame);
+        }
+        drain_injected(bench);
+    }
+    settle(bench, 400);
+
+    // Expected values from the observations and the reference model
+    u32 after[16], errors_after[16];
+    read_counters(bench, 0, after);
+    read_errors(bench, errors_after);
+    unsigned admitted = 0, user_rate = 0, malformed = 0, disabled = 0, down = 0, messages = 0;
+    for (size_t i = first_order; i < bench.orders.size(); i++) {
+        const OrderRecord& order = bench.orders[i];
+        if (!order.rejects) {
+            if (order.session == 0 && order.kind <= 1 && order.accepted && order.readable) admitted++;
+            continue;
+        }
+        if (order.reject == 1) malformed++;
+        if (order.reject == 2) disabled++;
+        if (order.reject == 3) down++;
+        if (order.reject == 5 && order.session == 0) user_rate++;
+    }
+    for (size_t i = first_response; i < bench.responses.size(); i++) {
+        const ResponseRecord& response = bench.responses[i];
+        bool local = response.bytes.size() > 2 && response.bytes[2] >= 0x20;
+        if (local || response.kind == 1 || response.kind == 3) continue;
+        if (response.kind == 2 && response.dest != 0) continue;
+        messages++;
+    }
+    struct Expected {
+        int index;
+        u64 value;
+    };
+    const Expected expected[] = {
+        {0, tx_segments}, {1, tx_bytes}, {2, retransmits}, {3, 1}, {4, 1}, {5, dup_acks}, {6, admitted}, {7, 0},
+        {8, user_rate}, {9, 0}, {10, 0}, {11, 0}, {12, rx_segments}, {13, rx_bytes}, {14, 2}, {15, messages},
+    };
+    for (const Expected& item : expected) {
+        u32 moved = after[item.index] - before[item.index];
+        Report::get().note("%-15s moved by %u, expected %llu", kCounterNames[item.index], moved,
+                           (unsigned long long)item.value);
+        TB_CHECK(moved == u32(item.value), "%s moved by %u, expected %llu", kCounterNames[item.index], moved,
+                 (unsigned long long)item.value);
+    }
+    const Expected global[] = {{kInMalformed, malformed}, {kInUserDisabled, disabled}, {kInSessionDown, down}};
+    for (const Expected& item : global) {
+        u32 moved = errors_after[item.index] - errors_before[item.index];
+        TB_CHECK(moved == u32(item.value), "%s moved by %u, expected %llu", kErrorNames[item.index], moved,
+                 (unsigned long long)item.value);
+    }
+    TB_CHECK(malformed == 2 && disabled == 2 && down == 1 && user_rate == 3,
+             "rejects seen: %u malformed, %u disabled, %u session down, %u user rate", malformed, disabled, down,
+             user_rate);
+
+    // A close under a stream of orders
+    Report::get().note("abort under a stream of orders");
+    size_t streamed = bench.orders.size();
+    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % 2)), 3, 32);
+    bench.ingress_gap = 0;
+    bench.run_until([&] { return bench.orders[streamed + 40].accepted; }, 100, "orders before the abort");
+    size_t since = bench.events.size();
+    bench.command(0, 3);
+    bench.wait_state(0, 0, 200, since);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = streamed; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    settle(bench, 400);
+    bench.ingress_gap = 0.2;
+    unsigned closed_rejects = 0;
+    for (size_t i = streamed; i < bench.orders.size(); i++)
+        if (bench.orders[i].rejects && bench.orders[i].reject == 7) closed_rejects++;
+    u32 rej_closed = counter(bench, 0, 10) - after[10];
+    Report::get().note("REJ_CLOSED moved by %u, %u session-closed rejects", rej_closed, closed_rejects);
+    TB_CHECK(closed_rejects > 0 && rej_closed == closed_rejects, "REJ_CLOSED moved by %u, %u rejects with reason 7",
+             rej_closed, closed_rejects);
+
+    // Counters clear at the open
+    Report::get().note("reopen");
+    if (!bench.open_session(0, settings)) return;
+    connection = bench.peer->current(0);
+    u32 cleared[16];
+    read_counters(bench, 0, cleared);
+    for (int i = 2; i < 16; i++)
+        if (i != 5 && i != 12 && i != 13)
+            TB_CHECK(cleared[i] == 0, "%s reads %u right after the open", kCounterNames[i], cleared[i]);
+    TB_CHECK(cleared[0] <= 4, "TX_SEGMENTS reads %u right after the open", cleared[0]);
+    settle(bench, 200);
+
+    // A forbidden venue message length resets the session
+    Report::get().note("venue message with a forbidden length");
+    u32 bad_length = error_counter(bench, kRspBadLength);
+    since = bench.events.size();
+    if (connection && connection->tcp->state == TcpEndpoint::kEstablished) {
+        Bytes bad = venue_message(bench, 24);
+        bad.resize(48);
+        put16le(&bad[0], 48);
+        bench.unstable_since[0] = bench.now_ps;
+        connection->tcp->send(bad);
+        bool closed = bench.wait_state(0, 0, 200, since);
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        int cause = -1;
+        for (size_t i = since; i < bench.events.size(); i++)
+            if (bench.events[i].session == 0 && bench.events[i].state == 0) cause = bench.events[i].cause;
+        TB_CHECK(closed && cause == 6, "session 0 after a forbidden length: closed %d, cause %d", closed, cause);
+        TB_CHECK(error_counter(bench, kRspBadLength) - bad_length == 1, "RSP_BAD_LENGTH moved by %u",
+                 error_counter(bench, kRspBadLength) - bad_length);
+        bench.run_ns(20000);
+        TB_CHECK(connection->tcp->state == TcpEndpoint::kClosed && connection->tcp->resets_received == 1,
+                 "the peer is in %s after the engine reset the session for a forbidden length",
+                 connection->tcp->state_name().c_str());
+
+        // Close the peer's side by hand when no RST reached it, so that the session can open again
+        if (connection->tcp->state != TcpEndpoint::kClosed) {
+            connection->tcp->state = TcpEndpoint::kClosed;
+            connection->aborted = true;
+        }
+        settle(bench, 400);
+        Report::get().note("reopen after the reset");
+        bench.open_session(0, settings);
+        settle(bench, 200);
+    }
+
+    log.also = nullptr;
+    arrivals.also = nullptr;
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Interrupt causes, enables and write-one-to-clear
+static void test_interrupts(Bench& bench) {
+    setup_common(bench, 1, 2);
+    bench.write(kIrqEnable, 0);
+    bench.write(kSessionEventLow, 0xFFFFFFFFu);
+    bench.write(kSessionEventHigh, 0xFFFFFFFFu);
+    bench.write(kIrqStatus, 0xF);
+    TB_CHECK(bench.read(kIrqStatus) == 0 && irq_settled(bench, false), "IRQ_STATUS %x after clearing everything",
+             bench.read(kIrqStatus));
+
+    // Check one cause through its mask and its clear
+    auto cause = [&](u32 bit, const char* name, const std::function<void()>& raise, const std::function<void()>& clear) {
+        Report::get().note("%s", name);
+        raise();
+        bench.run_ns(2000);
+        u32 status = bench.read(kIrqStatus);
+        TB_CHECK(status == bit, "%s: IRQ_STATUS %x, expected %x", name, status, bit);
+        TB_CHECK(irq_settled(bench, false), "%s: irq high with IRQ_ENABLE 0", name);
+        bench.write(kIrqEnable, 0xF & ~bit);
+        TB_CHECK(irq_settled(bench, false), "%s: irq high with its enable clear", name);
+        bench.write(kIrqEnable, bit);
+        TB_CHECK(irq_settled(bench, true), "%s: irq low with status and enable set", name);
+        bench.write(kIrqStatus, 0xF & ~bit);
+        TB_CHECK(bench.read(kIrqStatus) == bit && irq_settled(bench, true), "%s: writing zero to its bit cleared it",
+                 name);
+        clear();
+        TB_CHECK(bench.read(kIrqStatus) == 0 && irq_settled(bench, false), "%s: IRQ_STATUS %x and irq %d after the clear",
+                 name, bench.read(kIrqStatus), bench.top->irq);
+        bench.write(kIrqEnable, 0);
+    };
+    auto write_one = [&](u32 bit) { return [&bench, bit] { bench.write(kIrqStatus, bit); }; };
+
+    cause(8, "IN_ERROR from a malformed message", [&] {
+        Bytes message = bench.make_message(0, 64, bench.next_coid(1));
+        bench.push_message(Bench::beats_of(message), 3, 0, message, true, true);
+    }, write_one(8));
+    cause(2, "RX_ERROR from a bad FCS", [&] {
+        TcpSegment segment;
+        segment.source_ip = venue_ip(0);
+        segment.dest_ip = kEngineIp;
+        segment.source_port = 5555;
+        segment.dest_port = 20000;
+        segment.flags = kTcpAck;
+        inject(bench, tcp_to_engine(segment), true);
+        drain_injected(bench);
+    }, write_one(2));
+
+    // SESSION follows SESSION_EVT and ignores writes to itself
+    cause(1, "SESSION from an open of session 0", [&] {
+        SessionSettings settings;
+        bench.open_session(0, settings);
+    }, [&] {
+        bench.write(kIrqStatus, 1);
+        TB_CHECK(bench.read(kIrqStatus) == 1, "SESSION cleared by a write to IRQ_STATUS");
+        u32 low = bench.read(kSessionEventLow);
+        TB_CHECK(low == 1, "SESSION_EVT_LO %x after session 0 opened", low);
+        bench.write(kSessionEventLow, 0);
+        TB_CHECK(bench.read(kSessionEventLow) == 1, "SESSION_EVT_LO cleared by a write of zero");
+        bench.write(kSessionEventLow, 1);
+    });
+    cause(1, "SESSION from a refused open of session 40", [&] {
+        SessionSettings refused;
+        refused.partition_size = 0;
+        size_t since = bench.events.size();
+        bench.write_session(40, refused);
+        bench.command(40, 1);
+        bench.wait_state(40, 0, 100, since);
+        int reason = -1;
+        for (size_t i = since; i < bench.events.size(); i++)
+            if (bench.events[i].session == 40) reason = bench.events[i].cause;
+        TB_CHECK(reason == 9, "refused open gave cause %d, expected 9", reason);
+    }, [&] {
+        u32 high = bench.read(kSessionEventHigh);
+        TB_CHECK(high == 0x100, "SESSION_EVT_HI %x after session 40's event", high);
+        bench.write(kSessionEventHigh, 0x100);
+    });
+    TB_CHECK(error_counter(bench, kMacTxUnderrun) == 0, "MAC_TX_UNDERRUN moved without an underrun");
+    bench.final_checks();
+}
+
+// Frames with errors are counted and never seen downstream
+static void test_rx_errors(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 2);
+    SessionSettings settings;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) return;
+    u32 before[16];
+    read_errors(bench, before);
+    u32 received_before = counter(bench, 0, 12), dropped_before = counter(bench, 0, 14);
+    size_t responses_before = bench.responses.size();
+    u32 peer_next = connection->tcp->snd_nxt;
+    EngineLog log;
+    log.attach(bench);
+
+    // Each frame carries a valid venue message at the peer's next sequence number
+    auto carrier = [&] { return tcp_to_engine(peer_segment(bench, 0, venue_message(bench, 24))); };
+    Report::get().note("bad FCS, checksums, lengths, characters, fragments and other frames");
+    for (int i = 0; i < 2; i++) inject(bench, carrier(), true);
+    for (int i = 0; i < 2; i++) {
+        Bytes frame = carrier();
+        frame[14 + 10] ^= 0x01;
+        inject(bench, frame);
+    }
+    for (int i = 0; i < 2; i++)
+        inject(bench, build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(kGatewayMac),
+                                      peer_segment(bench, 0, venue_message(bench, 24)), true));
+    TcpSegment unmatched = peer_segment(bench, 0, venue_message(bench, 24));
+    unmatched.dest_port = bench.session_port(1);
+    inject(bench, tcp_to_engine(unmatched));
+    Bytes runt = carrier();
+    runt.resize(40);
+    inject(bench, runt);
+    Bytes giant = carrier();
+    giant.resize(9100, 0x5A);
+    inject(bench, giant);
+    inject(bench, carrier(), false, true);
+    Bytes fragment = carrier();
+    put16be(&fragment[14 + 6], 0x2000);
+    refresh_ip_checksum(fragment);
+    inject(bench, fragment);
+    Bytes other = carrier();
+    put16be(&other[12], 0x88B5);
+    inject(bench, other);
+    Bytes version = carrier();
+    version[14] = 0x65;
+    refresh_ip_checksum(version);
+    inject(bench, version);
+    Bytes long_ip = carrier();
+    put16be(&long_ip[14 + 2], 1500);
+    refresh_ip_checksum(long_ip);
+    inject(bench, long_ip);
+    drain_injected(bench, 30000);
+
+    u32 after[16];
+    read_errors(bench, after);
+    const unsigned expected[16] = {2, 2, 1, 0, 0, 2, 2, 1, 1, 3, 0, 0, 0, 0, 0, 0};
+    for (int i = 0; i < 16; i++) {
+        u32 moved = after[i] - before[i];
+        Report::get().note("%-16s moved by %u, expected %u", kErrorNames[i], moved, expected[i]);
+        // The error character also spoils the FCS, which may be counted too
+        bool ok = moved == expected[i] || (i == kMacRxFcs && moved == expected[i] + 1);
+        TB_CHECK(ok, "%s moved by %u, expected %u", kErrorNames[i], moved, expected[i]);
+    }
+    TB_CHECK(bench.responses.size() == responses_before, "%zu responses after frames that must be dropped",
+             bench.responses.size() - responses_before);
+    TB_CHECK(counter(bench, 0, 12) == received_before && counter(bench, 0, 14) == dropped_before,
+             "RX_SEGMENTS moved by %u and RX_DROPPED by %u", counter(bench, 0, 12) - received_before,
+             counter(bench, 0, 14) - dropped_before);
+    unsigned acked = 0, others = 0;
+    for (auto& frame : log.frames) {
+        if (!is_tcp(frame)) continue;
+        if (frame.parsed.tcp.source_port == bench.session_port(0) && seq_gt(frame.parsed.tcp.ack, peer_next)) acked++;
+        else if (frame.parsed.tcp.source_port != bench.session_port(1)) others++;
+    }
+    TB_CHECK(acked == 0, "%u ACKs beyond the peer's own data after dropped frames", acked);
+    TB_CHECK(others == 0, "%u segments answered frames that must be dropped", others);
+
+    // The real bytes at that sequence number still go through
+    Report::get().note("the peer sends its own message at that sequence number");
+    bench.peer->send_unsolicited(0, 26);
+    settle(bench, 400);
+    TB_CHECK(bench.responses.size() == responses_before + 1, "%zu responses after one venue message",
+             bench.responses.size() - responses_before);
+    bench.on_engine_frame = nullptr;
+    bench.final_checks();
+}
+
 const std::vector<TestEntry>& link_tests() {
-    static const std::vector<TestEntry> tests = {};
+    static const std::vector<TestEntry> tests = {
+        {"rst-unmatched", test_rst_unmatched},
+        {"arp-next-hop", test_arp},
+        {"keepalive", test_keepalive},
+        {"session-messages", test_session_messages},
+        {"mac-reset-frame", test_mac_reset_frame},
+        {"link-resets", test_link_resets},
+        {"rx-jumbo", test_rx_jumbo},
+        {"counters", test_counters},
+        {"interrupts", test_interrupts},
+        {"rx-errors", test_rx_errors},
+    };
     return tests;
 }
