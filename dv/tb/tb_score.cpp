@@ -125,7 +125,7 @@ static int status_value(const std::string& text) {
 bool run_tshark(const std::string& path, std::vector<TsharkRow>& rows, std::string& error) {
     std::string command =
         "tshark -n -r '" + path +
-        "' -o eth.fcs:TRUE -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE "
+        "' -o eth.fcs:Always -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE "
         "-o tcp.relative_sequence_numbers:FALSE -o tcp.analyze_sequence_numbers:TRUE "
         "-T fields -E separator=/t -E occurrence=f "
         "-e frame.number -e frame.time_epoch -e ip.src -e tcp.srcport -e tcp.dstport -e tcp.seq -e tcp.len "
