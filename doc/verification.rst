@@ -111,6 +111,88 @@ Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
 
+Connections, link, counters and interrupts
+------------------------------------------
+
+These top-level tests are listed in ``TOP_TESTS_LINK`` in ``dv/top.mk``. Each
+takes its expected values from RFC 9293, from the specification or from what
+the harness saw on the line and the streams, and checks every FCS with zlib's
+crc32 and the capture with tshark. Frames that the peer would never send
+(segments for no session, bad checksums, ARP frames) are queued by the test
+behind the peer's own frames on the receive side. You can run one with
+``$BUILD/top/obj/Vbk_toe --seed 1 --out $BUILD/top rst-unmatched``.
+
+================= ===============================================================
+Test              Checks
+================= ===============================================================
+rst-unmatched     Segments for no open session: an ACK segment draws
+                  <SEQ=SEG.ACK><CTL=RST>, any other <SEQ=0><ACK=SEG.SEQ+SEG.LEN>
+                  <CTL=RST,ACK> (also across the sequence wrap), a RST draws
+                  nothing, and RX_UNMATCHED counts each. A peer in LAST-ACK
+                  whose last ACK was lost gets a RST for its repeated FIN after
+                  the engine's TIME-WAIT ends, and closes.
+arp-next-hop      A request for the station's address is answered and one for
+                  another address is not. A static session opens without ARP
+                  and a dynamic one sends one request at its open and uses the
+                  answer, not NEXTHOP. A reply and a gratuitous ARP from the
+                  next hop move both dynamic sessions on that address to the new
+                  MAC and leave the static one. A next hop that never answers
+                  gets 1 + RETRIES[7:4] requests spaced by ARP_TIMEOUT, then the
+                  session closes with cause 7 and raises SESSION. RX_ARP counts
+                  every ARP frame received.
+keepalive         With a 30 us idle time and 3 probes, each probe goes out 30 to
+                  33 us after the peer's last segment, a venue message restarts
+                  the idle time, no probe goes out while a lost segment waits
+                  for its retransmission, and 3 unanswered probes, each a full
+                  idle time after the one before, close the session with cause
+                  5 (at most one RST).
+session-messages  Session messages of a session whose user bucket and venue
+                  bucket are at rate 0 all reach the peer, in order with the
+                  session's orders, and ADMITTED, REJ_USER_RATE and
+                  REJ_VENUE_RATE move by what the streams show.
+mac-reset-frame   A MAC reset 30 MAC cycles into a frame ends that frame with a
+                  terminate character and a poisoned FCS, no start character
+                  is sent while ``mac_rst_n`` is low, and the session carries on.
+link-resets       A venue segment that starts in the first MAC cycle after a MAC
+                  reset is taken. A MAC reset alone under traffic changes no
+                  session. A core reset with a frame on the line ends that frame
+                  with a poisoned FCS, sends no RST and no further frame, and
+                  the register read, register write and order presented in the
+                  first cycle after it are handled normally, with the session
+                  counters read back as 0.
+rx-jumbo          Two 9,000-byte segments from the peer arrive back to back
+                  while the first drains, and neither is dropped (RX_RING_FULL
+                  and RX_DROPPED unchanged, no resend by the peer).
+counters          Every session counter moves by what the line and the streams
+                  show over a run with orders, session messages, local rejects,
+                  one loss recovered by fast retransmit, one by the RTO, one
+                  out-of-order and one old segment. Duplicate ACKs are counted
+                  as RFC 5681 defines them. REJ_CLOSED matches the reason-7
+                  rejects of an abort, an open clears the counters, and a
+                  forbidden venue length resets the session with cause 6, moves
+                  RSP_BAD_LENGTH and sends a RST, after which the session opens
+                  again.
+interrupts        IN_ERROR, RX_ERROR and SESSION (through SESSION_EVT_LO and
+                  SESSION_EVT_HI) each raise their IRQ_STATUS bit, reach ``irq``
+                  only through their enable, ignore a write of 0 and clear on a
+                  write of 1, and SESSION ignores writes to IRQ_STATUS.
+rx-errors         Bad FCS, runt and oversize frames, an error character, bad IPv4
+                  and TCP checksums, a segment for no session, a fragment, another
+                  EtherType and bad IPv4 version and length move exactly their
+                  own counters. Each carries a valid venue message at the peer's
+                  next sequence number, and none is acknowledged or delivered.
+================= ===============================================================
+
+Three counters are not moved by any test, because no stimulus at the ports can
+force them: MAC_RX_OVERFLOW (the receive FIFO drains faster than the line
+fills it), MAC_TX_UNDERRUN and SPEC_ABORTS (the speculative path is not
+built). A frame with an error character may count in MAC_RX_FCS as well as in
+MAC_RX_CHAR, because the specification does not make the two exclusive.
+
+The ``mss9000`` test checks only the streams and the capture, and these checks
+hold whether or not the peer ever sent two 9,000-byte segments back to back.
+``rx-jumbo`` adds that check and the counters.
+
 Deliberate test bugs
 --------------------
 
