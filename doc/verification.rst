@@ -181,6 +181,10 @@ rx-errors         Bad FCS, runt and oversize frames, an error character, bad IPv
                   EtherType and bad IPv4 version and length move exactly their
                   own counters. Each carries a valid venue message at the peer's
                   next sequence number, and none is acknowledged or delivered.
+ring-full         With ``m_rsp_tready`` held low the peer sends more than the
+                  receive ring holds. RX_RING_FULL moves and raises RX_ERROR, and
+                  every segment that reached the engine is counted exactly once,
+                  in RX_SEGMENTS, RX_DROPPED or RX_RING_FULL.
 ================= ===============================================================
 
 Three counters are not moved by any test, because no stimulus at the ports can

@@ -13,7 +13,7 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 TOP_TESTS_FAST     :=
 TOP_TESTS_RECOVERY :=
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
-	counters interrupts rx-errors
+	counters interrupts rx-errors ring-full
 TOP_TESTS_SCALE    :=
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top

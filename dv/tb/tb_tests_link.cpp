@@ -1302,6 +1302,56 @@ static void test_rx_errors(Bench& bench) {
     bench.final_checks();
 }
 
+// Receive ring full while the response stream is blocked
+static void test_ring_full(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 2);
+    SessionSettings settings;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200);
+    const u16 port = bench.session_port(0);
+    unsigned arrived = 0;
+    ArrivalLog arrivals;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port) arrived++;
+    };
+    arrivals.attach(bench);
+    u32 ring_before = error_counter(bench, kRxRingFull);
+    u32 taken_before = counter(bench, 0, 12), dropped_before = counter(bench, 0, 14);
+    arrived = 0;
+
+    // Block the response stream and send more than the ring holds
+    Report::get().note("response stream blocked, the peer sends 1,200 venue messages");
+    FaultRecord record;
+    record.direction = 1;
+    record.session = 0;
+    record.time_ps = bench.now_ps;
+    record.kind = "ring full";
+    bench.extra_faults.push_back(record);
+    bench.response_backpressure = 1.0;
+    for (int i = 0; i < 1200; i++) bench.peer->send_unsolicited(0, 26);
+    bench.run_ns(200000);
+    u32 ring_moved = error_counter(bench, kRxRingFull) - ring_before;
+    u32 status = bench.read(kIrqStatus);
+    Report::get().note("RX_RING_FULL moved by %u with the response stream blocked, IRQ_STATUS %x", ring_moved, status);
+    TB_CHECK(ring_moved > 0, "RX_RING_FULL did not move with the response stream blocked");
+    TB_CHECK(ring_moved == 0 || (status & 2), "RX_RING_FULL moved without RX_ERROR in IRQ_STATUS (%x)", status);
+
+    // Every segment is taken, dropped out of order or dropped for want of ring space
+    bench.response_backpressure = 0.3;
+    settle(bench, 4000);
+    u32 taken = counter(bench, 0, 12) - taken_before;
+    u32 dropped = counter(bench, 0, 14) - dropped_before;
+    u32 ring = error_counter(bench, kRxRingFull) - ring_before;
+    Report::get().note("%u segments arrived: RX_SEGMENTS +%u, RX_DROPPED +%u, RX_RING_FULL +%u", arrived, taken, dropped,
+                       ring);
+    TB_CHECK(taken + dropped + ring == arrived, "RX_SEGMENTS +%u, RX_DROPPED +%u and RX_RING_FULL +%u over %u segments",
+             taken, dropped, ring, arrived);
+    arrivals.also = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
 const std::vector<TestEntry>& link_tests() {
     static const std::vector<TestEntry> tests = {
         {"rst-unmatched", test_rst_unmatched},
@@ -1314,6 +1364,7 @@ const std::vector<TestEntry>& link_tests() {
         {"counters", test_counters},
         {"interrupts", test_interrupts},
         {"rx-errors", test_rx_errors},
+        {"ring-full", test_ring_full},
     };
     return tests;
 }
