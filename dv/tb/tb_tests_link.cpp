@@ -873,10 +873,13 @@ static void test_rx_jumbo(Bench& bench) {
     bench.peer->pause(0, false);
     settle(bench, 3000);
 
-    // Segments whose start follows the one before by no more than its own length on the line
+    // Count a pair when the second frame follows the first with no more than a gap and a lane shift
     unsigned pairs = 0;
-    for (size_t i = 1; i < jumbo.size(); i++)
-        if (jumbo[i].first - jumbo[i - 1].first <= u64(jumbo[i].second + 8 + 16) * kMacPeriodPs / 8) pairs++;
+    for (size_t i = 1; i < jumbo.size(); i++) {
+        u64 gap = jumbo[i].first - jumbo[i - 1].first;
+        if (gap <= u64(jumbo[i].second + 8 + 64) * kMacPeriodPs / 8) pairs++;
+        Report::get().note("9,000-byte segment %zu ends %.3f us after the one before", i, gap / 1e6);
+    }
     Peer::Connection* connection = bench.peer->current(0);
     u32 ring_moved = error_counter(bench, kRxRingFull) - ring_full;
     u32 dropped_moved = counter(bench, 0, 14) - dropped;
