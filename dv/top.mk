@@ -13,7 +13,10 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 TOP_TESTS_FAST     :=
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind retx-seq-wrap
-TOP_TESTS_LINK     :=
+# link
+TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
+	counters interrupts rx-errors ring-full
+# scale
 TOP_TESTS_SCALE    :=
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
@@ -67,7 +70,9 @@ KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on
 KNOWN_FAST     :=
 KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
 	ack-at-rewind
-KNOWN_LINK     :=
+# link
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
+# scale
 KNOWN_SCALE    :=
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
