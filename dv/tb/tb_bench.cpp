@@ -196,6 +196,9 @@ void Bench::core_reset(unsigned cycles) {
 }
 
 void Bench::mac_reset(unsigned cycles) {
+    // The reset flushes frames waiting between the domains, so any stream may show a hole until the resend
+    phy_rx.cut_allowed = true;
+    for (auto& entry : monitor.sessions) entry.second.hole_allowed = true;
     top->mac_rst_n = 0;
     top->eval();
     mac_reset_left_ = cycles + 1;
@@ -526,6 +529,11 @@ void Bench::mac_rise() {
         std::printf("  mac %llu txd %016llx txc %02x\n", (unsigned long long)mac_cycle, (unsigned long long)data, control);
     }
     phy_rx.feed(data, control, launch_ps, mac_cycle);
+    if (!mac_in_reset() && mac_cycle > mac_release_cycle + 2) phy_rx.cut_allowed = false;
+    while (!phy_rx.cut.empty()) {
+        monitor.take_cut(phy_rx.cut.front());
+        phy_rx.cut.pop_front();
+    }
 
     // Engine frames to the peer
     while (!phy_rx.frames.empty()) {
@@ -888,7 +896,16 @@ void Bench::check_outcomes() {
             Report::get().fail("order %zu (coid %016llx, session %d) was neither sent nor rejected", order.index,
                                (unsigned long long)order.coid, order.session);
         int outcome = in_stream ? 0 : (order.rejects ? order.reject : -1);
-        if (outcome < 0) continue;
+        if (outcome < 0) {
+            // Lower the floor of both buckets, which the lost order may have charged
+            if (order.kind == 0 && order.user_entry.enabled) {
+                u64 late = timebase.latest(order.last_cycle + 128);
+                if (buckets[order.user].written) buckets[order.user].maybe_charged(late);
+                BucketBounds& venue = buckets[0x10000u | u32(order.session & 63)];
+                if (venue.written) venue.maybe_charged(late);
+            }
+            continue;
+        }
         if (outcome == 0) admitted++;
         else rejected++, reasons[outcome]++;
 
@@ -1072,6 +1089,13 @@ void Bench::final_checks(bool tshark) {
     check_venue_responses();
     TB_CHECK(phy_rx.violations == 0, "25GMII from the engine: %u violations, last: %s", phy_rx.violations,
              phy_rx.last_violation.c_str());
+    if (phy_rx.cut_frames) Report::get().note("%u frames cut by a MAC reset", phy_rx.cut_frames);
+    for (auto& entry : monitor.sessions) {
+        Peer::Connection* connection = peer->current(entry.first);
+        TB_CHECK(entry.second.ahead.empty() || !connection || connection->aborted,
+                 "session %d: a hole after a cut frame was never filled (%zu segments beyond it)", entry.first,
+                 entry.second.ahead.size());
+    }
     unsigned injected = 0;
     for (auto& record : to_peer.records) injected += record.kind.rfind("bad checksum", 0) == 0;
     TB_CHECK(peer->ip_checksum_errors == 0 && peer->tcp_checksum_errors == injected,

@@ -60,6 +60,17 @@ void XgmiiDecoder::violation(const std::string& text) {
     last_violation = text;
 }
 
+void XgmiiDecoder::end_cut(u64 now_ps) {
+    if (!cut_allowed) violation("frame cut by idles");
+    cut_frames++;
+    current_.end_ps = now_ps;
+    current_.cut = true;
+    cut.push_back(current_);
+    state_ = kIdle;
+    gap_count_ = 1;
+    gap_counting_ = true;
+}
+
 void XgmiiDecoder::feed(u64 data, u8 control, u64 now_ps, u64 cycle) {
     for (int lane = 0; lane < 8; lane++) {
         u8 value = u8(data >> (8 * lane));
@@ -89,7 +100,9 @@ void XgmiiDecoder::feed(u64 data, u8 control, u64 now_ps, u64 cycle) {
             }
             break;
         case kPreamble:
-            if (preamble_count_ < 6) {
+            if (is_control && value == kXgIdle) {
+                end_cut(now_ps);
+            } else if (preamble_count_ < 6) {
                 if (is_control || value != kXgPreamble) current_.bad_preamble = true;
                 preamble_count_++;
             } else {
@@ -105,6 +118,8 @@ void XgmiiDecoder::feed(u64 data, u8 control, u64 now_ps, u64 cycle) {
                 state_ = kIdle;
                 gap_count_ = 1;
                 gap_counting_ = true;
+            } else if (is_control && value == kXgIdle) {
+                end_cut(now_ps);
             } else if (is_control) {
                 current_.error_character = true;
                 if (value != kXgError) violation("control character inside a frame");

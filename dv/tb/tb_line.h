@@ -20,6 +20,7 @@ struct LineFrame {
     bool error_character = false;
     bool bad_preamble = false;
     unsigned gap_before = 0;
+    bool cut = false;
 };
 
 // Frames to 25GMII characters, start in lane 0 or lane 4
@@ -55,11 +56,16 @@ public:
     bool in_frame() const { return state_ != kIdle; }
     bool lane0_only = true;
     unsigned minimum_gap = 12;
+    // A MAC reset may cut a frame with idles, which then ends the frame without a violation
+    bool cut_allowed = false;
+    unsigned cut_frames = 0;
+    std::deque<LineFrame> cut;
     // Time of the most recent start character
     u64 last_start_ps = 0;
     std::function<void(u64, u64)> on_start;
 private:
     void violation(const std::string& text);
+    void end_cut(u64 now_ps);
     enum State { kIdle, kPreamble, kData } state_ = kIdle;
     LineFrame current_;
     int preamble_count_ = 0;

@@ -39,6 +39,11 @@ void BucketBounds::decided(bool charged, bool certain, bool possible, u64 early,
     high_base_ -= charge;
 }
 
+void BucketBounds::maybe_charged(u64 late) {
+    low_base_ = std::min(low_base_, cap() - i128(rate) * i128(late));
+    low_base_ -= i128(kTokenOne);
+}
+
 std::vector<RegisterSpec> load_register_table(const std::string& path) {
     std::vector<RegisterSpec> table;
     std::ifstream file(path);

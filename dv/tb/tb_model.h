@@ -44,6 +44,8 @@ public:
     i128 highest(u64 late) const;
     // A refill that certainly or possibly took place adds a cap point
     void decided(bool charged, bool certain, bool possible, u64 early, u64 late);
+    // An order whose outcome was lost, for example to a core reset, may have taken a token
+    void maybe_charged(u64 late);
     bool written = false;
     unsigned backward = 0;   // backward time-base loads before the write
     u64 rate = 0;

@@ -40,7 +40,7 @@ void FaultInjector::process(const Bytes& frame, u64 now_ps, std::vector<Bytes>& 
         for (auto& held : held_)
             if (held.remaining && held.session == session) held.remaining--;
     bool eligible = parsed.kind == ParsedFrame::kTcp && (data || !plan.data_only) &&
-                    !(parsed.tcp.flags & (kTcpSyn | kTcpRst));
+                    !(parsed.tcp.flags & (kTcpSyn | kTcpRst)) && !plan.spared.count(session);
 
     // Directed faults
     if (data && directed_drop_[session]) {

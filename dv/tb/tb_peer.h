@@ -27,6 +27,7 @@ struct FaultPlan {
     u64 reorder_timeout_ps = 3000000;
     bool data_only = true;
     bool enabled = false;
+    std::set<int> spared;   // sessions the random faults leave alone
 };
 
 // Faults on one direction of the line, frames carry their FCS

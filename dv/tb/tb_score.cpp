@@ -65,6 +65,10 @@ bool TransmitMonitor::take(const LineFrame& frame, u64, Bytes& body, bool& was_a
                                session, (unsigned long long)state.abort_offset, (long long)offset);
         state.abort_pending = false;
     }
+    if (u64(offset) > end && state.hole_allowed) {
+        state.ahead[u64(offset)] = segment.payload;
+        return true;
+    }
     if (u64(offset) > end) {
         Report::get().fail("session %d: data at offset %lld skips bytes from %llu", session, (long long)offset,
                            (unsigned long long)end);
@@ -102,8 +106,36 @@ bool TransmitMonitor::take(const LineFrame& frame, u64, Bytes& body, bool& was_a
             if (state.order_limit && starts > state.order_limit) limit_exceeded++;
         }
     }
+    // Join data that ran ahead of a hole once the hole is filled
+    while (!state.ahead.empty() && state.ahead.begin()->first <= state.stream.size()) {
+        u64 start = state.ahead.begin()->first;
+        Bytes bytes = state.ahead.begin()->second;
+        state.ahead.erase(state.ahead.begin());
+        size_t skip = size_t(state.stream.size() - start);
+        for (size_t i = 0; i < skip && i < bytes.size(); i++)
+            if (state.stream[size_t(start) + i] != bytes[i]) {
+                Report::get().fail("session %d: byte at offset %llu sent after a hole differs from its resend",
+                                   session, (unsigned long long)(start + i));
+                break;
+            }
+        if (skip < bytes.size()) state.stream.insert(state.stream.end(), bytes.begin() + long(skip), bytes.end());
+    }
+    if (state.ahead.empty()) state.hole_allowed = false;
     if (on_data) on_data(session, u64(offset), segment);
     return true;
+}
+
+void TransmitMonitor::take_cut(const LineFrame& frame) {
+    cut++;
+    const Bytes& bytes = frame.bytes;
+    bool header = bytes.size() >= 38 && get16be(&bytes[12]) == 0x0800 && bytes[23] == 6;
+    int session = header && session_of_port ? session_of_port(get16be(&bytes[34])) : -1;
+    if (session >= 0) {
+        sessions[session].hole_allowed = true;
+        return;
+    }
+    if (header) return;
+    for (auto& entry : sessions) entry.second.hole_allowed = true;
 }
 
 static std::vector<std::string> split(const std::string& line, char separator) {
@@ -125,7 +157,7 @@ static int status_value(const std::string& text) {
 bool run_tshark(const std::string& path, std::vector<TsharkRow>& rows, std::string& error) {
     std::string command =
         "tshark -n -r '" + path +
-        "' -o eth.fcs:TRUE -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE "
+        "' -o eth.fcs:Always -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE "
         "-o tcp.relative_sequence_numbers:FALSE -o tcp.analyze_sequence_numbers:TRUE "
         "-T fields -E separator=/t -E occurrence=f "
         "-e frame.number -e frame.time_epoch -e ip.src -e tcp.srcport -e tcp.dstport -e tcp.seq -e tcp.len "

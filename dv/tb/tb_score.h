@@ -56,10 +56,15 @@ public:
         unsigned first_segments = 0, resent_segments = 0, max_messages = 0, multi_message_segments = 0;
         unsigned mss_cap = 9000;
         unsigned order_limit = 0;
+        bool hole_allowed = false;
+        std::map<u64, Bytes> ahead;
     };
     std::function<int(u16)> session_of_port;
     // Returns the frame without its FCS when it passed, empty otherwise
     bool take(const LineFrame& frame, u64 now_ps, Bytes& body, bool& aborted);
+    // A frame cut on the line leaves a hole in its session's stream, or in every stream when its header was cut
+    void take_cut(const LineFrame& frame);
+    unsigned cut = 0;
     std::map<int, Session> sessions;
     unsigned good = 0, aborted = 0, bad_fcs = 0, runts = 0, error_characters = 0, rst_frames = 0;
     unsigned data_aborts = 0, oversize = 0, limit_exceeded = 0;
