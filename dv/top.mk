@@ -13,7 +13,7 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 TOP_TESTS_FAST     :=
 TOP_TESTS_RECOVERY :=
 TOP_TESTS_LINK     :=
-TOP_TESTS_SCALE    :=
+TOP_TESTS_SCALE    := soak-1 soak-2 soak-3
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
@@ -36,7 +36,7 @@ endif
 
 TOP_RUN = $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) --seed $(TOP_SEED) --out $(TOP_DIR)
 
-.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket top-clean
+.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket soak top-clean
 
 # Design with its bound checkers and the harness
 $(TOP_BIN): $(TOP_BENCH_SOURCES) $(TOP_HEADERS) $(wildcard $(BK_ROOT)/rtl/*.v) $(wildcard $(BK_ROOT)/rtl/*.f) \
@@ -66,7 +66,7 @@ KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on measure-retx
 KNOWN_FAST     :=
 KNOWN_RECOVERY :=
 KNOWN_LINK     :=
-KNOWN_SCALE    :=
+KNOWN_SCALE    := soak-1
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
 test-top: top-selftest $(TOP_BIN)
@@ -83,6 +83,16 @@ measure-retx: $(TOP_BIN)
 
 measure-bucket: $(TOP_BIN)
 	$(TOP_RUN) measure-bucket
+
+# Random soak on more seeds than CI runs, one output folder each
+SEEDS ?= 1 2 3 4 5 6 7 8
+soak: $(TOP_BIN)
+	@failed=""; for seed in $(SEEDS); do \
+		echo "soak: seed $$seed"; \
+		$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed --seed $$seed --out $(TOP_DIR)/soak-seed$$seed soak \
+			|| failed="$$failed $$seed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "soak: failing seeds:$$failed"; exit 1; fi; echo "soak: every seed passed"
 
 top-clean:
 	rm -rf $(TOP_DIR)
