@@ -373,6 +373,75 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
     bench.final_checks();
 }
 
+// Every user through the register port, one order each over 64 sessions
+void test_scale(Bench& bench) {
+    bench.watchdog_cycles = 400000000;
+    bench.program_globals();
+    program_profiles(bench);
+    Report::get().note("writing 16,384 users and their buckets");
+    bench.axil_delay_probability = 0;
+    for (int s = 0; s < 64; s++) bench.write_bucket(0x10000u | u32(s), kRateTenMillion * 3, 65535);
+    for (u32 user = 0; user < 16384; user++) {
+        bench.write_user(u16(user), int(user % 64), int((user / 64) % 3), true);
+        bench.write_bucket(user, kRateTenMillion, 65535);
+        if (user % 2048 == 2047) Report::get().note("%u users written at %.3f us", user + 1, bench.now_ps / 1e6);
+    }
+    bench.axil_delay_probability = 0.3;
+
+    // Read a sample of entries back
+    unsigned wrong = 0;
+    for (u32 user = 0; user < 16384; user += 257) {
+        bench.write(0x0100, user);
+        bench.write(0x0108, 1);
+        bench.run_until([&] { return !(bench.read(0x0108) & 0x80000000u); }, 20, "the user table read");
+        u32 expected = (user % 64) | (((user / 64) % 3) << 8) | 0x10000u;
+        u32 value = bench.read(0x0104);
+        if (value != expected && wrong++ < 5)
+            Report::get().fail("user %u reads back %08x, expected %08x", user, value, expected);
+    }
+
+    Population population;
+    std::vector<int> all;
+    for (int s = 0; s < 64; s++) {
+        population.settings[s].partition_base = u32(s);
+        population.settings[s].partition_size = 1;
+        population.settings[s].cutoff = 1000;
+        bench.queue_may_fill[s] = true;
+        all.push_back(s);
+    }
+    if (!open_sessions(bench, population, all, 2000)) return;
+
+    // One order from every user in a shuffled order, and again for those the queue turned away
+    std::vector<u16> pending(16384);
+    for (u32 user = 0; user < 16384; user++) pending[user] = u16(user);
+    bench.ingress_gap = 0.5;
+    for (int pass = 0; pass < 4 && !pending.empty(); pass++) {
+        for (size_t i = pending.size(); i > 1; i--) std::swap(pending[i - 1], pending[bench.random.below(i)]);
+        Report::get().note("pass %d: orders from %zu users", pass, pending.size());
+        std::vector<size_t> sent;
+        for (u16 user : pending) {
+            u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
+            sent.push_back(bench.push_order(user, type, order_length(bench, user, type)));
+        }
+        settle(bench, 20000);
+        std::vector<u16> again;
+        for (size_t index : sent)
+            if (bench.orders[index].rejects && bench.orders[index].reject == kQueueFull)
+                again.push_back(bench.orders[index].user);
+        pending = again;
+    }
+    TB_CHECK(pending.empty(), "%zu users still turned away for a full queue after four passes", pending.size());
+
+    // Every user heard from the venue
+    std::vector<bool> answered(16384, false);
+    for (auto& response : bench.responses)
+        if (response.kind == 0 && response.dest >= 0 && response.dest < 16384) answered[size_t(response.dest)] = true;
+    unsigned silent = unsigned(std::count(answered.begin(), answered.end(), false));
+    Report::get().note("%u of 16,384 users received a venue response", 16384 - silent);
+    TB_CHECK(silent == 0, "%u users received no venue response", silent);
+    bench.final_checks();
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& scale_tests() {
@@ -381,6 +450,7 @@ const std::vector<TestEntry>& scale_tests() {
         {"soak-1", [](Bench& bench) { run_soak(bench, 1, 6, 300); }},
         {"soak-2", [](Bench& bench) { run_soak(bench, 2, 6, 300); }},
         {"soak-3", [](Bench& bench) { run_soak(bench, 3, 6, 300); }},
+        {"scale-users", test_scale},
     };
     return tests;
 }
