@@ -60,7 +60,7 @@ void FaultInjector::process_now(const Bytes& frame, u64 now_ps, std::vector<Byte
         for (auto& held : held_)
             if (held.remaining && held.session == session) held.remaining--;
     bool eligible = parsed.kind == ParsedFrame::kTcp && (data || !plan.data_only) &&
-                    !(parsed.tcp.flags & (kTcpSyn | kTcpRst));
+                    !(parsed.tcp.flags & (kTcpSyn | kTcpRst)) && !plan.spared.count(session);
 
     // Directed faults
     bool matched = false;
