@@ -506,16 +506,138 @@ bk_mac
 See the paragraph on bk_mac under the receive path. An RX FIFO overflow at a
 frame's last beat loses that frame without a status.
 
-Not built
----------
+Order-to-wire path
+------------------
 
-The speculative fast path and early header emission are not built. When they
-are, they follow these rules. A speculative frame is requested only when the
-order's throttle decision starts with nothing queued ahead, its session is
-idle, the order fits the MSS and the usable window, and the line is free, so
-that the grant is immediate. A request that cannot be granted at once is
-withdrawn, and the order goes out from its partition after its verdict,
-because a waiting frame would read a staging slot that other orders have
-reused. An early-started frame starts only at rd, with no uncommitted frame of
-its session. A rejected speculative frame ends with a poisoned FCS, consumes
-no sequence space and leaves the pending ACK in place.
+An order on an idle session with a zero cutoff reaches the line through one of
+three routes. With speculation off, the order waits for its verdict and is then
+sent from the staging buffer as a single-order frame. With speculation on, the
+same frame starts as soon as bk_ing has looked the order up, and its verdict
+arrives while the frame is on its way. A batch with a non-zero cutoff can start
+its header before its deadline (early emission). An order that takes none of
+these routes is written into its partition, closed into a batch by bk_bat and
+read back from bk_rtx.
+
+The table counts core cycles for a 64-byte order (two staging rows). Cycle 0 is
+the cycle in which the order's last beat is accepted, and each entry is the
+cycle in which the step's signal is first high, best and worst case. bk_mac adds
+about 5 MAC cycles (12.8 ns) from the first beat to the start character.
+
+==================================== ====== ================= ================
+Step                                 Unit   Speculation off   Speculation on
+==================================== ====== ================= ================
+decision start (``ing_thr_start``)   bk_ing 1 to 2            1 to 2
+staging-frame request                bk_ing 12 to 13          3 to 4
+grant (``sch_tx_valid``)             bk_sch 13 to 14          4 to 5
+first beat to bk_mac                 bk_tx  14 to 15          5 to 6
+verdict (``thr_vrd_valid``)          bk_thr 11 to 12          11 to 12
+verdict at bk_tx                     bk_ing 13 to 14          12 to 13
+last row written to the partition    bk_ing 15 to 16          15 to 16
+close notice (``bat_sch_valid``)     bk_bat 18 to 19          18 to 19
+==================================== ====== ================= ================
+
+The worst cases are 15 core cycles and 12.8 ns of MAC, about 39 ns, with
+speculation off, and 6 core cycles, about 23 ns, with speculation on. The
+requirement is 45 ns and 32 ns. The close notice of
+a staging frame's order still reaches bk_sch, finds rd already past the order
+and grants nothing.
+
+The frame that carries a staging order is granted with kind ``BK_FR_SPEC``. Its
+payload sum comes from bk_ing with the request, and its rows come from the
+staging buffer, whose read port serves them ahead of the drain. The header
+starts at once, because the rows arrive before beat 6, which holds the TCP
+checksum and the first payload bytes.
+
+Staging frames
+~~~~~~~~~~~~~~
+
+=================== ===== ====================================================
+ing_sch_stg_valid   1     request, one cycle
+ing_sch_stg_spec    1     made before the verdict
+ing_sch_stg_session 6
+ing_sch_stg_len     9     bytes
+ing_sch_stg_sum     16    ones'-complement sum of the message
+sch_ing_stg_grant   1     the request was granted, one cycle after it
+sch_tx_sum          16    payload sum of a BK_FR_SPEC grant
+ing_tx_row_valid    1     staging rows of the granted frame, from row 0
+tx_ing_row_ready    1
+ing_tx_row_data     256
+ing_tx_row_last     1
+ing_tx_vrd_valid    1     verdict of the granted frame's message
+ing_tx_vrd_admit    1
+tx_idle             1     bk_tx holds no frame
+=================== ===== ====================================================
+
+bk_ing requests a staging frame for an order (``tuser`` 0) or a session
+message when bk_ing holds no other message of its session from the check to
+the end of the drain. bk_sch grants it only when all of these hold in the
+cycle of the request:
+
+* the session's cutoff is 0 and bk_bat holds no open or unannounced batch of it,
+* rd is at the closed boundary, and the session has no granted or uncommitted
+  frame and no rewind or resend pending,
+* the message fits both the session's MSS and its usable window, so a 256-byte
+  order at MSS 88 is never sent this way,
+* bk_tx holds no frame (``tx_idle``) and bk_sch has no other frame to grant.
+
+With speculation off the request is made in the cycle after an admitting
+verdict. With speculation on (``cfg_ses_spec_en``) it is made two cycles after
+the decision start, before the verdict, and only when no earlier decision is
+in flight in the throttle. Because the decision has started, the verdict comes
+exactly ``BK_THR_LATENCY`` cycles after the start, which is at least three
+cycles before the shortest frame (11 beats, a 32-byte order) can reach its last
+beat. A bound assertion in bk_tx checks that every staging frame has its
+verdict before its last beat.
+
+bk_sch grants the request in the next cycle or not at all. A request that is
+not granted is withdrawn, and the message takes the partition route after its
+verdict. A request is never kept waiting, because the staging rows of a
+waiting frame could be reused by later messages. While a staging frame is
+granted, bk_ing keeps its rows from being overwritten.
+
+An admitted speculative frame commits like any data frame: rd moves at the
+grant, snd_max and the pending ACK at the commit, and the order is written into
+its partition so that a retransmission can read it. A rejected one (user rate,
+venue rate, a failed ingress check, the session closed meanwhile) ends with a
+poisoned FCS. Its rd rolls back to the frame's sequence number, snd_max and
+the pending ACK stay, and the reject reaches its user with its reason code.
+bk_sch counts it in ``SPEC_ABORTS``. A speculative frame can also be aborted by
+a retransmission that preempts it, and it is then counted the same way and its
+order, if admitted, is sent again from the partition.
+
+Until a staging frame of a session is done, bk_sch grants nothing else of that
+session, and a rewind or a resend of it waits, so a frame that later rolls back
+never has bytes sent behind it.
+
+Early header emission
+~~~~~~~~~~~~~~~~~~~~~
+
+A batch with a non-zero cutoff starts its frame before the deadline so that
+the IP total length and both checksums are latched exactly at the deadline
+cycle D. bk_bat asks for an early start 12 cycles before D when the batch starts
+at rd, nothing of its session is uncommitted, the line is free and the usable
+window holds at least one MSS. bk_tx reads the partition from rd for the smaller
+of the MSS and the usable window, so that the rows are in before beat 6, and
+cancels the rest of the read once the latched length is reached.
+
+=========================================== =========== =========
+Step                                        Unit        Cycle
+=========================================== =========== =========
+early-start request                         bk_bat      D - 12
+grant                                       bk_sch      D - 11
+segment read accepted                       bk_rtx      D - 10
+first beat to bk_mac                        bk_tx       D - 1
+length and payload sum latched              bk_bat      D
+beat 2 (IP total length)                    bk_tx       D + 1
+beat 3 (IP checksum)                        bk_tx       D + 3
+beat 6 (TCP checksum and first payload)     bk_tx       D + 5
+=========================================== =========== =========
+
+The latch closes the batch. A close by the MSS or the order limit in the
+cycle of D, or between the request and D, makes a single close at that
+boundary, so a timer close and an MSS close in one cycle give one frame. An
+order that is written after the latch opens the next batch. The payload sum is
+the sum of the per-order sums that bk_ing passes with each written order. If at
+the latch the batch no longer fits the usable window (an ACK shrank it, or
+a rewind is pending), the frame ends with a poisoned FCS and the batch is sent
+normally.
