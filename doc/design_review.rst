@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added the cases
-R-1 to R-6. Each row gives the failing case, its severity, the fix and the test
+R-1 to R-6, and a review of the order-to-wire path as it was written
+added R-7 to R-12. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -43,7 +44,8 @@ suite yet, and the known-issues list in the README names it.
        beat with no verdict.
      - serious
      - Speculate only with nothing queued ahead in the throttle.
-     - not yet covered (speculation not built)
+     - top-level test ``spec-burst``: speculative orders on one session during
+       bursts of 32-byte orders on seven others, no underrun
    * - DR-4
      - After an RTO with three segments in flight the usable window was
        negative, so nothing was sent until the session was reset.
@@ -56,7 +58,8 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - Early start only when the batch starts at rd and nothing of the session
        is uncommitted.
-     - not yet covered (early start not built)
+     - top-level test ``early-window``: the peer's window closes and opens under
+       a 2,000 ns cutoff, stream checked in order
    * - DR-6
      - An ACK that arrived during a resend freed rows that the resend was
        still reading, and new orders overwrote them.
@@ -111,12 +114,15 @@ suite yet, and the known-issues list in the README names it.
      - moderate
      - A rewind or a one-segment resend waits until its session has no
        uncommitted frame.
-     - ``make model``: the pipeline model
+     - ``make model``: the pipeline model; top-level tests ``spec-rto`` and
+       ``spec-abort-retx``: a speculative order placed at every 4 ns around
+       the RTO resend
    * - DR-14
      - At MSS 88 the fast path sent a 256-byte order as one segment.
      - moderate
      - The fast path requires the order to fit the MSS.
-     - not yet covered (speculation not built)
+     - top-level test ``spec-mss88``: 256-byte and 32-byte orders at MSS 88 with
+       speculation on
    * - DR-15
      - A register access to the bucket RAM starved at the full decision rate.
      - moderate
@@ -171,3 +177,52 @@ suite yet, and the known-issues list in the README names it.
        discarded.
      - ``make test-mac``: core reset alone in mid-frame; ``make formal`` finds a
        counterexample with resets of either side (known issue)
+   * - R-7
+     - A speculative frame told "admit" at cycle 12 committed, while an abort at
+       cycle 13 made the drain's generation check reject the same order with
+       reason 7, so the venue got an order that its user was told was rejected.
+     - serious
+     - Once a staging frame's verdict reaches bk_tx the outcome is final, and an
+       admitted staging order is always written to its partition.
+     - top-level test ``spec-rejects``: abort and close at every cycle around
+       the verdict
+   * - R-8
+     - An early-started frame took row 0 at D-6, and a 32-byte order written into
+       the same row at D-3 was still counted in the batch, so the frame carried
+       stale bytes under a correct sum.
+     - serious
+     - A frame takes no row beyond the written end as it was when the row was
+       read. The session's partition writes wait from the read's acceptance to
+       the latch.
+     - top-level tests ``early-timer-mss`` and ``early-after-latch``: orders at
+       every cycle around the deadline
+   * - R-9
+     - A flush that arrived between the early-start request and the deadline
+       closed the batch again, and bk_sch granted its bytes as a second frame.
+     - serious
+     - Nothing else of a session is granted while its early frame is open, and a
+       flush or close in that time merges into the latch like an MSS close.
+     - top-level test ``early-flush``: a flush at every cycle from D-16 to D+4
+   * - R-10
+     - After an admitted staging frame was done and before its order was written,
+       rd lay past the closed boundary, so a modular distance showed data to send
+       where none was written.
+     - moderate
+     - New data, probes and keepalives of a session are sent only while rd is at
+       or below its closed boundary.
+     - top-level test ``spec-burst``
+   * - R-11
+     - The cycle tables start a frame one cycle after its grant, and the early
+       table puts beat 3 at D+3 and beat 6 at D+5, against bk_tx's rule of two
+       cycles after the payload sum. With that rule and the MAC side measured
+       at up to 5.7 MAC cycles the worst latency is 42.4 ns off and 26.8 ns on.
+     - low
+     - The tables and bk_tx's start rule are aligned. Both targets still hold.
+     - ``make measure-latency``
+   * - R-12
+     - With a cutoff of 1 ns the deadline passed before the first order was
+       written, and no rule said how that batch closes.
+     - low
+     - A batch whose deadline has passed when its first order is written closes
+       at once.
+     - top-level test ``early-cutoff-1ns``
