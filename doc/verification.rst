@@ -128,12 +128,59 @@ Not built yet
 Line and branch coverage, formal proofs and runs of the harness in the team's
 simulator are not part of the suite yet.
 
-Test plan for parts not built
------------------------------
+Fast path and early emission
+----------------------------
 
-When the speculative fast path is built, its tests add: an order for an idle
-session while another session sends a 9,000-byte segment, where the frame must
-not wait for the line and the stream must carry the order's own bytes; a
-speculative order during a burst of 32-byte orders on other sessions, with no
-MAC underrun; MSS 88 with 256-byte orders; a reject with a delayed ACK pending;
-and an RTO expiry during an unresolved speculative frame.
+These top-level tests (``dv/tb/tb_tests_fast.cpp``) cover the three routes from
+an order to the line: the staging frame after the verdict, the speculative
+staging frame before it, and early header emission. Every engine frame is
+logged with its start character, and a frame counts as aborted when its FCS is
+the complement of the crc32 that zlib computes. A frame is matched to the
+orders whose headers it carries. To run one test, give its name to the harness
+binary, for example ``$BUILD/top/obj/Vbk_toe --seed 1 --out $BUILD/top
+spec-rejects``. ``make measure-latency`` runs the two latency tests.
+
+=================== ================================================ ==============================================
+Test                Stimulus                                         Checks
+=================== ================================================ ==============================================
+measure-latency-off Single 64-byte orders on an idle session with    Latency from the last beat to the start
+measure-latency-on  cutoff 0, speculation off or on, at least 8      character per order and per phase, at most
+                    orders in each phase of the decision pair        45 ns off and 32 ns on, no aborted frame
+spec-rejects        Speculative admits, then rejects for user rate,  Each reject has its reason and user, no good
+                    venue rate, length, disabled user, queue full,   frame carries it, rate rejects end a frame
+                    and an abort or close at every second cycle      with a poisoned FCS, SPEC_ABORTS moves by the
+                    from 6 before to 30 after the order              aborted frames, the next data frame reuses the
+                                                                     aborted sequence number
+spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
+spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
+                    rejected                                         puts the two side by side
+spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
+                    9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
+                    session 1
+spec-delack         A rejected speculative order while the venue's   One aborted frame, the ACK still reaches the
+                    data waits for a delayed ACK of 50 us            peer, which retransmits nothing
+spec-mss88          256-byte and 32-byte orders at MSS 88            No segment over 88 bytes, no abort
+spec-burst          Speculative orders of session 0 inside bursts    No underrun (checker and MAC_TX_UNDERRUN),
+                    of 240 32-byte orders on seven sessions          no abort
+early-window        Orders under a 2,000 ns cutoff while the         Stream in order, aborted bytes sent again
+                    peer's window closes and opens
+early-timer-mss     The order that fills the MSS placed at every     An order after the deadline is in a later
+early-after-latch   cycle around the deadline, and a late order      segment, one 100 ns before it is in the batch,
+                    in half a row at every cycle around it           the batch starts by the deadline plus 100 ns
+early-flush         A flush at every cycle from 16 before to 4       One frame for the batch, no duplicate
+                    after the deadline
+early-cutoff-1ns    Cutoff 1 ns and 1 ms, orders inside and past     Orders inside the cutoff share the batch,
+early-cutoff-1ms    the deadline                                     later ones do not, start by the cutoff plus
+                                                                     100 ns
+=================== ================================================ ==============================================
+
+Each test ends with the harness's final checks and runs tshark on both
+captures. In the capture of good frames, the engine's payload bytes that tshark
+counts as first transmissions must equal those of the good frames on the line,
+so an aborted frame is never counted as data. Every frame in the capture of
+aborted frames must have a bad FCS.
+
+The ports show the last ingress beat and the start character, but not the first
+beat into the MAC. The latency tests therefore report the total in core and MAC
+cycles, and derive the core part by taking off the MAC side of about 5 MAC
+cycles that the microarchitecture gives.

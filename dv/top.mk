@@ -9,8 +9,10 @@ TOP_SEED     ?= 1
 TOP_COVERAGE ?= 0
 # Tests of each test file; a test joins its list once it is written
 TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
-	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
-TOP_TESTS_FAST     :=
+	measure-line measure-bucket measure-retx
+TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
+	spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
+	early-cutoff-1ns early-cutoff-1ms
 TOP_TESTS_RECOVERY :=
 TOP_TESTS_LINK     :=
 TOP_TESTS_SCALE    :=
@@ -62,8 +64,8 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on measure-retx
-KNOWN_FAST     :=
+KNOWN_CORE     := mss9000 measure-retx
+KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
 KNOWN_RECOVERY :=
 KNOWN_LINK     :=
 KNOWN_SCALE    :=

@@ -717,62 +717,6 @@ static void test_sessions64(Bench& bench) {
     bench.final_checks();
 }
 
-// Latency from the last ingress beat to the start character
-static bool latency_run(Bench& bench, bool speculation, double target_ns) {
-    setup_common(bench, 1, 1);
-    SessionSettings settings;
-    settings.cutoff = 0;
-    settings.ctrl = speculation ? 2 : 0;
-    if (!bench.open_session(0, settings)) {
-        std::printf("measure-latency: speculation %s: not measured, session 0 did not open\n", speculation ? "on" : "off");
-        return false;
-    }
-    bench.ingress_gap = 0;
-    std::vector<double> samples;
-    std::vector<u64> cycles;
-    u64 coid = 0;
-    u64 accepted_ps = 0;
-    bool waiting = false;
-    bench.on_engine_frame = [&](const LineFrame& frame) {
-        if (!waiting || frame.bytes.size() < 80) return;
-        for (size_t i = 54; i + 8 <= frame.bytes.size(); i++)
-            if (get64le(&frame.bytes[i]) == coid) {
-                samples.push_back((frame.start_ps - accepted_ps) / 1000.0);
-                cycles.push_back(frame.start_cycle);
-                waiting = false;
-                return;
-            }
-    };
-    for (int i = 0; i < 24; i++) {
-        settle(bench, 200, 30);
-        bench.run_ns(double(bench.random.range(0, 3)) * 1.739);
-        size_t index = bench.push_order(1, 0, 64, &coid);
-        waiting = true;
-        bench.run_until([&] { return bench.orders[index].accepted; }, 20, "the order");
-        accepted_ps = bench.orders[index].last_ps;
-        bench.run_until([&] { return !waiting; }, 50, "the order's frame");
-    }
-    bench.on_engine_frame = nullptr;
-    settle(bench, 200);
-    bench.final_checks();
-    if (samples.size() < 24) {
-        Report::get().fail("latency measured on %zu of 24 orders", samples.size());
-        return false;
-    }
-    double worst = *std::max_element(samples.begin(), samples.end());
-    double sum = 0;
-    for (double sample : samples) sum += sample;
-    std::printf("measure-latency: speculation %s: worst %.2f ns (%.1f core cycles, %.1f MAC cycles), mean %.2f ns, "
-                "target %.0f ns: %s\n",
-                speculation ? "on" : "off", worst, worst / 1.739, worst / 2.56, sum / samples.size(), target_ns,
-                worst <= target_ns ? "met" : "MISSED");
-    TB_CHECK(worst <= target_ns, "order latency %.2f ns over the %.0f ns target", worst, target_ns);
-    return worst <= target_ns;
-}
-
-static void measure_latency_off(Bench& bench) { latency_run(bench, false, 45); }
-static void measure_latency_on(Bench& bench) { latency_run(bench, true, 32); }
-
 // Line utilization with 64-byte orders on 64 sessions at MSS 1,460
 static void measure_line(Bench& bench) {
     setup_common(bench, 64, 1);
@@ -1136,8 +1080,6 @@ const std::vector<TestEntry>& test_list() {
         {"mss88", [](Bench& bench) { test_mss(bench, 88); }},
         {"mss9000", [](Bench& bench) { test_mss(bench, 9000); }},
         {"sessions64", test_sessions64},
-        {"measure-latency-off", measure_latency_off},
-        {"measure-latency-on", measure_latency_on},
         {"measure-line", measure_line},
         {"measure-retx", measure_retx},
         {"measure-bucket", measure_bucket},
