@@ -65,6 +65,10 @@ top-selftest: $(TOP_DIR)/selftest
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     := mss9000 measure-retx
+# Fast path: measure-latency-off and -on take 70 ns because no order takes the
+# staging route yet, spec-rto, spec-abort-retx and spec-delack see no speculative
+# frame, and spec-rejects sees none either, and after an abort command no RST
+# leaves and the next open sends no SYN
 KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
 KNOWN_RECOVERY :=
 KNOWN_LINK     :=
