@@ -210,7 +210,8 @@ suite yet, and the known-issues list in the README names it.
      - moderate
      - New data, probes and keepalives of a session are sent only while rd is at
        or below its closed boundary.
-     - top-level test ``spec-burst``
+     - top-level test ``spec-write-blocked``: a speculative order at every
+       second cycle around another session's 1,280-byte batch
    * - R-11
      - The cycle tables start a frame one cycle after its grant, and the early
        table puts beat 3 at D+3 and beat 6 at D+5, against bk_tx's rule of two

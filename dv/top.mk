@@ -11,7 +11,7 @@ TOP_COVERAGE ?= 0
 TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
 	measure-line measure-bucket measure-retx
 TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
-	spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
+	spec-write-blocked spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
 	early-cutoff-1ns early-cutoff-1ms
 TOP_TESTS_RECOVERY :=
 TOP_TESTS_LINK     :=

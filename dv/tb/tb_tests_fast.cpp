@@ -610,6 +610,55 @@ void test_spec_jumbo(Bench& bench) {
     check_tshark_counts(bench, log, 0);
 }
 
+// A speculative order just before another session's long segment reads the partition
+void test_spec_write_blocked(Bench& bench) {
+    const u32 cutoff = 2000;
+    setup_common(bench, 2, 4);
+    SessionSettings settings = fast_settings();
+    SessionSettings batched;
+    batched.cutoff = cutoff;
+    batched.partition_base = 8;
+    batched.partition_size = 16;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, batched)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+    unsigned after_long = 0;
+    for (int offset = -40; offset <= 8; offset += 2) {
+        quiet(bench);
+
+        // Twenty orders fill session 1's batch, then session 0's order lands near its deadline
+        size_t first = bench.push_order(5, 0, 64);
+        bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
+        u64 deadline = bench.orders[first].last_ps + u64(cutoff) * 1000;
+        for (int i = 0; i < 19; i++) bench.push_order(u16(5 + i % 4), 0, 64);
+        u64 target = u64(i64(deadline) + i64(offset) * i64(kCorePeriodPs));
+        while (bench.now_ps < target) bench.step();
+        size_t index = bench.push_order(1, 3, 32);
+        size_t next = bench.push_order(2, 0, 64);
+        await_outcome(bench, log, next, 50);
+        await_outcome(bench, log, first, 50);
+        const SeenFrame* order_frame = log.sent(index);
+        const SeenFrame* batch_frame = log.sent(first);
+        if (!order_frame || !batch_frame) {
+            Report::get().fail("offset %d: orders not sent", offset);
+            continue;
+        }
+        if (order_frame->start_ps < batch_frame->start_ps) after_long++;
+        if (offset % 8 == 0)
+            Report::get().note("offset %+d cycles: session 0's order left %.2f ns after its last beat, %s session 1's "
+                               "batch of %zu bytes",
+                               offset, (double(order_frame->start_ps) - double(bench.orders[index].last_ps)) / 1000.0,
+                               order_frame->start_ps < batch_frame->start_ps ? "ahead of" : "behind",
+                               batch_frame->payload);
+    }
+    quiet(bench, 30);
+    Report::get().note("%u rounds sent session 0's order ahead of session 1's batch", after_long);
+    TB_CHECK(after_long > 0, "session 0's order never went ahead of the long segment");
+    TB_CHECK(log.aborted == 0, "%u frames aborted with every order admitted", log.aborted);
+    bench.final_checks();
+    check_tshark_counts(bench, log, 0);
+}
+
 // A speculative reject while a delayed ACK is pending
 void test_spec_delack(Bench& bench) {
     setup_common(bench, 1, 4);
@@ -947,6 +996,7 @@ const std::vector<TestEntry>& fast_path_tests() {
         {"spec-rto", test_spec_rto},
         {"spec-abort-retx", test_spec_abort_retx},
         {"spec-jumbo", test_spec_jumbo},
+        {"spec-write-blocked", test_spec_write_blocked},
         {"spec-delack", test_spec_delack},
         {"spec-mss88", test_spec_mss88},
         {"spec-burst", test_spec_burst},
