@@ -16,6 +16,10 @@ constexpr int kSpecAborts = 11;
 constexpr u16 kErrTxUnderrun = 0x80 + 4 * 4;
 constexpr u16 kQueueLimit0 = 0x1024;
 
+// Convert an interval of the engine's clock to harness time. The engine counts
+// 1.7391304 ns a cycle against a harness period of 1,739 ps, 75 ns apart at 1 ms.
+u64 engine_ps(u64 ns) { return u64(double(ns) * double(kCorePeriodPs) / kCoreNs); }
+
 // Engine frame as seen on the 25GMII
 struct SeenFrame {
     u64 start_ps = 0, end_ps = 0, start_cycle = 0;
@@ -629,7 +633,7 @@ void test_spec_write_blocked(Bench& bench) {
         // Twenty orders fill session 1's batch, then session 0's order lands near its deadline
         size_t first = bench.push_order(5, 0, 64);
         bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
-        u64 deadline = bench.orders[first].last_ps + u64(cutoff) * 1000;
+        u64 deadline = bench.orders[first].last_ps + engine_ps(cutoff);
         for (int i = 0; i < 19; i++) bench.push_order(u16(5 + i % 4), 0, 64);
         u64 target = u64(i64(deadline) + i64(offset) * i64(kCorePeriodPs));
         while (bench.now_ps < target) bench.step();
@@ -842,7 +846,7 @@ void deadline_sweep(Bench& bench, bool fill_mss) {
         // Open the batch with half a row, then place the last order around the deadline
         round.first = bench.push_order(1, 3, 32);
         bench.run_until([&] { return bench.orders[round.first].accepted; }, 5, "the first order");
-        u64 deadline = bench.orders[round.first].last_ps + u64(cutoff) * 1000;
+        u64 deadline = bench.orders[round.first].last_ps + engine_ps(cutoff);
         if (fill_mss) {
             bench.push_order(2, 0, 64);
             bench.push_order(3, 0, 64);
@@ -864,7 +868,7 @@ void deadline_sweep(Bench& bench, bool fill_mss) {
             Report::get().fail("offset %d: orders not sent", round.offset);
             continue;
         }
-        u64 deadline = bench.orders[round.first].last_ps + u64(cutoff) * 1000;
+        u64 deadline = bench.orders[round.first].last_ps + engine_ps(cutoff);
         const OrderRecord& order = bench.orders[round.last];
         double margin_ns = (double(deadline) - double(order.last_ps)) / 1000.0;
         bool together = first == last;
@@ -907,7 +911,7 @@ void test_early_flush(Bench& bench) {
         quiet(bench);
         size_t first = bench.push_order(1, 0, 64);
         bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
-        u64 deadline = bench.orders[first].last_ps + u64(cutoff) * 1000;
+        u64 deadline = bench.orders[first].last_ps + engine_ps(cutoff);
         size_t second = bench.push_order(2, 3, 32);
         u64 target = u64(i64(deadline) + i64(offset - 2) * i64(kCorePeriodPs));
         while (bench.now_ps < target) bench.step();
@@ -946,7 +950,7 @@ void test_early_cutoff(Bench& bench, u32 cutoff) {
         quiet(bench);
         size_t first = bench.push_order(1, 0, 64);
         bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
-        u64 deadline = bench.orders[first].last_ps + u64(cutoff) * 1000;
+        u64 deadline = bench.orders[first].last_ps + engine_ps(cutoff);
 
         // Orders well inside the cutoff join the batch, one past it does not
         size_t inside = 0, outside = 0;
@@ -973,7 +977,8 @@ void test_early_cutoff(Bench& bench, u32 cutoff) {
         double start_ns = (double(batch->start_ps) - double(bench.orders[first].last_ps)) / 1000.0;
         Report::get().note("round %d: batch of %zu orders started %.2f ns after the first order, cutoff %u ns",
                            round, batch->orders.size(), start_ns, cutoff);
-        TB_CHECK(start_ns <= cutoff_ns + 100, "round %d: batch started %.2f ns after its first order, cutoff %u ns",
+        TB_CHECK(start_ns <= engine_ps(cutoff) / 1000.0 + 100, "round %d: batch started %.2f ns after its first "
+                 "order, cutoff %u ns",
                  round, start_ns, cutoff);
         if (inside) TB_CHECK(log.sent(inside) == batch, "round %d: order 200 ns before the deadline missed the batch",
                              round);
