@@ -27,6 +27,7 @@ struct FaultPlan {
     u64 reorder_timeout_ps = 3000000;
     bool data_only = true;
     bool enabled = false;
+    std::set<int> spared;   // sessions the random faults leave alone
 };
 
 // Faults on one direction of the line, frames carry their FCS
@@ -40,9 +41,26 @@ public:
     void drop_next_data(int session, unsigned count) { directed_drop_[session] += count; }
     void corrupt_next_data(int session, bool fcs) { directed_corrupt_[session] = fcs ? 2 : 1; }
     void hold_next_data(int session, unsigned distance) { directed_reorder_[session] = distance; }
+    // Drop the next frames of a session that match, control segments and pure ACKs included
+    void drop_matching(int session, const std::function<bool(const TcpSegment&)>& match, unsigned count = 1) {
+        directed_matches_.push_back({session, match, count});
+    }
+    void clear_matches() { directed_matches_.clear(); }
     std::vector<FaultRecord> records;
     bool blackhole = false;
+    // Every frame that passes is held this long, in order, as a longer line would
+    u64 latency_ps = 0;
 private:
+    struct Match {
+        int session;
+        std::function<bool(const TcpSegment&)> match;
+        unsigned count;
+    };
+    std::vector<Match> directed_matches_;
+    std::deque<std::pair<u64, Bytes>> delayed_;
+    void process_now(const Bytes& frame, u64 now_ps, std::vector<Bytes>& out);
+    void poll_now(u64 now_ps, std::vector<Bytes>& out);
+    void release(u64 now_ps, std::vector<Bytes>& ready, std::vector<Bytes>& out);
     struct Held {
         Bytes frame;
         unsigned remaining;
@@ -79,6 +97,7 @@ struct PeerConfig {
     double unsolicited_probability = 0.02;
     u8 expected_ttl = 64;
     u8 expected_tos = 0;
+    std::vector<MacAddress> aliases;   // further addresses the gateway answers to
 };
 
 class Peer {
