@@ -117,7 +117,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and eleven top-level tests with
+``make coverage`` runs the unit testbenches and ten top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -142,11 +142,13 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Four of the eleven tests (``rto-min-10us``, ``rto-min-1s``,
-``early-cutoff-1ms`` and ``soak-2``) are in the coverage run for these cover
-points. ``c_mss_9000`` is reached only by ``mss9000``, which fails and is not
-in the coverage run, and no test opens a session with a 256 KiB partition, so
-``c_part_256k`` is not hit.
+Three of the ten tests (``rto-min-10us``, ``rto-min-1s`` and
+``early-cutoff-1ms``) are in the coverage run for these cover points. Three
+cover points are not hit there. ``c_wscale_0`` and ``c_wscale_14`` are reached
+by ``soak-2`` and ``soak-3``, which fail on a short frame after a core reset
+and so stay out of the coverage run. ``c_mss_9000`` is reached only by
+``mss9000``, which fails. No test opens a session with a 256 KiB partition, so
+``c_part_256k`` is never hit.
 
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
