@@ -143,7 +143,7 @@ c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
 Three of the ten tests (``rto-min-10us``, ``rto-min-1s`` and
-``early-cutoff-1ms``) are in the coverage run for these cover points. Three
+``early-cutoff-1ms``) are in the coverage run for these cover points. Four
 cover points are not hit there. ``c_wscale_0`` and ``c_wscale_14`` are reached
 by ``soak-2`` and ``soak-3``, which fail on a short frame after a core reset
 and so stay out of the coverage run. ``c_mss_9000`` is reached only by
