@@ -457,11 +457,36 @@ acted on within eight cycles. On the expiry that reaches the retry limit,
 when data is queued, and stays high until a commit of the session or until the
 window opens. An ACK beyond snd_max is clamped to it.
 
+A timer action is decided from a scan in four registered steps (compare,
+decide, pick, act). An action is dropped when an ACK, a commit, a sample or a
+session event touches its session in the three cycles before it or in its own
+cycle, and the session is scanned again four cycles later, so an ACK that
+arrives in the cycle of an expiry is always applied first.
+
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
 the timer if it is not running, a FIN sent again restarts it, and neither
 gives an RTT sample.
+
+Retransmission start
+~~~~~~~~~~~~~~~~~~~~
+
+The retransmission target counts from the third duplicate ACK (its last byte
+on the 25GMII) or from the RTO deadline to the first byte of the resent frame
+on the 25GMII. The steps in bk_trx and bk_rtx are fixed:
+
+=============================================== ================ ==========================
+Step                                            Core cycles      Signal at its end
+=============================================== ================ ==========================
+bk_trx, segment taken to the resend request     7                ``trx_sch_resend_valid``
+bk_rtx, clock at the deadline to the rewind     4 to 7           ``rtx_sch_rewind_valid``
+=============================================== ================ ==========================
+
+The rewind takes one cycle more than before the timer actions were
+registered (3 to 6), for the timing of the scan. The receive side before bk_trx
+and the scheduler, bk_tx and the MAC after it make up the rest of the
+measured figure (``make measure-retx``).
 
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~

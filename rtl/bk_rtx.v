@@ -76,6 +76,7 @@ module bk_rtx (
 
   localparam integer LaneW = 64;
   localparam integer SumW = 16;
+  localparam integer WordSumW = 18;
 
   // Session pointers. Each partition is the TX buffer of the HyperTransport 3 Core paper
   // (section 4.3) with una as its unacknowledged read pointer, while the read pointer itself
@@ -118,19 +119,26 @@ module bk_rtx (
     end
   endfunction
 
+  function automatic [WordSumW-1:0] rtx_word_sum;
+    input [LaneW-1:0] word;
+    integer i;
+    begin
+      rtx_word_sum = {WordSumW{1'b0}};
+      for (i = 0; i < 4; i = i + 1) begin
+        rtx_word_sum = rtx_word_sum + {{(WordSumW - 16) {1'b0}}, word[16*i+:8], word[16*i+8+:8]};
+      end
+    end
+  endfunction
+
   function automatic [BK_RTX_RAW_W-1:0] rtx_write_part;
-    input [BK_STREAM_W-1:0] data;
+    input [WordSumW*BK_RTX_LANES-1:0] sums;
     input [2:0] words;
     integer k;
-    integer i;
     begin
       rtx_write_part = {BK_RTX_RAW_W{1'b0}};
       for (k = 0; k < BK_RTX_LANES; k = k + 1) begin
-        for (i = 0; i < 4; i = i + 1) begin
-          if (k < words) begin
-            rtx_write_part = rtx_write_part + {{(BK_RTX_RAW_W - 16) {1'b0}},
-                data[LaneW*k+16*i+:8], data[LaneW*k+16*i+8+:8]};
-          end
+        if (k < words) begin
+          rtx_write_part = rtx_write_part + {{(BK_RTX_RAW_W - WordSumW) {1'b0}}, sums[WordSumW*k+:WordSumW]};
         end
       end
     end
@@ -158,6 +166,7 @@ module bk_rtx (
   reg  [             1:0] rtx_wr_lane_w1;
   reg  [             2:0] rtx_wr_words_w1;
   reg  [ BK_STREAM_W-1:0] rtx_wr_data_w1;
+  reg  [WordSumW*BK_RTX_LANES-1:0] rtx_wr_word_sum_w1;
   reg                     rtx_wr_v_w2;
   reg  [BK_SESSION_W-1:0] rtx_wr_ses_w2;
   reg  [BK_RTX_RAW_W-1:0] rtx_wr_pre_w2;
@@ -199,6 +208,16 @@ module bk_rtx (
     end
   end
 
+  // Sum each word's halves as the write is taken, so the sums of w2 add four values, not sixteen
+  integer word;
+  always @(posedge clk) begin
+    if (rtx_wr_accept) begin
+      for (word = 0; word < BK_RTX_LANES; word = word + 1) begin
+        rtx_wr_word_sum_w1[WordSumW*word+:WordSumW] <= rtx_word_sum(ing_rtx_wr_data[LaneW*word+:LaneW]);
+      end
+    end
+  end
+
   // Route word k to lane (lane + k) mod 4
   reg [BK_RTX_LANES-1:0] rtx_lane_we_w1;
   reg [BK_RTX_ROW_W*BK_RTX_LANES-1:0] rtx_lane_addr_w1;
@@ -221,8 +240,8 @@ module bk_rtx (
 
   always @(posedge clk) begin
     rtx_wr_ses_w2      <= rtx_wr_ses_w1;
-    rtx_wr_pre_w2      <= rtx_write_part(rtx_wr_data_w1, {1'b0, rtx_wr_zero_word_w1});
-    rtx_wr_all_w2      <= rtx_write_part(rtx_wr_data_w1, rtx_wr_words_w1);
+    rtx_wr_pre_w2      <= rtx_write_part(rtx_wr_word_sum_w1, {1'b0, rtx_wr_zero_word_w1});
+    rtx_wr_all_w2      <= rtx_write_part(rtx_wr_word_sum_w1, rtx_wr_words_w1);
     rtx_wr_side_w2     <= rtx_wr_side_w1;
     rtx_wr_side_row_w2 <= (rtx_wr_lane_w1 == 2'd0) ? rtx_wr_row_w1 : rtx_wr_next_w1;
     rtx_wr_words_w2    <= rtx_wr_words_w1;

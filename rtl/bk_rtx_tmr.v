@@ -98,6 +98,22 @@ module bk_rtx_tmr (
       cfg_ses_max_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W]
   );
 
+  // Subtract in 16-bit halves with the upper half formed for either borrow, because a
+  // full-width ripple subtract does not fit one cycle
+  function automatic [BK_RTO_W:0] rtx_sub_split;
+    input [BK_RTO_W:0] left;
+    input [BK_RTO_W:0] right;
+    reg [HalfW:0] low;
+    reg [HalfW:0] high0;
+    reg [HalfW:0] high1;
+    begin
+      low = {1'b0, left[HalfW-1:0]} - {1'b0, right[HalfW-1:0]};
+      high0 = left[BK_RTO_W:HalfW] - right[BK_RTO_W:HalfW];
+      high1 = left[BK_RTO_W:HalfW] + ~right[BK_RTO_W:HalfW];
+      rtx_sub_split = {(low[HalfW] ? high1 : high0), low[HalfW-1:0]};
+    end
+  endfunction
+
   // Sample pipeline
   reg rtx_smp_v_p1;
   reg rtx_smp_v_p2;
@@ -314,7 +330,7 @@ module bk_rtx_tmr (
     rtx_last_try_t3 <= rtx_last_try_t2;
   end
 
-  // Pick one action, expiries first, from sessions no event has touched
+  // Pick one action, expiries first, from sessions no event touched two or three cycles ago
   reg rtx_pick_v_t3;
   reg [SlotW-1:0] rtx_pick_t3;
   reg [BK_RTX_ACT_W-1:0] scan_act;
@@ -325,8 +341,7 @@ module bk_rtx_tmr (
     for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
       scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
       pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
-      if (scan_act != BK_RTX_ACT_NONE && !rtx_touch_now[pick_ses] && !rtx_touch_d1[pick_ses] &&
-          !rtx_touch_d2[pick_ses]) begin
+      if (scan_act != BK_RTX_ACT_NONE && !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
         rtx_pick_v_t3 = 1'b1;
         rtx_pick_t3   = pick_slot[SlotW-1:0];
       end
@@ -335,18 +350,46 @@ module bk_rtx_tmr (
       scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
       pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
       if ((scan_act == BK_RTX_ACT_RTO || scan_act == BK_RTX_ACT_PERSIST) &&
-          !rtx_touch_now[pick_ses] && !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
+          !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
         rtx_pick_t3 = pick_slot[SlotW-1:0];
       end
     end
   end
 
-  wire [BK_SESSION_W-1:0] rtx_act_ses_t3 = {rtx_group_t3, rtx_pick_t3};
-  wire [BK_RTX_ACT_W-1:0] rtx_act_code_t3 = rtx_pick_v_t3 ?
-      rtx_act_t3[BK_RTX_ACT_W*rtx_pick_t3+:BK_RTX_ACT_W] : BK_RTX_ACT_NONE;
-  wire [BK_RTO_W-1:0] rtx_act_backoff_t3 = rtx_backoff_t3[BK_RTO_W*rtx_pick_t3+:BK_RTO_W];
-  wire rtx_act_giveup_t3 = rtx_last_try_t3[rtx_pick_t3];
-  wire rtx_expire_t3 = rtx_scan_v_t3 && rtx_act_code_t3 == BK_RTX_ACT_RTO;
+  // Register the picked action with its session, so that the write enables start at flops
+  reg rtx_act_v_t4;
+  reg [BK_SESSION_W-1:0] rtx_act_ses_t4;
+  reg [BK_RTX_ACT_W-1:0] rtx_act_raw_t4;
+  reg [BK_RTO_W-1:0] rtx_act_backoff_t4;
+  reg rtx_act_giveup_t4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_act_v_t4 <= 1'b0;
+    end else begin
+      rtx_act_v_t4 <= rtx_scan_v_t3 && rtx_pick_v_t3;
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_act_ses_t4     <= {rtx_group_t3, rtx_pick_t3};
+    rtx_act_raw_t4     <= rtx_act_t3[BK_RTX_ACT_W*rtx_pick_t3+:BK_RTX_ACT_W];
+    rtx_act_backoff_t4 <= rtx_backoff_t3[BK_RTO_W*rtx_pick_t3+:BK_RTO_W];
+    rtx_act_giveup_t4  <= rtx_last_try_t3[rtx_pick_t3];
+  end
+
+  // Drop the action when an event touched its session in the last cycle or touches it now.
+  // It is scanned again four cycles later.
+  wire rtx_touch_hit_t4 = rtx_touch_d1[rtx_act_ses_t4] ||
+      (trx_rtx_ack_valid && trx_rtx_ack_session == rtx_act_ses_t4) ||
+      (rtx_ack_valid_e && rtx_ack_session_e == rtx_act_ses_t4) ||
+      (rtx_cmt_valid_e && rtx_cmt_session_e == rtx_act_ses_t4) ||
+      (con_init_valid && con_init_session == rtx_act_ses_t4) ||
+      (con_clear_valid && con_clear_session == rtx_act_ses_t4) ||
+      (rtx_smp_v_p6 && rtx_smp_ses_p6 == rtx_act_ses_t4);
+  wire [BK_RTX_ACT_W-1:0] rtx_act_code_t4 = (rtx_act_v_t4 && !rtx_touch_hit_t4) ? rtx_act_raw_t4 :
+      BK_RTX_ACT_NONE;
+  wire rtx_expire_t4 = rtx_act_code_t4 == BK_RTX_ACT_RTO;
 
   // Pulse rewind, give-up and the expiry count
   always @(posedge clk or negedge rst_n) begin
@@ -358,12 +401,12 @@ module bk_rtx_tmr (
       rtx_cnt_valid          <= 1'b0;
       rtx_cnt_session        <= {BK_SESSION_W{1'b0}};
     end else begin
-      rtx_sch_rewind_valid   <= rtx_expire_t3 && !rtx_act_giveup_t3;
-      rtx_sch_rewind_session <= rtx_act_ses_t3;
-      rtx_con_giveup_valid   <= rtx_expire_t3 && rtx_act_giveup_t3;
-      rtx_con_giveup_session <= rtx_act_ses_t3;
-      rtx_cnt_valid          <= rtx_expire_t3;
-      rtx_cnt_session        <= rtx_act_ses_t3;
+      rtx_sch_rewind_valid   <= rtx_expire_t4 && !rtx_act_giveup_t4;
+      rtx_sch_rewind_session <= rtx_act_ses_t4;
+      rtx_con_giveup_valid   <= rtx_expire_t4 && rtx_act_giveup_t4;
+      rtx_con_giveup_session <= rtx_act_ses_t4;
+      rtx_cnt_valid          <= rtx_expire_t4;
+      rtx_cnt_session        <= rtx_act_ses_t4;
     end
   end
 
@@ -390,29 +433,29 @@ module bk_rtx_tmr (
       end
     end else begin
       // Scanner action
-      if (rtx_scan_v_t3) begin
-        case (rtx_act_code_t3)
+      if (rtx_act_v_t4) begin
+        case (rtx_act_code_t4)
           BK_RTX_ACT_RTO: begin
-            rtx_rto_q[rtx_act_ses_t3] <= rtx_act_backoff_t3;
-            rtx_retry_q[rtx_act_ses_t3] <= rtx_retry_q[rtx_act_ses_t3] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
-            if (rtx_act_giveup_t3) begin
-              rtx_mode_q[rtx_act_ses_t3]   <= BK_RTX_MODE_IDLE;
-              rtx_giveup_q[rtx_act_ses_t3] <= 1'b1;
+            rtx_rto_q[rtx_act_ses_t4] <= rtx_act_backoff_t4;
+            rtx_retry_q[rtx_act_ses_t4] <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
+            if (rtx_act_giveup_t4) begin
+              rtx_mode_q[rtx_act_ses_t4]   <= BK_RTX_MODE_IDLE;
+              rtx_giveup_q[rtx_act_ses_t4] <= 1'b1;
             end
           end
           BK_RTX_ACT_PERSIST: begin
-            rtx_rto_q[rtx_act_ses_t3]   <= rtx_act_backoff_t3;
-            rtx_mode_q[rtx_act_ses_t3]  <= BK_RTX_MODE_IDLE;
-            rtx_probe_q[rtx_act_ses_t3] <= 1'b1;
+            rtx_rto_q[rtx_act_ses_t4]   <= rtx_act_backoff_t4;
+            rtx_mode_q[rtx_act_ses_t4]  <= BK_RTX_MODE_IDLE;
+            rtx_probe_q[rtx_act_ses_t4] <= 1'b1;
           end
           BK_RTX_ACT_ARM: begin
-            rtx_mode_q[rtx_act_ses_t3] <= BK_RTX_MODE_PERSIST;
+            rtx_mode_q[rtx_act_ses_t4] <= BK_RTX_MODE_PERSIST;
           end
           BK_RTX_ACT_DISARM: begin
-            rtx_mode_q[rtx_act_ses_t3] <= BK_RTX_MODE_IDLE;
+            rtx_mode_q[rtx_act_ses_t4] <= BK_RTX_MODE_IDLE;
           end
           BK_RTX_ACT_UNPROBE: begin
-            rtx_probe_q[rtx_act_ses_t3] <= 1'b0;
+            rtx_probe_q[rtx_act_ses_t4] <= 1'b0;
           end
           default: begin
           end
@@ -487,10 +530,9 @@ module bk_rtx_tmr (
   end
 
   // Restart timers; every writer stores the current time
-  wire rtx_scan_start_t3 = rtx_scan_v_t3 &&
-      (rtx_act_code_t3 == BK_RTX_ACT_RTO || rtx_act_code_t3 == BK_RTX_ACT_ARM);
+  wire rtx_scan_start_t4 = (rtx_act_code_t4 == BK_RTX_ACT_RTO || rtx_act_code_t4 == BK_RTX_ACT_ARM);
   wire [BK_SESSIONS-1:0] rtx_start_set =
-      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_scan_start_t3} << rtx_act_ses_t3) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_scan_start_t4} << rtx_act_ses_t4) |
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e && !rtx_ack_all_e} << rtx_ack_session_e) |
       rtx_cmt_restart_set;
 
@@ -565,6 +607,11 @@ module bk_rtx_tmr (
   wire [BK_RTO_W-1:0] rtx_smp_var_next_p4 = rtx_smp_var_p4 - {2'd0, rtx_smp_var_p4[BK_RTO_W-1:2]} +
       (rtx_smp_delta_p4 >> 2);
   wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p4 = rtx_smp_keep_p4 + {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:3]};
+  // Only the low word of these differences is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BK_RTO_W:0] rtx_smp_below_p3 = rtx_sub_split({1'b0, rtx_smp_rtt_p3}, {1'b0, rtx_smp_srtt_p3});
+  wire [BK_RTO_W:0] rtx_smp_keep_p3 = rtx_sub_split({1'b0, rtx_smp_srtt_p3}, {4'd0, rtx_smp_srtt_p3[BK_RTO_W-1:3]});
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BK_RTO_W+1:0] rtx_smp_spread_p5 = (rtx_smp_var_p5 == 0) ? {2'd0, BK_RTX_CLOCK_G_NS} :
       {rtx_smp_var_p5, 2'b00};
 
@@ -588,9 +635,9 @@ module bk_rtx_tmr (
     rtx_smp_ses_p4 <= rtx_smp_ses_p3;
     rtx_smp_rtt_p4 <= rtx_smp_rtt_p3;
     rtx_smp_var_p4 <= rtx_smp_var_p3;
-    rtx_smp_above_p4 <= {1'b0, rtx_smp_srtt_p3} - {1'b0, rtx_smp_rtt_p3};
-    rtx_smp_below_p4 <= rtx_smp_rtt_p3 - rtx_smp_srtt_p3;
-    rtx_smp_keep_p4 <= rtx_smp_srtt_p3 - {3'd0, rtx_smp_srtt_p3[BK_RTO_W-1:3]};
+    rtx_smp_above_p4 <= rtx_sub_split({1'b0, rtx_smp_srtt_p3}, {1'b0, rtx_smp_rtt_p3});
+    rtx_smp_below_p4 <= rtx_smp_below_p3[BK_RTO_W-1:0];
+    rtx_smp_keep_p4 <= rtx_smp_keep_p3[BK_RTO_W-1:0];
     rtx_smp_first_p4 <= rtx_smp_first_p3;
     rtx_smp_ses_p5 <= rtx_smp_ses_p4;
     rtx_smp_srtt_p5 <= rtx_smp_first_p4 ? rtx_smp_rtt_p4 : rtx_smp_srtt_next_p4;

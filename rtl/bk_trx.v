@@ -337,6 +337,9 @@ module bk_trx #(
   reg [31:0] trx_rwnd_s2;
   reg        trx_probe_s2;
   reg        trx_cc_s2;
+  reg [16:0] trx_ack_una_lo_s2;
+  reg [16:0] trx_max_una_lo_s2;
+  reg [16:0] trx_seq_wl1_lo_s2;
 
   always @(posedge clk) begin
     trx_rn_s2 <= trx_rcv_nxt_q[trx_sid];
@@ -357,11 +360,18 @@ module bk_trx #(
     trx_rwnd_s2 <= cfg_ses_rcv_wnd[trx_sid*32+:32];
     trx_probe_s2 <= rtx_sch_probe[trx_sid];
     trx_cc_s2 <= cfg_ses_cc_en[trx_sid];
+
+    // Take the lower halves of three differences with the read, to split their carry chains
+    trx_ack_una_lo_s2 <= {1'b0, trx_seg_ack_q[15:0]} - {1'b0, trx_snd_una_q[trx_sid][15:0]};
+    trx_max_una_lo_s2 <= {1'b0, sch_snd_max[trx_sid*32+:16]} - {1'b0, trx_snd_una_q[trx_sid][15:0]};
+    trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} - {1'b0, trx_wl1_q[trx_sid][15:0]};
   end
 
   // Stages 2 to 5: compare, decide and compute
   wire [31:0] trx_bacc_new_s6;
   wire [31:0] trx_cw_new_s6;
+  wire [31:0] trx_rto_cw_s6;
+  wire [31:0] trx_rto_ssth_s6;
   wire [13:0] trx_deliver_len_s6;
   wire [RING_PTR_W-1:0] trx_deliver_ptr_s6;
   wire        trx_drop_s6;
@@ -391,6 +401,9 @@ module bk_trx #(
   ) u_seg (
       .clk(clk),
       .trx_bacc_s2(trx_bacc_s2),
+      .trx_ack_una_lo_s2(trx_ack_una_lo_s2),
+      .trx_max_una_lo_s2(trx_max_una_lo_s2),
+      .trx_seq_wl1_lo_s2(trx_seq_wl1_lo_s2),
       .trx_cc_s2(trx_cc_s2),
       .trx_cw_s2(trx_cw_s2),
       .trx_dup_count_s2(trx_dup_count_s2),
@@ -408,7 +421,6 @@ module bk_trx #(
       .trx_seg_len_q(trx_seg_len_q),
       .trx_seg_ptr_q(trx_seg_ptr_q),
       .trx_seg_rst(trx_seg_rst),
-      .trx_seg_rto(trx_seg_rto_q),
       .trx_seg_seq_q(trx_seg_seq_q),
       .trx_seg_syn(trx_seg_syn),
       .trx_seg_wnd_q(trx_seg_wnd_q),
@@ -420,6 +432,8 @@ module bk_trx #(
       .trx_wnd_s2(trx_wnd_s2),
       .trx_bacc_new_s6(trx_bacc_new_s6),
       .trx_cw_new_s6(trx_cw_new_s6),
+      .trx_rto_cw_s6(trx_rto_cw_s6),
+      .trx_rto_ssth_s6(trx_rto_ssth_s6),
       .trx_deliver_len_s6(trx_deliver_len_s6),
       .trx_deliver_ptr_s6(trx_deliver_ptr_s6),
       .trx_drop_s6(trx_drop_s6),
@@ -480,30 +494,47 @@ module bk_trx #(
     end
   end
 
-  // Delayed-ACK timers, one group of sessions per cycle
+  // Delayed-ACK timers, one group of sessions per cycle. The deadlines are compared
+  // a cycle ahead of the fire, and the timer must be armed in both cycles, because a
+  // deadline is rewritten only while its timer is disarmed.
   reg [2:0] trx_group_q;
+  reg [2:0] trx_group_d1;
+  reg [BK_DELACK_GROUP-1:0] trx_due_d1;
   reg [63:0] trx_fire;
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Only the sign of the lateness is needed
-  reg [31:0] trx_late;
+  // Only the sign of the lateness is needed. The deadline is at most 2^24 ns ahead and is
+  // checked every eight cycles, so 26 bits of the difference hold its sign.
+  localparam integer DelackW = 26;
+  reg [DelackW-1:0] trx_late;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [BK_DELACK_GROUP-1:0] trx_due;
   integer t;
 
   always @* begin
-    trx_fire = 64'd0;
-    trx_late = 32'd0;
+    trx_late = {DelackW{1'b0}};
     for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
-      trx_late = trx_now - trx_deadline_q[{trx_group_q, t[2:0]}];
-      trx_fire[{trx_group_q, t[2:0]}] = trx_armed_q[{trx_group_q, t[2:0]}] && !trx_late[31];
+      trx_late = trx_now[DelackW-1:0] - trx_deadline_q[{trx_group_q, t[2:0]}][DelackW-1:0];
+      trx_due[t] = trx_armed_q[{trx_group_q, t[2:0]}] && !trx_late[DelackW-1];
+    end
+  end
+
+  always @* begin
+    trx_fire = 64'd0;
+    for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
+      trx_fire[{trx_group_d1, t[2:0]}] = trx_armed_q[{trx_group_d1, t[2:0]}] && trx_due_d1[t];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trx_group_q <= 3'd0;
+      trx_group_q  <= 3'd0;
+      trx_group_d1 <= 3'd0;
+      trx_due_d1   <= {BK_DELACK_GROUP{1'b0}};
     end else begin
-      trx_group_q <= trx_group_q + 3'd1;
+      trx_group_q  <= trx_group_q + 3'd1;
+      trx_group_d1 <= trx_group_q;
+      trx_due_d1   <= trx_due;
     end
   end
 
@@ -568,7 +599,14 @@ module bk_trx #(
         trx_wl1_q[trx_sid] <= trx_seg_seq_q;
         trx_wl2_q[trx_sid] <= trx_seg_ack_q;
       end
-      if ((trx_wb_ack_path && (trx_new_ack_s6 || trx_dup_s6)) || trx_wb_rto) begin
+      if (trx_wb_rto) begin
+        trx_dup_q[trx_sid] <= 2'd0;
+        trx_cwnd_q[trx_sid] <= trx_rto_cw_s6;
+        trx_ssthresh_q[trx_sid] <= trx_rto_ssth_s6;
+        trx_acked_q[trx_sid] <= 32'd0;
+        trx_recovery_q[trx_sid] <= 1'b0;
+        trx_recover_q[trx_sid] <= trx_rec_new_s6;
+      end else if (trx_wb_ack_path && (trx_new_ack_s6 || trx_dup_s6)) begin
         trx_dup_q[trx_sid] <= trx_dup_count_s6;
         trx_cwnd_q[trx_sid] <= trx_cw_new_s6;
         trx_ssthresh_q[trx_sid] <= trx_ssth_new_s6;

@@ -5,6 +5,9 @@ module bk_trx_seg #(
 ) (
     input  wire        clk,
     input  wire [31:0] trx_bacc_s2,
+    input  wire [16:0] trx_ack_una_lo_s2,
+    input  wire [16:0] trx_max_una_lo_s2,
+    input  wire [16:0] trx_seq_wl1_lo_s2,
     input  wire        trx_cc_s2,
     input  wire [31:0] trx_cw_s2,
     input  wire [ 1:0] trx_dup_count_s2,
@@ -22,18 +25,22 @@ module bk_trx_seg #(
     input  wire [13:0] trx_seg_len_q,
     input  wire [RING_PTR_W-1:0] trx_seg_ptr_q,
     input  wire        trx_seg_rst,
-    input  wire        trx_seg_rto,
     input  wire [31:0] trx_seg_seq_q,
     input  wire        trx_seg_syn,
     input  wire [15:0] trx_seg_wnd_q,
     input  wire [31:0] trx_ssth_s2,
     input  wire [ 3:0] trx_state_s2,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Their lower halves come in as differences from the read stage
     input  wire [31:0] trx_una_s2,
     input  wire [31:0] trx_wl1_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [31:0] trx_wl2_s2,
     input  wire [31:0] trx_wnd_s2,
     output reg  [31:0] trx_bacc_new_s6,
     output reg  [31:0] trx_cw_new_s6,
+    output reg  [31:0] trx_rto_cw_s6,
+    output reg  [31:0] trx_rto_ssth_s6,
     output reg  [13:0] trx_deliver_len_s6,
     output reg  [RING_PTR_W-1:0] trx_deliver_ptr_s6,
     output reg         trx_drop_s6,
@@ -107,9 +114,13 @@ module bk_trx_seg #(
     trx_end_low_s3 <= {1'b0, trx_seg_end_s2[15:0]} - {1'b0, trx_rn_s2[15:0]};
     trx_end_high_s3 <= trx_seg_end_s2[31:16] - trx_rn_s2[31:16];
 
-    trx_ack_una_s3 <= trx_seg_ack_q - trx_una_s2;
-    trx_max_una_s3 <= trx_max_s2 - trx_una_s2;
-    trx_seq_wl1_s3 <= trx_seg_seq_q - trx_wl1_s2;
+    // Finish the upper halves of the differences whose lower halves came with the read
+    trx_ack_una_s3 <= {trx_seg_ack_q[31:16] - trx_una_s2[31:16] - {15'd0, trx_ack_una_lo_s2[16]},
+                       trx_ack_una_lo_s2[15:0]};
+    trx_max_una_s3 <= {trx_max_s2[31:16] - trx_una_s2[31:16] - {15'd0, trx_max_una_lo_s2[16]},
+                       trx_max_una_lo_s2[15:0]};
+    trx_seq_wl1_s3 <= {trx_seg_seq_q[31:16] - trx_wl1_s2[31:16] - {15'd0, trx_seq_wl1_lo_s2[16]},
+                       trx_seq_wl1_lo_s2[15:0]};
     trx_ack_wl2_neg_s3 <= trx_seg_ack_q - trx_wl2_s2 > 32'h7FFF_FFFF;
     trx_ack_rec_s3 <= trx_seg_ack_q - trx_rec_s2;
     trx_wnd_scaled_s3 <= {16'd0, trx_seg_wnd_q} << trx_scale_s2;
@@ -393,7 +404,6 @@ module bk_trx_seg #(
   reg        trx_cc_s5;
   reg        trx_grow_ok_s5;
   reg        trx_cw_below_ss_s5;
-  reg        trx_rto_s5;
   reg [31:0] trx_wnd_scaled_s5;
   reg [31:0] trx_max_s5;
 
@@ -436,7 +446,6 @@ module bk_trx_seg #(
     trx_cc_s5 <= trx_cc_s4;
     trx_grow_ok_s5 <= trx_grow_ok_s4;
     trx_cw_below_ss_s5 <= trx_cw_below_ss_s4;
-    trx_rto_s5 <= trx_seg_rto;
     trx_wnd_scaled_s5 <= trx_wnd_scaled_s4;
     trx_max_s5 <= trx_max_s4;
   end
@@ -487,16 +496,9 @@ module bk_trx_seg #(
         trx_cw_new_s6 <= trx_grow_ok_s5 ? trx_cw_plus_mss_s5 : trx_cw_s5;
       end
     end
-    // Timeout: leave recovery, halve the flight into ssthresh and restart from one segment
-    // (RFC 5681 section 3.1, RFC 6582 section 3.2 step 5)
-    if (trx_rto_s5) begin
-      trx_cw_new_s6 <= {18'd0, trx_mss_s5};
-      trx_ssth_new_s6 <= trx_ssth_new_s5;
-      trx_inrec_new_s6 <= 1'b0;
-      trx_rec_write_s6 <= 1'b1;
-      trx_dup_count_s6 <= 2'd0;
-      trx_bacc_new_s6 <= 32'd0;
-    end
+    // Timeout values, applied at the write-back (RFC 5681 section 3.1, RFC 6582 section 3.2 step 5)
+    trx_rto_cw_s6 <= trx_cc_s5 ? {18'd0, trx_mss_s5} : BK_WND_MAX;
+    trx_rto_ssth_s6 <= trx_ssth_new_s5;
 
     // Congestion control off: keep the window out of the way
     if (!trx_cc_s5) begin
