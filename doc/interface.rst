@@ -461,14 +461,16 @@ counter has been cleared, about 1,030 cycles after ``rst_n`` rises. The user
 table and the user buckets are RAMs that a reset leaves as they were, so you
 must write every user entry and every bucket you use before you open a
 session. A frame that was on the line ends with a poisoned
-FCS, both FIFOs between the domains are flushed, and the MAC sends idles until
+FCS, after zero padding if it held fewer than 60 bytes, so it is never a runt.
+Both FIFOs between the domains are flushed, and the MAC sends idles until
 the core sends again. While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
 transfer accepted after the reset is handled normally.
 
-A MAC reset (``mac_rst_n``) sends idles at once, so a frame on the line is
-cut without its terminate character and the PCS marks it bad. It drops a frame
+A MAC reset (``mac_rst_n``) ends a frame that is on the line with a poisoned
+FCS and its terminate character in the same way, then sends idles. For this,
+``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. The reset drops a frame
 being received, and both FIFOs between the domains are flushed from both
 sides through an acknowledged handshake. After the flush, beats up to the next
 frame start are discarded on both sides.

@@ -309,6 +309,19 @@ beat, about five MAC cycles after the core's first beat. The only crossings are
 the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
 the underrun event.
 
+The flush handshake is the module bk_mac_flush, which the formal proof of the
+FIFOs also instantiates. The core side raises a request once it sees the MAC
+side ready, and runs once it sees the MAC side running. Either side stops, and
+flushes its ends of both FIFOs, as soon as it sees the other side leave that
+state. A reset of either domain clears the handshake registers and their
+synchronizers in both domains at once, through a reset synchronizer in each
+domain fed by both resets. Without this, a side could act on a state that the
+other side held before its reset, and a pointer from before a flush could
+arrive after the reading side had started again. The transmit engine is held
+out of a MAC reset for 12 MAC cycles (``BK_MAC_TX_RST_DELAY``), in which it
+pads an open frame to 60 bytes if it is shorter and ends it with a poisoned FCS
+and its terminate.
+
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.
 

@@ -53,98 +53,35 @@ module bk_mac (
   localparam integer PTR_W = BK_MAC_FIFO_ADDR_W + 1;
   localparam [BK_RXST_W-1:0] RX_CUT_STATUS = 1 << BK_RXST_OVERFLOW;
 
-  // Run the flush handshake, core side. The MAC side reports {ready, running}
-  // and must see the request low after its own reset before it runs again, so
-  // a stale request from before that reset is never taken as a new one.
-  reg  [1:0] mac_link_q;
-  reg  [1:0] core_state_q;
-  reg        core_req_q;
-  wire [1:0] link_seen;
-  reg  [1:0] core_state_next;
+  // Run the flush handshake
+  wire core_run;
+  wire mac_run;
 
-  bk_sync2 #(
-      .WIDTH(2)
-  ) u_link_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .sync_in (mac_link_q),
-      .sync_out(link_seen)
+  bk_mac_flush u_flush (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .mac_clk  (mac_clk),
+      .mac_rst_n(mac_rst_n),
+      .core_run (core_run),
+      .mac_run  (mac_run)
   );
-
-  always @* begin
-    core_state_next = core_state_q;
-    case (core_state_q)
-      BK_MAC_CORE_IDLE: begin
-        if (link_seen == BK_MAC_LINK_READY) begin
-          core_state_next = BK_MAC_CORE_REQ;
-        end
-      end
-      BK_MAC_CORE_REQ: begin
-        if (link_seen == BK_MAC_LINK_RUN) begin
-          core_state_next = BK_MAC_CORE_RUN;
-        end else if (!link_seen[1]) begin
-          core_state_next = BK_MAC_CORE_IDLE;
-        end
-      end
-      default: begin
-        if (link_seen != BK_MAC_LINK_RUN) begin
-          core_state_next = BK_MAC_CORE_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      core_state_q <= BK_MAC_CORE_IDLE;
-      core_req_q   <= 1'b0;
-    end else begin
-      core_state_q <= core_state_next;
-      core_req_q   <= (core_state_next != BK_MAC_CORE_IDLE);
-    end
-  end
-
-  wire core_run = (core_state_q == BK_MAC_CORE_RUN) && (link_seen == BK_MAC_LINK_RUN);
 
   assign mac_up = core_run;
 
-  // Run the flush handshake, MAC side
-  wire req_seen;
+  // Hold the transmit engine out of a MAC reset for a few cycles. The engine
+  // sees the handshake stop at once and ends an open frame with a poisoned
+  // FCS and its terminate before the delayed reset reaches it. mac_clk must
+  // keep running for that long after mac_rst_n falls.
+  // The last stage drives the engine's asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  reg [BK_MAC_TX_RST_DELAY-1:0] tx_rst_delay_q;
+  /* verilator lint_on SYNCASYNCNET */
 
-  bk_sync2 #(
-      .WIDTH(1)
-  ) u_req_sync (
-      .clk     (mac_clk),
-      .rst_n   (mac_rst_n),
-      .sync_in (core_req_q),
-      .sync_out(req_seen)
-  );
-
-  always @(posedge mac_clk or negedge mac_rst_n) begin
-    if (!mac_rst_n) begin
-      mac_link_q <= BK_MAC_LINK_IDLE;
-    end else begin
-      case (mac_link_q)
-        BK_MAC_LINK_IDLE: begin
-          if (!req_seen) begin
-            mac_link_q <= BK_MAC_LINK_READY;
-          end
-        end
-        BK_MAC_LINK_READY: begin
-          if (req_seen) begin
-            mac_link_q <= BK_MAC_LINK_RUN;
-          end
-        end
-        default: begin
-          if (!req_seen) begin
-            mac_link_q <= BK_MAC_LINK_READY;
-          end
-        end
-      endcase
-    end
+  always @(posedge mac_clk) begin
+    tx_rst_delay_q <= {tx_rst_delay_q[BK_MAC_TX_RST_DELAY-2:0], mac_rst_n};
   end
 
-  wire             mac_run = (mac_link_q == BK_MAC_LINK_RUN) && req_seen;
+  wire mac_tx_rst_n = tx_rst_delay_q[BK_MAC_TX_RST_DELAY-1];
 
   // Write TX beats, core side
   reg              tx_open_q;
@@ -228,7 +165,7 @@ module bk_mac (
 
   bk_mac_tx u_tx (
       .mac_clk           (mac_clk),
-      .mac_rst_n         (mac_rst_n),
+      .mac_rst_n         (mac_tx_rst_n),
       .tx_run            (mac_run),
       .tx_fifo_count     (tx_fifo_count),
       .tx_fifo_data      (tx_fifo_rdata),

@@ -88,25 +88,30 @@ module bk_mac_tx (
 
       BK_MAC_TX_DATA, BK_MAC_TX_PAD: begin
         beat_kind = BK_MAC_BEAT_DATA;
-        if (!tx_run || (state_q == BK_MAC_TX_DATA && !head_valid)) begin
+        if (state_q == BK_MAC_TX_PAD || (!tx_run && beats_q <= BK_MAC_PAD_BEATS[3:0])) begin
+          // Pad with zeros to 60 bytes, also when a flush cuts a short frame,
+          // so that a poisoned frame is never a runt
+          beats_next = beats_inc;
+          state_next = BK_MAC_TX_PAD;
+          if (state_q == BK_MAC_TX_DATA) begin
+            poison_next = 1'b1;
+          end
+          if (beats_q == BK_MAC_PAD_BEATS[3:0]) begin
+            beat_bytes  = BK_MAC_PAD_LAST_BYTES[3:0];
+            beat_last   = 1'b1;
+            beat_poison = poison_q || (state_q == BK_MAC_TX_DATA);
+            gap_next    = 2'd2;
+            state_next  = BK_MAC_TX_IDLE;
+          end else begin
+            beat_bytes = 4'd8;
+          end
+        end else if (!tx_run || !head_valid) begin
           // End the frame at once with a poisoned FCS
           beat_last   = 1'b1;
           beat_poison = 1'b1;
           gap_next    = 2'd1;
           underrun    = tx_run;
           state_next  = tx_run ? BK_MAC_TX_DROP : BK_MAC_TX_IDLE;
-        end else if (state_q == BK_MAC_TX_PAD) begin
-          // Pad with zeros to 60 bytes
-          beats_next = beats_inc;
-          if (beats_q == BK_MAC_PAD_BEATS[3:0]) begin
-            beat_bytes  = BK_MAC_PAD_LAST_BYTES[3:0];
-            beat_last   = 1'b1;
-            beat_poison = poison_q;
-            gap_next    = 2'd2;
-            state_next  = BK_MAC_TX_IDLE;
-          end else begin
-            beat_bytes = 4'd8;
-          end
         end else begin
           tx_fifo_pop = 1'b1;
           beats_next  = beats_inc;

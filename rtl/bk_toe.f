@@ -9,6 +9,7 @@ rtl/bk_timebase_counter.v
 rtl/bk_csr.v
 rtl/bk_csr_counters.v
 rtl/bk_mac.v
+rtl/bk_mac_flush.v
 rtl/bk_mac_tx.v
 rtl/bk_mac_rx.v
 rtl/bk_mac_crc.v

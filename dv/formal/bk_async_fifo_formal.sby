@@ -14,11 +14,13 @@ resets: abc pdr
 
 [script]
 steady: read_slang -D FORMAL -I . bk_sync2.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
-resets: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
+resets: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_rst_sync.v bk_mac_flush.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
 prep -top bk_async_fifo_formal
 
 [files]
 ../../rtl/bk_sync2.v
+../../rtl/bk_rst_sync.v
+../../rtl/bk_mac_flush.v
 ../../rtl/bk_async_fifo.v
 ../../rtl/include/bk_mac_defs.vh
 bk_async_fifo_formal.sv

@@ -10,10 +10,6 @@ module bk_async_fifo_formal (
     input wire       rd_want_in
 );
 
-  /* verilator lint_off UNUSEDPARAM */
-  `include "bk_mac_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
   localparam integer WIDTH = 2;
   localparam integer DEPTH = 4;
   localparam integer ADDR_W = 2;
@@ -50,92 +46,19 @@ module bk_async_fifo_formal (
   end
 `endif
 
-  // Run the flush handshake as the MAC does, write side as the core
-  reg  [1:0] link_q;
-  reg  [1:0] core_state_q;
-  reg  [1:0] core_state_next;
-  reg        core_req_q;
-  wire [1:0] link_seen;
-  wire       req_seen;
-
-  bk_sync2 #(
-      .WIDTH(2)
-  ) u_link_sync (
-      .clk     (wr_clk),
-      .rst_n   (wr_rst_n),
-      .sync_in (link_q),
-      .sync_out(link_seen)
-  );
-
-  always @* begin
-    core_state_next = core_state_q;
-    case (core_state_q)
-      BK_MAC_CORE_IDLE: begin
-        if (link_seen == BK_MAC_LINK_READY) begin
-          core_state_next = BK_MAC_CORE_REQ;
-        end
-      end
-      BK_MAC_CORE_REQ: begin
-        if (link_seen == BK_MAC_LINK_RUN) begin
-          core_state_next = BK_MAC_CORE_RUN;
-        end else if (!link_seen[1]) begin
-          core_state_next = BK_MAC_CORE_IDLE;
-        end
-      end
-      default: begin
-        if (link_seen != BK_MAC_LINK_RUN) begin
-          core_state_next = BK_MAC_CORE_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge wr_clk or negedge wr_rst_n) begin
-    if (!wr_rst_n) begin
-      core_state_q <= BK_MAC_CORE_IDLE;
-      core_req_q   <= 1'b0;
-    end else begin
-      core_state_q <= core_state_next;
-      core_req_q   <= (core_state_next != BK_MAC_CORE_IDLE);
-    end
-  end
-
-  bk_sync2 #(
-      .WIDTH(1)
-  ) u_req_sync (
-      .clk     (rd_clk),
-      .rst_n   (rd_rst_n),
-      .sync_in (core_req_q),
-      .sync_out(req_seen)
-  );
-
-  always @(posedge rd_clk or negedge rd_rst_n) begin
-    if (!rd_rst_n) begin
-      link_q <= BK_MAC_LINK_IDLE;
-    end else begin
-      case (link_q)
-        BK_MAC_LINK_IDLE: begin
-          if (!req_seen) begin
-            link_q <= BK_MAC_LINK_READY;
-          end
-        end
-        BK_MAC_LINK_READY: begin
-          if (req_seen) begin
-            link_q <= BK_MAC_LINK_RUN;
-          end
-        end
-        default: begin
-          if (!req_seen) begin
-            link_q <= BK_MAC_LINK_READY;
-          end
-        end
-      endcase
-    end
-  end
-
 `ifdef BK_SIDE_RESETS
-  wire wr_run = (core_state_q == BK_MAC_CORE_RUN) && (link_seen == BK_MAC_LINK_RUN);
-  wire rd_run = (link_q == BK_MAC_LINK_RUN) && req_seen;
+  // Run the flush handshake of the MAC, write side as the core
+  wire wr_run;
+  wire rd_run;
+
+  bk_mac_flush u_flush (
+      .clk      (wr_clk),
+      .rst_n    (wr_rst_n),
+      .mac_clk  (rd_clk),
+      .mac_rst_n(rd_rst_n),
+      .core_run (wr_run),
+      .mac_run  (rd_run)
+  );
 `else
   // Run both sides from the common reset, with no flush after it
   wire wr_run = wr_rst_n;

@@ -27,7 +27,6 @@ module bk_mac_sva (
     // Internal
     input logic        core_run,
     input logic        mac_run,
-    input logic [ 1:0] mac_link_q,
     input logic        tx_fifo_wr,
     input logic        tx_fifo_full,
     input logic        tx_fifo_rd,
@@ -125,12 +124,6 @@ module bk_mac_sva (
   a_rx_rd_seen_step :
   assert property (@(posedge mac_clk) disable iff (!mac_rst_n) mac_run |-> seen_step_ok(
       rx_wr_rd_gray, $past(rx_wr_rd_gray)
-  ));
-
-  // Flush handshake state changes one bit per step
-  a_link_step :
-  assert property (@(posedge mac_clk) disable iff (!mac_rst_n) $onehot0(
-      mac_link_q ^ $past(mac_link_q)
   ));
 
   // Core handshake on the TX port

@@ -51,3 +51,7 @@ localparam [1:0] BK_MAC_LINK_RUN = 2'b11;
 localparam [1:0] BK_MAC_CORE_IDLE = 2'd0;
 localparam [1:0] BK_MAC_CORE_REQ = 2'd1;
 localparam [1:0] BK_MAC_CORE_RUN = 2'd2;
+
+// Cycles the transmit engine stays out of a MAC reset: up to eight pad beats,
+// the beat register, the line register and a spilled terminate
+localparam integer BK_MAC_TX_RST_DELAY = 12;

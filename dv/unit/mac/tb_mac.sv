@@ -306,6 +306,7 @@ module tb_mac;
   int           line_good = 0;
   int           line_poisoned = 0;
   int           line_cut = 0;
+  int           mac_reset_poisoned = 0;
   time          line_start_time;
   int           latency_count = 0;
   real          latency_sum = 0.0;
@@ -316,6 +317,15 @@ module tb_mac;
   function automatic bit is_prefix(ref byte unsigned part[$], ref byte unsigned whole[$]);
     if (part.size() > whole.size()) return 1'b0;
     for (int i = 0; i < part.size(); i++) if (part[i] != whole[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Match a frame cut by a flush and padded with zeros to 60 bytes
+  function automatic bit is_padded_prefix(ref byte unsigned part[$], ref byte unsigned whole[$]);
+    int i = 0;
+    if (part.size() > MIN_FRAME - 4) return 1'b0;
+    while (i < part.size() && i < whole.size() && part[i] == whole[i]) i++;
+    for (; i < part.size(); i++) if (part[i] != 8'h00) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -334,12 +344,8 @@ module tb_mac;
     bit poisoned;
     if (!terminated) begin
       line_cut++;
-      if (tx_expect.size() > 0 && tx_expect[0].may_lose) begin
-        void'(tx_expect.pop_front());
-        check(1'b1, "cut frame was in flight at a reset");
-      end else begin
-        check(1'b0, "TX frame ended without terminate outside a reset");
-      end
+      check(1'b0, "TX frame ended without its terminate");
+      if (tx_expect.size() > 0 && tx_expect[0].may_lose) void'(tx_expect.pop_front());
       return;
     end
     if (line_bytes.size() < 4) begin
@@ -354,6 +360,15 @@ module tb_mac;
     poisoned = (fcs == ~crc);
     if (good) line_good++;
     if (poisoned) line_poisoned++;
+    // A frame open at a MAC reset ends poisoned unless its last beat was
+    // already in the engine
+    if (mac_reset_frame_q || core_reset_frame_q) begin
+      check(payload.size() >= MIN_FRAME - 4, $sformatf(
+            "TX frame ended by a reset holds %0d bytes, a runt", payload.size()));
+      if (poisoned && mac_reset_frame_q) mac_reset_poisoned++;
+      mac_reset_frame_q  = 1'b0;
+      core_reset_frame_q = 1'b0;
+    end
     check(good || poisoned, $sformatf(
           "TX FCS %08x is neither zlib crc32 %08x nor its complement", fcs, crc));
     check(payload.size() >= MIN_FRAME - 4 || poisoned, "TX frame not padded to 60 bytes");
@@ -370,7 +385,8 @@ module tb_mac;
         check(1'b1, "aborted TX frame has the complement FCS");
         return;
       end
-      if (poisoned && (head.stall || head.may_lose) && is_prefix(payload, want)) begin
+      if (poisoned && (head.stall || head.may_lose) &&
+          (is_prefix(payload, want) || (head.may_lose && is_padded_prefix(payload, want)))) begin
         void'(tx_expect.pop_front());
         check(1'b1, "cut TX frame has the complement FCS");
         return;
@@ -391,12 +407,18 @@ module tb_mac;
     check(1'b0, "TX frame on the line that was never sent");
   endfunction
 
+  // Watch the line through MAC resets too, which must end an open frame
+  // with its FCS poisoned and a terminate before the line goes idle
+  bit mac_reset_frame_q = 1'b0;
+  bit core_reset_frame_q = 1'b0;
+
   always @(negedge mac_clk) begin
     if (!mac_rst_n) begin
-      if (line_in_frame) tx_line_frame(1'b0);
-      line_in_frame = 1'b0;
       line_gap = -1;
-    end else begin
+      if (line_in_frame) mac_reset_frame_q = 1'b1;
+    end
+    if (!rst_n && line_in_frame) core_reset_frame_q = 1'b1;
+    begin
       for (int lane = 0; lane < 8; lane++) begin
         byte unsigned value;
         bit control;
@@ -867,6 +889,28 @@ module tb_mac;
       expect_drained("MAC reset");
     end
 
+    // Reset either domain just after a frame's start character, which must
+    // still leave a padded frame with a poisoned FCS rather than a runt
+    $display("mac: reset of either domain just after a start character");
+    for (int round = 0; round < 8; round++) begin
+      int runts_before = failed;
+      tx_pending.push_back(new_frame(rnd_range(200, 400)));
+      while (!(line_in_frame && line_bytes.size() <= 8)) @(negedge mac_clk);
+      wait_mac(round % 2);
+      mark_in_flight();
+      if (round < 4) core_reset_raw_n = 1'b0;
+      else mac_reset_raw_n = 1'b0;
+      wait_mac(rnd_range(1, 4));
+      core_reset_raw_n = 1'b1;
+      mac_reset_raw_n  = 1'b1;
+      wait_up();
+      wait_idle();
+      wait_core(40);
+      expect_drained("reset after a start character");
+      check(failed == runts_before, $sformatf("%s reset after a start character, round %0d",
+                                              round < 4 ? "core" : "MAC", round));
+    end
+
     // Resets of either or both domains at random points, traffic running
     $display("mac: random resets of either domain");
     for (int round = 0; round < 24; round++) begin
@@ -930,8 +974,9 @@ module tb_mac;
     wait_core(40);
     expect_drained("after overflow");
 
-    $display("mac: line frames good %0d, poisoned %0d, cut %0d; RX frames %0d", line_good,
-             line_poisoned, line_cut, rx_frames);
+    $display("mac: line frames good %0d, poisoned %0d (%0d at a MAC reset), cut %0d; RX frames %0d",
+             line_good, line_poisoned, mac_reset_poisoned, line_cut, rx_frames);
+    check(mac_reset_poisoned >= 8, "every MAC reset in mid-frame ended its frame poisoned");
     $finish;
   endtask
 
