@@ -7,6 +7,8 @@ FORMAL_SIM_TESTS := async_fifo csr_counters
 FORMAL_SIM_FILES_async_fifo := \
 	+define+BK_SIDE_RESETS \
 	$(BK_ROOT)/rtl/bk_sync2.v \
+	$(BK_ROOT)/rtl/bk_rst_sync.v \
+	$(BK_ROOT)/rtl/bk_mac_flush.v \
 	$(BK_ROOT)/rtl/bk_async_fifo.v \
 	$(BK_ROOT)/dv/formal/bk_async_fifo_formal.sv \
 	$(BK_ROOT)/dv/formal/bk_async_fifo_formal_sva.sv \
