@@ -62,7 +62,7 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on measure-retx
+KNOWN_CORE     := mss9000 measure-retx
 KNOWN_FAST     :=
 KNOWN_RECOVERY :=
 KNOWN_LINK     :=

@@ -80,7 +80,21 @@ module bk_ing (
     output wire [  13:0] ing_cnt_amount,
     output wire          ing_err_in_malformed,
     output wire          ing_err_in_user_disabled,
-    output wire          ing_err_in_session_down
+    output wire          ing_err_in_session_down,
+    input  wire [  63:0] cfg_ses_spec_en,
+    output reg           ing_sch_stg_valid,
+    output reg           ing_sch_stg_spec,
+    output reg  [   5:0] ing_sch_stg_session,
+    output reg  [   8:0] ing_sch_stg_len,
+    input  wire          sch_ing_stg_grant,
+    output wire          ing_tx_row_valid,
+    input  wire          tx_ing_row_ready,
+    output wire [ 255:0] ing_tx_row_data,
+    output wire          ing_tx_row_last,
+    output reg           ing_tx_sum_valid,
+    output reg  [  15:0] ing_tx_sum,
+    output reg           ing_tx_vrd_valid,
+    output reg           ing_tx_vrd_admit
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -222,6 +236,8 @@ module bk_ing (
   end
 
   // Store staging data and arrival times
+  wire                     ing_stg_rd;
+  reg  [ BK_ING_ROW_W-1:0] ing_stg_row_q;
   wire                     ing_drn_rd_en;
   wire [ BK_ING_ROW_W-1:0] ing_drn_rd_addr;
   wire [  BK_STREAM_W-1:0] ing_drn_row;
@@ -237,8 +253,8 @@ module bk_ing (
       .ram_wr_en  (ing_stage_we),
       .ram_wr_addr(ing_wp_q[BK_ING_ROW_W-1:0]),
       .ram_wr_data(s_ord_tdata),
-      .ram_rd_en  (ing_drn_rd_en),
-      .ram_rd_addr(ing_drn_rd_addr),
+      .ram_rd_en  (ing_drn_rd_en | ing_stg_rd),
+      .ram_rd_addr(ing_stg_rd ? ing_stg_row_q : ing_drn_rd_addr),
       .ram_rd_data(ing_drn_row)
   );
 
@@ -255,6 +271,81 @@ module bk_ing (
       .ram_rd_addr(ing_drn_rd_addr),
       .ram_rd_data(ing_drn_arrival)
   );
+
+  // Sum each beat in 16-bit words, first byte high, four words per group
+  function automatic [17:0] ing_group_sum;
+    input [63:0] data;
+    input [7:0] keep;
+    integer w;
+    reg [15:0] word;
+    begin
+      ing_group_sum = 18'd0;
+      for (w = 0; w < 4; w = w + 1) begin
+        word = {keep[2*w] ? data[16*w+:8] : 8'd0, keep[2*w+1] ? data[16*w+8+:8] : 8'd0};
+        ing_group_sum = ing_group_sum + {2'b00, word};
+      end
+    end
+  endfunction
+
+  reg [17:0] ing_grp_a[0:3];
+  reg ing_sa_v;
+  reg ing_sa_first;
+  reg ing_sa_last;
+  reg ing_sa_slot;
+  reg [19:0] ing_beat_b;
+  reg ing_sb_v;
+  reg ing_sb_first;
+  reg ing_sb_last;
+  reg ing_sb_slot;
+  reg [23:0] ing_acc_q;
+  reg [23:0] ing_iq_sum_q[0:1];
+  wire [23:0] ing_acc_next = (ing_sb_first ? 24'd0 : ing_acc_q) + {4'd0, ing_beat_b};
+  wire ing_iq_wr_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        ing_grp_a[i] <= 18'd0;
+      end
+      ing_sa_v     <= 1'b0;
+      ing_sa_first <= 1'b0;
+      ing_sa_last  <= 1'b0;
+      ing_sa_slot  <= 1'b0;
+      ing_beat_b   <= 20'd0;
+      ing_sb_v     <= 1'b0;
+      ing_sb_first <= 1'b0;
+      ing_sb_last  <= 1'b0;
+      ing_sb_slot  <= 1'b0;
+      ing_acc_q    <= 24'd0;
+      ing_iq_sum_q[0] <= 24'd0;
+      ing_iq_sum_q[1] <= 24'd0;
+    end else begin
+      // Add the groups of each accepted beat
+      for (i = 0; i < 4; i = i + 1) begin
+        ing_grp_a[i] <= ing_group_sum(s_ord_tdata[64*i+:64], s_ord_tkeep[8*i+:8]);
+      end
+      ing_sa_v     <= ing_acc;
+      ing_sa_first <= ing_first_q;
+      ing_sa_last  <= s_ord_tlast;
+      ing_sa_slot  <= ing_iq_wr_now;
+
+      // Add the beat's groups
+      ing_beat_b   <= ({2'b00, ing_grp_a[0]} + {2'b00, ing_grp_a[1]}) +
+                      ({2'b00, ing_grp_a[2]} + {2'b00, ing_grp_a[3]});
+      ing_sb_v     <= ing_sa_v;
+      ing_sb_first <= ing_sa_first;
+      ing_sb_last  <= ing_sa_last;
+      ing_sb_slot  <= ing_sa_slot;
+
+      // Accumulate the message and file it with its queue entry
+      if (ing_sb_v) begin
+        ing_acc_q <= ing_acc_next;
+        if (ing_sb_last) begin
+          ing_iq_sum_q[ing_sb_slot] <= ing_acc_next;
+        end
+      end
+    end
+  end
 
   // Queue received messages for issue, two deep
   reg [1:0] ing_iq_kind_q[0:1];
@@ -274,6 +365,8 @@ module bk_ing (
   reg ing_ut_idx_q;
   reg ing_issued_q;
 
+  assign ing_iq_wr_now = ing_iq_wr_q;
+
   wire ing_head_v = ing_iq_cnt_q != 2'd0;
   wire ing_head_thr = (ing_iq_kind_q[ing_iq_rd_q] == BK_IN_ORDER) & !ing_iq_bad_q[ing_iq_rd_q];
   // A one-beat message can issue in the cycle its entry leaves the RAM, so bypass the queue
@@ -281,7 +374,11 @@ module bk_ing (
       ing_ut_q : ing_iq_ut_q[ing_iq_rd_q];
   wire ing_issue = ing_head_v & !ing_issued_q & (!ing_head_thr | thr_ing_slot);
   wire [1:0] ing_iq_cnt_next = ing_iq_cnt_q + {1'b0, ing_push} - {1'b0, ing_issue};
-  wire [BK_ING_PTR_W-1:0] ing_used_next = ing_wp_next - ing_rp;
+  // A granted staging frame keeps its rows from being overwritten
+  reg ing_stg_busy_q;
+  reg [BK_ING_PTR_W-1:0] ing_hold_q;
+  wire [BK_ING_PTR_W-1:0] ing_free_ptr = ing_stg_busy_q ? ing_hold_q : ing_rp;
+  wire [BK_ING_PTR_W-1:0] ing_used_next = ing_wp_next - ing_free_ptr;
 
   assign ing_thr_start = ing_issue & ing_head_thr;
   assign ing_thr_user  = ing_iq_user_q[ing_iq_rd_q];
@@ -350,6 +447,17 @@ module bk_ing (
   reg ing_gen_s[2:BK_ING_CHK_STAGES];
   reg [3:0] ing_rsn_s[3:BK_ING_CHK_STAGES];
   reg ing_res_s[4:BK_ING_CHK_STAGES];
+
+  // Carry the message sum and the staging-frame flags
+  reg ing_slot_s1;
+  reg ing_slot_s2;
+  reg [23:0] ing_raw_s3;
+  reg [16:0] ing_fold_s4;
+  reg [15:0] ing_sum_s[5:BK_ING_CHK_STAGES];
+  reg ing_sq_s[2:3];
+  wire ing_req_spec;
+  wire ing_final_sv;
+  reg ing_sg_s[4:BK_ING_CHK_STAGES];
 
   // Keep stage 1 fields
   reg ing_bad_s1;
@@ -448,6 +556,7 @@ module bk_ing (
   wire ing_stale_sv = ing_res_s[V] & (ing_gen_s[V] != con_gen[ing_ses_s[V]]);
   wire ing_ret_sv = ing_v_s[V] & ing_res_s[V] & !ing_stale_sv & !ing_vrd_admit;
   wire [BK_ING_META_W-1:0] ing_meta_sv = {
+    ing_final_sv,
     ing_hdr_s[V],
     ing_rows_s[V],
     ing_len_s[V],
@@ -546,6 +655,18 @@ module bk_ing (
       ing_budget_s3 <= {(BK_ING_RESV_W + 1) {1'b0}};
       ing_ok_s4     <= 1'b0;
       ing_vp_q      <= {BK_ING_PTR_W{1'b0}};
+      ing_slot_s1   <= 1'b0;
+      ing_slot_s2   <= 1'b0;
+      ing_raw_s3    <= 24'd0;
+      ing_fold_s4   <= 17'd0;
+      for (i = 5; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_sum_s[i] <= 16'd0;
+      end
+      for (i = 4; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_sg_s[i] <= 1'b0;
+      end
+      ing_sq_s[2] <= 1'b0;
+      ing_sq_s[3] <= 1'b0;
     end else begin
       // Load stage 1 from the queue head
       ing_v_s[1]     <= ing_issue;
@@ -559,6 +680,24 @@ module bk_ing (
       ing_type_s1    <= ing_iq_type_q[ing_iq_rd_q];
       ing_dest_s1    <= ing_iq_dest_q[ing_iq_rd_q];
       ing_ut_s1      <= ing_head_ut;
+      ing_slot_s1    <= ing_iq_rd_q;
+
+      // Fold the message sum, which is filed at least three cycles after the last beat
+      ing_slot_s2    <= ing_slot_s1;
+      ing_raw_s3     <= ing_iq_sum_q[ing_slot_s2];
+      ing_fold_s4    <= {1'b0, ing_raw_s3[15:0]} + {9'd0, ing_raw_s3[23:16]};
+      ing_sum_s[5]   <= ing_fold_s4[15:0] + {15'd0, ing_fold_s4[16]};
+      for (i = 6; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_sum_s[i] <= ing_sum_s[i-1];
+      end
+
+      // Mark a speculative request and its grant
+      ing_sq_s[2] <= ing_req_spec;
+      ing_sq_s[3] <= ing_sq_s[2];
+      ing_sg_s[4] <= ing_sq_s[3] & sch_ing_stg_grant;
+      for (i = 5; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+        ing_sg_s[i] <= ing_sg_s[i-1];
+      end
 
       // Shift the common fields
       for (i = 2; i <= BK_ING_CHK_STAGES; i = i + 1) begin
@@ -641,6 +780,163 @@ module bk_ing (
     end
   endgenerate
 
+  // Request a speculative frame in stage 1, with no decision ahead in the throttle
+  reg ing_ahead_s1;
+  always @(*) begin
+    ing_ahead_s1 = 1'b0;
+    for (i = 2; i <= BK_ING_CHK_STAGES; i = i + 1) begin
+      ing_ahead_s1 = ing_ahead_s1 | ing_v_s[i];
+    end
+  end
+
+  wire ing_spec_s1 = ing_v_s[1] & ing_thr_s[1] & ing_hasses_s1 & cfg_ses_spec_en[ing_ses_s1] &
+      (ing_busy_q[ing_ses_s1] == {BK_ING_BUSY_W{1'b0}}) & !ing_ahead_s1;
+
+  // Request a staging frame after an admitting verdict when the message is its session's only one
+  wire ing_payload_sv = (ing_kind_s[V] == BK_IN_ORDER) | (ing_kind_s[V] == BK_IN_SESSION_MSG);
+  wire ing_late_sv = ing_v_s[V] & ing_vrd_admit & !ing_stale_sv & ing_payload_sv &
+      ing_hasses_s[V] & !ing_sg_s[V] &
+      (ing_busy_q[ing_ses_s[V]] == {{(BK_ING_BUSY_W - 1) {1'b0}}, 1'b1});
+
+  reg ing_stg_wait_q;
+  wire ing_req_late = ing_late_sv & !ing_stg_busy_q;
+  assign ing_req_spec = ing_spec_s1 & !ing_stg_busy_q & !ing_req_late;
+  wire ing_req = ing_req_late | ing_req_spec;
+
+  // A message whose staging frame may go out on its admit is written whatever happens after
+  // the verdict, so that the frame and the partition agree
+  assign ing_final_sv = ing_vrd_admit & !ing_stale_sv & (ing_req_late | ing_sg_s[V]);
+
+  // Hold the first row of the message, which the drain may already have passed
+  wire [BK_ING_ROW_W-1:0] ing_req_row = ing_req_late ? ing_start_s[V] : ing_start_s[1];
+  wire [BK_ING_ROW_W-1:0] ing_behind = ing_rp[BK_ING_ROW_W-1:0] - ing_req_row;
+  wire [BK_ING_PTR_W-1:0] ing_req_hold = (ing_behind < 7'd16) ?
+      ing_rp - {1'b0, ing_behind} : ing_rp;
+
+  // Read the granted frame's rows ahead of the drain
+  reg [BK_ING_BEAT_W-1:0] ing_stg_left_q;
+  reg ing_stg_run_q;
+  reg ing_stg_late_q;
+  reg ing_stg_vpend_q;
+  reg [15:0] ing_stg_sum_q;
+  reg ing_stg_rd_q;
+  reg ing_stg_rd_last_q;
+  reg [255:0] ing_ob_data_q[0:1];
+  reg ing_ob_last_q[0:1];
+  reg ing_ob_wr_q;
+  reg ing_ob_rd_q;
+  reg [1:0] ing_ob_cnt_q;
+  wire ing_drn_p1_stall;
+  wire ing_ob_pop = ing_tx_row_valid & tx_ing_row_ready;
+  wire [1:0] ing_ob_claim = ing_ob_cnt_q + {1'b0, ing_stg_rd_q};
+
+  assign ing_stg_rd = ing_stg_run_q & (ing_stg_left_q != {BK_ING_BEAT_W{1'b0}}) &
+      (ing_ob_claim < 2'd2) & !ing_drn_p1_stall;
+  assign ing_tx_row_valid = ing_ob_cnt_q != 2'd0;
+  assign ing_tx_row_data = ing_ob_data_q[ing_ob_rd_q];
+  assign ing_tx_row_last = ing_ob_last_q[ing_ob_rd_q];
+
+  wire ing_grant_now = ing_stg_wait_q & sch_ing_stg_grant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_sch_stg_valid   <= 1'b0;
+      ing_sch_stg_spec    <= 1'b0;
+      ing_sch_stg_session <= 6'd0;
+      ing_sch_stg_len     <= 9'd0;
+      ing_stg_wait_q      <= 1'b0;
+      ing_stg_busy_q      <= 1'b0;
+      ing_hold_q          <= {BK_ING_PTR_W{1'b0}};
+      ing_stg_row_q       <= {BK_ING_ROW_W{1'b0}};
+      ing_stg_left_q      <= {BK_ING_BEAT_W{1'b0}};
+      ing_stg_run_q       <= 1'b0;
+      ing_stg_late_q      <= 1'b0;
+      ing_stg_vpend_q     <= 1'b0;
+      ing_stg_sum_q       <= 16'd0;
+      ing_stg_rd_q        <= 1'b0;
+      ing_stg_rd_last_q   <= 1'b0;
+      ing_ob_data_q[0]    <= 256'd0;
+      ing_ob_data_q[1]    <= 256'd0;
+      ing_ob_last_q[0]    <= 1'b0;
+      ing_ob_last_q[1]    <= 1'b0;
+      ing_ob_wr_q         <= 1'b0;
+      ing_ob_rd_q         <= 1'b0;
+      ing_ob_cnt_q        <= 2'd0;
+      ing_tx_sum_valid    <= 1'b0;
+      ing_tx_sum          <= 16'd0;
+      ing_tx_vrd_valid    <= 1'b0;
+      ing_tx_vrd_admit    <= 1'b0;
+    end else begin
+      // Offer the request for one cycle
+      ing_sch_stg_valid   <= ing_req;
+      ing_sch_stg_spec    <= !ing_req_late;
+      ing_sch_stg_session <= ing_req_late ? ing_ses_s[V] : ing_ses_s1;
+      ing_sch_stg_len     <= ing_req_late ? ing_len_s[V] : ing_len_s[1];
+      ing_stg_wait_q      <= ing_sch_stg_valid;
+
+      if (ing_req) begin
+        ing_stg_busy_q <= 1'b1;
+        ing_hold_q     <= ing_req_hold;
+        ing_stg_row_q  <= ing_req_row;
+        ing_stg_left_q <= ing_req_late ? ing_rows_s[V] : ing_rows_s[1];
+        ing_stg_late_q <= ing_req_late;
+        ing_stg_sum_q  <= ing_sum_s[V];
+      end else if (ing_stg_wait_q & !sch_ing_stg_grant) begin
+        ing_stg_busy_q <= 1'b0;
+      end else if (ing_grant_now) begin
+        ing_stg_run_q <= 1'b1;
+      end else if (ing_stg_run_q & (ing_stg_left_q == {BK_ING_BEAT_W{1'b0}}) & !ing_stg_rd_q) begin
+        ing_stg_run_q <= 1'b0;
+      end else if (!ing_stg_run_q & !ing_sch_stg_valid & !ing_stg_wait_q & !ing_stg_vpend_q) begin
+        ing_stg_busy_q <= 1'b0;
+      end
+
+      // Keep a speculative frame's verdict owed until it is sent
+      if (ing_grant_now & !ing_stg_late_q) begin
+        ing_stg_vpend_q <= 1'b1;
+      end else if (ing_v_s[V] & ing_sg_s[V]) begin
+        ing_stg_vpend_q <= 1'b0;
+      end
+
+      // Step through the rows
+      if (ing_stg_rd) begin
+        ing_stg_row_q  <= ing_stg_row_q + 1'b1;
+        ing_stg_left_q <= ing_stg_left_q - 1'b1;
+      end
+      ing_stg_rd_q      <= ing_stg_rd;
+      ing_stg_rd_last_q <= ing_stg_left_q == {{(BK_ING_BEAT_W - 1) {1'b0}}, 1'b1};
+
+      // Keep the rows until bk_tx takes them
+      if (ing_stg_rd_q) begin
+        ing_ob_data_q[ing_ob_wr_q] <= ing_drn_row;
+        ing_ob_last_q[ing_ob_wr_q] <= ing_stg_rd_last_q;
+        ing_ob_wr_q                <= !ing_ob_wr_q;
+      end
+      if (ing_ob_pop) begin
+        ing_ob_rd_q <= !ing_ob_rd_q;
+      end
+      ing_ob_cnt_q <= ing_ob_cnt_q + {1'b0, ing_stg_rd_q} - {1'b0, ing_ob_pop};
+
+      // Pass the payload sum and the verdict to bk_tx
+      ing_tx_sum_valid <= 1'b0;
+      if (ing_grant_now & ing_stg_late_q) begin
+        ing_tx_sum_valid <= 1'b1;
+        ing_tx_sum       <= ing_stg_sum_q;
+      end else if (ing_v_s[5] & ing_sg_s[5]) begin
+        ing_tx_sum_valid <= 1'b1;
+        ing_tx_sum       <= ing_sum_s[5];
+      end
+      ing_tx_vrd_valid <= 1'b0;
+      if (ing_grant_now & ing_stg_late_q) begin
+        ing_tx_vrd_valid <= 1'b1;
+        ing_tx_vrd_admit <= 1'b1;
+      end else if (ing_v_s[V] & ing_sg_s[V]) begin
+        ing_tx_vrd_valid <= 1'b1;
+        ing_tx_vrd_admit <= ing_vrd_admit & !ing_stale_sv;
+      end
+    end
+  end
+
   // Drain into the partitions
   bk_ing_drain u_drain (
       .clk                     (clk),
@@ -650,6 +946,8 @@ module bk_ing (
       .ing_byp_meta            (ing_meta_sv),
       .ing_rp                  (ing_rp),
       .ing_drn_rd_en           (ing_drn_rd_en),
+      .ing_drn_hold            (ing_stg_rd),
+      .ing_drn_p1_stall        (ing_drn_p1_stall),
       .ing_drn_rd_addr         (ing_drn_rd_addr),
       .ing_drn_row             (ing_drn_row),
       .ing_drn_meta            (ing_drn_meta),

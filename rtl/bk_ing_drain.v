@@ -5,12 +5,14 @@ module bk_ing_drain (
     input  wire         rst_n,
     input  wire [  7:0] ing_vp,
     input  wire         ing_byp_valid,
-    input  wire [ 28:0] ing_byp_meta,
+    input  wire [ 29:0] ing_byp_meta,
     output wire [  7:0] ing_rp,
     output wire         ing_drn_rd_en,
+    input  wire         ing_drn_hold,
+    output wire         ing_drn_p1_stall,
     output wire [  6:0] ing_drn_rd_addr,
     input  wire [255:0] ing_drn_row,
-    input  wire [ 28:0] ing_drn_meta,
+    input  wire [ 29:0] ing_drn_meta,
     input  wire [ 63:0] ing_drn_arrival,
     input  wire [ 63:0] con_gen,
     input  wire         con_init_valid,
@@ -71,10 +73,11 @@ module bk_ing_drain (
 
   // Read the next row with a verdict. When caught up, read the row whose verdict arrives
   // now and take its record from the pipeline, since the record RAM is written this cycle.
+  // A staging-frame read takes the data port first.
   reg [BK_ING_PTR_W-1:0] ing_rp_q;
   wire ing_caught = ing_rp_q == ing_vp;
-  wire ing_rd = ing_adv & (!ing_caught | ing_byp_valid);
-  wire ing_rd_byp = ing_adv & ing_caught & ing_byp_valid;
+  wire ing_rd = ing_adv & !ing_drn_hold & (!ing_caught | ing_byp_valid);
+  wire ing_rd_byp = ing_rd & ing_caught;
 
   assign ing_rp          = ing_rp_q;
   assign ing_drn_rd_en   = ing_rd;
@@ -83,6 +86,9 @@ module bk_ing_drain (
   // Decode the RAM outputs, a row starts a message when no rows remain
   reg                      ing_v_p1;
   reg                      ing_byp_p1;
+
+  // The row in the RAM output must stay there while stage 2 cannot take it
+  assign ing_drn_p1_stall = ing_v_p1 & !ing_adv;
   reg  [BK_ING_META_W-1:0] ing_bmeta_q;
   wire [BK_ING_META_W-1:0] ing_meta_in = ing_byp_p1 ? ing_bmeta_q : ing_drn_meta;
   reg  [BK_ING_BEAT_W-1:0] ing_rem_q;
@@ -148,8 +154,9 @@ module bk_ing_drain (
   wire ing_hdr_m = ing_meta_p2[BK_ING_META_HDR];
   wire ing_flush_m = ing_kind_m == BK_IN_FLUSH;
 
-  wire ing_stale_p2 = ing_start_p2 ? (ing_admit_m & !ing_flush_m & (ing_gen_m != con_gen[ing_ses_m])) :
-      ing_stale_q;
+  wire ing_final_m = ing_meta_p2[BK_ING_META_FINAL];
+  wire ing_stale_p2 = ing_start_p2 ? (ing_admit_m & !ing_flush_m & !ing_final_m &
+      (ing_gen_m != con_gen[ing_ses_m])) : ing_stale_q;
   wire ing_admit_p2 = ing_admit_m & !ing_stale_p2;
   wire [3:0] ing_rsn_p2 = ing_stale_p2 ? BK_RSN_SESSION_CLOSED : ing_rsn_m;
   wire ing_wr_p2 = ing_admit_p2 & !ing_flush_m;

@@ -37,6 +37,15 @@ module bk_sch (
     input  wire [   5:0] rtx_sch_rewind_session,
     input  wire [  63:0] rtx_sch_probe,
     input  wire [  63:0] cfg_ses_cc_en,
+    input  wire [1279:0] cfg_ses_cutoff_ns,
+    input  wire [  63:0] bat_con_empty,
+    // staging frames from bk_ing
+    input  wire          ing_sch_stg_valid,
+    input  wire          ing_sch_stg_spec,
+    input  wire [   5:0] ing_sch_stg_session,
+    input  wire [   8:0] ing_sch_stg_len,
+    output wire          sch_ing_stg_grant,
+    input  wire          tx_idle,
     // grants to bk_tx
     output wire          sch_tx_valid,
     input  wire          tx_sch_ready,
@@ -93,6 +102,7 @@ module bk_sch (
   localparam [2:0] CL_ACK = 3'd3;
   localparam [2:0] CL_DATA = 3'd4;
   localparam [2:0] CL_PROBE = 3'd5;
+  localparam [2:0] CL_STAGE = 3'd6;
 
   // Lowest set bit at or above a start index, else the lowest set bit
   function automatic [6:0] rr_pick;
@@ -141,6 +151,9 @@ module bk_sch (
   end
 
   // Session state
+  reg  [N-1:0] sch_stage_q;
+  reg  [N-1:0] sch_spec_q;
+  reg  [N-1:0] sch_stg_done_q;
   reg  [ 31:0] sch_rd_q            [0:N-1];
   reg  [ 31:0] sch_max_q           [0:N-1];
   reg  [ 31:0] sch_closed_q        [0:N-1];
@@ -157,6 +170,7 @@ module bk_sch (
   reg          sch_dec_valid_s5;
   reg          sch_dec_stale_s5;
   reg  [  2:0] sch_dec_class_s5;
+  reg          sch_dec_spec_s5;
 
   // Done stage
   reg          sch_done_valid_d1;
@@ -178,6 +192,7 @@ module bk_sch (
   wire [N-1:0] sch_win_drained;
   wire [ 13:0] sch_win_len         [0:N-1];
   wire [ 13:0] sch_win_resend_len  [0:N-1];
+  wire [ 13:0] sch_win_cap         [0:N-1];
 
   genvar s;
   generate
@@ -207,7 +222,8 @@ module bk_sch (
           .sch_win_below_una_s4 (sch_win_below_una[s]),
           .sch_win_probe_ok_s4  (sch_win_probe_ok[s]),
           .sch_win_resend_len_s4(sch_win_resend_len[s]),
-          .sch_win_drained_s4   (sch_win_drained[s])
+          .sch_win_drained_s4   (sch_win_drained[s]),
+          .sch_win_cap_s3       (sch_win_cap[s])
       );
     end
   endgenerate
@@ -224,7 +240,7 @@ module bk_sch (
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0);
+      sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0) && !sch_stage_q[i];
       sch_idle[i] = (sch_frames_q[i] == 3'd0);
       sch_held[i] = (sch_hold_q[i] != 3'd0);
       sch_una_moved[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);
@@ -357,7 +373,8 @@ module bk_sch (
   wire sch_done_ev = sch_done_valid_d1;
   wire sch_init_ev = con_init_valid;
   wire sch_clear_ev = con_clear_valid;
-  wire sch_dec_new = (sch_dec_class_s5 == CL_DATA) || (sch_dec_class_s5 == CL_PROBE);
+  wire sch_dec_new = (sch_dec_class_s5 == CL_DATA) || (sch_dec_class_s5 == CL_PROBE) ||
+      (sch_dec_class_s5 == CL_STAGE);
   wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
@@ -369,6 +386,20 @@ module bk_sch (
       sch_run_q;
   wire sch_grant = sch_tx_valid;
   assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL);
+  assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
+
+  // Take a staging frame only when it can be granted in the next cycle, else it is withdrawn
+  wire [5:0] sch_stg_ses = ing_sch_stg_session;
+  wire [31:0] sch_stg_rd = sch_rd_q[sch_stg_ses];
+  wire [13:0] sch_stg_cap = sch_win_cap[sch_stg_ses];
+  wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
+      !sch_ctrl_req && !sch_pick_retx[6] && !sch_block_new &&
+      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_touched[sch_stg_ses] &&
+      !sch_rewind_q[sch_stg_ses] && !sch_resend_q[sch_stg_ses] &&
+      (sch_stg_rd == sch_closed_q[sch_stg_ses]) &&
+      !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) && bat_con_empty[sch_stg_ses] &&
+      (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
+      ({5'd0, ing_sch_stg_len} <= sch_stg_cap) && (ing_sch_stg_len != 9'd0);
 
   // Rewind once nothing of the session is in flight, and lift rd back to una after late ACKs
   always @(*) begin
@@ -391,6 +422,7 @@ module bk_sch (
       sch_dec_valid_s5 <= 1'b0;
       sch_dec_stale_s5 <= 1'b0;
       sch_dec_class_s5 <= CL_CTRL;
+      sch_dec_spec_s5 <= 1'b0;
       sch_tx_kind <= BK_FR_DATA;
       sch_tx_session <= {BK_SESSION_W{1'b0}};
       sch_tx_seq <= 32'd0;
@@ -400,13 +432,25 @@ module bk_sch (
       sch_tx_arp_mac <= 48'd0;
       sch_tx_arp_ip <= 32'd0;
     end else begin
-      sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
-      sch_dec_stale_s5 <= sch_touched[sch_pick_session];
-      sch_dec_class_s5 <= sch_pick_class;
-      sch_tx_kind <= sch_pick_kind;
-      sch_tx_session <= sch_pick_session;
-      sch_tx_seq <= sch_pick_seq;
-      sch_tx_len <= sch_pick_len;
+      if (sch_stg_ok) begin
+        sch_dec_valid_s5 <= 1'b1;
+        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_class_s5 <= CL_STAGE;
+        sch_dec_spec_s5 <= ing_sch_stg_spec;
+        sch_tx_kind <= BK_FR_SPEC;
+        sch_tx_session <= sch_stg_ses;
+        sch_tx_seq <= sch_stg_rd;
+        sch_tx_len <= {5'd0, ing_sch_stg_len};
+      end else begin
+        sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
+        sch_dec_stale_s5 <= sch_touched[sch_pick_session];
+        sch_dec_class_s5 <= sch_pick_class;
+        sch_dec_spec_s5 <= 1'b0;
+        sch_tx_kind <= sch_pick_kind;
+        sch_tx_session <= sch_pick_session;
+        sch_tx_seq <= sch_pick_seq;
+        sch_tx_len <= sch_pick_len;
+      end
       sch_tx_ctrl <= con_sch_ctrl_kind;
       sch_tx_ctrl_ack <= con_sch_ctrl_ack;
       sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
@@ -462,9 +506,11 @@ module bk_sch (
   end
 
   wire [5:0] sch_done_ses = sch_done_session_d1;
-  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE);
+  wire sch_done_spec = (sch_done_kind_d1 == BK_FR_SPEC);
+  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE) ||
+      sch_done_spec;
   wire       sch_done_pay = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_RETX) ||
-      (sch_done_kind_d1 == BK_FR_PROBE);
+      (sch_done_kind_d1 == BK_FR_PROBE) || sch_done_spec;
   wire sch_done_fin = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_FIN);
   wire       sch_done_arp = (sch_done_kind_d1 == BK_FR_CTRL) &&
       ((sch_done_ctrl_d1 == BK_CTRL_ARP_REQ) || (sch_done_ctrl_d1 == BK_CTRL_ARP_REPLY));
@@ -480,7 +526,7 @@ module bk_sch (
 
   // Per-session state updates
   wire sch_grant_advance = sch_grant && ((sch_dec_class_s5 == CL_GOBACK)
-      || (sch_dec_class_s5 == CL_DATA));
+      || (sch_dec_class_s5 == CL_DATA) || (sch_dec_class_s5 == CL_STAGE));
   wire sch_grant_fin = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN);
   wire sch_grant_pre = sch_grant && sch_dec_new;
 
@@ -510,10 +556,27 @@ module bk_sch (
           sch_rewind_q[t] <= 1'b0;
           sch_resend_q[t] <= 1'b0;
           sch_fin_sent_q[t] <= 1'b0;
+          sch_stage_q[t] <= 1'b0;
+          sch_spec_q[t] <= 1'b0;
+          sch_stg_done_q[t] <= 1'b0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
           sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
+
+          // Track the session's staging frame until its done, and until the order's close
+          // notice has caught up with rd after an admit
+          if (sch_me_grant && (sch_dec_class_s5 == CL_STAGE)) begin
+            sch_stage_q[t] <= 1'b1;
+            sch_spec_q[t] <= sch_dec_spec_s5;
+            sch_stg_done_q[t] <= 1'b0;
+          end else if (sch_me_done && sch_done_spec) begin
+            sch_spec_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b1;
+          end else if (sch_stg_done_q[t] && (sch_closed_q[t] == sch_rd_q[t])) begin
+            sch_stage_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b0;
+          end
 
           // Mask the session while its window pipeline catches up
           if (sch_touched[t]) begin
@@ -541,7 +604,13 @@ module bk_sch (
             sch_rewind_q[t] <= 1'b0;
             sch_resend_q[t] <= 1'b0;
             sch_fin_sent_q[t] <= 1'b0;
+            sch_stage_q[t] <= 1'b0;
+            sch_spec_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
+            sch_stage_q[t] <= 1'b0;
+            sch_spec_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b0;
             sch_fin_sent_q[t] <= 1'b0;
             sch_open_q[t] <= 1'b0;
             sch_rewind_q[t] <= 1'b0;
@@ -615,6 +684,9 @@ module bk_sch (
   // Commits, carried ACKs and counters
   reg sch_retx_cnt_q;
   reg [5:0] sch_retx_session_q;
+  reg sch_spab_q;
+  reg [5:0] sch_spab_session_q;
+  wire sch_spab_ev = sch_done_live && !sch_done_commit_d1 && sch_done_spec && sch_spec_q[sch_done_ses];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rtx_commit_valid <= 1'b0;
@@ -632,6 +704,8 @@ module bk_sch (
       sch_cnt_amount <= {BK_CNT_AMOUNT_W{1'b0}};
       sch_retx_cnt_q <= 1'b0;
       sch_retx_session_q <= {BK_SESSION_W{1'b0}};
+      sch_spab_q <= 1'b0;
+      sch_spab_session_q <= {BK_SESSION_W{1'b0}};
     end else begin
       sch_rtx_commit_valid <= sch_commit_ev && sch_done_pay;
       sch_rtx_commit_session <= sch_done_ses;
@@ -656,8 +730,21 @@ module bk_sch (
         sch_cnt_session <= sch_retx_session_q;
         sch_cnt_id <= BK_CNT_RETRANSMITS;
         sch_cnt_amount <= {{(BK_CNT_AMOUNT_W - 1) {1'b0}}, 1'b1};
+      end else if (sch_spab_q) begin
+        sch_cnt_valid <= 1'b1;
+        sch_cnt_session <= sch_spab_session_q;
+        sch_cnt_id <= BK_CNT_SPEC_ABORTS;
+        sch_cnt_amount <= {{(BK_CNT_AMOUNT_W - 1) {1'b0}}, 1'b1};
       end else begin
         sch_cnt_valid <= 1'b0;
+      end
+
+      // Count a speculative abort once the port is free
+      if (sch_spab_ev) begin
+        sch_spab_q <= 1'b1;
+        sch_spab_session_q <= sch_done_ses;
+      end else if (sch_spab_q && !(sch_commit_ev && !sch_done_arp) && !sch_retx_cnt_q) begin
+        sch_spab_q <= 1'b0;
       end
     end
   end

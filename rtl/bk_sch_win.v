@@ -22,7 +22,9 @@ module bk_sch_win #(
     output reg               sch_win_below_una_s4,
     output reg               sch_win_probe_ok_s4,
     output reg  [      13:0] sch_win_resend_len_s4,
-    output reg               sch_win_drained_s4
+    output reg               sch_win_drained_s4,
+    // largest segment the window and the MSS allow, for an immediate grant
+    output wire [      13:0] sch_win_cap_s3
 );
 
   `include "bk_tx_defs.vh"
@@ -186,6 +188,8 @@ module bk_sch_win #(
       sch_wnd_zero_s3 <= sch_wnd_zero_s2;
     end
   end
+
+  assign sch_win_cap_s3 = sch_cap_s3;
 
   // Stage 4: queued bytes against the limits (the closed boundary may be this cycle's)
   wire [W-1:0] sch_queued = sch_win_closed - sch_rd_w;

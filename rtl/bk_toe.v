@@ -118,6 +118,23 @@ module bk_toe (
   // Unit interconnect
   wire [BK_ERR_COUNT-1:0] err_pulse;
   wire [            63:0] bat_con_empty;
+
+  // Staging frames
+  wire [            63:0] cfg_ses_spec_en;
+  wire                    ing_sch_stg_valid;
+  wire                    ing_sch_stg_spec;
+  wire [             5:0] ing_sch_stg_session;
+  wire [             8:0] ing_sch_stg_len;
+  wire                    sch_ing_stg_grant;
+  wire                    ing_tx_row_valid;
+  wire                    tx_ing_row_ready;
+  wire [           255:0] ing_tx_row_data;
+  wire                    ing_tx_row_last;
+  wire                    ing_tx_sum_valid;
+  wire [            15:0] ing_tx_sum;
+  wire                    ing_tx_vrd_valid;
+  wire                    ing_tx_vrd_admit;
+  wire                    tx_idle;
   wire [            31:0] bat_sch_closed_seq;
   wire [             5:0] bat_sch_session;
   wire                    bat_sch_valid;
@@ -420,7 +437,7 @@ module bk_toe (
       // The speculative fast path is not built, so nothing reads its enable,
       // and only the bound checker reads the counter overflow flag
       /* verilator lint_off PINCONNECTEMPTY */
-      .cfg_ses_spec_en       (),
+      .cfg_ses_spec_en       (cfg_ses_spec_en),
       .csr_cnt_overflow      (),
       /* verilator lint_on PINCONNECTEMPTY */
       .cfg_ses_ka_en         (cfg_ses_ka_en),
@@ -632,7 +649,21 @@ module bk_toe (
       .ing_cnt_amount(ing_cnt_amount),
       .ing_err_in_malformed(ing_err_in_malformed),
       .ing_err_in_user_disabled(ing_err_in_user_disabled),
-      .ing_err_in_session_down(ing_err_in_session_down)
+      .ing_err_in_session_down(ing_err_in_session_down),
+      .cfg_ses_spec_en(cfg_ses_spec_en),
+      .ing_sch_stg_valid(ing_sch_stg_valid),
+      .ing_sch_stg_spec(ing_sch_stg_spec),
+      .ing_sch_stg_session(ing_sch_stg_session),
+      .ing_sch_stg_len(ing_sch_stg_len),
+      .sch_ing_stg_grant(sch_ing_stg_grant),
+      .ing_tx_row_valid(ing_tx_row_valid),
+      .tx_ing_row_ready(tx_ing_row_ready),
+      .ing_tx_row_data(ing_tx_row_data),
+      .ing_tx_row_last(ing_tx_row_last),
+      .ing_tx_sum_valid(ing_tx_sum_valid),
+      .ing_tx_sum(ing_tx_sum),
+      .ing_tx_vrd_valid(ing_tx_vrd_valid),
+      .ing_tx_vrd_admit(ing_tx_vrd_admit)
   );
 
   // Batches
@@ -755,6 +786,14 @@ module bk_toe (
       .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .rtx_sch_probe(rtx_sch_probe),
       .cfg_ses_cc_en(cfg_ses_cc_en),
+      .cfg_ses_cutoff_ns(cfg_ses_cutoff_ns),
+      .bat_con_empty(bat_con_empty),
+      .ing_sch_stg_valid(ing_sch_stg_valid),
+      .ing_sch_stg_spec(ing_sch_stg_spec),
+      .ing_sch_stg_session(ing_sch_stg_session),
+      .ing_sch_stg_len(ing_sch_stg_len),
+      .sch_ing_stg_grant(sch_ing_stg_grant),
+      .tx_idle(tx_idle),
       .sch_tx_valid(sch_tx_valid),
       .tx_sch_ready(tx_sch_ready),
       .sch_tx_kind(sch_tx_kind),
@@ -828,6 +867,15 @@ module bk_toe (
       .rtx_tx_row_data(rtx_tx_row_data),
       .rtx_tx_row_skip(rtx_tx_row_skip),
       .rtx_tx_row_last(rtx_tx_row_last),
+      .ing_tx_row_valid(ing_tx_row_valid),
+      .tx_ing_row_ready(tx_ing_row_ready),
+      .ing_tx_row_data(ing_tx_row_data),
+      .ing_tx_row_last(ing_tx_row_last),
+      .ing_tx_sum_valid(ing_tx_sum_valid),
+      .ing_tx_sum(ing_tx_sum),
+      .ing_tx_vrd_valid(ing_tx_vrd_valid),
+      .ing_tx_vrd_admit(ing_tx_vrd_admit),
+      .tx_idle(tx_idle),
       .tx_mac_valid(tx_mac_valid),
       .mac_tx_ready(mac_tx_ready),
       .tx_mac_data(tx_mac_data),

@@ -39,6 +39,16 @@ module bk_tx (
     input  wire [ 255:0] rtx_tx_row_data,
     input  wire [   4:0] rtx_tx_row_skip,
     input  wire          rtx_tx_row_last,
+    // staging frames from bk_ing
+    input  wire          ing_tx_row_valid,
+    output wire          tx_ing_row_ready,
+    input  wire [ 255:0] ing_tx_row_data,
+    input  wire          ing_tx_row_last,
+    input  wire          ing_tx_sum_valid,
+    input  wire [  15:0] ing_tx_sum,
+    input  wire          ing_tx_vrd_valid,
+    input  wire          ing_tx_vrd_admit,
+    output wire          tx_idle,
     // frames to bk_mac
     output reg           tx_mac_valid,
     input  wire          mac_tx_ready,
@@ -94,6 +104,7 @@ module bk_tx (
   reg  [BK_TX_ID_W-1:0] tx_next_id;
 
   wire                  tx_grant = sch_tx_valid && tx_sch_ready;
+  wire                  tx_grant_spec = tx_grant && (sch_tx_kind == BK_FR_SPEC);
   wire                  tx_abort_req = sch_tx_abort && tx_run_q;
   assign tx_sch_ready = tx_run_q && !tx_head_valid;
 
@@ -114,6 +125,7 @@ module bk_tx (
   wire                        tx_hdr_csum_ok;
   wire                        tx_hdr_psum_ok;
   wire                        tx_hdr_psum_valid;
+  wire [                15:0] tx_psum_in;
 
   bk_tx_hdr u_hdr (
       .clk                (clk),
@@ -141,7 +153,7 @@ module bk_tx (
       .con_rcv_wscale     (con_rcv_wscale),
       .trx_rcv_nxt        (trx_rcv_nxt),
       .tx_hdr_psum_valid  (tx_hdr_psum_valid),
-      .tx_hdr_psum        (rtx_tx_sum),
+      .tx_hdr_psum        (tx_psum_in),
       .tx_hdr_beat_idx    (tx_head_beat),
       .tx_hdr_beat_data   (tx_hdr_beat_data),
       .tx_hdr_pay_lead    (tx_hdr_pay_lead),
@@ -201,6 +213,12 @@ module bk_tx (
   reg [2:0] tx_read_rot;
   reg tx_read_sum_seen;
   reg tx_sum_skip;
+  reg tx_read_stg;
+
+  // A staging frame waits for its verdict before its last beat, and a reject poisons it
+  reg tx_vrd_wait_q;
+  wire tx_vrd_kill = ing_tx_vrd_valid && !ing_tx_vrd_admit;
+  wire tx_head_spec = tx_hdr_kind == BK_FR_SPEC;
 
   // Ownership of the read and of the waiting row
   wire tx_head_live = tx_head_valid && !tx_head_abort;
@@ -244,7 +262,10 @@ module bk_tx (
       end
     end
   end
-  wire tx_pay_end = tx_pay_poison || (tx_pay_beat == tx_pay_last_beat);
+  wire tx_pay_at_last = tx_pay_beat == tx_pay_last_beat;
+  wire tx_pay_hold = tx_pay_valid && !tx_pay_abort && (tx_pay_kind == BK_FR_SPEC) && tx_pay_at_last &&
+      tx_vrd_wait_q;
+  wire tx_pay_end = tx_pay_poison || tx_pay_at_last;
 
   // Emit from the header slot once the payload slot is empty
   reg  tx_head_ok;
@@ -256,7 +277,7 @@ module bk_tx (
       if (tx_head_abort) begin
         tx_head_ok = (tx_head_beat != 3'd0);
         tx_head_poison = 1'b1;
-      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_hdr_psum_ok) begin
+      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_hdr_psum_ok && !tx_head_spec) begin
         // Start a frame with payload only once its payload sum is in, so
         // that the line never waits between the header and the payload
         tx_head_ok = 1'b0;
@@ -279,7 +300,11 @@ module bk_tx (
       && !tx_mac_valid;
 
   wire tx_out_free = !tx_mac_valid || mac_tx_ready;
-  wire tx_emit_pay = tx_out_free && tx_pay_ok;
+
+  // Send beat 0 of a staging frame from the grant itself
+  wire tx_beat0_now = tx_grant_spec && tx_out_free && !tx_pay_valid;
+  wire [47:0] tx_beat0_dst = con_nexthop_mac[48*sch_tx_session+:48];
+  wire tx_emit_pay = tx_out_free && tx_pay_ok && !tx_pay_hold;
   wire tx_emit_head = tx_out_free && tx_head_ok;
   wire tx_pay_retire = tx_emit_pay && tx_pay_end;
   wire tx_head_retire = (tx_emit_head && tx_head_end) || tx_head_drop;
@@ -297,7 +322,7 @@ module bk_tx (
       if (tx_grant) begin
         tx_head_valid <= 1'b1;
         tx_head_id <= tx_next_id;
-        tx_head_beat <= 3'd0;
+        tx_head_beat <= tx_beat0_now ? 3'd1 : 3'd0;
         tx_head_abort <= 1'b0;
         tx_next_id <= tx_next_id + 1'b1;
       end else if (tx_head_retire || tx_head_handover) begin
@@ -307,7 +332,8 @@ module bk_tx (
         if (tx_emit_head) begin
           tx_head_beat <= tx_head_beat + 3'd1;
         end
-        if (tx_abort_req && tx_head_valid && tx_hdr_abortable) begin
+        if ((tx_abort_req && tx_head_valid && tx_hdr_abortable) ||
+            (tx_vrd_kill && tx_head_valid && tx_head_spec)) begin
           tx_head_abort <= 1'b1;
         end
       end
@@ -335,7 +361,7 @@ module bk_tx (
     end else if (tx_head_handover) begin
       tx_pay_valid <= 1'b1;
       tx_pay_id <= tx_head_id;
-      tx_pay_abort <= tx_abort_req && tx_hdr_abortable;
+      tx_pay_abort <= (tx_abort_req && tx_hdr_abortable) || (tx_vrd_kill && tx_head_spec);
       tx_pay_abortable <= tx_hdr_abortable;
       tx_pay_kind <= tx_hdr_kind;
       tx_pay_ctrl <= tx_hdr_ctrl;
@@ -355,19 +381,27 @@ module bk_tx (
       if (tx_emit_pay) begin
         tx_pay_beat <= tx_pay_beat + 1'b1;
       end
-      if (tx_abort_req && tx_pay_valid && tx_pay_abortable) begin
+      if ((tx_abort_req && tx_pay_valid && tx_pay_abortable) ||
+          (tx_vrd_kill && tx_pay_valid && (tx_pay_kind == BK_FR_SPEC))) begin
         tx_pay_abort <= 1'b1;
       end
     end
   end
 
+  // Take rows from bk_rtx, or from the staging buffer for a staging frame
+  wire [4:0] tx_in_skip = tx_read_stg ? 5'd0 : rtx_tx_row_skip;
+  wire [255:0] tx_in_data = tx_read_stg ? ing_tx_row_data : rtx_tx_row_data;
+  wire tx_in_last = tx_read_stg ? ing_tx_row_last : rtx_tx_row_last;
+  wire tx_in_fire = tx_read_stg ? (ing_tx_row_valid && tx_ing_row_ready) :
+      (rtx_tx_row_valid && tx_rtx_row_ready);
+  wire tx_in_take = tx_in_fire && (!tx_read_stg || tx_read_live);
+
   // Rotate an incoming row so that payload byte 0 lands on lane 6
-  wire tx_in_take = rtx_tx_row_valid && tx_rtx_row_ready;
-  wire [2:0] tx_in_rot = tx_read_first ? (3'd6 - rtx_tx_row_skip[2:0]) : tx_read_rot;
-  wire [2:0] tx_in_drop = {1'b0, rtx_tx_row_skip[4:3]} + {2'b00, (rtx_tx_row_skip[2:0] == 3'd7)};
+  wire [2:0] tx_in_rot = tx_read_first ? (3'd6 - tx_in_skip[2:0]) : tx_read_rot;
+  wire [2:0] tx_in_drop = {1'b0, tx_in_skip[4:3]} + {2'b00, (tx_in_skip[2:0] == 3'd7)};
   reg [8*WIN_BYTES-1:0] tx_in_wide;
   always @(*) begin
-    tx_in_wide = {{(8 * (WIN_BYTES - ROW_BYTES)) {1'b0}}, rtx_tx_row_data} << (8 * tx_in_rot);
+    tx_in_wide = {{(8 * (WIN_BYTES - ROW_BYTES)) {1'b0}}, tx_in_data} << (8 * tx_in_rot);
   end
 
   // Waiting row
@@ -384,7 +418,7 @@ module bk_tx (
       tx_row_valid <= 1'b1;
       tx_row_data <= tx_in_wide;
       tx_row_drop <= tx_read_first ? tx_in_drop : 3'd0;
-      tx_row_last <= rtx_tx_row_last;
+      tx_row_last <= tx_in_last;
       tx_row_rot <= tx_in_rot;
       tx_row_id <= tx_read_id;
     end else if (tx_row_use || tx_row_orphan) begin
@@ -430,18 +464,21 @@ module bk_tx (
 
   // Segment read: one outstanding at a time, cancelled when its frame is aborted
   wire tx_grant_pay = (sch_tx_kind == BK_FR_DATA || sch_tx_kind == BK_FR_RETX ||
-                    sch_tx_kind == BK_FR_PROBE || sch_tx_kind == BK_FR_SPEC) &&
-      (sch_tx_len != {BK_LEN_W{1'b0}});
+                    sch_tx_kind == BK_FR_PROBE) && (sch_tx_len != {BK_LEN_W{1'b0}});
   reg tx_head_read_issued;
   wire tx_read_from_grant = tx_grant && tx_grant_pay && (tx_read_state == RD_IDLE);
   wire tx_read_from_head = !tx_grant && (tx_read_state == RD_IDLE) && tx_head_live
-      && tx_hdr_has_pay && !tx_head_read_issued;
-  wire tx_in_end = tx_in_take && rtx_tx_row_last;
+      && tx_hdr_has_pay && !tx_head_read_issued && !tx_head_spec;
+  wire tx_in_end = tx_in_fire && tx_in_last;
 
   assign tx_rtx_seg_cancel = (tx_read_state == RD_CANCEL);
-  assign tx_rtx_row_ready = (tx_read_state == RD_ACTIVE) && !tx_row_valid;
-  assign tx_hdr_psum_valid = rtx_tx_sum_valid && !tx_sum_skip && tx_head_live &&
-      (tx_head_id == tx_read_id) && (tx_read_state == RD_ACTIVE);
+  assign tx_rtx_row_ready = (tx_read_state == RD_ACTIVE) && !tx_read_stg && !tx_row_valid;
+  assign tx_ing_row_ready = (tx_read_state == RD_ACTIVE) && tx_read_stg &&
+      (!tx_row_valid || !tx_read_live);
+  assign tx_psum_in = tx_head_spec ? ing_tx_sum : rtx_tx_sum;
+  assign tx_hdr_psum_valid = tx_head_spec ? (ing_tx_sum_valid && tx_head_live) :
+      (rtx_tx_sum_valid && !tx_sum_skip && tx_head_live && !tx_read_stg &&
+       (tx_head_id == tx_read_id) && (tx_read_state == RD_ACTIVE));
 
   // A cancelled read still returns its sum if it was not out yet, so drop the next sum.
   always @(posedge clk or negedge rst_n) begin
@@ -467,6 +504,8 @@ module bk_tx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_read_state <= RD_IDLE;
+      tx_read_stg <= 1'b0;
+      tx_vrd_wait_q <= 1'b0;
       tx_read_id <= {BK_TX_ID_W{1'b0}};
       tx_read_first <= 1'b0;
       tx_read_rot <= 3'd0;
@@ -489,9 +528,21 @@ module bk_tx (
         tx_read_first <= 1'b0;
       end
 
+      // Wait for the verdict of a staging frame
+      if (tx_grant_spec) begin
+        tx_vrd_wait_q <= 1'b1;
+      end else if (ing_tx_vrd_valid) begin
+        tx_vrd_wait_q <= 1'b0;
+      end
+
       case (tx_read_state)
         RD_IDLE: begin
-          if (tx_read_from_grant || tx_read_from_head) begin
+          if (tx_grant_spec) begin
+            tx_read_state <= RD_ACTIVE;
+            tx_read_stg <= 1'b1;
+            tx_read_id <= tx_next_id;
+            tx_read_first <= 1'b1;
+          end else if (tx_read_from_grant || tx_read_from_head) begin
             tx_read_state <= RD_REQ;
             tx_read_id <= tx_read_from_grant ? tx_next_id : tx_head_id;
             tx_rtx_seg_valid <= 1'b1;
@@ -508,9 +559,11 @@ module bk_tx (
           end
         end
         RD_ACTIVE: begin
+          // A dead staging frame still takes its rows, since bk_ing sends them all
           if (tx_in_end) begin
             tx_read_state <= RD_IDLE;
-          end else if (!tx_read_live) begin
+            tx_read_stg <= 1'b0;
+          end else if (!tx_read_live && !tx_read_stg) begin
             tx_read_state <= RD_CANCEL;
           end
         end
@@ -560,6 +613,12 @@ module bk_tx (
       tx_out_len <= tx_pay_len;
       tx_out_ack <= tx_pay_ack;
       tx_out_stamp <= tx_pay_stamp;
+    end else if (tx_beat0_now) begin
+      tx_mac_valid <= 1'b1;
+      tx_mac_data <= {cfg_mac_addr[15:0], tx_beat0_dst};
+      tx_mac_last <= 1'b0;
+      tx_mac_bytes <= 4'd8;
+      tx_mac_abort <= 1'b0;
     end else if (tx_emit_head) begin
       tx_mac_valid <= 1'b1;
       tx_mac_data <= tx_head_poison ? 64'd0 : tx_hdr_beat_data;
@@ -578,6 +637,9 @@ module bk_tx (
       tx_mac_valid <= 1'b0;
     end
   end
+
+  assign tx_idle = tx_run_q && !tx_head_valid && !tx_pay_valid && !tx_mac_valid &&
+      (tx_read_state == RD_IDLE) && !tx_row_valid && !tx_vrd_wait_q;
 
   // Report each frame once its last beat is taken
   wire tx_out_done = tx_mac_valid && mac_tx_ready && tx_mac_last;

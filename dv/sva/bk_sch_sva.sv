@@ -38,6 +38,7 @@ module bk_sch_sva (
     input wire [  63:0] sch_con_busy,
     input wire [  63:0] sch_con_drained,
     input wire [  63:0] sch_open_q,
+    input wire [  63:0] sch_stage_q,
     input wire [  31:0] sch_rd_q              [0:63],
     input wire [  31:0] sch_closed_q          [0:63]
 );
@@ -141,7 +142,7 @@ module bk_sch_sva (
   generate
     for (s = 0; s < 64; s = s + 1) begin : g_rd
       a_rd_closed :
-      assert property (@(posedge clk) disable iff (!rst_n) sch_open_q[s] |-> !seq_lt(
+      assert property (@(posedge clk) disable iff (!rst_n) sch_open_q[s] && !sch_stage_q[s] |-> !seq_lt(
           sch_closed_q[s] + 32'd1, sch_rd_q[s]
       ));
     end

@@ -32,7 +32,11 @@ module bk_tx_sva (
     input wire [63:0] tx_mac_data,
     input wire        tx_mac_last,
     input wire [ 3:0] tx_mac_bytes,
-    input wire        tx_mac_abort
+    input wire        tx_mac_abort,
+    input wire        ing_tx_vrd_valid,
+    input wire        tx_pay_hold,
+    input wire        tx_vrd_wait_q,
+    input wire        tx_idle
 );
 
   `include "bk_defs.vh"
@@ -137,7 +141,7 @@ module bk_tx_sva (
   a_done_aborted_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_sch_done_valid && !tx_sch_done_commit |-> (tx_sch_done_kind == BK_FR_DATA) ||
-        (tx_sch_done_kind == BK_FR_PROBE));
+        (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC));
 
   // Bytes of each frame against what its done reports
   reg [13:0] frame_bytes;
@@ -156,7 +160,7 @@ module bk_tx_sva (
     end
   end
   wire done_data = (tx_sch_done_kind == BK_FR_DATA) || (tx_sch_done_kind == BK_FR_RETX) ||
-      (tx_sch_done_kind == BK_FR_PROBE);
+      (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC);
   wire done_arp = (tx_sch_done_kind == BK_FR_CTRL) &&
       ((tx_sch_done_ctrl == BK_CTRL_ARP_REQ) || (tx_sch_done_ctrl == BK_CTRL_ARP_REPLY));
   wire done_syn = (tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_SYN);
@@ -168,6 +172,15 @@ module bk_tx_sva (
   a_done_len :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_sch_done_valid && done_data |-> tx_sch_done_len == fifo_len[rd_ptr]);
+
+  // A staging frame has its verdict before its last beat is due
+  a_spec_verdict_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !tx_pay_hold);
+  a_spec_one_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_tx_vrd_valid |-> tx_vrd_wait_q);
+  a_spec_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && tx_sch_ready && (sch_tx_kind == BK_FR_SPEC) |-> tx_idle);
 
   // An abort request is a single pulse
   a_abort_pulse :

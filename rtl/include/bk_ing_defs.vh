@@ -29,4 +29,5 @@ localparam integer BK_ING_META_GEN    = 14;
 localparam integer BK_ING_META_LEN    = 15;  // 9 bits
 localparam integer BK_ING_META_ROWS   = 24;  // 4 bits
 localparam integer BK_ING_META_HDR    = 28;
-localparam integer BK_ING_META_W      = 29;
+localparam integer BK_ING_META_FINAL  = 29;  // its staging frame has been sent on an admit
+localparam integer BK_ING_META_W      = 30;

@@ -100,6 +100,14 @@ module tb_ingbat;
   logic [3:0] ing_cnt_id;
   logic [13:0] ing_cnt_amount;
   logic ing_err_in_malformed, ing_err_in_user_disabled, ing_err_in_session_down;
+  logic [63:0] cfg_ses_spec_en;
+  logic ing_sch_stg_valid, ing_sch_stg_spec, sch_ing_stg_grant;
+  logic [5:0] ing_sch_stg_session;
+  logic [8:0] ing_sch_stg_len;
+  logic ing_tx_row_valid, tx_ing_row_ready, ing_tx_row_last;
+  logic [255:0] ing_tx_row_data;
+  logic ing_tx_sum_valid, ing_tx_vrd_valid, ing_tx_vrd_admit;
+  logic [15:0] ing_tx_sum;
   logic csr_cmd_valid;
   logic [5:0] csr_cmd_session;
   logic [2:0] csr_cmd_code;
@@ -192,7 +200,21 @@ module tb_ingbat;
       .ing_cnt_amount          (ing_cnt_amount),
       .ing_err_in_malformed    (ing_err_in_malformed),
       .ing_err_in_user_disabled(ing_err_in_user_disabled),
-      .ing_err_in_session_down (ing_err_in_session_down)
+      .ing_err_in_session_down (ing_err_in_session_down),
+      .cfg_ses_spec_en         (cfg_ses_spec_en),
+      .ing_sch_stg_valid       (ing_sch_stg_valid),
+      .ing_sch_stg_spec        (ing_sch_stg_spec),
+      .ing_sch_stg_session     (ing_sch_stg_session),
+      .ing_sch_stg_len         (ing_sch_stg_len),
+      .sch_ing_stg_grant       (sch_ing_stg_grant),
+      .ing_tx_row_valid        (ing_tx_row_valid),
+      .tx_ing_row_ready        (tx_ing_row_ready),
+      .ing_tx_row_data         (ing_tx_row_data),
+      .ing_tx_row_last         (ing_tx_row_last),
+      .ing_tx_sum_valid        (ing_tx_sum_valid),
+      .ing_tx_sum              (ing_tx_sum),
+      .ing_tx_vrd_valid        (ing_tx_vrd_valid),
+      .ing_tx_vrd_admit        (ing_tx_vrd_admit)
   );
 
   bk_bat u_bat (
@@ -477,6 +499,114 @@ module tb_ingbat;
         thr_vrd_session  <= s;
         thr_vrd_user     <= u;
       end
+    end
+  end
+
+  // Staging frames: grant requests at random, take the rows and check them against the message
+  int stg_grant_pct = 0;
+  int stg_row_pct = 70;
+  int n_stg_req = 0, n_stg_spec = 0, n_stg_late = 0, n_stg_grant = 0, n_stg_rows = 0;
+  int n_stg_rej = 0;
+  Msg stg_msg;
+  Msg stg_pend;
+  bit stg_pend_spec;
+  int stg_row;
+  bit stg_open = 0;
+  bit stg_sum_seen;
+  bit stg_vrd_seen;
+
+  function automatic bit [15:0] msg_sum(Msg m);
+    bit [31:0] acc = 0;
+    for (int j = 0; j < m.len; j++) acc += (j % 2 == 0) ? {16'd0, m.bytes[j], 8'd0} : {24'd0, m.bytes[j]};
+    while (acc[31:16] != 0) acc = {16'd0, acc[15:0]} + {16'd0, acc[31:16]};
+    return acc[15:0];
+  endfunction
+
+  // Match a request to its message: two cycles after its decision start when speculative,
+  // one cycle after its verdict otherwise
+  function automatic Msg stg_match(bit spec, int ses, int len);
+    foreach (all_msgs[i]) begin
+      Msg m = all_msgs[i];
+      if (m.ses != ses || m.len != len) continue;
+      if (spec && m.thr && m.start_cycle == cycle - 2) return m;
+      if (!spec && m.thr && m.vrd_cycle == cycle - 1) return m;
+    end
+    if (!spec)
+      foreach (all_msgs[i]) begin
+        Msg m = all_msgs[i];
+        if (!m.thr && m.kind == 1 && m.ses == ses && m.len == len && !m.done_bat && !m.done_rej &&
+            m.acc_cycle < cycle)
+          return m;
+      end
+    return null;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sch_ing_stg_grant <= 1'b0;
+      tx_ing_row_ready <= 1'b0;
+      stg_open = 0;
+      stg_pend = null;
+    end else begin
+      sch_ing_stg_grant <= 1'b0;
+      tx_ing_row_ready <= ($urandom_range(99) < stg_row_pct);
+      if (ing_sch_stg_valid) begin
+        automatic Msg m = stg_match(ing_sch_stg_spec, ing_sch_stg_session, ing_sch_stg_len);
+        n_stg_req++;
+        if (ing_sch_stg_spec) n_stg_spec++;
+        else n_stg_late++;
+        check(m != null, $sformatf("staging request (spec %0d, session %0d, %0d bytes) matches a message",
+                                   ing_sch_stg_spec, ing_sch_stg_session, ing_sch_stg_len));
+        check(!stg_open, "one staging frame at a time");
+        if (ing_sch_stg_spec) begin
+          automatic int ahead = 0;
+          check(cfg_ses_spec_en[ing_sch_stg_session], "speculation only where enabled");
+          foreach (thr_start_q[k]) if (m != null && thr_start_q[k] < m.start_cycle) ahead++;
+          check(ahead == 0, "speculation only with no decision ahead in the throttle");
+        end else if (m != null) begin
+          check(m.allowed[0], "a late request only for an admitted message");
+        end
+        if (m != null && !stg_open && $urandom_range(99) < stg_grant_pct) begin
+          sch_ing_stg_grant <= 1'b1;
+          stg_pend = m;
+          stg_pend_spec = ing_sch_stg_spec;
+        end
+      end
+      if (sch_ing_stg_grant) begin
+        stg_msg = stg_pend;
+        stg_open = 1;
+        stg_row = 0;
+        stg_sum_seen = 0;
+        stg_vrd_seen = 0;
+        n_stg_grant++;
+      end
+      if (ing_tx_sum_valid) begin
+        check(stg_open && !stg_sum_seen, "one payload sum per staging frame");
+        if (stg_open) check(ing_tx_sum == msg_sum(stg_msg), "payload sum of the staging frame");
+        stg_sum_seen = 1;
+      end
+      if (ing_tx_vrd_valid) begin
+        check(stg_open && !stg_vrd_seen, "one verdict per staging frame");
+        if (stg_open) begin
+          check(ing_tx_vrd_admit ? stg_msg.allowed[0] : (stg_msg.allowed[7:1] != 0),
+                "staging frame verdict matches the message's outcome");
+          if (!ing_tx_vrd_admit) n_stg_rej++;
+        end
+        stg_vrd_seen = 1;
+      end
+      if (ing_tx_row_valid && tx_ing_row_ready) begin
+        check(stg_open, "staging rows only for a granted frame");
+        if (stg_open) begin
+          automatic int bad = 0;
+          for (int j = 0; j < 32 && 32 * stg_row + j < stg_msg.len; j++)
+            if (ing_tx_row_data[8*j+:8] != stg_msg.bytes[32*stg_row+j]) bad++;
+          check(bad == 0, $sformatf("staging row %0d of message %0d", stg_row, stg_msg.id));
+          check(ing_tx_row_last == (stg_row == (stg_msg.len + 31) / 32 - 1), "last staging row");
+          stg_row++;
+          n_stg_rows++;
+        end
+      end
+      if (stg_open && stg_sum_seen && stg_vrd_seen && stg_row == (stg_msg.len + 31) / 32) stg_open = 0;
     end
   end
 
@@ -983,6 +1113,7 @@ module tb_ingbat;
     thr_vrd_venue_ok = 0;
     thr_vrd_session = 0;
     thr_vrd_user = 0;
+    cfg_ses_spec_en = '0;
 
     // Profiles cover every length from 32 to 256, odd profiles forbid type 15
     for (int p = 0; p < 16; p++)
@@ -1273,6 +1404,31 @@ module tb_ingbat;
     end
     direct = 1'b0;
     settle("batch close causes");
+
+    // Staging frames with and without speculation, granted at random
+    $display("[%0d] staging frames", cycle);
+    stg_grant_pct = 60;
+    cfg_ses_spec_en = 64'h0000_0000_0000_00F5;
+    venue_bad[6] = 1'b1;
+    for (int i = 0; i < 400; i++) begin
+      send_random();
+      if ($urandom_range(1) == 0) clk_n($urandom_range(24, 10));
+      if (i % 100 == 99) begin
+        drain(20000, "staging block");
+        for (int s = 0; s < NSES; s++) free_all(s);
+      end
+    end
+    drain(20000, "staging frames");
+    for (int s = 0; s < NSES; s++) free_all(s);
+    venue_bad[6] = 1'b0;
+    settle("staging frames");
+    $display("staging requests %0d (speculative %0d, after the verdict %0d), granted %0d, rows %0d, rejected %0d",
+             n_stg_req, n_stg_spec, n_stg_late, n_stg_grant, n_stg_rows, n_stg_rej);
+    check(n_stg_spec > 10 && n_stg_late > 10 && n_stg_grant > 10 && n_stg_rej > 0,
+          "staging frames of both kinds granted, and some rejected");
+    check(!stg_open, "every granted staging frame completed");
+    stg_grant_pct = 0;
+    cfg_ses_spec_en = '0;
 
     // Reset in mid-traffic, then traffic again
     $display("[%0d] reset in mid-traffic", cycle);

@@ -47,6 +47,24 @@ module tb_schtx;
   logic [   5:0] rtx_sch_rewind_session;
   logic [  63:0] rtx_sch_probe;
   logic [  63:0] cfg_ses_cc_en;
+  logic [1279:0] cfg_ses_cutoff_ns;
+  logic [  63:0] bat_con_empty;
+
+  // Staging frames
+  logic          ing_sch_stg_valid;
+  logic          ing_sch_stg_spec;
+  logic [   5:0] ing_sch_stg_session;
+  logic [   8:0] ing_sch_stg_len;
+  logic          sch_ing_stg_grant;
+  logic          tx_idle;
+  logic          ing_tx_row_valid;
+  logic          tx_ing_row_ready;
+  logic [ 255:0] ing_tx_row_data;
+  logic          ing_tx_row_last;
+  logic          ing_tx_sum_valid;
+  logic [  15:0] ing_tx_sum;
+  logic          ing_tx_vrd_valid;
+  logic          ing_tx_vrd_admit;
 
   // Between the two units
   logic          sch_tx_valid;
@@ -153,6 +171,14 @@ module tb_schtx;
       .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
       .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .rtx_sch_probe         (rtx_sch_probe),
+      .cfg_ses_cutoff_ns     (cfg_ses_cutoff_ns),
+      .bat_con_empty         (bat_con_empty),
+      .ing_sch_stg_valid     (ing_sch_stg_valid),
+      .ing_sch_stg_spec      (ing_sch_stg_spec),
+      .ing_sch_stg_session   (ing_sch_stg_session),
+      .ing_sch_stg_len       (ing_sch_stg_len),
+      .sch_ing_stg_grant     (sch_ing_stg_grant),
+      .tx_idle               (tx_idle),
       .cfg_ses_cc_en         (cfg_ses_cc_en),
       .sch_tx_valid          (sch_tx_valid),
       .tx_sch_ready          (tx_sch_ready),
@@ -224,6 +250,15 @@ module tb_schtx;
       .tx_rtx_row_ready   (tx_rtx_row_ready),
       .rtx_tx_row_data    (rtx_tx_row_data),
       .rtx_tx_row_skip    (rtx_tx_row_skip),
+      .ing_tx_row_valid   (ing_tx_row_valid),
+      .tx_ing_row_ready   (tx_ing_row_ready),
+      .ing_tx_row_data    (ing_tx_row_data),
+      .ing_tx_row_last    (ing_tx_row_last),
+      .ing_tx_sum_valid   (ing_tx_sum_valid),
+      .ing_tx_sum         (ing_tx_sum),
+      .ing_tx_vrd_valid   (ing_tx_vrd_valid),
+      .ing_tx_vrd_admit   (ing_tx_vrd_admit),
+      .tx_idle            (tx_idle),
       .rtx_tx_row_last    (rtx_tx_row_last),
       .tx_mac_valid       (tx_mac_valid),
       .mac_tx_ready       (mac_tx_ready),
@@ -639,7 +674,8 @@ module tb_schtx;
     int s = g.s;
     bit is_arp = (g.kind == BK_FR_CTRL) && (g.ctrl == BK_CTRL_ARP_REQ || g.ctrl == BK_CTRL_ARP_REPLY);
     bit is_syn = (g.kind == BK_FR_CTRL) && (g.ctrl == BK_CTRL_SYN);
-    bit has_pay = (g.kind == BK_FR_DATA || g.kind == BK_FR_RETX || g.kind == BK_FR_PROBE) && g.len != 0;
+    bit has_pay = (g.kind == BK_FR_DATA || g.kind == BK_FR_RETX || g.kind == BK_FR_PROBE ||
+                   g.kind == BK_FR_SPEC) && g.len != 0;
     int pay = has_pay ? int'(g.len) : 0;
     int opt = is_syn ? 8 : 0;
     bit [31:0] acc;
@@ -764,7 +800,8 @@ module tb_schtx;
             fr = mac_q.pop_front();
             check_frame(g, fr.bytes);
           end
-          if ((g.kind == BK_FR_DATA || g.kind == BK_FR_RETX || g.kind == BK_FR_PROBE) && g.len != 0) begin
+          if ((g.kind == BK_FR_DATA || g.kind == BK_FR_RETX || g.kind == BK_FR_PROBE ||
+               g.kind == BK_FR_SPEC) && g.len != 0) begin
             bit lost;
             lost = lose[g.s] || ((loss_pct != 0) && (($urandom % 100) < loss_pct));
             if (lost && !lose[g.s]) holey[g.s] = 1;
@@ -788,8 +825,8 @@ module tb_schtx;
           if (g.kind == BK_FR_ACK) ack_frames[g.s]++;
         end else begin
           aborts++;
-          check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE,
-                "only new data or probes are aborted");
+          check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE || g.kind == BK_FR_SPEC,
+                "only new data, probes and staging frames are aborted");
           if (mac_q.size() != 0 && mac_q[0].aborted) void'(mac_q.pop_front());
           else dropped++;
         end
@@ -817,12 +854,104 @@ module tb_schtx;
   // Commit and counter consistency
   int cnt_segments = 0;
   int cnt_retx = 0;
+  int cnt_spec_aborts = 0;
+  int ackd_seen[N];
+  always @(posedge clk) begin
+    if (rst_n && sch_trx_ackd_valid) ackd_seen[sch_trx_ackd_session]++;
+  end
   always @(posedge clk) begin
     if (rst_n && sch_cnt_valid) begin
       if (sch_cnt_id == BK_CNT_TX_SEGMENTS) cnt_segments++;
       else if (sch_cnt_id == BK_CNT_RETRANSMITS) cnt_retx++;
+      else if (sch_cnt_id == BK_CNT_SPEC_ABORTS) cnt_spec_aborts++;
     end
   end
+
+  // ------------------------------------------------------------------
+  // Staging buffer model: rows and sum of a granted staging frame, then its verdict
+
+  int        stg_s;
+  bit [31:0] stg_seq;
+  int        stg_len;
+  int        stg_row;
+  int        stg_rows;
+  bit        stg_run = 0;
+  int        stg_grant_cycle = 0;
+  int        stg_grants = 0;
+  int        stg_vrd_delay = 1;
+  bit        stg_admit = 1;
+  int        stg_first_beat = 0;
+  int        stg_commit_seen = 0;
+  bit [31:0] stg_commit_seq;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ing_tx_row_valid <= 1'b0;
+      ing_tx_sum_valid <= 1'b0;
+      ing_tx_vrd_valid <= 1'b0;
+      stg_run <= 1'b0;
+    end else begin
+      ing_tx_sum_valid <= 1'b0;
+      ing_tx_vrd_valid <= 1'b0;
+      if (sch_ing_stg_grant) begin
+        check(sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_SPEC, "staging grant is a SPEC grant");
+        stg_s = sch_tx_session;
+        stg_seq = sch_tx_seq;
+        stg_len = sch_tx_len;
+        stg_row = 0;
+        stg_rows = (stg_len + 31) / 32;
+        stg_run <= 1'b1;
+        stg_grant_cycle = cycle;
+        stg_grants++;
+      end
+      if (stg_grants != 0 && cycle == stg_grant_cycle + 1) begin
+        ing_tx_sum_valid <= 1'b1;
+        ing_tx_sum <= stream_sum(stg_s, stg_seq, stg_len);
+      end
+      if (stg_grants != 0 && cycle == stg_grant_cycle + stg_vrd_delay) begin
+        ing_tx_vrd_valid <= 1'b1;
+        ing_tx_vrd_admit <= stg_admit;
+      end
+      if (ing_tx_row_valid && tx_ing_row_ready) begin
+        ing_tx_row_valid <= 1'b0;
+        if (ing_tx_row_last) stg_run <= 1'b0;
+      end else if (stg_run && !ing_tx_row_valid && stg_row < stg_rows) begin
+        for (int j = 0; j < 32; j++) begin
+          ing_tx_row_data[8*j+:8] <= stream_byte(stg_s, stg_seq - iss1[stg_s] + 32'(stg_row * 32 + j));
+        end
+        ing_tx_row_last <= (stg_row == stg_rows - 1);
+        ing_tx_row_valid <= 1'b1;
+        stg_row <= stg_row + 1;
+      end
+      if (sch_rtx_commit_valid) begin
+        stg_commit_seen++;
+        stg_commit_seq = sch_rtx_commit_seq;
+      end
+    end
+  end
+
+  // Offer one staging request and report whether it was granted in the next cycle
+  task automatic stg_request(input int s, input int len, input bit spec, output bit granted,
+                             output int first_beat);
+    int n;
+    @(posedge clk);
+    ing_sch_stg_valid <= 1'b1;
+    ing_sch_stg_spec <= spec;
+    ing_sch_stg_session <= 6'(s);
+    ing_sch_stg_len <= 9'(len);
+    @(posedge clk);
+    ing_sch_stg_valid <= 1'b0;
+    #0.1;
+    granted = sch_ing_stg_grant;
+    check(!sch_ing_stg_grant || (sch_tx_seq == closed[s]), "staging frame starts at rd");
+    first_beat = -1;
+    if (granted) begin
+      n = cycle;
+      @(posedge clk);
+      #0.1;
+      if (tx_mac_valid) first_beat = cycle - n;
+    end
+  endtask
 
   // ------------------------------------------------------------------
   // Random stress: loss recovery by RTO rewinds and fast resends
@@ -977,6 +1106,12 @@ module tb_schtx;
     rtx_sch_probe = 0;
     trx_ack_pend = 0;
     cfg_ses_cc_en = 0;
+    cfg_ses_cutoff_ns = '0;
+    bat_con_empty = '1;
+    ing_sch_stg_valid = 0;
+    ing_sch_stg_spec = 0;
+    ing_sch_stg_session = 0;
+    ing_sch_stg_len = 0;
     cfg_mac_addr = 48'h0200_0000_0A02;
     cfg_ip_addr = 32'hC0A8_0A02;
     cfg_ip_tos = 8'h10;
@@ -1260,8 +1395,104 @@ module tb_schtx;
     $display("schtx: %0d resends and %0d rewinds during random traffic", resends, rewinds);
     check(rewinds > 0 && resends > 0, "random traffic exercised both recoveries");
 
+    // Staging frames on idle sessions with a zero cutoff
+    $display("schtx: phase 11, staging frames");
+    begin
+      bit g;
+      int fb;
+      int aborts0;
+      int commits0;
+      bit [31:0] seq0;
+      mac_ready_pct = 100;
+      wait_quiet(20000);
+      open_session(50, 32'h7FFF_FFF0, 14'd1460, 32'd100000);
+      open_session(51, 32'h0005_1000, 14'd88, 32'd100000);
+      open_session(52, 32'h0005_2000, 14'd1460, 32'd100000);
+      cycles(10);
+
+      // Admitted after the verdict: granted in the next cycle, first beat one cycle later
+      stg_vrd_delay = 1;
+      stg_admit = 1;
+      stg_request(50, 64, 0, g, fb);
+      check(g, "an idle session's staging frame is granted in the next cycle");
+      check(fb == 1, $sformatf("staging frame's first beat one cycle after its grant (%0d)", fb));
+      $display("schtx: staging request to grant 1 cycle, grant to first beat %0d cycles", fb);
+      cycles(4);
+      add_data(50, 64);
+      wait_quiet(2000);
+      wait_acked(50, 2000);
+
+      // Speculative and admitted, with the verdict where the throttle puts it
+      cycles(10);
+      stg_vrd_delay = 7;
+      stg_request(50, 32, 1, g, fb);
+      check(g && fb == 1, "speculative frame granted at once");
+      cycles(9);
+      add_data(50, 32);
+      wait_quiet(2000);
+      wait_acked(50, 2000);
+      check(stg_commit_seen != 0 && stg_commit_seq == closed[50] - 32, "admitted speculative frame commits");
+
+      // Speculative and rejected: poisoned, no sequence space, pending ACK kept, counted
+      aborts0 = aborts;
+      commits0 = stg_commit_seen;
+      seq0 = closed[50];
+      t0 = cnt_spec_aborts;
+      stg_admit = 0;
+      cycles(10);
+      stg_request(50, 256, 1, g, fb);
+      check(g, "speculative 256-byte frame granted");
+      rcv_nxt[50] = 32'h1234_5678;
+      trx_ack_pend[50] = 1'b1;
+      t1 = ackd_seen[50];
+      wait_quiet(2000);
+      check(ackd_seen[50] == t1, "pending ACK kept after a speculative reject");
+      cycles(20);
+      check(aborts == aborts0 + 1, "rejected speculative frame ends poisoned");
+      check(stg_commit_seen == commits0, "rejected speculative frame is never committed");
+      check(cnt_spec_aborts == t0 + 1, "speculative abort counted");
+      stg_admit = 1;
+      wait_quiet(2000);
+      cycles(12);
+      stg_request(50, 32, 1, g, fb);
+      check(g && stg_seq == seq0, $sformatf("no sequence space consumed by the reject (%0d %h %h)",
+            g, stg_seq, seq0));
+      cycles(9);
+      add_data(50, 32);
+      wait_quiet(2000);
+      wait_acked(50, 2000);
+      check(!trx_ack_pend[50], "the pending ACK is sent after the reject");
+
+      // Not granted: order larger than the MSS, nonzero cutoff, open batch, line busy
+      cycles(10);
+      stg_request(51, 256, 0, g, fb);
+      check(!g, "a 256-byte order at MSS 88 is not a staging frame");
+      cfg_ses_cutoff_ns[20*52+:20] = 20'd500;
+      stg_request(52, 64, 0, g, fb);
+      check(!g, "no staging frame with a nonzero cutoff");
+      cfg_ses_cutoff_ns[20*52+:20] = 20'd0;
+      bat_con_empty[52] = 1'b0;
+      stg_request(52, 64, 0, g, fb);
+      check(!g, "no staging frame behind an open batch");
+      bat_con_empty[52] = 1'b1;
+      add_data(52, 8000);
+      cycles(12);
+      stg_request(50, 64, 0, g, fb);
+      check(!g, "no staging frame while the line is busy");
+      wait_quiet(20000);
+      wait_acked(52, 20000);
+      cycles(10);
+      stg_request(52, 64, 1, g, fb);
+      check(g, "staging frame granted once the line is free");
+      cycles(9);
+      add_data(52, 64);
+      wait_quiet(2000);
+      wait_acked(52, 2000);
+      $display("schtx: %0d staging frames granted, %0d speculative aborts counted", stg_grants, cnt_spec_aborts);
+    end
+
     // Reset in mid-traffic, then a short run
-    $display("schtx: phase 11, reset in mid-traffic");
+    $display("schtx: phase 12, reset in mid-traffic");
     mac_ready_pct = 70;
     open_session(22, 32'h0002_2000, 14'd1460, 32'd100000);
     add_data(22, 20000);
