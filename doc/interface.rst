@@ -411,6 +411,16 @@ most 64, and a remote address. Otherwise the open is refused with an event
 (state CLOSED, cause 9 refused). A command the session's state does not allow
 (open when not CLOSED, close when CLOSED) is ignored with no event.
 
+With a cutoff of 0, an order or session message that finds its session idle
+(nothing unsent, no open batch, no frame in flight, a usable window and an MSS
+that hold it) and the line free is sent as a segment of its own as soon as it
+is admitted. Speculation (CTRL bit 1) lets such an order start on the line
+before its throttle verdict. When the verdict rejects it, the frame ends with
+a poisoned FCS and consumes no sequence space, the pending ACK stays pending,
+the user gets the local reject with its reason, and SPEC_ABORTS counts the
+frame. A speculative frame that a retransmission preempts is counted the same
+way, and its order is sent again later if it was admitted.
+
 Session counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -433,7 +443,7 @@ k     Counter             Counts
 8     REJ_USER_RATE       rejects by the user bucket
 9     REJ_VENUE_RATE      rejects by the venue bucket
 10    REJ_CLOSED          rejects for a session closed meanwhile
-11    SPEC_ABORTS         speculative frames aborted
+11    SPEC_ABORTS         speculative frames ended with a poisoned FCS
 12    RX_SEGMENTS         valid segments taken, pure ACKs included
 13    RX_BYTES            payload bytes of those segments
 14    RX_DROPPED          segments dropped as out of order or unacceptable
@@ -497,8 +507,10 @@ Reads and writes on the              Reads win. A write waits, and no ingress me
 retransmission RAM                   waits on one session.
 Close or reset with orders in the    Admissions stop at once. Orders already in the
 throttle or staging buffer           throttle or staging buffer are rejected with reason
-                                     7. After a close the FIN follows the last admitted
-                                     byte.
+                                     7, except an order that was admitted and whose own
+                                     segment had started, which is sent and counted as
+                                     admitted. After a close the FIN follows the last
+                                     admitted byte.
 Two commands to one session          Handled in register write order.
 ==================================== ===================================================
 

@@ -411,7 +411,9 @@ at the check and returned when a verdict rejects. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
 ``ing_bat_valid`` rises in the cycle of the message's last write handshake,
-three cycles after the verdict when the write port is free. Admission counters
+three cycles after the verdict when the write port is free. The rows of a
+granted staging frame are read from the staging buffer ahead of the drain, and
+the buffer accepts no message into those rows until they have been read. Admission counters
 and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
 marks the reject of a session message or a flush, which bk_vrx routes by
 session.
@@ -466,10 +468,12 @@ number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
 SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
 RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
 also when the FIN is sent again. ``sch_tx_abort`` asks bk_tx to abort every
-new-data and probe frame whose last beat has not gone, for a retransmission.
-bk_tx starts a frame without payload two cycles after its grant. A frame with
-payload starts once its payload sum is in, two cycles after the sum, so that
-the MAC is never left without a beat between the header and the payload. The
+new-data, probe and staging frame whose last beat has not gone, for a
+retransmission. bk_tx starts a frame without payload two cycles after its
+grant. A frame with payload from bk_rtx starts once its payload sum is in, two
+cycles after the sum, so that the MAC is never left without a beat between the
+header and the payload. A staging frame starts at its grant, as described under
+the order-to-wire path, and holds its last beat until its verdict is in. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
@@ -509,14 +513,13 @@ frame's last beat loses that frame without a status.
 Order-to-wire path
 ------------------
 
-An order on an idle session with a zero cutoff reaches the line through one of
-three routes. With speculation off, the order waits for its verdict and is then
-sent from the staging buffer as a single-order frame. With speculation on, the
-same frame starts as soon as bk_ing has looked the order up, and its verdict
-arrives while the frame is on its way. A batch with a non-zero cutoff can start
-its header before its deadline (early emission). An order that takes none of
-these routes is written into its partition, closed into a batch by bk_bat and
-read back from bk_rtx.
+An order on an idle session with a zero cutoff reaches the line as a
+single-order frame sent from the staging buffer (a staging frame). With
+speculation off, the frame is requested in the cycle after the order's admitting
+verdict. With speculation on, it is requested as soon as the order's decision
+has started, and the verdict arrives while the frame is on its way. An order
+that does not take this route is written into its partition, closed into a
+batch by bk_bat and read back from bk_rtx.
 
 The table counts core cycles for a 64-byte order (two staging rows). Cycle 0 is
 the cycle in which the order's last beat is accepted, and each entry is the
@@ -536,17 +539,23 @@ last row written to the partition    bk_ing 15 to 16          15 to 16
 close notice (``bat_sch_valid``)     bk_bat 18 to 19          18 to 19
 ==================================== ====== ================= ================
 
-The worst cases are 15 core cycles and 12.8 ns of MAC, about 39 ns, with
-speculation off, and 6 core cycles, about 23 ns, with speculation on. The
-requirement is 45 ns and 32 ns. The close notice of
-a staging frame's order still reaches bk_sch, finds rd already past the order
-and grants nothing.
+The worst cases are 15 core cycles with speculation off and 6 with speculation
+on. With the MAC side of up to 5.7 MAC cycles (14.6 ns, ``make test-mac``) they
+come to 40.7 ns and 25.0 ns, against requirements of 45 ns and 32 ns.
+``make measure-latency`` measured a worst case of 40.56 ns with speculation off
+and 24.36 ns with speculation on (24 orders each, seed 1).
 
-The frame that carries a staging order is granted with kind ``BK_FR_SPEC``. Its
-payload sum comes from bk_ing with the request, and its rows come from the
-staging buffer, whose read port serves them ahead of the drain. The header
-starts at once, because the rows arrive before beat 6, which holds the TCP
-checksum and the first payload bytes.
+A staging frame is granted with kind ``BK_FR_SPEC``. bk_tx sends its beat 0
+from the grant itself, so the first beat reaches bk_mac one cycle after the
+grant, and it needs no read of bk_rtx. Its payload sum comes from bk_ing three
+cycles after the grant at the latest, well before the TCP checksum is needed,
+and its rows come from the staging buffer, whose read port serves them ahead of
+the drain. Beat 6, which holds the TCP checksum and the first payload bytes,
+leaves seven cycles after the grant.
+
+bk_ing sums each message as its beats are accepted, in 16-bit words whose first
+byte is the high byte, and files the sum with the message three cycles after
+its last beat.
 
 Staging frames
 ~~~~~~~~~~~~~~
@@ -556,9 +565,9 @@ ing_sch_stg_valid   1     request, one cycle
 ing_sch_stg_spec    1     made before the verdict
 ing_sch_stg_session 6
 ing_sch_stg_len     9     bytes
-ing_sch_stg_sum     16    ones'-complement sum of the message
 sch_ing_stg_grant   1     the request was granted, one cycle after it
-sch_tx_sum          16    payload sum of a BK_FR_SPEC grant
+ing_tx_sum_valid    1     payload sum of the granted frame, one event
+ing_tx_sum          16    ones'-complement sum of the message
 ing_tx_row_valid    1     staging rows of the granted frame, from row 0
 tx_ing_row_ready    1
 ing_tx_row_data     256
@@ -597,7 +606,11 @@ granted, bk_ing keeps its rows from being overwritten.
 
 An admitted speculative frame commits like any data frame: rd moves at the
 grant, snd_max and the pending ACK at the commit, and the order is written into
-its partition so that a retransmission can read it. A rejected one (user rate,
+its partition so that a retransmission can read it. Once an order has an
+admitting verdict and a staging frame has been requested for it after the
+verdict or granted before it, the order is written into its partition even if
+its session is closed or reset afterwards, so the frame on the line and the
+partition always agree. Such an order counts as admitted, not as a reject 7. A rejected one (user rate,
 venue rate, a failed ingress check, the session closed meanwhile) ends with a
 poisoned FCS. Its rd rolls back to the frame's sequence number, snd_max and
 the pending ACK stay, and the reject reaches its user with its reason code.
@@ -607,37 +620,21 @@ order, if admitted, is sent again from the partition.
 
 Until a staging frame of a session is done, bk_sch grants nothing else of that
 session, and a rewind or a resend of it waits, so a frame that later rolls back
-never has bytes sent behind it.
+never has bytes sent behind it. After an admitted frame is done, rd lies past
+the closed boundary until the order is written and its close notice arrives,
+which can take tens of cycles while reads hold the partition's write port.
+bk_sch keeps holding the session's other grants until the closed boundary has
+reached rd.
 
 Early header emission
 ~~~~~~~~~~~~~~~~~~~~~
 
-A batch with a non-zero cutoff starts its frame before the deadline so that
-the IP total length and both checksums are latched exactly at the deadline
-cycle D. bk_bat asks for an early start 12 cycles before D when the batch starts
-at rd, nothing of its session is uncommitted, the line is free and the usable
-window holds at least one MSS. bk_tx reads the partition from rd for the smaller
-of the MSS and the usable window, so that the rows are in before beat 6, and
-cancels the rest of the read once the latched length is reached.
-
-=========================================== =========== =========
-Step                                        Unit        Cycle
-=========================================== =========== =========
-early-start request                         bk_bat      D - 12
-grant                                       bk_sch      D - 11
-segment read accepted                       bk_rtx      D - 10
-first beat to bk_mac                        bk_tx       D - 1
-length and payload sum latched              bk_bat      D
-beat 2 (IP total length)                    bk_tx       D + 1
-beat 3 (IP checksum)                        bk_tx       D + 3
-beat 6 (TCP checksum and first payload)     bk_tx       D + 5
-=========================================== =========== =========
-
-The latch closes the batch. A close by the MSS or the order limit in the
-cycle of D, or between the request and D, makes a single close at that
-boundary, so a timer close and an MSS close in one cycle give one frame. An
-order that is written after the latch opens the next batch. The payload sum is
-the sum of the per-order sums that bk_ing passes with each written order. If at
-the latch the batch no longer fits the usable window (an ACK shrank it, or
-a rewind is pending), the frame ends with a poisoned FCS and the batch is sent
-normally.
+Early header emission is not built. A batch with a non-zero cutoff is closed at
+its deadline and sent through the partition route. When early emission is
+built, it must follow these rules, which the review of this section added. The
+segment read is issued at the latch for the latched length, so that no row is
+taken before the orders of the batch are written. Nothing else of the session
+is granted while an early frame is open, and a flush or a close between the
+request and the deadline is merged into the latch like an MSS close. A batch
+whose deadline has already passed when its first order is written closes at
+once and takes the partition route.
