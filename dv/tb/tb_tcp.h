@@ -58,7 +58,9 @@ public:
     u32 irs = 0, iss = 0;
     u32 snd_una = 0, snd_nxt = 0, snd_wnd = 0, rcv_nxt = 0;
     u32 advertised_window() const;
-    size_t unsent() const { return send_buffer_.size() - size_t(snd_nxt - snd_una - (fin_sent_ ? 1 : 0)); }
+    size_t unsent() const {
+        return send_buffer_.size() - size_t(snd_nxt - snd_una - (fin_sent_ && seq_le(snd_una, fin_seq_) ? 1 : 0));
+    }
     size_t in_flight() const { return size_t(snd_nxt - snd_una); }
     bool fin_received = false;
 
