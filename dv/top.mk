@@ -65,8 +65,7 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on
 KNOWN_FAST     :=
-KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
-	ack-at-rewind
+KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 KNOWN_LINK     :=
 KNOWN_SCALE    :=
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
