@@ -617,6 +617,13 @@ void test_rto_floor(Bench& bench, u32 min_rto, u32 increment_ns) {
     double bound = std::max(double(min_rto), 5 * largest);
     double tolerance = kToleranceNs * 1000 * ns_per_ps;
 
+    // Read the clock around the loss to confirm the increment that converts cycles to protocol time
+    auto read_clock = [&bench]() {
+        u32 low = bench.read(0x0028);
+        return (u64(bench.read(0x002C)) << 32) | low;
+    };
+    u64 clock_before = read_clock(), cycle_before = bench.core_cycle;
+
     Report::get().note("one segment lost twice, MIN_RTO %u ns, MAX_RTO %u ns", min_rto, max_rto);
     const Wire::Sent* lost = send_one(bench, wire, 2);
     if (!lost) return;
@@ -625,6 +632,11 @@ void test_rto_floor(Bench& bench, u32 min_rto, u32 increment_ns) {
     wait_acknowledged(bench, wire, timeout_us, "the loss recovered");
     auto copies = copies_of(wire, seq);
     TB_CHECK(copies.size() == 3, "segment sent %zu times, expected 3", copies.size());
+    double clock_rate = double(read_clock() - clock_before) / double(bench.core_cycle - cycle_before);
+    double expected_rate = increment_ns ? increment_ns : kCorePeriodPs / 1000.0;
+    Report::get().note("clock advanced %.3f ns a cycle, %.3f expected", clock_rate, expected_rate);
+    TB_CHECK(std::fabs(clock_rate / expected_rate - 1) < 0.01, "clock advanced %.3f ns a cycle, expected %.3f",
+             clock_rate, expected_rate);
     if (copies.size() >= 3) {
         double first = (copies[1] - copies[0]) * ns_per_ps;
         double second = (copies[2] - copies[1]) * ns_per_ps;
