@@ -9,12 +9,20 @@ TOP_SEED     ?= 1
 TOP_COVERAGE ?= 0
 # Tests of each test file; a test joins its list once it is written
 TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
-	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
-TOP_TESTS_FAST     :=
+	measure-line measure-bucket measure-retx
+
+TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
+	spec-write-blocked spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
+	early-cutoff-1ns early-cutoff-1ms
+
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind retx-seq-wrap
-TOP_TESTS_LINK     :=
-TOP_TESTS_SCALE    :=
+
+TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
+	counters interrupts rx-errors ring-full
+
+TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users
+
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
@@ -37,7 +45,7 @@ endif
 
 TOP_RUN = $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) --seed $(TOP_SEED) --out $(TOP_DIR)
 
-.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket top-clean
+.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket test-csr soak top-clean
 
 # Design with its bound checkers and the harness
 $(TOP_BIN): $(TOP_BENCH_SOURCES) $(TOP_HEADERS) $(wildcard $(BK_ROOT)/rtl/*.v) $(wildcard $(BK_ROOT)/rtl/*.f) \
@@ -63,11 +71,23 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on
-KNOWN_FAST     :=
+KNOWN_CORE     := mss9000
+
+# Fast path: measure-latency-off and -on take 70 ns because no order takes the
+# staging route yet, spec-rto, spec-abort-retx and spec-delack see no speculative
+# frame, and spec-rejects sees none either, and after an abort command no RST
+# leaves and the next open sends no SYN
+KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
+
+# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
+# congestion control off resends the whole flight after an RTO, the data retry limit
+# sends no RST, and a segment sent after an idle time is resent before MIN_RTO
 KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
-KNOWN_LINK     :=
-KNOWN_SCALE    :=
+
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
+
+KNOWN_SCALE    := soak-1
+
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
 test-top: top-selftest $(TOP_BIN)
@@ -84,6 +104,20 @@ measure-retx: $(TOP_BIN)
 
 measure-bucket: $(TOP_BIN)
 	$(TOP_RUN) measure-bucket
+
+# The register block has no unit testbench, so its mutants run these top-level tests
+test-csr: $(TOP_BIN)
+	$(TOP_RUN) registers resets
+
+# Random soak on more seeds than CI runs, one output folder each
+SEEDS ?= 1 2 3 4 5 6 7 8
+soak: $(TOP_BIN)
+	@failed=""; for seed in $(SEEDS); do \
+		echo "soak: seed $$seed"; \
+		$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed --seed $$seed --out $(TOP_DIR)/soak-seed$$seed soak \
+			|| failed="$$failed $$seed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "soak: failing seeds:$$failed"; exit 1; fi; echo "soak: every seed passed"
 
 top-clean:
 	rm -rf $(TOP_DIR)

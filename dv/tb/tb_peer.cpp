@@ -60,7 +60,7 @@ void FaultInjector::process_now(const Bytes& frame, u64 now_ps, std::vector<Byte
         for (auto& held : held_)
             if (held.remaining && held.session == session) held.remaining--;
     bool eligible = parsed.kind == ParsedFrame::kTcp && (data || !plan.data_only) &&
-                    !(parsed.tcp.flags & (kTcpSyn | kTcpRst));
+                    !(parsed.tcp.flags & (kTcpSyn | kTcpRst)) && !plan.spared.count(session);
 
     // Directed faults
     bool matched = false;
@@ -240,7 +240,9 @@ void Peer::flush_output(Connection& connection) {
 
 void Peer::receive(const Bytes& frame, u64 now_ps) {
     ParsedFrame parsed = parse_frame(frame);
-    if (!(parsed.dest == config.mac) && parsed.dest.value() != 0xFFFFFFFFFFFFull) {
+    bool alias = false;
+    for (auto& address : config.aliases) alias |= parsed.dest == address;
+    if (!(parsed.dest == config.mac) && !alias && parsed.dest.value() != 0xFFFFFFFFFFFFull) {
         unmatched++;
         return;
     }

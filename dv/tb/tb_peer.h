@@ -27,6 +27,7 @@ struct FaultPlan {
     u64 reorder_timeout_ps = 3000000;
     bool data_only = true;
     bool enabled = false;
+    std::set<int> spared;   // sessions the random faults leave alone
 };
 
 // Faults on one direction of the line, frames carry their FCS
@@ -96,6 +97,7 @@ struct PeerConfig {
     double unsolicited_probability = 0.02;
     u8 expected_ttl = 64;
     u8 expected_tos = 0;
+    std::vector<MacAddress> aliases;   // further addresses the gateway answers to
 };
 
 class Peer {
