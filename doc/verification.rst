@@ -175,6 +175,8 @@ retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================
 
+A test that holds the peer's ACKs records the hold as a fault toward the
+engine, so that the RTO resends after it count as explained in tshark's audit.
 Every FIN test expects each FIN at the end of the data, three FINs in all,
 resends after the RTO and then twice the RTO (the interval after a data
 resend is not checked in FIN-WAIT-1), and the states of the close in the
