@@ -530,6 +530,8 @@ void test_rto_backoff(Bench& bench) {
     SessionSettings settings = rto_settings(10000, 40000);
     const unsigned limit = 6;
     bench.write(0x0054, 0x35u | (limit << 8));
+    u32 retries = bench.read(0x0054);
+    TB_CHECK(retries == (0x35u | (limit << 8)), "RETRIES reads %08x after writing %08x", retries, 0x35u | (limit << 8));
     if (!open_for_rto(bench, wire, settings)) return;
     double bound = rto_bound_ns(wire, settings.min_rto);
 
