@@ -590,8 +590,11 @@ void test_rto_backoff(Bench& bench) {
     TB_CHECK(!(bench.read(0x0030) & 1) && !bench.irq_level, "SESSION and irq still set after SESSION_EVT was cleared");
     Peer::Connection* connection = bench.peer->current(0);
     TB_CHECK(connection && connection->tcp->resets_received == 1, "peer received no RST");
-    Report::get().note("engine counters: %u RTO expiries, %u retransmitted segments", counter(bench, 0, 3),
-                       counter(bench, 0, 2));
+
+    // Close the peer's side by hand when no RST came, so that the final checks do not wait on it
+    if (connection && !connection->aborted) bench.peer->reset(0, bench.now_ps);
+    Report::get().note("engine counters: %u RTO expiries, %u retransmitted segments, session state %d",
+                       counter(bench, 0, 3), counter(bench, 0, 2), bench.session_state(0));
     wire.detach(bench);
     settle(bench, 400);
     bench.final_checks();
