@@ -164,8 +164,7 @@ the lost segments, and acknowledges a resent FIN again. The NewReno tests also
 hold every frame toward the engine for 10 us, so that one window holds about
 30 segments of 1,024 bytes.
 
-===================== ===============================================
-
+===================== ======================================================
 Test                  Stimulus and expected result
 ===================== ======================================================
 newreno               An initial window of at most 4 SMSS with the peer's
@@ -211,12 +210,14 @@ retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================
 
+A test that holds the peer's ACKs records the hold as a fault toward the
+engine, so that the RTO resends after it count as explained in tshark's audit.
 Every FIN test expects each FIN at the end of the data, three FINs in all,
 resends after the RTO and then twice the RTO (the interval after a data
 resend is not checked in FIN-WAIT-1), and the states of the close in the
 session events. The timer checks allow 500 ns for the expiry scan and the
 start of the resend.
-=======
+
 Connections, link, counters and interrupts
 ------------------------------------------
 

@@ -79,8 +79,10 @@ KNOWN_CORE     := mss9000
 # leaves and the next open sends no SYN
 KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
 
-KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
-	ack-at-rewind
+# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
+# congestion control off resends the whole flight after an RTO, the data retry limit
+# sends no RST, and a segment sent after an idle time is resent before MIN_RTO
+KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
 
