@@ -11,7 +11,8 @@ TOP_COVERAGE ?= 0
 TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
 	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
 TOP_TESTS_FAST     :=
-TOP_TESTS_RECOVERY :=
+TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
+	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind retx-seq-wrap
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full
 TOP_TESTS_SCALE    :=
@@ -37,7 +38,7 @@ endif
 
 TOP_RUN = $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) --seed $(TOP_SEED) --out $(TOP_DIR)
 
-.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket top-clean
+.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket test-csr top-clean
 
 # Design with its bound checkers and the harness
 $(TOP_BIN): $(TOP_BENCH_SOURCES) $(TOP_HEADERS) $(wildcard $(BK_ROOT)/rtl/*.v) $(wildcard $(BK_ROOT)/rtl/*.f) \
@@ -63,9 +64,10 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on measure-retx
+KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on
 KNOWN_FAST     :=
-KNOWN_RECOVERY :=
+KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
+	ack-at-rewind
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
 KNOWN_SCALE    :=
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
@@ -84,6 +86,10 @@ measure-retx: $(TOP_BIN)
 
 measure-bucket: $(TOP_BIN)
 	$(TOP_RUN) measure-bucket
+
+# The register block has no unit testbench, so its mutants run these top-level tests
+test-csr: $(TOP_BIN)
+	$(TOP_RUN) registers resets
 
 top-clean:
 	rm -rf $(TOP_DIR)
