@@ -82,7 +82,7 @@ KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto s
 KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
 	ack-at-rewind
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
 
 KNOWN_SCALE    := soak-1
 

@@ -445,7 +445,7 @@ static void test_arp(Bench& bench) {
         if (bench.events[i].state == 1) waited++;
         if (bench.events[i].state == 0) cause = bench.events[i].cause, closed_ps = bench.events[i].time_ps;
     }
-    Report::get().note("session 1 closed %.3f us after its open command", double(closed_ps - open_ps) / 1e6);
+    if (closed_ps) Report::get().note("session 1 closed %.3f us after its open command", double(closed_ps - open_ps) / 1e6);
     TB_CHECK(waited == 1 && cause == 7, "session 1: %d ARP_WAIT events, close cause %d, expected 1 and 7 (ARP retries)",
              waited, cause);
     auto silent_requests = requests_for(kSilentIp, first);
