@@ -235,7 +235,8 @@ rx-jumbo          Two 9,000-byte segments from the peer arrive back to back
                   and RX_DROPPED unchanged, no resend by the peer).
 counters          Every session counter moves by what the line and the streams
                   show over a run with orders, session messages, local rejects,
-                  one loss recovered by fast retransmit, one by the RTO, one
+                  a 256-byte queue limit while the peer holds its ACKs, one
+                  loss recovered by fast retransmit, one by the RTO, one
                   out-of-order and one old segment. Duplicate ACKs are counted
                   as RFC 5681 defines them. REJ_CLOSED matches the reason-7
                   rejects of an abort, an open clears the counters, and a

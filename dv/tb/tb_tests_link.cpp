@@ -973,6 +973,19 @@ static void test_counters(Bench& bench) {
     bench.push_message(Bench::beats_of(message), 0, 0, message, true, true);
     settle(bench, 800);
 
+    // Queue limit of 256 bytes while the peer holds its ACKs
+    Report::get().note("queue limit of 256 bytes while the peer holds its ACKs");
+    bench.write(session_address(0, 0x24), 256);
+    bench.peer->hold_acks(0, true);
+    bench.queue_may_fill[0] = true;
+    for (int i = 0; i < 12; i++) bench.push_order(2, 0, 64);
+    bench.run_until([&] { return bench.ingress_idle(); }, 100, "orders against the queue limit");
+    bench.run_ns(3000);
+    bench.peer->hold_acks(0, false);
+    settle(bench, 400);
+    bench.write(session_address(0, 0x24), 0);
+    bench.queue_may_fill[0] = false;
+
     // One loss recovered by fast retransmit
     Report::get().note("one loss recovered by three duplicate ACKs");
     size_t data_before = bench.monitor.sessions[0].first_segments;
@@ -1017,7 +1030,7 @@ static void test_counters(Bench& bench) {
     u32 after[16], errors_after[16];
     read_counters(bench, 0, after);
     read_errors(bench, errors_after);
-    unsigned admitted = 0, user_rate = 0, malformed = 0, disabled = 0, down = 0, messages = 0;
+    unsigned admitted = 0, user_rate = 0, malformed = 0, disabled = 0, down = 0, messages = 0, queue = 0;
     for (size_t i = first_order; i < bench.orders.size(); i++) {
         const OrderRecord& order = bench.orders[i];
         if (!order.rejects) {
@@ -1028,6 +1041,7 @@ static void test_counters(Bench& bench) {
         if (order.reject == 2) disabled++;
         if (order.reject == 3) down++;
         if (order.reject == 5 && order.session == 0) user_rate++;
+        if (order.reject == 4 && order.session == 0) queue++;
     }
     for (size_t i = first_response; i < bench.responses.size(); i++) {
         const ResponseRecord& response = bench.responses[i];
@@ -1041,7 +1055,7 @@ static void test_counters(Bench& bench) {
         u64 value;
     };
     const Expected expected[] = {
-        {0, tx_segments}, {1, tx_bytes}, {2, retransmits}, {3, 1}, {4, 1}, {5, dup_acks}, {6, admitted}, {7, 0},
+        {0, tx_segments}, {1, tx_bytes}, {2, retransmits}, {3, 1}, {4, 1}, {5, dup_acks}, {6, admitted}, {7, queue},
         {8, user_rate}, {9, 0}, {10, 0}, {11, 0}, {12, rx_segments}, {13, rx_bytes}, {14, 2}, {15, messages},
     };
     for (const Expected& item : expected) {
@@ -1057,9 +1071,9 @@ static void test_counters(Bench& bench) {
         TB_CHECK(moved == u32(item.value), "%s moved by %u, expected %llu", kErrorNames[item.index], moved,
                  (unsigned long long)item.value);
     }
-    TB_CHECK(malformed == 2 && disabled == 2 && down == 1 && user_rate == 3,
-             "rejects seen: %u malformed, %u disabled, %u session down, %u user rate", malformed, disabled, down,
-             user_rate);
+    TB_CHECK(malformed == 2 && disabled == 2 && down == 1 && user_rate == 3 && queue > 0,
+             "rejects seen: %u malformed, %u disabled, %u session down, %u user rate, %u queue full", malformed,
+             disabled, down, user_rate, queue);
 
     // A close under a stream of orders
     Report::get().note("abort under a stream of orders");
