@@ -128,8 +128,7 @@ the lost segments, and acknowledges a resent FIN again. The NewReno tests also
 hold every frame toward the engine for 10 us, so that one window holds about
 30 segments of 1,024 bytes.
 
-===================== ===============================================
-
+===================== ======================================================
 Test                  Stimulus and expected result
 ===================== ======================================================
 newreno               An initial window of at most 4 SMSS with the peer's
@@ -180,7 +179,7 @@ resends after the RTO and then twice the RTO (the interval after a data
 resend is not checked in FIN-WAIT-1), and the states of the close in the
 session events. The timer checks allow 500 ns for the expiry scan and the
 start of the resend.
-=======
+
 Connections, link, counters and interrupts
 ------------------------------------------
 
