@@ -13,7 +13,8 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 TOP_TESTS_FAST     :=
 TOP_TESTS_RECOVERY :=
 TOP_TESTS_LINK     :=
-TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users
+TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
+	range-partitions range-limits measure-bucket-range
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
@@ -82,7 +83,7 @@ measure-retx: $(TOP_BIN)
 	$(TOP_RUN) measure-retx
 
 measure-bucket: $(TOP_BIN)
-	$(TOP_RUN) measure-bucket
+	$(TOP_RUN) measure-bucket measure-bucket-range
 
 # Random soak on more seeds than CI runs, one output folder each
 SEEDS ?= 1 2 3 4 5 6 7 8

@@ -442,6 +442,502 @@ void test_scale(Bench& bench) {
     bench.final_checks();
 }
 
+constexpr double kEngineNsPerHarnessNs = 1.7391304 / 1.739;
+
+// Start of the first frame that carries a client order ID
+class OrderWatch {
+public:
+    explicit OrderWatch(Bench& bench) : bench_(bench) {
+        bench.on_engine_frame = [this](const LineFrame& frame) {
+            if (!coid_ || start_ps || frame.bytes.size() < 80) return;
+            for (size_t i = 54; i + 8 <= frame.bytes.size(); i++)
+                if (get64le(&frame.bytes[i]) == coid_) {
+                    start_ps = frame.start_ps;
+                    return;
+                }
+        };
+    }
+    ~OrderWatch() { bench_.on_engine_frame = nullptr; }
+
+    // Nanoseconds from the order's last ingress beat to its frame, negative when it never left
+    double send(u16 user, u8 type, double timeout_us, const std::function<void()>& meanwhile = nullptr) {
+        start_ps = 0;
+        size_t index = bench_.push_order(user, type, type_length(type), &coid_);
+        bench_.run_until([&] { return bench_.orders[index].accepted; }, 50, "the order");
+        if (meanwhile) meanwhile();
+        bench_.run_until([&] { return start_ps != 0; }, timeout_us, "the order's frame");
+        coid_ = 0;
+        return start_ps ? (double(start_ps) - double(bench_.orders[index].last_ps)) / 1000.0 : -1;
+    }
+    u64 start_ps = 0;
+
+private:
+    Bench& bench_;
+    u64 coid_ = 0;
+};
+
+SessionSettings partition_settings(u32 base, u32 size) {
+    SessionSettings settings;
+    settings.partition_base = base;
+    settings.partition_size = size;
+    return settings;
+}
+
+// Cutoff of 0, 1 ns and 1 ms, and a flush that closes a long batch
+void test_range_cutoff(Bench& bench) {
+    setup_common(bench, 3, 1);
+    const u32 cutoffs[] = {0, 1, 1000000};
+    for (int s = 0; s < 3; s++) {
+        SessionSettings settings = partition_settings(u32(16 * s), 16);
+        settings.cutoff = cutoffs[s];
+        if (!bench.open_session(s, settings)) return;
+    }
+    bench.ingress_gap = 0;
+    OrderWatch watch(bench);
+    for (int s = 0; s < 3; s++) {
+        settle(bench, 400, 30);
+        // Count the delay on the engine's clock, whose cycle is 1.7391304 ns against the harness's 1.739 ns
+        double delay = watch.send(u16(1 + s), 0, 1200) * kEngineNsPerHarnessNs;
+        double low = cutoffs[s], high = cutoffs[s] + 1000.0;
+        std::printf("range-cutoff: CUTOFF %u ns: order left after %.1f ns of engine time, expected %.0f to %.0f ns\n", cutoffs[s],
+                    delay, low, high);
+        TB_CHECK(delay >= low && delay <= high, "CUTOFF %u: order left after %.1f ns", cutoffs[s], delay);
+    }
+
+    // A flush 10 us into a 1 ms batch sends it at once
+    settle(bench, 400, 30);
+    double delay = watch.send(3, 0, 1200, [&] {
+        bench.run_ns(10000);
+        bench.push_flush(2);
+    });
+    std::printf("range-cutoff: flush 10 us into a 1 ms batch: order left after %.1f ns\n", delay);
+    TB_CHECK(delay >= 10000 && delay <= 11000, "flushed order left after %.1f ns", delay);
+    settle(bench, 400);
+    bench.final_checks();
+}
+
+// MIN_RTO at 10 us and at 1 s
+void test_range_rto(Bench& bench) {
+    setup_common(bench, 2, 2);
+    bench.peer->config.tcp.ack_every_segment = true;
+    SessionSettings fast = partition_settings(0, 16);
+    fast.cutoff = 0;
+    fast.min_rto = 10000;
+    fast.max_rto = 1000000;
+    SessionSettings slow = partition_settings(16, 16);
+    slow.cutoff = 0;
+    slow.min_rto = 1000000000;
+    slow.max_rto = 1000000000;
+    if (!bench.open_session(0, fast) || !bench.open_session(1, slow)) return;
+    Report::get().note("RTT samples on both sessions");
+    for (int i = 0; i < 40; i++) {
+        bench.push_order(u16(1 + i % 2), 3, 32);
+        bench.push_order(u16(3 + i % 2), 3, 32);
+        bench.run_ns(500);
+    }
+    settle(bench, 400);
+
+    // Lose one segment of each session, the only one in flight
+    u64 lost_ps = 0, resent_ps = 0;
+    u32 lost_seq = 0;
+    int watched = 0;
+    bench.on_engine_frame = [&](const LineFrame& frame) {
+        if (frame.bytes.size() < 64 || frame_crc(frame.bytes.data(), frame.bytes.size() - 4) !=
+                                           get32le(&frame.bytes[frame.bytes.size() - 4]))
+            return;
+        ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
+        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.source_port) != watched) return;
+        if (parsed.tcp.payload.empty()) return;
+        if (!lost_ps) {
+            lost_ps = frame.start_ps;
+            lost_seq = parsed.tcp.seq;
+        } else if (!resent_ps && parsed.tcp.seq == lost_seq) {
+            resent_ps = frame.start_ps;
+        }
+    };
+    u32 expiries_before = counter(bench, 0, 3);
+    bench.to_peer.drop_next_data(0, 1);
+    bench.push_order(1, 3, 32);
+    bench.run_until([&] { return resent_ps != 0; }, 200, "the resend after a 10 us RTO");
+    double gap = (double(resent_ps) - double(lost_ps)) / 1000.0;
+    std::printf("range-rto: MIN_RTO 10 us: resend %.1f ns after the original, %u RTO expiries\n", gap,
+                counter(bench, 0, 3) - expiries_before);
+    TB_CHECK(resent_ps && gap >= 10000 && gap <= 15000, "resend %.1f ns after the original with MIN_RTO 10 us", gap);
+    TB_CHECK(counter(bench, 0, 3) - expiries_before == 1, "session 0 counted %u RTO expiries",
+             counter(bench, 0, 3) - expiries_before);
+    settle(bench, 400);
+
+    // With MIN_RTO 1 s only duplicate ACKs bring the lost bytes back
+    watched = 1;
+    lost_ps = resent_ps = 0;
+    expiries_before = counter(bench, 1, 3);
+    bench.to_peer.drop_next_data(1, 1);
+    bench.push_order(3, 3, 32);
+    bench.run_until([&] { return lost_ps != 0; }, 50, "the segment to be lost");
+    bench.run_ns(100000);
+    TB_CHECK(!resent_ps, "MIN_RTO 1 s: resend after %.1f ns with no duplicate ACK",
+             (double(resent_ps) - double(lost_ps)) / 1000.0);
+    for (int i = 0; i < 6 && !resent_ps; i++) {
+        bench.push_order(3, 3, 32);
+        bench.run_ns(2000);
+    }
+    bench.run_until([&] { return resent_ps != 0; }, 50, "the fast retransmit");
+    std::printf("range-rto: MIN_RTO 1 s: no resend for 100 us, then a fast retransmit %.1f us after the original, "
+                "%u RTO expiries\n",
+                (double(resent_ps) - double(lost_ps)) / 1e6, counter(bench, 1, 3) - expiries_before);
+    TB_CHECK(counter(bench, 1, 3) == expiries_before, "MIN_RTO 1 s: %u RTO expiries",
+             counter(bench, 1, 3) - expiries_before);
+    bench.on_engine_frame = nullptr;
+    settle(bench, 400);
+    bench.final_checks();
+}
+
+// DR-8: time-base jumps with data in flight touch neither the cutoff nor a protocol timer
+void test_range_timebase(Bench& bench) {
+    setup_common(bench, 1, 2);
+    SessionSettings settings = partition_settings(0, 16);
+    settings.cutoff = 20000;
+    settings.min_rto = 50000;
+    settings.max_rto = 50000;
+    settings.delack = 20000;
+    if (!bench.open_session(0, settings)) return;
+    bench.ingress_gap = 0;
+    OrderWatch watch(bench);
+    const double jumps_s[] = {0, 1000, -1000, 1000, -999.5};
+    u32 expiries_before = counter(bench, 0, 3), resends_before = counter(bench, 0, 2);
+    double baseline = 0;
+    for (double jump : jumps_s) {
+        settle(bench, 400, 30);
+
+        // Data in flight: the peer holds its ACKs across the jump, the watched order opens the batch
+        bench.peer->hold_acks(0, true);
+        double delay = watch.send(1, 0, 100, [&] {
+            for (int i = 0; i < 20; i++) bench.push_order(2, 0, 64);
+            bench.run_ns(5000);
+            if (jump == 0) return;
+            u64 now_tb = bench.timebase.latest(bench.core_cycle);
+            i64 step = i64(jump * 1e9);
+            bench.load_timebase(u64(i64(now_tb) + step));
+        });
+        bench.run_ns(20000);
+        bench.peer->hold_acks(0, false);
+        if (jump == 0) {
+            baseline = delay;
+            std::printf("range-timebase: no jump: order left %.1f ns after its last beat, CUTOFF 20,000 ns\n", delay);
+            TB_CHECK(delay > 0, "the order without a jump never left");
+            continue;
+        }
+        std::printf("range-timebase: jump of %+.1f s with data in flight: order left %.1f ns after its last beat, "
+                    "%+.1f ns from the run without a jump\n", jump, delay, delay - baseline);
+        TB_CHECK(std::fabs(delay - baseline) <= 10, "jump of %+.1f s: order left after %.1f ns, %.1f ns without a jump",
+                 jump, delay, baseline);
+    }
+    settle(bench, 400);
+    u32 expiries = counter(bench, 0, 3) - expiries_before, resends = counter(bench, 0, 2) - resends_before;
+    std::printf("range-timebase: %u RTO expiries and %u resends over the jumps, none expected\n", expiries, resends);
+    TB_CHECK(expiries == 0 && resends == 0, "%u RTO expiries and %u resends with no loss", expiries, resends);
+    bench.final_checks();
+}
+
+// Window scale 0 and 14 on both sides, peer windows above 64 KiB, and a window that shrinks
+void test_range_wscale(Bench& bench) {
+    setup_common(bench, 2, 2);
+    bench.peer->receive_buffer_of_session[1] = 256 * 1024;
+    SessionSettings narrow = partition_settings(0, 32);
+    narrow.wscale = 0;
+    narrow.receive_window = 65535;
+    narrow.cutoff = 500;
+    SessionSettings wide = partition_settings(32, 32);
+    wide.wscale = 14;
+    wide.receive_window = 1u << 20;
+    wide.cutoff = 500;
+    bench.peer->config.tcp.wscale = 0;
+    if (!bench.open_session(0, narrow)) return;
+    bench.peer->config.tcp.wscale = 14;
+    if (!bench.open_session(1, wide)) return;
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+    Peer::Connection* first = bench.peer->current(0);
+    Peer::Connection* second = bench.peer->current(1);
+    if (!first || !second) {
+        Report::get().fail("peer connections missing");
+        return;
+    }
+    Report::get().note("shifts seen by the peer: session 0 sends %d receives %d, session 1 sends %d receives %d",
+                       first->tcp->send_shift, first->tcp->receive_shift, second->tcp->send_shift,
+                       second->tcp->receive_shift);
+    TB_CHECK(first->tcp->send_shift == 0 && second->tcp->send_shift == 14, "engine window scales %d and %d, set 0 and 14",
+             first->tcp->send_shift, second->tcp->send_shift);
+    TB_CHECK(second->tcp->receive_shift == 14, "peer scale 14 not in use on session 1 (%d)", second->tcp->receive_shift);
+    push_random_orders(bench, 300, 2, 2);
+    settle(bench, 2000);
+    Report::get().note("engine windows at the peer: %u bytes on session 0, %u bytes on session 1", first->tcp->snd_wnd,
+                       second->tcp->snd_wnd);
+    TB_CHECK(second->tcp->snd_wnd > 65535, "session 1 window %u is not above 64 KiB", second->tcp->snd_wnd);
+
+    // The peer stops reading, so its window shrinks under the engine's data
+    Report::get().note("peer stops reading on session 1");
+    FaultRecord record;
+    record.session = 1;
+    record.time_ps = bench.now_ps;
+    record.kind = "zero window";
+    for (int direction = 0; direction < 2; direction++) {
+        record.direction = direction;
+        bench.extra_faults.push_back(record);
+    }
+    bench.peer->pause(1, true);
+    auto window_bytes = [&] { return second->tcp->advertised_window() << second->tcp->receive_shift; };
+    u32 widest = window_bytes(), narrowest = widest;
+    for (int i = 0; i < 1400; i++) {
+        bench.push_order(u16(3 + i % 2), 2, 256);
+        if (i % 50 == 49) {
+            bench.run_until([&] { return bench.ingress_pending() < 20; }, 400, "orders");
+            narrowest = std::min(narrowest, window_bytes());
+        }
+    }
+    bench.run_until([&] { return bench.ingress_idle(); }, 2000, "orders into a shrinking window");
+    bench.run_ns(50000);
+    narrowest = std::min(narrowest, window_bytes());
+    Report::get().note("peer window on session 1 went from %u to %u bytes", widest, narrowest);
+    TB_CHECK(widest > 65535 && narrowest < widest / 4, "peer window went from %u to %u bytes only", widest, narrowest);
+    bench.peer->pause(1, false);
+    settle(bench, 4000);
+    bench.final_checks();
+}
+
+// Partitions of 32, 16, 8, 4 and four of 4 KiB fill the 256 KiB, each sent past its wrap, then one of 256 KiB
+void test_range_partitions(Bench& bench) {
+    setup_common(bench, 9, 2);
+    const u32 sizes[] = {32, 16, 8, 4, 1, 1, 1, 1};
+    u32 base = 0;
+    for (int s = 0; s < 8; s++) {
+        SessionSettings settings = partition_settings(base, sizes[s]);
+        settings.cutoff = 500;
+        base += sizes[s];
+        bench.queue_may_fill[s] = true;
+        if (!bench.open_session(s, settings)) return;
+    }
+    Report::get().note("partitions use %u of 64 units", base);
+    std::vector<u64> target(8);
+    for (int s = 0; s < 8; s++) target[size_t(s)] = u64(sizes[s]) * 4096 * 5 / 4;
+    for (int step = 0; step < 4000; step++) {
+        bool more = false;
+        for (int s = 0; s < 8; s++) {
+            if (bench.monitor.sessions[s].stream.size() >= target[size_t(s)]) continue;
+            more = true;
+            bench.push_order(u16(1 + 2 * s + int(bench.random.below(2))), 2, 256);
+        }
+        if (!more) break;
+        bench.run_until([&] { return bench.ingress_pending() < 16; }, 400, "orders");
+        bench.run_ns(300);
+    }
+    settle(bench, 4000);
+    for (int s = 0; s < 8; s++) {
+        u64 sent = bench.monitor.sessions[s].stream.size();
+        Report::get().note("session %d: partition of %u KiB, %llu bytes sent", s, sizes[s] * 4,
+                           (unsigned long long)sent);
+        TB_CHECK(sent > u64(sizes[s]) * 4096, "session %d sent %llu bytes, not past its %u KiB partition", s,
+                 (unsigned long long)sent, sizes[s] * 4);
+    }
+
+    // One session over the whole buffer
+    Report::get().note("closing, then one session with a partition of 256 KiB");
+    size_t since = bench.events.size();
+    for (int s = 0; s < 8; s++) bench.command(s, 2);
+    for (int s = 0; s < 8; s++) {
+        bench.wait_state(s, 0, 800, since);
+        bench.unstable[s].push_back({bench.unstable_since[s], bench.now_ps + 2000000});
+    }
+    bench.run_ns(25000);
+    SessionSettings whole = partition_settings(0, 64);
+    whole.cutoff = 500;
+    bench.queue_may_fill[8] = true;
+    if (!bench.open_session(8, whole)) return;
+    for (int i = 0; i < 1300; i++) {
+        bench.push_order(u16(17 + i % 2), 2, 256);
+        if (i % 64 == 63) bench.run_until([&] { return bench.ingress_pending() < 64; }, 400, "orders");
+    }
+    settle(bench, 4000);
+    u64 sent = bench.monitor.sessions[8].stream.size();
+    Report::get().note("session 8: partition of 256 KiB, %llu bytes sent", (unsigned long long)sent);
+    TB_CHECK(sent > 262144, "session 8 sent %llu bytes, not past its 256 KiB partition", (unsigned long long)sent);
+    bench.final_checks();
+}
+
+// Order-count limits of 1 and 65,535, and queue limits at both ends
+void test_range_limits(Bench& bench) {
+    setup_common(bench, 4, 1);
+    SessionSettings single = partition_settings(0, 8);
+    single.cutoff = 1000000;
+    single.order_limit = 1;
+    SessionSettings largest = partition_settings(8, 8);
+    largest.cutoff = 1000000;
+    largest.order_limit = 65535;
+    SessionSettings tight = partition_settings(16, 8);
+    tight.queue_limit = 32;
+    tight.cutoff = 0;
+    SessionSettings loose = partition_settings(24, 1);
+    loose.queue_limit = 0x7FFFF;
+    loose.cutoff = 0;
+    if (!bench.open_session(0, single) || !bench.open_session(1, largest) || !bench.open_session(2, tight) ||
+        !bench.open_session(3, loose))
+        return;
+    bench.ingress_gap = 0;
+    bench.queue_may_fill[2] = bench.queue_may_fill[3] = true;
+
+    // A limit of one closes each batch at once despite a 1 ms cutoff
+    {
+        OrderWatch watch(bench);
+        double worst = 0;
+        for (int i = 0; i < 8; i++) {
+            double delay = watch.send(1, i % 2 ? 3 : 2, 100);
+            worst = delay < 0 ? 1e9 : std::max(worst, delay);
+        }
+        std::printf("range-limits: ORDER_LIMIT 1 with a 1 ms cutoff: worst %.1f ns from the last beat to the frame, "
+                    "32- and 256-byte orders\n", worst);
+        TB_CHECK(worst < 2000, "ORDER_LIMIT 1: an order waited %.1f ns", worst);
+    }
+
+    // The largest limit leaves the MSS to close the batch
+    {
+        OrderWatch watch(bench);
+        double delay = watch.send(2, 3, 100, [&] {
+            for (int i = 0; i < 60; i++) bench.push_order(2, 3, 32);
+        });
+        std::printf("range-limits: ORDER_LIMIT 65,535: 61 orders of 32 bytes, the first left %.1f ns after its beat\n",
+                    delay);
+        TB_CHECK(delay >= 0 && delay < 1000000, "ORDER_LIMIT 65,535: the MSS did not close a full batch");
+        bench.push_flush(1);
+        settle(bench, 400);
+    }
+
+    // QUEUE_LIMIT 32 holds one 32-byte order while the peer keeps its ACKs
+    bench.peer->hold_acks(2, true);
+    size_t first = bench.orders.size();
+    for (int i = 0; i < 4; i++) bench.push_order(3, 3, 32);
+    bench.run_until([&] { return bench.ingress_idle(); }, 100, "queue-limit orders");
+    bench.run_ns(3000);
+    bench.peer->hold_acks(2, false);
+    settle(bench, 400);
+    unsigned full = 0;
+    for (size_t i = first; i < bench.orders.size(); i++) full += bench.orders[i].rejects && bench.orders[i].reject == 4;
+    std::printf("range-limits: QUEUE_LIMIT 32: %u of 4 orders of 32 bytes turned away, 3 expected\n", full);
+    TB_CHECK(full == 3, "QUEUE_LIMIT 32: %u queue-full rejects, 3 expected", full);
+
+    // QUEUE_LIMIT above the partition leaves the 4 KiB partition as the bound
+    bench.peer->hold_acks(3, true);
+    first = bench.orders.size();
+    for (int i = 0; i < 200; i++) bench.push_order(4, 3, 32);
+    bench.run_until([&] { return bench.ingress_idle(); }, 200, "queue-limit orders");
+    bench.run_ns(3000);
+    bench.peer->hold_acks(3, false);
+    settle(bench, 400);
+    unsigned admitted = 0;
+    for (size_t i = first; i < bench.orders.size(); i++) admitted += !bench.orders[i].rejects;
+    std::printf("range-limits: QUEUE_LIMIT 0x7FFFF on a 4 KiB partition: %u of 200 orders of 32 bytes admitted, "
+                "128 expected\n", admitted);
+    TB_CHECK(admitted == 128, "QUEUE_LIMIT 0x7FFFF: %u orders admitted into 4 KiB", admitted);
+    bench.final_checks();
+}
+
+// Bucket bound at the corners of rate and burst, over 1,000 s of time base where the line allows
+void measure_bucket_range(Bench& bench) {
+    setup_common(bench, 1, 1);
+    SessionSettings settings = partition_settings(0, 64);
+    settings.cutoff = 0;
+    bench.queue_may_fill[0] = true;
+    if (!bench.open_session(0, settings)) {
+        std::printf("measure-bucket-range: not measured, session 0 did not open\n");
+        return;
+    }
+    bench.watchdog_cycles = 400000000;
+    struct Case { double per_second; u32 burst; double jump_s; int jumps; double offer_us; };
+    const Case cases[] = {
+        {1, 1, 1, 1000, 0},
+        {1, 65535, 1000, 1, 0},
+        {10000000, 1, 0, 0, 60},
+        {10000000, 65535, 0, 0, 1500},
+    };
+    double worst = 0;
+    bool measured = true;
+    u16 user = 2;
+    bench.load_timebase(u64(1) << 40);
+    for (const Case& item : cases) {
+        u64 rate = u64(std::floor(item.per_second * 1099511627776.0 / 1e9));
+        bench.write_user(user, 0, 0, true);
+        bench.load_timebase(bench.timebase.latest(bench.core_cycle) + 1000000000ull);
+        bench.write_bucket(user, rate, item.burst);
+        const Bench::BucketWrite& stamp = bench.bucket_writes.back();
+        size_t first = bench.orders.size();
+
+        // Offer until the bucket turns orders away, pacing the ingress to what the line carries
+        bench.ingress_gap = item.burst > 1000 ? 0.85 : 0;
+        auto drain = [&] {
+            size_t start = bench.orders.size();
+            unsigned rate_rejects = 0;
+            while (rate_rejects < 2) {
+                for (int i = 0; i < 64; i++) bench.push_order(user, 3, 32);
+                bench.run_until([&] { return bench.ingress_pending() < 16; }, 4000, "bucket orders");
+                rate_rejects = 0;
+                for (size_t i = start; i < bench.orders.size(); i++)
+                    rate_rejects += bench.orders[i].rejects && bench.orders[i].reject == kUserRate;
+            }
+            bench.run_until([&] { return bench.ingress_idle(); }, 4000, "bucket orders");
+        };
+        if (item.jumps) {
+            drain();
+            for (int j = 0; j < item.jumps; j++) {
+                bench.run_ns(200);
+                // Jump by exactly one token's time when the burst is one, because a bucket at its cap
+                // drops any refill beyond it and an order that always waits never sees a longer gap
+                u64 now_tb = bench.timebase.latest(bench.core_cycle);
+                u64 step = item.burst == 1 ? (kTokenOne + rate - 1) / rate : u64(item.jump_s * 1e9);
+                bench.load_timebase(now_tb + step);
+                if (item.jumps > 1) {
+                    // One token per jump: offer two orders and wait for both outcomes
+                    size_t a = bench.push_order(user, 3, 32), b = bench.push_order(user, 3, 32);
+                    bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
+                    bench.run_until([&] { return bench.orders[a].rejects || bench.orders[b].rejects; }, 200,
+                                    "a reject after the jump");
+                } else {
+                    drain();
+                }
+                if (j % 250 == 249) Report::get().note("%d jumps of %.6f s", j + 1, double(step) * 1e-9);
+            }
+        } else {
+            u64 until = bench.now_ps + u64(item.offer_us * 1e6);
+            while (bench.now_ps < until) {
+                if (bench.ingress_pending() < 2) bench.push_order(user, 3, 32);
+                bench.step();
+            }
+            bench.run_until([&] { return bench.ingress_idle(); }, 400, "bucket orders");
+        }
+        settle(bench, 6000, 20);
+        size_t last = bench.orders.size() - 1;
+        u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
+        unsigned admitted = 0, rate_rejects = 0, queue_rejects = 0;
+        for (size_t i = first; i <= last; i++) {
+            if (!bench.orders[i].rejects) admitted++;
+            else if (bench.orders[i].reject == kUserRate) rate_rejects++;
+            else if (bench.orders[i].reject == kQueueFull) queue_rejects++;
+        }
+        if (!rate_rejects) measured = false;
+        double elapsed_ns = double(end_tb - stamp.early);
+        double bound = item.burst + double(rate) * elapsed_ns / 1099511627776.0;
+        double shortfall = bound - admitted;
+        worst = std::max(worst, shortfall);
+        std::printf("measure-bucket-range: %.0f orders/s burst %u over %.6f s of time base: %u admitted, %u rejected "
+                    "by the bucket, %u by a full queue, bound %.2f, shortfall %.2f orders\n",
+                    item.per_second, item.burst, elapsed_ns * 1e-9, admitted, rate_rejects, queue_rejects, bound,
+                    shortfall);
+        user++;
+    }
+    std::printf("measure-bucket-range: worst shortfall %.2f orders, target at most 1: %s\n", worst,
+                worst <= 1.0 && measured ? "met" : "MISSED");
+    TB_CHECK(measured, "a bucket case never reached its bound");
+    TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
+    bench.final_checks();
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& scale_tests() {
@@ -451,6 +947,13 @@ const std::vector<TestEntry>& scale_tests() {
         {"soak-2", [](Bench& bench) { run_soak(bench, 2, 6, 300); }},
         {"soak-3", [](Bench& bench) { run_soak(bench, 3, 6, 300); }},
         {"scale-users", test_scale},
+        {"range-cutoff", test_range_cutoff},
+        {"range-rto", test_range_rto},
+        {"range-timebase", test_range_timebase},
+        {"range-wscale", test_range_wscale},
+        {"range-partitions", test_range_partitions},
+        {"range-limits", test_range_limits},
+        {"measure-bucket-range", measure_bucket_range},
     };
     return tests;
 }
