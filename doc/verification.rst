@@ -111,6 +111,69 @@ Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
 
+Full scale, range ends and the random soak
+------------------------------------------
+
+These top-level tests run the block at its full size and at the ends of each
+setting's range, and a random soak looks for what no directed test names. Each
+ends with the harness's final checks: every session's stream reaches the peer
+once and in order, resent bytes equal the originals, no user passes its bucket
+bound, an aborted frame consumes no sequence space, tshark and zlib's crc32
+pass the capture, and every venue response reaches its user.
+
+===================== ==========================================================
+Test                  Stimulus and checks
+===================== ==========================================================
+soak-1 to soak-3      The soak on fixed seeds 1, 2 and 3 (below), six rounds of
+                      300 messages each
+scale-users           All 16,384 users and their buckets written through the
+                      register port over three profiles and 64 sessions, one
+                      order from each user, sent again while a full queue
+                      turns it away, and a venue response for every user
+range-cutoff          CUTOFF 0, 1 ns and 1 ms on an idle session, and a flush
+                      10 µs into a 1 ms batch
+range-rto             MIN_RTO 10 µs resends a lost segment after 10 to 15 µs.
+                      MIN_RTO 1 s sends nothing for 100 µs and recovers by fast
+                      retransmit with no RTO expiry
+range-timebase        Time-base jumps of ±1,000 s with data in flight and the
+                      peer holding its ACKs leave the cutoff within 10 ns of a
+                      run without a jump, with no RTO expiry and no resend
+range-wscale          Window scale 0 and 14 on both sides, a peer window above
+                      64 KiB, and a peer window that narrows to under a quarter
+                      while the peer stops reading
+range-partitions      Partitions of 128, 64, 32, 16 and four of 4 KiB that fill
+                      the 256 KiB, then one of 256 KiB, each sent 25 % past its
+                      wrap
+range-limits          ORDER_LIMIT 1 and 65,535 with 32- and 256-byte orders, and
+                      QUEUE_LIMIT 32 and 0x7FFFF while the peer holds its ACKs
+measure-bucket-range  The bucket bound at 1 and 10^7 orders per second with
+                      bursts of 1 and 65,535, over 1,000 s of time base by
+                      jumps at one order per second
+===================== ==========================================================
+
+The soak opens 64 sessions with random MSS, window scale, cutoff, order limit,
+RTO floor and delayed-ACK settings, 384 users over three venue profiles, tight
+buckets on one user of each session and on one venue, and small receive
+buffers on every eighth session. Each round offers a random mix of orders,
+session messages and flushes while it draws random faults both ways (drop,
+duplicate, reorder, bad checksum, bad FCS), a zero window on one session, a
+forward or backward time-base jump, backpressure on both streams and register
+traffic beside the data. Each round also takes one of a peer reset, a close and
+reopen, a MAC reset or nothing, and the middle round takes a core reset with
+orders in flight, after which the whole setup is written again. Random faults
+spare the session that is reset or closed, because its lost bytes are never
+resent.
+
+You can run more seeds outside CI with ``make soak SEEDS="4 5 6"``. Each seed
+runs ten rounds of 400 messages and writes its logs and captures to
+``soak-seed<N>`` in the build folder. A seed that fails stays in the suite as a
+known issue until it is fixed.
+
+Note that the harness's core clock period is 1,739 ps while the engine's clock
+counts 1.7391304 ns a cycle, so a time measured on the engine's clock runs
+75 ppm ahead of simulated time. range-cutoff converts its delays to the
+engine's clock for that reason.
+
 Deliberate test bugs
 --------------------
 
