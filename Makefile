@@ -53,7 +53,8 @@ MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 3 > 0 ? $(JOBS) / 3 : 1 )))
 mutants:
 	@echo "mutants: running the drawn faults of $(MUTANT_UNITS)"
 	cd $(BK_ROOT) && python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
-	  --waivers dv/mutants/waivers.tsv --open dv/mutants/open.tsv --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+	  --waivers dv/mutants/waivers.tsv --open dv/mutants/open.tsv --proofs dv/mutants/proofs.tsv \
+	  --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
