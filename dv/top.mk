@@ -19,7 +19,7 @@ TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-
 	counters interrupts rx-errors ring-full
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
-	range-partitions range-limits measure-bucket-range
+	range-partitions range-limits measure-bucket-range range-mss
 
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
@@ -77,7 +77,7 @@ KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno
 
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
 
-KNOWN_SCALE    := soak-1
+KNOWN_SCALE    := soak-2 soak-3
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 

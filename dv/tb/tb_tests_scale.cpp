@@ -938,6 +938,60 @@ void measure_bucket_range(Bench& bench) {
     bench.final_checks();
 }
 
+// MSS 88 and 9,000 each way: the engine's cap against the peer's own MSS
+void test_range_mss(Bench& bench) {
+    setup_common(bench, 3, 2);
+    struct Pair { u32 engine, peer; };
+    const Pair pairs[] = {{88, 9000}, {9000, 88}, {9000, 9000}};
+    for (int s = 0; s < 3; s++) {
+        SessionSettings settings = partition_settings(u32(16 * s), 16);
+        settings.mss = pairs[s].engine;
+        settings.cutoff = 20000;
+        bench.peer->config.tcp.mss = u16(pairs[s].peer);
+        bench.queue_may_fill[s] = true;
+        if (!bench.open_session(s, settings)) return;
+    }
+    unsigned largest_sent[3] = {0}, largest_received[3] = {0};
+    bench.peer->on_engine_segment = [&](int session, const TcpSegment& segment, u64) {
+        if (session >= 0 && session < 3)
+            largest_sent[session] = std::max(largest_sent[session], unsigned(segment.payload.size()));
+    };
+    bench.on_engine_receive = [&](const Bytes& frame, u64) {
+        if (frame.size() < 64) return;
+        ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
+        int session = parsed.kind == ParsedFrame::kTcp ? bench.session_of_port(parsed.tcp.dest_port) : -1;
+        if (session >= 0 && session < 3)
+            largest_received[session] = std::max(largest_received[session], unsigned(parsed.tcp.payload.size()));
+    };
+    bench.ingress_gap = 0;
+    for (int i = 0; i < 600; i++) {
+        int session = i % 3;
+        u8 type = i % 2 ? 2 : kOrderTypes[bench.random.below(kOrderTypeCount)];
+        bench.push_order(random_user(bench, session, 2), type, type_length(type));
+    }
+    settle(bench, 3000);
+    bench.peer->on_engine_segment = nullptr;
+    bench.on_engine_receive = nullptr;
+    for (int s = 0; s < 3; s++) {
+        Peer::Connection* connection = bench.peer->current(s);
+        int option = -1;
+        for (auto& syn : bench.peer->syns)
+            if (bench.session_of_port(syn.source_port) == s) option = syn.mss_option;
+        u32 limit = std::min(pairs[s].engine, pairs[s].peer);
+        std::printf("range-mss: engine cap %u, peer MSS %u: SYN offers %d, largest segment %u bytes sent and %u "
+                    "received\n", pairs[s].engine, pairs[s].peer, option, largest_sent[s], largest_received[s]);
+        TB_CHECK(option == int(pairs[s].engine), "session %d SYN offers MSS %d, cap %u", s, option, pairs[s].engine);
+        TB_CHECK(connection && connection->tcp->send_mss == pairs[s].engine, "peer of session %d sends up to %u bytes",
+                 s, connection ? connection->tcp->send_mss : 0);
+        TB_CHECK(largest_sent[s] <= limit, "session %d sent a segment of %u bytes over %u", s, largest_sent[s], limit);
+        TB_CHECK(largest_received[s] <= pairs[s].engine, "session %d received %u bytes over its cap", s,
+                 largest_received[s]);
+        TB_CHECK(largest_sent[s] == limit || (limit > 1460 && largest_sent[s] > 1460),
+                 "session %d never filled a segment (largest %u of %u)", s, largest_sent[s], limit);
+    }
+    bench.final_checks();
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& scale_tests() {
@@ -954,6 +1008,7 @@ const std::vector<TestEntry>& scale_tests() {
         {"range-partitions", test_range_partitions},
         {"range-limits", test_range_limits},
         {"measure-bucket-range", measure_bucket_range},
+        {"range-mss", test_range_mss},
     };
     return tests;
 }
