@@ -335,10 +335,10 @@ Measured on seed 1:
 Figure                                 Measured                      Run by
 ====================================== ============================= ===========================================
 Bucket shortfall at the range corners  worst 0.74 orders (target 1)  ``make measure-bucket``
-Hold of a 1 ms cutoff                  1,000,040.6 ns of engine time ``Vbk_toe range-cutoff``
-Cutoff moved by a ±1,000 s jump        at most 0.8 ns                ``Vbk_toe range-timebase``
-Resend after a 10 µs RTO floor         10.07 µs                      ``Vbk_toe range-rto``
-Users answered in one run              16,384 of 16,384              ``Vbk_toe scale-users``
+Hold of a 1 ms cutoff                  1,000,040.6 ns of engine time ``make test-top`` (range-cutoff)
+Cutoff moved by a ±1,000 s jump        at most 0.8 ns                ``make test-top`` (range-timebase)
+Resend after a 10 µs RTO floor         10.07 µs                      ``make test-top`` (range-rto)
+Users answered in one run              16,384 of 16,384              ``make test-top`` (scale-users)
 ====================================== ============================= ===========================================
 
 Note that the harness's core clock period is 1,739 ps while the engine's clock
