@@ -179,7 +179,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
     Report::get().note("programming 3 profiles and %d users", 64 * 6);
     if (!soak_setup(bench, population)) return;
 
-    // Each reset kind once, the core reset in the middle, faults and jumps drawn per round
+    // Draw each reset kind once, the core reset in the middle, and faults and jumps per round
     std::vector<int> resets = {kPeerReset, kClose, kMacReset};
     while (int(resets.size()) < rounds - 1) resets.push_back(kNone);
     for (size_t i = resets.size(); i > 1; i--) std::swap(resets[i - 1], resets[bench.random.below(i)]);
@@ -221,7 +221,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
         jumps_forward += jump == 1;
         jumps_back += jump == 2;
 
-        // Faults spare the session that is reset or closed, whose losses are never resent
+        // Spare the session that is reset or closed from the faults, because its losses are never resent
         if (faults) {
             FaultPlan plan;
             plan.enabled = true;
@@ -246,7 +246,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
             bench.peer->pause(quiet, true);
         }
 
-        // Orders trickle in, the reset and the jump land in mid-traffic
+        // Trickle the orders in and land the reset and the jump in mid-traffic
         size_t first = bench.orders.size();
         Report::get().note("round %d starts at order %zu, %.3f us", round, first, bench.now_ps / 1e6);
         int pushed = 0;
@@ -256,7 +256,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
         bool core_reset_now = false;
         while (pushed < orders_per_round || !bench.ingress_idle()) {
             if (pushed < orders_per_round && bench.ingress_pending() < 6) {
-                // A tight user now and then sends a burst past its bucket
+                // Send a burst past a tight user's bucket now and then
                 if (bench.random.chance(0.05)) {
                     int session = open_session_near(population, int(bench.random.below(64)));
                     u16 user = population.users[size_t(session)][4];
@@ -295,9 +295,9 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
             bench.step();
         }
 
-        // Core reset with orders in flight, then everything again
+        // Reset the core with orders in flight, then set everything up again
         if (core_reset_now) {
-            // Orders still waiting meet a cleared profile table and closed sessions
+            // Allow any outcome to orders still waiting, which meet a cleared profile table and closed sessions
             for (size_t i = first; i < bench.orders.size(); i++)
                 if (!bench.orders[i].accepted) bench.orders[i].allowed.insert({1, 2, 3, 4, 5, 6, 7});
             u64 reset_ps = bench.now_ps;
@@ -356,7 +356,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
     }
     bench.on_engine_frame = nullptr;
 
-    // Register reads must all have been answered
+    // Check the register reads beside the traffic
     unsigned answered = 0, errors = 0;
     for (auto& item : reads) {
         if (item->lost) continue;
@@ -411,7 +411,7 @@ void test_scale(Bench& bench) {
     }
     if (!open_sessions(bench, population, all, 2000)) return;
 
-    // One order from every user in a shuffled order, and again for those the queue turned away
+    // Send one order from every user in a shuffled order, and again for those a full queue turned away
     std::vector<u16> pending(16384);
     for (u32 user = 0; user < 16384; user++) pending[user] = u16(user);
     bench.ingress_gap = 0.5;
@@ -432,7 +432,7 @@ void test_scale(Bench& bench) {
     }
     TB_CHECK(pending.empty(), "%zu users still turned away for a full queue after four passes", pending.size());
 
-    // Every user heard from the venue
+    // Count the users that heard from the venue
     std::vector<bool> answered(16384, false);
     for (auto& response : bench.responses)
         if (response.kind == 0 && response.dest >= 0 && response.dest < 16384) answered[size_t(response.dest)] = true;
@@ -499,12 +499,12 @@ void test_range_cutoff(Bench& bench) {
         // Count the delay on the engine's clock, whose cycle is 1.7391304 ns against the harness's 1.739 ns
         double delay = watch.send(u16(1 + s), 0, 1200) * kEngineNsPerHarnessNs;
         double low = cutoffs[s], high = cutoffs[s] + 1000.0;
-        std::printf("range-cutoff: CUTOFF %u ns: order left after %.1f ns of engine time, expected %.0f to %.0f ns\n", cutoffs[s],
-                    delay, low, high);
+        std::printf("range-cutoff: CUTOFF %u ns: order left after %.1f ns of engine time, expected %.0f to %.0f ns\n",
+                    cutoffs[s], delay, low, high);
         TB_CHECK(delay >= low && delay <= high, "CUTOFF %u: order left after %.1f ns", cutoffs[s], delay);
     }
 
-    // A flush 10 us into a 1 ms batch sends it at once
+    // Flush 10 us into a 1 ms batch
     settle(bench, 400, 30);
     double delay = watch.send(3, 0, 1200, [&] {
         bench.run_ns(10000);
@@ -567,7 +567,7 @@ void test_range_rto(Bench& bench) {
              counter(bench, 0, 3) - expiries_before);
     settle(bench, 400);
 
-    // With MIN_RTO 1 s only duplicate ACKs bring the lost bytes back
+    // Recover by duplicate ACKs alone with MIN_RTO 1 s
     watched = 1;
     lost_ps = resent_ps = 0;
     expiries_before = counter(bench, 1, 3);
@@ -592,7 +592,7 @@ void test_range_rto(Bench& bench) {
     bench.final_checks();
 }
 
-// DR-8: time-base jumps with data in flight touch neither the cutoff nor a protocol timer
+// Time-base jumps with data in flight, which must touch neither the cutoff nor a protocol timer
 void test_range_timebase(Bench& bench) {
     setup_common(bench, 1, 2);
     SessionSettings settings = partition_settings(0, 16);
@@ -609,7 +609,7 @@ void test_range_timebase(Bench& bench) {
     for (double jump : jumps_s) {
         settle(bench, 400, 30);
 
-        // Data in flight: the peer holds its ACKs across the jump, the watched order opens the batch
+        // Hold the peer's ACKs across the jump and open the batch with the watched order
         bench.peer->hold_acks(0, true);
         double delay = watch.send(1, 0, 100, [&] {
             for (int i = 0; i < 20; i++) bench.push_order(2, 0, 64);
@@ -665,16 +665,17 @@ void test_range_wscale(Bench& bench) {
     Report::get().note("shifts seen by the peer: session 0 sends %d receives %d, session 1 sends %d receives %d",
                        first->tcp->send_shift, first->tcp->receive_shift, second->tcp->send_shift,
                        second->tcp->receive_shift);
-    TB_CHECK(first->tcp->send_shift == 0 && second->tcp->send_shift == 14, "engine window scales %d and %d, set 0 and 14",
-             first->tcp->send_shift, second->tcp->send_shift);
-    TB_CHECK(second->tcp->receive_shift == 14, "peer scale 14 not in use on session 1 (%d)", second->tcp->receive_shift);
+    TB_CHECK(first->tcp->send_shift == 0 && second->tcp->send_shift == 14,
+             "engine window scales %d and %d, set 0 and 14", first->tcp->send_shift, second->tcp->send_shift);
+    TB_CHECK(second->tcp->receive_shift == 14, "peer scale 14 not in use on session 1 (%d)",
+             second->tcp->receive_shift);
     push_random_orders(bench, 300, 2, 2);
     settle(bench, 2000);
     Report::get().note("engine windows at the peer: %u bytes on session 0, %u bytes on session 1", first->tcp->snd_wnd,
                        second->tcp->snd_wnd);
     TB_CHECK(second->tcp->snd_wnd > 65535, "session 1 window %u is not above 64 KiB", second->tcp->snd_wnd);
 
-    // The peer stops reading, so its window shrinks under the engine's data
+    // Stop the peer reading, so that its window narrows under the engine's data
     Report::get().note("peer stops reading on session 1");
     FaultRecord record;
     record.session = 1;
@@ -704,7 +705,7 @@ void test_range_wscale(Bench& bench) {
     bench.final_checks();
 }
 
-// Partitions of 32, 16, 8, 4 and four of 4 KiB fill the 256 KiB, each sent past its wrap, then one of 256 KiB
+// Partitions of 128, 64, 32, 16 and four of 4 KiB fill the 256 KiB, each sent past its wrap, then one of 256 KiB
 void test_range_partitions(Bench& bench) {
     setup_common(bench, 9, 2);
     const u32 sizes[] = {32, 16, 8, 4, 1, 1, 1, 1};
@@ -739,7 +740,7 @@ void test_range_partitions(Bench& bench) {
                  (unsigned long long)sent, sizes[s] * 4);
     }
 
-    // One session over the whole buffer
+    // Open one session over the whole buffer
     Report::get().note("closing, then one session with a partition of 256 KiB");
     size_t since = bench.events.size();
     for (int s = 0; s < 8; s++) bench.command(s, 2);
@@ -784,7 +785,7 @@ void test_range_limits(Bench& bench) {
     bench.ingress_gap = 0;
     bench.queue_may_fill[2] = bench.queue_may_fill[3] = true;
 
-    // A limit of one closes each batch at once despite a 1 ms cutoff
+    // Close each batch at once with a limit of one despite a 1 ms cutoff
     {
         OrderWatch watch(bench);
         double worst = 0;
@@ -797,7 +798,7 @@ void test_range_limits(Bench& bench) {
         TB_CHECK(worst < 2000, "ORDER_LIMIT 1: an order waited %.1f ns", worst);
     }
 
-    // The largest limit leaves the MSS to close the batch
+    // Leave the MSS to close the batch under the largest limit
     {
         OrderWatch watch(bench);
         double delay = watch.send(2, 3, 100, [&] {
@@ -810,7 +811,7 @@ void test_range_limits(Bench& bench) {
         settle(bench, 400);
     }
 
-    // QUEUE_LIMIT 32 holds one 32-byte order while the peer keeps its ACKs
+    // Hold one 32-byte order under QUEUE_LIMIT 32 while the peer keeps its ACKs
     bench.peer->hold_acks(2, true);
     size_t first = bench.orders.size();
     for (int i = 0; i < 4; i++) bench.push_order(3, 3, 32);
@@ -823,7 +824,7 @@ void test_range_limits(Bench& bench) {
     std::printf("range-limits: QUEUE_LIMIT 32: %u of 4 orders of 32 bytes turned away, 3 expected\n", full);
     TB_CHECK(full == 3, "QUEUE_LIMIT 32: %u queue-full rejects, 3 expected", full);
 
-    // QUEUE_LIMIT above the partition leaves the 4 KiB partition as the bound
+    // Bound by the 4 KiB partition when QUEUE_LIMIT is above it
     bench.peer->hold_acks(3, true);
     first = bench.orders.size();
     for (int i = 0; i < 200; i++) bench.push_order(4, 3, 32);
@@ -893,7 +894,7 @@ void measure_bucket_range(Bench& bench) {
                 u64 step = item.burst == 1 ? (kTokenOne + rate - 1) / rate : u64(item.jump_s * 1e9);
                 bench.load_timebase(now_tb + step);
                 if (item.jumps > 1) {
-                    // One token per jump: offer two orders and wait for both outcomes
+                    // Offer two orders per jump, one token's worth, and wait for both outcomes
                     size_t a = bench.push_order(user, 3, 32), b = bench.push_order(user, 3, 32);
                     bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
                     bench.run_until([&] { return bench.orders[a].rejects || bench.orders[b].rejects; }, 200,
