@@ -313,7 +313,7 @@ spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative
 spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
                     9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
                     session 1
-spec-write-blocked  A session 0 order at every second cycle around  Both leave with their own bytes, no abort
+spec-write-blocked  A session 0 order at every second cycle around   Both leave with their own bytes, no abort
                     the deadline of session 1's 1,280-byte batch
 spec-delack         A rejected speculative order while the venue's   One aborted frame, the ACK still reaches the
                     data waits for a delayed ACK of 50 us            peer, which retransmits nothing
