@@ -335,16 +335,16 @@ rxp_trx_ack          32
 rxp_trx_flags        8
 rxp_trx_wnd          16    unscaled window field
 rxp_trx_len          14    payload bytes
-rxp_trx_ptr          14    ring byte pointer of the payload
+rxp_trx_ptr          15    ring byte pointer of the payload
 rxp_trx_mss          16    MSS option
 rxp_trx_mss_ok       1
 rxp_trx_wscale       4     window-scale option
 rxp_trx_wscale_ok    1
 ==================== ===== ===================================================
 
-Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (11, word),
+Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (12, word),
 ``rxp_vrx_rd_data`` (64) ``BK_RING_RD_LATENCY`` cycles later. Space is returned
-in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (14), the new read
+in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (15), the new read
 pointer.
 
 bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
@@ -358,9 +358,9 @@ freed in order. ``len`` is 0 for a dropped segment.
 trx_vrx_valid        1
 vrx_trx_ready        1
 trx_vrx_session      6
-trx_vrx_ptr          14    ring pointer of the first in-order byte
+trx_vrx_ptr          15    ring pointer of the first in-order byte
 trx_vrx_len          14    bytes delivered
-trx_vrx_end          14    ring pointer after the segment's payload
+trx_vrx_end          15    ring pointer after the segment's payload
 ==================== ===== ===================================================
 
 bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
@@ -517,6 +517,11 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 ``trx_vrx_end`` is the segment's end rounded up to eight bytes, the next
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
+
+The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
+free), so that a second 9,000-byte segment is taken while bk_vrx still drains
+the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``), and the
+descriptor FIFO entry is 145 bits wide.
 
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment

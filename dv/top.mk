@@ -71,7 +71,7 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000
+KNOWN_CORE     :=
 
 # Fast path: measure-latency-off and -on take 70 ns because no order takes the
 # staging route yet, spec-rto, spec-abort-retx and spec-delack see no speculative

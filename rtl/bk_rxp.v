@@ -28,7 +28,7 @@ module bk_rxp (
     output wire [ 7:0] rxp_trx_flags,
     output wire [15:0] rxp_trx_wnd,
     output wire [13:0] rxp_trx_len,
-    output wire [13:0] rxp_trx_ptr,
+    output wire [14:0] rxp_trx_ptr,
     output wire [15:0] rxp_trx_mss,
     output wire        rxp_trx_mss_ok,
     output wire [ 3:0] rxp_trx_wscale,
@@ -36,12 +36,12 @@ module bk_rxp (
 
     // Receive ring reads and frees from bk_vrx
     input  wire        vrx_rxp_rd_valid,
-    input  wire [10:0] vrx_rxp_rd_addr,
+    input  wire [11:0] vrx_rxp_rd_addr,
     output wire [63:0] rxp_vrx_rd_data,
     input  wire        vrx_rxp_free_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Frees fall on payload starts, so the byte bits are always zero
-    input  wire [13:0] vrx_rxp_free_ptr,
+    input  wire [14:0] vrx_rxp_free_ptr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ARP to bk_con
@@ -679,7 +679,7 @@ module bk_rxp (
   assign rxp_desc_v[BK_RXD_FLAGS_LSB+:8] = rxp_flags_q;
   assign rxp_desc_v[BK_RXD_WND_LSB+:16] = rxp_wnd_q;
   assign rxp_desc_v[BK_RXD_LEN_LSB+:14] = rxp_pay_len_q;
-  assign rxp_desc_v[BK_RXD_PTR_LSB+:14] = {rxp_ring_valwr_q[BK_RING_WORD_W-1:0], 3'b000};
+  assign rxp_desc_v[BK_RXD_PTR_LSB+:BK_RING_PTR_W] = {rxp_ring_valwr_q[BK_RING_WORD_W-1:0], 3'b000};
   assign rxp_desc_v[BK_RXD_MSS_LSB+:16] = rxp_opt_mss;
   assign rxp_desc_v[BK_RXD_MSS_OK_BIT] = rxp_opt_mss_ok && (rxp_flags_q & BK_TCP_SYN) != 8'd0;
   assign rxp_desc_v[BK_RXD_WSCALE_LSB+:4] = rxp_opt_wscale;
@@ -705,9 +705,14 @@ module bk_rxp (
 
   // Ring pointers; a frame never writes in its own verdict cycle
   wire [RING_PTR_W-1:0] rxp_ring_rd_next = {
-    rxp_ring_rd_q[BK_RING_WORD_W] ^ (vrx_rxp_free_ptr[13:3] < rxp_ring_rd_q[BK_RING_WORD_W-1:0]),
-    vrx_rxp_free_ptr[13:3]
+    rxp_ring_rd_q[BK_RING_WORD_W] ^ (vrx_rxp_free_ptr[14:3] < rxp_ring_rd_q[BK_RING_WORD_W-1:0]),
+    vrx_rxp_free_ptr[14:3]
   };
+
+  // One word is always kept free, so the count fits the word index
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RING_PTR_W-1:0] rxp_ring_used = rxp_ring_wr_q - rxp_ring_rd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -727,7 +732,7 @@ module bk_rxp (
       if (vrx_rxp_free_valid) begin
         rxp_ring_rd_q <= rxp_ring_rd_next;
       end
-      rxp_ring_free_q <= BK_RING_CAPACITY - (rxp_ring_wr_q - rxp_ring_rd_q);
+      rxp_ring_free_q <= BK_RING_CAPACITY - rxp_ring_used[BK_RING_WORD_W-1:0];
     end
   end
 
@@ -757,7 +762,7 @@ module bk_rxp (
   assign rxp_trx_flags = rxp_desc_rd_data[BK_RXD_FLAGS_LSB+:8];
   assign rxp_trx_wnd = rxp_desc_rd_data[BK_RXD_WND_LSB+:16];
   assign rxp_trx_len = rxp_desc_rd_data[BK_RXD_LEN_LSB+:14];
-  assign rxp_trx_ptr = rxp_desc_rd_data[BK_RXD_PTR_LSB+:14];
+  assign rxp_trx_ptr = rxp_desc_rd_data[BK_RXD_PTR_LSB+:BK_RING_PTR_W];
   assign rxp_trx_mss = rxp_desc_rd_data[BK_RXD_MSS_LSB+:16];
   assign rxp_trx_mss_ok = rxp_desc_rd_data[BK_RXD_MSS_OK_BIT];
   assign rxp_trx_wscale = rxp_desc_rd_data[BK_RXD_WSCALE_LSB+:4];

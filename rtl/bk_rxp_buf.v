@@ -6,21 +6,21 @@ module bk_rxp_buf (
 
     // Payload words from the parser
     input wire        rxp_ring_we,
-    input wire [10:0] rxp_ring_addr,
+    input wire [11:0] rxp_ring_addr,
     input wire [63:0] rxp_ring_data,
 
     // Ring reads from bk_vrx
     input  wire        vrx_rxp_rd_valid,
-    input  wire [10:0] vrx_rxp_rd_addr,
+    input  wire [11:0] vrx_rxp_rd_addr,
     output reg  [63:0] rxp_vrx_rd_data,
 
     // Validated descriptors in, one at a time out
     input  wire         rxp_desc_we,
-    input  wire [143:0] rxp_desc_data,
+    input  wire [144:0] rxp_desc_data,
     output wire         rxp_desc_full,
     output wire         rxp_desc_valid,
     input  wire         rxp_desc_ready,
-    output wire [143:0] rxp_desc_out
+    output wire [144:0] rxp_desc_out
 );
 
   /* verilator lint_off UNUSEDPARAM */

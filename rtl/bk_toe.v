@@ -242,7 +242,7 @@ module bk_toe (
   wire [            13:0] rxp_trx_len;
   wire [            15:0] rxp_trx_mss;
   wire                    rxp_trx_mss_ok;
-  wire [            13:0] rxp_trx_ptr;
+  wire [            14:0] rxp_trx_ptr;
   wire [            31:0] rxp_trx_seq;
   wire [             5:0] rxp_trx_session;
   wire                    rxp_trx_valid;
@@ -316,9 +316,9 @@ module bk_toe (
   wire                    trx_sch_resend_valid;
   wire [          2047:0] trx_snd_una;
   wire [          2047:0] trx_snd_wnd;
-  wire [            13:0] trx_vrx_end;
+  wire [            14:0] trx_vrx_end;
   wire [            13:0] trx_vrx_len;
-  wire [            13:0] trx_vrx_ptr;
+  wire [            14:0] trx_vrx_ptr;
   wire [             5:0] trx_vrx_session;
   wire                    trx_vrx_valid;
   wire                    tx_mac_abort;
@@ -351,9 +351,9 @@ module bk_toe (
   wire                    vrx_con_evt_ready;
   wire                    vrx_err_rsp_bad_length;
   wire                    vrx_ing_rej_ready;
-  wire [            13:0] vrx_rxp_free_ptr;
+  wire [            14:0] vrx_rxp_free_ptr;
   wire                    vrx_rxp_free_valid;
-  wire [            10:0] vrx_rxp_rd_addr;
+  wire [            11:0] vrx_rxp_rd_addr;
   wire                    vrx_rxp_rd_valid;
   wire                    vrx_trx_ready;
 
@@ -902,7 +902,9 @@ module bk_toe (
   );
 
   // Receive state
-  bk_trx u_trx (
+  bk_trx #(
+      .RING_PTR_W(BK_RING_PTR_W)
+  ) u_trx (
       .clk(clk),
       .rst_n(core_rst_n),
       .time_clock_ns(time_clock_ns),

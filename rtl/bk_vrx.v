@@ -7,15 +7,15 @@ module bk_vrx (
     input  wire          trx_vrx_valid,
     output wire          vrx_trx_ready,
     input  wire [   5:0] trx_vrx_session,
-    input  wire [  13:0] trx_vrx_ptr,
+    input  wire [  14:0] trx_vrx_ptr,
     input  wire [  13:0] trx_vrx_len,
-    input  wire [  13:0] trx_vrx_end,
+    input  wire [  14:0] trx_vrx_end,
     // receive ring
     output reg           vrx_rxp_rd_valid,
-    output reg  [  10:0] vrx_rxp_rd_addr,
+    output reg  [  11:0] vrx_rxp_rd_addr,
     input  wire [  63:0] rxp_vrx_rd_data,
     output reg           vrx_rxp_free_valid,
-    output reg  [  13:0] vrx_rxp_free_ptr,
+    output reg  [  14:0] vrx_rxp_free_ptr,
     // local rejects from bk_ing
     input  wire          ing_vrx_rej_valid,
     output wire          vrx_ing_rej_ready,
@@ -76,7 +76,7 @@ module bk_vrx (
 
   reg [VRX_CTL_W-1:0] ctl_state_q;
   reg [5:0] seg_session_q;
-  reg [13:0] seg_end_q;
+  reg [14:0] seg_end_q;
   reg seg_drop_q;
   reg [VRX_PROF_ROW_W-1:0] seg_prof_row_q;
 
@@ -178,7 +178,7 @@ module bk_vrx (
     if (!rst_n) begin
       ctl_state_q <= VRX_CTL_IDLE;
       seg_session_q <= 6'd0;
-      seg_end_q <= 14'd0;
+      seg_end_q <= 15'd0;
       seg_drop_q <= 1'b0;
       seg_prof_row_q <= {VRX_PROF_ROW_W{1'b0}};
       buf_valid_q <= 1'b0;
@@ -190,7 +190,7 @@ module bk_vrx (
       reload_hold_d1_q <= 1'b0;
       reload_hold_word_q <= 2'd0;
       vrx_rxp_free_valid <= 1'b0;
-      vrx_rxp_free_ptr <= 14'd0;
+      vrx_rxp_free_ptr <= 15'd0;
     end else begin
       vrx_rxp_free_valid <= 1'b0;
       reload_d1_q <= 1'b0;
@@ -280,7 +280,7 @@ module bk_vrx (
 
   reg rd_active_q;
   reg rd_first_q;
-  reg [10:0] rd_word_q;
+  reg [11:0] rd_word_q;
   reg [2:0] rd_lo_q;
   reg [13:0] rd_left_q;
 
@@ -310,11 +310,11 @@ module bk_vrx (
     if (!rst_n) begin
       rd_active_q <= 1'b0;
       rd_first_q <= 1'b0;
-      rd_word_q <= 11'd0;
+      rd_word_q <= 12'd0;
       rd_lo_q <= 3'd0;
       rd_left_q <= 14'd0;
       vrx_rxp_rd_valid <= 1'b0;
-      vrx_rxp_rd_addr <= 11'd0;
+      vrx_rxp_rd_addr <= 12'd0;
       tag0_valid_q <= 1'b0;
       tag1_valid_q <= 1'b0;
       tag2_valid_q <= 1'b0;
@@ -332,13 +332,13 @@ module bk_vrx (
       if (seg_accept && !desc_skip) begin
         rd_active_q <= 1'b1;
         rd_first_q <= 1'b1;
-        rd_word_q <= trx_vrx_ptr[13:3];
+        rd_word_q <= trx_vrx_ptr[14:3];
         rd_lo_q <= trx_vrx_ptr[2:0];
         rd_left_q <= trx_vrx_len;
       end else if (rd_issue) begin
         rd_first_q <= 1'b0;
         rd_lo_q <= 3'd0;
-        rd_word_q <= rd_word_q + 11'd1;
+        rd_word_q <= rd_word_q + 12'd1;
         rd_left_q <= rd_left_q - {10'd0, rd_n};
         if (rd_last) begin
           rd_active_q <= 1'b0;

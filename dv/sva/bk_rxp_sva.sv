@@ -12,9 +12,9 @@ module bk_rxp_sva (
     input wire [31:0] rxp_trx_seq,
     input wire [31:0] rxp_trx_ack,
     input wire [13:0] rxp_trx_len,
-    input wire [13:0] rxp_trx_ptr,
+    input wire [14:0] rxp_trx_ptr,
     input wire        vrx_rxp_free_valid,
-    input wire [13:0] vrx_rxp_free_ptr,
+    input wire [14:0] vrx_rxp_free_ptr,
     input wire        rxp_err_ip_checksum,
     input wire        rxp_err_tcp_checksum,
     input wire        rxp_err_unmatched,
@@ -23,9 +23,9 @@ module bk_rxp_sva (
     input wire        rxp_err_ring_full,
     // Internal
     input wire        rxp_ring_we,
-    input wire [11:0] rxp_ring_wr_q,
-    input wire [11:0] rxp_ring_valwr_q,
-    input wire [11:0] rxp_ring_rd_q,
+    input wire [12:0] rxp_ring_wr_q,
+    input wire [12:0] rxp_ring_valwr_q,
+    input wire [12:0] rxp_ring_rd_q,
     input wire        rxp_wr_en_s2,
     input wire        rxp_tail_en_s3,
     input wire        rxp_end_v,
@@ -36,9 +36,9 @@ module bk_rxp_sva (
   `include "bk_defs.vh"
   `include "bk_rxp_defs.vh"
 
-  wire [11:0] ring_used = rxp_ring_wr_q - rxp_ring_rd_q;
-  wire [11:0] ring_valid = rxp_ring_valwr_q - rxp_ring_rd_q;
-  wire [10:0] free_word = vrx_rxp_free_ptr[13:3];
+  wire [12:0] ring_used = rxp_ring_wr_q - rxp_ring_rd_q;
+  wire [12:0] ring_valid = rxp_ring_valwr_q - rxp_ring_rd_q;
+  wire [11:0] free_word = vrx_rxp_free_ptr[14:3];
 
   // Input beats follow the contract
   a_bytes_range :
@@ -72,7 +72,7 @@ module bk_rxp_sva (
   // Frees stay inside validated data
   a_free_validated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vrx_rxp_free_valid |-> 12'(free_word - rxp_ring_rd_q[10:0]) % 12'd2048 <= ring_valid);
+      vrx_rxp_free_valid |-> 13'(free_word - rxp_ring_rd_q[11:0]) % 13'd4096 <= ring_valid);
 
   // One error pulse a cycle
   a_one_error :

@@ -5,9 +5,9 @@ module bk_vrx_sva (
     input logic         rst_n,
     input logic         trx_vrx_valid,
     input logic         vrx_trx_ready,
-    input logic [ 13:0] trx_vrx_end,
+    input logic [ 14:0] trx_vrx_end,
     input logic         vrx_rxp_free_valid,
-    input logic [ 13:0] vrx_rxp_free_ptr,
+    input logic [ 14:0] vrx_rxp_free_ptr,
     input logic         ing_vrx_rej_valid,
     input logic         vrx_ing_rej_ready,
     input logic         con_vrx_evt_valid,
@@ -67,15 +67,15 @@ module bk_vrx_sva (
       m_rsp_tvalid && in_msg_q |-> {m_rsp_tuser, m_rsp_tdest} == msg_route_q);
 
   // Ring space comes back in order, at the end of the accepted segment
-  logic [13:0] last_end_q;
+  logic [14:0] last_end_q;
   logic [ 1:0] seg_open_q;
-  logic [13:0] last_free_q;
+  logic [14:0] last_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_end_q  <= 14'd0;
+      last_end_q  <= 15'd0;
       seg_open_q  <= 2'd0;
-      last_free_q <= 14'd0;
+      last_free_q <= 15'd0;
     end else begin
       if (trx_vrx_valid && vrx_trx_ready) last_end_q <= trx_vrx_end;
       case ({
@@ -96,7 +96,8 @@ module bk_vrx_sva (
       vrx_rxp_free_valid |-> seg_open_q == 2'd1 && vrx_rxp_free_ptr == last_end_q);
   a_free_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vrx_rxp_free_valid |-> 14'(vrx_rxp_free_ptr - last_free_q) < 14'd9216);
+      vrx_rxp_free_valid |-> 15'(vrx_rxp_free_ptr - last_free_q) < 15'd9216)
+  else $error("free pointer %0d after %0d", vrx_rxp_free_ptr, last_free_q);
 
   // Every accepted reject and event leaves exactly once
   int   rej_open_q;

@@ -33,9 +33,9 @@ localparam integer BK_PART_UNIT_W   = 12;    // partitions in 4 KiB units
 localparam integer BK_PART_BASE_W   = 6;     // base, 0 to 63 units
 localparam integer BK_PART_SIZE_W   = 7;     // size, 1 to 64 units
 
-// Receive ring: 16 KiB as 2,048 words of 64 bits
-localparam integer BK_RING_WORDS    = 2048;
-localparam integer BK_RING_PTR_W    = 14;    // byte pointer
+// Receive ring: 32 KiB as 4,096 words of 64 bits, room for two 9,000-byte segments
+localparam integer BK_RING_WORDS    = 4096;
+localparam integer BK_RING_PTR_W    = 15;    // byte pointer
 
 // Settings widths
 localparam integer BK_MSS_W         = 14;

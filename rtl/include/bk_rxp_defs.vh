@@ -17,15 +17,15 @@ localparam [7:0] BK_OPT_WSCALE      = 8'd3;
 // Descriptor FIFO, 16 entries
 localparam integer BK_RXD_DEPTH     = 16;
 localparam integer BK_RXD_ADDR_W    = 4;
-localparam integer BK_RXD_W         = 144;
+localparam integer BK_RXD_W         = 145;
 
 // Descriptor fields
-localparam integer BK_RXD_SESSION_LSB = 138;
-localparam integer BK_RXD_SEQ_LSB     = 106;
-localparam integer BK_RXD_ACK_LSB     = 74;
-localparam integer BK_RXD_FLAGS_LSB   = 66;
-localparam integer BK_RXD_WND_LSB     = 50;
-localparam integer BK_RXD_LEN_LSB     = 36;
+localparam integer BK_RXD_SESSION_LSB = 139;
+localparam integer BK_RXD_SEQ_LSB     = 107;
+localparam integer BK_RXD_ACK_LSB     = 75;
+localparam integer BK_RXD_FLAGS_LSB   = 67;
+localparam integer BK_RXD_WND_LSB     = 51;
+localparam integer BK_RXD_LEN_LSB     = 37;
 localparam integer BK_RXD_PTR_LSB     = 22;
 localparam integer BK_RXD_MSS_LSB     = 6;
 localparam integer BK_RXD_MSS_OK_BIT  = 5;
@@ -33,8 +33,8 @@ localparam integer BK_RXD_WSCALE_LSB  = 1;
 localparam integer BK_RXD_WSCALE_OK_BIT = 0;
 
 // Ring occupancy, one word always kept free
-localparam integer BK_RING_WORD_W   = 11;
-localparam [11:0] BK_RING_CAPACITY  = 12'd2047;
+localparam integer BK_RING_WORD_W   = 12;
+localparam [11:0] BK_RING_CAPACITY  = 12'd4095;
 
 // Frame verdict, cycles after the last beat leaves the input register
 localparam integer BK_RXP_VERDICT_DELAY = 6;

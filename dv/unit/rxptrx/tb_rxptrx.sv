@@ -66,16 +66,16 @@ module tb_rxptrx;
   wire  [      7:0] rxp_trx_flags;
   wire  [     15:0] rxp_trx_wnd;
   wire  [     13:0] rxp_trx_len;
-  wire  [     13:0] rxp_trx_ptr;
+  wire  [     14:0] rxp_trx_ptr;
   wire  [     15:0] rxp_trx_mss;
   wire              rxp_trx_mss_ok;
   wire  [      3:0] rxp_trx_wscale;
   wire              rxp_trx_wscale_ok;
   logic             vrx_rxp_rd_valid = 1'b0;
-  logic [     10:0] vrx_rxp_rd_addr = 11'd0;
+  logic [     11:0] vrx_rxp_rd_addr = 12'd0;
   wire  [     63:0] rxp_vrx_rd_data;
   logic             vrx_rxp_free_valid = 1'b0;
-  logic [     13:0] vrx_rxp_free_ptr = 14'd0;
+  logic [     14:0] vrx_rxp_free_ptr = 15'd0;
   wire              rxp_con_arp_valid;
   wire  [      1:0] rxp_con_arp_op;
   wire  [     47:0] rxp_con_arp_sha;
@@ -123,9 +123,9 @@ module tb_rxptrx;
   wire              trx_vrx_valid;
   logic             vrx_trx_ready = 1'b0;
   wire  [      5:0] trx_vrx_session;
-  wire  [     13:0] trx_vrx_ptr;
+  wire  [     14:0] trx_vrx_ptr;
   wire  [     13:0] trx_vrx_len;
-  wire  [     13:0] trx_vrx_end;
+  wire  [     14:0] trx_vrx_end;
   wire              trx_cnt_valid;
   wire  [      5:0] trx_cnt_session;
   wire  [      3:0] trx_cnt_id;
@@ -177,7 +177,9 @@ module tb_rxptrx;
       .rxp_err_arp         (rxp_err_arp)
   );
 
-  bk_trx u_trx (
+  bk_trx #(
+      .RING_PTR_W(15)
+  ) u_trx (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .time_clock_ns         (time_clock_ns),
@@ -657,8 +659,8 @@ module tb_rxptrx;
         deliv_t e;
         automatic int s = int'(trx_vrx_session);
         automatic int dlen = int'(trx_vrx_len);
-        automatic logic [13:0] ptr = trx_vrx_ptr;
-        automatic logic [13:0] end_ptr = trx_vrx_end;
+        automatic logic [14:0] ptr = trx_vrx_ptr;
+        automatic logic [14:0] end_ptr = trx_vrx_end;
         automatic bit ok = 1;
         automatic bit aborted = 0;
         if (exp_deliv.size() == 0) begin
@@ -688,10 +690,10 @@ module tb_rxptrx;
           // Random backpressure, then read the payload bytes
           repeat ($urandom_range(3)) vrx_cycle();
           for (int i = 0; i < dlen && !aborted; i += 0) begin
-            automatic logic [13:0] byte_ptr = ptr + 14'(i);
+            automatic logic [14:0] byte_ptr = ptr + 15'(i);
             logic [63:0] word;
             vrx_rxp_rd_valid = 1;
-            vrx_rxp_rd_addr  = byte_ptr[13:3];
+            vrx_rxp_rd_addr  = byte_ptr[14:3];
             vrx_cycle();
             vrx_rxp_rd_valid = 0;
             vrx_cycle();
@@ -1262,25 +1264,45 @@ module tb_rxptrx;
       int accepted;
       automatic int desc_start = act_desc;
       automatic logic [31:0] start = peer_seq[2];
-      for (int i = 0; i < 14; i++) begin
+      // The 32 KiB ring holds four 8,000-byte segments and drops the next two
+      for (int i = 0; i < 6; i++) begin
         automatic seg_c big = new(2);
-        big.seq = peer_seq[2] + 32'(i * 1460);
+        big.seq = peer_seq[2] + 32'(i * 8000);
         big.ack = m_una[2];
-        big.len = 1460;
-        if (i < 11) exp_desc.push_back(big.desc());
+        big.len = 8000;
+        if (i < 4) exp_desc.push_back(big.desc());
         else exp_err[ERR_RING_FULL]++;
         send_frame(big.build(), 4'd0, 4);
       end
-      peer_seq[2] = peer_seq[2] + 32'(11 * 1460);
+      peer_seq[2] = peer_seq[2] + 32'(4 * 8000);
       repeat (200) @(negedge clk);
       vrx_stall = 0;
       wait_idle();
       accepted = act_desc - desc_start;
-      check(accepted == 11, $sformatf("ring holds 11 full segments, took %0d", accepted));
-      check(m_rn[2] == start + 32'(11 * 1460), "rcv_nxt covers the accepted segments");
+      check(accepted == 4, $sformatf("ring holds 4 segments of 8,000 bytes, took %0d", accepted));
+      check(m_rn[2] == start + 32'(4 * 8000), "rcv_nxt covers the accepted segments");
       // Resend what was dropped
-      for (int i = 0; i < 3; i++) send_data(2, 1460, 4);
+      for (int i = 0; i < 2; i++) send_data(2, 8000, 4);
       wait_idle();
+    end
+    // Two 9,000-byte segments back to back while the first is still held
+    vrx_stall = 1;
+    begin
+      automatic int desc_start = act_desc;
+      for (int i = 0; i < 2; i++) begin
+        automatic seg_c jumbo = new(7);
+        jumbo.seq = peer_seq[7] + 32'(i * 9000);
+        jumbo.ack = m_una[7];
+        jumbo.len = 9000;
+        exp_desc.push_back(jumbo.desc());
+        send_frame(jumbo.build(), 4'd0, 1);
+      end
+      peer_seq[7] = peer_seq[7] + 32'(2 * 9000);
+      repeat (200) @(negedge clk);
+      vrx_stall = 0;
+      wait_idle();
+      check(act_desc - desc_start == 2, $sformatf(
+            "two 9,000-byte segments held at once, took %0d", act_desc - desc_start));
     end
     vrx_stall = 1;
     begin
