@@ -30,10 +30,19 @@ module bk_con_hash (
     end
   endfunction
 
-  wire [31:0] key0 = hash_key[31:0];
-  wire [31:0] key1 = hash_key[63:32];
-  wire [31:0] key2 = hash_key[95:64];
-  wire [31:0] key3 = hash_key[127:96];
+  // Keep a local copy of the key, because it comes from the register block
+  // across the die and enters an add in every stage. A write takes effect a
+  // cycle later.
+  reg  [127:0] key_q;
+
+  always @(posedge clk) begin
+    key_q <= hash_key;
+  end
+
+  wire [31:0] key0 = key_q[31:0];
+  wire [31:0] key1 = key_q[63:32];
+  wire [31:0] key2 = key_q[95:64];
+  wire [31:0] key3 = key_q[127:96];
 
   reg [STAGES-1:0] valid_q;
   reg [5:0] session_q[0:STAGES-1];

@@ -105,22 +105,28 @@ module bk_con_timer (
   reg arm3_valid_q;
   reg [5:0] arm3_session_q;
   reg [CON_TAG_W-1:0] arm3_tag_q;
-  reg [CON_DL_W-1:0] arm3_dur_q;
+  reg [CON_DL_W-1:0] arm3_base_q;
+  reg [CON_DL_W-1:0] arm3_neg_q;
+  reg arm3_ka_q;
   reg arm4_valid_q;
   reg [5:0] arm4_session_q;
   reg [CON_TAG_W-1:0] arm4_tag_q;
   reg [CON_DL_HALF_W-1:0] arm4_lo_q;
-  reg arm4_carry_q;
-  reg [CON_DL_HALF_W-1:0] arm4_dur_hi_q;
+  reg [1:0] arm4_carry_q;
+  reg [CON_DL_HALF_W-1:0] arm4_base_hi_q;
+  reg [CON_DL_HALF_W-1:0] arm4_neg_hi_q;
   reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
 
   wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
   wire [27:0] set_ka_us = cfg_ses_ka_idle_us[tmr_set_session*28+:28];
   wire [27:0] set_ka_floor = (set_ka_us == 28'd0) ? 28'd1 : set_ka_us;
-  wire [CON_DL_HALF_W:0] arm3_lo_sum = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} +
-      {1'b0, arm3_dur_q[CON_DL_HALF_W-1:0]};
-  wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_dur_hi_q +
-      {{(CON_DL_HALF_W - 1) {1'b0}}, arm4_carry_q};
+  // Subtract the keepalive term inside the deadline add, as the complement
+  // plus a carry in, so that no 47-bit subtract sits in front of it
+  wire [CON_DL_HALF_W+1:0] arm3_lo_sum = {2'b00, tmr_now_ns[CON_DL_HALF_W-1:0]} +
+      {2'b00, arm3_base_q[CON_DL_HALF_W-1:0]} + {2'b00, arm3_neg_q[CON_DL_HALF_W-1:0]} +
+      {{(CON_DL_HALF_W + 1) {1'b0}}, arm3_ka_q};
+  wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_base_hi_q + arm4_neg_hi_q +
+      {{(CON_DL_HALF_W - 2) {1'b0}}, arm4_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,13 +145,16 @@ module bk_con_timer (
       arm3_valid_q <= 1'b0;
       arm3_session_q <= 6'd0;
       arm3_tag_q <= {CON_TAG_W{1'b0}};
-      arm3_dur_q <= {CON_DL_W{1'b0}};
+      arm3_base_q <= {CON_DL_W{1'b0}};
+      arm3_neg_q <= {CON_DL_W{1'b0}};
+      arm3_ka_q <= 1'b0;
       arm4_valid_q <= 1'b0;
       arm4_session_q <= 6'd0;
       arm4_tag_q <= {CON_TAG_W{1'b0}};
       arm4_lo_q <= {CON_DL_HALF_W{1'b0}};
-      arm4_carry_q <= 1'b0;
-      arm4_dur_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm4_carry_q <= 2'd0;
+      arm4_base_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm4_neg_hi_q <= {CON_DL_HALF_W{1'b0}};
       arm4_now_hi_q <= {CON_DL_HALF_W{1'b0}};
     end else begin
       arm1_valid_q <= tmr_set_valid && tmr_set_arm;
@@ -173,14 +182,17 @@ module bk_con_timer (
       arm3_valid_q <= arm2_valid_q;
       arm3_session_q <= arm2_session_q;
       arm3_tag_q <= arm2_tag_q;
-      arm3_dur_q <= arm2_ka_q ? {1'b0, arm2_base_q - {9'd0, arm2_ka_sub_q}} : {1'b0, arm2_base_q};
+      arm3_base_q <= {1'b0, arm2_base_q};
+      arm3_neg_q <= arm2_ka_q ? ~{10'd0, arm2_ka_sub_q} : {CON_DL_W{1'b0}};
+      arm3_ka_q <= arm2_ka_q;
 
       arm4_valid_q <= arm3_valid_q;
       arm4_session_q <= arm3_session_q;
       arm4_tag_q <= arm3_tag_q;
       arm4_lo_q <= arm3_lo_sum[CON_DL_HALF_W-1:0];
-      arm4_carry_q <= arm3_lo_sum[CON_DL_HALF_W];
-      arm4_dur_hi_q <= arm3_dur_q[CON_DL_W-1:CON_DL_HALF_W];
+      arm4_carry_q <= arm3_lo_sum[CON_DL_HALF_W+1:CON_DL_HALF_W];
+      arm4_base_hi_q <= arm3_base_q[CON_DL_W-1:CON_DL_HALF_W];
+      arm4_neg_hi_q <= arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
       arm4_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
     end
   end

@@ -472,8 +472,12 @@ module bk_rxp (
   reg     [          17:0] rxp_tcps_s4;
   reg                      rxp_cks_valid_s4;
   reg                      rxp_cks_first_s4;
-  reg     [          31:0] rxp_ip_acc_q;
-  reg     [          31:0] rxp_tcp_acc_q;
+  reg     [          15:0] rxp_ip_acc_lo_q;
+  reg     [          15:0] rxp_ip_acc_hi_q;
+  reg                      rxp_ip_acc_carry_q;
+  reg     [          15:0] rxp_tcp_acc_lo_q;
+  reg     [          15:0] rxp_tcp_acc_hi_q;
+  reg                      rxp_tcp_acc_carry_q;
   reg     [          16:0] rxp_ip_fold_s6;
   reg     [          16:0] rxp_tcp_fold_s6;
   reg                      rxp_ip_ok_s7;
@@ -542,13 +546,22 @@ module bk_rxp (
     rxp_tcps_s4 <= {1'b0, rxp_tcpp_s3[33:17]} + {1'b0, rxp_tcpp_s3[16:0]};
     rxp_cks_first_s4 <= rxp_cks_first_s3;
 
+    // Accumulate in two 16-bit halves. The low half's carry is registered
+    // and added to the high half with the next beat, and a carry still
+    // pending after the last beat goes into the fold.
     if (rxp_cks_valid_s4) begin
-      rxp_ip_acc_q  <= (rxp_cks_first_s4 ? 32'd0 : rxp_ip_acc_q) + {14'd0, rxp_ips_s4};
-      rxp_tcp_acc_q <= (rxp_cks_first_s4 ? 32'd0 : rxp_tcp_acc_q) + {14'd0, rxp_tcps_s4};
+      {rxp_ip_acc_carry_q, rxp_ip_acc_lo_q} <= {1'b0, rxp_cks_first_s4 ? 16'd0 : rxp_ip_acc_lo_q} +
+          {1'b0, rxp_ips_s4[15:0]};
+      rxp_ip_acc_hi_q <= (rxp_cks_first_s4 ? 16'd0 : rxp_ip_acc_hi_q) + {14'd0, rxp_ips_s4[17:16]} +
+          {15'd0, rxp_ip_acc_carry_q && !rxp_cks_first_s4};
+      {rxp_tcp_acc_carry_q, rxp_tcp_acc_lo_q} <= {1'b0, rxp_cks_first_s4 ? 16'd0 : rxp_tcp_acc_lo_q} +
+          {1'b0, rxp_tcps_s4[15:0]};
+      rxp_tcp_acc_hi_q <= (rxp_cks_first_s4 ? 16'd0 : rxp_tcp_acc_hi_q) + {14'd0, rxp_tcps_s4[17:16]} +
+          {15'd0, rxp_tcp_acc_carry_q && !rxp_cks_first_s4};
     end
 
-    rxp_ip_fold_s6 <= {1'b0, rxp_ip_acc_q[15:0]} + {1'b0, rxp_ip_acc_q[31:16]};
-    rxp_tcp_fold_s6 <= {1'b0, rxp_tcp_acc_q[15:0]} + {1'b0, rxp_tcp_acc_q[31:16]};
+    rxp_ip_fold_s6 <= {1'b0, rxp_ip_acc_lo_q} + {1'b0, rxp_ip_acc_hi_q} + {16'd0, rxp_ip_acc_carry_q};
+    rxp_tcp_fold_s6 <= {1'b0, rxp_tcp_acc_lo_q} + {1'b0, rxp_tcp_acc_hi_q} + {16'd0, rxp_tcp_acc_carry_q};
 
     // Fold the last carry by matching both forms of negative zero
     rxp_ip_ok_s7 <= rxp_ip_fold_s6 == 17'h0FFFF || rxp_ip_fold_s6 == 17'h1FFFE;
