@@ -113,8 +113,7 @@ module bk_con_timer (
   reg [CON_TAG_W-1:0] arm4_tag_q;
   reg [CON_DL_HALF_W-1:0] arm4_lo_q;
   reg [1:0] arm4_carry_q;
-  reg [CON_DL_HALF_W-1:0] arm4_base_hi_q;
-  reg [CON_DL_HALF_W-1:0] arm4_neg_hi_q;
+  reg [CON_DL_HALF_W-1:0] arm4_dur_hi_q;
   reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
 
   wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
@@ -125,7 +124,7 @@ module bk_con_timer (
   wire [CON_DL_HALF_W+1:0] arm3_lo_sum = {2'b00, tmr_now_ns[CON_DL_HALF_W-1:0]} +
       {2'b00, arm3_base_q[CON_DL_HALF_W-1:0]} + {2'b00, arm3_neg_q[CON_DL_HALF_W-1:0]} +
       {{(CON_DL_HALF_W + 1) {1'b0}}, arm3_ka_q};
-  wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_base_hi_q + arm4_neg_hi_q +
+  wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_dur_hi_q +
       {{(CON_DL_HALF_W - 2) {1'b0}}, arm4_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
@@ -153,8 +152,7 @@ module bk_con_timer (
       arm4_tag_q <= {CON_TAG_W{1'b0}};
       arm4_lo_q <= {CON_DL_HALF_W{1'b0}};
       arm4_carry_q <= 2'd0;
-      arm4_base_hi_q <= {CON_DL_HALF_W{1'b0}};
-      arm4_neg_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm4_dur_hi_q <= {CON_DL_HALF_W{1'b0}};
       arm4_now_hi_q <= {CON_DL_HALF_W{1'b0}};
     end else begin
       arm1_valid_q <= tmr_set_valid && tmr_set_arm;
@@ -191,8 +189,9 @@ module bk_con_timer (
       arm4_tag_q <= arm3_tag_q;
       arm4_lo_q <= arm3_lo_sum[CON_DL_HALF_W-1:0];
       arm4_carry_q <= arm3_lo_sum[CON_DL_HALF_W+1:CON_DL_HALF_W];
-      arm4_base_hi_q <= arm3_base_q[CON_DL_W-1:CON_DL_HALF_W];
-      arm4_neg_hi_q <= arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
+      // Add the high halves of the two terms beside the low sum; the low
+      // sum's carry of 0 to 2 then goes into the clock's high half
+      arm4_dur_hi_q <= arm3_base_q[CON_DL_W-1:CON_DL_HALF_W] + arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
       arm4_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
     end
   end
