@@ -173,10 +173,12 @@ suite yet, and the known-issues list in the README names it.
        inconsistent, so old beats were sent as a frame with a good FCS.
      - serious
      - Either reset flushes both sides of both FIFOs through a synchronized,
-       acknowledged handshake, and beats up to the next frame start are
+       acknowledged handshake that restarts in both domains on a reset of
+       either, and beats up to the next frame start are
        discarded.
-     - ``make test-mac``: core reset alone in mid-frame; ``make formal`` finds a
-       counterexample with resets of either side (known issue)
+     - ``make test-mac``: either reset alone in mid-frame and just after a
+       start character; ``make formal``: the proof with resets of either side
+       is not decided within its ten-minute limit (known issue)
    * - R-7
      - A speculative frame told "admit" at cycle 12 committed, while an abort at
        cycle 13 made the drain's generation check reject the same order with

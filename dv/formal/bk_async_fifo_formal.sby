@@ -6,6 +6,7 @@ resets
 steady: mode bmc
 steady: depth 28
 resets: mode prove
+resets: timeout 600
 multiclock on
 
 [engines]

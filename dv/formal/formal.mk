@@ -6,7 +6,8 @@ FORMAL_BUILD := $(BUILD)/formal
 # Proofs as sby file and task; the depth of a bounded one is in its sby file
 FORMAL_PROOFS := bk_async_fifo_formal:steady bk_async_fifo_formal:resets bk_csr_counters_formal:prove
 
-# Proofs that fail on the design as it stands, each listed in the README's known issues
+# Proofs that fail or are not decided on the design as it stands, each listed
+# in the README's known issues. The resets proof is stopped after ten minutes.
 FORMAL_KNOWN_FAILING ?= bk_async_fifo_formal:resets
 
 .PHONY: formal
