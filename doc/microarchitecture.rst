@@ -402,7 +402,10 @@ con_init_snd_wnd      16    the peer's window field from the SYN-ACK
 ===================== ===== ==================================================
 
 ``con_clear_valid`` with ``con_clear_session`` tells every unit to drop the
-session's state after an abort, a reset or the end of a close.
+session's state after an abort, a reset or the end of a close. bk_con sends a
+clear only while its control queue and output register are empty, because
+bk_sch grants no control frame to a cleared session and the RST of an abort
+would otherwise stay at the head of the queue.
 Session events go to bk_vrx (``con_vrx_evt_valid``, ``vrx_con_evt_ready``,
 ``con_vrx_evt_session``, ``con_vrx_evt_state``, ``con_vrx_evt_cause``) and to
 bk_csr (``con_irq_valid``, ``con_irq_session``).

@@ -147,6 +147,11 @@ module bk_con (
   // Conditions that a session waits on
   reg [BK_SESSIONS-1:0] fin_ready;
   reg [BK_SESSIONS-1:0] clear_ready;
+
+  // Hold every clear while a control frame waits in bk_con. A clear closes
+  // the session in bk_sch, which then never grants that session's RST, and
+  // the RST would block the control queue for every session behind it.
+  reg ctrl_quiet_q;
   reg [BK_SESSIONS-1:0] part_active;
   reg [BK_SESSIONS-1:0] part_overlap;
 
@@ -423,7 +428,8 @@ module bk_con (
           ({1'b0, cfg_ses_part_base[s*6+:6]} < ex_part_end);
       fin_ready[s] = (state_q[s] == BK_ST_DRAINING) && ing_con_idle[s] && bat_con_empty[s] &&
           sch_con_drained[s];
-      clear_ready[s] = (state_q[s] == BK_ST_CLEARING) && ing_con_idle[s] && !sch_con_busy[s];
+      clear_ready[s] = (state_q[s] == BK_ST_CLEARING) && ing_con_idle[s] && !sch_con_busy[s] &&
+          ctrl_quiet_q;
     end
   end
 
@@ -479,7 +485,7 @@ module bk_con (
       .ex_idle(ing_con_idle[xs]),
       .ex_empty(bat_con_empty[xs]),
       .ex_drained(sch_con_drained[xs]),
-      .ex_busy(sch_con_busy[xs]),
+      .ex_busy(sch_con_busy[xs] || !ctrl_quiet_q),
       .nx_state(nx_state),
       .nx_cause(nx_cause),
       .nx_retry(nx_retry),
@@ -656,6 +662,14 @@ module bk_con (
   end
 
   assign con_sch_ctrl_valid = ctrl_out_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_quiet_q <= 1'b1;
+    end else begin
+      ctrl_quiet_q <= ctrl_empty && !ctrl_out_valid_q && !wb_ctrl_q;
+    end
+  end
   assign con_sch_ctrl_session = ctrl_out_q[153:148];
   assign con_sch_ctrl_kind = ctrl_out_q[147:145];
   assign con_sch_ctrl_seq = ctrl_out_q[144:113];
