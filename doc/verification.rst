@@ -317,8 +317,8 @@ buckets on one user of each session and on one venue, and small receive
 buffers on every eighth session. Each round offers a random mix of orders,
 session messages and flushes while it draws random faults both ways (drop,
 duplicate, reorder, bad checksum, bad FCS), a zero window on one session, a
-forward or backward time-base jump, backpressure on both streams and register
-traffic beside the data. Each round also takes one of a peer reset, a close and
+forward or backward time-base jump, a new bucket for a tight user between its
+orders, backpressure on both streams and register traffic beside the data. Each round also takes one of a peer reset, a close and
 reopen, a MAC reset or nothing, and the middle round takes a core reset with
 orders in flight, after which the whole setup is written again. Random faults
 spare the session that is reset or closed, because its lost bytes are never

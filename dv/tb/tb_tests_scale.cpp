@@ -186,7 +186,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
     resets.insert(resets.begin() + rounds / 2, kCoreReset);
 
     std::vector<std::shared_ptr<Bench::AxiRead>> reads;
-    unsigned fault_rounds = 0, zero_windows = 0, jumps_forward = 0, jumps_back = 0;
+    unsigned fault_rounds = 0, zero_windows = 0, jumps_forward = 0, jumps_back = 0, rewrites = 0;
     std::vector<unsigned> small_frames;
     bench.on_engine_frame = [&](const LineFrame& frame) {
         if (frame.bytes.size() < 64 && small_frames.size() < 4) {
@@ -207,6 +207,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
         bool faults = event != kCoreReset && bench.random.chance(0.6);
         bool zero_window = quiet != target && population.open[quiet] && bench.random.chance(0.5);
         int jump = bench.random.chance(0.5) ? int(bench.random.below(2)) + 1 : 0;
+        bool rewrite = bench.random.chance(0.4);
         bench.ingress_gap = bench.random.chance(0.3) ? 0 : 0.2 + 0.5 * double(bench.random.below(2));
         bench.response_backpressure = double(bench.random.below(4)) * 0.25;
         bench.axil_delay_probability = double(bench.random.below(3)) * 0.25;
@@ -252,6 +253,7 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
         int pushed = 0;
         int event_at = int(bench.random.range(u64(orders_per_round) / 4, u64(orders_per_round) * 3 / 4));
         int jump_at = int(bench.random.below(u64(orders_per_round)));
+        int rewrite_at = int(bench.random.below(u64(orders_per_round)));
         size_t since = bench.events.size();
         bool core_reset_now = false;
         while (pushed < orders_per_round || !bench.ingress_idle()) {
@@ -275,6 +277,17 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
                     u64 step = u64(bench.random.range(1, 2000)) * 1000000ull;
                     bench.load_timebase(jump == 1 ? now_tb + step : (now_tb > step ? now_tb - step : 0));
                     jump = 0;
+                }
+                if (pushed >= rewrite_at && rewrite) {
+                    // Write a tight user's bucket again between its orders, with the ingress drained as for a jump
+                    bench.run_until([&] { return bench.ingress_idle(); }, 400, "orders before the bucket write");
+                    bench.run_ns(300);
+                    int session = open_session_near(population, int(bench.random.below(64)));
+                    u16 user = population.users[size_t(session)][4];
+                    bench.write_bucket(user, kRatePerSecond * bench.random.range(50000, 400000),
+                                       u32(bench.random.range(1, 6)));
+                    rewrites++;
+                    rewrite = false;
                 }
                 if (pushed >= event_at && event != kNone) {
                     if (event == kPeerReset) {
@@ -366,9 +379,9 @@ void run_soak(Bench& bench, u64 seed, int rounds, int orders_per_round) {
     Report::get().note("register traffic: %zu reads posted, %u answered, %u with an error response", reads.size(),
                        answered, errors);
     TB_CHECK(errors == 0, "%u register reads beside the traffic answered with an error", errors);
-    Report::get().note("%u rounds with faults, %u zero windows, %u forward and %u backward time-base jumps, faults "
-                       "injected %zu toward the peer and %zu toward the engine",
-                       fault_rounds, zero_windows, jumps_forward, jumps_back, bench.to_peer.records.size(),
+    Report::get().note("%u rounds with faults, %u zero windows, %u forward and %u backward time-base jumps, %u bucket "
+                       "writes in traffic, faults injected %zu toward the peer and %zu toward the engine",
+                       fault_rounds, zero_windows, jumps_forward, jumps_back, rewrites, bench.to_peer.records.size(),
                        bench.to_engine.records.size());
     bench.final_checks();
 }
