@@ -114,6 +114,42 @@ Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
 
+Coverage
+--------
+
+``make coverage`` runs the unit testbenches and ten top-level tests with
+line and branch coverage, merges the data and fails below 90 percent of
+either. It also lists every cover statement of ``dv/sva`` with its hits, and
+fails when a cover statement is compiled into no run.
+
+The range ends of the specification are cover points of
+``dv/sva/bk_toe_cover_sva.sv``, bound to the top:
+
+================ ===============================================================
+Cover point      Event
+================ ===============================================================
+c_mss_88         a data segment of 88 bytes on a session whose MSS is 88
+c_mss_9000       a data segment of 9,000 bytes on a session whose MSS is 9,000
+c_cutoff_0       an order batched on a session with a cutoff of 0
+c_cutoff_1ms     an order batched on a session with a cutoff of 1,000,000 ns
+c_wscale_0       a session opened with a receive window scale of 0
+c_wscale_14      a session opened with a receive window scale of 14
+c_min_rto_10us   a session opened with an RTO floor of 10,000 ns
+c_min_rto_1s     a session opened with an RTO floor of 1,000,000,000 ns
+c_part_4k        a session opened with a partition of 4 KiB
+c_part_256k      a session opened with a partition of 256 KiB
+c_msg_32         an order of 32 bytes batched
+c_msg_256        an order of 256 bytes batched
+================ ===============================================================
+
+Three of the ten tests (``rto-min-10us``, ``rto-min-1s`` and
+``early-cutoff-1ms``) are in the coverage run for these cover points. Four
+cover points are not hit there. ``c_wscale_0`` and ``c_wscale_14`` are reached
+by ``soak-2`` and ``soak-3``, which fail on a short frame after a core reset
+and so stay out of the coverage run. ``c_mss_9000`` is reached only by
+``mss9000``, which fails. No test opens a session with a 256 KiB partition, so
+``c_part_256k`` is never hit.
+
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
 
@@ -128,8 +164,7 @@ the lost segments, and acknowledges a resent FIN again. The NewReno tests also
 hold every frame toward the engine for 10 us, so that one window holds about
 30 segments of 1,024 bytes.
 
-===================== ===============================================
-
+===================== ======================================================
 Test                  Stimulus and expected result
 ===================== ======================================================
 newreno               An initial window of at most 4 SMSS with the peer's
@@ -175,12 +210,14 @@ retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================
 
+A test that holds the peer's ACKs records the hold as a fault toward the
+engine, so that the RTO resends after it count as explained in tshark's audit.
 Every FIN test expects each FIN at the end of the data, three FINs in all,
 resends after the RTO and then twice the RTO (the interval after a data
 resend is not checked in FIN-WAIT-1), and the states of the close in the
 session events. The timer checks allow 500 ns for the expiry scan and the
 start of the resend.
-=======
+
 Connections, link, counters and interrupts
 ------------------------------------------
 
@@ -235,7 +272,8 @@ rx-jumbo          Two 9,000-byte segments from the peer arrive back to back
                   and RX_DROPPED unchanged, no resend by the peer).
 counters          Every session counter moves by what the line and the streams
                   show over a run with orders, session messages, local rejects,
-                  one loss recovered by fast retransmit, one by the RTO, one
+                  a 256-byte queue limit while the peer holds its ACKs, one
+                  loss recovered by fast retransmit, one by the RTO, one
                   out-of-order and one old segment. Duplicate ACKs are counted
                   as RFC 5681 defines them. REJ_CLOSED matches the reason-7
                   rejects of an abort, an open clears the counters, and a
@@ -350,18 +388,54 @@ Deliberate test bugs
 --------------------
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn
-once with shuf across the units, half in control logic, each with its old and
-new text and the test that must catch it. ``make mutants`` applies each fault
-to a copy of the tree and runs that test. A fault counts as caught only when
-the test reports a failure or a checker fires. A build error or a time-out is
-not a catch. Rows for bk_csr are not drawn yet, because its only test is the
-top-level harness.
+with shuf across the units, half in control logic, each with its old and new
+text and the test that must catch it. ``make mutants`` applies each fault to a
+copy of the tree and runs that test. A fault counts as caught only when the
+test reports a failure or a checker fires. A build error or a time-out is not
+a catch, and a row whose fault does not build leaves the table.
+
+bk_csr has no unit testbench, so its rows run ``make test-csr``, which runs
+the top-level tests ``registers`` and ``resets``. Its three rows were drawn
+with ``draw.py --seed 33 --count 33 --unit csr test-csr 'rtl/bk_csr*.v'``.
+One of them turned an assignment into a comparison and did not build, so it
+left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
+and 35 are caught.
+
+A fault that survives its test gets a new test, an equivalence proof or a
+waiver, and at most two are waived:
+
+=============================== ================================================
+Table                           Meaning
+=============================== ================================================
+``dv/mutants/proofs.tsv``       rows proved equivalent from reset instead of
+                                tested, with the module of the proof
+``dv/mutants/waivers.tsv``      rows that no test can catch, with the reason
+``dv/mutants/open.tsv``         survivors still waiting for a test or a proof
+=============================== ================================================
+
+For a proof row, ``make mutants`` synthesizes the faulty copy of the module
+and checks it against the original RTL from a reset held for one clock, with
+the RAM wrappers compared at their pins. Only an equivalent verdict counts.
+The same check on a caught fault of bk_ing (row 6) reports a difference.
+
+==== ============ =========================================================
+Row  Outcome      Reason
+==== ============ =========================================================
+12   waived       reset value seen at one output of bk_sch_win for one clock
+13   proved       reset value of a bk_ing stage-2 register (``bk_ing``)
+15   proved       reset value of a drain register (``bk_ing_drain``)
+17   proved       reset value of a bk_ing stage-1 register (``bk_ing``)
+18   caught       ``test-rtx``, zero window with nothing queued
+22   proved       tie of the queue limit and the partition size (``bk_ing``)
+28   waived       the IPv4 identification is free under the specification
+31   caught       ``test-vrx``, reject and event first after a reset
+==== ============ =========================================================
 
 Not built yet
 -------------
 
-Line and branch coverage, formal proofs and runs of the harness in the team's
-simulator are not part of the suite yet.
+Formal proofs and runs of the harness in the team's simulator are not part of
+the suite yet.
 
 Fast path and early emission
 ----------------------------
@@ -392,7 +466,7 @@ spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative
 spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
                     9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
                     session 1
-spec-write-blocked  A session 0 order at every second cycle around  Both leave with their own bytes, no abort
+spec-write-blocked  A session 0 order at every second cycle around   Both leave with their own bytes, no abort
                     the deadline of session 1's 1,280-byte batch
 spec-delack         A rejected speculative order while the venue's   One aborted frame, the ACK still reaches the
                     data waits for a delayed ACK of 50 us            peer, which retransmits nothing

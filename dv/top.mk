@@ -9,8 +9,11 @@ TOP_SEED     ?= 1
 TOP_COVERAGE ?= 0
 # Tests of each test file; a test joins its list once it is written
 TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
-	measure-line measure-bucket measure-latency-off measure-latency-on measure-retx
-TOP_TESTS_FAST     :=
+	measure-line measure-bucket measure-retx
+
+TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
+	spec-write-blocked spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
+	early-cutoff-1ns early-cutoff-1ms
 
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind retx-seq-wrap
@@ -69,13 +72,20 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000 measure-latency-off measure-latency-on
-KNOWN_FAST     :=
+KNOWN_CORE     := mss9000
 
-KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
-	ack-at-rewind
+# Fast path: measure-latency-off and -on take 70 ns because no order takes the
+# staging route yet, spec-rto, spec-abort-retx and spec-delack see no speculative
+# frame, and spec-rejects sees none either, and after an abort command no RST
+# leaves and the next open sends no SYN
+KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
+# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
+# congestion control off resends the whole flight after an RTO, the data retry limit
+# sends no RST, and a segment sent after an idle time is resent before MIN_RTO
+KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
+
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
 
 KNOWN_SCALE    := soak-3
 
