@@ -87,7 +87,7 @@ KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewi
 
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
 
-KNOWN_SCALE    := soak-3
+KNOWN_SCALE    :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
