@@ -96,7 +96,7 @@ public:
         std::vector<size_t> found;
         for (size_t i = 0; i < frames.size(); i++)
             if (frames[i].aborted && frames[i].start_ps >= from_ps && frames[i].start_ps <= to_ps &&
-                (frames[i].session == session || !frames[i].tcp))
+                (frames[i].session == session || frames[i].session < 0))
                 found.push_back(i);
         return found;
     }
@@ -168,7 +168,7 @@ void check_no_sequence_used(FrameLog& log, const RejectCheck& item) {
     if (!item.same_connection) return;
     for (size_t frame : item.frames) {
         const SeenFrame& aborted = log.frames[frame];
-        if (!aborted.tcp) continue;
+        if (!aborted.tcp || aborted.session < 0) continue;
         long next = log.next_data(aborted.session, aborted.start_ps);
         if (next < 0) {
             Report::get().fail("%s: no good data frame after the aborted one", item.what);
@@ -378,6 +378,11 @@ void test_spec_rejects(Bench& bench) {
     quiet(bench);
     bench.write(kQueueLimit0, 0);
     bench.queue_may_fill[0] = false;
+
+    // Send one more order so that every aborted frame has data after it
+    size_t last = bench.push_order(1, 0, 64);
+    await_outcome(bench, log, last, 50);
+    TB_CHECK(log.sent(last), "order %zu after the rejects not sent", last);
 
     // Session closed meanwhile: abort or close at each offset around the verdict
     unsigned closed_hits = 0, closed_frames = 0;
