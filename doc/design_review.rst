@@ -184,8 +184,8 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - Once a staging frame's verdict reaches bk_tx the outcome is final, and an
        admitted staging order is always written to its partition.
-     - top-level test ``spec-rejects``: abort and close at every cycle around
-       the verdict
+     - top-level test ``spec-rejects``: abort and close at every second or
+       fourth cycle around the verdict
    * - R-8
      - An early-started frame took row 0 at D-6, and a 32-byte order written into
        the same row at D-3 was still counted in the batch, so the frame carried

@@ -304,9 +304,9 @@ measure-latency-on  cutoff 0, speculation off or on, at least 8      character p
                     orders in each phase of the decision pair        45 ns off and 32 ns on, no aborted frame
 spec-rejects        Speculative admits, then rejects for user rate,  Each reject has its reason and user, no good
                     venue rate, length, disabled user, queue full,   frame carries it, rate rejects end a frame
-                    and an abort or close at every second cycle      with a poisoned FCS, SPEC_ABORTS moves by the
-                    from 6 before to 30 after the order              aborted frames, the next data frame reuses the
-                                                                     aborted sequence number
+                    and an abort (every second cycle) or close       with a poisoned FCS, SPEC_ABORTS moves by the
+                    (every fourth) from 6 before to 30 after the     aborted frames, the next data frame reuses the
+                    order                                            aborted sequence number
 spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
 spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
                     rejected                                         puts the two side by side

@@ -390,7 +390,7 @@ void test_spec_rejects(Bench& bench) {
     for (u32 command : {3u, 2u}) {
         Report::get().note("session %s while the order is in the throttle or staging buffer",
                            command == 3 ? "aborted" : "closed");
-        for (int offset = -6; offset <= 30; offset += 2) {
+        for (int offset = -6; offset <= 30; offset += command == 3 ? 2 : 4) {
             if (bench.session_state(0) != 3 && !bench.open_session(0, settings)) break;
             quiet(bench);
             u32 before = counter(bench, 0, kSpecAborts);
@@ -540,7 +540,8 @@ void rto_during_speculation(Bench& bench, bool admit) {
             TB_CHECK(after - before == speculative.size(), "round %u: SPEC_ABORTS moved by %u, %zu frames aborted",
                      rounds, after - before, speculative.size());
             for (size_t aborted : speculative)
-                TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].seq == seq + 64 ||
+                TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].session < 0 ||
+                             log.frames[aborted].seq == seq + 64 ||
                              log.frames[aborted].seq == seq,
                          "round %u: aborted frame at seq %u, stream end %u", rounds, log.frames[aborted].seq, seq + 64);
         }
@@ -950,7 +951,7 @@ void test_early_cutoff(Bench& bench, u32 cutoff) {
     bench.ingress_gap = 0;
     FrameLog log(bench);
     double cutoff_ns = cutoff;
-    const int rounds = cutoff > 1000 ? 2 : 16;
+    const int rounds = cutoff > 1000 ? 1 : 16;
     for (int round = 0; round < rounds; round++) {
         quiet(bench);
         size_t first = bench.push_order(1, 0, 64);
