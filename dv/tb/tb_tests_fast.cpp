@@ -520,7 +520,10 @@ void rto_during_speculation(Bench& bench, bool admit) {
         u32 after = counter(bench, 0, kSpecAborts);
         const OrderRecord& order = bench.orders[index];
         rounds++;
-        if (resent < 0) continue;
+        if (resent < 0) {
+            Report::get().fail("round %u: no resend, the sweep stops", rounds);
+            break;
+        }
         const SeenFrame& retransmission = log.frames[size_t(resent)];
         auto speculative = log.aborted_between(0, order.last_ps, order.last_ps + 400000);
         const SeenFrame* sent = log.sent(index);
@@ -595,8 +598,8 @@ void test_spec_jumbo(Bench& bench) {
         const SeenFrame* frame = log.sent(index);
         rounds++;
         if (!frame) {
-            Report::get().fail("round %u: order %zu of session 0 not sent", rounds, index);
-            continue;
+            Report::get().fail("round %u: order %zu of session 0 not sent, the test stops", rounds, index);
+            break;
         }
         const SeenFrame* jumbo_frame = nullptr;
         for (size_t i = big; i < log.frames.size(); i++)
@@ -649,9 +652,9 @@ void test_spec_write_blocked(Bench& bench) {
         await_outcome(bench, log, first, 50);
         const SeenFrame* order_frame = log.sent(index);
         const SeenFrame* batch_frame = log.sent(first);
-        if (!order_frame || !batch_frame) {
-            Report::get().fail("offset %d: orders not sent", offset);
-            continue;
+        if (!order_frame || !batch_frame || !log.sent(next)) {
+            Report::get().fail("offset %d: orders not sent, the sweep stops", offset);
+            break;
         }
         if (order_frame->start_ps < batch_frame->start_ps) after_long++;
         if (offset % 8 == 0)
@@ -861,7 +864,7 @@ void deadline_sweep(Bench& bench, bool fill_mss) {
         while (bench.now_ps < target) bench.step();
         round.last = fill_mss ? bench.push_order(4, 5, 96) : bench.push_order(4, 3, 32);
         rounds.push_back(round);
-        await_outcome(bench, log, round.last, 50);
+        if (!await_outcome(bench, log, round.last, 50)) break;
     }
     quiet(bench, 30);
 
@@ -922,7 +925,7 @@ void test_early_flush(Bench& bench) {
         u64 target = u64(i64(deadline) + i64(offset - 2) * i64(kCorePeriodPs));
         while (bench.now_ps < target) bench.step();
         size_t flush = bench.push_flush(0);
-        await_outcome(bench, log, second, 50);
+        if (!await_outcome(bench, log, second, 50)) break;
         quiet(bench);
         rounds++;
         const SeenFrame* frame = log.sent(first);
