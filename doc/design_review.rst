@@ -59,7 +59,8 @@ suite yet, and the known-issues list in the README names it.
      - Early start only when the batch starts at rd and nothing of the session
        is uncommitted.
      - top-level test ``early-window``: the peer's window closes and opens under
-       a 2,000 ns cutoff, stream checked in order
+       a 2,000 ns cutoff, stream checked in order (early emission is not built,
+       so it runs the normal close today)
    * - DR-6
      - An ACK that arrived during a resend freed rows that the resend was
        still reading, and new orders overwrote them.
@@ -116,7 +117,7 @@ suite yet, and the known-issues list in the README names it.
        uncommitted frame.
      - ``make model``: the pipeline model; top-level tests ``spec-rto`` and
        ``spec-abort-retx``: a speculative order placed at every 4 ns around
-       the RTO resend
+       the RTO resend (``spec-rto`` fails, known issue)
    * - DR-14
      - At MSS 88 the fast path sent a 256-byte order as one segment.
      - moderate
@@ -185,7 +186,8 @@ suite yet, and the known-issues list in the README names it.
      - Once a staging frame's verdict reaches bk_tx the outcome is final, and an
        admitted staging order is always written to its partition.
      - top-level test ``spec-rejects``: abort and close at every second or
-       fourth cycle around the verdict
+       fourth cycle around the verdict (fails before the sweep, because the
+       session does not reopen after an abort, known issue)
    * - R-8
      - An early-started frame took row 0 at D-6, and a 32-byte order written into
        the same row at D-3 was still counted in the batch, so the frame carried
@@ -195,7 +197,8 @@ suite yet, and the known-issues list in the README names it.
        read. The session's partition writes wait from the read's acceptance to
        the latch.
      - top-level tests ``early-timer-mss`` and ``early-after-latch``: orders at
-       every cycle around the deadline
+       every cycle around the deadline (early emission is not built, so they
+       run the normal close today)
    * - R-9
      - A flush that arrived between the early-start request and the deadline
        closed the batch again, and bk_sch granted its bytes as a second frame.
@@ -203,6 +206,7 @@ suite yet, and the known-issues list in the README names it.
      - Nothing else of a session is granted while its early frame is open, and a
        flush or close in that time merges into the latch like an MSS close.
      - top-level test ``early-flush``: a flush at every cycle from D-16 to D+4
+       (early emission is not built, so it runs the normal close today)
    * - R-10
      - After an admitted staging frame was done and before its order was written,
        rd lay past the closed boundary, so a modular distance showed data to send
@@ -211,7 +215,8 @@ suite yet, and the known-issues list in the README names it.
      - New data, probes and keepalives of a session are sent only while rd is at
        or below its closed boundary.
      - top-level test ``spec-write-blocked``: a speculative order at every
-       second cycle around another session's 1,280-byte batch
+       second cycle around another session's 1,280-byte batch (fails, known
+       issue)
    * - R-11
      - The cycle tables start a frame one cycle after its grant, and the early
        table puts beat 3 at D+3 and beat 6 at D+5, against bk_tx's rule of two
@@ -226,4 +231,4 @@ suite yet, and the known-issues list in the README names it.
      - low
      - A batch whose deadline has passed when its first order is written closes
        at once.
-     - top-level test ``early-cutoff-1ns``
+     - top-level test ``early-cutoff-1ns`` (early emission is not built)

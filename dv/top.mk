@@ -74,15 +74,12 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     := mss9000
 
-# Fast path: measure-latency-off and -on take 70 ns because no order takes the
-# staging route yet, spec-rto, spec-abort-retx and spec-delack see no speculative
-# frame, and spec-rejects sees none either, and after an abort command no RST
-# leaves and the next open sends no SYN
-KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
+# Fast path: an RTO during a speculative frame cuts that frame and then stops the
+# session (spec-rto), a second order right after a staging frame stops the session
+# (spec-write-blocked), and after an abort no RST leaves and the next open sends
+# no SYN (spec-rejects)
+KNOWN_FAST     := spec-rejects spec-rto spec-write-blocked
 
-# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
-# congestion control off resends the whole flight after an RTO, the data retry limit
-# sends no RST, and a segment sent after an idle time is resent before MIN_RTO
 KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
