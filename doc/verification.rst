@@ -431,11 +431,35 @@ Row  Outcome      Reason
 31   caught       ``test-vrx``, reject and event first after a reset
 ==== ============ =========================================================
 
-Not built yet
+Formal proofs
 -------------
 
-Formal proofs and runs of the harness in the team's simulator are not part of
-the suite yet.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
+fails if one that is not listed as a known issue does not pass. Each property
+is also written as a concurrent assertion, and ``make formal-sim`` runs those
+in the simulator.
+
+================================ ========================== ===================
+Proof                            Property                   Result
+================================ ========================== ===================
+async FIFO, ``steady``           every word read once and   passes, bounded at
+                                 in order, no overflow      depth 28
+async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
+                                 either side in mid-traffic depth 48
+                                 and the flush handshake
+                                 of bk_mac_flush
+async FIFO, ``resets``           the same, unbounded        not decided within
+                                                            its ten minutes,
+                                                            listed as a known
+                                                            issue
+counter pipeline                 no event lost or counted   passes, unbounded
+                                 twice
+================================ ========================== ===================
+
+Before the flush handshake was moved into bk_mac_flush and restarted on a
+reset of either domain, the proof with resets found a counterexample at step
+40, in which stale data was read after a flush. The bounded proof with resets
+runs past that depth.
 
 Fast path and early emission
 ----------------------------

@@ -1,21 +1,26 @@
 [tasks]
 steady
 resets
+resets_bounded
 
 [options]
 steady: mode bmc
 steady: depth 28
 resets: mode prove
 resets: timeout 600
+resets_bounded: mode bmc
+resets_bounded: depth 48
 multiclock on
 
 [engines]
 steady: smtbmc bitwuzla
 resets: abc pdr
+resets_bounded: smtbmc bitwuzla
 
 [script]
 steady: read_slang -D FORMAL -I . bk_sync2.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
 resets: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_rst_sync.v bk_mac_flush.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
+resets_bounded: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_rst_sync.v bk_mac_flush.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
 prep -top bk_async_fifo_formal
 
 [files]
