@@ -442,8 +442,10 @@ in the simulator.
 ================================ ========================== ===================
 Proof                            Property                   Result
 ================================ ========================== ===================
-async FIFO, ``steady``           every word read once and   passes, bounded at
-                                 in order, no overflow      depth 28
+async FIFO, ``steady``           flags match the fill, two  passes, bounded at
+                                 marked words are read in   depth 28
+                                 place, in order and once,
+                                 Gray pointers step one bit
 async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
@@ -452,8 +454,11 @@ async FIFO, ``resets``           the same, unbounded        not decided within
                                                             its ten minutes,
                                                             listed as a known
                                                             issue
-counter pipeline                 no event lost or counted   passes, unbounded
-                                 twice
+counter pipeline                 a chosen counter always    passes, unbounded
+                                 equals the count of its
+                                 events, through the
+                                 forwarding path, and a
+                                 clear writes zero
 ================================ ========================== ===================
 
 Before the flush handshake was moved into bk_mac_flush and restarted on a
