@@ -260,9 +260,11 @@ clamped to the session's MIN_RTO and MAX_RTO, and runs while any byte or our
 FIN is unacknowledged. An RTT sample is taken from new data only, never from a
 segment that was sent again (Karn's rule). Each expiry doubles the RTO up to
 MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s. An
-expiry sends the data again from snd_una, and when RETRIES bits 15:8 expiries
-come in a row without an ACK that moves snd_una, the engine sends an RST,
-closes the session with cause 4 and raises IRQ_STATUS.SESSION instead.
+expiry sends one segment again from snd_una, and the rest of the data waits
+for an ACK that moves snd_una, with congestion control on or off. When
+RETRIES bits 15:8 expiries come in a row without an ACK that moves snd_una,
+the engine sends an RST, closes the session with cause 4 and raises
+IRQ_STATUS.SESSION instead.
 
 With congestion control on (CTRL bit 0), the window follows RFC 5681 and
 NewReno (RFC 6582):

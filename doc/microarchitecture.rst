@@ -505,6 +505,11 @@ the MAC is never left without a beat between the header and the payload. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
+After a rewind, bk_sch grants one go-back segment and then holds the session's
+go-back until una moves, so that bytes the peer already holds are not sent
+again before its ACK arrives. The hold applies with congestion control on or
+off.
+
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
 data from una or after the FIN frame was aborted. The FIN is offered after the
@@ -537,8 +542,6 @@ from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
 duplicate-ACK count and ends recovery. It gives no event, counter or hand-off
 to bk_vrx. The new cwnd is published 8 cycles after the rewind when bk_trx is
 idle, or 7 cycles after the hand-off of the segment that holds the pipeline.
-The first segment that bk_sch resends after a rewind can therefore go out
-under the old cwnd.
 
 bk_con and bk_vrx
 ~~~~~~~~~~~~~~~~~

@@ -617,7 +617,9 @@ module bk_rtx (
     if (!rst_n) begin
       rtx_free_v_f3 <= 1'b0;
     end else begin
-      rtx_free_v_f3 <= rtx_free_v_f2 && rtx_active_q[rtx_free_ses_f2];
+      rtx_free_v_f3 <= rtx_free_v_f2 && rtx_active_q[rtx_free_ses_f2] &&
+          !(con_clear_valid && con_clear_session == rtx_free_ses_f2) &&
+          !(con_init_valid && con_init_session == rtx_free_ses_f2);
     end
   end
 
@@ -644,11 +646,17 @@ module bk_rtx (
       rtx_free_take1_f3 ? rtx_free_start_f3[2*BK_SEQ_W-1:BK_SEQ_W] :
       rtx_free_below_f3[2] ? rtx_free_start_f3[3*BK_SEQ_W-1:2*BK_SEQ_W] : rtx_free_una_f3;
 
+  // Drop an event whose session is cleared or opened again on its way out
+  wire rtx_free_kill_f3 = (con_clear_valid && con_clear_session == rtx_free_ses_f3) ||
+      (con_init_valid && con_init_session == rtx_free_ses_f3);
+  wire rtx_free_kill_f4 = (con_clear_valid && con_clear_session == rtx_free_ses_f4) ||
+      (con_init_valid && con_init_session == rtx_free_ses_f4);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_free_v_f4 <= 1'b0;
     end else begin
-      rtx_free_v_f4 <= rtx_free_v_f3;
+      rtx_free_v_f4 <= rtx_free_v_f3 && !rtx_free_kill_f3;
     end
   end
 
@@ -667,7 +675,7 @@ module bk_rtx (
       rtx_ing_free_session <= {BK_SESSION_W{1'b0}};
       rtx_ing_free_seq     <= {BK_SEQ_W{1'b0}};
     end else begin
-      rtx_ing_free_valid   <= rtx_free_v_f4;
+      rtx_ing_free_valid   <= rtx_free_v_f4 && !rtx_free_kill_f4;
       rtx_ing_free_session <= rtx_free_ses_f4;
       rtx_ing_free_seq     <= rtx_free_pos_f4 - {{(BK_SEQ_W - 5) {1'b0}}, rtx_free_into_row_f4};
     end

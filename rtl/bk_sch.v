@@ -155,6 +155,8 @@ module bk_sch (
   reg  [N-1:0] sch_open_q;
   reg  [N-1:0] sch_rewind_q;
   reg  [N-1:0] sch_resend_q;
+  reg  [N-1:0] sch_rto_one_q;
+  reg  [N-1:0] sch_rto_sent_q;
 
   // Decided frame
   reg          sch_dec_valid_s5;
@@ -241,7 +243,8 @@ module bk_sch (
 
   // Candidates of each class
   wire [N-1:0] sch_resend_req = sch_resend_q & sch_fresh & sch_idle & ~sch_resend_empty;
-  wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind_q;
+  wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind_q &
+      ~sch_rto_sent_q;
   wire [N-1:0] sch_ack_req = trx_ack_pend & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
   wire [N-1:0] sch_new_ok = {N{!sch_block_new}};
   wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind_q &
@@ -558,6 +561,8 @@ module bk_sch (
           sch_rewind_q[t] <= 1'b0;
           sch_resend_q[t] <= 1'b0;
           sch_fin_sent_q[t] <= 1'b0;
+          sch_rto_one_q[t] <= 1'b0;
+          sch_rto_sent_q[t] <= 1'b0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
@@ -589,11 +594,15 @@ module bk_sch (
             sch_rewind_q[t] <= 1'b0;
             sch_resend_q[t] <= 1'b0;
             sch_fin_sent_q[t] <= 1'b0;
+            sch_rto_one_q[t] <= 1'b0;
+            sch_rto_sent_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
             sch_fin_sent_q[t] <= 1'b0;
             sch_open_q[t] <= 1'b0;
             sch_rewind_q[t] <= 1'b0;
             sch_resend_q[t] <= 1'b0;
+            sch_rto_one_q[t] <= 1'b0;
+            sch_rto_sent_q[t] <= 1'b0;
           end else begin
             // Move rd: rewind, lift, rollback or advance at the grant
             if (sch_rewind_now[t] || sch_lift_now[t]) begin
@@ -619,6 +628,17 @@ module bk_sch (
               sch_rewind_q[t] <= 1'b1;
             end else if (sch_rewind_now[t]) begin
               sch_rewind_q[t] <= 1'b0;
+            end
+
+            // After a rewind, send one go-back segment and wait for una to move
+            if (sch_rewind_now[t]) begin
+              sch_rto_one_q[t] <= 1'b1;
+              sch_rto_sent_q[t] <= 1'b0;
+            end else if (sch_una_moved[t]) begin
+              sch_rto_one_q[t] <= 1'b0;
+              sch_rto_sent_q[t] <= 1'b0;
+            end else if (sch_me_grant && (sch_dec_class_s5 == CL_GOBACK) && sch_rto_one_q[t]) begin
+              sch_rto_sent_q[t] <= 1'b1;
             end
 
             if (trx_sch_resend_valid && (trx_sch_resend_session == t) && sch_open_q[t]) begin

@@ -1,0 +1,447 @@
+// Scheduler retransmission testbench
+
+`timescale 1ns / 1ps
+
+module tb_schrtx;
+
+  `include "bk_defs.vh"
+
+  localparam int MSS = 1000;
+  localparam int DONE_DELAY = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #0.87 clk = ~clk;
+
+  // Scheduler ports
+  logic          bat_sch_valid;
+  logic [   5:0] bat_sch_session;
+  logic [  31:0] bat_sch_closed_seq;
+  logic          con_sch_ctrl_valid;
+  wire           sch_con_ctrl_ready;
+  logic [   5:0] con_sch_ctrl_session;
+  logic [   2:0] con_sch_ctrl_kind;
+  logic [  31:0] con_sch_ctrl_seq;
+  logic          con_sch_ctrl_seq_set;
+  logic [  31:0] con_sch_ctrl_ack;
+  logic [  47:0] con_sch_ctrl_arp_mac;
+  logic [  31:0] con_sch_ctrl_arp_ip;
+  wire  [  63:0] sch_con_busy;
+  wire  [  63:0] sch_con_drained;
+  logic          con_init_valid;
+  logic [   5:0] con_init_session;
+  logic [  31:0] con_init_iss1;
+  logic          con_clear_valid;
+  logic [   5:0] con_clear_session;
+  logic [ 895:0] con_mss;
+  logic [2047:0] trx_snd_una;
+  logic [2047:0] trx_snd_wnd;
+  logic [2047:0] trx_cwnd;
+  logic [2047:0] trx_rcv_nxt;
+  logic [  63:0] trx_ack_pend;
+  logic          trx_sch_resend_valid;
+  logic [   5:0] trx_sch_resend_session;
+  logic          rtx_sch_rewind_valid;
+  logic [   5:0] rtx_sch_rewind_session;
+  logic [  63:0] rtx_sch_probe;
+  logic [  63:0] cfg_ses_cc_en;
+  wire           sch_tx_valid;
+  logic          tx_sch_ready;
+  wire  [   2:0] sch_tx_kind;
+  wire  [   5:0] sch_tx_session;
+  wire  [  31:0] sch_tx_seq;
+  wire  [  13:0] sch_tx_len;
+  wire  [   2:0] sch_tx_ctrl;
+  wire  [  31:0] sch_tx_ctrl_ack;
+  wire  [  47:0] sch_tx_arp_mac;
+  wire  [  31:0] sch_tx_arp_ip;
+  wire           sch_tx_abort;
+  logic          tx_sch_done_valid;
+  logic          tx_sch_done_commit;
+  logic [   5:0] tx_sch_done_session;
+  logic [   2:0] tx_sch_done_kind;
+  logic [   2:0] tx_sch_done_ctrl;
+  logic [  31:0] tx_sch_done_seq;
+  logic [  13:0] tx_sch_done_len;
+  logic [  31:0] tx_sch_done_ack;
+  logic [  31:0] tx_sch_done_stamp;
+  wire           sch_rtx_commit_valid;
+  wire  [   5:0] sch_rtx_commit_session;
+  wire  [  31:0] sch_rtx_commit_seq;
+  wire  [  13:0] sch_rtx_commit_len;
+  wire           sch_rtx_commit_retx;
+  wire           sch_rtx_commit_fin;
+  wire           sch_trx_ackd_valid;
+  wire  [   5:0] sch_trx_ackd_session;
+  wire  [  31:0] sch_trx_ackd_ack;
+  wire  [  31:0] sch_trx_ackd_stamp;
+  wire           sch_cnt_valid;
+  wire  [   5:0] sch_cnt_session;
+  wire  [   3:0] sch_cnt_id;
+  wire  [  13:0] sch_cnt_amount;
+  wire  [2047:0] sch_snd_max;
+
+  bk_sch dut (.*);
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  initial for (int s = 0; s < 4; s++) below_for[s] = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("schrtx: FAIL at cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Session values seen by the scheduler
+  logic [31:0] una[64];
+  logic [31:0] rcv_nxt[64];
+  always_comb begin
+    for (int s = 0; s < 64; s++) begin
+      trx_snd_una[32*s+:32] = una[s];
+      trx_rcv_nxt[32*s+:32] = rcv_nxt[s];
+      trx_snd_wnd[32*s+:32] = 32'd65535;
+      trx_cwnd[32*s+:32] = 32'd65535;
+      con_mss[14*s+:14] = 14'(MSS);
+    end
+  end
+
+  // Transmitter model: take every grant, report it done after a fixed delay
+  typedef struct {
+    int at;
+    logic [5:0] session;
+    logic [2:0] kind;
+    logic [2:0] ctrl;
+    logic [31:0] seq;
+    logic [13:0] len;
+    logic [31:0] ack;
+    logic [31:0] una;
+  } grant_t;
+  grant_t in_flight[$];
+  grant_t granted[$];
+  typedef struct {
+    int at;
+    logic [5:0] session;
+    logic [31:0] seq;
+    logic [13:0] len;
+    bit retx;
+    bit fin;
+  } commit_t;
+  commit_t commits[$];
+
+  always @(posedge clk) begin
+    if (rst_n && sch_tx_valid && tx_sch_ready) begin
+      grant_t g;
+      g = '{cycle, sch_tx_session, sch_tx_kind, sch_tx_ctrl, sch_tx_seq, sch_tx_len, sch_tx_ctrl_ack,
+            una[sch_tx_session]};
+      in_flight.push_back(g);
+      granted.push_back(g);
+    end
+    if (rst_n && sch_rtx_commit_valid) begin
+      commits.push_back('{cycle, sch_rtx_commit_session, sch_rtx_commit_seq, sch_rtx_commit_len,
+                          sch_rtx_commit_retx, sch_rtx_commit_fin});
+    end
+  end
+
+  always @(negedge clk) begin
+    tx_sch_done_valid = 1'b0;
+    if (in_flight.size() > 0 && cycle - in_flight[0].at >= DONE_DELAY) begin
+      tx_sch_done_valid = 1'b1;
+      tx_sch_done_commit = 1'b1;
+      tx_sch_done_session = in_flight[0].session;
+      tx_sch_done_kind = in_flight[0].kind;
+      tx_sch_done_ctrl = in_flight[0].ctrl;
+      tx_sch_done_seq = in_flight[0].seq;
+      tx_sch_done_len = in_flight[0].len;
+      tx_sch_done_ack = in_flight[0].ack;
+      tx_sch_done_stamp = 32'(cycle);
+      void'(in_flight.pop_front());
+    end
+  end
+
+  // Drive helpers, all at the falling edge
+  task automatic idle_inputs();
+    bat_sch_valid = 1'b0;
+    bat_sch_session = '0;
+    bat_sch_closed_seq = '0;
+    con_sch_ctrl_valid = 1'b0;
+    con_sch_ctrl_session = '0;
+    con_sch_ctrl_kind = BK_CTRL_FIN;
+    con_sch_ctrl_seq = '0;
+    con_sch_ctrl_seq_set = 1'b0;
+    con_sch_ctrl_ack = '0;
+    con_sch_ctrl_arp_mac = '0;
+    con_sch_ctrl_arp_ip = '0;
+    con_init_valid = 1'b0;
+    con_init_session = '0;
+    con_init_iss1 = '0;
+    con_clear_valid = 1'b0;
+    con_clear_session = '0;
+    trx_ack_pend = '0;
+    trx_sch_resend_valid = 1'b0;
+    trx_sch_resend_session = '0;
+    rtx_sch_rewind_valid = 1'b0;
+    rtx_sch_rewind_session = '0;
+    rtx_sch_probe = '0;
+    cfg_ses_cc_en = '1;
+    tx_sch_ready = 1'b1;
+    tx_sch_done_valid = 1'b0;
+    tx_sch_done_commit = 1'b0;
+    tx_sch_done_session = '0;
+    tx_sch_done_kind = '0;
+    tx_sch_done_ctrl = '0;
+    tx_sch_done_seq = '0;
+    tx_sch_done_len = '0;
+    tx_sch_done_ack = '0;
+    tx_sch_done_stamp = '0;
+    for (int s = 0; s < 64; s++) begin
+      una[s] = '0;
+      rcv_nxt[s] = '0;
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic open_session(input int s, input logic [31:0] iss1);
+    @(negedge clk);
+    una[s] = iss1;
+    con_init_valid = 1'b1;
+    con_init_session = 6'(s);
+    con_init_iss1 = iss1;
+    @(negedge clk);
+    con_init_valid = 1'b0;
+    wait_cycles(8);
+  endtask
+
+  task automatic close_session(input int s);
+    @(negedge clk);
+    con_clear_valid = 1'b1;
+    con_clear_session = 6'(s);
+    @(negedge clk);
+    con_clear_valid = 1'b0;
+    wait_cycles(8);
+  endtask
+
+  task automatic close_batch(input int s, input logic [31:0] closed);
+    @(negedge clk);
+    bat_sch_valid = 1'b1;
+    bat_sch_session = 6'(s);
+    bat_sch_closed_seq = closed;
+    @(negedge clk);
+    bat_sch_valid = 1'b0;
+  endtask
+
+  // Wait until every grant is done and the scheduler has nothing more to offer
+  task automatic settle();
+    int quiet = 0;
+    while (quiet < 40) begin
+      @(negedge clk);
+      quiet = (in_flight.size() == 0 && !sch_tx_valid) ? quiet + 1 : 0;
+    end
+  endtask
+
+  task automatic pulse_rewind(input int s);
+    rtx_sch_rewind_valid = 1'b1;
+    rtx_sch_rewind_session = 6'(s);
+    @(negedge clk);
+    rtx_sch_rewind_valid = 1'b0;
+  endtask
+
+  // rd is lifted to una within a few cycles of an ACK that passes it, and no frame starts below una
+  int below_for[4];
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 4; s++) begin
+        logic [31:0] gap;
+        gap = dut.sch_rd_q[s] - una[s];
+        below_for[s] = (dut.sch_open_q[s] && gap[31]) ? below_for[s] + 1 : 0;
+        if (below_for[s] == 12) begin
+          check(1'b0, $sformatf("session %0d: rd %08x below una %08x for 12 cycles", s, dut.sch_rd_q[s], una[s]));
+        end
+      end
+    end
+  end
+
+  // ACK moving una in the cycles around a rewind: the go-back frame starts at the new una
+  task automatic test_ack_at_rewind();
+    logic [31:0] iss1;
+    logic [31:0] new_una;
+    int rewind_at;
+    int ack_at;
+    $display("schrtx: ACK in the cycles around a rewind");
+    for (int offset = -3; offset <= 3; offset++) begin
+      iss1 = 32'h8000_0000 + 32'(offset * 7919);
+      open_session(0, iss1);
+      close_batch(0, iss1 + 32'd3000);
+      settle();
+      check(granted.size() == 3, $sformatf("offset %0d: three data frames (%0d)", offset, granted.size()));
+      granted.delete();
+      commits.delete();
+      new_una = iss1 + 32'd1000;
+      rewind_at = -1;
+      ack_at = -1;
+      for (int step = -3; step <= 3; step++) begin
+        if (step == 0) begin
+          rtx_sch_rewind_valid = 1'b1;
+          rtx_sch_rewind_session = 6'd0;
+          rewind_at = cycle;
+        end
+        if (step == offset) begin
+          una[0] = new_una;
+          ack_at = cycle;
+        end
+        @(negedge clk);
+        rtx_sch_rewind_valid = 1'b0;
+      end
+      settle();
+      $display("schrtx:   rewind pulse in cycle %0d, una moved in cycle %0d (offset %0d), first resend seq %08x at cycle %0d",
+               rewind_at, ack_at, offset, granted.size() > 0 ? granted[0].seq : 32'd0,
+               granted.size() > 0 ? granted[0].at : -1);
+      // The rewind starts one cycle after its pulse; an ACK up to that cycle is applied first
+      foreach (granted[i]) begin
+        logic [31:0] ahead = granted[i].seq - granted[i].una;
+        check(!ahead[31], $sformatf("offset %0d: frame %0d at %08x not below una %08x", offset, i,
+                                     granted[i].seq, granted[i].una));
+      end
+      if (offset <= 1) begin
+        check(granted.size() == 1 && granted[0].kind == BK_FR_RETX && granted[0].seq == new_una &&
+                  granted[0].len == 14'(MSS),
+              $sformatf("offset %0d: one go-back frame from the new una (%0d frames)", offset, granted.size()));
+      end else begin
+        check(granted.size() >= 1 && granted[0].kind == BK_FR_RETX &&
+                  (granted[0].seq == iss1 || granted[0].seq == new_una),
+              $sformatf("offset %0d: go-back from the old or the new una, the ACK came after the rewind", offset));
+      end
+      una[0] = iss1 + 32'd3000;
+      settle();
+      close_session(0);
+      granted.delete();
+      commits.delete();
+    end
+  endtask
+
+  // After a rewind only one segment goes until una moves, then the rest follows
+  task automatic test_one_after_rewind();
+    logic [31:0] iss1 = 32'hFFFF_FE00;
+    $display("schrtx: one go-back segment after a rewind, across the sequence wrap");
+    open_session(1, iss1);
+    close_batch(1, iss1 + 32'd2500);
+    settle();
+    granted.delete();
+    commits.delete();
+    @(negedge clk);
+    pulse_rewind(1);
+    settle();
+    check(granted.size() == 1 && granted[0].seq == iss1 && granted[0].len == 14'(MSS) &&
+              granted[0].kind == BK_FR_RETX,
+          $sformatf("one resend from una across the wrap (%0d frames)", granted.size()));
+    check(commits.size() == 1 && commits[0].retx && !commits[0].fin && commits[0].seq == iss1,
+          "its commit is a retransmission");
+    una[1] = iss1 + 32'd1000;
+    settle();
+    check(granted.size() == 3 && granted[1].seq == iss1 + 32'd1000 && granted[2].seq == iss1 + 32'd2000 &&
+              granted[2].len == 14'd500,
+          $sformatf("the rest follows once una moves (%0d frames)", granted.size()));
+    una[1] = iss1 + 32'd2500;
+    settle();
+    close_session(1);
+    granted.delete();
+    commits.delete();
+  endtask
+
+  // Our FIN goes after the data and again after a rewind, once the data is resent
+  task automatic test_fin_again();
+    logic [31:0] iss1 = 32'h0000_1000;
+    logic [31:0] closed = iss1 + 32'd1500;
+    $display("schrtx: FIN sent again after a rewind, behind the unacknowledged data");
+    open_session(2, iss1);
+    rcv_nxt[2] = 32'h5555_0000;
+    close_batch(2, closed);
+    settle();
+    @(negedge clk);
+    con_sch_ctrl_valid = 1'b1;
+    con_sch_ctrl_session = 6'd2;
+    con_sch_ctrl_kind = BK_CTRL_FIN;
+    con_sch_ctrl_ack = 32'h5555_0000;
+    while (!sch_con_ctrl_ready) @(negedge clk);
+    @(negedge clk);
+    con_sch_ctrl_valid = 1'b0;
+    settle();
+    check(granted.size() == 3 && granted[2].kind == BK_FR_CTRL && granted[2].ctrl == BK_CTRL_FIN &&
+              granted[2].seq == closed,
+          "data, then the FIN at the end of the data");
+    check(commits.size() == 3 && commits[2].fin && !commits[2].retx && commits[2].len == 0 &&
+              commits[2].seq == closed,
+          "FIN committed toward the retransmission buffer");
+    check(sch_snd_max[32*2+:32] == closed + 32'd1, "snd_max counts the FIN");
+    granted.delete();
+    commits.delete();
+
+    // The peer acknowledged the first segment only; the RTO fires
+    una[2] = iss1 + 32'd1000;
+    rcv_nxt[2] = 32'h5555_0001;
+    wait_cycles(10);
+    pulse_rewind(2);
+    settle();
+    check(granted.size() == 2 && granted[0].kind == BK_FR_RETX && granted[0].seq == iss1 + 32'd1000 &&
+              granted[0].len == 14'd500,
+          $sformatf("unacknowledged data resent first (%0d frames)", granted.size()));
+    check(granted.size() == 2 && granted[1].kind == BK_FR_CTRL && granted[1].ctrl == BK_CTRL_FIN &&
+              granted[1].seq == closed && granted[1].ack == 32'h5555_0001,
+          "then the FIN again, with the current rcv_nxt");
+    check(commits.size() == 2 && commits[1].fin && commits[1].retx, "FIN sent again is a retransmission");
+    granted.delete();
+    commits.delete();
+
+    // Only the FIN is left; a rewind sends it alone
+    una[2] = closed;
+    wait_cycles(10);
+    pulse_rewind(2);
+    settle();
+    check(granted.size() == 1 && granted[0].kind == BK_FR_CTRL && granted[0].ctrl == BK_CTRL_FIN &&
+              granted[0].seq == closed,
+          $sformatf("FIN alone after a rewind (%0d frames)", granted.size()));
+    granted.delete();
+    commits.delete();
+
+    // Its ACK ends it
+    una[2] = closed + 32'd1;
+    wait_cycles(10);
+    settle();
+    check(granted.size() == 0 && dut.sch_rd_q[2] == closed + 32'd1, "nothing more once the FIN is acknowledged");
+    close_session(2);
+    granted.delete();
+    commits.delete();
+  endtask
+
+  initial begin
+    $display("schrtx: start");
+    idle_inputs();
+    #0.1 rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(4);
+    test_ack_at_rewind();
+    test_one_after_rewind();
+    test_fin_again();
+    $display("schrtx: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "schrtx: failures");
+    $finish;
+  end
+
+  initial begin
+    #200000;
+    $display("schrtx: timeout");
+    $display("schrtx: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "schrtx: timeout");
+  end
+
+endmodule
