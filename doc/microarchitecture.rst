@@ -467,7 +467,9 @@ bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
 the timer if it is not running, a FIN sent again restarts it, and neither
-gives an RTT sample.
+gives an RTT sample. A commit starts or restarts the timer only while some of
+its bytes, or its FIN, are unacknowledged, so a resend that completes after
+the ACK covering it leaves the timer stopped.
 
 Retransmission start
 ~~~~~~~~~~~~~~~~~~~~

@@ -90,6 +90,7 @@ module bk_rtx (
   reg  [                SumW-1:0] rtx_run_q       [0:BK_SESSIONS-1];
   reg  [         BK_SESSIONS-1:0] rtx_dirty_q;
   reg  [         BK_SESSIONS-1:0] rtx_fin_q;
+  reg  [         BK_SESSIONS-1:0] rtx_fin_acked_q;
 
   wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_una;
   wire [BK_SESSIONS*BK_SEQ_W-1:0] rtx_ses_snd_max;
@@ -430,6 +431,7 @@ module bk_rtx (
   reg rtx_cmt_ext_e;
   reg rtx_cmt_retx_e;
   reg rtx_cmt_fin_e;
+  reg rtx_cmt_live_e;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,6 +459,11 @@ module bk_rtx (
 
   wire [BK_SEQ_W-1:0] rtx_cmt_over_m2 = rtx_cmt_end_m2 - rtx_max_q[rtx_cmt_ses_m2];
   wire rtx_cmt_ext_m2 = !rtx_cmt_over_m2[BK_SEQ_W-1] && (rtx_cmt_over_m2 != 0);
+
+  // A commit whose bytes, or whose FIN, are all acknowledged already must not start the timer
+  wire [BK_SEQ_W-1:0] rtx_cmt_past_una_m2 = rtx_cmt_end_m2 - rtx_una_q[rtx_cmt_ses_m2];
+  wire rtx_cmt_live_m2 = rtx_cmt_fin_m2 ? !rtx_fin_acked_q[rtx_cmt_ses_m2] :
+      (!rtx_cmt_past_una_m2[BK_SEQ_W-1] && (rtx_cmt_past_una_m2 != 0));
   wire rtx_cmt_take_m2 = rtx_cmt_v_m2 && rtx_active_q[rtx_cmt_ses_m2] &&
       !(con_clear_valid && con_clear_session == rtx_cmt_ses_m2) &&
       !(con_init_valid && con_init_session == rtx_cmt_ses_m2);
@@ -469,6 +476,7 @@ module bk_rtx (
       rtx_cmt_ext_e     <= 1'b0;
       rtx_cmt_retx_e    <= 1'b0;
       rtx_cmt_fin_e     <= 1'b0;
+      rtx_cmt_live_e    <= 1'b0;
     end else begin
       rtx_cmt_valid_e   <= rtx_cmt_take_m2;
       rtx_cmt_session_e <= rtx_cmt_ses_m2;
@@ -476,6 +484,7 @@ module bk_rtx (
       rtx_cmt_ext_e     <= rtx_cmt_ext_m2 || (rtx_cmt_fin_m2 && !rtx_cmt_retx_m2);
       rtx_cmt_retx_e    <= rtx_cmt_retx_m2;
       rtx_cmt_fin_e     <= rtx_cmt_fin_m2;
+      rtx_cmt_live_e    <= rtx_cmt_live_m2;
     end
   end
 
@@ -485,6 +494,7 @@ module bk_rtx (
     if (!rst_n) begin
       rtx_active_q <= {BK_SESSIONS{1'b0}};
       rtx_fin_q    <= {BK_SESSIONS{1'b0}};
+      rtx_fin_acked_q <= {BK_SESSIONS{1'b0}};
       for (s = 0; s < BK_SESSIONS; s = s + 1) begin
         rtx_una_q[s]      <= {BK_SEQ_W{1'b0}};
         rtx_max_q[s]      <= {BK_SEQ_W{1'b0}};
@@ -501,6 +511,9 @@ module bk_rtx (
       if (rtx_ack_adv_k1) begin
         rtx_una_q[rtx_ack_ses_k1] <= rtx_ack_una_k1;
       end
+      if (rtx_ack_adv_k1 && rtx_ack_beyond_k1 && rtx_fin_q[rtx_ack_ses_k1]) begin
+        rtx_fin_acked_q[rtx_ack_ses_k1] <= 1'b1;
+      end
       if (rtx_lap_v_k3 && rtx_lap_past_one_k3 && !rtx_lap_kill_k3) begin
         rtx_lap_q[rtx_lap_ses_k3] <= rtx_lap_one_k3;
       end
@@ -513,6 +526,7 @@ module bk_rtx (
       if (con_clear_valid) begin
         rtx_active_q[con_clear_session]   <= 1'b0;
         rtx_fin_q[con_clear_session]      <= 1'b0;
+        rtx_fin_acked_q[con_clear_session] <= 1'b0;
         rtx_una_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
         rtx_max_q[con_clear_session]      <= {BK_SEQ_W{1'b0}};
         rtx_wr_q[con_clear_session]       <= {BK_SEQ_W{1'b0}};
@@ -523,6 +537,7 @@ module bk_rtx (
       if (con_init_valid) begin
         rtx_active_q[con_init_session]   <= 1'b1;
         rtx_fin_q[con_init_session]      <= 1'b0;
+        rtx_fin_acked_q[con_init_session] <= 1'b0;
         rtx_una_q[con_init_session]      <= con_init_iss1;
         rtx_max_q[con_init_session]      <= con_init_iss1;
         rtx_wr_q[con_init_session]       <= con_init_iss1;
@@ -710,6 +725,7 @@ module bk_rtx (
       .rtx_cmt_ext_e         (rtx_cmt_ext_e),
       .rtx_cmt_retx_e        (rtx_cmt_retx_e),
       .rtx_cmt_fin_e         (rtx_cmt_fin_e),
+      .rtx_cmt_live_e        (rtx_cmt_live_e),
       .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
       .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .rtx_sch_probe         (rtx_sch_probe),

@@ -32,6 +32,7 @@ module bk_rtx_tmr (
     input  wire          rtx_cmt_ext_e,
     input  wire          rtx_cmt_retx_e,
     input  wire          rtx_cmt_fin_e,
+    input  wire          rtx_cmt_live_e,
     // events
     output reg           rtx_sch_rewind_valid,
     output reg  [   5:0] rtx_sch_rewind_session,
@@ -98,22 +99,6 @@ module bk_rtx_tmr (
       cfg_ses_max_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W]
   );
 
-  // Subtract in 16-bit halves with the upper half formed for either borrow, because a
-  // full-width ripple subtract does not fit one cycle
-  function automatic [BK_RTO_W:0] rtx_sub_split;
-    input [BK_RTO_W:0] left;
-    input [BK_RTO_W:0] right;
-    reg [HalfW:0] low;
-    reg [HalfW:0] high0;
-    reg [HalfW:0] high1;
-    begin
-      low = {1'b0, left[HalfW-1:0]} - {1'b0, right[HalfW-1:0]};
-      high0 = left[BK_RTO_W:HalfW] - right[BK_RTO_W:HalfW];
-      high1 = left[BK_RTO_W:HalfW] + ~right[BK_RTO_W:HalfW];
-      rtx_sub_split = {(low[HalfW] ? high1 : high0), low[HalfW-1:0]};
-    end
-  endfunction
-
   // Sample pipeline
   reg rtx_smp_v_p1;
   reg rtx_smp_v_p2;
@@ -131,7 +116,10 @@ module bk_rtx_tmr (
   reg [BK_RTO_W:0] rtx_smp_low_p2;
   reg [BK_RTO_W-1:0] rtx_smp_high_p2;
   reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p3;
+  // Its lower half reaches p4 through the differences taken with the read
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [BK_RTO_W-1:0] rtx_smp_srtt_p3;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [BK_RTO_W-1:0] rtx_smp_var_p3;
   reg rtx_smp_first_p3;
   reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p4;
@@ -202,7 +190,8 @@ module bk_rtx_tmr (
   always @(*) begin
     for (cmt_ses = 0; cmt_ses < BK_SESSIONS; cmt_ses = cmt_ses + 1) begin
       cmt_running = rtx_ack_same ? !rtx_ack_all_e : rtx_mode_q[cmt_ses] == BK_RTX_MODE_RTO;
-      cmt_restart = rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running);
+      cmt_restart = (rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running)) && rtx_cmt_live_e &&
+          !(rtx_ack_same && rtx_ack_all_e);
       rtx_cmt_restart_set[cmt_ses] = rtx_cmt_valid_e &&
           rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] && cmt_restart;
       rtx_cmt_touch_set[cmt_ses] = rtx_cmt_valid_e &&
@@ -607,11 +596,12 @@ module bk_rtx_tmr (
   wire [BK_RTO_W-1:0] rtx_smp_var_next_p4 = rtx_smp_var_p4 - {2'd0, rtx_smp_var_p4[BK_RTO_W-1:2]} +
       (rtx_smp_delta_p4 >> 2);
   wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p4 = rtx_smp_keep_p4 + {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:3]};
-  // Only the low word of these differences is kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BK_RTO_W:0] rtx_smp_below_p3 = rtx_sub_split({1'b0, rtx_smp_rtt_p3}, {1'b0, rtx_smp_srtt_p3});
-  wire [BK_RTO_W:0] rtx_smp_keep_p3 = rtx_sub_split({1'b0, rtx_smp_srtt_p3}, {4'd0, rtx_smp_srtt_p3[BK_RTO_W-1:3]});
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Take the lower halves of the estimate's differences with the read of SRTT, so that each
+  // stage holds one 16-bit carry chain
+  wire [BK_RTO_W-1:0] rtx_smp_srtt_sel_p2 = rtx_srtt_q[rtx_smp_ses_p2];
+  reg [HalfW:0] rtx_smp_above_lo_p3;
+  reg [HalfW:0] rtx_smp_below_lo_p3;
+  reg [HalfW:0] rtx_smp_keep_lo_p3;
   wire [BK_RTO_W+1:0] rtx_smp_spread_p5 = (rtx_smp_var_p5 == 0) ? {2'd0, BK_RTX_CLOCK_G_NS} :
       {rtx_smp_var_p5, 2'b00};
 
@@ -629,15 +619,21 @@ module bk_rtx_tmr (
     };
     rtx_smp_ses_p3 <= rtx_smp_ses_p2;
     rtx_smp_rtt_p3 <= rtx_smp_rtt_p2;
-    rtx_smp_srtt_p3 <= rtx_srtt_q[rtx_smp_ses_p2];
+    rtx_smp_srtt_p3 <= rtx_smp_srtt_sel_p2;
+    rtx_smp_above_lo_p3 <= {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_rtt_p2[HalfW-1:0]};
+    rtx_smp_below_lo_p3 <= {1'b0, rtx_smp_rtt_p2[HalfW-1:0]} - {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]};
+    rtx_smp_keep_lo_p3 <= {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_srtt_sel_p2[HalfW+2:3]};
     rtx_smp_var_p3 <= rtx_rttvar_q[rtx_smp_ses_p2];
     rtx_smp_first_p3 <= !rtx_measured_q[rtx_smp_ses_p2];
     rtx_smp_ses_p4 <= rtx_smp_ses_p3;
     rtx_smp_rtt_p4 <= rtx_smp_rtt_p3;
     rtx_smp_var_p4 <= rtx_smp_var_p3;
-    rtx_smp_above_p4 <= rtx_sub_split({1'b0, rtx_smp_srtt_p3}, {1'b0, rtx_smp_rtt_p3});
-    rtx_smp_below_p4 <= rtx_smp_below_p3[BK_RTO_W-1:0];
-    rtx_smp_keep_p4 <= rtx_smp_keep_p3[BK_RTO_W-1:0];
+    rtx_smp_above_p4 <= {{1'b0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW]} - {1'b0, rtx_smp_rtt_p3[BK_RTO_W-1:HalfW]} -
+        {{HalfW{1'b0}}, rtx_smp_above_lo_p3[HalfW]}, rtx_smp_above_lo_p3[HalfW-1:0]};
+    rtx_smp_below_p4 <= {rtx_smp_rtt_p3[BK_RTO_W-1:HalfW] - rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] -
+        {{(HalfW - 1){1'b0}}, rtx_smp_below_lo_p3[HalfW]}, rtx_smp_below_lo_p3[HalfW-1:0]};
+    rtx_smp_keep_p4 <= {rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] - {3'd0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW+3]} -
+        {{(HalfW - 1){1'b0}}, rtx_smp_keep_lo_p3[HalfW]}, rtx_smp_keep_lo_p3[HalfW-1:0]};
     rtx_smp_first_p4 <= rtx_smp_first_p3;
     rtx_smp_ses_p5 <= rtx_smp_ses_p4;
     rtx_smp_srtt_p5 <= rtx_smp_first_p4 ? rtx_smp_rtt_p4 : rtx_smp_srtt_next_p4;

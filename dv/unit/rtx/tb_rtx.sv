@@ -1260,6 +1260,57 @@ module tb_rtx;
     cfg_data_retries = 8'd8;
   endtask
 
+  // A resend committed after the ACK that covers it leaves the timer stopped, so the next new
+  // segment gets a full RTO from its own commit
+  task automatic test_late_resend();
+    int s = 15;
+    longint unsigned now;
+    $display("rtx: resend committed after its ACK");
+    time_step = 0;
+    min_rto[s] = 10_000;
+    max_rto[s] = 10_000;
+    snd_wnd[s] = 65535;
+    open_session(s, 25, 1, 32'h3770_0000);
+    write_bytes(s, 512);
+    now = time_clock_ns + 10;
+    set_time(now);
+    commit_new(s, 256);
+    now += 9_000;
+    set_time(now);
+    ack_to(s, 256);
+    commit_q.push_back('{s, 0, 256, 1'b1});
+    while (commit_q.size() > 0) @(negedge clk);
+    wait_cycles(10);
+    check(dut.u_tmr.rtx_mode_q[s] == 2'd0, $sformatf("timer stopped after the late resend (mode %0d)",
+                                                      dut.u_tmr.rtx_mode_q[s]));
+    now += 5_000;
+    set_time(now);
+    commit_new(s, 256);
+    expect_expiry(s, now + 10_000, 0, "new segment gets a full RTO");
+    now += 10_000;
+    set_time(now + 50);
+    ack_to(s, 512);
+    close_session(s);
+
+    // The same for a FIN sent again after the ACK of the FIN
+    open_session(s, 25, 1, 32'h3770_8000);
+    write_bytes(s, 64);
+    now += 100;
+    set_time(now);
+    commit_new(s, 64);
+    commit_fin(s, 0);
+    set_time(now + 500);
+    ack_to(s, 65);
+    commit_fin(s, 1);
+    wait_cycles(10);
+    check(dut.u_tmr.rtx_mode_q[s] == 2'd0, "timer stopped after a FIN sent again past its ACK");
+    tmr_log.delete();
+    set_time(now + 50_000);
+    wait_cycles(20);
+    check(tmr_log.size() == 0, "no expiry for an acknowledged FIN");
+    close_session(s);
+  endtask
+
   // RTO floor at both ends of its range, 10 us and 1 s
   task automatic test_rto_floor();
     int s = 14;
@@ -1340,6 +1391,7 @@ module tb_rtx;
     test_ack_at_rewind();
     test_fin();
     test_rto_floor();
+    test_late_resend();
     $display("rtx: %0d sums, %0d rows checked, %0d cancels", sums_checked, rows_checked, cancels);
     if (tb_rtx_errors() != 0) $display("rtx: %0d checker assertions failed", tb_rtx_errors());
     failed += tb_rtx_errors();
