@@ -32,7 +32,8 @@ bk_ing's writes into a 4-byte partition of 2-byte rows. Each cycle chooses
 freely whether an ACK is taken, an RTO fires, the host writes, the committed
 segment is lost and a new-data frame is preempted. The model checks that a
 frame never reads a byte that was overwritten, that rd is never below una, and
-that every byte can still be acknowledged.
+that every byte can still be acknowledged. After a rewind it sends one go-back
+segment and holds the rest until una moves, as bk_sch does.
 
 What the models found or made the writer decide:
 
@@ -54,7 +55,8 @@ writes once an ACK moved una
 Each model was also run with a planted fault to show that its checks can fail:
 accepting an out-of-order byte, dropping the RST from a closed engine, and
 rewinding one byte past una in the connection model, and leaving the reading
-frame out of the free base in the pipeline model. Each was caught.
+frame out of the free base in the pipeline model, and holding the go-back
+after a rewind before its first segment in the pipeline model. Each was caught.
 
 What the models leave out: more than one session, the window scale and MSS
 options, keepalive, NewReno's partial ACKs, the delayed-ACK timer, the prefix
@@ -82,13 +84,21 @@ test-ingbat    bk_ing, bk_bat       every reject reason, malformed shapes, queue
                                     limits, written-before-visible, generation
                                     changes, every batch-close cause
 test-rtx       bk_rtx               range sums, partition and sequence wraps, free
-                                    base during resends, RFC 6298 samples and backoff
+                                    base during resends, RFC 6298 samples and backoff,
+                                    the FIN under the RTO across a sequence wrap and
+                                    its retry limit, the RTO floor at 10 us and 1 s,
+                                    a resend committed after its ACK
 test-schtx     bk_sch, bk_tx        every header field and both checksums, payload
                                     bytes, window and silly-window rules, rewinds,
                                     resends, probes, preemption, control frames
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
-                                    delayed ACKs, RST and SYN handling
+                                    an RTO in recovery with the pipeline idle and
+                                    busy, delayed ACKs, RST and SYN handling
+test-schrtx    bk_sch               an ACK in each cycle from three before to three
+                                    after a rewind (cycles in the log), one go-back
+                                    segment until una moves across the sequence wrap,
+                                    the FIN sent again behind the unacknowledged data
 test-con       bk_con               open with ARP and static next hop, SYN retries,
                                     options, ISS, close from both ends, abort, reset
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad

@@ -32,6 +32,8 @@ var
   max_sent: off_t;                    -- snd_max, moved at commit
   dup: dup_t;
   rewind_pending: boolean;
+  rto_hold: boolean;                  -- after a rewind, one go-back segment until una moves
+  rto_sent: boolean;
   frame: frame_t;
   seg: wire_t;                        -- committed segment on its way to the peer
   ack_valid: boolean;
@@ -77,6 +79,8 @@ begin
   max_sent := 0;
   dup := 0;
   rewind_pending := false;
+  rto_hold := false;
+  rto_sent := false;
   clear_frame();
   clear_seg();
   ack_valid := false;
@@ -97,6 +101,8 @@ ruleset take_ack: boolean; rto: boolean; host_write: boolean; lose: boolean;
       if ack_value > una & ack_value <= max_sent then
         una := ack_value;
         dup := 0;
+        rto_hold := false;
+        rto_sent := false;
         if rd < una then
           rd := una;
         end;
@@ -145,6 +151,8 @@ ruleset take_ack: boolean; rto: boolean; host_write: boolean; lose: boolean;
         rd := una;
         rewind_pending := false;
         dup := 0;
+        rto_hold := true;
+        rto_sent := false;
       end;
       if dup = 3 & una != max_sent then
         len := min_off(MSS, max_sent - una);
@@ -161,7 +169,13 @@ ruleset take_ack: boolean; rto: boolean; host_write: boolean; lose: boolean;
           usable := 0;
         end;
         len := min_off(min_off(MSS, usable), wr - rd);
+        if rto_hold & rto_sent & rd < max_sent then
+          len := 0;
+        end;
         if len > 0 then
+          if rto_hold & rd < max_sent then
+            rto_sent := true;
+          end;
           frame.active := true;
           frame.resend := false;
           frame.start := rd;
