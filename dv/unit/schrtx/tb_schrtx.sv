@@ -80,6 +80,14 @@ module tb_schrtx;
   wire  [   3:0] sch_cnt_id;
   wire  [  13:0] sch_cnt_amount;
   wire  [2047:0] sch_snd_max;
+  logic [1279:0] cfg_ses_cutoff_ns;
+  logic [  63:0] bat_con_empty;
+  logic          ing_sch_stg_valid;
+  logic          ing_sch_stg_spec;
+  logic [   5:0] ing_sch_stg_session;
+  logic [   8:0] ing_sch_stg_len;
+  wire           sch_ing_stg_grant;
+  logic          tx_idle;
 
   bk_sch dut (.*);
 
@@ -191,6 +199,13 @@ module tb_schrtx;
     rtx_sch_probe = '0;
     cfg_ses_cc_en = '1;
     tx_sch_ready = 1'b1;
+    cfg_ses_cutoff_ns = '1;
+    bat_con_empty = '1;
+    ing_sch_stg_valid = 1'b0;
+    ing_sch_stg_spec = 1'b0;
+    ing_sch_stg_session = '0;
+    ing_sch_stg_len = '0;
+    tx_idle = 1'b1;
     tx_sch_done_valid = 1'b0;
     tx_sch_done_commit = 1'b0;
     tx_sch_done_session = '0;
