@@ -596,9 +596,10 @@ module bk_rtx_tmr (
   wire [BK_RTO_W-1:0] rtx_smp_var_next_p4 = rtx_smp_var_p4 - {2'd0, rtx_smp_var_p4[BK_RTO_W-1:2]} +
       (rtx_smp_delta_p4 >> 2);
   wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p4 = rtx_smp_keep_p4 + {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:3]};
-  // Take the lower halves of the estimate's differences with the read of SRTT, so that each
-  // stage holds one 16-bit carry chain
-  wire [BK_RTO_W-1:0] rtx_smp_srtt_sel_p2 = rtx_srtt_q[rtx_smp_ses_p2];
+  // Take the lower halves of the estimate's differences in p2, from SRTT read a stage earlier,
+  // so that each stage holds one 16-bit carry chain. Two samples of one session are an RTT
+  // apart, far more than the six stages, so the early read sees the last estimate.
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_sel_p2;
   reg [HalfW:0] rtx_smp_above_lo_p3;
   reg [HalfW:0] rtx_smp_below_lo_p3;
   reg [HalfW:0] rtx_smp_keep_lo_p3;
@@ -609,6 +610,7 @@ module bk_rtx_tmr (
     rtx_smp_ses_p1 <= rtx_ack_session_e;
     rtx_smp_at_p1 <= rtx_timed_at_q[rtx_ack_session_e];
     rtx_smp_ses_p2 <= rtx_smp_ses_p1;
+    rtx_smp_srtt_sel_p2 <= rtx_srtt_q[rtx_smp_ses_p1];
     rtx_smp_low_p2 <= {
       (rtx_smp_low_lo_p1[HalfW] ? rtx_smp_low_hi1_p1 : rtx_smp_low_hi0_p1),
       rtx_smp_low_lo_p1[HalfW-1:0]
