@@ -158,7 +158,6 @@ module bk_rtx_tmr (
 
   // Sessions touched by an event, kept for the scan window
   reg [BK_SESSIONS-1:0] rtx_touch_d1;
-  reg [BK_SESSIONS-1:0] rtx_touch_d2;
   wire [BK_SESSIONS-1:0] rtx_touch_now;
 
   wire rtx_smp_kill_p6 = (con_init_valid && con_init_session == rtx_smp_ses_p6) ||
@@ -168,10 +167,8 @@ module bk_rtx_tmr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_touch_d1 <= {BK_SESSIONS{1'b0}};
-      rtx_touch_d2 <= {BK_SESSIONS{1'b0}};
     end else begin
       rtx_touch_d1 <= rtx_touch_now;
-      rtx_touch_d2 <= rtx_touch_d1;
     end
   end
 
@@ -314,32 +311,40 @@ module bk_rtx_tmr (
 
   always @(posedge clk) begin
     rtx_group_t3    <= rtx_group_t2;
+    rtx_excl_t3     <= rtx_excl_t2;
     rtx_act_t3      <= rtx_scan_v_t2 ? rtx_act_t2 : {(ScanW * BK_RTX_ACT_W) {1'b0}};
     rtx_backoff_t3  <= rtx_backoff_t2;
     rtx_last_try_t3 <= rtx_last_try_t2;
   end
 
-  // Pick one action, expiries first, from sessions no event touched two or three cycles ago
+  // Pick one action, expiries first, from sessions no event touched two or three cycles ago.
+  // The touches of the scanned group are gathered a cycle ahead, so the pick starts at flops.
+  reg [ScanW-1:0] rtx_excl_t2;
+  reg [ScanW-1:0] rtx_excl_t3;
+  integer excl_slot;
+  always @(*) begin
+    for (excl_slot = 0; excl_slot < ScanW; excl_slot = excl_slot + 1) begin
+      rtx_excl_t2[excl_slot] = rtx_touch_now[{rtx_group_t2, excl_slot[SlotW-1:0]}] ||
+          rtx_touch_d1[{rtx_group_t2, excl_slot[SlotW-1:0]}];
+    end
+  end
+
   reg rtx_pick_v_t3;
   reg [SlotW-1:0] rtx_pick_t3;
   reg [BK_RTX_ACT_W-1:0] scan_act;
-  reg [BK_SESSION_W-1:0] pick_ses;
   always @(*) begin
     rtx_pick_v_t3 = 1'b0;
     rtx_pick_t3   = {SlotW{1'b0}};
     for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
       scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
-      pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
-      if (scan_act != BK_RTX_ACT_NONE && !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
+      if (scan_act != BK_RTX_ACT_NONE && !rtx_excl_t3[pick_slot]) begin
         rtx_pick_v_t3 = 1'b1;
         rtx_pick_t3   = pick_slot[SlotW-1:0];
       end
     end
     for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
       scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
-      pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
-      if ((scan_act == BK_RTX_ACT_RTO || scan_act == BK_RTX_ACT_PERSIST) &&
-          !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
+      if ((scan_act == BK_RTX_ACT_RTO || scan_act == BK_RTX_ACT_PERSIST) && !rtx_excl_t3[pick_slot]) begin
         rtx_pick_t3 = pick_slot[SlotW-1:0];
       end
     end
