@@ -158,6 +158,8 @@ module bk_rtx_tmr (
 
   // Sessions touched by an event, kept for the scan window
   reg [BK_SESSIONS-1:0] rtx_touch_d1;
+  reg [ScanW-1:0] rtx_excl_t2;
+  reg [ScanW-1:0] rtx_excl_t3;
   wire [BK_SESSIONS-1:0] rtx_touch_now;
 
   wire rtx_smp_kill_p6 = (con_init_valid && con_init_session == rtx_smp_ses_p6) ||
@@ -319,8 +321,6 @@ module bk_rtx_tmr (
 
   // Pick one action, expiries first, from sessions no event touched two or three cycles ago.
   // The touches of the scanned group are gathered a cycle ahead, so the pick starts at flops.
-  reg [ScanW-1:0] rtx_excl_t2;
-  reg [ScanW-1:0] rtx_excl_t3;
   integer excl_slot;
   always @(*) begin
     for (excl_slot = 0; excl_slot < ScanW; excl_slot = excl_slot + 1) begin
