@@ -32,6 +32,7 @@ module bk_rtx_tmr (
     input  wire          rtx_cmt_ext_e,
     input  wire          rtx_cmt_retx_e,
     input  wire          rtx_cmt_fin_e,
+    input  wire          rtx_cmt_live_e,
     // events
     output reg           rtx_sch_rewind_valid,
     output reg  [   5:0] rtx_sch_rewind_session,
@@ -98,22 +99,6 @@ module bk_rtx_tmr (
       cfg_ses_max_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W]
   );
 
-  // Subtract in 16-bit halves with the upper half formed for either borrow, because a
-  // full-width ripple subtract does not fit one cycle
-  function automatic [BK_RTO_W:0] rtx_sub_split;
-    input [BK_RTO_W:0] left;
-    input [BK_RTO_W:0] right;
-    reg [HalfW:0] low;
-    reg [HalfW:0] high0;
-    reg [HalfW:0] high1;
-    begin
-      low = {1'b0, left[HalfW-1:0]} - {1'b0, right[HalfW-1:0]};
-      high0 = left[BK_RTO_W:HalfW] - right[BK_RTO_W:HalfW];
-      high1 = left[BK_RTO_W:HalfW] + ~right[BK_RTO_W:HalfW];
-      rtx_sub_split = {(low[HalfW] ? high1 : high0), low[HalfW-1:0]};
-    end
-  endfunction
-
   // Sample pipeline
   reg rtx_smp_v_p1;
   reg rtx_smp_v_p2;
@@ -131,7 +116,10 @@ module bk_rtx_tmr (
   reg [BK_RTO_W:0] rtx_smp_low_p2;
   reg [BK_RTO_W-1:0] rtx_smp_high_p2;
   reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p3;
+  // Its lower half reaches p4 through the differences taken with the read
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [BK_RTO_W-1:0] rtx_smp_srtt_p3;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [BK_RTO_W-1:0] rtx_smp_var_p3;
   reg rtx_smp_first_p3;
   reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p4;
@@ -170,7 +158,8 @@ module bk_rtx_tmr (
 
   // Sessions touched by an event, kept for the scan window
   reg [BK_SESSIONS-1:0] rtx_touch_d1;
-  reg [BK_SESSIONS-1:0] rtx_touch_d2;
+  reg [ScanW-1:0] rtx_excl_t2;
+  reg [ScanW-1:0] rtx_excl_t3;
   wire [BK_SESSIONS-1:0] rtx_touch_now;
 
   wire rtx_smp_kill_p6 = (con_init_valid && con_init_session == rtx_smp_ses_p6) ||
@@ -180,10 +169,8 @@ module bk_rtx_tmr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_touch_d1 <= {BK_SESSIONS{1'b0}};
-      rtx_touch_d2 <= {BK_SESSIONS{1'b0}};
     end else begin
       rtx_touch_d1 <= rtx_touch_now;
-      rtx_touch_d2 <= rtx_touch_d1;
     end
   end
 
@@ -202,7 +189,8 @@ module bk_rtx_tmr (
   always @(*) begin
     for (cmt_ses = 0; cmt_ses < BK_SESSIONS; cmt_ses = cmt_ses + 1) begin
       cmt_running = rtx_ack_same ? !rtx_ack_all_e : rtx_mode_q[cmt_ses] == BK_RTX_MODE_RTO;
-      cmt_restart = rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running);
+      cmt_restart = (rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running)) && rtx_cmt_live_e &&
+          !(rtx_ack_same && rtx_ack_all_e);
       rtx_cmt_restart_set[cmt_ses] = rtx_cmt_valid_e &&
           rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] && cmt_restart;
       rtx_cmt_touch_set[cmt_ses] = rtx_cmt_valid_e &&
@@ -325,32 +313,38 @@ module bk_rtx_tmr (
 
   always @(posedge clk) begin
     rtx_group_t3    <= rtx_group_t2;
+    rtx_excl_t3     <= rtx_excl_t2;
     rtx_act_t3      <= rtx_scan_v_t2 ? rtx_act_t2 : {(ScanW * BK_RTX_ACT_W) {1'b0}};
     rtx_backoff_t3  <= rtx_backoff_t2;
     rtx_last_try_t3 <= rtx_last_try_t2;
   end
 
-  // Pick one action, expiries first, from sessions no event touched two or three cycles ago
+  // Pick one action, expiries first, from sessions no event touched two or three cycles ago.
+  // The touches of the scanned group are gathered a cycle ahead, so the pick starts at flops.
+  integer excl_slot;
+  always @(*) begin
+    for (excl_slot = 0; excl_slot < ScanW; excl_slot = excl_slot + 1) begin
+      rtx_excl_t2[excl_slot] = rtx_touch_now[{rtx_group_t2, excl_slot[SlotW-1:0]}] ||
+          rtx_touch_d1[{rtx_group_t2, excl_slot[SlotW-1:0]}];
+    end
+  end
+
   reg rtx_pick_v_t3;
   reg [SlotW-1:0] rtx_pick_t3;
   reg [BK_RTX_ACT_W-1:0] scan_act;
-  reg [BK_SESSION_W-1:0] pick_ses;
   always @(*) begin
     rtx_pick_v_t3 = 1'b0;
     rtx_pick_t3   = {SlotW{1'b0}};
     for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
       scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
-      pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
-      if (scan_act != BK_RTX_ACT_NONE && !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
+      if (scan_act != BK_RTX_ACT_NONE && !rtx_excl_t3[pick_slot]) begin
         rtx_pick_v_t3 = 1'b1;
         rtx_pick_t3   = pick_slot[SlotW-1:0];
       end
     end
     for (pick_slot = ScanW - 1; pick_slot >= 0; pick_slot = pick_slot - 1) begin
       scan_act = rtx_act_t3[BK_RTX_ACT_W*pick_slot+:BK_RTX_ACT_W];
-      pick_ses = {rtx_group_t3, pick_slot[SlotW-1:0]};
-      if ((scan_act == BK_RTX_ACT_RTO || scan_act == BK_RTX_ACT_PERSIST) &&
-          !rtx_touch_d1[pick_ses] && !rtx_touch_d2[pick_ses]) begin
+      if ((scan_act == BK_RTX_ACT_RTO || scan_act == BK_RTX_ACT_PERSIST) && !rtx_excl_t3[pick_slot]) begin
         rtx_pick_t3 = pick_slot[SlotW-1:0];
       end
     end
@@ -607,11 +601,13 @@ module bk_rtx_tmr (
   wire [BK_RTO_W-1:0] rtx_smp_var_next_p4 = rtx_smp_var_p4 - {2'd0, rtx_smp_var_p4[BK_RTO_W-1:2]} +
       (rtx_smp_delta_p4 >> 2);
   wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p4 = rtx_smp_keep_p4 + {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:3]};
-  // Only the low word of these differences is kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BK_RTO_W:0] rtx_smp_below_p3 = rtx_sub_split({1'b0, rtx_smp_rtt_p3}, {1'b0, rtx_smp_srtt_p3});
-  wire [BK_RTO_W:0] rtx_smp_keep_p3 = rtx_sub_split({1'b0, rtx_smp_srtt_p3}, {4'd0, rtx_smp_srtt_p3[BK_RTO_W-1:3]});
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Take the lower halves of the estimate's differences in p2, from SRTT read a stage earlier,
+  // so that each stage holds one 16-bit carry chain. Two samples of one session are an RTT
+  // apart, far more than the six stages, so the early read sees the last estimate.
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_sel_p2;
+  reg [HalfW:0] rtx_smp_above_lo_p3;
+  reg [HalfW:0] rtx_smp_below_lo_p3;
+  reg [HalfW:0] rtx_smp_keep_lo_p3;
   wire [BK_RTO_W+1:0] rtx_smp_spread_p5 = (rtx_smp_var_p5 == 0) ? {2'd0, BK_RTX_CLOCK_G_NS} :
       {rtx_smp_var_p5, 2'b00};
 
@@ -619,6 +615,7 @@ module bk_rtx_tmr (
     rtx_smp_ses_p1 <= rtx_ack_session_e;
     rtx_smp_at_p1 <= rtx_timed_at_q[rtx_ack_session_e];
     rtx_smp_ses_p2 <= rtx_smp_ses_p1;
+    rtx_smp_srtt_sel_p2 <= rtx_srtt_q[rtx_smp_ses_p1];
     rtx_smp_low_p2 <= {
       (rtx_smp_low_lo_p1[HalfW] ? rtx_smp_low_hi1_p1 : rtx_smp_low_hi0_p1),
       rtx_smp_low_lo_p1[HalfW-1:0]
@@ -629,15 +626,21 @@ module bk_rtx_tmr (
     };
     rtx_smp_ses_p3 <= rtx_smp_ses_p2;
     rtx_smp_rtt_p3 <= rtx_smp_rtt_p2;
-    rtx_smp_srtt_p3 <= rtx_srtt_q[rtx_smp_ses_p2];
+    rtx_smp_srtt_p3 <= rtx_smp_srtt_sel_p2;
+    rtx_smp_above_lo_p3 <= {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_rtt_p2[HalfW-1:0]};
+    rtx_smp_below_lo_p3 <= {1'b0, rtx_smp_rtt_p2[HalfW-1:0]} - {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]};
+    rtx_smp_keep_lo_p3 <= {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_srtt_sel_p2[HalfW+2:3]};
     rtx_smp_var_p3 <= rtx_rttvar_q[rtx_smp_ses_p2];
     rtx_smp_first_p3 <= !rtx_measured_q[rtx_smp_ses_p2];
     rtx_smp_ses_p4 <= rtx_smp_ses_p3;
     rtx_smp_rtt_p4 <= rtx_smp_rtt_p3;
     rtx_smp_var_p4 <= rtx_smp_var_p3;
-    rtx_smp_above_p4 <= rtx_sub_split({1'b0, rtx_smp_srtt_p3}, {1'b0, rtx_smp_rtt_p3});
-    rtx_smp_below_p4 <= rtx_smp_below_p3[BK_RTO_W-1:0];
-    rtx_smp_keep_p4 <= rtx_smp_keep_p3[BK_RTO_W-1:0];
+    rtx_smp_above_p4 <= {{1'b0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW]} - {1'b0, rtx_smp_rtt_p3[BK_RTO_W-1:HalfW]} -
+        {{HalfW{1'b0}}, rtx_smp_above_lo_p3[HalfW]}, rtx_smp_above_lo_p3[HalfW-1:0]};
+    rtx_smp_below_p4 <= {rtx_smp_rtt_p3[BK_RTO_W-1:HalfW] - rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] -
+        {{(HalfW - 1){1'b0}}, rtx_smp_below_lo_p3[HalfW]}, rtx_smp_below_lo_p3[HalfW-1:0]};
+    rtx_smp_keep_p4 <= {rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] - {3'd0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW+3]} -
+        {{(HalfW - 1){1'b0}}, rtx_smp_keep_lo_p3[HalfW]}, rtx_smp_keep_lo_p3[HalfW-1:0]};
     rtx_smp_first_p4 <= rtx_smp_first_p3;
     rtx_smp_ses_p5 <= rtx_smp_ses_p4;
     rtx_smp_srtt_p5 <= rtx_smp_first_p4 ? rtx_smp_rtt_p4 : rtx_smp_srtt_next_p4;
