@@ -163,7 +163,7 @@ fin-retx-last-ack     The peer closes first and two of its ACKs of our FIN
                       are lost in LAST-ACK.
 ack-at-rewind         An ACK of half the flight is placed at MAC cycle
                       offsets around the RTO resend, found first with no
-                      ACK, in steps of 10 and then of one MAC cycle. No
+                      ACK, in steps of 20 and then of one MAC cycle. No
                       resend comes before MIN_RTO. An ACK 120 MAC cycles
                       or more ahead restarts the timer (RFC 6298 rule 5.3),
                       and every other resend starts at the old una or, when

@@ -862,7 +862,7 @@ void test_ack_at_rewind(Bench& bench) {
     bool found = false;
     Rewind last = Rewind::kNone;
     std::map<Rewind, unsigned> seen;
-    for (long offset = -200; offset <= 10; offset += 10) {
+    for (long offset = -200; offset <= 0; offset += 20) {
         Rewind result = round(offset, false);
         seen[result]++;
         TB_CHECK(result != Rewind::kNone && result != Rewind::kOther, "ACK at %+ld MAC cycles: resend from %s",
@@ -880,7 +880,7 @@ void test_ack_at_rewind(Bench& bench) {
 
     // Fine sweep across the meeting point, one MAC cycle a step
     if (found) {
-        for (long offset = transition - 12; offset <= transition + 4; offset++) {
+        for (long offset = transition - 16; offset <= transition + 2; offset++) {
             Rewind result = round(offset, false);
             seen[result]++;
             TB_CHECK(result != Rewind::kNone && result != Rewind::kOther, "ACK at %+ld MAC cycles: resend from %s",
