@@ -484,7 +484,9 @@ bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
 the timer if it is not running, a FIN sent again restarts it, and neither
-gives an RTT sample.
+gives an RTT sample. A commit starts or restarts the timer only while some of
+its bytes, or its FIN, are unacknowledged, so a resend that completes after
+the ACK covering it leaves the timer stopped.
 
 Retransmission start
 ~~~~~~~~~~~~~~~~~~~~
@@ -524,6 +526,11 @@ the order-to-wire path, and holds its last beat until its verdict is in. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
+After a rewind, bk_sch grants one go-back segment and then holds the session's
+go-back until una moves, so that bytes the peer already holds are not sent
+again before its ACK arrives. The hold applies with congestion control on or
+off.
+
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
 data from una or after the FIN frame was aborted. The FIN is offered after the
@@ -556,8 +563,6 @@ from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
 duplicate-ACK count and ends recovery. It gives no event, counter or hand-off
 to bk_vrx. The new cwnd is published 8 cycles after the rewind when bk_trx is
 idle, or 7 cycles after the hand-off of the segment that holds the pipeline.
-The first segment that bk_sch resends after a rewind can therefore go out
-under the old cwnd.
 
 bk_con and bk_vrx
 ~~~~~~~~~~~~~~~~~
