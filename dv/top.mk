@@ -80,11 +80,10 @@ KNOWN_CORE     := mss9000
 # leaves and the next open sends no SYN
 KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
 
-# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
-# congestion control off resends the whole flight after an RTO, the data retry limit
-# sends no RST, and a segment sent after an idle time is resent before MIN_RTO (with
-# staging frames the session is instead reset for RTO retries after its first frame)
-KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
+# Loss recovery: the data retry limit closes the session but sends no RST, and with
+# staging frames a session whose peer holds its ACKs is reset for RTO retries after
+# its first frame
+KNOWN_RECOVERY := rto-backoff-limit ack-at-rewind
 
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
 
