@@ -207,15 +207,17 @@ fin-retx-closing      Our FIN lost, the peer closes at once, and its ACK of
                       our FIN is lost in CLOSING.
 fin-retx-last-ack     The peer closes first and two of its ACKs of our FIN
                       are lost in LAST-ACK.
-ack-at-rewind         An ACK of half the flight is placed at MAC cycle
-                      offsets around the RTO resend, found first with no
+ack-at-rewind,        An ACK of half the flight is placed at MAC cycle
+ack-at-rewind-batched offsets around the RTO resend, found first with no
                       ACK, in steps of 20 and then of one MAC cycle. No
                       resend comes before MIN_RTO. An ACK 120 MAC cycles
                       or more ahead restarts the timer (RFC 6298 rule 5.3),
                       and every other resend starts at the old una or, when
                       the ACK meets the rewind, at the new una. The log
                       gives each ACK's offset from the resend in MAC and
-                      core cycles.
+                      core cycles. ack-at-rewind runs with cutoff 0, so
+                      that its first order leaves as a staging frame, and
+                      ack-at-rewind-batched with a cutoff of 200 ns.
 retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================

@@ -769,10 +769,11 @@ const char* rewind_text(Rewind result) {
     }
 }
 
-void test_ack_at_rewind(Bench& bench) {
+void test_ack_at_rewind(Bench& bench, u32 cutoff) {
     setup_common(bench, 1, 1);
     bench.peer->config.tcp.reassemble = true;
     SessionSettings settings = rto_settings(10000, 10000);
+    settings.cutoff = cutoff;
     if (!bench.open_session(0, settings)) return;
     Wire wire;
     wire.attach(bench, 0);
@@ -976,7 +977,8 @@ const std::vector<TestEntry>& recovery_tests() {
         {"rto-backoff-limit", test_rto_backoff},
         {"rto-min-10us", [](Bench& bench) { test_rto_floor(bench, 10000, 0); }},
         {"rto-min-1s", [](Bench& bench) { test_rto_floor(bench, 1000000000, 20000); }},
-        {"ack-at-rewind", test_ack_at_rewind},
+        {"ack-at-rewind", [](Bench& bench) { test_ack_at_rewind(bench, 0); }},
+        {"ack-at-rewind-batched", [](Bench& bench) { test_ack_at_rewind(bench, 200); }},
         {"retx-seq-wrap", test_retx_seq_wrap},
     };
     return tests;
