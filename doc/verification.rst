@@ -197,27 +197,29 @@ rto-backoff-limit     Every copy of one segment is lost with the retry
                       limit at 6. The intervals double from the first RTO
                       up to MAX_RTO, and the sixth expiry sends RST, closes
                       the session with cause 4 and raises SESSION and irq.
-rto-min-10us,         MIN_RTO at both ends of its range with a segment lost
-rto-min-1s            twice: the RTO and its double, timed by the clock. For
-                      1 s the clock advances 20,000 ns a cycle (TIME_INC_INT),
-                      so that a second takes 50,000 cycles.
+rto-min-10us          MIN_RTO of 10 us with a segment lost twice: the RTO
+                      and its double, timed by the clock.
+rto-min-1s            The same with MIN_RTO of 1 s. The clock advances
+                      20,000 ns a cycle (TIME_INC_INT), so that a second
+                      takes 50,000 cycles.
 fin-retx-fin-wait-1   Close with the last segment unacknowledged, the
                       segment and two FINs lost.
 fin-retx-closing      Our FIN lost, the peer closes at once, and its ACK of
                       our FIN is lost in CLOSING.
 fin-retx-last-ack     The peer closes first and two of its ACKs of our FIN
                       are lost in LAST-ACK.
-ack-at-rewind,        An ACK of half the flight is placed at MAC cycle
-ack-at-rewind-batched offsets around the RTO resend, found first with no
+ack-at-rewind         An ACK of half the flight is placed at MAC cycle
+                      offsets around the RTO resend, found first with no
                       ACK, in steps of 20 and then of one MAC cycle. No
                       resend comes before MIN_RTO. An ACK 120 MAC cycles
                       or more ahead restarts the timer (RFC 6298 rule 5.3),
                       and every other resend starts at the old una or, when
                       the ACK meets the rewind, at the new una. The log
                       gives each ACK's offset from the resend in MAC and
-                      core cycles. ack-at-rewind runs with cutoff 0, so
-                      that its first order leaves as a staging frame, and
-                      ack-at-rewind-batched with a cutoff of 200 ns.
+                      core cycles. The cutoff is 0, so that the first
+                      order of a round leaves as a staging frame.
+ack-at-rewind-batched The same with a cutoff of 200 ns, so that every
+                      order leaves from the partition.
 retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================
