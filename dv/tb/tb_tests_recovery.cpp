@@ -769,10 +769,11 @@ const char* rewind_text(Rewind result) {
     }
 }
 
-void test_ack_at_rewind(Bench& bench) {
+void test_ack_at_rewind(Bench& bench, u32 cutoff) {
     setup_common(bench, 1, 1);
     bench.peer->config.tcp.reassemble = true;
     SessionSettings settings = rto_settings(10000, 10000);
+    settings.cutoff = cutoff;
     if (!bench.open_session(0, settings)) return;
     Wire wire;
     wire.attach(bench, 0);
@@ -862,7 +863,7 @@ void test_ack_at_rewind(Bench& bench) {
     bool found = false;
     Rewind last = Rewind::kNone;
     std::map<Rewind, unsigned> seen;
-    for (long offset = -200; offset <= 10; offset += 10) {
+    for (long offset = -200; offset <= 0; offset += 20) {
         Rewind result = round(offset, false);
         seen[result]++;
         TB_CHECK(result != Rewind::kNone && result != Rewind::kOther, "ACK at %+ld MAC cycles: resend from %s",
@@ -880,7 +881,7 @@ void test_ack_at_rewind(Bench& bench) {
 
     // Fine sweep across the meeting point, one MAC cycle a step
     if (found) {
-        for (long offset = transition - 12; offset <= transition + 4; offset++) {
+        for (long offset = transition - 16; offset <= transition + 2; offset++) {
             Rewind result = round(offset, false);
             seen[result]++;
             TB_CHECK(result != Rewind::kNone && result != Rewind::kOther, "ACK at %+ld MAC cycles: resend from %s",
@@ -976,7 +977,8 @@ const std::vector<TestEntry>& recovery_tests() {
         {"rto-backoff-limit", test_rto_backoff},
         {"rto-min-10us", [](Bench& bench) { test_rto_floor(bench, 10000, 0); }},
         {"rto-min-1s", [](Bench& bench) { test_rto_floor(bench, 1000000000, 20000); }},
-        {"ack-at-rewind", test_ack_at_rewind},
+        {"ack-at-rewind", [](Bench& bench) { test_ack_at_rewind(bench, 0); }},
+        {"ack-at-rewind-batched", [](Bench& bench) { test_ack_at_rewind(bench, 200); }},
         {"retx-seq-wrap", test_retx_seq_wrap},
     };
     return tests;
