@@ -762,6 +762,8 @@ static void test_link_resets(Bench& bench) {
         if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
             first_start = bench.mac_cycle;
     bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    Report::get().note("STATUS.MAC_UP read as 1 %llu MAC cycles after the release",
+                       (unsigned long long)(bench.mac_cycle - release_cycle));
     bench.run_ns(20000);
     TB_CHECK(sent && first_start, "the venue message did not start in the first MAC cycle after the reset");
     u32 taken = counter(bench, 0, 12) - received;
