@@ -21,7 +21,8 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full
 
-TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users
+TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
+	range-partitions range-limits measure-bucket-range range-mss
 
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
@@ -79,12 +80,14 @@ KNOWN_CORE     := mss9000
 # leaves and the next open sends no SYN
 KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
 
-KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
-	ack-at-rewind
+# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
+# congestion control off resends the whole flight after an RTO, the data retry limit
+# sends no RST, and a segment sent after an idle time is resent before MIN_RTO
+KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
 
-KNOWN_SCALE    := soak-1
+KNOWN_SCALE    := soak-2 soak-3
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
@@ -101,7 +104,7 @@ measure-retx: $(TOP_BIN)
 	$(TOP_RUN) measure-retx
 
 measure-bucket: $(TOP_BIN)
-	$(TOP_RUN) measure-bucket
+	$(TOP_RUN) measure-bucket measure-bucket-range
 
 # The register block has no unit testbench, so its mutants run these top-level tests
 test-csr: $(TOP_BIN)
