@@ -85,7 +85,7 @@ KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto s
 # sends no RST, and a segment sent after an idle time is resent before MIN_RTO
 KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets counters
 
 KNOWN_SCALE    := soak-2 soak-3
 
