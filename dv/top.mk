@@ -82,7 +82,7 @@ KNOWN_FAST     := spec-rejects spec-rto spec-write-blocked
 
 KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets counters
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets
 
 KNOWN_SCALE    :=
 
