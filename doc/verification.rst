@@ -105,11 +105,167 @@ venue-gateway peer written from RFC 9293 that drops, duplicates, reorders and
 corrupts segments. A reference model gives admissions, reject reasons, each
 session's byte stream and response routing. At the end of each test tshark
 reads the capture and must find no checksum error, and retransmissions only
-where faults were injected. The tests run in parallel, one process each.
+where faults were injected. tshark is told that every frame ends with its FCS,
+because its own guess finds none in an aborted frame, which is shorter than its
+IP length says, and a frame whose FCS it did not check fails the test. The
+tests run in parallel, one process each.
 
 Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
+
+Loss recovery tests
+~~~~~~~~~~~~~~~~~~~
+
+The tests of ``dv/tb/tb_tests_recovery.cpp`` drive one session against the
+peer with directed losses in either direction and judge the engine only by
+what crosses the ports. Each records the session's frames with the time of
+their start character and the ACKs with the time they reach the engine, and
+takes its expected values from RFC 5681, RFC 6298, RFC 6582, RFC 9293 and the
+specification. In these tests the peer keeps out-of-order segments until the
+gap fills (RFC 9293 section 3.10.7.4), so that a correct engine resends only
+the lost segments, and acknowledges a resent FIN again. The NewReno tests also
+hold every frame toward the engine for 10 us, so that one window holds about
+30 segments of 1,024 bytes.
+
+===================== ===============================================
+
+Test                  Stimulus and expected result
+===================== ======================================================
+newreno               An initial window of at most 4 SMSS with the peer's
+                      ACKs held. Two and three losses in one window, each
+                      resent once, the first after the third duplicate ACK
+                      and the others at once on their partial ACK. A lost
+                      retransmission and an RTO during recovery, where the
+                      RTO resend is the only segment until the next ACK.
+                      After the full ACK the flight stays within
+                      max(FlightSize / 2, 2 SMSS) plus one SMSS per round
+                      trip.
+newreno-cc-off        The same losses with congestion control off: the
+                      initial flight is every queued byte, and the same
+                      segments are resent.
+rto-karn              The ACK of an RTO resend is held 15 us. The next RTO
+                      must follow from valid samples alone, at most
+                      max(MIN_RTO, 5 x the largest valid sample), where a
+                      sample from the resend would give about 18 us.
+rto-backoff-limit     Every copy of one segment is lost with the retry
+                      limit at 6. The intervals double from the first RTO
+                      up to MAX_RTO, and the sixth expiry sends RST, closes
+                      the session with cause 4 and raises SESSION and irq.
+rto-min-10us,         MIN_RTO at both ends of its range with a segment lost
+rto-min-1s            twice: the RTO and its double, timed by the clock. For
+                      1 s the clock advances 20,000 ns a cycle (TIME_INC_INT),
+                      so that a second takes 50,000 cycles.
+fin-retx-fin-wait-1   Close with the last segment unacknowledged, the
+                      segment and two FINs lost.
+fin-retx-closing      Our FIN lost, the peer closes at once, and its ACK of
+                      our FIN is lost in CLOSING.
+fin-retx-last-ack     The peer closes first and two of its ACKs of our FIN
+                      are lost in LAST-ACK.
+ack-at-rewind         An ACK of half the flight is placed at MAC cycle
+                      offsets around the RTO resend, found first with no
+                      ACK, in steps of 10 and then of one MAC cycle. No
+                      resend comes before MIN_RTO. An ACK 120 MAC cycles
+                      or more ahead restarts the timer (RFC 6298 rule 5.3),
+                      and every other resend starts at the old una or, when
+                      the ACK meets the rewind, at the new una. The log
+                      gives each ACK's offset from the resend in MAC and
+                      core cycles.
+retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
+                      the segment that holds the wrap is lost twice.
+===================== ======================================================
+
+Every FIN test expects each FIN at the end of the data, three FINs in all,
+resends after the RTO and then twice the RTO (the interval after a data
+resend is not checked in FIN-WAIT-1), and the states of the close in the
+session events. The timer checks allow 500 ns for the expiry scan and the
+start of the resend.
+=======
+Connections, link, counters and interrupts
+------------------------------------------
+
+These top-level tests are listed in ``TOP_TESTS_LINK`` in ``dv/top.mk``. Each
+takes its expected values from RFC 9293, from the specification or from what
+the harness saw on the line and the streams, and checks every FCS with zlib's
+crc32 and the capture with tshark. Frames that the peer would never send
+(segments for no session, bad checksums, ARP frames) are queued by the test
+behind the peer's own frames on the receive side. You can run one with
+``$BUILD/top/obj/Vbk_toe --seed 1 --out $BUILD/top rst-unmatched``.
+
+================= ===============================================================
+Test              Checks
+================= ===============================================================
+rst-unmatched     Segments for no open session: an ACK segment draws
+                  <SEQ=SEG.ACK><CTL=RST>, any other <SEQ=0><ACK=SEG.SEQ+SEG.LEN>
+                  <CTL=RST,ACK> (also across the sequence wrap), a RST draws
+                  nothing, and RX_UNMATCHED counts each. A peer in LAST-ACK
+                  whose last ACK was lost gets a RST for its repeated FIN after
+                  the engine's TIME-WAIT ends, and closes.
+arp-next-hop      A request for the station's address is answered and one for
+                  another address is not. A static session opens without ARP
+                  and a dynamic one sends one request at its open and uses the
+                  answer, not NEXTHOP. A reply and a gratuitous ARP from the
+                  next hop move both dynamic sessions on that address to the new
+                  MAC and leave the static one. A next hop that never answers
+                  gets 1 + RETRIES[7:4] requests spaced by ARP_TIMEOUT, then the
+                  session closes with cause 7 and raises SESSION. RX_ARP counts
+                  every ARP frame received.
+keepalive         With a 30 us idle time and 3 probes, each probe goes out 30 to
+                  33 us after the peer's last segment, a venue message restarts
+                  the idle time, no probe goes out while a lost segment waits
+                  for its retransmission, and 3 unanswered probes, each a full
+                  idle time after the one before, close the session with cause
+                  5 (at most one RST).
+session-messages  Session messages of a session whose user bucket and venue
+                  bucket are at rate 0 all reach the peer, in order with the
+                  session's orders, and ADMITTED, REJ_USER_RATE and
+                  REJ_VENUE_RATE move by what the streams show.
+mac-reset-frame   A MAC reset 30 MAC cycles into a frame ends that frame with a
+                  terminate character and a poisoned FCS, no start character
+                  is sent while ``mac_rst_n`` is low, and the session carries on.
+link-resets       A venue segment that starts in the first MAC cycle after a MAC
+                  reset is taken. A MAC reset alone under traffic changes no
+                  session. A core reset with a frame on the line ends that frame
+                  with a poisoned FCS, sends no RST and no further frame, and
+                  the register read, register write and order presented in the
+                  first cycle after it are handled normally, with the session
+                  counters read back as 0.
+rx-jumbo          Two 9,000-byte segments from the peer arrive back to back
+                  while the first drains, and neither is dropped (RX_RING_FULL
+                  and RX_DROPPED unchanged, no resend by the peer).
+counters          Every session counter moves by what the line and the streams
+                  show over a run with orders, session messages, local rejects,
+                  one loss recovered by fast retransmit, one by the RTO, one
+                  out-of-order and one old segment. Duplicate ACKs are counted
+                  as RFC 5681 defines them. REJ_CLOSED matches the reason-7
+                  rejects of an abort, an open clears the counters, and a
+                  forbidden venue length resets the session with cause 6, moves
+                  RSP_BAD_LENGTH and sends a RST, after which the session opens
+                  again.
+interrupts        IN_ERROR, RX_ERROR and SESSION (through SESSION_EVT_LO and
+                  SESSION_EVT_HI) each raise their IRQ_STATUS bit, reach ``irq``
+                  only through their enable, ignore a write of 0 and clear on a
+                  write of 1, and SESSION ignores writes to IRQ_STATUS.
+rx-errors         Bad FCS, runt and oversize frames, an error character, bad IPv4
+                  and TCP checksums, a segment for no session, a fragment, another
+                  EtherType and bad IPv4 version and length move exactly their
+                  own counters. Each carries a valid venue message at the peer's
+                  next sequence number, and none is acknowledged or delivered.
+ring-full         With ``m_rsp_tready`` held low the peer sends more than the
+                  receive ring holds. RX_RING_FULL moves and raises RX_ERROR, and
+                  every segment that reached the engine is counted exactly once,
+                  in RX_SEGMENTS, RX_DROPPED or RX_RING_FULL.
+================= ===============================================================
+
+Three counters are not moved by any test, because no stimulus at the ports can
+force them: MAC_RX_OVERFLOW (the receive FIFO drains faster than the line
+fills it), MAC_TX_UNDERRUN and SPEC_ABORTS (the speculative path is not
+built). A frame with an error character may count in MAC_RX_FCS as well as in
+MAC_RX_CHAR, because the specification does not make the two exclusive.
+
+The ``mss9000`` test checks only the streams and the capture, and these checks
+hold whether or not the peer ever sent two 9,000-byte segments back to back.
+``rx-jumbo`` adds that check and the counters.
 
 Deliberate test bugs
 --------------------
@@ -128,12 +284,61 @@ Not built yet
 Line and branch coverage, formal proofs and runs of the harness in the team's
 simulator are not part of the suite yet.
 
-Test plan for parts not built
------------------------------
+Fast path and early emission
+----------------------------
 
-When the speculative fast path is built, its tests add: an order for an idle
-session while another session sends a 9,000-byte segment, where the frame must
-not wait for the line and the stream must carry the order's own bytes; a
-speculative order during a burst of 32-byte orders on other sessions, with no
-MAC underrun; MSS 88 with 256-byte orders; a reject with a delayed ACK pending;
-and an RTO expiry during an unresolved speculative frame.
+These top-level tests (``dv/tb/tb_tests_fast.cpp``) cover the three routes from
+an order to the line: the staging frame after the verdict, the speculative
+staging frame before it, and early header emission. Every engine frame is
+logged with its start character, and a frame counts as aborted when its FCS is
+the complement of the crc32 that zlib computes. A frame is matched to the
+orders whose headers it carries. To run one test, give its name to the harness
+binary, for example ``$BUILD/top/obj/Vbk_toe --seed 1 --out $BUILD/top
+spec-rejects``. ``make measure-latency`` runs the two latency tests.
+
+=================== ================================================ ==============================================
+Test                Stimulus                                         Checks
+=================== ================================================ ==============================================
+measure-latency-off Single 64-byte orders on an idle session with    Latency from the last beat to the start
+measure-latency-on  cutoff 0, speculation off or on, at least 8      character per order and per phase, at most
+                    orders in each phase of the decision pair        45 ns off and 32 ns on, no aborted frame
+spec-rejects        Speculative admits, then rejects for user rate,  Each reject has its reason and user, no good
+                    venue rate, length, disabled user, queue full,   frame carries it, rate rejects end a frame
+                    and an abort or close at every second cycle      with a poisoned FCS, SPEC_ABORTS moves by the
+                    from 6 before to 30 after the order              aborted frames, the next data frame reuses the
+                                                                     aborted sequence number
+spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
+spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
+                    rejected                                         puts the two side by side
+spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
+                    9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
+                    session 1
+spec-write-blocked  A session 0 order at every second cycle around  Both leave with their own bytes, no abort
+                    the deadline of session 1's 1,280-byte batch
+spec-delack         A rejected speculative order while the venue's   One aborted frame, the ACK still reaches the
+                    data waits for a delayed ACK of 50 us            peer, which retransmits nothing
+spec-mss88          256-byte and 32-byte orders at MSS 88            No segment over 88 bytes, no abort
+spec-burst          Speculative orders of session 0 inside bursts    No underrun (checker and MAC_TX_UNDERRUN),
+                    of 240 32-byte orders on seven sessions          no abort
+early-window        Orders under a 2,000 ns cutoff while the         Stream in order, aborted bytes sent again
+                    peer's window closes and opens
+early-timer-mss     The order that fills the MSS placed at every     An order after the deadline is in a later
+early-after-latch   cycle around the deadline, and a late order      segment, one 100 ns before it is in the batch,
+                    in half a row at every cycle around it           the batch starts by the deadline plus 100 ns
+early-flush         A flush at every cycle from 16 before to 4       One frame for the batch, no duplicate
+                    after the deadline
+early-cutoff-1ns    Cutoff 1 ns and 1 ms, orders inside and past     Orders inside the cutoff share the batch,
+early-cutoff-1ms    the deadline                                     later ones do not, start by the cutoff plus
+                                                                     100 ns
+=================== ================================================ ==============================================
+
+Each test ends with the harness's final checks and runs tshark on both
+captures. In the capture of good frames, the engine's payload bytes that tshark
+counts as first transmissions must equal those of the good frames on the line,
+so an aborted frame is never counted as data. Every frame in the capture of
+aborted frames must have a bad FCS.
+
+The ports show the last ingress beat and the start character, but not the first
+beat into the MAC. The latency tests therefore report the total in core and MAC
+cycles, and derive the core part by taking off the MAC side of about 5 MAC
+cycles that the microarchitecture gives.
