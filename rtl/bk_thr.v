@@ -436,8 +436,18 @@ module bk_thr (
 
   assign thr_vtok_x_s8 = thr_vmatch_p[FINAL][1] ? thr_res_vtok_s10 : thr_vtok_s8;
 
-  // Share the multiplier, user refills in odd cycles and venue refills in even ones
-  assign thr_mul_user = thr_op_p[USER_MUL] != BK_THR_OP_NONE;
+  // Share the multiplier, user refills in odd cycles and venue refills in even ones. Decode the
+  // select a cycle ahead from the stage before, so that only a flop drives the operand muxes.
+  reg thr_mul_user_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thr_mul_user_q <= 1'b0;
+    end else begin
+      thr_mul_user_q <= thr_op_p[USER_MUL-1] != BK_THR_OP_NONE;
+    end
+  end
+
+  assign thr_mul_user = thr_mul_user_q;
   assign thr_mul_rate = thr_mul_user ? thr_rate_p[USER_MUL] : thr_vrate_p[USER_MUL+1];
   assign thr_mul_dt = thr_mul_user ? thr_dt_s5 : thr_vdt_s6;
 
