@@ -436,14 +436,16 @@ module bk_sch (
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
 
   // Take a staging frame only when it can be granted in the next cycle, else it is withdrawn
+  // Every term comes from registers or the window pipeline, so that the choice does not sit
+  // behind the round-robin picks. rd at the closed boundary is the window's drained flag, which
+  // lags a close notice by a cycle, so a notice of the session in this cycle also refuses.
   wire [5:0] sch_stg_ses = ing_sch_stg_session;
   wire [31:0] sch_stg_rd = sch_rd_q[sch_stg_ses];
   wire [13:0] sch_stg_cap = sch_win_cap[sch_stg_ses];
   wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
-      !sch_ctrl_req && !sch_pick_retx[6] && !sch_block_new &&
-      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_touched[sch_stg_ses] &&
-      !sch_rewind_q[sch_stg_ses] && !sch_resend_q[sch_stg_ses] &&
-      (sch_stg_rd == sch_closed_q[sch_stg_ses]) &&
+      !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
+      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_una_moved[sch_stg_ses] &&
+      !sch_rewind_q[sch_stg_ses] && !sch_resend_q[sch_stg_ses] && sch_win_drained[sch_stg_ses] &&
       !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) && bat_con_empty[sch_stg_ses] &&
       (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
       ({5'd0, ing_sch_stg_len} <= sch_stg_cap) && (ing_sch_stg_len != 9'd0);
