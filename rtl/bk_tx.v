@@ -218,7 +218,7 @@ module bk_tx (
   // A staging frame waits for its verdict before its last beat, and a reject poisons it
   reg tx_vrd_wait_q;
   wire tx_vrd_kill = ing_tx_vrd_valid && !ing_tx_vrd_admit;
-  wire tx_head_spec = tx_hdr_kind == BK_FR_SPEC;
+  reg tx_head_spec;
 
   // Ownership of the read and of the waiting row
   wire tx_head_live = tx_head_valid && !tx_head_abort;
@@ -314,12 +314,14 @@ module bk_tx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_head_valid <= 1'b0;
+      tx_head_spec <= 1'b0;
       tx_head_id <= {BK_TX_ID_W{1'b0}};
       tx_head_beat <= 3'd0;
       tx_head_abort <= 1'b0;
       tx_next_id <= {BK_TX_ID_W{1'b0}};
     end else begin
       if (tx_grant) begin
+        tx_head_spec <= sch_tx_kind == BK_FR_SPEC;
         tx_head_valid <= 1'b1;
         tx_head_id <= tx_next_id;
         tx_head_beat <= tx_beat0_now ? 3'd1 : 3'd0;
