@@ -578,6 +578,11 @@ and its rows come from the staging buffer, whose read port serves them ahead of
 the drain. Beat 6, which holds the TCP checksum and the first payload bytes,
 leaves seven cycles after the grant.
 
+The logic added for staging frames was timed by synthesis of each unit alone
+(``make synth-units``, core runs at the slow corner): bk_sch meets the clock
+with 40.7 ps to spare and bk_tx with 6.3 ps, and bk_ing misses by 19.2 ps on
+its reservation-return path, which the staging-request terms load.
+
 bk_ing sums each message as its beats are accepted, in 16-bit words whose first
 byte is the high byte, and files the sum with the message three cycles after
 its last beat.
