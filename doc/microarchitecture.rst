@@ -98,6 +98,8 @@ Each counting unit has one event port: ``<u>_cnt_valid``, ``<u>_cnt_session``
 counter ``id`` of the session, except that ``TX_SEGMENTS`` and ``RX_SEGMENTS``
 add one to the segment counter and the amount to the matching byte counter.
 Global errors are one-cycle pulses ``<u>_err_<name>`` counted by bk_csr.
+bk_csr registers each event port where it enters, one cycle ahead of its
+counter FIFOs and byte counters.
 
 Order path
 ----------
@@ -310,6 +312,19 @@ beat, about five MAC cycles after the core's first beat. The only crossings are
 the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
 the underrun event.
 
+The flush handshake is the module bk_mac_flush, which the formal proof of the
+FIFOs also instantiates. The core side raises a request once it sees the MAC
+side ready, and runs once it sees the MAC side running. Either side stops, and
+flushes its ends of both FIFOs, as soon as it sees the other side leave that
+state. A reset of either domain clears the handshake registers and their
+synchronizers in both domains at once, through a reset synchronizer in each
+domain fed by both resets. Without this, a side could act on a state that the
+other side held before its reset, and a pointer from before a flush could
+arrive after the reading side had started again. The transmit engine is held
+out of a MAC reset for 12 MAC cycles (``BK_MAC_TX_RST_DELAY``), in which it
+pads an open frame to 60 bytes if it is shorter and ends it with a poisoned FCS
+and its terminate.
+
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.
 
@@ -322,16 +337,16 @@ rxp_trx_ack          32
 rxp_trx_flags        8
 rxp_trx_wnd          16    unscaled window field
 rxp_trx_len          14    payload bytes
-rxp_trx_ptr          14    ring byte pointer of the payload
+rxp_trx_ptr          15    ring byte pointer of the payload
 rxp_trx_mss          16    MSS option
 rxp_trx_mss_ok       1
 rxp_trx_wscale       4     window-scale option
 rxp_trx_wscale_ok    1
 ==================== ===== ===================================================
 
-Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (11, word),
+Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (12, word),
 ``rxp_vrx_rd_data`` (64) ``BK_RING_RD_LATENCY`` cycles later. Space is returned
-in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (14), the new read
+in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (15), the new read
 pointer.
 
 bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
@@ -345,9 +360,9 @@ freed in order. ``len`` is 0 for a dropped segment.
 trx_vrx_valid        1
 vrx_trx_ready        1
 trx_vrx_session      6
-trx_vrx_ptr          14    ring pointer of the first in-order byte
+trx_vrx_ptr          15    ring pointer of the first in-order byte
 trx_vrx_len          14    bytes delivered
-trx_vrx_end          14    ring pointer after the segment's payload
+trx_vrx_end          15    ring pointer after the segment's payload
 ==================== ===== ===================================================
 
 bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
@@ -389,7 +404,10 @@ con_init_snd_wnd      16    the peer's window field from the SYN-ACK
 ===================== ===== ==================================================
 
 ``con_clear_valid`` with ``con_clear_session`` tells every unit to drop the
-session's state after an abort, a reset or the end of a close.
+session's state after an abort, a reset or the end of a close. bk_con sends a
+clear only while its control queue and output register are empty, because
+bk_sch grants no control frame to a cleared session and the RST of an abort
+would otherwise stay at the head of the queue.
 Session events go to bk_vrx (``con_vrx_evt_valid``, ``vrx_con_evt_ready``,
 ``con_vrx_evt_session``, ``con_vrx_evt_state``, ``con_vrx_evt_cause``) and to
 bk_csr (``con_irq_valid``, ``con_irq_session``).
@@ -459,11 +477,36 @@ acted on within eight cycles. On the expiry that reaches the retry limit,
 when data is queued, and stays high until a commit of the session or until the
 window opens. An ACK beyond snd_max is clamped to it.
 
+A timer action is decided from a scan in four registered steps (compare,
+decide, pick, act). An action is dropped when an ACK, a commit, a sample or a
+session event touches its session in the three cycles before it or in its own
+cycle, and the session is scanned again four cycles later, so an ACK that
+arrives in the cycle of an expiry is always applied first.
+
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
 the timer if it is not running, a FIN sent again restarts it, and neither
 gives an RTT sample.
+
+Retransmission start
+~~~~~~~~~~~~~~~~~~~~
+
+The retransmission target counts from the third duplicate ACK (its last byte
+on the 25GMII) or from the RTO deadline to the first byte of the resent frame
+on the 25GMII. The steps in bk_trx and bk_rtx are fixed:
+
+=============================================== ================ ==========================
+Step                                            Core cycles      Signal at its end
+=============================================== ================ ==========================
+bk_trx, segment taken to the resend request     7                ``trx_sch_resend_valid``
+bk_rtx, clock at the deadline to the rewind     4 to 7           ``rtx_sch_rewind_valid``
+=============================================== ================ ==========================
+
+The rewind takes one cycle more than before the timer actions were
+registered (3 to 6), for the timing of the scan. The receive side before bk_trx
+and the scheduler, bk_tx and the MAC after it make up the rest of the
+measured figure (``make measure-retx``).
 
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
@@ -508,6 +551,11 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
 
+The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
+free), so that a second 9,000-byte segment is taken while bk_vrx still drains
+the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``), and the
+descriptor FIFO entry is 145 bits wide.
+
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment
 from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
@@ -527,7 +575,9 @@ session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
 up after 1 + the configured retries. Admissions stop whenever a session leaves
 ESTABLISHED. bk_vrx keeps each session's partial message in a 512 x 256
 one-port RAM, loaded and written back when the session changes, which costs up
-to 16 cycles per switch.
+to 16 cycles per switch. Its response output has a skid register behind the
+output register, so the arbiter never waits for ``m_rsp_tready``. Without
+backpressure a beat leaves in the same cycle as before.
 
 bk_mac
 ~~~~~~

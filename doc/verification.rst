@@ -114,6 +114,42 @@ Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
 
+Coverage
+--------
+
+``make coverage`` runs the unit testbenches and ten top-level tests with
+line and branch coverage, merges the data and fails below 90 percent of
+either. It also lists every cover statement of ``dv/sva`` with its hits, and
+fails when a cover statement is compiled into no run.
+
+The range ends of the specification are cover points of
+``dv/sva/bk_toe_cover_sva.sv``, bound to the top:
+
+================ ===============================================================
+Cover point      Event
+================ ===============================================================
+c_mss_88         a data segment of 88 bytes on a session whose MSS is 88
+c_mss_9000       a data segment of 9,000 bytes on a session whose MSS is 9,000
+c_cutoff_0       an order batched on a session with a cutoff of 0
+c_cutoff_1ms     an order batched on a session with a cutoff of 1,000,000 ns
+c_wscale_0       a session opened with a receive window scale of 0
+c_wscale_14      a session opened with a receive window scale of 14
+c_min_rto_10us   a session opened with an RTO floor of 10,000 ns
+c_min_rto_1s     a session opened with an RTO floor of 1,000,000,000 ns
+c_part_4k        a session opened with a partition of 4 KiB
+c_part_256k      a session opened with a partition of 256 KiB
+c_msg_32         an order of 32 bytes batched
+c_msg_256        an order of 256 bytes batched
+================ ===============================================================
+
+Three of the ten tests (``rto-min-10us``, ``rto-min-1s`` and
+``early-cutoff-1ms``) are in the coverage run for these cover points. Four
+cover points are not hit there. ``c_wscale_0`` and ``c_wscale_14`` are reached
+by ``soak-2`` and ``soak-3``, which fail on a short frame after a core reset
+and so stay out of the coverage run. ``c_mss_9000`` is reached only by
+``mss9000``, which fails. No test opens a session with a 256 KiB partition, so
+``c_part_256k`` is never hit.
+
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
 
@@ -128,8 +164,7 @@ the lost segments, and acknowledges a resent FIN again. The NewReno tests also
 hold every frame toward the engine for 10 us, so that one window holds about
 30 segments of 1,024 bytes.
 
-===================== ===============================================
-
+===================== ======================================================
 Test                  Stimulus and expected result
 ===================== ======================================================
 newreno               An initial window of at most 4 SMSS with the peer's
@@ -175,12 +210,14 @@ retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================
 
+A test that holds the peer's ACKs records the hold as a fault toward the
+engine, so that the RTO resends after it count as explained in tshark's audit.
 Every FIN test expects each FIN at the end of the data, three FINs in all,
 resends after the RTO and then twice the RTO (the interval after a data
 resend is not checked in FIN-WAIT-1), and the states of the close in the
 session events. The timer checks allow 500 ns for the expiry scan and the
 start of the resend.
-=======
+
 Connections, link, counters and interrupts
 ------------------------------------------
 
@@ -235,7 +272,8 @@ rx-jumbo          Two 9,000-byte segments from the peer arrive back to back
                   and RX_DROPPED unchanged, no resend by the peer).
 counters          Every session counter moves by what the line and the streams
                   show over a run with orders, session messages, local rejects,
-                  one loss recovered by fast retransmit, one by the RTO, one
+                  a 256-byte queue limit while the peer holds its ACKs, one
+                  loss recovered by fast retransmit, one by the RTO, one
                   out-of-order and one old segment. Duplicate ACKs are counted
                   as RFC 5681 defines them. REJ_CLOSED matches the reason-7
                   rejects of an abort, an open clears the counters, and a
@@ -267,22 +305,137 @@ The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
 ``rx-jumbo`` adds that check and the counters.
 
+Full scale, range ends and the random soak
+------------------------------------------
+
+These top-level tests run the block at its full size and at the ends of each
+setting's range, and a random soak looks for what no directed test names. Each
+ends with the harness's final checks: every session's stream reaches the peer
+once and in order, resent bytes equal the originals, no user passes its bucket
+bound, an aborted frame consumes no sequence space, tshark and zlib's crc32
+pass the capture, and every venue response reaches its user.
+
+===================== ==========================================================
+Test                  Stimulus and checks
+===================== ==========================================================
+soak-1 to soak-3      The soak on fixed seeds 1, 2 and 3 (below), six rounds of
+                      300 messages each
+scale-users           All 16,384 users and their buckets written through the
+                      register port over three profiles and 64 sessions, one
+                      order from each user, sent again while a full queue
+                      turns it away, and a venue response for every user
+range-cutoff          CUTOFF 0, 1 ns and 1 ms on an idle session, and a flush
+                      10 µs into a 1 ms batch
+range-rto             MIN_RTO 10 µs resends a lost segment after 10 to 15 µs.
+                      MIN_RTO 1 s sends nothing for 100 µs and recovers by fast
+                      retransmit with no RTO expiry
+range-timebase        Time-base jumps of ±1,000 s with data in flight and the
+                      peer holding its ACKs leave the cutoff within 10 ns of a
+                      run without a jump, with no RTO expiry and no resend
+range-wscale          Window scale 0 and 14 on both sides, a peer window above
+                      64 KiB, and a peer window that narrows to under a quarter
+                      while the peer stops reading
+range-partitions      Partitions of 128, 64, 32, 16 and four of 4 KiB that fill
+                      the 256 KiB, then one of 256 KiB, each sent 25 % past its
+                      wrap
+range-limits          ORDER_LIMIT 1 and 65,535 with 32- and 256-byte orders, and
+                      QUEUE_LIMIT 32 and 0x7FFFF while the peer holds its ACKs
+range-mss             The engine's MSS cap and the peer's MSS at 88 and 9,000
+                      each way. The SYN offers the cap, no segment passes the
+                      smaller of the two, and the largest segment reaches 88
+                      bytes or passes 1,460 bytes
+measure-bucket-range  The bucket bound at 1 and 10^7 orders per second with
+                      bursts of 1 and 65,535, over 1,000 s of time base by
+                      jumps at one order per second
+===================== ==========================================================
+
+The soak opens 64 sessions with random MSS, window scale, cutoff, order limit,
+RTO floor and delayed-ACK settings, 384 users over three venue profiles, tight
+buckets on one user of each session and on one venue, and small receive
+buffers on every eighth session. Each round offers a random mix of orders,
+session messages and flushes while it draws random faults both ways (drop,
+duplicate, reorder, bad checksum, bad FCS), a zero window on one session, a
+forward or backward time-base jump, a new bucket for a tight user between its
+orders, backpressure on both streams and register traffic beside the data. Each round also takes one of a peer reset, a close and
+reopen, a MAC reset or nothing, and the middle round takes a core reset with
+orders in flight, after which the whole setup is written again. Random faults
+spare the session that is reset or closed, because its lost bytes are never
+resent.
+
+You can run more seeds outside CI with ``make soak SEEDS="4 5 6"``. Each seed
+runs ten rounds of 400 messages and writes its logs and captures to
+``soak-seed<N>`` in the build folder. A seed that fails stays in the suite as a
+known issue until it is fixed.
+
+Measured on seed 1:
+
+====================================== ============================= ===========================================
+Figure                                 Measured                      Run by
+====================================== ============================= ===========================================
+Bucket shortfall at the range corners  worst 0.74 orders (target 1)  ``make measure-bucket``
+Hold of a 1 ms cutoff                  1,000,040.6 ns of engine time ``make test-top`` (range-cutoff)
+Cutoff moved by a ±1,000 s jump        at most 0.8 ns                ``make test-top`` (range-timebase)
+Resend after a 10 µs RTO floor         10.07 µs                      ``make test-top`` (range-rto)
+Users answered in one run              16,384 of 16,384              ``make test-top`` (scale-users)
+====================================== ============================= ===========================================
+
+Note that the harness's core clock period is 1,739 ps while the engine's clock
+counts 1.7391304 ns a cycle, so a time measured on the engine's clock runs
+75 ppm ahead of simulated time. range-cutoff converts its delays to the
+engine's clock for that reason.
+
 Deliberate test bugs
 --------------------
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults drawn
-once with shuf across the units, half in control logic, each with its old and
-new text and the test that must catch it. ``make mutants`` applies each fault
-to a copy of the tree and runs that test. A fault counts as caught only when
-the test reports a failure or a checker fires. A build error or a time-out is
-not a catch. Rows for bk_csr are not drawn yet, because its only test is the
-top-level harness.
+with shuf across the units, half in control logic, each with its old and new
+text and the test that must catch it. ``make mutants`` applies each fault to a
+copy of the tree and runs that test. A fault counts as caught only when the
+test reports a failure or a checker fires. A build error or a time-out is not
+a catch, and a row whose fault does not build leaves the table.
+
+bk_csr has no unit testbench, so its rows run ``make test-csr``, which runs
+the top-level tests ``registers`` and ``resets``. Its three rows were drawn
+with ``draw.py --seed 33 --count 33 --unit csr test-csr 'rtl/bk_csr*.v'``.
+One of them turned an assignment into a comparison and did not build, so it
+left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
+and 35 are caught.
+
+A fault that survives its test gets a new test, an equivalence proof or a
+waiver, and at most two are waived:
+
+=============================== ================================================
+Table                           Meaning
+=============================== ================================================
+``dv/mutants/proofs.tsv``       rows proved equivalent from reset instead of
+                                tested, with the module of the proof
+``dv/mutants/waivers.tsv``      rows that no test can catch, with the reason
+``dv/mutants/open.tsv``         survivors still waiting for a test or a proof
+=============================== ================================================
+
+For a proof row, ``make mutants`` synthesizes the faulty copy of the module
+and checks it against the original RTL from a reset held for one clock, with
+the RAM wrappers compared at their pins. Only an equivalent verdict counts.
+The same check on a caught fault of bk_ing (row 6) reports a difference.
+
+==== ============ =========================================================
+Row  Outcome      Reason
+==== ============ =========================================================
+12   waived       reset value seen at one output of bk_sch_win for one clock
+13   proved       reset value of a bk_ing stage-2 register (``bk_ing``)
+15   proved       reset value of a drain register (``bk_ing_drain``)
+17   proved       reset value of a bk_ing stage-1 register (``bk_ing``)
+18   caught       ``test-rtx``, zero window with nothing queued
+22   proved       tie of the queue limit and the partition size (``bk_ing``)
+28   waived       the IPv4 identification is free under the specification
+31   caught       ``test-vrx``, reject and event first after a reset
+==== ============ =========================================================
 
 Not built yet
 -------------
 
-Line and branch coverage, formal proofs and runs of the harness in the team's
-simulator are not part of the suite yet.
+Formal proofs and runs of the harness in the team's simulator are not part of
+the suite yet.
 
 Fast path and early emission
 ----------------------------
@@ -304,16 +457,16 @@ measure-latency-on  cutoff 0, speculation off or on, at least 8      character p
                     orders in each phase of the decision pair        45 ns off and 32 ns on, no aborted frame
 spec-rejects        Speculative admits, then rejects for user rate,  Each reject has its reason and user, no good
                     venue rate, length, disabled user, queue full,   frame carries it, rate rejects end a frame
-                    and an abort or close at every second cycle      with a poisoned FCS, SPEC_ABORTS moves by the
-                    from 6 before to 30 after the order              aborted frames, the next data frame reuses the
-                                                                     aborted sequence number
+                    and an abort (every second cycle) or close       with a poisoned FCS, SPEC_ABORTS moves by the
+                    (every fourth) from 6 before to 30 after the     aborted frames, the next data frame reuses the
+                    order                                            aborted sequence number
 spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
 spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
                     rejected                                         puts the two side by side
 spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
                     9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
                     session 1
-spec-write-blocked  A session 0 order at every second cycle around  Both leave with their own bytes, no abort
+spec-write-blocked  A session 0 order at every second cycle around   Both leave with their own bytes, no abort
                     the deadline of session 1's 1,280-byte batch
 spec-delack         A rejected speculative order while the venue's   One aborted frame, the ACK still reaches the
                     data waits for a delayed ACK of 50 us            peer, which retransmits nothing

@@ -21,7 +21,8 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full
 
-TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users
+TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
+	range-partitions range-limits measure-bucket-range range-mss
 
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top
@@ -71,19 +72,19 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000
+KNOWN_CORE     :=
 
-# Fast path: spec-rto, spec-abort-retx and spec-delack see no speculative
-# frame, and spec-rejects sees none either, and after an abort command no RST
-# leaves and the next open sends no SYN
-KNOWN_FAST     := spec-rejects spec-rto spec-abort-retx spec-delack
+# Fast path: an RTO during a speculative frame cuts that frame and then stops the
+# session (spec-rto), a second order right after a staging frame stops the session
+# (spec-write-blocked), and after an abort no RST leaves and the next open sends
+# no SYN (spec-rejects)
+KNOWN_FAST     := spec-rejects spec-rto spec-write-blocked
 
-KNOWN_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-backoff-limit \
-	ack-at-rewind
+KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive mac-reset-frame link-resets rx-jumbo counters
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
 
-KNOWN_SCALE    := soak-1
+KNOWN_SCALE    :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
@@ -100,7 +101,7 @@ measure-retx: $(TOP_BIN)
 	$(TOP_RUN) measure-retx
 
 measure-bucket: $(TOP_BIN)
-	$(TOP_RUN) measure-bucket
+	$(TOP_RUN) measure-bucket measure-bucket-range
 
 # The register block has no unit testbench, so its mutants run these top-level tests
 test-csr: $(TOP_BIN)

@@ -530,6 +530,8 @@ void test_rto_backoff(Bench& bench) {
     SessionSettings settings = rto_settings(10000, 40000);
     const unsigned limit = 6;
     bench.write(0x0054, 0x35u | (limit << 8));
+    u32 retries = bench.read(0x0054);
+    TB_CHECK(retries == (0x35u | (limit << 8)), "RETRIES reads %08x after writing %08x", retries, 0x35u | (limit << 8));
     if (!open_for_rto(bench, wire, settings)) return;
     double bound = rto_bound_ns(wire, settings.min_rto);
 
@@ -588,8 +590,11 @@ void test_rto_backoff(Bench& bench) {
     TB_CHECK(!(bench.read(0x0030) & 1) && !bench.irq_level, "SESSION and irq still set after SESSION_EVT was cleared");
     Peer::Connection* connection = bench.peer->current(0);
     TB_CHECK(connection && connection->tcp->resets_received == 1, "peer received no RST");
-    Report::get().note("engine counters: %u RTO expiries, %u retransmitted segments", counter(bench, 0, 3),
-                       counter(bench, 0, 2));
+
+    // Close the peer's side by hand when no RST came, so that the final checks do not wait on it
+    if (connection && !connection->aborted) bench.peer->reset(0, bench.now_ps);
+    Report::get().note("engine counters: %u RTO expiries, %u retransmitted segments, session state %d",
+                       counter(bench, 0, 3), counter(bench, 0, 2), bench.session_state(0));
     wire.detach(bench);
     settle(bench, 400);
     bench.final_checks();
@@ -617,6 +622,13 @@ void test_rto_floor(Bench& bench, u32 min_rto, u32 increment_ns) {
     double bound = std::max(double(min_rto), 5 * largest);
     double tolerance = kToleranceNs * 1000 * ns_per_ps;
 
+    // Read the clock around the loss to confirm the increment that converts cycles to protocol time
+    auto read_clock = [&bench]() {
+        u32 low = bench.read(0x0028);
+        return (u64(bench.read(0x002C)) << 32) | low;
+    };
+    u64 clock_before = read_clock(), cycle_before = bench.core_cycle;
+
     Report::get().note("one segment lost twice, MIN_RTO %u ns, MAX_RTO %u ns", min_rto, max_rto);
     const Wire::Sent* lost = send_one(bench, wire, 2);
     if (!lost) return;
@@ -625,6 +637,11 @@ void test_rto_floor(Bench& bench, u32 min_rto, u32 increment_ns) {
     wait_acknowledged(bench, wire, timeout_us, "the loss recovered");
     auto copies = copies_of(wire, seq);
     TB_CHECK(copies.size() == 3, "segment sent %zu times, expected 3", copies.size());
+    double clock_rate = double(read_clock() - clock_before) / double(bench.core_cycle - cycle_before);
+    double expected_rate = increment_ns ? increment_ns : kCorePeriodPs / 1000.0;
+    Report::get().note("clock advanced %.3f ns a cycle, %.3f expected", clock_rate, expected_rate);
+    TB_CHECK(std::fabs(clock_rate / expected_rate - 1) < 0.01, "clock advanced %.3f ns a cycle, expected %.3f",
+             clock_rate, expected_rate);
     if (copies.size() >= 3) {
         double first = (copies[1] - copies[0]) * ns_per_ps;
         double second = (copies[2] - copies[1]) * ns_per_ps;
