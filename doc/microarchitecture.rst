@@ -617,8 +617,8 @@ close notice (``bat_sch_valid``)     bk_bat 18 to 19          18 to 19
 The worst cases are 15 core cycles with speculation off and 6 with speculation
 on. With the MAC side of up to 5.7 MAC cycles (14.6 ns, ``make test-mac``) they
 come to 40.7 ns and 25.0 ns, against requirements of 45 ns and 32 ns.
-``make measure-latency`` measured a worst case of 39.95 ns with speculation off
-and 24.73 ns with speculation on (24 orders each, seed 1).
+``make measure-latency`` measured a worst case of 39.71 ns with speculation off
+and 24.39 ns with speculation on (24 orders each, seed 1).
 
 A staging frame is granted with kind ``BK_FR_SPEC``. bk_tx sends its beat 0
 from the grant itself, so the first beat reaches bk_mac one cycle after the
