@@ -462,8 +462,7 @@ is admitted. Speculation (CTRL bit 1) lets such an order start on the line
 before its throttle verdict. When the verdict rejects it, the frame ends with
 a poisoned FCS and consumes no sequence space, the pending ACK stays pending,
 the user gets the local reject with its reason, and SPEC_ABORTS counts the
-frame. A speculative frame that a retransmission preempts is counted the same
-way, and its order is sent again later if it was admitted.
+frame.
 
 Session counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

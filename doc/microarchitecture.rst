@@ -520,8 +520,7 @@ number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
 SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
 RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
 also when the FIN is sent again. ``sch_tx_abort`` asks bk_tx to abort every
-new-data, probe and staging frame whose last beat has not gone, for a
-retransmission. bk_tx starts a frame without payload two cycles after its
+new-data and probe frame whose last beat has not gone, for a retransmission. bk_tx starts a frame without payload two cycles after its
 grant. A frame with payload from bk_rtx starts once its payload sum is in, two
 cycles after the sum, so that the MAC is never left without a beat between the
 header and the payload. A staging frame starts at its grant, as described under
@@ -623,8 +622,8 @@ close notice (``bat_sch_valid``)     bk_bat 18 to 19          18 to 19
 The worst cases are 15 core cycles with speculation off and 6 with speculation
 on. With the MAC side of up to 5.7 MAC cycles (14.6 ns, ``make test-mac``) they
 come to 40.7 ns and 25.0 ns, against requirements of 45 ns and 32 ns.
-``make measure-latency`` measured a worst case of 40.56 ns with speculation off
-and 24.36 ns with speculation on (24 orders each, seed 1).
+``make measure-latency`` measured a worst case of 39.71 ns with speculation off
+and 24.39 ns with speculation on (24 orders each, seed 1).
 
 A staging frame is granted with kind ``BK_FR_SPEC``. bk_tx sends its beat 0
 from the grant itself, so the first beat reaches bk_mac one cycle after the
@@ -633,6 +632,11 @@ cycles after the grant at the latest, well before the TCP checksum is needed,
 and its rows come from the staging buffer, whose read port serves them ahead of
 the drain. Beat 6, which holds the TCP checksum and the first payload bytes,
 leaves seven cycles after the grant.
+
+The logic added for staging frames was timed by synthesis of each unit alone
+(``make synth-units``, core runs at the slow corner): bk_sch meets the clock
+with 40.7 ps to spare and bk_tx with 6.3 ps, and bk_ing misses by 19.2 ps on
+its reservation-return path, which the staging-request terms load.
 
 bk_ing sums each message as its beats are accepted, in 16-bit words whose first
 byte is the high byte, and files the sum with the message three cycles after
@@ -695,9 +699,9 @@ partition always agree. Such an order counts as admitted, not as a reject 7. A r
 venue rate, a failed ingress check, the session closed meanwhile) ends with a
 poisoned FCS. Its rd rolls back to the frame's sequence number, snd_max and
 the pending ACK stay, and the reject reaches its user with its reason code.
-bk_sch counts it in ``SPEC_ABORTS``. A speculative frame can also be aborted by
-a retransmission that preempts it, and it is then counted the same way and its
-order, if admitted, is sent again from the partition.
+bk_sch counts it in ``SPEC_ABORTS``. A retransmission does not preempt a
+staging frame. It waits for the frame to be done, which takes at most the 39
+beats of a 256-byte order.
 
 Until a staging frame of a session is done, bk_sch grants nothing else of that
 session, and a rewind or a resend of it waits, so a frame that later rolls back

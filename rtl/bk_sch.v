@@ -439,14 +439,16 @@ module bk_sch (
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
 
   // Take a staging frame only when it can be granted in the next cycle, else it is withdrawn
+  // Every term comes from registers or the window pipeline, so that the choice does not sit
+  // behind the round-robin picks. rd at the closed boundary is the window's drained flag, which
+  // lags a close notice by a cycle, so a notice of the session in this cycle also refuses.
   wire [5:0] sch_stg_ses = ing_sch_stg_session;
   wire [31:0] sch_stg_rd = sch_rd_q[sch_stg_ses];
   wire [13:0] sch_stg_cap = sch_win_cap[sch_stg_ses];
   wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
-      !sch_ctrl_req && !sch_pick_retx[6] && !sch_block_new &&
-      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_touched[sch_stg_ses] &&
-      !sch_rewind_q[sch_stg_ses] && !sch_resend_q[sch_stg_ses] &&
-      (sch_stg_rd == sch_closed_q[sch_stg_ses]) &&
+      !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
+      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_una_moved[sch_stg_ses] &&
+      !sch_rewind_q[sch_stg_ses] && !sch_resend_q[sch_stg_ses] && sch_win_drained[sch_stg_ses] &&
       !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) && bat_con_empty[sch_stg_ses] &&
       (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
       ({5'd0, ing_sch_stg_len} <= sch_stg_cap) && (ing_sch_stg_len != 9'd0);
@@ -557,8 +559,7 @@ module bk_sch (
 
   wire [5:0] sch_done_ses = sch_done_session_d1;
   wire sch_done_spec = (sch_done_kind_d1 == BK_FR_SPEC);
-  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE) ||
-      sch_done_spec;
+  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE);
   wire       sch_done_pay = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_RETX) ||
       (sch_done_kind_d1 == BK_FR_PROBE) || sch_done_spec;
   wire sch_done_fin = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_FIN);
@@ -579,7 +580,8 @@ module bk_sch (
       || (sch_dec_class_s5 == CL_DATA) || (sch_dec_class_s5 == CL_STAGE));
   wire sch_grant_fin = sch_grant && (((sch_dec_class_s5 == CL_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN)) ||
       (sch_dec_class_s5 == CL_FIN));
-  wire sch_grant_pre = sch_grant && sch_dec_new;
+  // A retransmission waits for a staging frame rather than aborting it
+  wire sch_grant_pre = sch_grant && sch_dec_new && (sch_dec_class_s5 != CL_STAGE);
 
   genvar t;
   generate
@@ -617,8 +619,8 @@ module bk_sch (
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
           sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
 
-          // Track the session's staging frame until its done, and until the order's close
-          // notice has caught up with rd after an admit
+          // Track the session's staging frame until its done, and after an admit until the
+          // order's close notice has brought the closed boundary up to rd
           if (sch_me_grant && (sch_dec_class_s5 == CL_STAGE)) begin
             sch_stage_q[t] <= 1'b1;
             sch_spec_q[t] <= sch_dec_spec_s5;
@@ -626,7 +628,7 @@ module bk_sch (
           end else if (sch_me_done && sch_done_spec) begin
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b1;
-          end else if (sch_stg_done_q[t] && (sch_closed_q[t] == sch_rd_q[t])) begin
+          end else if (sch_stg_done_q[t] && !seq_before(sch_closed_q[t], sch_rd_q[t])) begin
             sch_stage_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
           end
