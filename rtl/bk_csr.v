@@ -524,10 +524,21 @@ module bk_csr (
   end
 
   // Interrupts and error counters
-  wire csr_rx_error_pulse = |{err_pulse[BK_ERR_RX_RING_FULL:BK_ERR_RX_IP_CHECKSUM],
-                          err_pulse[BK_ERR_MAC_RX_OVERFLOW:BK_ERR_MAC_RX_FCS]};
-  wire csr_tx_error_pulse = err_pulse[BK_ERR_MAC_TX_UNDERRUN];
-  wire csr_in_error_pulse = |err_pulse[BK_ERR_RSP_BAD_LENGTH:BK_ERR_IN_MALFORMED];
+  // Register the error pulses where they enter, as the counter events are.
+  reg [15:0] csr_err_pulse_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_err_pulse_q <= 16'd0;
+    end else begin
+      csr_err_pulse_q <= err_pulse;
+    end
+  end
+
+  wire csr_rx_error_pulse = |{csr_err_pulse_q[BK_ERR_RX_RING_FULL:BK_ERR_RX_IP_CHECKSUM],
+                          csr_err_pulse_q[BK_ERR_MAC_RX_OVERFLOW:BK_ERR_MAC_RX_FCS]};
+  wire csr_tx_error_pulse = csr_err_pulse_q[BK_ERR_MAC_TX_UNDERRUN];
+  wire csr_in_error_pulse = |csr_err_pulse_q[BK_ERR_RSP_BAD_LENGTH:BK_ERR_IN_MALFORMED];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,7 +549,7 @@ module bk_csr (
       end
     end else begin
       for (idx = 0; idx < BK_ERR_COUNT; idx = idx + 1) begin
-        if (err_pulse[idx]) begin
+        if (csr_err_pulse_q[idx]) begin
           csr_err_count_q[idx] <= csr_err_count_q[idx] + 32'd1;
         end
       end
@@ -625,6 +636,56 @@ module bk_csr (
   reg [31:0] csr_tx_bytes_q[0:S-1];
   reg [31:0] csr_rx_bytes_q[0:S-1];
 
+  // Read the old count one cycle ahead of the add, so that the select among
+  // the sessions and the add are in different cycles. A count being written
+  // for the same session is forwarded, and one cleared by an open reads 0.
+  wire        csr_tx_evt = csr_sch_cnt_valid && (csr_sch_cnt_id == BK_CNT_TX_SEGMENTS);
+  wire        csr_rx_evt = csr_trx_cnt_valid && (csr_trx_cnt_id == BK_CNT_RX_SEGMENTS);
+  reg         csr_tx_add_q;
+  reg  [ 5:0] csr_tx_add_session_q;
+  reg  [13:0] csr_tx_add_amount_q;
+  reg  [31:0] csr_tx_add_old_q;
+  reg         csr_rx_add_q;
+  reg  [ 5:0] csr_rx_add_session_q;
+  reg  [13:0] csr_rx_add_amount_q;
+  reg  [31:0] csr_rx_add_old_q;
+  wire [31:0] csr_tx_add_sum = csr_tx_add_old_q + {18'd0, csr_tx_add_amount_q};
+  wire [31:0] csr_rx_add_sum = csr_rx_add_old_q + {18'd0, csr_rx_add_amount_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_tx_add_q         <= 1'b0;
+      csr_tx_add_session_q <= 6'd0;
+      csr_tx_add_amount_q  <= 14'd0;
+      csr_tx_add_old_q     <= 32'd0;
+      csr_rx_add_q         <= 1'b0;
+      csr_rx_add_session_q <= 6'd0;
+      csr_rx_add_amount_q  <= 14'd0;
+      csr_rx_add_old_q     <= 32'd0;
+    end else begin
+      csr_tx_add_q         <= csr_tx_evt;
+      csr_tx_add_session_q <= csr_sch_cnt_session;
+      csr_tx_add_amount_q  <= csr_sch_cnt_amount;
+      if (csr_open_cmd && (csr_wr_session == csr_sch_cnt_session)) begin
+        csr_tx_add_old_q <= 32'd0;
+      end else if (csr_tx_add_q && (csr_tx_add_session_q == csr_sch_cnt_session)) begin
+        csr_tx_add_old_q <= csr_tx_add_sum;
+      end else begin
+        csr_tx_add_old_q <= csr_tx_bytes_q[csr_sch_cnt_session];
+      end
+      csr_rx_add_q         <= csr_rx_evt;
+      csr_rx_add_session_q <= csr_trx_cnt_session;
+      csr_rx_add_amount_q  <= csr_trx_cnt_amount;
+      if (csr_open_cmd && (csr_wr_session == csr_trx_cnt_session)) begin
+        csr_rx_add_old_q <= 32'd0;
+      end else if (csr_rx_add_q && (csr_rx_add_session_q == csr_trx_cnt_session)) begin
+        csr_rx_add_old_q <= csr_rx_add_sum;
+      end else begin
+        csr_rx_add_old_q <= csr_rx_bytes_q[csr_trx_cnt_session];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (idx = 0; idx < S; idx = idx + 1) begin
@@ -636,13 +697,11 @@ module bk_csr (
         csr_tx_bytes_q[csr_wr_session] <= 32'd0;
         csr_rx_bytes_q[csr_wr_session] <= 32'd0;
       end
-      if (csr_sch_cnt_valid && (csr_sch_cnt_id == BK_CNT_TX_SEGMENTS)) begin
-        csr_tx_bytes_q[csr_sch_cnt_session] <= csr_tx_bytes_q[csr_sch_cnt_session] +
-            {18'd0, csr_sch_cnt_amount};
+      if (csr_tx_add_q) begin
+        csr_tx_bytes_q[csr_tx_add_session_q] <= csr_tx_add_sum;
       end
-      if (csr_trx_cnt_valid && (csr_trx_cnt_id == BK_CNT_RX_SEGMENTS)) begin
-        csr_rx_bytes_q[csr_trx_cnt_session] <= csr_rx_bytes_q[csr_trx_cnt_session] +
-            {18'd0, csr_trx_cnt_amount};
+      if (csr_rx_add_q) begin
+        csr_rx_bytes_q[csr_rx_add_session_q] <= csr_rx_add_sum;
       end
     end
   end
