@@ -203,13 +203,34 @@ from the top-level ports (``m_rsp_tready``, ``s_ord_tvalid``) need a skid
 register, so that the port drives only a load select.
 
 The bk_csr and bk_vrx paths are fixed in the RTL. bk_csr registers the five
-counter event inputs before the counter FIFOs and the byte counters, so the
-wires from bk_sch and bk_trx end at a flop. Counters therefore move one cycle
-later. bk_vrx has a skid register behind its response output, so that
-``m_rsp_tready`` selects only what the output register loads. Neither adds a
-cycle to a path of the cycle tables. The path from the bk_csr time increment
-into the time base is a 32-bit add that meets in the unit runs and misses here
-only under the lowered aim.
+counter event inputs and the error pulses where they enter, so the wires from
+the other units end at a flop, and reads each byte counter one cycle ahead of
+its add, forwarding a count still being written. Counters, error counters and
+the error interrupts therefore move one or two cycles later. bk_vrx has a skid
+register behind its response output, so that ``m_rsp_tready`` selects only
+what the output register loads. Neither unit adds a cycle to a path of the
+cycle tables. The path from the bk_csr time increment into the time base is a
+32-bit add that meets in the unit runs and misses here only under the lowered
+aim.
+
+``make synth-units`` on the fixed RTL (the merge of main at ``7f0f938`` with
+these changes) gives:
+
+====== ===== ====== ===== ======== ====== ======= ====== ======= ========
+Block  Run   Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ====== ===== ======== ====== ======= ====== ======= ========
+bk_csr core  127606 33380 23276.0  22.5   22.5    none   none    +20
+bk_csr ports 128085 33380 23331.4  -200.4 -20.2   -200.4 307.2   +5
+bk_vrx core  25069  5793  9845.7   63.2   63.2    none   none    +1
+bk_vrx ports 25657  5793  9891.1   -154.8 77.7    -154.8 347.5   +3
+====== ===== ====== ===== ======== ====== ======= ====== ======= ========
+
+Between registers both units now meet. With ports timed, the worst inputs are
+``con_state`` into the lock check of the bk_csr session registers and
+``trx_vrx_session`` into the profile lookup of bk_vrx, both at the budget of a
+top-level port. In the full design these come from registers of bk_con and
+bk_trx, so the second run of ``make synth`` below shows whether they need a
+register of their own.
 
 State per session
 ~~~~~~~~~~~~~~~~~
