@@ -453,6 +453,16 @@ most 64, and a remote address. Otherwise the open is refused with an event
 (state CLOSED, cause 9 refused). A command the session's state does not allow
 (open when not CLOSED, close when CLOSED) is ignored with no event.
 
+With a cutoff of 0, an order or session message that finds its session idle
+(nothing unsent, no open batch, no frame in flight, a usable window and an MSS
+that hold it) and the line free is sent as a segment of its own as soon as it
+is admitted. Speculation (CTRL bit 1) lets such an order start on the line
+before its throttle verdict. When the verdict rejects it, the frame ends with
+a poisoned FCS and consumes no sequence space, the pending ACK stays pending,
+the user gets the local reject with its reason, and SPEC_ABORTS counts the
+frame. A speculative frame that a retransmission preempts is counted the same
+way, and its order is sent again later if it was admitted.
+
 Session counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -475,7 +485,7 @@ k     Counter             Counts
 8     REJ_USER_RATE       rejects by the user bucket
 9     REJ_VENUE_RATE      rejects by the venue bucket
 10    REJ_CLOSED          rejects for a session closed meanwhile
-11    SPEC_ABORTS         speculative frames aborted
+11    SPEC_ABORTS         speculative frames ended with a poisoned FCS
 12    RX_SEGMENTS         valid segments taken, pure ACKs included
 13    RX_BYTES            payload bytes of those segments
 14    RX_DROPPED          segments dropped as out of order or unacceptable
@@ -503,14 +513,16 @@ counter has been cleared, about 1,030 cycles after ``rst_n`` rises. The user
 table and the user buckets are RAMs that a reset leaves as they were, so you
 must write every user entry and every bucket you use before you open a
 session. A frame that was on the line ends with a poisoned
-FCS, both FIFOs between the domains are flushed, and the MAC sends idles until
+FCS, after zero padding if it held fewer than 60 bytes, so it is never a runt.
+Both FIFOs between the domains are flushed, and the MAC sends idles until
 the core sends again. While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
 transfer accepted after the reset is handled normally.
 
-A MAC reset (``mac_rst_n``) sends idles at once, so a frame on the line is
-cut without its terminate character and the PCS marks it bad. It drops a frame
+A MAC reset (``mac_rst_n``) ends a frame that is on the line with a poisoned
+FCS and its terminate character in the same way, then sends idles. For this,
+``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. The reset drops a frame
 being received, and both FIFOs between the domains are flushed from both
 sides through an acknowledged handshake. After the flush, beats up to the next
 frame start are discarded on both sides.
@@ -539,8 +551,10 @@ Reads and writes on the              Reads win. A write waits, and no ingress me
 retransmission RAM                   waits on one session.
 Close or reset with orders in the    Admissions stop at once. Orders already in the
 throttle or staging buffer           throttle or staging buffer are rejected with reason
-                                     7. After a close the FIN follows the last admitted
-                                     byte.
+                                     7, except an order that was admitted and whose own
+                                     segment had started, which is sent and counted as
+                                     admitted. After a close the FIN follows the last
+                                     admitted byte.
 Two commands to one session          Handled in register write order.
 ==================================== ===================================================
 
