@@ -399,7 +399,10 @@ the top-level tests ``registers`` and ``resets``. Its three rows were drawn
 with ``draw.py --seed 33 --count 33 --unit csr test-csr 'rtl/bk_csr*.v'``.
 One of them turned an assignment into a comparison and did not build, so it
 left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
-and 35 are caught.
+and 35 are caught. Row 11 left the table when the RTT sample subtract of
+bk_rtx was split, and row 36 was drawn in its place across all units with
+seed 35. Rows 7, 9 and 14 point at the lines they were drawn on, which have
+moved and whose text now appears twice in their files.
 
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:
