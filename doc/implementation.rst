@@ -143,6 +143,7 @@ RTL                      Cells  Flops  Macros Area um2 clk    clk reg clk in clk
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 Before the re-timing     824686 191889 302    384964.1 -802.2 -802.2  -421.0 204.8   -44.3   -44.3       -737
 After the re-timing      829785 193124 302    385971.6 -814.8 -814.8  -487.1 252.7   96.9    96.9        -789
+Second run               844520 194968 302    387925.7 -661.2 -572.3  -661.2 239.0   96.9    96.9        -661
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
 The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
@@ -153,18 +154,68 @@ bk_vrx. On it, ``mac_clk`` meets with 96.9 ps to spare at every path group
 FCS need no change. ``clk`` misses by 814.8 ps between registers and by
 487.1 ps from the inputs.
 
-Because the worst path is far out of reach, synthesis aims the whole clock at
-about 1,976 ps instead of 1,739 ps. Paths that miss by less than about 240 ps
+The second run is the merge of main at ``c872c10``, which adds the timing
+fixes of bk_csr and bk_vrx, the RTT and segment arithmetic splits of bk_rtx
+and bk_trx, the staging frames of bk_ing, bk_sch and bk_tx, and the flush
+handshake of bk_mac. Between registers it misses by 572.3 ps, 242.5 ps less
+than the run before, and its worst path is now an input, ``s_ord_tkeep`` into
+the group sums of bk_ing (-661.2 ps). ``mac_clk`` is unchanged.
+
+Because the worst path is far out of reach, synthesis aims the whole clock
+lower: at about 1,976 ps in the first run after the re-timing and 2,144 ps in
+the second, instead of 1,739 ps. Paths that miss by less than the difference
 may therefore meet once the worst paths are fixed, while those that miss by
 more are too long in the RTL.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
-``make synth-paths`` on the same netlist lists every failing endpoint and
-keeps the worst of each group. On the design after the re-timing it found
-these groups of ``clk`` (``mac_clk`` has none). The listing was cut at 20,000
-endpoints, so the counts of the larger groups are lower bounds.
+``make synth-paths`` times the netlist again, lists every failing endpoint
+and keeps the worst of each group. On the second run it found 29,416 failing
+endpoints of ``clk`` in these groups (``mac_clk`` has none):
+
+====== ========== ========== ========= ====== =============================================================
+Kind   Start      End        Endpoints Slack  Worst path (start, end)
+====== ========== ========== ========= ====== =============================================================
+in     port       bk_ing     733       -661.2 ``s_ord_tkeep[1]``, ``ing_grp_a[0][16]``
+reg    bk_sch     bk_sch     4150      -572.3 ``sch_rewind_q[20]``, ``sch_tx_seq[2]``
+reg    bk_con     bk_con     557       -531.1 ``u_cmd_fifo.rd_q[0]``, ``giveup_pend_q[21]``
+reg    bk_trx     bk_trx     1554      -498.5 ``u_seg.trx_grow_ok_s5``, ``u_seg.trx_cw_new_s6[31]``
+reg    bk_con     bk_sch     49        -490.6 ``ctrl_out_q[151]``, ``sch_ctrl_seq_q[31]``
+reg    bk_csr     timebase   32        -489.5 ``csr_time_inc_frac_q[0]``, ``u_base.tb_frac_carry_q``
+reg    bk_rtx     bk_rtx     10682     -488.2 ``u_tmr.rtx_group_q[0]``, ``u_tmr.rtx_low_t2[96]``
+reg    bk_csr     bk_con     30        -448.9 ``csr_iss_key_q[2][15]``, ``u_hash.y_q[3][31]``
+reg    bk_ing     bk_bat     6289      -428.4 ``u_drain.ing_rtx_wr_session[2]``, ``bat_fullm_e1[7]``
+reg    bk_csr     bk_csr     1120      -394.2 ``u_counters.cnt_fifo_rd_q[3][2]``, counter RAM read address
+reg    bk_bat     bk_sch     870       -389.8 ``bat_sch_session[4]``, ``g_win[25].u_win.sch_win_data_ok_s4``
+reg    bk_tx      bk_rtx     8         -389.2 ``tx_rtx_seg_seq[0]``, ``rtx_free_below_f3[2]``
+reg    bk_thr     bk_thr     140       -378.2 ``thr_vlast_s5[1]``, ``thr_vdt_s6[41]``
+reg    bk_bat     bk_bat     33        -287.2 ``bat_pend_q[1]``, ``bat_sch_closed_seq[7]``
+reg    bk_rxp     bk_rxp     136       -282.5 ``rxp_beat_s1[3]``, ``u_opt.rxp_opt_past_at_q[5]``
+reg    bk_tx      bk_tx      10        -250.3 ``u_hdr.tx_hdr_kind[1]``, ``u_hdr.tx_tcp_csum[14]``
+reg    bk_con     bk_rtx     89        -211.1 ``con_init_session[4]``, ``u_tmr.rtx_rto_q[45][17]``
+reg    bk_trx     bk_sch     405       -208.1 ``trx_snd_wnd_q[9][28]``, ``g_win[9].u_win.sch_wnd_s1[2]``
+reg    bk_vrx     bk_vrx     832       -197.8 ``ctx_hc_q[0]``, ``msg_buf_q[7][205]``
+reg    timebase   bk_rtx     16        -185.8 ``u_clock.tb_high_q[0]``, ``u_tmr.rtx_smp_high_p2[31]``
+in     port       bk_vrx     422       -166.0 ``m_rsp_tready``, ``rsp_skid_tlast_q``
+reg    bk_ing     bk_ing     1094      -152.7 ``ing_ses_s[3][3]``, ``ing_resv_q[12][18]``
+reg    bk_tx      bk_sch     5         -147.5 ``tx_sch_done_ctrl[0]``, ``sch_done_end_d1[31]``
+reg    bk_mac     bk_tx      105       -104.3 ``u_tx_fifo.wr_bin_q[3]``, ``tx_emit_data[82]``
+reg    timebase   bk_con     3         -96.0  ``u_clock.tb_low_out_q[0]``, ``u_timer.arm4_lo_q[23]``
+reg    bk_trx     bk_tx      42        -66.6  ``trx_snd_una_q[19][11]``, ``tx_mac_data[58]``
+reg    bk_rtx     bk_ing     9         -50.5  ``u_rd.rtx_head_q``, ``u_stage_data`` read address
+reg    timebase   timebase   1         -17.3  ``u_base.tb_high_q[0]``, ``u_base.tb_high_q[31]``
+====== ========== ========== ========= ====== =============================================================
+
+The groups from bk_sch and bk_trx into the bk_csr byte counters (639 and
+1,021 failing endpoints before) are gone, and the input path from
+``m_rsp_tready`` went from -487.1 ps to -166.0 ps. It now ends at the skid
+register's load enable, whose fan-out of about 300 flops is built under the
+lowered aim. The bk_csr counter RAM address path (-394.2 ps) meets by 22.5 ps
+in the ``core`` run of bk_csr, so it fails here only under the lowered aim.
+
+On the run before (the design after the re-timing) the listing was cut at
+20,000 endpoints, so the counts of its larger groups are lower bounds:
 
 ====== ========== ========== ========= ====== =============================================================
 Kind   Start      End        Endpoints Slack  Worst path (start, end)
@@ -229,15 +280,15 @@ Between registers both units now meet. With ports timed, the worst inputs are
 ``con_state`` into the lock check of the bk_csr session registers and
 ``trx_vrx_session`` into the profile lookup of bk_vrx, both at the budget of a
 top-level port. In the full design these come from registers of bk_con and
-bk_trx, so the second run of ``make synth`` below shows whether they need a
-register of their own.
+bk_trx, and in the second run of ``make synth`` neither of them fails.
 
 State per session
 ~~~~~~~~~~~~~~~~~
 
-Of the 193,124 flops of the design after the re-timing, about 149,000 hold
-state of the 64 sessions. The counts below are the flops of the netlist of
-``make synth`` whose names carry an index that runs over all 64 sessions.
+Of the 193,124 flops of the design after the re-timing, 148,288 hold state of
+the 64 sessions, and the second run has the same number in 194,968 flops. The
+counts below are the flops of the netlist of ``make synth`` (the run after the
+re-timing) whose names carry an index that runs over all 64 sessions.
 
 ====== ======== =========== =========================================================
 Unit   Flops    Per session Largest arrays
