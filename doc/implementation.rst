@@ -308,31 +308,31 @@ An array can move to a RAM only where one session is read at a time. The
 others are read for all sessions in the same cycle, and a RAM would need a
 scan that visits the sessions in turn.
 
-====== ================================== ===================================================
-Unit   Arrays                             Read pattern and cost in a RAM
-====== ================================== ===================================================
-bk_csr session registers                  Read by the register port one at a time, but every
-                                          unit reads them as parallel ``cfg_ses_*`` buses. A
-                                          RAM needs each reader to look its session up a
-                                          cycle ahead, one cycle on each such path.
-bk_thr venue buckets (``thr_vb_*``)       One session per order. A registered lookup adds
-                                          one cycle to the throttle, which is on the order
-                                          path.
-bk_rtx timer arrays                       Scanned a group of sessions per cycle. A RAM read
-                                          one group a cycle adds one cycle to an RTO expiry,
-                                          which the retransmission start has no margin for
-                                          (99.84 ns measured against 100 ns).
-bk_con ``nexthop_q``, ``iss_q``, ``mss_q`` One session per control frame. A RAM adds one
-                                          cycle to control frames, which have no latency
-                                          target.
-bk_ing ``ing_resv_q``, ``ing_free_q``     One session per message in stage 1. A RAM read
-                                          from the stage-0 session adds no cycle.
-bk_sch ``g_win``, ``sch_*_q``             Every session each cycle for the round robin.
-                                          These stay in flops.
-bk_trx ``trx_cwnd_q``, ``trx_snd_*_q``    One session per segment inside bk_trx, but
-                                          exported to bk_sch and bk_rtx for all sessions.
-                                          These stay in flops.
-====== ================================== ===================================================
+====== ====================================== ===================================================
+Unit   Arrays                                 Read pattern and cost in a RAM
+====== ====================================== ===================================================
+bk_csr session registers                      Read by the register port one at a time, but every
+                                              unit reads them as parallel ``cfg_ses_*`` buses. A
+                                              RAM needs each reader to look its session up a
+                                              cycle ahead, one cycle on each such path.
+bk_thr venue buckets (``thr_vb_*``)           One session per order. A registered lookup adds
+                                              one cycle to the throttle, which is on the order
+                                              path.
+bk_rtx timer arrays                           Scanned a group of sessions per cycle. A RAM read
+                                              one group a cycle adds one cycle to an RTO expiry,
+                                              which the retransmission start has no margin for
+                                              (99.84 ns measured against 100 ns).
+bk_con ``nexthop_q``, ``iss_q``, ``mss_q``    One session per control frame. A RAM adds one
+                                              cycle to control frames, which have no latency
+                                              target.
+bk_ing ``ing_resv_q``, ``ing_free_q``         One session per message in stage 1. A RAM read
+                                              from the stage-0 session adds no cycle.
+bk_sch ``g_win``, ``sch_*_q``                 Every session each cycle for the round robin.
+                                              These stay in flops.
+bk_trx ``trx_cwnd_q``, ``trx_snd_*_q``        One session per segment inside bk_trx, but
+                                              exported to bk_sch and bk_rtx for all sessions.
+                                              These stay in flops.
+====== ====================================== ===================================================
 
 These costs are read from the RTL. None of the moves was made or synthesized.
 
