@@ -870,6 +870,17 @@ module tb_schtx;
     end
   end
 
+  // Committed frames that must each move TX_SEGMENTS, every one but ARP
+  int seg_commits = 0;
+  int seg_commits_at = 0;
+  int seg_counts_at = 0;
+  always @(posedge clk) begin
+    if (rst_n && tx_sch_done_valid && tx_sch_done_commit &&
+        !((tx_sch_done_kind == BK_FR_CTRL) &&
+          ((tx_sch_done_ctrl == BK_CTRL_ARP_REQ) || (tx_sch_done_ctrl == BK_CTRL_ARP_REPLY))))
+      seg_commits++;
+  end
+
   // ------------------------------------------------------------------
   // Staging buffer model: rows and sum of a granted staging frame, then its verdict
 
@@ -1526,6 +1537,8 @@ module tb_schtx;
     con_init_iss1 = iss1[23];
     @(posedge clk);
     con_init_valid <= 1'b0;
+    seg_commits_at = seg_commits;
+    seg_counts_at = cnt_segments;
     for (int r = 0; r < 20; r++) begin
       add_data(23, 8 * (1 + ($urandom % 100)));
       cycles($urandom % 30);
@@ -1534,6 +1547,11 @@ module tb_schtx;
     wait_acked(23, 20000);
 
     cycles(50);
+    // One TX_SEGMENTS count for each frame committed since the session opened
+    check(seg_commits > seg_commits_at &&
+          cnt_segments - seg_counts_at == seg_commits - seg_commits_at,
+          $sformatf("TX_SEGMENTS counted %0d times for %0d committed frames",
+                    cnt_segments - seg_counts_at, seg_commits - seg_commits_at));
     check(mac_q.size() == 0, "every frame accounted for");
     $display("schtx: %0d frames, %0d aborted, %0d dropped before the line, %0d read cancels",
              frames_seen, aborted_seen, dropped, cancels);
