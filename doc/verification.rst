@@ -401,11 +401,12 @@ One of them turned an assignment into a comparison and did not build, so it
 left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
-seed 35. Rows 7, 9 and 14 point at the lines they were drawn on, which have
-moved and whose text now appears twice in their files.
+seed 35. It survived ``test-schtx`` at first, which now checks the count.
+Rows 7, 9 and 14 point at the lines they were drawn on, which have moved and
+whose text now appears twice in their files.
 
 A fault that survives its test gets a new test, an equivalence proof or a
-waiver, and at most two are waived:
+waiver, and at most two are waived. These rows survived their test at first:
 
 =============================== ================================================
 Table                           Meaning
@@ -432,6 +433,7 @@ Row  Outcome      Reason
 22   proved       tie of the queue limit and the partition size (``bk_ing``)
 28   waived       the IPv4 identification is free under the specification
 31   caught       ``test-vrx``, reject and event first after a reset
+36   caught       ``test-schtx``, one TX_SEGMENTS count per committed frame
 ==== ============ =========================================================
 
 Not built yet
