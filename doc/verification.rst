@@ -406,7 +406,7 @@ Rows 7, 9 and 14 point at the lines they were drawn on, which have moved and
 whose text now appears twice in their files.
 
 A fault that survives its test gets a new test, an equivalence proof or a
-waiver, and at most two are waived. These rows survived their test at first:
+waiver, and at most two are waived:
 
 =============================== ================================================
 Table                           Meaning
@@ -421,6 +421,8 @@ For a proof row, ``make mutants`` synthesizes the faulty copy of the module
 and checks it against the original RTL from a reset held for one clock, with
 the RAM wrappers compared at their pins. Only an equivalent verdict counts.
 The same check on a caught fault of bk_ing (row 6) reports a difference.
+
+These rows survived their test at first:
 
 ==== ============ =========================================================
 Row  Outcome      Reason
