@@ -410,7 +410,11 @@ What was not run
 ----------------
 
 * ``make pnr`` (place and route), the fast corner and hold timing.
-* The equivalence check of any netlist against its RTL.
+* The equivalence check of a netlist of the design against its RTL. The
+  check ran only on single modules, for the deliberate test bugs that are
+  proved equivalent (``dv/mutants/proofs.tsv``).
+* ``make synth-units`` on the whole list after the second full run. Only
+  bk_csr and bk_vrx were synthesized alone again.
 * A simulation of a synthesized netlist. It needs macro models (see PDK
   caveats).
 * ``syn/config.mk`` (layout settings) has not been run.
