@@ -337,16 +337,16 @@ rxp_trx_ack          32
 rxp_trx_flags        8
 rxp_trx_wnd          16    unscaled window field
 rxp_trx_len          14    payload bytes
-rxp_trx_ptr          14    ring byte pointer of the payload
+rxp_trx_ptr          15    ring byte pointer of the payload
 rxp_trx_mss          16    MSS option
 rxp_trx_mss_ok       1
 rxp_trx_wscale       4     window-scale option
 rxp_trx_wscale_ok    1
 ==================== ===== ===================================================
 
-Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (11, word),
+Receive ring reads: ``vrx_rxp_rd_valid``, ``vrx_rxp_rd_addr`` (12, word),
 ``rxp_vrx_rd_data`` (64) ``BK_RING_RD_LATENCY`` cycles later. Space is returned
-in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (14), the new read
+in order by ``vrx_rxp_free_valid`` and ``vrx_rxp_free_ptr`` (15), the new read
 pointer.
 
 bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
@@ -360,9 +360,9 @@ freed in order. ``len`` is 0 for a dropped segment.
 trx_vrx_valid        1
 vrx_trx_ready        1
 trx_vrx_session      6
-trx_vrx_ptr          14    ring pointer of the first in-order byte
+trx_vrx_ptr          15    ring pointer of the first in-order byte
 trx_vrx_len          14    bytes delivered
-trx_vrx_end          14    ring pointer after the segment's payload
+trx_vrx_end          15    ring pointer after the segment's payload
 ==================== ===== ===================================================
 
 bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
@@ -404,7 +404,10 @@ con_init_snd_wnd      16    the peer's window field from the SYN-ACK
 ===================== ===== ==================================================
 
 ``con_clear_valid`` with ``con_clear_session`` tells every unit to drop the
-session's state after an abort, a reset or the end of a close.
+session's state after an abort, a reset or the end of a close. bk_con sends a
+clear only while its control queue and output register are empty, because
+bk_sch grants no control frame to a cleared session and the RST of an abort
+would otherwise stay at the head of the queue.
 Session events go to bk_vrx (``con_vrx_evt_valid``, ``vrx_con_evt_ready``,
 ``con_vrx_evt_session``, ``con_vrx_evt_state``, ``con_vrx_evt_cause``) and to
 bk_csr (``con_irq_valid``, ``con_irq_session``).
@@ -484,7 +487,9 @@ bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
 the timer if it is not running, a FIN sent again restarts it, and neither
-gives an RTT sample.
+gives an RTT sample. A commit starts or restarts the timer only while some of
+its bytes, or its FIN, are unacknowledged, so a resend that completes after
+the ACK covering it leaves the timer stopped.
 
 Retransmission start
 ~~~~~~~~~~~~~~~~~~~~
@@ -524,6 +529,11 @@ the order-to-wire path, and holds its last beat until its verdict is in. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
+After a rewind, bk_sch grants one go-back segment and then holds the session's
+go-back until una moves, so that bytes the peer already holds are not sent
+again before its ACK arrives. The hold applies with congestion control on or
+off.
+
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
 data from una or after the FIN frame was aborted. The FIN is offered after the
@@ -549,6 +559,11 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
 
+The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
+free), so that a second 9,000-byte segment is taken while bk_vrx still drains
+the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``), and the
+descriptor FIFO entry is 145 bits wide.
+
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment
 from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
@@ -556,8 +571,6 @@ from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
 duplicate-ACK count and ends recovery. It gives no event, counter or hand-off
 to bk_vrx. The new cwnd is published 8 cycles after the rewind when bk_trx is
 idle, or 7 cycles after the hand-off of the segment that holds the pipeline.
-The first segment that bk_sch resends after a rewind can therefore go out
-under the old cwnd.
 
 bk_con and bk_vrx
 ~~~~~~~~~~~~~~~~~

@@ -32,7 +32,8 @@ bk_ing's writes into a 4-byte partition of 2-byte rows. Each cycle chooses
 freely whether an ACK is taken, an RTO fires, the host writes, the committed
 segment is lost and a new-data frame is preempted. The model checks that a
 frame never reads a byte that was overwritten, that rd is never below una, and
-that every byte can still be acknowledged.
+that every byte can still be acknowledged. After a rewind it sends one go-back
+segment and holds the rest until una moves, as bk_sch does.
 
 What the models found or made the writer decide:
 
@@ -54,7 +55,8 @@ writes once an ACK moved una
 Each model was also run with a planted fault to show that its checks can fail:
 accepting an out-of-order byte, dropping the RST from a closed engine, and
 rewinding one byte past una in the connection model, and leaving the reading
-frame out of the free base in the pipeline model. Each was caught.
+frame out of the free base in the pipeline model, and holding the go-back
+after a rewind before its first segment in the pipeline model. Each was caught.
 
 What the models leave out: more than one session, the window scale and MSS
 options, keepalive, NewReno's partial ACKs, the delayed-ACK timer, the prefix
@@ -82,13 +84,21 @@ test-ingbat    bk_ing, bk_bat       every reject reason, malformed shapes, queue
                                     limits, written-before-visible, generation
                                     changes, every batch-close cause
 test-rtx       bk_rtx               range sums, partition and sequence wraps, free
-                                    base during resends, RFC 6298 samples and backoff
+                                    base during resends, RFC 6298 samples and backoff,
+                                    the FIN under the RTO across a sequence wrap and
+                                    its retry limit, the RTO floor at 10 us and 1 s,
+                                    a resend committed after its ACK
 test-schtx     bk_sch, bk_tx        every header field and both checksums, payload
                                     bytes, window and silly-window rules, rewinds,
                                     resends, probes, preemption, control frames
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
-                                    delayed ACKs, RST and SYN handling
+                                    an RTO in recovery with the pipeline idle and
+                                    busy, delayed ACKs, RST and SYN handling
+test-schrtx    bk_sch               an ACK in each cycle from three before to three
+                                    after a rewind (cycles in the log), one go-back
+                                    segment until una moves across the sequence wrap,
+                                    the FIN sent again behind the unacknowledged data
 test-con       bk_con               open with ARP and static next hop, SYN retries,
                                     options, ISS, close from both ends, abort, reset
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
@@ -187,10 +197,11 @@ rto-backoff-limit     Every copy of one segment is lost with the retry
                       limit at 6. The intervals double from the first RTO
                       up to MAX_RTO, and the sixth expiry sends RST, closes
                       the session with cause 4 and raises SESSION and irq.
-rto-min-10us,         MIN_RTO at both ends of its range with a segment lost
-rto-min-1s            twice: the RTO and its double, timed by the clock. For
-                      1 s the clock advances 20,000 ns a cycle (TIME_INC_INT),
-                      so that a second takes 50,000 cycles.
+rto-min-10us          MIN_RTO of 10 us with a segment lost twice: the RTO
+                      and its double, timed by the clock.
+rto-min-1s            The same with MIN_RTO of 1 s. The clock advances
+                      20,000 ns a cycle (TIME_INC_INT), so that a second
+                      takes 50,000 cycles.
 fin-retx-fin-wait-1   Close with the last segment unacknowledged, the
                       segment and two FINs lost.
 fin-retx-closing      Our FIN lost, the peer closes at once, and its ACK of
@@ -199,13 +210,16 @@ fin-retx-last-ack     The peer closes first and two of its ACKs of our FIN
                       are lost in LAST-ACK.
 ack-at-rewind         An ACK of half the flight is placed at MAC cycle
                       offsets around the RTO resend, found first with no
-                      ACK, in steps of 10 and then of one MAC cycle. No
+                      ACK, in steps of 20 and then of one MAC cycle. No
                       resend comes before MIN_RTO. An ACK 120 MAC cycles
                       or more ahead restarts the timer (RFC 6298 rule 5.3),
                       and every other resend starts at the old una or, when
                       the ACK meets the rewind, at the new una. The log
                       gives each ACK's offset from the resend in MAC and
-                      core cycles.
+                      core cycles. The cutoff is 0, so that the first
+                      order of a round leaves as a staging frame.
+ack-at-rewind-batched The same with a cutoff of 200 ns, so that every
+                      order leaves from the partition.
 retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
 ===================== ======================================================
@@ -355,8 +369,8 @@ buckets on one user of each session and on one venue, and small receive
 buffers on every eighth session. Each round offers a random mix of orders,
 session messages and flushes while it draws random faults both ways (drop,
 duplicate, reorder, bad checksum, bad FCS), a zero window on one session, a
-forward or backward time-base jump, backpressure on both streams and register
-traffic beside the data. Each round also takes one of a peer reset, a close and
+forward or backward time-base jump, a new bucket for a tight user between its
+orders, backpressure on both streams and register traffic beside the data. Each round also takes one of a peer reset, a close and
 reopen, a MAC reset or nothing, and the middle round takes a core reset with
 orders in flight, after which the whole setup is written again. Random faults
 spare the session that is reset or closed, because its lost bytes are never
@@ -438,11 +452,40 @@ Row  Outcome      Reason
 36   caught       ``test-schtx``, one TX_SEGMENTS count per committed frame
 ==== ============ =========================================================
 
-Not built yet
+Formal proofs
 -------------
 
-Formal proofs and runs of the harness in the team's simulator are not part of
-the suite yet.
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
+fails if one that is not listed as a known issue does not pass. Each property
+is also written as a concurrent assertion, and ``make formal-sim`` runs those
+in the simulator.
+
+================================ ========================== ===================
+Proof                            Property                   Result
+================================ ========================== ===================
+async FIFO, ``steady``           flags match the fill, two  passes, bounded at
+                                 marked words are read in   depth 28
+                                 place, in order and once,
+                                 Gray pointers step one bit
+async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
+                                 either side in mid-traffic depth 48
+                                 and the flush handshake
+                                 of bk_mac_flush
+async FIFO, ``resets``           the same, unbounded        not decided within
+                                                            its ten minutes,
+                                                            listed as a known
+                                                            issue
+counter pipeline                 a chosen counter always    passes, unbounded
+                                 equals the count of its
+                                 events, through the
+                                 forwarding path, and a
+                                 clear writes zero
+================================ ========================== ===================
+
+Before the flush handshake was moved into bk_mac_flush and restarted on a
+reset of either domain, the proof with resets found a counterexample at step
+40, in which stale data was read after a flush. The bounded proof with resets
+runs past that depth.
 
 Fast path and early emission
 ----------------------------
@@ -464,9 +507,9 @@ measure-latency-on  cutoff 0, speculation off or on, at least 8      character p
                     orders in each phase of the decision pair        45 ns off and 32 ns on, no aborted frame
 spec-rejects        Speculative admits, then rejects for user rate,  Each reject has its reason and user, no good
                     venue rate, length, disabled user, queue full,   frame carries it, rate rejects end a frame
-                    and an abort or close at every second cycle      with a poisoned FCS, SPEC_ABORTS moves by the
-                    from 6 before to 30 after the order              aborted frames, the next data frame reuses the
-                                                                     aborted sequence number
+                    and an abort (every second cycle) or close       with a poisoned FCS, SPEC_ABORTS moves by the
+                    (every fourth) from 6 before to 30 after the     aborted frames, the next data frame reuses the
+                    order                                            aborted sequence number
 spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
 spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
                     rejected                                         puts the two side by side

@@ -16,7 +16,7 @@ TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-r
 	early-cutoff-1ns early-cutoff-1ms
 
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
-	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind retx-seq-wrap
+	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full
@@ -72,22 +72,22 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := mss9000
+KNOWN_CORE     :=
 
-# Fast path: measure-latency-off and -on take 70 ns because no order takes the
-# staging route yet, spec-rto, spec-abort-retx and spec-delack see no speculative
-# frame, and spec-rejects sees none either, and after an abort command no RST
-# leaves and the next open sends no SYN
-KNOWN_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-delack
+# Fast path: an RTO during a speculative frame cuts that frame and then stops the
+# session (spec-rto), a second order right after a staging frame stops the session
+# (spec-write-blocked), and after an abort no RST leaves and the next open sends
+# no SYN (spec-rejects)
+KNOWN_FAST     := spec-rejects spec-rto spec-write-blocked
 
-# Loss recovery: a free-space checker fires when the FIN is acknowledged in LAST-ACK,
-# congestion control off resends the whole flight after an RTO, the data retry limit
-# sends no RST, and a segment sent after an idle time is resent before MIN_RTO
-KNOWN_RECOVERY := fin-retx-last-ack newreno-cc-off rto-backoff-limit ack-at-rewind
+# Loss recovery: the data retry limit closes the session but sends no RST, and with
+# staging frames a session whose peer holds its ACKs is reset for RTO retries after
+# its first frame
+KNOWN_RECOVERY := rto-backoff-limit ack-at-rewind
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets rx-jumbo counters
+KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets
 
-KNOWN_SCALE    := soak-2 soak-3
+KNOWN_SCALE    :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 

@@ -28,7 +28,7 @@ module bk_rxp (
     output wire [ 7:0] rxp_trx_flags,
     output wire [15:0] rxp_trx_wnd,
     output wire [13:0] rxp_trx_len,
-    output wire [13:0] rxp_trx_ptr,
+    output wire [14:0] rxp_trx_ptr,
     output wire [15:0] rxp_trx_mss,
     output wire        rxp_trx_mss_ok,
     output wire [ 3:0] rxp_trx_wscale,
@@ -36,12 +36,12 @@ module bk_rxp (
 
     // Receive ring reads and frees from bk_vrx
     input  wire        vrx_rxp_rd_valid,
-    input  wire [10:0] vrx_rxp_rd_addr,
+    input  wire [11:0] vrx_rxp_rd_addr,
     output wire [63:0] rxp_vrx_rd_data,
     input  wire        vrx_rxp_free_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Frees fall on payload starts, so the byte bits are always zero
-    input  wire [13:0] vrx_rxp_free_ptr,
+    input  wire [14:0] vrx_rxp_free_ptr,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ARP to bk_con
@@ -472,8 +472,12 @@ module bk_rxp (
   reg     [          17:0] rxp_tcps_s4;
   reg                      rxp_cks_valid_s4;
   reg                      rxp_cks_first_s4;
-  reg     [          31:0] rxp_ip_acc_q;
-  reg     [          31:0] rxp_tcp_acc_q;
+  reg     [          15:0] rxp_ip_acc_lo_q;
+  reg     [          15:0] rxp_ip_acc_hi_q;
+  reg                      rxp_ip_acc_carry_q;
+  reg     [          15:0] rxp_tcp_acc_lo_q;
+  reg     [          15:0] rxp_tcp_acc_hi_q;
+  reg                      rxp_tcp_acc_carry_q;
   reg     [          16:0] rxp_ip_fold_s6;
   reg     [          16:0] rxp_tcp_fold_s6;
   reg                      rxp_ip_ok_s7;
@@ -542,13 +546,22 @@ module bk_rxp (
     rxp_tcps_s4 <= {1'b0, rxp_tcpp_s3[33:17]} + {1'b0, rxp_tcpp_s3[16:0]};
     rxp_cks_first_s4 <= rxp_cks_first_s3;
 
+    // Accumulate in two 16-bit halves. The low half's carry is registered
+    // and added to the high half with the next beat, and a carry still
+    // pending after the last beat goes into the fold.
     if (rxp_cks_valid_s4) begin
-      rxp_ip_acc_q  <= (rxp_cks_first_s4 ? 32'd0 : rxp_ip_acc_q) + {14'd0, rxp_ips_s4};
-      rxp_tcp_acc_q <= (rxp_cks_first_s4 ? 32'd0 : rxp_tcp_acc_q) + {14'd0, rxp_tcps_s4};
+      {rxp_ip_acc_carry_q, rxp_ip_acc_lo_q} <= {1'b0, rxp_cks_first_s4 ? 16'd0 : rxp_ip_acc_lo_q} +
+          {1'b0, rxp_ips_s4[15:0]};
+      rxp_ip_acc_hi_q <= (rxp_cks_first_s4 ? 16'd0 : rxp_ip_acc_hi_q) + {14'd0, rxp_ips_s4[17:16]} +
+          {15'd0, rxp_ip_acc_carry_q && !rxp_cks_first_s4};
+      {rxp_tcp_acc_carry_q, rxp_tcp_acc_lo_q} <= {1'b0, rxp_cks_first_s4 ? 16'd0 : rxp_tcp_acc_lo_q} +
+          {1'b0, rxp_tcps_s4[15:0]};
+      rxp_tcp_acc_hi_q <= (rxp_cks_first_s4 ? 16'd0 : rxp_tcp_acc_hi_q) + {14'd0, rxp_tcps_s4[17:16]} +
+          {15'd0, rxp_tcp_acc_carry_q && !rxp_cks_first_s4};
     end
 
-    rxp_ip_fold_s6 <= {1'b0, rxp_ip_acc_q[15:0]} + {1'b0, rxp_ip_acc_q[31:16]};
-    rxp_tcp_fold_s6 <= {1'b0, rxp_tcp_acc_q[15:0]} + {1'b0, rxp_tcp_acc_q[31:16]};
+    rxp_ip_fold_s6 <= {1'b0, rxp_ip_acc_lo_q} + {1'b0, rxp_ip_acc_hi_q} + {16'd0, rxp_ip_acc_carry_q};
+    rxp_tcp_fold_s6 <= {1'b0, rxp_tcp_acc_lo_q} + {1'b0, rxp_tcp_acc_hi_q} + {16'd0, rxp_tcp_acc_carry_q};
 
     // Fold the last carry by matching both forms of negative zero
     rxp_ip_ok_s7 <= rxp_ip_fold_s6 == 17'h0FFFF || rxp_ip_fold_s6 == 17'h1FFFE;
@@ -679,7 +692,7 @@ module bk_rxp (
   assign rxp_desc_v[BK_RXD_FLAGS_LSB+:8] = rxp_flags_q;
   assign rxp_desc_v[BK_RXD_WND_LSB+:16] = rxp_wnd_q;
   assign rxp_desc_v[BK_RXD_LEN_LSB+:14] = rxp_pay_len_q;
-  assign rxp_desc_v[BK_RXD_PTR_LSB+:14] = {rxp_ring_valwr_q[BK_RING_WORD_W-1:0], 3'b000};
+  assign rxp_desc_v[BK_RXD_PTR_LSB+:BK_RING_PTR_W] = {rxp_ring_valwr_q[BK_RING_WORD_W-1:0], 3'b000};
   assign rxp_desc_v[BK_RXD_MSS_LSB+:16] = rxp_opt_mss;
   assign rxp_desc_v[BK_RXD_MSS_OK_BIT] = rxp_opt_mss_ok && (rxp_flags_q & BK_TCP_SYN) != 8'd0;
   assign rxp_desc_v[BK_RXD_WSCALE_LSB+:4] = rxp_opt_wscale;
@@ -705,9 +718,14 @@ module bk_rxp (
 
   // Ring pointers; a frame never writes in its own verdict cycle
   wire [RING_PTR_W-1:0] rxp_ring_rd_next = {
-    rxp_ring_rd_q[BK_RING_WORD_W] ^ (vrx_rxp_free_ptr[13:3] < rxp_ring_rd_q[BK_RING_WORD_W-1:0]),
-    vrx_rxp_free_ptr[13:3]
+    rxp_ring_rd_q[BK_RING_WORD_W] ^ (vrx_rxp_free_ptr[14:3] < rxp_ring_rd_q[BK_RING_WORD_W-1:0]),
+    vrx_rxp_free_ptr[14:3]
   };
+
+  // One word is always kept free, so the count fits the word index
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RING_PTR_W-1:0] rxp_ring_used = rxp_ring_wr_q - rxp_ring_rd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -727,7 +745,7 @@ module bk_rxp (
       if (vrx_rxp_free_valid) begin
         rxp_ring_rd_q <= rxp_ring_rd_next;
       end
-      rxp_ring_free_q <= BK_RING_CAPACITY - (rxp_ring_wr_q - rxp_ring_rd_q);
+      rxp_ring_free_q <= BK_RING_CAPACITY - rxp_ring_used[BK_RING_WORD_W-1:0];
     end
   end
 
@@ -757,7 +775,7 @@ module bk_rxp (
   assign rxp_trx_flags = rxp_desc_rd_data[BK_RXD_FLAGS_LSB+:8];
   assign rxp_trx_wnd = rxp_desc_rd_data[BK_RXD_WND_LSB+:16];
   assign rxp_trx_len = rxp_desc_rd_data[BK_RXD_LEN_LSB+:14];
-  assign rxp_trx_ptr = rxp_desc_rd_data[BK_RXD_PTR_LSB+:14];
+  assign rxp_trx_ptr = rxp_desc_rd_data[BK_RXD_PTR_LSB+:BK_RING_PTR_W];
   assign rxp_trx_mss = rxp_desc_rd_data[BK_RXD_MSS_LSB+:16];
   assign rxp_trx_mss_ok = rxp_desc_rd_data[BK_RXD_MSS_OK_BIT];
   assign rxp_trx_wscale = rxp_desc_rd_data[BK_RXD_WSCALE_LSB+:4];

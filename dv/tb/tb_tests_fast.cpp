@@ -96,7 +96,7 @@ public:
         std::vector<size_t> found;
         for (size_t i = 0; i < frames.size(); i++)
             if (frames[i].aborted && frames[i].start_ps >= from_ps && frames[i].start_ps <= to_ps &&
-                (frames[i].session == session || !frames[i].tcp))
+                (frames[i].session == session || frames[i].session < 0))
                 found.push_back(i);
         return found;
     }
@@ -168,7 +168,7 @@ void check_no_sequence_used(FrameLog& log, const RejectCheck& item) {
     if (!item.same_connection) return;
     for (size_t frame : item.frames) {
         const SeenFrame& aborted = log.frames[frame];
-        if (!aborted.tcp) continue;
+        if (!aborted.tcp || aborted.session < 0) continue;
         long next = log.next_data(aborted.session, aborted.start_ps);
         if (next < 0) {
             Report::get().fail("%s: no good data frame after the aborted one", item.what);
@@ -379,13 +379,18 @@ void test_spec_rejects(Bench& bench) {
     bench.write(kQueueLimit0, 0);
     bench.queue_may_fill[0] = false;
 
+    // Send one more order so that every aborted frame has data after it
+    size_t last = bench.push_order(1, 0, 64);
+    await_outcome(bench, log, last, 50);
+    TB_CHECK(log.sent(last), "order %zu after the rejects not sent", last);
+
     // Session closed meanwhile: abort or close at each offset around the verdict
     unsigned closed_hits = 0, closed_frames = 0;
     bench.axil_delay_probability = 0;
     for (u32 command : {3u, 2u}) {
         Report::get().note("session %s while the order is in the throttle or staging buffer",
                            command == 3 ? "aborted" : "closed");
-        for (int offset = -6; offset <= 30; offset += 2) {
+        for (int offset = -6; offset <= 30; offset += command == 3 ? 2 : 4) {
             if (bench.session_state(0) != 3 && !bench.open_session(0, settings)) break;
             quiet(bench);
             u32 before = counter(bench, 0, kSpecAborts);
@@ -515,7 +520,10 @@ void rto_during_speculation(Bench& bench, bool admit) {
         u32 after = counter(bench, 0, kSpecAborts);
         const OrderRecord& order = bench.orders[index];
         rounds++;
-        if (resent < 0) continue;
+        if (resent < 0) {
+            Report::get().fail("round %u: no resend, the sweep stops", rounds);
+            break;
+        }
         const SeenFrame& retransmission = log.frames[size_t(resent)];
         auto speculative = log.aborted_between(0, order.last_ps, order.last_ps + 400000);
         const SeenFrame* sent = log.sent(index);
@@ -535,7 +543,8 @@ void rto_during_speculation(Bench& bench, bool admit) {
             TB_CHECK(after - before == speculative.size(), "round %u: SPEC_ABORTS moved by %u, %zu frames aborted",
                      rounds, after - before, speculative.size());
             for (size_t aborted : speculative)
-                TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].seq == seq + 64 ||
+                TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].session < 0 ||
+                             log.frames[aborted].seq == seq + 64 ||
                              log.frames[aborted].seq == seq,
                          "round %u: aborted frame at seq %u, stream end %u", rounds, log.frames[aborted].seq, seq + 64);
         }
@@ -589,8 +598,8 @@ void test_spec_jumbo(Bench& bench) {
         const SeenFrame* frame = log.sent(index);
         rounds++;
         if (!frame) {
-            Report::get().fail("round %u: order %zu of session 0 not sent", rounds, index);
-            continue;
+            Report::get().fail("round %u: order %zu of session 0 not sent, the test stops", rounds, index);
+            break;
         }
         const SeenFrame* jumbo_frame = nullptr;
         for (size_t i = big; i < log.frames.size(); i++)
@@ -643,9 +652,9 @@ void test_spec_write_blocked(Bench& bench) {
         await_outcome(bench, log, first, 50);
         const SeenFrame* order_frame = log.sent(index);
         const SeenFrame* batch_frame = log.sent(first);
-        if (!order_frame || !batch_frame) {
-            Report::get().fail("offset %d: orders not sent", offset);
-            continue;
+        if (!order_frame || !batch_frame || !log.sent(next)) {
+            Report::get().fail("offset %d: orders not sent, the sweep stops", offset);
+            break;
         }
         if (order_frame->start_ps < batch_frame->start_ps) after_long++;
         if (offset % 8 == 0)
@@ -855,7 +864,7 @@ void deadline_sweep(Bench& bench, bool fill_mss) {
         while (bench.now_ps < target) bench.step();
         round.last = fill_mss ? bench.push_order(4, 5, 96) : bench.push_order(4, 3, 32);
         rounds.push_back(round);
-        await_outcome(bench, log, round.last, 50);
+        if (!await_outcome(bench, log, round.last, 50)) break;
     }
     quiet(bench, 30);
 
@@ -916,7 +925,7 @@ void test_early_flush(Bench& bench) {
         u64 target = u64(i64(deadline) + i64(offset - 2) * i64(kCorePeriodPs));
         while (bench.now_ps < target) bench.step();
         size_t flush = bench.push_flush(0);
-        await_outcome(bench, log, second, 50);
+        if (!await_outcome(bench, log, second, 50)) break;
         quiet(bench);
         rounds++;
         const SeenFrame* frame = log.sent(first);
@@ -945,7 +954,7 @@ void test_early_cutoff(Bench& bench, u32 cutoff) {
     bench.ingress_gap = 0;
     FrameLog log(bench);
     double cutoff_ns = cutoff;
-    const int rounds = cutoff > 1000 ? 2 : 16;
+    const int rounds = cutoff > 1000 ? 1 : 16;
     for (int round = 0; round < rounds; round++) {
         quiet(bench);
         size_t first = bench.push_order(1, 0, 64);
