@@ -416,8 +416,8 @@ left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
-Rows 7, 9 and 14 point at the lines they were drawn on, which have moved and
-whose text now appears twice in their files.
+Rows 7, 9, 14 and 36 point at the lines they were drawn on, which have moved
+and whose text now appears more than once in their files.
 
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:
