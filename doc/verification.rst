@@ -127,7 +127,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and ten top-level tests with
+``make coverage`` runs the unit testbenches and twelve top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -152,13 +152,14 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Three of the ten tests (``rto-min-10us``, ``rto-min-1s`` and
-``early-cutoff-1ms``) are in the coverage run for these cover points. Four
-cover points are not hit there. ``c_wscale_0`` and ``c_wscale_14`` are reached
-by ``soak-2`` and ``soak-3``, which fail on a short frame after a core reset
-and so stay out of the coverage run. ``c_mss_9000`` is reached only by
-``mss9000``, which fails. No test opens a session with a 256 KiB partition, so
-``c_part_256k`` is never hit.
+Five of the twelve tests (``rto-min-10us``, ``rto-min-1s``,
+``early-cutoff-1ms``, ``range-partitions`` and ``range-wscale``) are in the
+coverage run for these cover points. In a coverage build without the last two,
+``c_wscale_0``, ``c_wscale_14``, ``c_part_256k`` and ``c_mss_9000`` were not
+hit. ``range-partitions`` opens a session with a 256 KiB partition and
+``range-wscale`` opens sessions at window scales 0 and 14, and both pass, but
+no coverage build with them has been run. ``c_mss_9000`` is reached by
+``mss9000``, which fails and is not in the coverage run.
 
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
