@@ -127,7 +127,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and ten top-level tests with
+``make coverage`` runs the unit testbenches and twelve top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -152,13 +152,14 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Three of the ten tests (``rto-min-10us``, ``rto-min-1s`` and
-``early-cutoff-1ms``) are in the coverage run for these cover points. Four
-cover points are not hit there. ``c_wscale_0`` and ``c_wscale_14`` are reached
-by ``soak-2`` and ``soak-3``, which fail on a short frame after a core reset
-and so stay out of the coverage run. ``c_mss_9000`` is reached only by
-``mss9000``, which fails. No test opens a session with a 256 KiB partition, so
-``c_part_256k`` is never hit.
+Five of the twelve tests (``rto-min-10us``, ``rto-min-1s``,
+``early-cutoff-1ms``, ``range-partitions`` and ``range-wscale``) are in the
+coverage run for these cover points. In a coverage build without the last two,
+``c_wscale_0``, ``c_wscale_14``, ``c_part_256k`` and ``c_mss_9000`` were not
+hit. ``range-partitions`` opens a session with a 256 KiB partition and
+``range-wscale`` opens sessions at window scales 0 and 14, and both pass, but
+no coverage build with them has been run. ``c_mss_9000`` is reached by
+``mss9000``, which fails and is not in the coverage run.
 
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
@@ -413,7 +414,11 @@ the top-level tests ``registers`` and ``resets``. Its three rows were drawn
 with ``draw.py --seed 33 --count 33 --unit csr test-csr 'rtl/bk_csr*.v'``.
 One of them turned an assignment into a comparison and did not build, so it
 left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
-and 35 are caught.
+and 35 are caught. Row 11 left the table when the RTT sample subtract of
+bk_rtx was split, and row 36 was drawn in its place across all units with
+seed 35. It survived ``test-schtx`` at first, which now checks the count.
+Rows 7, 9, 14 and 36 point at the lines they were drawn on, which have moved
+and whose text now appears more than once in their files.
 
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:
@@ -432,6 +437,8 @@ and checks it against the original RTL from a reset held for one clock, with
 the RAM wrappers compared at their pins. Only an equivalent verdict counts.
 The same check on a caught fault of bk_ing (row 6) reports a difference.
 
+These rows survived their test at first:
+
 ==== ============ =========================================================
 Row  Outcome      Reason
 ==== ============ =========================================================
@@ -443,6 +450,7 @@ Row  Outcome      Reason
 22   proved       tie of the queue limit and the partition size (``bk_ing``)
 28   waived       the IPv4 identification is free under the specification
 31   caught       ``test-vrx``, reject and event first after a reset
+36   caught       ``test-schtx``, one TX_SEGMENTS count per committed frame
 ==== ============ =========================================================
 
 Formal proofs
