@@ -236,17 +236,15 @@ Initial sequence number
 The ISS follows RFC 6528: a clock tick plus a keyed function of the 4-tuple.
 When the open command is taken, the tick is bits 43:12 of the free-running
 clock (units of 4,096 ns). With k0 to k3 the words of ISS_KEY0 to ISS_KEY3,
-rotl a left rotation of a 32-bit word and all sums modulo 2^32:
+rotl a left rotation of a 32-bit word and all sums modulo 2^32::
 
-=========================================================================
-x0 = (remote IP ^ k1) + (local IP ^ k2)
-y0 = {local port, remote port} ^ k3
-y1 = y0 + rotl(x0, 13)
-x2 = x0 + rotl(y1 ^ k1, 7)
-y3 = y1 + rotl(x2 ^ k2, 17)
-x4 = x2 + rotl(y3 ^ k3, 9)
-ISS = ((x4 ^ rotl(y3, 11)) + k0) + tick
-=========================================================================
+    x0 = (remote IP ^ k1) + (local IP ^ k2)
+    y0 = {local port, remote port} ^ k3
+    y1 = y0 + rotl(x0, 13)
+    x2 = x0 + rotl(y1 ^ k1, 7)
+    y3 = y1 + rotl(x2 ^ k2, 17)
+    x4 = x2 + rotl(y3 ^ k3, 9)
+    ISS = ((x4 ^ rotl(y3, 11)) + k0) + tick
 
 The mixing is not a cryptographic hash. Because k0 is added last, you can
 place the ISS anywhere, for example near 2^32 to test a sequence wrap, by
