@@ -83,7 +83,8 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - A free-running clock drives every protocol timer, and the time base
        feeds the throttle alone.
-     - not yet covered
+     - top-level test ``range-timebase``: jumps of 1,000 s forward and back
+       with data in flight, no RTO expiry or resend, cutoff held
    * - DR-9
      - A 9,058-byte frame at MSS 9,000 was dropped by a 9,018-byte receive
        limit.
@@ -102,7 +103,8 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - The bucket decision starts in parallel with bk_ing's lookup, and the
        verdict goes straight to bk_bat.
-     - ``make measure-latency`` misses the target (known issue)
+     - ``make measure-latency``: orders in both phases of the decision cycle,
+       worst 39.71 ns
    * - DR-12
      - A speculative reject cleared the pending delayed ACK, which never
        reached the peer.
@@ -117,7 +119,7 @@ suite yet, and the known-issues list in the README names it.
        uncommitted frame.
      - ``make model``: the pipeline model; top-level tests ``spec-rto`` and
        ``spec-abort-retx``: a speculative order placed at every 4 ns around
-       the RTO resend (``spec-rto`` fails, known issue)
+       the RTO resend
    * - DR-14
      - At MSS 88 the fast path sent a 256-byte order as one segment.
      - moderate
@@ -141,7 +143,8 @@ suite yet, and the known-issues list in the README names it.
      - A speculative frame is requested only when the line is free and the
        grant immediate, else the order goes out from the partition after its
        verdict.
-     - not yet covered (speculation not built)
+     - top-level test ``spec-jumbo``: a speculative order while another
+       session sends a 9,000-byte segment
    * - R-2
      - A data frame's commit cleared an ACK request raised during its payload,
        so a later rcv_nxt was never acknowledged.
@@ -179,7 +182,8 @@ suite yet, and the known-issues list in the README names it.
        discarded.
      - ``make test-mac``: either reset alone in mid-frame and just after a
        start character; ``make formal``: the proof with resets of either side
-       is not decided within its ten-minute limit (known issue)
+       passes bounded at depth 48, and is not decided unbounded within its
+       ten-minute limit (known issue)
    * - R-7
      - A speculative frame told "admit" at cycle 12 committed, while an abort at
        cycle 13 made the drain's generation check reject the same order with
@@ -188,8 +192,7 @@ suite yet, and the known-issues list in the README names it.
      - Once a staging frame's verdict reaches bk_tx the outcome is final, and an
        admitted staging order is always written to its partition.
      - top-level test ``spec-rejects``: abort and close at every second or
-       fourth cycle around the verdict (fails before the sweep, because the
-       session does not reopen after an abort, known issue)
+       fourth cycle around the verdict
    * - R-8
      - An early-started frame took row 0 at D-6, and a 32-byte order written into
        the same row at D-3 was still counted in the batch, so the frame carried
@@ -217,8 +220,7 @@ suite yet, and the known-issues list in the README names it.
      - New data, probes and keepalives of a session are sent only while rd is at
        or below its closed boundary.
      - top-level test ``spec-write-blocked``: a speculative order at every
-       second cycle around another session's 1,280-byte batch (fails, known
-       issue)
+       second cycle around another session's 1,280-byte batch
    * - R-11
      - The cycle tables start a frame one cycle after its grant, and the early
        table puts beat 3 at D+3 and beat 6 at D+5, against bk_tx's rule of two

@@ -74,17 +74,14 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     :=
 
-# Fast path: an RTO during a speculative frame cuts that frame and then stops the
-# session (spec-rto), a second order right after a staging frame stops the session
-# (spec-write-blocked), and after an abort no RST leaves and the next open sends
-# no SYN (spec-rejects)
-KNOWN_FAST     := spec-rejects spec-rto spec-write-blocked
+KNOWN_FAST     :=
 
-# Loss recovery: the data retry limit closes the session but sends no RST, and with
-# staging frames a session whose peer holds its ACKs is reset for RTO retries after
-# its first frame
-KNOWN_RECOVERY := rto-backoff-limit ack-at-rewind
+# Loss recovery: the data retry limit closes the session but sends no RST
+KNOWN_RECOVERY := rto-backoff-limit
 
+# Link: no RST for unmatched segments, no ARP frame is sent, a segment from the peer
+# does not restart the keepalive idle time, and a frame in the first MAC cycles after
+# a MAC reset is dropped
 KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets
 
 KNOWN_SCALE    :=
