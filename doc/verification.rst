@@ -61,7 +61,8 @@ after a rewind before its first segment in the pipeline model. Each was caught.
 What the models leave out: more than one session, the window scale and MSS
 options, keepalive, NewReno's partial ACKs, the delayed-ACK timer, the prefix
 sums and the throttle. The pipeline model moves one byte per beat and does not
-model the speculative or early-start frames, which are not built.
+model the staging frames, with or without speculation, or early header
+emission, which is not built.
 
 Unit testbenches
 ----------------
@@ -127,7 +128,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and twelve top-level tests with
+``make coverage`` runs the unit testbenches and fourteen top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -152,14 +153,12 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Five of the twelve tests (``rto-min-10us``, ``rto-min-1s``,
-``early-cutoff-1ms``, ``range-partitions`` and ``range-wscale``) are in the
-coverage run for these cover points. In a coverage build without the last two,
-``c_wscale_0``, ``c_wscale_14``, ``c_part_256k`` and ``c_mss_9000`` were not
-hit. ``range-partitions`` opens a session with a 256 KiB partition and
-``range-wscale`` opens sessions at window scales 0 and 14, and both pass, but
-no coverage build with them has been run. ``c_mss_9000`` is reached by
-``mss9000``, which fails and is not in the coverage run.
+Seven of the fourteen tests of the coverage run are there for the cover
+points: ``rto-min-10us``, ``rto-min-1s``, ``early-cutoff-1ms``,
+``range-partitions`` (a 256 KiB partition), ``range-wscale`` (window scales 0
+and 14), ``mss9000`` (full 9,000-byte segments) and ``fin-retx-fin-wait-1``
+(a FIN sent again from the retransmission buffer, ``c_fin_again`` of
+bk_sch's checker).
 
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
