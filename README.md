@@ -125,8 +125,8 @@ the order-to-wire path.
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order, met | `make measure-bucket` |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -661.2 ps on the full design (-572.3 ps between registers), missed; -814.8 ps at the first attempt | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +96.9 ps, met | `make synth` |
-| Line and branch coverage | at least 90% | 99.7% of lines, 97.9% of branches, no exclusions | `make coverage` |
-| Cover points | every one hit | 40 of 42 (see the known issues) | `make coverage` |
+| Line and branch coverage | at least 90% | 99.8% of lines, 98.1% of branches, no exclusions | `make coverage` |
+| Cover points, including the range ends | every one hit | 42 of 42 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 3 pass in CI, seeds 1 to 8 pass | `make test-top`, `make soak` |
 
@@ -160,15 +160,22 @@ not built. The failing top-level tests are in the `KNOWN_*` lists of
   bk_ing by 19.2 ps and bk_con by 6.8 ps. `make pnr` and the equivalence check
   of the routed netlist were not run.
 - Top-level test `rto-backoff-limit`: at the data retry limit the session
-  closes with cause 4 and raises its interrupt, but no RST is sent, so the
-  peer stays in ESTABLISHED.
+  closes with cause 4 and raises its interrupt, and the RST follows on the
+  line, but the CLOSED event reaches the host about 9 ns before the RST has
+  fully arrived, and the test looks for the RST at the event. The
+  specification does not yet say whether the event may precede the RST on the
+  line. The RST carries snd_max, which a peer that follows RFC 5961 answers
+  with a challenge ACK when data was lost.
 - Top-level test `rst-unmatched`: segments that match no open session get no
   RST (RFC 9293 section 3.10.7.1), so a peer whose last ACK was lost after
   TIME-WAIT ends stays in LAST-ACK until its own retry limit.
-- Top-level test `arp-next-hop`: the engine sends no ARP frame. A request for
-  the station's address gets no reply and a session without a static next
-  hop gets no request, and once an ARP frame is due no other frame leaves.
-  Sessions must use static next-hop entries.
+- Top-level test `arp-next-hop`: bk_sch holds an ARP frame until its session
+  is open, as if it took its sequence number from rd, so the frame never
+  leaves and blocks every control frame queued behind it. No ARP request or
+  reply is sent, and sessions with a static next hop cannot open once an ARP
+  frame is queued. A dynamic session also takes a new next-hop MAC only while
+  it waits for ARP, not from a later reply or a gratuitous ARP. Sessions must
+  use static next-hop entries.
 - Top-level test `keepalive`: a segment from the peer does not restart the
   idle time, so with an idle time of 30 µs the probes come 50 to 60 µs after
   the peer's last segment. Unanswered probes close the session with cause 5
@@ -181,10 +188,6 @@ not built. The failing top-level tests are in the `KNOWN_*` lists of
 - The unbounded formal proof of the async FIFO with a reset of either side is
   not decided within its ten minutes (`make formal`). The same proof bounded
   at depth 48 passes.
-- Two cover points are not hit by the coverage run: `c_fin_again` (a FIN
-  sent again from the retransmission buffer) and `c_mss_9000` (a full
-  9,000-byte segment). The tests that reach them (`fin-retx-*`, `mss9000`,
-  `range-mss`) pass but are not in the coverage run.
 - The counters MAC_RX_OVERFLOW and MAC_TX_UNDERRUN and the TX_UNDERRUN
   interrupt cause are not moved by any top-level test, because no stimulus at
   the ports forces them. `make test-mac` checks the MAC's overflow and
