@@ -519,7 +519,11 @@ is granted two cycles after its notice. A control frame takes its sequence
 number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
 SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
 RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
-also when the FIN is sent again. ``sch_tx_abort`` asks bk_tx to abort every
+also when the FIN is sent again. A control frame that takes rd waits until
+its session is open and settled. An ARP request or reply has no sequence number
+and is granted whatever the state of its session, because a request goes out
+before the session opens and a reply uses session 0 only as its channel.
+``sch_tx_abort`` asks bk_tx to abort every
 new-data and probe frame whose last beat has not gone, for a retransmission. bk_tx starts a frame without payload two cycles after its
 grant. A frame with payload from bk_rtx starts once its payload sum is in, two
 cycles after the sum, so that the MAC is never left without a beat between the

@@ -271,7 +271,10 @@ module bk_sch (
   // Control frames: FIN waits for the session to drain, the others use rd unless bk_con sets the seq
   reg [N-1:0] sch_fin_sent_q;
   wire [5:0] sch_ctrl_session = con_sch_ctrl_session;
-  wire sch_ctrl_uses_rd = !con_sch_ctrl_seq_set;
+  // ARP frames carry no sequence number and go out before the session opens
+  wire sch_ctrl_arp = (con_sch_ctrl_kind == BK_CTRL_ARP_REQ) ||
+      (con_sch_ctrl_kind == BK_CTRL_ARP_REPLY);
+  wire sch_ctrl_uses_rd = !con_sch_ctrl_seq_set && !sch_ctrl_arp;
   wire [31:0] sch_ctrl_closed = sch_closed_q[sch_ctrl_session];
   wire sch_ctrl_fin_again = sch_fin_sent_q[sch_ctrl_session] &&
       (sch_rd_q[sch_ctrl_session] == sch_ctrl_closed + 32'd1);
