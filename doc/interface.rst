@@ -453,6 +453,13 @@ most 64, and a remote address. Otherwise the open is refused with an event
 (state CLOSED, cause 9 refused). A command the session's state does not allow
 (open when not CLOSED, close when CLOSED) is ignored with no event.
 
+A session without the static entry (NEXTHOP_HI bit 16) resolves its next hop
+when it opens. It sends an ARP request for REMOTE_IP and waits in ARP_WAIT for
+the reply. Afterwards, every ARP request or reply whose sender address is
+REMOTE_IP moves the session to the sender's MAC until it closes. A gratuitous
+ARP from the next hop is therefore followed as well. A session with the static
+entry always uses NEXTHOP and ignores ARP.
+
 With a cutoff of 0, an order or session message that finds its session idle
 (nothing unsent, no open batch, no frame in flight, a usable window and an MSS
 that hold it) and the line free is sent as a segment of its own as soon as it

@@ -85,7 +85,7 @@ KNOWN_FAST     := spec-rejects spec-rto spec-write-blocked
 # its first frame
 KNOWN_RECOVERY := rto-backoff-limit ack-at-rewind
 
-KNOWN_LINK     := rst-unmatched arp-next-hop keepalive link-resets
+KNOWN_LINK     := rst-unmatched keepalive link-resets
 
 KNOWN_SCALE    :=
 

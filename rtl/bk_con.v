@@ -866,11 +866,19 @@ module bk_con (
         reply_mac_q  <= arp_sha_q;
         reply_ip_q   <= arp_spa_q;
       end
-      if (arp_reply_seen) begin
+
+      // Follow the next hop to a new MAC, also from a gratuitous request
+      if (arp_valid_q) begin
         for (s = 0; s < BK_SESSIONS; s = s + 1) begin
-          if ((state_q[s] == BK_ST_ARP_WAIT) && (cfg_ses_remote_ip[s*32+:32] == arp_spa_q)) begin
-            resolved_pend_q[s] <= 1'b1;
-            nexthop_q[s] <= arp_sha_q;
+          if ((cfg_ses_remote_ip[s*32+:32] == arp_spa_q) && !cfg_ses_nexthop_static[s]) begin
+            if (state_q[s] == BK_ST_ARP_WAIT) begin
+              if (arp_reply_seen) begin
+                resolved_pend_q[s] <= 1'b1;
+                nexthop_q[s] <= arp_sha_q;
+              end
+            end else if (state_q[s] != BK_ST_CLOSED) begin
+              nexthop_q[s] <= arp_sha_q;
+            end
           end
         end
       end
