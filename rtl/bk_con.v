@@ -78,6 +78,8 @@ module bk_con (
     input  wire          trx_con_rx_valid,
     input  wire [   5:0] trx_con_rx_session,
     input  wire [2047:0] trx_rcv_nxt,
+    input  wire [2047:0] trx_snd_una,
+    input  wire [2047:0] sch_snd_max,
     input  wire          rxp_con_arp_valid,
     input  wire [   1:0] rxp_con_arp_op,
     input  wire [  47:0] rxp_con_arp_sha,
@@ -283,6 +285,7 @@ module bk_con (
   reg [3:0] ex_wscale_q;
   reg ex_wscale_ok_q;
   reg [CON_TAG_W-1:0] ex_tag_q;
+  reg ex_outstanding_q;
 
   // Output queue room for the item in execution and the new one
   wire [CON_CTRL_PTR_W:0] ctrl_count;
@@ -303,6 +306,7 @@ module bk_con (
   wire [BK_SESSIONS-1:0] resolved_cand = resolved_pend_q & ex_mask;
   wire [BK_SESSIONS-1:0] clear_cand = clear_ready & ex_mask;
   wire [BK_SESSIONS-1:0] fin_cand = fin_ready & ex_mask;
+  wire [BK_SESSIONS-1:0] restart_cand = activity_q & cfg_ses_ka_en & con_ing_accept & ex_mask;
 
   function [6:0] first_set;
     input [BK_SESSIONS-1:0] vector;
@@ -322,10 +326,14 @@ module bk_con (
   wire [6:0] resolved_pick = first_set(resolved_cand);
   wire [6:0] clear_pick = first_set(clear_cand);
   wire [6:0] fin_pick = first_set(fin_cand);
+  wire [6:0] restart_pick = first_set(restart_cand);
 
   wire cmd_ok = !cmd_empty && !open_busy_q && ex_mask[cmd_head_session];
   wire trx_ok = !trx_empty && ex_mask[trx_head_session];
   wire tm_ok = tm_valid_q && ex_mask[tm_session_q];
+
+  // Unacknowledged data of the session whose timer expired
+  wire tm_outstanding = trx_snd_una[tm_session_q*32+:32] != sch_snd_max[tm_session_q*32+:32];
 
   reg sel_valid;
   reg [CON_SRC_W-1:0] sel_src;
@@ -362,6 +370,9 @@ module bk_con (
     end else if (tm_ok) begin
       sel_src = CON_SRC_TIMER;
       sel_session = tm_session_q;
+    end else if (restart_pick[6]) begin
+      sel_src = CON_SRC_RESTART;
+      sel_session = restart_pick[5:0];
     end else if (!reply_pend_q) begin
       sel_valid = 1'b0;
     end
@@ -387,6 +398,7 @@ module bk_con (
       ex_wscale_q <= 4'd0;
       ex_wscale_ok_q <= 1'b0;
       ex_tag_q <= {CON_TAG_W{1'b0}};
+      ex_outstanding_q <= 1'b0;
     end else begin
       ex_valid_q <= sel_fire;
       ex_src_q <= sel_src;
@@ -401,6 +413,7 @@ module bk_con (
       ex_wscale_q <= trx_head[4:1];
       ex_wscale_ok_q <= trx_head[0];
       ex_tag_q <= tm_tag_q;
+      ex_outstanding_q <= tm_outstanding;
     end
   end
 
@@ -469,6 +482,7 @@ module bk_con (
       .ex_cause(cause_q[xs]),
       .ex_peer_fin(peer_fin_q[xs]),
       .ex_activity(activity_q[xs]),
+      .ex_outstanding(ex_outstanding_q),
       .ex_ka_en(cfg_ses_ka_en[xs]),
       .ex_ka_count(cfg_ses_ka_count[xs*4+:4]),
       .cfg_arp_retries(cfg_arp_retries),

@@ -8,6 +8,7 @@ module bk_con_next (
     input  wire [ 3:0] ex_cause,
     input  wire        ex_peer_fin,
     input  wire        ex_activity,
+    input  wire        ex_outstanding,
     input  wire        ex_ka_en,
     input  wire [ 3:0] ex_ka_count,
     input  wire [ 3:0] cfg_arp_retries,
@@ -48,12 +49,10 @@ module bk_con_next (
   `include "bk_defs.vh"
   `include "bk_con_defs.vh"
 
-  // Synchronized states, and those that wait for our FIN to be acknowledged
+  // Synchronized states
   wire ex_sync = (ex_state == BK_ST_ESTABLISHED) || (ex_state == BK_ST_DRAINING) ||
       (ex_state == BK_ST_FIN_WAIT_1) || (ex_state == BK_ST_FIN_WAIT_2) ||
       (ex_state == BK_ST_CLOSING) || (ex_state == BK_ST_CLOSE_WAIT) ||
-      (ex_state == BK_ST_LAST_ACK);
-  wire ex_fin_wait = (ex_state == BK_ST_FIN_WAIT_1) || (ex_state == BK_ST_CLOSING) ||
       (ex_state == BK_ST_LAST_ACK);
 
   // Reset of a synchronized session: RST, then clear once the order path is empty
@@ -278,8 +277,16 @@ module bk_con_next (
           nx_ctrl = 1'b1;
           nx_ctrl_kind = BK_CTRL_FIN;
           nx_ctrl_ack = ex_rcv_nxt;
+        end
+      end
+
+      // Restart the idle time on a segment from the peer
+      CON_SRC_RESTART: begin
+        if (ex_state == BK_ST_ESTABLISHED) begin
+          nx_retry = 4'd0;
           nx_arm = 1'b1;
-          nx_dur = CON_DUR_SYN;
+          nx_dur = CON_DUR_KEEPALIVE;
+          nx_activity_clear = 1'b1;
         end
       end
 
@@ -317,32 +324,24 @@ module bk_con_next (
               nx_arm = 1'b1;
               nx_dur = CON_DUR_KEEPALIVE;
               nx_activity_clear = 1'b1;
+              // Probe only with nothing unacknowledged (RFC 9293 section
+              // 3.8.4). Otherwise the retransmission timer watches the peer,
+              // and the probe waits another idle time.
               if (!ex_ka_en || ex_activity) begin
                 nx_retry = 4'd0;
-              end else if (ex_retry == ex_ka_count) begin
-                nx_arm = 1'b0;
-                reset_session(BK_CAUSE_KEEPALIVE, ex_rcv_nxt);
-              end else begin
-                nx_retry = ex_retry + 4'd1;
-                nx_ctrl = 1'b1;
-                nx_ctrl_kind = BK_CTRL_KEEPALIVE;
-                nx_ctrl_ack = ex_rcv_nxt;
-              end
-            end
-            default: begin
-              if (ex_fin_wait) begin
-                if (ex_retry == cfg_syn_retries) begin
-                  reset_session(BK_CAUSE_TIMEOUT, ex_rcv_nxt);
+              end else if (!ex_outstanding) begin
+                if (ex_retry == ex_ka_count) begin
+                  nx_arm = 1'b0;
+                  reset_session(BK_CAUSE_KEEPALIVE, ex_rcv_nxt);
                 end else begin
                   nx_retry = ex_retry + 4'd1;
                   nx_ctrl = 1'b1;
-                  nx_ctrl_kind = BK_CTRL_FIN;
+                  nx_ctrl_kind = BK_CTRL_KEEPALIVE;
                   nx_ctrl_ack = ex_rcv_nxt;
-                  nx_arm = 1'b1;
-                  nx_dur = CON_DUR_SYN;
                 end
               end
             end
+            default: ;
           endcase
         end
       end

@@ -1140,6 +1140,8 @@ module bk_toe (
       .trx_con_rx_valid(trx_con_rx_valid),
       .trx_con_rx_session(trx_con_rx_session),
       .trx_rcv_nxt(trx_rcv_nxt),
+      .trx_snd_una(trx_snd_una),
+      .sch_snd_max(sch_snd_max),
       .rxp_con_arp_valid(rxp_con_arp_valid),
       .rxp_con_arp_op(rxp_con_arp_op),
       .rxp_con_arp_sha(rxp_con_arp_sha),

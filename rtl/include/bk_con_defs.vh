@@ -25,7 +25,8 @@ localparam [3:0] CON_SRC_RESOLVED = 4'd5;
 localparam [3:0] CON_SRC_CLEAR = 4'd6;
 localparam [3:0] CON_SRC_FIN = 4'd7;
 localparam [3:0] CON_SRC_TIMER = 4'd8;
-localparam [3:0] CON_SRC_ARP_REPLY = 4'd9;
+localparam [3:0] CON_SRC_RESTART = 4'd9;
+localparam [3:0] CON_SRC_ARP_REPLY = 4'd10;
 
 // Timer durations
 localparam [1:0] CON_DUR_ARP = 2'd0;

@@ -87,6 +87,8 @@ module tb_con;
   logic trx_con_rx_valid;
   logic [5:0] trx_con_rx_session;
   logic [2047:0] trx_rcv_nxt;
+  logic [2047:0] trx_snd_una;
+  logic [2047:0] sch_snd_max;
   logic rxp_con_arp_valid;
   logic [1:0] rxp_con_arp_op;
   logic [47:0] rxp_con_arp_sha;
@@ -331,6 +333,14 @@ module tb_con;
     if (idx >= 0) clear_log.delete(idx);
   endtask
 
+  task automatic peer_segment(int s);
+    @(negedge clk);
+    trx_con_rx_valid   = 1'b1;
+    trx_con_rx_session = 6'(s);
+    @(negedge clk);
+    trx_con_rx_valid = 1'b0;
+  endtask
+
   // Open with a static next hop and finish the handshake
   task automatic open_static(int s, bit mss_ok, int peer_mss, bit ws_ok, int peer_ws,
                              output longint unsigned iss);
@@ -395,10 +405,13 @@ module tb_con;
     sch_con_drained = '1;
     trx_rcv_nxt = '0;
     for (int s = 0; s < SESSIONS; s++) trx_rcv_nxt[s*32+:32] = 32'h5000_0000 + s;
+    for (int s = 0; s < SESSIONS; s++) trx_snd_una[s*32+:32] = 32'h7000_0000 + s;
+    sch_snd_max = trx_snd_una;
   endtask
 
   longint unsigned iss_v;
   longint unsigned t_syn;
+  longint unsigned t_rx;
   ctrl_t c;
   int gen_before;
 
@@ -501,12 +514,13 @@ module tb_con;
     expect_evt(2, CLOSED, C_PEER);
     expect_clear(2);
 
-    $display("con: simultaneous close and FIN retransmission");
+    $display("con: simultaneous close, with the FIN sent once");
     cmd(3, 2);
     expect_evt(3, DRAINING, C_COMMAND);
     expect_ctrl(3, K_FIN, c);
     expect_evt(3, FIN_WAIT_1, C_COMMAND);
-    expect_ctrl(3, K_FIN, c, 4000);  // repeated after the SYN timeout
+    // Resends of the FIN belong to the retransmission timer, not to this unit
+    expect_quiet(3, 4000);
     trx_evt(3, E_FIN, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(3, CLOSING, C_PEER);
     trx_evt(3, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
@@ -646,18 +660,30 @@ module tb_con;
     cfg_ses_ka_idle_us[26*28+:28] = 28'd3;
     cfg_ses_ka_count[26*4+:4] = 4'd2;
     open_static(26, 1, 1460, 0, 0, iss_v);
-    // Activity keeps the probes away
-    repeat (40) begin
-      repeat (500) @(negedge clk);
-      trx_con_rx_valid   = 1'b1;
-      trx_con_rx_session = 26;
-      @(negedge clk);
-      trx_con_rx_valid = 1'b0;
+    // Segments from the peer keep the probes away
+    repeat (20) begin
+      repeat (1000) @(negedge clk);
+      peer_segment(26);
     end
+    t_rx = time_clock_ns;
     expect_quiet(26, 10);
     expect_ctrl(26, K_KEEPALIVE, c, 8000);
     check(c.ack == 32'h5000_001A, "keepalive carries rcv_nxt");
+    check(c.t >= t_rx + 3000 && c.t <= t_rx + 3300, $sformatf(
+          "first probe %0d ns after the last segment, idle time 3000 ns", c.t - t_rx));
+
+    // An answer restarts the count, and unacknowledged data holds the next probe
+    peer_segment(26);
+    @(negedge clk);
+    sch_snd_max[26*32+:32] = trx_snd_una[26*32+:32] + 32'd100;
+    expect_quiet(26, 4000);
+    sch_snd_max[26*32+:32] = trx_snd_una[26*32+:32];
+    t_rx = time_clock_ns;
     expect_ctrl(26, K_KEEPALIVE, c, 8000);
+    check(c.t >= t_rx, "no probe while data is unacknowledged");
+    t_rx = c.t;
+    expect_ctrl(26, K_KEEPALIVE, c, 8000);
+    check(c.t >= t_rx + 3000, $sformatf("unanswered probes %0d ns apart", c.t - t_rx));
     expect_ctrl(26, K_RST, c, 8000);
     expect_evt(26, CLEARING, C_KEEPALIVE);
     expect_evt(26, CLOSED, C_KEEPALIVE);
@@ -689,7 +715,7 @@ module tb_con;
     expect_clear(27);
     expect_quiet(27, 4000);
 
-    $display("con: peer FIN while draining, abort in TIME_WAIT, FIN give-up");
+    $display("con: peer FIN while draining, abort in TIME_WAIT, give-up after our FIN");
     set_session(28, 56, 4, 1);
     open_static(28, 1, 1460, 1, 4, iss_v);
     trx_evt(28, 4, 0, 0, 0, 0, 0, 0, 0);  // challenge ACK, no state change
@@ -723,10 +749,33 @@ module tb_con;
     expect_evt(28, DRAINING, C_COMMAND);
     expect_ctrl(28, K_FIN, c);
     expect_evt(28, FIN_WAIT_1, C_COMMAND);
-    for (int r = 0; r < 3; r++) expect_ctrl(28, K_FIN, c, 20000);
-    expect_ctrl(28, K_RST, c, 40000);
-    expect_evt(28, CLEARING, C_TIMEOUT, 40000);
-    expect_evt(28, CLOSED, C_TIMEOUT);
+    expect_quiet(28, 20000);
+    @(negedge clk);
+    rtx_con_giveup_valid   = 1'b1;
+    rtx_con_giveup_session = 28;
+    @(negedge clk);
+    rtx_con_giveup_valid = 1'b0;
+    expect_ctrl(28, K_RST, c);
+    check(!c.seq_set && c.ack == 32'h5000_001C, "give-up RST after the FIN carries rcv_nxt");
+    expect_evt(28, CLEARING, C_RTO);
+    expect_evt(28, CLOSED, C_RTO);
+    expect_clear(28);
+    open_static(28, 1, 1460, 1, 4, iss_v);
+    trx_evt(28, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    expect_evt(28, CLOSE_WAIT, C_PEER);
+    cmd(28, 2);
+    expect_evt(28, DRAINING, C_COMMAND);
+    expect_ctrl(28, K_FIN, c);
+    expect_evt(28, LAST_ACK, C_COMMAND);
+    expect_quiet(28, 20000);
+    @(negedge clk);
+    rtx_con_giveup_valid   = 1'b1;
+    rtx_con_giveup_session = 28;
+    @(negedge clk);
+    rtx_con_giveup_valid = 1'b0;
+    expect_ctrl(28, K_RST, c);
+    expect_evt(28, CLEARING, C_RTO);
+    expect_evt(28, CLOSED, C_RTO);
     expect_clear(28);
 
     $display("con: reset in mid-traffic");
