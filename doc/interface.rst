@@ -181,6 +181,14 @@ State Name         Cause Name
 11    CLEARING
 ===== ============ ===== ===============
 
+A session that the engine resets with an RST (an abort, the RTO or keepalive
+retry limit, or a forbidden venue message length) reports CLEARING first. It
+reports CLOSED only after the MAC has taken the whole RST, which can then still
+wait in the MAC behind earlier frames. The last byte of the RST is therefore on
+the 25GMII at most 300 ns after the first beat of the CLOSED event is valid on
+the response stream. A MAC reset in that time aborts the RST like any other
+frame.
+
 Venue messages
 ~~~~~~~~~~~~~~
 
@@ -293,6 +301,27 @@ when that data is still unacknowledged, and after an expiry the data from
 snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
 LAST_ACK, and the retry limit applies as for data. A FIN sent again counts as a
 retransmission (RETRANSMITS).
+
+Keepalive
+~~~~~~~~~
+
+With CTRL bit 2 set, an ESTABLISHED session probes a peer that has sent
+nothing for the idle time in KEEPALIVE bits 27:0 (an idle time of 0 is taken
+as 1 us). Every segment from the peer that the receive path takes, in order or
+not, restarts the idle time, and segments that the engine sends do not. A probe
+is an ACK without data with the sequence number snd_nxt - 1 and rcv_nxt as its
+ack (RFC 9293 section 3.8.4). It starts on the line no earlier than the idle
+time after the last segment from the peer ended, and on an otherwise idle line
+at most 0.5 us later. The next probe follows one idle time later while none is
+answered. When KEEPALIVE bits 31:28 probes have
+gone unanswered and the idle time runs out once more, the engine sends an RST
+with the sequence number snd_nxt, closes the session with cause 5 and raises
+IRQ_STATUS.SESSION.
+
+A session with unacknowledged data sends no probe, because the retransmission
+timer already watches the peer. When the idle time runs out with data
+unacknowledged, the session waits another idle time and the count of
+unanswered probes is kept.
 
 Registers
 ---------
@@ -455,10 +484,14 @@ most 64, and a remote address. Otherwise the open is refused with an event
 
 A session without the static entry (NEXTHOP_HI bit 16) resolves its next hop
 when it opens. It sends an ARP request for REMOTE_IP and waits in ARP_WAIT for
-the reply. Afterwards, every ARP request or reply whose sender address is
-REMOTE_IP moves the session to the sender's MAC until it closes. A gratuitous
-ARP from the next hop is therefore followed as well. A session with the static
-entry always uses NEXTHOP and ignores ARP.
+the reply. Each ARP_TIMEOUT without a reply sends the request again, up to
+RETRIES bits 7:4 times, and when the last one times out too, the session closes
+with cause 7 and raises IRQ_STATUS.SESSION. Once the session has left
+ARP_WAIT, every ARP request or reply whose sender address is REMOTE_IP moves
+it to the sender's MAC until it closes. A gratuitous ARP from the next hop is
+therefore followed as well. A session with the static entry always uses
+NEXTHOP and ignores ARP. An ARP request for IP_ADDR is answered with a reply
+from the station MAC to the requester, whatever the state of the sessions.
 
 With a cutoff of 0, an order or session message that finds its session idle
 (nothing unsent, no open batch, no frame in flight, a usable window and an MSS
@@ -587,6 +620,8 @@ Receive ring full              Segment dropped, not acknowledged      RX_RING_FU
 Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED
 Forbidden venue message length Session reset, event, interrupt        RSP_BAD_LENGTH
 SYN retries exhausted          Session CLOSED, event cause 3          event
+ARP retries exhausted          Session CLOSED, event cause 7          event
 RTO retries exhausted          RST, session CLOSED, event cause 4     event
+Keepalive probes unanswered    RST, session CLOSED, event cause 5     event
 Peer reset                     Session CLOSED, event cause 2          event
 ============================== ====================================== ==================

@@ -543,8 +543,8 @@ data from una or after the FIN frame was aborted. The FIN is offered after the
 retransmission classes and ahead of pure ACKs, with the closed boundary as its
 sequence number and the session's rcv_nxt as its ack, both looked up two cycles
 before the grant. It waits while the session has a frame in flight or a rewind
-or resend pending. A FIN request from bk_con is still served as before, so a
-FIN may be sent once more than needed.
+or resend pending. bk_con requests the FIN once and leaves every resend to
+bk_sch.
 
 bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
@@ -581,11 +581,20 @@ bk_con and bk_vrx
 bk_con handles one command, bk_trx event, ARP frame or timer expiry at a time
 through a select, execute and write-back pipeline. Its timers are scanned one
 session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
-up after 1 + the configured retries. Admissions stop whenever a session leaves
-ESTABLISHED. bk_vrx keeps each session's partial message in a 512 x 256
-one-port RAM, loaded and written back when the session changes, which costs up
-to 16 cycles per switch. Its response output has a skid register behind the
-output register, so the arbiter never waits for ``m_rsp_tready``. Without
+up after 1 + the configured retries. Our FIN has no timer in bk_con, and a
+give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING and LAST_ACK as
+in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
+
+Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
+a marked ESTABLISHED session with keepalive enabled becomes a work item, below
+the timer expiries, that restarts its keepalive timer. At a keepalive expiry,
+bk_con compares ``trx_snd_una`` with ``sch_snd_max`` of the expiring session,
+registered in the select stage, and sends no probe while they differ.
+
+bk_vrx keeps each session's partial message in a 512 x 256 one-port RAM,
+loaded and written back when the session changes, which costs up to 16 cycles
+per switch. Its response output has a skid register behind the output
+register, so the arbiter never waits for ``m_rsp_tready``. Without
 backpressure a beat leaves in the same cycle as before.
 
 bk_mac
