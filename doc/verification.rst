@@ -101,7 +101,10 @@ test-schrtx    bk_sch               an ACK in each cycle from three before to th
                                     segment until una moves across the sequence wrap,
                                     the FIN sent again behind the unacknowledged data
 test-con       bk_con               open with ARP and static next hop, SYN retries,
-                                    options, ISS, close from both ends, abort, reset
+                                    options, ISS, close from both ends, abort, reset,
+                                    keepalive probes timed from the last segment and
+                                    held by unacknowledged data, no FIN resend, and
+                                    the give-up after our FIN
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
                                     lengths, rejects and events under backpressure
 ============== ==================== ===============================================
