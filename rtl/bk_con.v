@@ -806,10 +806,19 @@ module bk_con (
       if (sel_fire) begin
         case (sel_src)
           CON_SRC_ISS: iss_valid_q <= 1'b0;
-          CON_SRC_GIVEUP: giveup_pend_q[sel_session] <= 1'b0;
-          CON_SRC_BAD: bad_pend_q[sel_session] <= 1'b0;
-          CON_SRC_RESOLVED: resolved_pend_q[sel_session] <= 1'b0;
           CON_SRC_ARP_REPLY: reply_pend_q <= 1'b0;
+          default: ;
+        endcase
+      end
+
+      // Clear taken pending bits from the execute stage, because a decode of
+      // the selected session ran the command queue head through every pick.
+      // The session stays masked until write-back, so it is not taken twice.
+      if (ex_valid_q) begin
+        case (ex_src_q)
+          CON_SRC_GIVEUP: giveup_pend_q[xs] <= 1'b0;
+          CON_SRC_BAD: bad_pend_q[xs] <= 1'b0;
+          CON_SRC_RESOLVED: resolved_pend_q[xs] <= 1'b0;
           default: ;
         endcase
       end

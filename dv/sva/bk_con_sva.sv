@@ -32,6 +32,10 @@ module bk_con_sva (
     input logic         ctrl_full,
     input logic         evq_full,
     input logic         wb_ctrl_q,
+    input logic [153:0] wb_ctrl_entry_q,
+    input logic [  5:0] wb_session_q,
+    input logic [2047:0] trx_snd_una,
+    input logic [2047:0] sch_snd_max,
     input logic         wb_event_q,
     input logic         wb_cancel
 );
@@ -40,6 +44,10 @@ module bk_con_sva (
   localparam logic [3:0] ST_ESTABLISHED = 4'd3;
   localparam logic [3:0] ST_DRAINING = 4'd10;
   localparam logic [3:0] ST_CLEARING = 4'd11;
+  localparam logic [2:0] CTRL_FIN = 3'd1;
+  localparam logic [2:0] CTRL_KEEPALIVE = 3'd4;
+
+  wire [2:0] wb_kind = wb_ctrl_entry_q[147:145];
 
   // Control and event channels hold until taken
   a_ctrl_stable :
@@ -119,6 +127,28 @@ module bk_con_sva (
           con_clear_valid && con_clear_session == 6'(s));
     end
   endgenerate
+
+  // Our FIN is requested once, on the way out of DRAINING, and resent only by
+  // the retransmission timer
+  a_fin_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_ctrl_q && wb_kind == CTRL_FIN |-> con_state[wb_session_q*4+:4] == ST_DRAINING);
+
+  // No keepalive probe while data is unacknowledged, judged on the values the
+  // select stage registered two cycles before write-back
+  logic [63:0] acked, acked_d1_q, acked_d2_q;
+
+  always_comb
+    for (int s = 0; s < 64; s++) acked[s] = trx_snd_una[s*32+:32] == sch_snd_max[s*32+:32];
+
+  always_ff @(posedge clk) begin
+    acked_d1_q <= acked;
+    acked_d2_q <= acked_d1_q;
+  end
+
+  a_probe_acked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_ctrl_q && wb_kind == CTRL_KEEPALIVE |-> acked_d2_q[wb_session_q]);
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !con_sch_ctrl_valid && !con_vrx_evt_valid);
