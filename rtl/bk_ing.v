@@ -287,6 +287,12 @@ module bk_ing (
     end
   endfunction
 
+  reg [255:0] ing_bt_data_q;
+  reg [31:0] ing_bt_keep_q;
+  reg ing_bt_v;
+  reg ing_bt_first;
+  reg ing_bt_last;
+  reg ing_bt_slot;
   reg [17:0] ing_grp_a[0:3];
   reg ing_sa_v;
   reg ing_sa_first;
@@ -304,6 +310,12 @@ module bk_ing (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ing_bt_data_q <= 256'd0;
+      ing_bt_keep_q <= 32'd0;
+      ing_bt_v      <= 1'b0;
+      ing_bt_first  <= 1'b0;
+      ing_bt_last   <= 1'b0;
+      ing_bt_slot   <= 1'b0;
       for (i = 0; i < 4; i = i + 1) begin
         ing_grp_a[i] <= 18'd0;
       end
@@ -320,14 +332,22 @@ module bk_ing (
       ing_iq_sum_q[0] <= 24'd0;
       ing_iq_sum_q[1] <= 24'd0;
     end else begin
+      // Register each beat at the port, so that tkeep drives no adder in its own cycle
+      ing_bt_data_q <= s_ord_tdata;
+      ing_bt_keep_q <= s_ord_tkeep;
+      ing_bt_v      <= ing_acc;
+      ing_bt_first  <= ing_first_q;
+      ing_bt_last   <= s_ord_tlast;
+      ing_bt_slot   <= ing_iq_wr_now;
+
       // Add the groups of each accepted beat
       for (i = 0; i < 4; i = i + 1) begin
-        ing_grp_a[i] <= ing_group_sum(s_ord_tdata[64*i+:64], s_ord_tkeep[8*i+:8]);
+        ing_grp_a[i] <= ing_group_sum(ing_bt_data_q[64*i+:64], ing_bt_keep_q[8*i+:8]);
       end
-      ing_sa_v     <= ing_acc;
-      ing_sa_first <= ing_first_q;
-      ing_sa_last  <= s_ord_tlast;
-      ing_sa_slot  <= ing_iq_wr_now;
+      ing_sa_v     <= ing_bt_v;
+      ing_sa_first <= ing_bt_first;
+      ing_sa_last  <= ing_bt_last;
+      ing_sa_slot  <= ing_bt_slot;
 
       // Add the beat's groups
       ing_beat_b   <= ({2'b00, ing_grp_a[0]} + {2'b00, ing_grp_a[1]}) +
@@ -451,7 +471,7 @@ module bk_ing (
   // Carry the message sum and the staging-frame flags
   reg ing_slot_s1;
   reg ing_slot_s2;
-  reg [23:0] ing_raw_s3;
+  reg ing_slot_s3;
   reg [16:0] ing_fold_s4;
   reg [15:0] ing_sum_s[5:BK_ING_CHK_STAGES];
   reg ing_sq_s[2:3];
@@ -657,7 +677,7 @@ module bk_ing (
       ing_vp_q      <= {BK_ING_PTR_W{1'b0}};
       ing_slot_s1   <= 1'b0;
       ing_slot_s2   <= 1'b0;
-      ing_raw_s3    <= 24'd0;
+      ing_slot_s3   <= 1'b0;
       ing_fold_s4   <= 17'd0;
       for (i = 5; i <= BK_ING_CHK_STAGES; i = i + 1) begin
         ing_sum_s[i] <= 16'd0;
@@ -682,10 +702,12 @@ module bk_ing (
       ing_ut_s1      <= ing_head_ut;
       ing_slot_s1    <= ing_iq_rd_q;
 
-      // Fold the message sum, which is filed at least three cycles after the last beat
+      // Fold the message sum, which is filed at least four cycles after the last beat.
+      // Stage 3 reads and folds it in one cycle, so the registered beat costs no stage here.
       ing_slot_s2    <= ing_slot_s1;
-      ing_raw_s3     <= ing_iq_sum_q[ing_slot_s2];
-      ing_fold_s4    <= {1'b0, ing_raw_s3[15:0]} + {9'd0, ing_raw_s3[23:16]};
+      ing_slot_s3    <= ing_slot_s2;
+      ing_fold_s4    <= {1'b0, ing_iq_sum_q[ing_slot_s3][15:0]} +
+                        {9'd0, ing_iq_sum_q[ing_slot_s3][23:16]};
       ing_sum_s[5]   <= ing_fold_s4[15:0] + {15'd0, ing_fold_s4[16]};
       for (i = 6; i <= BK_ING_CHK_STAGES; i = i + 1) begin
         ing_sum_s[i] <= ing_sum_s[i-1];
