@@ -73,6 +73,21 @@ synth-paths: $(SYNTH_DIR)/$(TOP)/summary.txt
 	  || { tail -20 $(SYNTH_DIR)/$(TOP)/paths.log; exit 1; }
 	@cat $(SYNTH_DIR)/$(TOP)/paths/groups.txt
 
+# Worst path from each input bus of one run, the full design unless SYNTH_BLOCK names a unit
+SYNTH_BLOCK ?= $(TOP)
+SYNTH_MODE ?= ports
+SYNTH_RUN_DIR = $(if $(filter $(TOP),$(SYNTH_BLOCK)),$(SYNTH_DIR)/$(TOP),$(SYNTH_DIR)/units/$(SYNTH_BLOCK)/$(SYNTH_MODE))
+
+.PHONY: synth-inputs
+
+synth-inputs:
+	@echo "synth-inputs: input buses of $(SYNTH_BLOCK) in $(SYNTH_RUN_DIR)"
+	@test -f $(SYNTH_RUN_DIR)/$(SYNTH_BLOCK).v || { echo "synth-inputs: no netlist in $(SYNTH_RUN_DIR)"; exit 1; }
+	cd $(SYNTH_DIR) && FLOW_HOME=$(FLOW_HOME) $(GATESYN) $(BK_ROOT)/tools/inputs.tcl \
+	  $(SYNTH_RUN_DIR)/$(SYNTH_BLOCK).v $(SYNTH_BLOCK) $(SYNTH_SDC) $(SYNTH_RUN_DIR)/inputs.txt \
+	  > $(SYNTH_RUN_DIR)/inputs.log 2>&1 || { tail -20 $(SYNTH_RUN_DIR)/inputs.log; exit 1; }
+	@cat $(SYNTH_RUN_DIR)/inputs.txt
+
 -include $(BK_ROOT)/tools/formal_sim.mk
 -include $(BK_ROOT)/tools/sim.mk
 -include $(BK_ROOT)/tools/equiv.mk
