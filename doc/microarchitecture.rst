@@ -614,6 +614,7 @@ about 5 MAC cycles (12.8 ns) from the first beat to the start character.
 Step                                 Unit   Speculation off   Speculation on
 ==================================== ====== ================= ================
 decision start (``ing_thr_start``)   bk_ing 1 to 2            1 to 2
+message sum filed (``ing_iq_sum_q``) bk_ing 4                 4
 staging-frame request                bk_ing 12 to 13          3 to 4
 grant (``sch_tx_valid``)             bk_sch 13 to 14          4 to 5
 first beat to bk_mac                 bk_tx  14 to 15          5 to 6
@@ -642,9 +643,12 @@ The logic added for staging frames was timed by synthesis of each unit alone
 with 40.7 ps to spare and bk_tx with 6.3 ps, and bk_ing misses by 19.2 ps on
 its reservation-return path, which the staging-request terms load.
 
-bk_ing sums each message as its beats are accepted, in 16-bit words whose first
-byte is the high byte, and files the sum with the message three cycles after
-its last beat.
+bk_ing registers each accepted beat at the port and sums it in the next
+cycle, in 16-bit words whose first byte is the high byte. The message sum is
+filed with the message four cycles after its last beat. Stage 3 of the check
+reads the filed sum and folds it in the same cycle, so a message whose
+decision starts in cycle 1 finds its sum in place, and the beat register adds
+no cycle to the other steps of the table.
 
 Staging frames
 ~~~~~~~~~~~~~~
