@@ -541,6 +541,57 @@ counts as first transmissions must equal those of the good frames on the line,
 so an aborted frame is never counted as data. Every frame in the capture of
 aborted frames must have a bad FCS.
 
+The ``early-emit-*`` tests check early header emission itself. A batch's
+deadline is taken as its first order's last ingress beat plus the cutoff, and
+the start character of every batch frame is compared with it. The design gives
+35 to 39 ns on a free line, so each test prints the best, mean and worst time
+over its batches and fails a batch that starts more than 39 ns after its
+deadline. An order is in a batch when its last write into the partition comes
+before the latch. The ports do not show that write, so the tests place the
+last order at every cycle around the deadline and check that each frame
+carries whole, consecutive orders within the MSS, and no other data. An order
+of n 32-byte writes whose last beat is 16 + n cycles or more before the
+deadline must be in the batch, and one 12 + n cycles or less before it must be
+in the next. No order may join while an earlier one did not. On the partition
+route the boundary lies between 14.6 and 15.6 cycles for a 32-byte order and
+between 15.6 and 16.6 cycles for a 96-byte one.
+
+====================== ============================================== ==============================================
+Test                   Stimulus                                       Checks
+====================== ============================================== ==============================================
+early-emit-mss         Cutoff 401 ns, orders of 32, 64 and 64 bytes,  One frame per batch with exactly the orders
+                       then the 96-byte order that fills MSS 256 at   written before the latch, the boundary above,
+                       every cycle from 28 before to 6 after the      start within 39 ns of each batch's deadline,
+                       deadline                                       TX_SEGMENTS equal to the good TCP frames
+early-emit-count       The same with the fourth 32-byte order at      As early-emit-mss
+                       ORDER_LIMIT 4
+early-emit-after-latch The same with a lone 32-byte order after the   As early-emit-mss
+                       first
+early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 39 ns
+                       to 6 after the deadline of a 96-byte batch
+early-emit-window      The peer shrinks its window to 128 bytes under At least one early frame aborted at the latch,
+                       a 192-byte batch, every 8 cycles from 96       at least 64 bytes long with the complement of
+                       before to 8 after the deadline, then at every  zlib's crc32 as its FCS, the next good data
+                       cycle where the outcome changes, and restores  frame at the old end of the stream,
+                       it 1.5 µs later                                SPEC_ABORTS unchanged, TX_SEGMENTS equal to
+                                                                      the good TCP frames, and tshark takes exactly
+                                                                      the session's bytes as new data
+early-emit-retx        A lost frame of session 1 whose RTO resend     Session 0's batch leaves once, within 1 µs of
+                       falls at every cycle from about 14 before to   its deadline, session 0 sends nothing again,
+                       10 after session 0's deadline                  and some round aborts session 0's frame for
+                                                                      the resend
+early-emit-cutoff-1ns  Cutoff 1 ns, a second order 0 to 11 cycles     The batch leaves within 100 ns of its order's
+                       behind the first                               last beat
+early-emit-cutoff-1ms  Cutoff 1 ms, orders at its start, half way and One frame with the three orders, start within
+                       60 ns before the deadline                      39 ns
+====================== ============================================== ==============================================
+
+To shrink the window, the peer model resizes its receive buffer and announces
+the new window with a pure ACK at once. A batch that the engine sends whole
+just before it sees the smaller window is cut by the peer and sent again after
+an RTO of 10 µs, which the test records as a fault so that the retransmission
+audit accepts it.
+
 The ports show the last ingress beat and the start character, but not the first
 beat into the MAC. The latency tests therefore report the total in core and MAC
 cycles, and derive the core part by taking off the MAC side of about 5 MAC

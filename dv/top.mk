@@ -13,7 +13,8 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 
 TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
 	spec-write-blocked spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
-	early-cutoff-1ns early-cutoff-1ms
+	early-cutoff-1ns early-cutoff-1ms early-emit-mss early-emit-count early-emit-after-latch early-emit-flush \
+	early-emit-window early-emit-retx early-emit-cutoff-1ns early-emit-cutoff-1ms
 
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap
@@ -74,7 +75,10 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     :=
 
-KNOWN_FAST     :=
+# Fast path: early header emission is not built, so batches start 38 to 42 ns after their deadline (bound 39 ns)
+# and no early frame is aborted when the window shrinks
+KNOWN_FAST     := early-emit-mss early-emit-count early-emit-after-latch early-emit-flush early-emit-window \
+	early-emit-cutoff-1ms
 
 # Loss recovery: the data retry limit closes the session but sends no RST
 KNOWN_RECOVERY := rto-backoff-limit

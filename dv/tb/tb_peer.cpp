@@ -163,6 +163,15 @@ void Peer::hold_acks(int session, bool hold) {
     }
 }
 
+// Resize the receive buffer and announce the new window at once
+void Peer::set_receive_buffer(int session, u32 bytes) {
+    Connection* connection = current(session);
+    if (!connection) return;
+    connection->tcp->config().receive_buffer = bytes;
+    if (connection->tcp->state == TcpEndpoint::kEstablished) connection->tcp->announce_window();
+    flush_output(*connection);
+}
+
 void Peer::reset(int session, u64 now_ps) {
     Connection* connection = current(session);
     if (!connection) return;

@@ -130,6 +130,7 @@ public:
     void pause(int session, bool paused);
     void reset(int session, u64 now_ps);
     void hold_acks(int session, bool hold);
+    void set_receive_buffer(int session, u32 bytes);
     void send_unsolicited(int session, u8 type);
 
     // Checks of engine frames

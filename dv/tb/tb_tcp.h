@@ -75,6 +75,8 @@ public:
     // Sequence number of a data segment the endpoint resent
     std::function<void(u32, u32)> on_retransmit;
     bool ack_hold = false;
+    // Send a pure ACK with the current window, also when it shrinks
+    void announce_window() { send_ack(); }
 private:
     void emit(u8 flags, u32 seq, const Bytes& payload, bool options);
     void send_ack() { emit(kTcpAck, snd_nxt, Bytes(), false); ack_pending_ = 0; delack_deadline_ = 0; }

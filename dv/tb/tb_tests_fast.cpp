@@ -28,7 +28,7 @@ struct SeenFrame {
     int session = -1;
     u32 seq = 0, ack = 0;
     u8 flags = 0;
-    size_t payload = 0;
+    size_t payload = 0, size = 0;
     std::vector<size_t> orders;
 };
 
@@ -38,6 +38,7 @@ SeenFrame inspect(Bench& bench, const LineFrame& frame) {
     seen.start_ps = frame.start_ps;
     seen.end_ps = frame.end_ps;
     seen.start_cycle = frame.start_cycle;
+    seen.size = frame.bytes.size();
     const Bytes& bytes = frame.bytes;
     if (bytes.size() < 64) return seen;
     size_t length = bytes.size() - 4;
@@ -1000,6 +1001,540 @@ void test_early_cutoff(Bench& bench, u32 cutoff) {
     check_tshark_counts(bench, log, 0);
 }
 
+// Early header emission: the design gives 35 to 39 ns from a batch's deadline
+// to its start character on a free line
+constexpr double kEarlyStartBoundNs = 39.0;
+constexpr int kRetransmits = 2;
+constexpr int kTxSegments = 0;
+
+// Deadline of the batch an order opens, in harness time and in fractional cycles
+u64 batch_deadline_ps(const OrderRecord& order, u32 cutoff) { return order.last_ps + engine_ps(cutoff); }
+double batch_deadline_cycle(const OrderRecord& order, u32 cutoff) {
+    return double(order.last_cycle) + double(cutoff) / kCoreNs;
+}
+
+// Write handshakes of a message into its partition, four words each
+int message_writes(const OrderRecord& order) { return int((order.bytes.size() + 31) / 32); }
+
+// One round of messages around a batch's deadline
+struct EarlyRound {
+    std::vector<size_t> orders;
+    size_t late = SIZE_MAX;
+    double late_offset = 0;
+    u64 deadline_ps = 0;
+    size_t frames_from = 0;
+    u64 start_ps = 0;
+    bool late_in = false;
+    bool complete = false;
+};
+
+// Batch frames of one session with the time from each batch's deadline
+class EarlyLedger {
+public:
+    EarlyLedger(Bench& bench, FrameLog& log, const char* test, u32 cutoff)
+        : bench_(bench), log_(log), test_(test), cutoff_(cutoff) {}
+
+    // Group a round's orders by the first good frame that carried them, and check the frames
+    void take(EarlyRound& round, int session, u32 mss, bool print) {
+        std::vector<std::pair<size_t, std::vector<size_t>>> groups;
+        for (size_t i = 0; i < round.orders.size(); i++) {
+            const SeenFrame* frame = log_.sent(round.orders[i]);
+            if (!frame) {
+                Report::get().fail("%s: order %zu of the round never left in a good frame", test_,
+                                   round.orders[i]);
+                return;
+            }
+            size_t at = size_t(frame - log_.frames.data());
+            if (groups.empty() || groups.back().first != at) groups.push_back({at, {}});
+            groups.back().second.push_back(i);
+        }
+        for (size_t g = 1; g < groups.size(); g++)
+            TB_CHECK(groups[g].first > groups[g - 1].first, "%s: later orders left in an earlier frame", test_);
+
+        // Each frame carries whole orders of this round only, within the MSS
+        for (auto& group : groups) {
+            const SeenFrame& frame = log_.frames[group.first];
+            size_t bytes = 0;
+            for (size_t i : group.second) bytes += bench_.orders[round.orders[i]].bytes.size();
+            TB_CHECK(frame.session == session && frame.payload == bytes && frame.orders.size() == group.second.size(),
+                     "%s: frame of %zu bytes with %zu orders, the round's orders in it hold %zu bytes in %zu", test_,
+                     frame.payload, frame.orders.size(), bytes, group.second.size());
+            TB_CHECK(frame.payload <= mss, "%s: segment of %zu bytes at MSS %u", test_, frame.payload, mss);
+
+            // Time from the deadline of the batch's first order to the start character
+            const OrderRecord& opener = bench_.orders[round.orders[group.second.front()]];
+            double start_ns = (double(frame.start_ps) - double(batch_deadline_ps(opener, cutoff_))) / 1000.0;
+            starts_.push_back(start_ns);
+            if (start_ns > kEarlyStartBoundNs)
+                Report::get().fail("%s: batch of %zu orders started %.2f ns after its deadline, bound %.0f ns", test_,
+                                   group.second.size(), start_ns, kEarlyStartBoundNs);
+            if (group.first == groups.front().first) round.start_ps = frame.start_ps;
+        }
+
+        // No other data frame of the session in the round
+        for (size_t i = round.frames_from; i < log_.frames.size(); i++) {
+            const SeenFrame& frame = log_.frames[i];
+            if (frame.aborted || frame.session != session || !frame.payload) continue;
+            bool known = false;
+            for (auto& group : groups) known |= group.first == i;
+            TB_CHECK(known, "%s: extra data frame of %zu bytes at seq %u", test_, frame.payload, frame.seq);
+        }
+        round.complete = true;
+        if (round.late != SIZE_MAX) {
+            size_t late_group = 0;
+            for (size_t g = 0; g < groups.size(); g++)
+                for (size_t i : groups[g].second)
+                    if (i == round.late) late_group = g;
+            round.late_in = late_group == 0;
+        }
+        if (print) {
+            std::string text;
+            for (auto& group : groups) {
+                char part[96];
+                const OrderRecord& opener = bench_.orders[round.orders[group.second.front()]];
+                std::snprintf(part, sizeof part, "%s%zu orders at %+.2f ns", text.empty() ? "" : ", ",
+                              group.second.size(),
+                              (double(log_.frames[group.first].start_ps) -
+                               double(batch_deadline_ps(opener, cutoff_))) / 1000.0);
+                text += part;
+            }
+            if (round.late != SIZE_MAX)
+                Report::get().note("late order %+.1f cycles from the deadline, %s: frames of %s", round.late_offset,
+                                   round.late_in ? "in the batch" : "in the next", text.c_str());
+            else
+                Report::get().note("frames of %s", text.c_str());
+        }
+        rounds_.push_back(round);
+    }
+
+    // The late order joins exactly when it is written before the latch
+    void check_boundary(int writes) {
+        double in_by = -(15.0 + writes + 1.0), out_from = -(12.0 + writes);
+        double last_in = -1e9, first_out = 1e9;
+        for (auto& round : rounds_) {
+            if (round.late == SIZE_MAX || !round.complete) continue;
+            if (round.late_in) last_in = std::max(last_in, round.late_offset);
+            else first_out = std::min(first_out, round.late_offset);
+            TB_CHECK(!(round.late_offset <= in_by && !round.late_in), "%s: order %.1f cycles before the deadline "
+                     "missed the batch", test_, -round.late_offset);
+            TB_CHECK(!(round.late_offset >= out_from && round.late_in), "%s: order %.1f cycles from the deadline, "
+                     "written after the latch, joined the batch", test_, round.late_offset);
+        }
+        Report::get().note("%s: last order in the batch %.1f cycles before the deadline, first one out %.1f cycles",
+                           test_, -last_in, -first_out);
+        TB_CHECK(last_in < first_out + 1.0, "%s: an order %.1f cycles from the deadline joined while one at %.1f did "
+                 "not", test_, last_in, first_out);
+        TB_CHECK(last_in > -1e9 && first_out < 1e9, "%s: the sweep never put the order on both sides of the latch",
+                 test_);
+    }
+
+    // Summary of the deadline to start character times
+    void report() {
+        if (starts_.empty()) {
+            Report::get().fail("%s: no batch measured", test_);
+            return;
+        }
+        double worst = *std::max_element(starts_.begin(), starts_.end());
+        double best = *std::min_element(starts_.begin(), starts_.end());
+        double sum = 0;
+        for (double start : starts_) sum += start;
+        std::printf("%s: deadline to start character over %zu batches: best %.2f ns, mean %.2f ns, worst %.2f ns "
+                    "(%.1f core cycles), bound %.0f ns: %s\n",
+                    test_, starts_.size(), best, sum / double(starts_.size()), worst, worst / kCoreNs,
+                    kEarlyStartBoundNs, worst <= kEarlyStartBoundNs ? "met" : "MISSED");
+    }
+
+private:
+    Bench& bench_;
+    FrameLog& log_;
+    const char* test_;
+    u32 cutoff_;
+    std::vector<double> starts_;
+    std::vector<EarlyRound> rounds_;
+};
+
+SessionSettings early_settings(u32 cutoff) {
+    SessionSettings settings;
+    settings.cutoff = cutoff;
+    settings.delack = 2000;
+    return settings;
+}
+
+// Answer at once, so that each round starts on an idle session
+void early_setup(Bench& bench, int sessions) {
+    setup_common(bench, sessions, 4);
+    bench.peer->config.tcp.delack_ps = 2000000;
+}
+
+// Step until a message's last beat can land at a cycle offset from a deadline
+void run_to_offset(Bench& bench, double deadline_cycle, double offset, int beats) {
+    double target = deadline_cycle + offset - double(beats) - 1.0;
+    while (double(bench.core_cycle) < target) bench.step();
+}
+
+enum class LateKind { mss, count, latch };
+
+// The message that fills the MSS or the order limit, or a lone late order, at every cycle around the deadline
+void early_sweep(Bench& bench, LateKind kind, const char* test) {
+    const u32 cutoff = 401;
+    early_setup(bench, 1);
+    SessionSettings settings = early_settings(cutoff);
+    settings.mss = kind == LateKind::mss ? 256 : 1460;
+    settings.order_limit = kind == LateKind::count ? 4 : 0;
+    if (!bench.open_session(0, settings)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+    EarlyLedger ledger(bench, log, test, cutoff);
+    u32 tx_before = counter(bench, 0, kTxSegments);
+    unsigned tx_frames = 0;
+    log.on_frame = [&](const SeenFrame& frame) { tx_frames += !frame.aborted && frame.tcp && frame.session == 0; };
+    int writes = 1;
+    for (int offset = -28; offset <= 6; offset++) {
+        quiet(bench, 4);
+        EarlyRound round;
+        round.frames_from = log.frames.size();
+
+        // Open the batch, fill it short of its close, then place the last order
+        size_t first = bench.push_order(1, 3, 32);
+        round.orders.push_back(first);
+        bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
+        double deadline = batch_deadline_cycle(bench.orders[first], cutoff);
+        round.deadline_ps = batch_deadline_ps(bench.orders[first], cutoff);
+        if (kind == LateKind::mss) {
+            round.orders.push_back(bench.push_order(2, 0, 64));
+            round.orders.push_back(bench.push_order(3, 0, 64));
+        } else if (kind == LateKind::count) {
+            round.orders.push_back(bench.push_order(2, 3, 32));
+            round.orders.push_back(bench.push_order(3, 3, 32));
+        }
+        int beats = kind == LateKind::mss ? 3 : 1;
+        run_to_offset(bench, deadline, offset, beats);
+        size_t late = kind == LateKind::mss ? bench.push_order(4, 5, 96) : bench.push_order(4, 3, 32);
+        round.late = round.orders.size();
+        round.orders.push_back(late);
+        if (!await_outcome(bench, log, late, 50)) break;
+        round.late_offset = double(bench.orders[late].last_cycle) - deadline;
+        writes = message_writes(bench.orders[late]);
+        bench.run_ns(200);
+        ledger.take(round, 0, settings.mss, true);
+    }
+    quiet(bench, 10);
+    ledger.check_boundary(writes);
+    ledger.report();
+    u32 tx_after = counter(bench, 0, kTxSegments);
+    TB_CHECK(tx_after - tx_before == tx_frames, "TX_SEGMENTS moved by %u for %u good TCP frames", tx_after - tx_before,
+             tx_frames);
+    TB_CHECK(log.aborted == 0, "%u frames aborted with the window open", log.aborted);
+    bench.final_checks();
+    check_tshark_counts(bench, log, 0);
+}
+
+void test_early_emit_mss(Bench& bench) { early_sweep(bench, LateKind::mss, "early-emit-mss"); }
+void test_early_emit_count(Bench& bench) { early_sweep(bench, LateKind::count, "early-emit-count"); }
+void test_early_emit_after_latch(Bench& bench) { early_sweep(bench, LateKind::latch, "early-emit-after-latch"); }
+
+// A flush message at every cycle around the deadline merges into the one close
+void test_early_emit_flush(Bench& bench) {
+    const u32 cutoff = 401;
+    early_setup(bench, 1);
+    SessionSettings settings = early_settings(cutoff);
+    if (!bench.open_session(0, settings)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+    EarlyLedger ledger(bench, log, "early-emit-flush", cutoff);
+    for (int offset = -24; offset <= 6; offset++) {
+        quiet(bench, 4);
+        EarlyRound round;
+        round.frames_from = log.frames.size();
+        size_t first = bench.push_order(1, 0, 64);
+        round.orders.push_back(first);
+        round.orders.push_back(bench.push_order(2, 3, 32));
+        bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
+        double deadline = batch_deadline_cycle(bench.orders[first], cutoff);
+        run_to_offset(bench, deadline, offset, 1);
+        size_t flush = bench.push_flush(0);
+        if (!await_outcome(bench, log, round.orders.back(), 50)) break;
+        bench.run_ns(200);
+        Report::get().note("flush %+.1f cycles from the deadline", double(bench.orders[flush].last_cycle) - deadline);
+        ledger.take(round, 0, settings.mss, true);
+        if (log.sent(round.orders[0]) != log.sent(round.orders[1]))
+            Report::get().fail("flush %d cycles from the deadline split the batch", offset);
+    }
+    quiet(bench, 10);
+    ledger.report();
+    TB_CHECK(log.aborted == 0, "%u frames aborted with the window open", log.aborted);
+    bench.final_checks();
+    check_tshark_counts(bench, log, 0);
+}
+
+// Cutoffs at both ends of the range: 1 ns never starts early, 1 ms does
+void test_early_emit_cutoff(Bench& bench, u32 cutoff, const char* test) {
+    early_setup(bench, 1);
+    SessionSettings settings = early_settings(cutoff);
+    if (!bench.open_session(0, settings)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+    EarlyLedger ledger(bench, log, test, cutoff);
+    const int rounds = cutoff > 1000 ? 1 : 12;
+    for (int round_number = 0; round_number < rounds; round_number++) {
+        quiet(bench, 4);
+        EarlyRound round;
+        round.frames_from = log.frames.size();
+        size_t first = bench.push_order(1, 0, 64);
+        round.orders.push_back(first);
+        bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
+        u64 deadline = batch_deadline_ps(bench.orders[first], cutoff);
+        if (cutoff > 1000) {
+            bench.run_ns(cutoff / 2.0);
+            round.orders.push_back(bench.push_order(2, 3, 32));
+            while (bench.now_ps + 60000 < deadline) bench.step();
+            round.orders.push_back(bench.push_order(3, 3, 32));
+            if (!await_outcome(bench, log, round.orders.back(), cutoff / 1000.0 + 20)) break;
+            bench.run_ns(200);
+            ledger.take(round, 0, settings.mss, true);
+            TB_CHECK(log.sent(round.orders[0]) == log.sent(round.orders[2]), "order 60 ns before a 1 ms deadline "
+                     "missed the batch");
+        } else {
+            // A batch whose deadline passed before its first order was written closes at once
+            bench.run_ns(double(round_number) * kCoreNs);
+            size_t second = bench.push_order(2, 3, 32);
+            if (!await_outcome(bench, log, second, 20)) break;
+            await_outcome(bench, log, first, 5);
+            const SeenFrame* frame = log.sent(first);
+            if (!frame) {
+                Report::get().fail("round %d: first order not sent", round_number);
+                continue;
+            }
+            double after_ns = (double(frame->start_ps) - double(bench.orders[first].last_ps)) / 1000.0;
+            Report::get().note("round %d: batch of %zu orders started %.2f ns after the first order's last beat",
+                               round_number, frame->orders.size(), after_ns);
+            TB_CHECK(frame->orders.size() >= 1 && frame->orders[0] == first, "round %d: batch does not start with "
+                     "its first order", round_number);
+            TB_CHECK(after_ns <= 100, "round %d: batch with a 1 ns cutoff started %.2f ns after its order",
+                     round_number, after_ns);
+        }
+    }
+    quiet(bench, 10);
+    if (cutoff > 1000) ledger.report();
+    TB_CHECK(log.aborted == 0, "%u frames aborted with the window open", log.aborted);
+    bench.final_checks();
+    check_tshark_counts(bench, log, 0);
+}
+
+// Engine payload bytes that tshark takes as new data, against the bytes the session was given
+void check_tshark_new_data(Bench& bench, u64 stream_bytes) {
+    std::vector<TsharkRow> rows;
+    std::string error;
+    if (!run_tshark(bench.capture.path, rows, error)) {
+        Report::get().fail("tshark: %s", error.c_str());
+        return;
+    }
+    std::string engine = ip_text(kEngineIp);
+    u64 fresh = 0;
+    for (auto& row : rows)
+        if (row.source == engine && row.length && !row.retransmission) fresh += row.length;
+    Report::get().note("tshark: %llu engine payload bytes taken as new data, %llu given to the session",
+                       (unsigned long long)fresh, (unsigned long long)stream_bytes);
+    TB_CHECK(fresh == stream_bytes, "tshark takes %llu engine payload bytes as new data, the session was given %llu",
+             (unsigned long long)fresh, (unsigned long long)stream_bytes);
+}
+
+// The peer's window shrinks below the batch before, between and after the request and the latch
+void test_early_emit_window(Bench& bench) {
+    const u32 cutoff = 401;
+    const u32 small_buffer = 128;
+    early_setup(bench, 1);
+    SessionSettings settings = early_settings(cutoff);
+    set_rto(settings, 10000);
+    if (!bench.open_session(0, settings)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+    u32 spec_before = counter(bench, 0, kSpecAborts);
+    u32 tx_before = counter(bench, 0, kTxSegments);
+    unsigned tx_frames = 0;
+    log.on_frame = [&](const SeenFrame& frame) { tx_frames += !frame.aborted && frame.tcp && frame.session == 0; };
+    u64 stream_bytes = 0;
+    unsigned counts[3] = {0, 0, 0};
+    const char* names[3] = {"held by the window", "aborted at the latch", "sent whole"};
+
+    // Returns 0 when the window held the batch back, 1 when its early frame was aborted, 2 when sent whole
+    auto run_round = [&](int offset) -> int {
+        quiet(bench, 4);
+        Peer::Connection* connection = bench.peer->current(0);
+        if (!connection) return -1;
+        u32 stream_end = connection->tcp->rcv_nxt;
+        size_t from = log.frames.size();
+        std::vector<size_t> orders;
+        for (u16 user = 1; user <= 3; user++) orders.push_back(bench.push_order(user, 0, 64));
+        bench.run_until([&] { return bench.orders[orders[0]].accepted; }, 5, "the first order");
+        double deadline = batch_deadline_cycle(bench.orders[orders[0]], cutoff);
+        while (double(bench.core_cycle) < deadline + offset) bench.step();
+
+        // A batch sent whole into the small window is cut by the peer and resent after an RTO
+        FaultRecord record;
+        record.session = 0;
+        record.kind = "window shrink";
+        record.time_ps = bench.now_ps;
+        bench.extra_faults.push_back(record);
+        bench.peer->set_receive_buffer(0, small_buffer);
+        bench.run_ns(1500);
+        u64 restore_ps = bench.now_ps;
+        bench.peer->set_receive_buffer(0, 1u << 20);
+        for (size_t order : orders) {
+            if (!await_outcome(bench, log, order, 40)) return -1;
+            stream_bytes += bench.orders[order].bytes.size();
+        }
+        bench.run_ns(200);
+
+        // Classify by the first frames of the round
+        int kind = -1;
+        long first_good = -1;
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const SeenFrame& frame = log.frames[i];
+            if (frame.aborted) {
+                kind = 1;
+                TB_CHECK(frame.size >= 64, "offset %+d: aborted frame of %zu bytes", offset, frame.size);
+                TB_CHECK(frame.session < 0 || frame.session == 0, "offset %+d: aborted frame of session %d", offset,
+                         frame.session);
+                continue;
+            }
+            if (frame.session == 0 && frame.payload && first_good < 0) first_good = long(i);
+        }
+        if (first_good < 0) {
+            Report::get().fail("offset %+d: no good data frame", offset);
+            return -1;
+        }
+        const SeenFrame& good = log.frames[size_t(first_good)];
+        TB_CHECK(good.seq == stream_end, "offset %+d: first good data frame at seq %u, the stream ended at %u", offset,
+                 good.seq, stream_end);
+        if (kind < 0) kind = good.start_ps > restore_ps ? 0 : 2;
+        TB_CHECK(good.start_ps > restore_ps || good.payload <= small_buffer || kind == 2,
+                 "offset %+d: %zu bytes sent into a window of %u", offset, good.payload, small_buffer);
+        counts[kind]++;
+        Report::get().note("window shrinks %+d cycles from the deadline: batch %s, first good data frame of %zu bytes "
+                           "%.2f ns after the deadline",
+                           offset, names[kind], good.payload,
+                           (double(good.start_ps) - double(batch_deadline_ps(bench.orders[orders[0]], cutoff))) / 1000.0);
+        return kind;
+    };
+
+    // Coarse sweep, then every cycle between the last held and the first whole batch
+    int last_held = -1000, first_whole = 1000;
+    for (int offset = -96; offset <= 8; offset += 8) {
+        int kind = run_round(offset);
+        if (kind < 0) break;
+        if (kind == 0) last_held = std::max(last_held, offset);
+        if (kind == 2) first_whole = std::min(first_whole, offset);
+    }
+    if (last_held > -1000 && first_whole < 1000 && last_held < first_whole) {
+        for (int offset = last_held + 1; offset < first_whole; offset++)
+            if (run_round(offset) < 0) break;
+    } else {
+        Report::get().fail("coarse sweep found no step from a held to a whole batch (%d, %d)", last_held,
+                           first_whole);
+    }
+    quiet(bench, 20);
+    Report::get().note("%u batches held by the window, %u aborted at the latch, %u sent whole", counts[0],
+                       counts[1], counts[2]);
+    TB_CHECK(counts[1] > 0, "no round shrank the window between the early request and the latch");
+    u32 spec_after = counter(bench, 0, kSpecAborts);
+    u32 tx_after = counter(bench, 0, kTxSegments);
+    TB_CHECK(spec_after == spec_before, "SPEC_ABORTS moved by %u for early frames", spec_after - spec_before);
+    TB_CHECK(tx_after - tx_before == tx_frames, "TX_SEGMENTS moved by %u for %u good TCP frames", tx_after - tx_before,
+             tx_frames);
+    bench.final_checks();
+    check_tshark_counts(bench, log, counts[2] + 2);
+    check_tshark_new_data(bench, stream_bytes);
+}
+
+// An RTO resend of another session at every cycle around the early frame's latch
+void test_early_emit_retx(Bench& bench) {
+    const u32 cutoff = 401;
+    early_setup(bench, 2);
+    SessionSettings batched = early_settings(cutoff);
+    SessionSettings lossy = early_settings(0);
+    lossy.partition_base = 8;
+    set_rto(lossy, 10000);
+    if (!bench.open_session(0, batched) || !bench.open_session(1, lossy)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+
+    // Lose one frame of session 1 and find its resend
+    auto lose_one = [&](u64& end_ps, u32& seq) -> bool {
+        quiet(bench, 4);
+        bench.to_peer.drop_next_data(1, 1);
+        size_t index = bench.push_order(5, 0, 64);
+        await_outcome(bench, log, index, 20);
+        const SeenFrame* frame = log.sent(index);
+        if (!frame) return false;
+        end_ps = frame->end_ps;
+        seq = frame->seq;
+        return true;
+    };
+    auto find_resend = [&](u64 end_ps, u32 seq) -> long {
+        for (size_t i = 0; i < log.frames.size(); i++)
+            if (!log.frames[i].aborted && log.frames[i].session == 1 && log.frames[i].seq == seq &&
+                log.frames[i].start_ps > end_ps)
+                return long(i);
+        return -1;
+    };
+    u64 end_ps = 0;
+    u32 seq = 0;
+    if (!lose_one(end_ps, seq)) return;
+    long resend = -1;
+    bench.run_until([&] { return (resend = find_resend(end_ps, seq)) >= 0; }, 40, "the calibration resend");
+    if (resend < 0) return;
+    u64 delay_ps = log.frames[size_t(resend)].start_ps - end_ps;
+    Report::get().note("calibration: resend starts %.2f ns after the lost frame ended", delay_ps / 1000.0);
+
+    // The rewind comes about 67 ns before the resend's start character on a free line
+    const u64 rewind_lead_ps = 67000;
+    unsigned aborted_rounds = 0, rounds = 0;
+    u32 retransmits_before = counter(bench, 0, kRetransmits);
+    for (int offset = -14; offset <= 10; offset++) {
+        if (!lose_one(end_ps, seq)) break;
+        u64 rewind_ps = end_ps + delay_ps - rewind_lead_ps;
+        u64 target = rewind_ps - u64(i64(offset) * i64(kCorePeriodPs)) - engine_ps(cutoff) - 3 * kCorePeriodPs;
+        while (bench.now_ps < target) bench.step();
+        size_t first = bench.push_order(1, 0, 64);
+        size_t second = bench.push_order(2, 3, 32);
+        size_t from = log.frames.size();
+        if (!await_outcome(bench, log, second, 40)) break;
+        resend = -1;
+        bench.run_until([&] { return (resend = find_resend(end_ps, seq)) >= 0; }, 40, "the resend");
+        bench.run_ns(200);
+        rounds++;
+        u64 deadline = batch_deadline_ps(bench.orders[first], cutoff);
+        double rewind_offset = (double(rewind_ps) - double(deadline)) / double(kCorePeriodPs);
+        const SeenFrame* batch = log.sent(first);
+        bool aborted = false;
+        for (size_t i = from; i < log.frames.size(); i++)
+            if (log.frames[i].aborted && log.frames[i].start_ps + 100000 >= deadline) aborted = true;
+        aborted_rounds += aborted;
+        if (!batch || resend < 0) {
+            Report::get().fail("rewind about %+.1f cycles from the deadline: batch or resend missing", rewind_offset);
+            continue;
+        }
+        double batch_ns = (double(batch->start_ps) - double(deadline)) / 1000.0;
+        Report::get().note("rewind about %+.1f cycles from the deadline: %s, batch started %.2f ns and the resend "
+                           "%.2f ns after the deadline",
+                           rewind_offset, aborted ? "a frame aborted" : "no frame aborted", batch_ns,
+                           (double(log.frames[size_t(resend)].start_ps) - double(deadline)) / 1000.0);
+        TB_CHECK(log.sent(second) == batch && batch->payload == 96, "rewind about %+.1f cycles from the deadline: "
+                 "batch left as %zu bytes", rewind_offset, batch->payload);
+        TB_CHECK(batch_ns < 1000, "rewind about %+.1f cycles from the deadline: batch started %.2f ns after its "
+                 "deadline", rewind_offset, batch_ns);
+    }
+    quiet(bench, 20);
+    u32 retransmits = counter(bench, 0, kRetransmits) - retransmits_before;
+    Report::get().note("%u rounds, %u with an aborted frame next to the resend, session 0 sent %u segments again",
+                       rounds, aborted_rounds, retransmits);
+    TB_CHECK(retransmits == 0, "session 0 sent %u segments again", retransmits);
+    TB_CHECK(aborted_rounds > 0, "no round put the resend inside session 0's frame");
+    bench.final_checks();
+    check_tshark_counts(bench, log, rounds + 2);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& fast_path_tests() {
@@ -1020,6 +1555,15 @@ const std::vector<TestEntry>& fast_path_tests() {
         {"early-flush", test_early_flush},
         {"early-cutoff-1ns", [](Bench& bench) { test_early_cutoff(bench, 1); }},
         {"early-cutoff-1ms", [](Bench& bench) { test_early_cutoff(bench, 1000000); }},
+        {"early-emit-mss", test_early_emit_mss},
+        {"early-emit-count", test_early_emit_count},
+        {"early-emit-after-latch", test_early_emit_after_latch},
+        {"early-emit-flush", test_early_emit_flush},
+        {"early-emit-window", test_early_emit_window},
+        {"early-emit-retx", test_early_emit_retx},
+        {"early-emit-cutoff-1ns", [](Bench& bench) { test_early_emit_cutoff(bench, 1, "early-emit-cutoff-1ns"); }},
+        {"early-emit-cutoff-1ms",
+         [](Bench& bench) { test_early_emit_cutoff(bench, 1000000, "early-emit-cutoff-1ms"); }},
     };
     return tests;
 }
