@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added the cases
 R-1 to R-6, and a review of the order-to-wire path as it was written
-added R-7 to R-12. Each row gives the failing case, its severity, the fix and the test
+added R-7 to R-12. A review of early header emission as designed added R-13 to
+R-16. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -236,3 +237,37 @@ suite yet, and the known-issues list in the README names it.
      - A batch whose deadline has passed when its first order is written closes
        at once.
      - top-level test ``early-cutoff-1ns`` (early emission is not built)
+   * - R-13
+     - An RTO resend of another session asked for in D-1 aborted the early
+       frame before its latch. Its done and the latch's window check met in
+       D+2, so rd could move past a batch that never left, and bk_tx got a
+       latch for a frame it no longer held.
+     - serious
+     - Proposed: a latch of an early frame aborted before it is handled like a
+       failed window check, so rd stays and bk_tx gets no latch.
+     - top-level test ``early-emit-retx``: a resend of session 1 at every cycle
+       around session 0's deadline
+   * - R-14
+     - A clear of the session in the request cycle, which R-4 does not hold
+       back because nothing is granted yet, dropped the open batch while bk_sch
+       still granted its early frame, so bk_tx waited for a latch that never
+       came and no frame left the engine again.
+     - serious
+     - Proposed: no early grant for a session that is not ESTABLISHED or is
+       being cleared, and a clear of a granted batch before its latch ends the
+       frame with a poisoned FCS.
+     - not yet covered
+   * - R-15
+     - The latch rule put the order that fills the MSS, or reaches the order
+       limit, into the next batch, while the close notice included it.
+     - low
+     - Proposed: an MSS or count close includes the order that causes it.
+     - top-level tests ``early-emit-mss`` and ``early-emit-count``: the filling
+       order at every cycle around the deadline
+   * - R-16
+     - The time from the deadline to the start character counted one core
+       cycle of the MAC side twice, because the MAC starts on beat 1 with
+       beat 0 already waiting. It is 32.9 to 37.1 ns, not 35 to 39 ns.
+     - low
+     - Proposed: the figure is corrected, or 39 ns is stated as a bound.
+     - every ``early-emit-*`` test prints the time per batch and checks 39 ns
