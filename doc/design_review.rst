@@ -256,7 +256,8 @@ suite yet, and the known-issues list in the README names it.
      - Proposed: no early grant for a session that is not ESTABLISHED or is
        being cleared, and a clear of a granted batch before its latch ends the
        frame with a poisoned FCS.
-     - not yet covered
+     - top-level test ``early-emit-reset``: a peer RST whose close falls at
+       every cycle or two around the deadline, then a frame of another session
    * - R-15
      - The latch rule put the order that fills the MSS, or reaches the order
        limit, into the next batch, while the close notice included it.

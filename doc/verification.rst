@@ -580,6 +580,15 @@ early-emit-retx        A lost frame of session 1 whose RTO resend     Session 0'
                        falls at every cycle from about 14 before to   its deadline, session 0 sends nothing again,
                        10 after session 0's deadline                  and some round aborts session 0's frame for
                                                                       the resend
+early-emit-neighbours  A speculative order of session 1 at every      Each order leaves once with its own bytes,
+                       second cycle from 30 before to 10 after        the speculative one in a frame of its own, no
+                       session 0's deadline, then the deadline at 5%  overlap with the long segment, the batch
+                       to 103% of session 2's 9,000-byte segment      within 100 ns of the later of its deadline and
+                                                                      the segment's end, no underrun, no abort
+early-emit-reset       The peer resets session 0 so that its close    After every reset an order of session 1
+                       event falls at every cycle or two from about   still leaves, so the line is never held by an
+                       24 before to 7 after the deadline, and the     early frame waiting for its latch, and the
+                       session reopens                                sweep puts the batch on both sides
 early-emit-cutoff-1ns  Cutoff 1 ns, a second order 0 to 11 cycles     The batch leaves within 100 ns of its order's
                        behind the first                               last beat
 early-emit-cutoff-1ms  Cutoff 1 ms, orders at its start, half way and One frame with the three orders, start within

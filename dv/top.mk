@@ -14,7 +14,8 @@ TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer
 TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
 	spec-write-blocked spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
 	early-cutoff-1ns early-cutoff-1ms early-emit-mss early-emit-count early-emit-after-latch early-emit-flush \
-	early-emit-window early-emit-retx early-emit-cutoff-1ns early-emit-cutoff-1ms
+	early-emit-window early-emit-retx early-emit-neighbours early-emit-reset early-emit-cutoff-1ns \
+	early-emit-cutoff-1ms
 
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap

@@ -1065,7 +1065,7 @@ public:
             const OrderRecord& opener = bench_.orders[round.orders[group.second.front()]];
             double start_ns = (double(frame.start_ps) - double(batch_deadline_ps(opener, cutoff_))) / 1000.0;
             starts_.push_back(start_ns);
-            if (start_ns > kEarlyStartBoundNs)
+            if (start_ns > kEarlyStartBoundNs && line_free)
                 Report::get().fail("%s: batch of %zu orders started %.2f ns after its deadline, bound %.0f ns", test_,
                                    group.second.size(), start_ns, kEarlyStartBoundNs);
             if (group.first == groups.front().first) round.start_ps = frame.start_ps;
@@ -1128,6 +1128,9 @@ public:
                  test_);
     }
 
+    // Another session's frames can hold the line, and then the bound does not apply
+    bool line_free = true;
+
     // Summary of the deadline to start character times
     void report() {
         if (starts_.empty()) {
@@ -1141,7 +1144,8 @@ public:
         std::printf("%s: deadline to start character over %zu batches: best %.2f ns, mean %.2f ns, worst %.2f ns "
                     "(%.1f core cycles), bound %.0f ns: %s\n",
                     test_, starts_.size(), best, sum / double(starts_.size()), worst, worst / kCoreNs,
-                    kEarlyStartBoundNs, worst <= kEarlyStartBoundNs ? "met" : "MISSED");
+                    kEarlyStartBoundNs, !line_free ? "not applied, the line was shared" :
+                                        worst <= kEarlyStartBoundNs ? "met" : "MISSED");
     }
 
 private:
@@ -1509,7 +1513,10 @@ void test_early_emit_retx(Bench& bench) {
         const SeenFrame* batch = log.sent(first);
         bool aborted = false;
         for (size_t i = from; i < log.frames.size(); i++)
-            if (log.frames[i].aborted && log.frames[i].start_ps + 100000 >= deadline) aborted = true;
+            if (log.frames[i].aborted && log.frames[i].start_ps + 100000 >= deadline) {
+                aborted = true;
+                TB_CHECK(log.frames[i].size >= 64, "aborted frame of %zu bytes", log.frames[i].size);
+            }
         aborted_rounds += aborted;
         if (!batch || resend < 0) {
             Report::get().fail("rewind about %+.1f cycles from the deadline: batch or resend missing", rewind_offset);
@@ -1533,6 +1540,174 @@ void test_early_emit_retx(Bench& bench) {
     TB_CHECK(aborted_rounds > 0, "no round put the resend inside session 0's frame");
     bench.final_checks();
     check_tshark_counts(bench, log, rounds + 2);
+}
+
+// Early frames next to another session's speculative frame and 9,000-byte segment
+void test_early_emit_neighbours(Bench& bench) {
+    const u32 cutoff = 401;
+    early_setup(bench, 3);
+    bench.peer->config.tcp.mss = 9000;
+    SessionSettings batched = early_settings(cutoff);
+    SessionSettings speculative = fast_settings();
+    speculative.partition_base = 4;
+    SessionSettings jumbo = early_settings(20000);
+    jumbo.mss = 9000;
+    jumbo.partition_base = 16;
+    jumbo.partition_size = 32;
+    if (!bench.open_session(0, batched) || !bench.open_session(1, speculative) || !bench.open_session(2, jumbo))
+        return;
+    bench.ingress_gap = 0;
+    bench.queue_may_fill[2] = true;
+    FrameLog log(bench);
+    EarlyLedger ledger(bench, log, "early-emit-neighbours", cutoff);
+    ledger.line_free = false;
+    u32 underruns = bench.read(kErrTxUnderrun);
+
+    // A speculative order of session 1 with its last beat at every second cycle around the deadline
+    unsigned ahead = 0;
+    for (int offset = -30; offset <= 10; offset += 2) {
+        quiet(bench, 4);
+        EarlyRound round;
+        round.frames_from = log.frames.size();
+        size_t first = bench.push_order(1, 0, 64);
+        round.orders.push_back(first);
+        round.orders.push_back(bench.push_order(2, 3, 32));
+        bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
+        double deadline = batch_deadline_cycle(bench.orders[first], cutoff);
+        run_to_offset(bench, deadline, offset, 2);
+        size_t order = bench.push_order(5, 0, 64);
+        if (!await_outcome(bench, log, order, 20) || !await_outcome(bench, log, round.orders[1], 20)) break;
+        bench.run_ns(200);
+        const SeenFrame* own = log.sent(order);
+        TB_CHECK(own && own->orders.size() == 1 && own->session == 1, "speculative order %+d cycles from the "
+                 "deadline did not leave in a frame of its own", offset);
+        Report::get().note("speculative order %+.1f cycles from the deadline, %s the batch",
+                           double(bench.orders[order].last_cycle) - deadline,
+                           own && log.sent(first) && own->start_ps < log.sent(first)->start_ps ? "ahead of" : "behind");
+        if (own && log.sent(first) && own->start_ps < log.sent(first)->start_ps) ahead++;
+        ledger.take(round, 0, batched.mss, true);
+    }
+    TB_CHECK(ahead > 0, "no speculative order went ahead of the batch");
+
+    // Session 0's deadline at points through session 2's 9,000-byte segment and just after it
+    const double points[] = {0.05, 0.5, 0.95, 0.99, 1.0, 1.01, 1.02, 1.03};
+    u64 length_ps = u64(9058.0 / 8 * kMacPeriodPs);
+    for (double point : points) {
+        quiet(bench, 4);
+        for (int i = 0; i < 36; i++) bench.push_order(u16(9 + i % 4), 2, 256);
+        bool started = bench.run_until(
+            [&] { return bench.phy_rx.in_frame() && bench.now_ps > bench.phy_rx.last_start_ps + 300000; }, 100,
+            "the 9,000-byte frame");
+        if (!started) break;
+        u64 big_start = bench.phy_rx.last_start_ps;
+        u64 target = big_start + u64(point * double(length_ps)) - engine_ps(cutoff) - 3 * kCorePeriodPs;
+        while (bench.now_ps < target) bench.step();
+        EarlyRound round;
+        round.frames_from = log.frames.size();
+        round.orders.push_back(bench.push_order(1, 0, 64));
+        round.orders.push_back(bench.push_order(2, 3, 32));
+        if (!await_outcome(bench, log, round.orders[1], 50)) break;
+        bench.push_flush(2);
+        bench.run_ns(500);
+        const SeenFrame* batch = log.sent(round.orders[0]);
+        u64 deadline = batch_deadline_ps(bench.orders[round.orders[0]], cutoff);
+        const SeenFrame* long_frame = nullptr;
+        for (auto& frame : log.frames)
+            if (frame.start_ps == big_start) long_frame = &frame;
+        if (!batch || !long_frame) {
+            Report::get().fail("deadline at %.0f%% of the long segment: frames missing", point * 100);
+            continue;
+        }
+        double wait_ns = (double(batch->start_ps) - double(std::max(deadline, long_frame->end_ps))) / 1000.0;
+        Report::get().note("deadline at %.0f%% of a %zu-byte segment: batch started %.2f ns after the later of its "
+                           "deadline and the segment's end",
+                           point * 100, long_frame->payload, wait_ns);
+        TB_CHECK(long_frame->payload > 8000 && !long_frame->aborted, "the long segment carried %zu bytes%s",
+                 long_frame->payload, long_frame->aborted ? " and was aborted" : "");
+        TB_CHECK(batch->start_ps > long_frame->end_ps || batch->end_ps < long_frame->start_ps,
+                 "batch frame overlaps the long segment");
+        TB_CHECK(wait_ns < 100, "batch started %.2f ns after the later of its deadline and the long segment's end",
+                 wait_ns);
+    }
+    quiet(bench, 30);
+    ledger.report();
+    u32 underruns_after = bench.read(kErrTxUnderrun);
+    TB_CHECK(underruns_after == underruns, "MAC_TX_UNDERRUN moved by %u", underruns_after - underruns);
+    TB_CHECK(log.aborted == 0, "%u frames aborted with every order admitted", log.aborted);
+    bench.final_checks();
+    check_tshark_counts(bench, log, 0);
+}
+
+// A peer RST whose clear falls at every cycle around the early request
+void test_early_emit_reset(Bench& bench) {
+    const u32 cutoff = 401;
+    early_setup(bench, 2);
+    SessionSettings batched = early_settings(cutoff);
+    SessionSettings sentinel = early_settings(0);
+    sentinel.partition_base = 8;
+    if (!bench.open_session(0, batched) || !bench.open_session(1, sentinel)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+
+    // Reset the peer's side of session 0 and wait for the close
+    auto reset_session = [&](u64& event_ps) -> bool {
+        size_t since = bench.events.size();
+        u64 reset_ps = bench.now_ps;
+        bench.unstable_since[0] = reset_ps;
+        bench.peer->reset(0, bench.now_ps);
+        bool closed = bench.wait_state(0, 0, 50, since);
+        bench.unstable[0].push_back({reset_ps, bench.now_ps + 2000000});
+        event_ps = bench.now_ps - reset_ps;
+        return closed;
+    };
+
+    // Calibrate the time from the peer's RST to the close event on an idle session
+    quiet(bench, 4);
+    u64 event_ps = 0;
+    if (!reset_session(event_ps)) {
+        Report::get().fail("session 0 did not close after the peer's RST");
+        return;
+    }
+    Report::get().note("calibration: close event %.2f ns after the peer's RST", event_ps / 1000.0);
+    const u64 lead_ps = event_ps;
+    unsigned rounds = 0, sent = 0;
+    for (int offset = -24; offset <= 16; offset++) {
+        quiet(bench, 4);
+        if (!bench.open_session(0, batched)) break;
+        quiet(bench, 2);
+
+        // Open a batch and reset the peer so that the close lands near the early request
+        size_t first = bench.push_order(1, 0, 64);
+        size_t second = bench.push_order(2, 3, 32);
+        bench.run_until([&] { return bench.orders[first].accepted; }, 5, "the first order");
+        bench.orders[first].lost_allowed = bench.orders[second].lost_allowed = true;
+        u64 deadline = batch_deadline_ps(bench.orders[first], cutoff);
+        u64 target = deadline + u64(i64(offset) * i64(kCorePeriodPs)) - lead_ps;
+        while (bench.now_ps < target) bench.step();
+        u64 close_ps = 0;
+        if (!reset_session(close_ps)) {
+            Report::get().fail("offset %+d: session 0 did not close after the peer's RST", offset);
+            break;
+        }
+        rounds++;
+        bench.run_ns(500);
+        sent += log.sent(first) != nullptr;
+        Report::get().note("close event %+.1f cycles from the deadline: batch %s",
+                           (double(target + close_ps) - double(deadline)) / double(kCorePeriodPs),
+                           log.sent(first) ? "sent" : "dropped");
+
+        // The line must still carry frames of the other session
+        size_t probe = bench.push_order(5, 3, 32);
+        if (!await_outcome(bench, log, probe, 20) || !log.sent(probe)) {
+            Report::get().fail("offset %+d: no frame left the engine after the reset, the test stops", offset);
+            break;
+        }
+    }
+    Report::get().note("%u rounds, the batch was sent in %u", rounds, sent);
+    TB_CHECK(rounds > 0 && sent > 0 && sent < rounds, "the sweep never put the reset on both sides of the batch");
+    if (bench.session_state(0) != 3) bench.open_session(0, batched);
+    quiet(bench, 20);
+    bench.final_checks();
 }
 
 }  // namespace
@@ -1561,6 +1736,8 @@ const std::vector<TestEntry>& fast_path_tests() {
         {"early-emit-flush", test_early_emit_flush},
         {"early-emit-window", test_early_emit_window},
         {"early-emit-retx", test_early_emit_retx},
+        {"early-emit-neighbours", test_early_emit_neighbours},
+        {"early-emit-reset", test_early_emit_reset},
         {"early-emit-cutoff-1ns", [](Bench& bench) { test_early_emit_cutoff(bench, 1, "early-emit-cutoff-1ns"); }},
         {"early-emit-cutoff-1ms",
          [](Bench& bench) { test_early_emit_cutoff(bench, 1000000, "early-emit-cutoff-1ms"); }},
