@@ -19,7 +19,7 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
-	counters interrupts rx-errors ring-full
+	counters interrupts rx-errors ring-full mac-overflow-underrun
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss
@@ -76,12 +76,11 @@ KNOWN_CORE     :=
 
 KNOWN_FAST     :=
 
-# Loss recovery: the data retry limit closes the session but sends no RST
-KNOWN_RECOVERY := rto-backoff-limit
+KNOWN_RECOVERY :=
 
-# Link: no RST for unmatched segments, and a frame in the first MAC cycles after a MAC
-# reset is dropped
-KNOWN_LINK     := rst-unmatched link-resets
+# Link: no RST for unmatched segments, a frame in the first MAC cycles after a MAC reset
+# is dropped, and a frame aborted by a transmit underrun is a runt and is never sent again
+KNOWN_LINK     := rst-unmatched link-resets mac-overflow-underrun
 
 KNOWN_SCALE    :=
 

@@ -46,6 +46,7 @@ struct EngineFrame {
     u64 start_ps = 0;
     bool good = false, poisoned = false;
     size_t size = 0;
+    Bytes bytes;
 };
 
 struct EngineLog {
@@ -56,6 +57,7 @@ struct EngineLog {
             EngineFrame entry;
             entry.start_ps = frame.start_ps;
             entry.size = frame.bytes.size();
+            entry.bytes = frame.bytes;
             if (frame.bytes.size() >= 18) {
                 size_t length = frame.bytes.size() - 4;
                 u32 crc = frame_crc(frame.bytes.data(), length);
@@ -166,89 +168,325 @@ bool irq_settled(Bench& bench, bool level) {
 
 }  // namespace
 
+namespace {
+
+// Unmatched segments and their expected answers
+struct UnmatchedCase {
+    const char* name;
+    TcpSegment segment;
+    u64 source_mac = kGatewayMac;
+    bool answered = true;
+    bool bad_ip_checksum = false, bad_tcp_checksum = false;
+    int counter = kRxUnmatched;
+};
+
+Bytes unmatched_frame(const UnmatchedCase& item) {
+    Bytes frame = build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(item.source_mac), item.segment,
+                                  item.bad_tcp_checksum);
+    if (item.bad_ip_checksum) frame[14 + 10] ^= 0x01;
+    return frame;
+}
+
+TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t length, Random& random) {
+    TcpSegment segment;
+    segment.source_ip = venue_ip(1);
+    segment.dest_ip = kEngineIp;
+    segment.source_port = source_port;
+    segment.dest_port = u16(source_port + 15000);
+    segment.seq = seq;
+    segment.ack = ack;
+    segment.flags = flags;
+    segment.window = 4096;
+    segment.payload.resize(length);
+    for (auto& byte : segment.payload) byte = u8(random.next());
+    return segment;
+}
+
+// Answers to one segment: engine TCP frames back to its source port from its destination port
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                           bool poisoned = false) {
+    std::vector<const EngineFrame*> list;
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        bool usable = poisoned ? frame.poisoned : frame.good;
+        if (!usable || frame.parsed.kind != ParsedFrame::kTcp) continue;
+        const TcpSegment& tcp = frame.parsed.tcp;
+        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
+            tcp.dest_ip == segment.source_ip)
+            list.push_back(&frame);
+    }
+    return list;
+}
+
+// Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
+void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& segment, u64 source_mac, u8 ttl,
+                 u8 tos) {
+    const TcpSegment& reset = frame.parsed.tcp;
+    Report::get().note("%s: answer flags %02x seq %08x ack %08x window %u", name, reset.flags, reset.seq, reset.ack,
+                       reset.window);
+    TB_CHECK(frame.parsed.dest.value() == source_mac && frame.parsed.source.value() == kEngineMac,
+             "%s: RST from %012llx to %012llx, expected from the station to %012llx", name,
+             (unsigned long long)frame.parsed.source.value(), (unsigned long long)frame.parsed.dest.value(),
+             (unsigned long long)source_mac);
+    TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
+                 reset.source_port == segment.dest_port && reset.dest_port == segment.source_port,
+             "%s: RST addressed from %s:%u to %s:%u", name, ip_text(reset.source_ip).c_str(), reset.source_port,
+             ip_text(reset.dest_ip).c_str(), reset.dest_port);
+    if (segment.flags & kTcpAck) {
+        TB_CHECK(reset.flags == kTcpRst && reset.seq == segment.ack && reset.ack == 0,
+                 "%s: expected <SEQ=%08x><CTL=RST> with ack field 0, seen flags %02x seq %08x ack %08x", name,
+                 segment.ack, reset.flags, reset.seq, reset.ack);
+    } else {
+        u32 expected_ack = segment.seq + segment.seq_length();
+        TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
+                 "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", name, expected_ack,
+                 reset.flags, reset.seq, reset.ack);
+    }
+    const Bytes& bytes = frame.bytes;
+    unsigned ip_length = bytes.size() >= 54 ? get16be(&bytes[14 + 2]) : 0;
+    unsigned data_offset = bytes.size() >= 54 ? bytes[14 + 20 + 12] >> 4 : 0;
+    TB_CHECK(reset.window == 0 && reset.payload.empty() && ip_length == 40 && data_offset == 5 &&
+                 reset.mss_option < 0 && reset.wscale_option < 0,
+             "%s: RST with window %u, %zu payload bytes, IP length %u, data offset %u", name, reset.window,
+             reset.payload.size(), ip_length, data_offset);
+    TB_CHECK(reset.ip_checksum_ok && reset.tcp_checksum_ok && reset.ttl == ttl && reset.tos == tos,
+             "%s: RST checksums IP %d TCP %d, TTL %u TOS %u, IP_CONFIG gives TTL %u TOS %u", name,
+             reset.ip_checksum_ok, reset.tcp_checksum_ok, reset.ttl, reset.tos, ttl, tos);
+}
+
+// Wait for a long engine frame to be on the line, so that a RST for a stranger has to wait
+bool in_long_frame(Bench& bench, u64& frame_start_ps) {
+    u64 start_cycle = 0, start_ps = 0;
+    bench.phy_rx.on_start = [&](u64 time_ps, u64 cycle) { start_cycle = cycle, start_ps = time_ps; };
+    bool found = bench.run_until(
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 100; }, 200,
+        "an engine frame 100 MAC cycles long");
+    bench.phy_rx.on_start = nullptr;
+    frame_start_ps = start_ps;
+    return found;
+}
+
+}  // namespace
+
 // RST for segments that match no open session (RFC 9293 section 3.10.7.1)
 static void test_rst_unmatched(Bench& bench) {
+    const u8 ttl = 0x3C, tos = 0x28;
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.mss = 9000;
+    bench.peer->config.expected_ttl = ttl;
+    bench.peer->config.expected_tos = tos;
     setup_common(bench, 1, 2);
+    bench.write(0x0004, u32(ttl) | (u32(tos) << 8));
     SessionSettings settings;
+    settings.mss = 9000;
+    settings.cutoff = 20000;
+    settings.partition_size = 16;
     if (!bench.open_session(0, settings)) return;
     settle(bench, 200);
     EngineLog log;
     log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    Random& random = bench.random;
 
-    struct Case {
-        const char* name;
-        u8 flags;
-        u32 seq, ack;
-        size_t length;
+    // Build the single segments, answered and not
+    std::vector<UnmatchedCase> cases;
+    auto add = [&](const char* name, u8 flags, u32 seq, u32 ack, size_t length) {
+        UnmatchedCase item{name, stranger_segment(u16(5000 + cases.size()), flags, seq, ack, length, random)};
+        cases.push_back(item);
+        return &cases.back();
     };
-    const Case cases[] = {
-        {"ACK with data", kTcpAck | kTcpPsh, 0x11111111u, 0x22222222u, 40},
-        {"pure ACK", kTcpAck, 0x00001000u, 0x80000000u, 0},
-        {"FIN ACK", kTcpFin | kTcpAck, 0x66666666u, 0xFFFFFFF0u, 0},
-        {"SYN", kTcpSyn, 0x33333333u, 0, 0},
-        {"data without ACK", kTcpPsh, 0x44444444u, 0, 100},
-        {"FIN without ACK at the wrap", kTcpFin, 0xFFFFFFFFu, 0, 0},
-        {"RST", kTcpRst, 0x55555555u, 0, 0},
-        {"RST ACK", kTcpRst | kTcpAck, 0x77777777u, 0x12345678u, 0},
-    };
-    u32 unmatched_before = error_counter(bench, kRxUnmatched);
-    unsigned index = 0;
-    for (const Case& item : cases) {
-        TcpSegment segment;
-        segment.source_ip = venue_ip(1);
-        segment.dest_ip = kEngineIp;
-        segment.source_port = u16(5000 + index);
-        segment.dest_port = u16(20000 + index);
-        segment.seq = item.seq;
-        segment.ack = item.ack;
-        segment.flags = item.flags;
-        segment.window = 4096;
-        segment.payload.resize(item.length);
-        for (auto& byte : segment.payload) byte = u8(bench.random.next());
-        if (item.flags & kTcpSyn) segment.mss_option = 1460;
+    add("ACK with data", kTcpAck | kTcpPsh, 0x11111111u, 0x22222222u, 40);
+    add("ACK with data from another MAC", kTcpAck | kTcpPsh, 0x12121212u, 0x23232323u, 100)->source_mac =
+        0x025500000007ull;
+    add("pure ACK", kTcpAck, 0x00001000u, 0x80000000u, 0);
+    add("FIN ACK", kTcpFin | kTcpAck, 0x66666666u, 0xFFFFFFF0u, 0);
+    add("SYN with MSS", kTcpSyn, 0x33333333u, 0, 0)->segment.mss_option = 1460;
+    add("SYN without options", kTcpSyn, 0x34343434u, 0, 0);
+    add("SYN-ACK", kTcpSyn | kTcpAck, 0x35353535u, 0x45454545u, 0)->segment.mss_option = 1460;
+    add("data without ACK", kTcpPsh, 0x44444444u, 0, 100);
+    add("data without ACK with options", kTcpPsh, 0x46464646u, 0, 33)->segment.wscale_option = 3;
+    add("FIN without ACK at the wrap", kTcpFin, 0xFFFFFFFFu, 0, 0);
+    add("SYN FIN with data across the wrap", kTcpSyn | kTcpFin, 0xFFFFFFF0u, 0, 20);
+    UnmatchedCase* other_port = add("ACK to session 0's port from another remote port", kTcpAck, 0x47474747u,
+                                    0x57575757u, 0);
+    other_port->segment.source_ip = venue_ip(0);
+    other_port->segment.dest_port = bench.session_port(0);
+    add("RST", kTcpRst, 0x55555555u, 0, 0)->answered = false;
+    add("RST ACK", kTcpRst | kTcpAck, 0x77777777u, 0x12345678u, 0)->answered = false;
+    UnmatchedCase* other_ip = add("ACK to another IP address", kTcpAck, 0x01010101u, 0x02020202u, 0);
+    other_ip->segment.dest_ip = kEngineIp + 1;
+    other_ip->answered = false;
+    UnmatchedCase* group = add("ACK from a group MAC address", kTcpAck, 0x03030303u, 0x04040404u, 0);
+    group->source_mac = 0x01005E000001ull;
+    group->answered = false;
+    const u32 sources[] = {0x00000000u, 0xFFFFFFFFu, 0xE0000001u};
+    const char* source_names[] = {"ACK from 0.0.0.0", "ACK from 255.255.255.255", "ACK from 224.0.0.1"};
+    for (int i = 0; i < 3; i++) {
+        UnmatchedCase* item = add(source_names[i], kTcpAck, 0x05050505u, 0x06060606u, 0);
+        item->segment.source_ip = sources[i];
+        item->answered = false;
+    }
+    UnmatchedCase* bad_tcp = add("SYN with a bad TCP checksum", kTcpSyn, 0x07070707u, 0, 0);
+    bad_tcp->bad_tcp_checksum = true;
+    bad_tcp->answered = false;
+    bad_tcp->counter = kRxTcpChecksum;
+    UnmatchedCase* bad_ip = add("SYN with a bad IPv4 checksum", kTcpSyn, 0x08080808u, 0, 0);
+    bad_ip->bad_ip_checksum = true;
+    bad_ip->answered = false;
+    bad_ip->counter = kRxIpChecksum;
+
+    // Send each alone on an idle line
+    Report::get().note("single segments for no session on an idle line");
+    u32 session_before[16];
+    read_counters(bench, 0, session_before);
+    for (const UnmatchedCase& item : cases) {
+        u32 errors_before[16], errors_after[16];
+        read_errors(bench, errors_before);
         size_t first = log.frames.size();
-        inject(bench, tcp_to_engine(segment));
-        drain_injected(bench, 20000);
-        index++;
-
-        // Answers on the reversed 4-tuple
-        std::vector<TcpSegment> answers;
-        for (size_t i = first; i < log.frames.size(); i++) {
-            const EngineFrame& frame = log.frames[i];
-            if (!is_tcp(frame) || frame.parsed.tcp.dest_port != segment.source_port) continue;
-            answers.push_back(frame.parsed.tcp);
+        inject(bench, unmatched_frame(item));
+        drain_injected(bench, 5000);
+        read_errors(bench, errors_after);
+        for (int i = 0; i < 16; i++) {
+            u32 moved = errors_after[i] - errors_before[i];
+            TB_CHECK(moved == (i == item.counter ? 1u : 0u), "%s: %s moved by %u", item.name, kErrorNames[i], moved);
         }
-        bool with_ack = item.flags & kTcpAck;
-        if (item.flags & kTcpRst) {
-            TB_CHECK(answers.empty(), "%s to no session drew %zu segments, expected none", item.name, answers.size());
-            Report::get().note("%s: %zu answers", item.name, answers.size());
+        auto answers = answers_to(log, first, item.segment);
+        if (!item.answered) {
+            Report::get().note("%s: %zu answers, %s +%u", item.name, answers.size(), kErrorNames[item.counter],
+                               errors_after[item.counter] - errors_before[item.counter]);
+            TB_CHECK(answers.empty(), "%s drew %zu segments, expected none", item.name, answers.size());
             continue;
         }
         if (answers.size() != 1) {
             Report::get().fail("%s to no session drew %zu segments, expected one RST", item.name, answers.size());
             continue;
         }
-        const TcpSegment& reset = answers[0];
-        u32 expected_ack = item.seq + segment.seq_length();
-        Report::get().note("%s: answer flags %02x seq %08x ack %08x", item.name, reset.flags, reset.seq, reset.ack);
-        TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
-                     reset.source_port == segment.dest_port && reset.payload.empty(),
-                 "%s: RST addressed from %s:%u to %s:%u with %zu bytes", item.name, ip_text(reset.source_ip).c_str(),
-                 reset.source_port, ip_text(reset.dest_ip).c_str(), reset.dest_port, reset.payload.size());
-        if (with_ack) {
-            TB_CHECK(reset.flags == kTcpRst && reset.seq == item.ack,
-                     "%s: expected <SEQ=%08x><CTL=RST>, seen flags %02x seq %08x", item.name, item.ack, reset.flags,
-                     reset.seq);
-        } else {
-            TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
-                     "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", item.name,
-                     expected_ack, reset.flags, reset.seq, reset.ack);
-        }
+        check_reset(item.name, *answers[0], item.segment, item.source_mac, ttl, tos);
     }
-    u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
-    TB_CHECK(unmatched == index, "RX_UNMATCHED moved by %u over %u unmatched segments", unmatched, index);
+    u32 session_after[16];
+    read_counters(bench, 0, session_after);
+    for (int i = 0; i < 16; i++)
+        TB_CHECK(session_after[i] == session_before[i], "%s of session 0 moved by %u over RSTs for no session",
+                 kCounterNames[i], session_after[i] - session_before[i]);
 
-    // Peer in LAST-ACK whose last ACK is lost
+    // Send two back to back on an idle line
+    Report::get().note("two SYNs for no session back to back on an idle line");
+    TcpSegment pair[2] = {stranger_segment(6000, kTcpSyn, 0x61616161u, 0, 0, random),
+                          stranger_segment(6001, kTcpSyn, 0x62626262u, 0, 0, random)};
+    size_t first = log.frames.size();
+    for (auto& segment : pair) inject(bench, tcp_to_engine(segment));
+    drain_injected(bench, 5000);
+    for (auto& segment : pair) {
+        auto answers = answers_to(log, first, segment);
+        TB_CHECK(answers.size() == 1, "back-to-back SYN from port %u drew %zu RSTs, expected one", segment.source_port,
+                 answers.size());
+        if (answers.size() == 1) check_reset("back-to-back SYN", *answers[0], segment, kGatewayMac, ttl, tos);
+    }
+
+    // Send five in a row during a 9,000-byte frame, so that one RST waits and the later ones are only counted
+    Report::get().note("five SYNs for no session while session 0 sends 9,000-byte segments");
+    bench.queue_may_fill[0] = true;
+    for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
+    u64 long_start_ps = 0;
+    if (!in_long_frame(bench, long_start_ps)) return;
+    std::vector<TcpSegment> burst;
+    for (int i = 0; i < 5; i++) burst.push_back(stranger_segment(u16(6100 + i), kTcpSyn, 0x70000000u + u32(i), 0, 0, random));
+    u32 unmatched_before = error_counter(bench, kRxUnmatched);
+    first = log.frames.size();
+    size_t arrivals_first = arrivals.frames.size();
+    for (auto& segment : burst) inject(bench, tcp_to_engine(segment));
+    drain_injected(bench, 1000);
+    settle(bench, 400);
+    u32 unmatched_moved = error_counter(bench, kRxUnmatched) - unmatched_before;
+    std::vector<u64> arrived(burst.size(), 0);
+    for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
+        for (size_t k = 0; k < burst.size(); k++)
+            if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                arrivals.frames[i].parsed.tcp.source_port == burst[k].source_port)
+                arrived[k] = arrivals.frames[i].arrival_ps;
+    const EngineFrame* long_frame = nullptr;
+    for (auto& frame : log.frames)
+        if (frame.start_ps == long_start_ps) long_frame = &frame;
+    u64 long_end_ps = long_frame ? long_start_ps + u64(long_frame->size + 8) * kMacPeriodPs / 8 : 0;
+    TB_CHECK(long_frame && arrived.back() && arrived.back() < long_end_ps,
+             "the five segments did not all arrive while the long frame (%zu bytes) was on the line",
+             long_frame ? long_frame->size : 0);
+    std::vector<size_t> unanswered;
+    unsigned answered = 0;
+    for (size_t k = 0; k < burst.size(); k++) {
+        auto answers = answers_to(log, first, burst[k]);
+        TB_CHECK(answers.size() <= 1, "SYN %zu of the burst drew %zu RSTs", k, answers.size());
+        if (answers.empty()) {
+            unanswered.push_back(k);
+            continue;
+        }
+        answered++;
+        check_reset("SYN of the burst", *answers[0], burst[k], kGatewayMac, ttl, tos);
+
+        // Allow the frames granted before the SYN's verdict to go first
+        unsigned ahead = 0;
+        for (size_t i = first; i < log.frames.size(); i++)
+            if (&log.frames[i] != answers[0] && log.frames[i].start_ps > arrived[k] &&
+                log.frames[i].start_ps < answers[0]->start_ps)
+                ahead++;
+        Report::get().note("SYN %zu of the burst answered %.3f us after it arrived, %u frames between", k,
+                           double(answers[0]->start_ps - arrived[k]) / 1e6, ahead);
+        TB_CHECK(ahead <= 2, "RST for SYN %zu of the burst waited behind %u frames that started after the SYN", k,
+                 ahead);
+    }
+    Report::get().note("%u of 5 answered, RX_UNMATCHED +%u", answered, unmatched_moved);
+    TB_CHECK(unmatched_moved == 5, "RX_UNMATCHED moved by %u over five segments for no session", unmatched_moved);
+    TB_CHECK(answered >= 1 && answered <= 2 && unanswered.size() + answered == 5 &&
+                 !answers_to(log, first, burst[0]).empty(),
+             "%u of five back-to-back segments answered during a long frame, expected the first and at most one more",
+             answered);
+
+    // Send the unanswered ones again on an idle line
+    Report::get().note("the %zu unanswered SYNs sent again one at a time", unanswered.size());
+    for (size_t k : unanswered) {
+        first = log.frames.size();
+        inject(bench, tcp_to_engine(burst[k]));
+        drain_injected(bench, 3000);
+        auto answers = answers_to(log, first, burst[k]);
+        TB_CHECK(answers.size() == 1, "SYN %zu sent again drew %zu RSTs, expected one", k, answers.size());
+        if (answers.size() == 1) check_reset("SYN sent again", *answers[0], burst[k], kGatewayMac, ttl, tos);
+    }
+
+    // Reset the MAC while RSTs wait
+    Report::get().note("MAC reset while RSTs for no session wait behind a 9,000-byte frame");
+    for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
+    if (!in_long_frame(bench, long_start_ps)) return;
+    TcpSegment waiting[2] = {stranger_segment(6200, kTcpSyn, 0x71717171u, 0, 0, random),
+                             stranger_segment(6201, kTcpAck, 0x72727272u, 0x73737373u, 0, random)};
+    first = log.frames.size();
+    size_t arrival_count = arrivals.frames.size();
+    for (auto& segment : waiting) inject(bench, tcp_to_engine(segment));
+    bench.run_until([&] { return arrivals.frames.size() >= arrival_count + 2 || bench.phy_tx.idle(); }, 20,
+                    "the two segments");
+    bench.run_ns(200);
+    TB_CHECK(bench.phy_rx.in_frame(), "the long frame ended before the MAC reset");
+    bench.mac_reset(20);
+    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    u64 up_ps = bench.now_ps;
+    settle(bench, 400);
+    for (auto& segment : waiting) {
+        auto good = answers_to(log, first, segment);
+        auto cut = answers_to(log, first, segment, true);
+        unsigned after_up = 0;
+        for (auto* frame : good)
+            if (frame->start_ps >= up_ps - 100000) after_up++;
+        Report::get().note("segment from port %u: %zu RSTs sent, %u after MAC_UP, %zu ended by the reset",
+                           segment.source_port, good.size(), after_up, cut.size());
+        TB_CHECK(good.size() <= 1 && good.size() + cut.size() >= 1,
+                 "segment from port %u waiting at a MAC reset: %zu RSTs and %zu cut by the reset, expected one",
+                 segment.source_port, good.size(), cut.size());
+        for (auto* frame : good) check_reset("RST after a MAC reset", *frame, segment, kGatewayMac, ttl, tos);
+    }
+    settle(bench, 400);
+
+    // Lose the engine's last ACK to a peer in LAST-ACK
     Report::get().note("closing session 0 and losing the engine's ACK of the peer's FIN");
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) {
@@ -262,13 +500,34 @@ static void test_rst_unmatched(Bench& bench) {
         bench.to_peer.blackhole = true;
         if (is_tcp(frame)) dropped++;
     };
-    TcpSegment peer_fin;
-    bool fin_again = false;
-    ArrivalLog arrivals;
-    arrivals.attach(bench);
+    Bytes peer_fin_frame;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && (entry.parsed.tcp.flags & kTcpFin) &&
+            entry.parsed.tcp.dest_port == bench.session_port(0) && peer_fin_frame.empty())
+            peer_fin_frame.assign(entry.bytes.begin(), entry.bytes.end() - 4);
+    };
     size_t since = bench.events.size();
     bench.command(0, 2);
     bool time_wait = bench.wait_state(0, 7, 400, since);
+
+    // Repeat the peer's FIN in TIME-WAIT, where the session answers it itself
+    if (time_wait && !peer_fin_frame.empty()) {
+        Report::get().note("the peer's FIN again while session 0 is in TIME-WAIT");
+        first = log.frames.size();
+        inject(bench, peer_fin_frame);
+        drain_injected(bench, 2000);
+        unsigned acks = 0, resets = 0;
+        for (size_t i = first; i < log.frames.size(); i++) {
+            if (!is_tcp(log.frames[i]) || log.frames[i].parsed.tcp.source_port != bench.session_port(0)) continue;
+            if (log.frames[i].parsed.tcp.flags & kTcpRst) resets++;
+            else if (log.frames[i].parsed.tcp.flags & kTcpAck) acks++;
+        }
+        Report::get().note("TIME-WAIT: %u ACKs and %u RSTs for the repeated FIN", acks, resets);
+        TB_CHECK(acks >= 1 && resets == 0, "a FIN repeated in TIME-WAIT drew %u ACKs and %u RSTs, expected an ACK",
+                 acks, resets);
+    } else {
+        Report::get().fail("session 0 reached TIME-WAIT %d, peer FIN seen %d", time_wait, !peer_fin_frame.empty());
+    }
     bool closed = bench.wait_state(0, 0, 400, since);
     bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
     dropping = false;
@@ -277,7 +536,11 @@ static void test_rst_unmatched(Bench& bench) {
     TB_CHECK(dropped > 0, "no engine segment was dropped while the peer was in LAST-ACK");
     Report::get().note("engine CLOSED after TIME-WAIT, %u segments dropped, peer in %s", dropped,
                        connection->tcp->state_name().c_str());
-    size_t first = log.frames.size();
+
+    // Expect <SEQ=SEG.ACK><CTL=RST> for the peer's FIN once TIME-WAIT has ended
+    TcpSegment peer_fin;
+    bool fin_again = false;
+    first = log.frames.size();
     arrivals.also = [&](const ArrivalLog::Entry& entry) {
         if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && (entry.parsed.tcp.flags & kTcpFin) &&
             entry.parsed.tcp.dest_port == bench.session_port(0)) {
@@ -292,12 +555,9 @@ static void test_rst_unmatched(Bench& bench) {
     for (size_t i = first; i < log.frames.size(); i++) {
         const EngineFrame& frame = log.frames[i];
         if (!is_tcp(frame) || frame.parsed.tcp.source_port != bench.session_port(0)) continue;
-        const TcpSegment& segment = frame.parsed.tcp;
-        if (!(segment.flags & kTcpRst)) continue;
+        if (!(frame.parsed.tcp.flags & kTcpRst)) continue;
         resets++;
-        TB_CHECK(segment.flags == kTcpRst && segment.seq == peer_fin.ack,
-                 "RST to the repeated FIN has flags %02x seq %08x, expected RST with seq %08x", segment.flags,
-                 segment.seq, peer_fin.ack);
+        if (fin_again) check_reset("RST to the repeated FIN", frame, peer_fin, kGatewayMac, ttl, tos);
     }
     TB_CHECK(resets == 1, "%u RSTs answered the repeated FIN of a closed session, expected one", resets);
     TB_CHECK(connection->tcp->state == TcpEndpoint::kClosed && connection->tcp->resets_received > 0,
@@ -504,6 +764,7 @@ static void test_keepalive(Bench& bench) {
     struct Probe {
         u64 time_ps, after_peer_ps;
         u32 seq;
+        bool plain_ack;
     };
     std::vector<Probe> probe_list;
     std::vector<std::pair<u64, u32>> data_frames;
@@ -513,8 +774,12 @@ static void test_keepalive(Bench& bench) {
         const TcpSegment& segment = frame.parsed.tcp;
         u32 end = segment.seq + segment.seq_length();
         bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
-        if (started && !control && segment.payload.size() <= 1 && segment.seq == snd_max - 1)
-            probe_list.push_back({frame.start_ps, last_peer_ps, segment.seq});
+        if (started && !control && segment.payload.size() <= 1 && segment.seq == snd_max - 1) {
+            Peer::Connection* connection = bench.peer->current(0);
+            bool plain = segment.flags == kTcpAck && segment.payload.empty() && connection &&
+                         segment.ack == connection->tcp->snd_nxt;
+            probe_list.push_back({frame.start_ps, last_peer_ps, segment.seq, plain});
+        }
         else if (!segment.payload.empty())
             data_frames.push_back({frame.start_ps, segment.seq});
         if (!started || seq_gt(end, snd_max)) snd_max = end;
@@ -574,12 +839,14 @@ static void test_keepalive(Bench& bench) {
     }
     settle(bench, 400, 5);
 
-    // Every probe waited the whole idle time after the peer's last segment
+    // Check that every probe waited the whole idle time after the peer's last segment, and at most 0.5 us more
     for (size_t i = 0; i < probe_list.size(); i++) {
         const Probe& probe = probe_list[i];
-        TB_CHECK(probe.time_ps >= probe.after_peer_ps + idle_ps && probe.time_ps <= probe.after_peer_ps + idle_ps + 3000000,
+        u64 ended_ps = probe.after_peer_ps - kMacPeriodPs;
+        TB_CHECK(probe.time_ps >= ended_ps + idle_ps && probe.time_ps <= probe.after_peer_ps + idle_ps + 500000,
                  "probe %zu sent %.3f us after the peer's last segment, idle time %u us", i,
                  double(probe.time_ps - probe.after_peer_ps) / 1e6, idle_us);
+        TB_CHECK(probe.plain_ack, "probe %zu is not an ACK without data carrying rcv_nxt", i);
     }
 
     // Unanswered probes end in a reset
@@ -588,11 +855,19 @@ static void test_keepalive(Bench& bench) {
     size_t frames_before = log.frames.size();
     u64 silence_ps = bench.now_ps;
     bench.to_engine.blackhole = true;
+    bench.response_backpressure = 0;
     size_t since = bench.events.size();
     bench.unstable_since[0] = silence_ps;
     bool closed = bench.wait_state(0, 0, 400, since);
     bench.unstable[0].push_back({silence_ps, bench.now_ps + 2000000});
+
+    // The event was valid one cycle before its transfer, and the RST's last byte may follow that by up to 300 ns
+    u64 event_ps = bench.now_ps;
+    for (size_t i = since; i < bench.events.size(); i++)
+        if (bench.events[i].session == 0 && bench.events[i].state == 0) event_ps = bench.events[i].time_ps - kCorePeriodPs;
+    bench.run_until([&] { return bench.now_ps >= event_ps + 300000 + 2 * kMacPeriodPs; }, 5, "300 ns after the event");
     bench.to_engine.blackhole = false;
+    bench.response_backpressure = 0.3;
     size_t silent_probes = probe_list.size() - before_silence;
     int cause = -1;
     for (size_t i = since; i < bench.events.size(); i++)
@@ -602,19 +877,28 @@ static void test_keepalive(Bench& bench) {
     TB_CHECK(silent_probes == probes, "%zu unanswered probes before the reset, KEEPALIVE asks for %u", silent_probes,
              probes);
     for (size_t i = before_silence + 1; i < probe_list.size(); i++)
-        TB_CHECK(probe_list[i].time_ps >= probe_list[i - 1].time_ps + idle_ps,
-                 "unanswered probe %zu only %.3f us after the one before", i - before_silence,
-                 double(probe_list[i].time_ps - probe_list[i - 1].time_ps) / 1e6);
+        TB_CHECK(probe_list[i].time_ps >= probe_list[i - 1].time_ps + idle_ps &&
+                     probe_list[i].time_ps <= probe_list[i - 1].time_ps + idle_ps + 500000,
+                 "unanswered probe %zu %.3f us after the one before, idle time %u us", i - before_silence,
+                 double(probe_list[i].time_ps - probe_list[i - 1].time_ps) / 1e6, idle_us);
+
+    // Expect one RST with snd_nxt, a whole idle time after the last probe, ending by 300 ns after the event
     unsigned resets = 0;
     for (size_t i = frames_before; i < log.frames.size(); i++) {
         const EngineFrame& frame = log.frames[i];
         if (!is_tcp(frame) || frame.parsed.tcp.source_port != port || !(frame.parsed.tcp.flags & kTcpRst)) continue;
         resets++;
-        TB_CHECK(frame.parsed.tcp.seq == snd_max, "keepalive RST with seq %u, snd_max %u", frame.parsed.tcp.seq,
+        u64 last_probe_ps = probe_list.empty() ? 0 : probe_list.back().time_ps;
+        Report::get().note("RST %.3f us after the last probe, its end %.1f ns after the CLOSED event",
+                           double(frame.start_ps - last_probe_ps) / 1e6,
+                           (double(frame.start_ps) + double(frame.size + 8) * kMacPeriodPs / 8 - double(event_ps)) / 1000);
+        TB_CHECK(frame.parsed.tcp.seq == snd_max, "keepalive RST with seq %u, snd_nxt %u", frame.parsed.tcp.seq,
                  snd_max);
+        TB_CHECK(frame.start_ps >= last_probe_ps + idle_ps, "keepalive RST only %.3f us after the last probe",
+                 double(frame.start_ps - last_probe_ps) / 1e6);
     }
     Report::get().note("%u RSTs after the unanswered probes", resets);
-    TB_CHECK(resets <= 1, "%u RSTs after the unanswered probes", resets);
+    TB_CHECK(resets == 1, "%u RSTs by 300 ns after the CLOSED event, expected one", resets);
     log.also = nullptr;
     arrivals.also = nullptr;
     bench.on_engine_frame = nullptr;
@@ -802,6 +1086,8 @@ static void test_link_resets(Bench& bench) {
     u64 cut_ps = bench.phy_rx.last_start_ps;
     unsigned violations = bench.phy_rx.violations;
     unsigned rst_before = bench.monitor.rst_frames;
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
     bench.unstable[0].push_back({bench.now_ps, bench.now_ps + 2000000});
     bench.core_reset(unsigned(bench.random.range(5, 30)));
     bench.axil_delay_probability = 0;
@@ -813,6 +1099,7 @@ static void test_link_resets(Bench& bench) {
     auto read_admitted = bench.post_read(0x2000 + 4 * 6);
     auto write_enable = bench.post_write(kIrqEnable, 0x5);
     bench.run_until([&] { return !bench.core_in_reset(); }, 5, "the core reset release");
+    u64 release_ps = bench.now_ps;
     bench.timebase.load(0, bench.core_release_cycle, bench.core_release_cycle + 16);
     bench.run_until([&] { return read_id->done && read_admitted->done && write_enable->done && bench.orders[probe].rejects; },
                     50, "the first accesses after the core reset");
@@ -836,11 +1123,30 @@ static void test_link_resets(Bench& bench) {
     bench.response_backpressure = 0.3;
     size_t after_reset = log.frames.size();
     bench.run_ns(20000);
-    TB_CHECK(bench.monitor.rst_frames == rst_before, "the core reset sent an RST");
-    TB_CHECK(log.frames.size() == after_reset, "%zu frames after a core reset with every session closed",
-             log.frames.size() - after_reset);
+
+    // Allow RSTs for segments that reached the engine after the release, because those match no session
+    unsigned answers = 0, others = 0;
+    for (size_t i = after_reset; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        bool answer = false;
+        for (auto& entry : arrivals.frames) {
+            if (entry.arrival_ps < release_ps || !entry.good || entry.parsed.kind != ParsedFrame::kTcp) continue;
+            const TcpSegment& segment = entry.parsed.tcp;
+            const TcpSegment& reset = frame.parsed.tcp;
+            bool addressed = is_tcp(frame) && (reset.flags & kTcpRst) && reset.dest_port == segment.source_port &&
+                             reset.source_port == segment.dest_port && entry.arrival_ps < frame.start_ps;
+            u32 expected_seq = (segment.flags & kTcpAck) ? segment.ack : 0;
+            if (addressed && reset.seq == expected_seq) answer = true;
+        }
+        if (answer) answers++;
+        else others++;
+    }
+    Report::get().note("%u RSTs for segments that arrived after the release, %u other frames", answers, others);
+    TB_CHECK(bench.monitor.rst_frames == rst_before + answers, "the core reset sent an RST");
+    TB_CHECK(others == 0, "%u frames after a core reset with every session closed", others);
     TB_CHECK(bench.session_state(0) == 0, "session 0 reads state %d after the core reset", bench.session_state(0));
     bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
     bench.final_checks();
 }
 
@@ -1371,6 +1677,130 @@ static void test_ring_full(Bench& bench) {
     bench.final_checks();
 }
 
+// Receive overflow and transmit underrun with the core clock below the line rate
+static void test_mac_overflow_underrun(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 2, 2);
+    SessionSettings staged;
+    staged.cutoff = 0;
+    staged.partition_size = 16;
+    SessionSettings batched;
+    batched.cutoff = 500;
+    batched.partition_base = 16;
+    batched.partition_size = 16;
+    if (!bench.open_session(0, staged) || !bench.open_session(1, batched)) return;
+    settle(bench, 200);
+    EngineLog log;
+    log.attach(bench);
+    bench.write(kIrqStatus, 0xE);
+    u32 before[16];
+    read_errors(bench, before);
+
+    // Run clk at 4 ns, so that the core moves 8 bytes in 4 ns against the line's 8 bytes in 2.56 ns
+    auto slow_clock = [&](bool slow) {
+        bench.core_high_ps = slow ? 2000 : 870;
+        bench.core_low_ps = slow ? 2000 : 869;
+    };
+
+    // Overrun the receive FIFO with a 9,054-byte frame
+    Report::get().note("clk at 250 MHz, outside the specified 575 MHz, and a 9,054-byte frame from the line");
+    TcpSegment big;
+    big.source_ip = venue_ip(2);
+    big.dest_ip = kEngineIp;
+    big.source_port = 7000;
+    big.dest_port = 21000;
+    big.flags = kTcpAck;
+    big.seq = 0x01000000u;
+    big.ack = 0x02000000u;
+    big.window = 1024;
+    big.payload.resize(9000);
+    for (auto& byte : big.payload) byte = u8(bench.random.next());
+    slow_clock(true);
+    inject(bench, tcp_to_engine(big));
+    drain_injected(bench, 6000);
+    slow_clock(false);
+    bench.run_ns(2000);
+    u32 middle[16];
+    read_errors(bench, middle);
+    u32 status = bench.read(kIrqStatus);
+    Report::get().note("MAC_RX_OVERFLOW +%u, RX_UNMATCHED +%u, IRQ_STATUS %x", middle[kMacRxOverflow] - before[kMacRxOverflow],
+                       middle[kRxUnmatched] - before[kRxUnmatched], status);
+    TB_CHECK(middle[kMacRxOverflow] - before[kMacRxOverflow] == 1, "MAC_RX_OVERFLOW moved by %u over one frame that "
+             "overran the receive FIFO", middle[kMacRxOverflow] - before[kMacRxOverflow]);
+    TB_CHECK(middle[kRxUnmatched] == before[kRxUnmatched], "a frame cut by the overflow reached the TCP checks");
+    TB_CHECK(status & 2, "MAC_RX_OVERFLOW moved without RX_ERROR in IRQ_STATUS (%x)", status);
+    for (int i = 0; i < 16; i++)
+        if (i != kMacRxOverflow && i != kMacRxFcs)
+            TB_CHECK(middle[i] == before[i], "%s moved by %u with the overflow", kErrorNames[i], middle[i] - before[i]);
+
+    // Underrun the transmit FIFO with one order on each route, then expect it again at full speed
+    bench.write(kIrqStatus, 0xE);
+    size_t first = log.frames.size();
+    auto underrun = [&](int session, u16 user, const char* route) {
+        Report::get().note("clk at 250 MHz and one 256-byte order of session %d (%s)", session, route);
+        size_t from = log.frames.size();
+        slow_clock(true);
+        size_t order = bench.push_order(user, 2, 256);
+        bool aborted = bench.run_until(
+            [&] {
+                for (size_t i = from; i < log.frames.size(); i++)
+                    if (log.frames[i].poisoned) return true;
+                return false;
+            },
+            100, "an aborted engine frame at 250 MHz");
+        slow_clock(false);
+        u64 restored_ps = bench.now_ps;
+        bool sent = aborted && bench.run_until([&] { return bench.orders[order].stream_copies > 0; }, 400,
+                                               "the aborted order to be sent again at 575 MHz");
+        if (sent)
+            Report::get().note("session %d order sent again %.3f us after clk returned to 575 MHz", session,
+                               (bench.now_ps - restored_ps) / 1e6);
+        TB_CHECK(sent, "session %d (%s): the order was not sent again after the underrun", session, route);
+        bench.orders[order].lost_allowed = !sent;
+    };
+    underrun(1, 3, "from its partition");
+    underrun(0, 1, "as a staging frame");
+    settle(bench, 400);
+
+    unsigned poisoned = 0, runts = 0;
+    for (size_t i = first; i < log.frames.size(); i++) {
+        if (log.frames[i].poisoned) poisoned++;
+        if (log.frames[i].size < 64) runts++;
+    }
+    u32 after[16];
+    read_errors(bench, after);
+    status = bench.read(kIrqStatus);
+    u32 underruns = after[kMacTxUnderrun] - middle[kMacTxUnderrun];
+    Report::get().note("%u aborted engine frames, %u under 64 bytes, MAC_TX_UNDERRUN +%u, IRQ_STATUS %x", poisoned,
+                       runts, underruns, status);
+    TB_CHECK(poisoned >= 2 && underruns == poisoned, "MAC_TX_UNDERRUN moved by %u over %u frames aborted at 250 MHz",
+             underruns, poisoned);
+    TB_CHECK(runts == 0, "%u frames under 64 bytes after an underrun", runts);
+    TB_CHECK(status & 4, "MAC_TX_UNDERRUN moved without TX_UNDERRUN in IRQ_STATUS (%x)", status);
+
+    // Check that both sessions carry on
+    Report::get().note("a venue message on each session at 575 MHz");
+    size_t responses = bench.responses.size();
+    size_t frames = log.frames.size();
+    bench.peer->send_unsolicited(0, 26);
+    bench.peer->send_unsolicited(1, 26);
+    settle(bench, 400);
+    unsigned acks[2] = {0, 0};
+    for (size_t i = frames; i < log.frames.size(); i++) {
+        if (!is_tcp(log.frames[i])) continue;
+        int session = bench.session_of_port(log.frames[i].parsed.tcp.source_port);
+        if (session == 0 || session == 1) acks[session]++;
+    }
+    Report::get().note("%zu responses, %u and %u engine segments on sessions 0 and 1", bench.responses.size() - responses,
+                       acks[0], acks[1]);
+    TB_CHECK(bench.responses.size() - responses == 2 && acks[0] && acks[1],
+             "after the slow clock: %zu venue messages delivered, %u and %u segments sent on sessions 0 and 1",
+             bench.responses.size() - responses, acks[0], acks[1]);
+    TB_CHECK(bench.session_state(0) == 3 && bench.session_state(1) == 3, "a session left ESTABLISHED over the slow clock");
+    bench.on_engine_frame = nullptr;
+    bench.final_checks();
+}
+
 const std::vector<TestEntry>& link_tests() {
     static const std::vector<TestEntry> tests = {
         {"rst-unmatched", test_rst_unmatched},
@@ -1384,6 +1814,7 @@ const std::vector<TestEntry>& link_tests() {
         {"interrupts", test_interrupts},
         {"rx-errors", test_rx_errors},
         {"ring-full", test_ring_full},
+        {"mac-overflow-underrun", test_mac_overflow_underrun},
     };
     return tests;
 }

@@ -19,6 +19,7 @@ struct Wire {
         u32 seq, length;
         u8 flags;
         bool resend;
+        u64 end_ps;
     };
     struct Arrival {
         u64 ps;
@@ -51,7 +52,7 @@ struct Wire {
                 end = segment.seq + span;
                 have_end = true;
             }
-            sent.push_back({frame.start_ps, segment.seq, u32(segment.payload.size()), segment.flags, resend});
+            sent.push_back({frame.start_ps, segment.seq, u32(segment.payload.size()), segment.flags, resend, frame.end_ps});
             if (on_sent) on_sent(sent.back());
         };
         bench.on_engine_receive = [this, &bench](const Bytes& frame, u64 arrival_ps) {
@@ -542,8 +543,9 @@ void test_rto_backoff(Bench& bench) {
     TB_CHECK(!bench.irq_level && !(bench.read(0x0030) & 1), "irq or SESSION still set after the open's events were "
              "cleared");
 
-    // Lose every copy until the retry limit resets the session
+    // Lose every copy until the retry limit resets the session, with the event taken as soon as it is valid
     Report::get().note("every copy of one segment lost, RETRIES allows %u RTO expiries", limit);
+    bench.response_backpressure = 0;
     size_t since = bench.events.size();
     u64 start_ps = bench.now_ps;
     const Wire::Sent* lost = send_one(bench, wire, 100);
@@ -553,10 +555,20 @@ void test_rto_backoff(Bench& bench) {
     bench.unstable[0].push_back({start_ps, bench.now_ps + 2000000});
     allow_loss(bench, 0);
     TB_CHECK(reset, "session not reset by the data retry limit");
+
+    // The event was valid one cycle before its transfer, and the RST's last byte may follow that by up to 300 ns
+    u64 event_ps = bench.now_ps;
+    for (size_t i = since; i < bench.events.size(); i++)
+        if (bench.events[i].session == 0 && bench.events[i].state == 0) event_ps = bench.events[i].time_ps - kCorePeriodPs;
+    bench.run_until([&] { return bench.now_ps >= event_ps + 300000 + 2 * kMacPeriodPs; }, 5, "300 ns after the event");
     auto copies = copies_of(wire, seq);
-    u64 rst_ps = 0;
+    u64 rst_ps = 0, rst_end_ps = 0;
     for (auto& item : wire.sent)
-        if (item.flags & kTcpRst) { rst_ps = item.ps; break; }
+        if (item.flags & kTcpRst) { rst_ps = item.ps, rst_end_ps = item.end_ps; break; }
+    if (rst_ps)
+        Report::get().note("RST ends %.1f ns after the CLOSED event", (double(rst_end_ps) - double(event_ps)) / 1000);
+    TB_CHECK(!rst_ps || rst_end_ps <= event_ps + 300000, "RST ends %.1f ns after the CLOSED event, at most 300 ns allowed",
+             (double(rst_end_ps) - double(event_ps)) / 1000);
 
     // Intervals double from the first RTO up to MAX_RTO, and the last expiry resets
     TB_CHECK(copies.size() == limit, "%zu transmissions before the reset, expected %u (the original and %u resends)",
