@@ -197,6 +197,8 @@ rto-backoff-limit     Every copy of one segment is lost with the retry
                       limit at 6. The intervals double from the first RTO
                       up to MAX_RTO, and the sixth expiry sends RST, closes
                       the session with cause 4 and raises SESSION and irq.
+                      The RST has ended by 300 ns after the CLOSED event
+                      is valid.
 rto-min-10us          MIN_RTO of 10 us with a segment lost twice: the RTO
                       and its double, timed by the clock.
 rto-min-1s            The same with MIN_RTO of 1 s. The clock advances
@@ -243,77 +245,102 @@ crc32 and the capture with tshark. Frames that the peer would never send
 behind the peer's own frames on the receive side. You can run one with
 ``$BUILD/top/obj/Vbk_toe --seed 1 --out $BUILD/top rst-unmatched``.
 
-================= ===============================================================
-Test              Checks
-================= ===============================================================
-rst-unmatched     Segments for no open session: an ACK segment draws
-                  <SEQ=SEG.ACK><CTL=RST>, any other <SEQ=0><ACK=SEG.SEQ+SEG.LEN>
-                  <CTL=RST,ACK> (also across the sequence wrap), a RST draws
-                  nothing, and RX_UNMATCHED counts each. A peer in LAST-ACK
-                  whose last ACK was lost gets a RST for its repeated FIN after
-                  the engine's TIME-WAIT ends, and closes.
-arp-next-hop      A request for the station's address is answered and one for
-                  another address is not. A static session opens without ARP
-                  and a dynamic one sends one request at its open and uses the
-                  answer, not NEXTHOP. A reply and a gratuitous ARP from the
-                  next hop move both dynamic sessions on that address to the new
-                  MAC and leave the static one. A next hop that never answers
-                  gets 1 + RETRIES[7:4] requests spaced by ARP_TIMEOUT, then the
-                  session closes with cause 7 and raises SESSION. RX_ARP counts
-                  every ARP frame received.
-keepalive         With a 30 us idle time and 3 probes, each probe goes out 30 to
-                  33 us after the peer's last segment, a venue message restarts
-                  the idle time, no probe goes out while a lost segment waits
-                  for its retransmission, and 3 unanswered probes, each a full
-                  idle time after the one before, close the session with cause
-                  5 (at most one RST).
-session-messages  Session messages of a session whose user bucket and venue
-                  bucket are at rate 0 all reach the peer, in order with the
-                  session's orders, and ADMITTED, REJ_USER_RATE and
-                  REJ_VENUE_RATE move by what the streams show.
-mac-reset-frame   A MAC reset 30 MAC cycles into a frame ends that frame with a
-                  terminate character and a poisoned FCS, no start character
-                  is sent while ``mac_rst_n`` is low, and the session carries on.
-link-resets       A venue segment that starts in the first MAC cycle after a MAC
-                  reset is taken. A MAC reset alone under traffic changes no
-                  session. A core reset with a frame on the line ends that frame
-                  with a poisoned FCS, sends no RST and no further frame, and
-                  the register read, register write and order presented in the
-                  first cycle after it are handled normally, with the session
-                  counters read back as 0.
-rx-jumbo          Two 9,000-byte segments from the peer arrive back to back
-                  while the first drains, and neither is dropped (RX_RING_FULL
-                  and RX_DROPPED unchanged, no resend by the peer).
-counters          Every session counter moves by what the line and the streams
-                  show over a run with orders, session messages, local rejects,
-                  a 256-byte queue limit while the peer holds its ACKs, one
-                  loss recovered by fast retransmit, one by the RTO, one
-                  out-of-order and one old segment. Duplicate ACKs are counted
-                  as RFC 5681 defines them. REJ_CLOSED matches the reason-7
-                  rejects of an abort, an open clears the counters, and a
-                  forbidden venue length resets the session with cause 6, moves
-                  RSP_BAD_LENGTH and sends a RST, after which the session opens
-                  again.
-interrupts        IN_ERROR, RX_ERROR and SESSION (through SESSION_EVT_LO and
-                  SESSION_EVT_HI) each raise their IRQ_STATUS bit, reach ``irq``
-                  only through their enable, ignore a write of 0 and clear on a
-                  write of 1, and SESSION ignores writes to IRQ_STATUS.
-rx-errors         Bad FCS, runt and oversize frames, an error character, bad IPv4
-                  and TCP checksums, a segment for no session, a fragment, another
-                  EtherType and bad IPv4 version and length move exactly their
-                  own counters. Each carries a valid venue message at the peer's
-                  next sequence number, and none is acknowledged or delivered.
-ring-full         With ``m_rsp_tready`` held low the peer sends more than the
-                  receive ring holds. RX_RING_FULL moves and raises RX_ERROR, and
-                  every segment that reached the engine is counted exactly once,
-                  in RX_SEGMENTS, RX_DROPPED or RX_RING_FULL.
-================= ===============================================================
+======================= ===============================================================
+Test                    Checks
+======================= ===============================================================
+rst-unmatched           Twenty-one single segments for no session on an idle line. Each
+                        one with ACK draws <SEQ=SEG.ACK><CTL=RST> with an ack field
+                        of 0, and each without draws <SEQ=0><ACK=SEG.SEQ+SEG.LEN>
+                        <CTL=RST,ACK> (SYN, FIN, options and the sequence wrap
+                        included). Every RST goes to the segment's source MAC, IP
+                        and port, has a window of 0, no options, the TOS and TTL of
+                        IP_CONFIG and good checksums, and moves no session counter.
+                        A RST, a segment for another IP address, from a group MAC
+                        address or from 0.0.0.0, 255.255.255.255 or 224.0.0.1, and
+                        one with a bad checksum draw nothing. Each moves exactly
+                        its own error counter. Two SYNs back to back on an idle line
+                        both draw a RST. Five SYNs during a 9,000-byte frame draw a
+                        RST for the first and at most one more, no more than two
+                        frames go out between a SYN and its RST, and the others are
+                        answered when sent again. RSTs waiting at a MAC reset are
+                        sent after it or cut by it. In TIME-WAIT a repeated FIN is
+                        acknowledged, and after TIME-WAIT ends the FIN of a peer in
+                        LAST-ACK whose last ACK was lost draws a RST and the peer
+                        closes.
+arp-next-hop            A request for the station's address is answered and one for
+                        another address is not. A static session opens without ARP
+                        and a dynamic one sends one request at its open and uses the
+                        answer, not NEXTHOP. A reply and a gratuitous ARP from the
+                        next hop move both dynamic sessions on that address to the new
+                        MAC and leave the static one. A next hop that never answers
+                        gets 1 + RETRIES[7:4] requests spaced by ARP_TIMEOUT, then the
+                        session closes with cause 7 and raises SESSION. RX_ARP counts
+                        every ARP frame received.
+keepalive               With a 30 us idle time and 3 probes, each probe is an ACK
+                        without data at snd_nxt - 1 carrying rcv_nxt, and starts 30
+                        to 30.5 us after the peer's last segment ended. A venue
+                        message restarts the idle time, and no probe goes out while
+                        a lost segment waits for its retransmission. Each unanswered
+                        probe follows the one before by 30 to 30.5 us, and after the
+                        third the engine sends one RST at snd_nxt, a whole idle time
+                        later, and closes the session with cause 5. The RST has
+                        ended by 300 ns after the CLOSED event is valid.
+session-messages        Session messages of a session whose user bucket and venue
+                        bucket are at rate 0 all reach the peer, in order with the
+                        session's orders, and ADMITTED, REJ_USER_RATE and
+                        REJ_VENUE_RATE move by what the streams show.
+mac-reset-frame         A MAC reset 30 MAC cycles into a frame ends that frame with a
+                        terminate character and a poisoned FCS, no start character
+                        is sent while ``mac_rst_n`` is low, and the session carries on.
+link-resets             A venue segment that starts in the first MAC cycle after a MAC
+                        reset is taken. A MAC reset alone under traffic changes no
+                        session. A core reset with a frame on the line ends that frame
+                        with a poisoned FCS and sends no RST for it, and the register
+                        read, register write and order presented in the first cycle
+                        after it are handled normally, with the session counters read
+                        back as 0. In the 20 us after that, only RSTs that answer
+                        segments which arrived after the release may leave.
+rx-jumbo                Two 9,000-byte segments from the peer arrive back to back
+                        while the first drains, and neither is dropped (RX_RING_FULL
+                        and RX_DROPPED unchanged, no resend by the peer).
+counters                Every session counter moves by what the line and the streams
+                        show over a run with orders, session messages, local rejects,
+                        a 256-byte queue limit while the peer holds its ACKs, one
+                        loss recovered by fast retransmit, one by the RTO, one
+                        out-of-order and one old segment. Duplicate ACKs are counted
+                        as RFC 5681 defines them. REJ_CLOSED matches the reason-7
+                        rejects of an abort, an open clears the counters, and a
+                        forbidden venue length resets the session with cause 6, moves
+                        RSP_BAD_LENGTH and sends a RST, after which the session opens
+                        again.
+interrupts              IN_ERROR, RX_ERROR and SESSION (through SESSION_EVT_LO and
+                        SESSION_EVT_HI) each raise their IRQ_STATUS bit, reach ``irq``
+                        only through their enable, ignore a write of 0 and clear on a
+                        write of 1, and SESSION ignores writes to IRQ_STATUS.
+rx-errors               Bad FCS, runt and oversize frames, an error character, bad IPv4
+                        and TCP checksums, a segment for no session, a fragment, another
+                        EtherType and bad IPv4 version and length move exactly their
+                        own counters. Each carries a valid venue message at the peer's
+                        next sequence number, and none is acknowledged or delivered.
+ring-full               With ``m_rsp_tready`` held low the peer sends more than the
+                        receive ring holds. RX_RING_FULL moves and raises RX_ERROR, and
+                        every segment that reached the engine is counted exactly once,
+                        in RX_SEGMENTS, RX_DROPPED or RX_RING_FULL.
+mac-overflow-underrun   With ``clk`` at 250 MHz, below the line rate and outside the
+                        specified 575 MHz, a 9,054-byte frame from the line moves
+                        MAC_RX_OVERFLOW by one, raises RX_ERROR and reaches no TCP
+                        check, and an order's frame underruns. MAC_TX_UNDERRUN moves
+                        by the frames aborted, TX_UNDERRUN is raised, no aborted frame
+                        is under 64 bytes, and the order is sent again once ``clk``
+                        is back at 575 MHz.
+======================= ===============================================================
 
-Three counters are not moved by any test, because no stimulus at the ports can
-force them: MAC_RX_OVERFLOW (the receive FIFO drains faster than the line
-fills it), MAC_TX_UNDERRUN and SPEC_ABORTS (the speculative path is not
-built). A frame with an error character may count in MAC_RX_FCS as well as in
-MAC_RX_CHAR, because the specification does not make the two exclusive.
+Every counter of the register map moves in a top-level test. SPEC_ABORTS moves
+in ``spec-rejects``. MAC_RX_OVERFLOW and MAC_TX_UNDERRUN move only in
+``mac-overflow-underrun``, because at the specified clocks the core takes and
+gives one 8-byte beat per core cycle, faster than the line. A frame with an
+error character, or one cut by the receive FIFO, may count in MAC_RX_FCS as
+well, because the specification does not make the counters exclusive.
 
 The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
