@@ -491,7 +491,10 @@ ARP_WAIT, every ARP request or reply whose sender address is REMOTE_IP moves
 it to the sender's MAC until it closes. A gratuitous ARP from the next hop is
 therefore followed as well. A session with the static entry always uses
 NEXTHOP and ignores ARP. An ARP request for IP_ADDR is answered with a reply
-from the station MAC to the requester, whatever the state of the sessions.
+from the station MAC to the requester, whatever the state of the sessions. One
+reply waits at a time, so a request that comes while the previous reply is
+still queued replaces it, and the earlier requester gets its answer when it
+asks again.
 
 With a cutoff of 0, an order or session message that finds its session idle
 (nothing unsent, no open batch, no frame in flight, a usable window and an MSS
