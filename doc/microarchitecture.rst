@@ -583,10 +583,7 @@ through a select, execute and write-back pipeline. Its timers are scanned one
 session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
 up after 1 + the configured retries. Our FIN has no timer in bk_con, and a
 give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING and LAST_ACK as
-in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED. The ISS
-is ready 15 cycles after the open leaves write-back, because the 4-tuple is
-registered first and each of the seven adds of the hash takes two cycles for
-timing. Only the open waits on it, so no latency target is affected.
+in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
 
 Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
 a marked ESTABLISHED session with keepalive enabled becomes a work item, below
