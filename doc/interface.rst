@@ -294,6 +294,52 @@ snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
 LAST_ACK, and the retry limit applies as for data. A FIN sent again counts as a
 retransmission (RETRANSMITS).
 
+Segments for no session
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A TCP segment for the station (its MAC address and IP_ADDR) with good
+checksums matches a session when its source address, source port and
+destination port equal the session's REMOTE_IP and PORTS and the session is
+not CLOSED. A segment that matches no session is dropped, counted in
+RX_UNMATCHED and answered with a RST, as RFC 9293 section 3.10.7.1 gives for
+the CLOSED state:
+
+=================== =====================================================
+Segment             RST sent
+=================== =====================================================
+ACK set             <SEQ=SEG.ACK><CTL=RST>, ack field 0
+ACK clear           <SEQ=0><ACK=SEG.SEQ+SEG.LEN><CTL=RST,ACK>
+RST set             none
+=================== =====================================================
+
+SEG.LEN is the payload length plus one for SYN and one for FIN, and the sum
+wraps modulo 2^32. The RST goes to the segment's source MAC and IP address,
+from its destination port to its source port. It has a window of 0, no
+options and no payload, and the TOS and TTL of IP_CONFIG. It is not counted in
+any session counter.
+
+A session that has not reached CLOSED handles its own segments in every other
+state, TIME_WAIT included. Once it is CLOSED, its old 4-tuple matches nothing.
+For example, when the engine's last ACK was lost and the peer, still in
+LAST-ACK, sends its FIN again after the engine's TIME-WAIT has ended, the FIN
+is answered with <SEQ=SEG.ACK><CTL=RST> and the peer closes. A later open of
+a session with the same 4-tuple matches it again.
+
+The engine holds one RST at a time, from the segment's checks until the
+transmit scheduler takes it. A segment for no session that arrives in that
+time gets no RST and is only counted, and the peer's next retransmission is
+answered instead. The RST waits behind retransmissions and is sent ahead of
+new data and pure ACKs. A waiting RST is dropped by a core reset. A MAC reset
+leaves it waiting, and it is sent once the MAC is up, unless its first beat
+had already been handed to the MAC, in which case it ends with a poisoned FCS
+like any frame cut by the reset and is not sent again.
+
+No RST is sent for a segment that fails a check before the match (see Errors),
+for a frame addressed to another IP address (counted in RX_UNMATCHED), or for
+a segment from a group MAC address (bit 0 of the first byte set) or from the
+IP address 0.0.0.0, 255.255.255.255 or 224.0.0.0 to 239.255.255.255, which
+is counted in RX_UNMATCHED.
+
 Registers
 ---------
 
@@ -581,7 +627,8 @@ Bad FCS, length, error char    Frame dropped                          MAC_RX_* c
 Receive FIFO overflow          Frame dropped                          MAC_RX_OVERFLOW
 Transmit underrun              Frame aborted, resent later            MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
-Segment for no session         Frame dropped                          RX_UNMATCHED
+Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
+Segment for another IP address Frame dropped                          RX_UNMATCHED
 IPv4 fragment                  Frame dropped                          RX_FRAGMENT
 Receive ring full              Segment dropped, not acknowledged      RX_RING_FULL
 Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED

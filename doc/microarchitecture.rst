@@ -353,6 +353,24 @@ bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
 (2, 1 request, 2 reply), ``rxp_con_arp_sha`` (48), ``rxp_con_arp_spa`` (32),
 ``rxp_con_arp_tpa`` (32).
 
+bk_rxp to bk_sch and bk_tx, the RST for a segment that matches no session
+(valid, ready). bk_sch sees only the handshake and grants the frame, and
+bk_tx loads the fields in the grant cycle. The fields are held from
+``rxp_sch_rst_valid`` until the cycle of ``sch_rxp_rst_ready``.
+
+====================== ===== =================================================
+rxp_sch_rst_valid      1     a RST is waiting
+sch_rxp_rst_ready      1     the RST was granted, one cycle
+rxp_tx_rst_mac         48    destination MAC, the segment's source MAC, byte 0
+                             in bits 7:0
+rxp_tx_rst_ip          32    destination IP, the segment's source IP
+rxp_tx_rst_local_port  16    source port, the segment's destination port
+rxp_tx_rst_remote_port 16    destination port, the segment's source port
+rxp_tx_rst_seq         32    SEG.ACK, or 0 when the segment has no ACK
+rxp_tx_rst_ack_en      1     the segment has no ACK, so the RST carries one
+rxp_tx_rst_ack         32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
+====================== ===== =================================================
+
 bk_trx to bk_vrx, every segment in order (valid, ready), so that ring space is
 freed in order. ``len`` is 0 for a dropped segment.
 
@@ -532,6 +550,37 @@ the order-to-wire path, and holds its last beat until its verdict is in. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
+A RST for a segment that matches no session is granted as a control frame of
+kind ``BK_FR_REPLY``. It ranks below a frame of bk_con that can be granted in
+the same cycle and below the retransmission classes (resend and go-back), and
+above the FIN sent again, pure ACKs, data and probes. It waits behind retransmissions because a RST for a stranger has no
+deadline, while a retransmission has 100 ns. Retransmissions are at most one
+segment per session and request, so the RST cannot starve. With nothing else
+to send, the grant comes in the cycle after ``rxp_sch_rst_valid`` rises. The
+reply uses session 0 as its channel, as an ARP reply does, so session 0 counts
+it as a frame in flight until its done. Its done event changes no session's
+state, sends no commit or carried ACK and counts nothing. The frame is never
+aborted by ``sch_tx_abort``.
+
+bk_tx builds the RST like any control frame without payload, from the fields
+of bk_rxp instead of the session's settings. It is 54 bytes long and leaves
+two cycles after its grant.
+
+========================= ====================================================
+Field                     Value
+========================= ====================================================
+Ethernet destination      ``rxp_tx_rst_mac``
+Ethernet source, type     station MAC, 0x0800
+IP header                 as for a session's segment (TOS, TTL, ID, DF), IP
+                          length 40
+IP source, destination    ``cfg_ip_addr``, ``rxp_tx_rst_ip``
+TCP ports                 ``rxp_tx_rst_local_port`` to ``rxp_tx_rst_remote_port``
+Sequence, ack             ``rxp_tx_rst_seq``, ``rxp_tx_rst_ack``
+Flags                     RST, with ACK when ``rxp_tx_rst_ack_en`` is set
+Data offset, window       5, 0
+Checksums                 IP header, and TCP with its pseudo-header
+========================= ====================================================
+
 After a rewind, bk_sch grants one go-back segment and then holds the session's
 go-back until una moves, so that bytes the peer already holds are not sent
 again before its ACK arrives. The hold applies with congestion control on or
@@ -561,6 +610,24 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 ``trx_vrx_end`` is the segment's end rounded up to eight bytes, the next
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
+
+bk_rxp holds the RST for one segment that matches no session in a reply
+register. It captures one in the verdict cycle when all of these hold:
+
+* the frame passed every check up to the match (station MAC and IP, IP and TCP
+  checksums, no fragment, a well-formed TCP header) and matched no session
+  that is not CLOSED, so ``rxp_err_unmatched`` is raised for it,
+* the segment has no RST flag,
+* its source MAC has bit 0 of its first byte clear, and its source IP is not
+  0.0.0.0, 255.255.255.255 or in 224.0.0.0/4,
+* the register is empty, or is granted in the same cycle.
+
+A segment that finds the register full is only counted. The register is empty
+again in the cycle after the grant. The source MAC and source IP are copied
+into holding registers when the TCP header starts, because the next frame's
+Ethernet and IP fields can overwrite the parser's own registers before the
+verdict, while its TCP fields cannot. The RST's sequence and ack fields are
+computed from the parser's registers in the verdict cycle.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
