@@ -79,9 +79,9 @@ KNOWN_FAST     :=
 # Loss recovery: the data retry limit closes the session but sends no RST
 KNOWN_RECOVERY := rto-backoff-limit
 
-# Link: no RST for unmatched segments, a segment from the peer does not restart the
-# keepalive idle time, and a frame in the first MAC cycles after a MAC reset is dropped
-KNOWN_LINK     := rst-unmatched keepalive link-resets
+# Link: a segment from the peer does not restart the keepalive idle time, and a frame in
+# the first MAC cycles after a MAC reset is dropped
+KNOWN_LINK     := keepalive link-resets
 
 KNOWN_SCALE    :=
 

@@ -51,6 +51,19 @@ module bk_rxp (
     output reg [31:0] rxp_con_arp_spa,
     output reg [31:0] rxp_con_arp_tpa,
 
+    // RST for a segment of no session
+    output wire        rxp_sch_rst_valid,
+    input  wire        sch_rxp_rst_ready,
+    input  wire        sch_rxp_rst_done,
+    input  wire        sch_rxp_rst_commit,
+    output wire [31:0] rxp_sch_rst_seq,
+    output wire        rxp_sch_rst_ack_en,
+    output wire [31:0] rxp_sch_rst_ack,
+    output wire [47:0] rxp_tx_rst_mac,
+    output wire [31:0] rxp_tx_rst_ip,
+    output wire [15:0] rxp_tx_rst_local_port,
+    output wire [15:0] rxp_tx_rst_remote_port,
+
     // Error pulses
     output reg rxp_err_ip_checksum,
     output reg rxp_err_tcp_checksum,
@@ -142,6 +155,7 @@ module bk_rxp (
   // Ethernet, ARP and IPv4 fields at fixed offsets
   reg         rxp_mac_ours_q;
   reg         rxp_mac_bcast_q;
+  reg  [47:0] rxp_src_mac_q;
   reg  [15:0] rxp_ethertype_q;
   reg  [ 3:0] rxp_ip_ver_q;
   reg  [ 3:0] rxp_ihl_q;
@@ -174,10 +188,12 @@ module bk_rxp (
     if (rxp_beat0_s1) begin
       rxp_mac_ours_q  <= rxp_data_s1[47:0] == cfg_mac_addr;
       rxp_mac_bcast_q <= rxp_data_s1[47:0] == MAC_BROADCAST;
+      rxp_src_mac_q[15:0] <= rxp_data_s1[63:48];
     end
 
     if (rxp_beat1_s1) begin
       rxp_ethertype_q <= {beat_byte(rxp_data_s1, 4), beat_byte(rxp_data_s1, 5)};
+      rxp_src_mac_q[47:16] <= rxp_data_s1[31:0];
       rxp_ip_ver_q <= rxp_data_s1[55:52];
       rxp_ihl_q <= rxp_data_s1[51:48];
       rxp_ipv4_hdr_q <= {beat_byte(
@@ -715,6 +731,78 @@ module bk_rxp (
       rxp_err_ring_full <= rxp_bad_full_v;
     end
   end
+
+  // Hold the source addresses for a reply. The next frame's Ethernet and IP
+  // fields can land before this frame's verdict, its TCP fields cannot.
+  reg [47:0] rxp_reply_mac_q;
+  reg [31:0] rxp_reply_ip_q;
+  reg        rxp_reply_src_ok_q;
+
+  always @(posedge clk) begin
+    if (rxp_tcp_hdr0_s1) begin
+      rxp_reply_mac_q <= rxp_src_mac_q;
+      rxp_reply_ip_q <= rxp_src_ip_q;
+      rxp_reply_src_ok_q <= !rxp_src_mac_q[0] && rxp_src_ip_q != 32'd0 &&
+                            rxp_src_ip_q != 32'hFFFF_FFFF && rxp_src_ip_q[31:28] != 4'hE;
+    end
+  end
+
+  // Reply to an unmatched segment that carries no RST
+  localparam integer REPLY_W = 177;
+
+  wire rxp_seg_ack_v = (rxp_flags_q & BK_TCP_ACK) != 8'd0;
+  wire [31:0] rxp_seg_end_v = rxp_seq_q + {18'd0, rxp_pay_len_q} +
+                              {31'd0, (rxp_flags_q & BK_TCP_SYN) != 8'd0} +
+                              {31'd0, (rxp_flags_q & BK_TCP_FIN) != 8'd0};
+  wire [REPLY_W-1:0] rxp_reply_new_v = {
+    rxp_reply_mac_q,
+    rxp_reply_ip_q,
+    rxp_dport_q,
+    rxp_sport_q,
+    rxp_seg_ack_v ? rxp_ack_q : 32'd0,
+    !rxp_seg_ack_v,
+    rxp_seg_ack_v ? 32'd0 : rxp_seg_end_v
+  };
+
+  // Keep two replies, the head until bk_tx has sent it whole. An aborted head is offered again.
+  reg [REPLY_W-1:0] rxp_reply_head_q;
+  reg [REPLY_W-1:0] rxp_reply_next_q;
+  reg [        1:0] rxp_reply_count_q;
+  reg               rxp_reply_granted_q;
+
+  wire rxp_reply_pop = sch_rxp_rst_done && sch_rxp_rst_commit;
+  wire rxp_reply_take_v = rxp_bad_unmatched_v && (rxp_flags_q & BK_TCP_RST) == 8'd0 &&
+                          rxp_reply_src_ok_q && (rxp_reply_count_q != 2'd2 || rxp_reply_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_reply_count_q <= 2'd0;
+      rxp_reply_granted_q <= 1'b0;
+    end else begin
+      rxp_reply_count_q <= rxp_reply_count_q + {1'b0, rxp_reply_take_v} - {1'b0, rxp_reply_pop};
+      if (sch_rxp_rst_ready) begin
+        rxp_reply_granted_q <= 1'b1;
+      end else if (sch_rxp_rst_done) begin
+        rxp_reply_granted_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rxp_reply_pop) begin
+      rxp_reply_head_q <= (rxp_reply_count_q == 2'd2) ? rxp_reply_next_q : rxp_reply_new_v;
+    end else if (rxp_reply_take_v && rxp_reply_count_q == 2'd0) begin
+      rxp_reply_head_q <= rxp_reply_new_v;
+    end
+
+    if (rxp_reply_take_v && (rxp_reply_count_q == (rxp_reply_pop ? 2'd2 : 2'd1))) begin
+      rxp_reply_next_q <= rxp_reply_new_v;
+    end
+  end
+
+  assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q;
+  assign {rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port, rxp_tx_rst_remote_port,
+          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head_q;
 
   // Ring pointers; a frame never writes in its own verdict cycle
   wire [RING_PTR_W-1:0] rxp_ring_rd_next = {

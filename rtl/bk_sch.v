@@ -19,6 +19,14 @@ module bk_sch (
     input  wire [  31:0] con_sch_ctrl_arp_ip,
     output wire [  63:0] sch_con_busy,
     output wire [  63:0] sch_con_drained,
+    // RST for a segment of no session, from bk_rxp
+    input  wire          rxp_sch_rst_valid,
+    output wire          sch_rxp_rst_ready,
+    input  wire [  31:0] rxp_sch_rst_seq,
+    input  wire          rxp_sch_rst_ack_en,
+    input  wire [  31:0] rxp_sch_rst_ack,
+    output wire          sch_rxp_rst_done,
+    output wire          sch_rxp_rst_commit,
     // session events from bk_con
     input  wire          con_init_valid,
     input  wire [   5:0] con_init_session,
@@ -420,7 +428,13 @@ module bk_sch (
     end
   end
 
-  wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && sch_fin_cand;
+  // Put a reply RST behind bk_con's frame and any retransmission. It uses no session state,
+  // so it is never stale, and session 0 is only its channel: its grant and done leave every
+  // session's frame counts alone.
+  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_pick_retx[6] &&
+      !sch_block_new;
+  wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && !sch_pick_reply && sch_fin_cand;
+  wire sch_done_reply = (sch_done_kind_d1 == BK_FR_REPLY);
 
   // Events that change a session's state this cycle
   wire sch_done_ev = sch_done_valid_d1;
@@ -438,7 +452,10 @@ module bk_sch (
   assign sch_tx_valid = sch_dec_valid_s5 && !sch_dec_stale_s5 && !sch_dec_hit && tx_sch_ready &&
       sch_run_q;
   wire sch_grant = sch_tx_valid;
-  assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL);
+  assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_kind != BK_FR_REPLY);
+  assign sch_rxp_rst_ready = sch_grant && (sch_tx_kind == BK_FR_REPLY);
+  assign sch_rxp_rst_done = sch_done_valid_d1 && sch_done_reply;
+  assign sch_rxp_rst_commit = sch_done_commit_d1;
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
 
   // Take a staging frame only when it can be granted in the next cycle, else it is withdrawn
@@ -464,8 +481,8 @@ module bk_sch (
       sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
           !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
       sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved[i] ||
-          (sch_grant && (sch_tx_session == i[5:0])) ||
-          (sch_done_ev && (sch_done_session_d1 == i[5:0])) ||
+          (sch_grant && !sch_rxp_rst_ready && (sch_tx_session == i[5:0])) ||
+          (sch_done_ev && !sch_done_reply && (sch_done_session_d1 == i[5:0])) ||
           (sch_init_ev && (con_init_session == i[5:0])) ||
           (sch_clear_ev && (con_clear_session == i[5:0]));
     end
@@ -496,6 +513,15 @@ module bk_sch (
         sch_tx_session <= sch_stg_ses;
         sch_tx_seq <= sch_stg_rd;
         sch_tx_len <= {5'd0, ing_sch_stg_len};
+      end else if (sch_pick_reply) begin
+        sch_dec_valid_s5 <= !sch_grant;
+        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_class_s5 <= CL_CTRL;
+        sch_dec_spec_s5 <= 1'b0;
+        sch_tx_kind <= BK_FR_REPLY;
+        sch_tx_session <= {BK_SESSION_W{1'b0}};
+        sch_tx_seq <= rxp_sch_rst_seq;
+        sch_tx_len <= {BK_LEN_W{1'b0}};
       end else begin
         sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
         sch_dec_stale_s5 <= sch_touched[sch_pick_session];
@@ -506,8 +532,13 @@ module bk_sch (
         sch_tx_seq <= sch_pick_seq;
         sch_tx_len <= sch_pick_len;
       end
-      sch_tx_ctrl <= sch_pick_fin_again ? BK_CTRL_FIN : con_sch_ctrl_kind;
-      sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
+      if (sch_pick_reply) begin
+        sch_tx_ctrl <= rxp_sch_rst_ack_en ? BK_CTRL_RST_ACK : BK_CTRL_RST;
+        sch_tx_ctrl_ack <= rxp_sch_rst_ack;
+      end else begin
+        sch_tx_ctrl <= sch_pick_fin_again ? BK_CTRL_FIN : con_sch_ctrl_kind;
+        sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
+      end
       sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
       sch_tx_arp_ip <= con_sch_ctrl_arp_ip;
     end
@@ -573,7 +604,7 @@ module bk_sch (
   wire sch_end_below_max = seq_before(sch_done_end_d1, sch_max_q[sch_done_ses]);
   wire sch_seq_below_max = seq_before(sch_done_seq_d1, sch_max_q[sch_done_ses]);
   wire sch_seq_below_rd = seq_before(sch_done_seq_d1, sch_rd_q[sch_done_ses]);
-  wire sch_done_live = sch_done_ev && sch_open_q[sch_done_ses];
+  wire sch_done_live = sch_done_ev && sch_open_q[sch_done_ses] && !sch_done_reply;
   wire sch_commit_ev = sch_done_live && sch_done_commit_d1;
   wire sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd;
   wire sch_advance_max = sch_commit_ev && (sch_done_pay || sch_done_fin) && !sch_end_below_max;
@@ -589,8 +620,8 @@ module bk_sch (
   genvar t;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_state
-      wire sch_me_grant = sch_grant && (sch_tx_session == t);
-      wire sch_me_done = sch_done_ev && (sch_done_ses == t);
+      wire sch_me_grant = sch_grant && !sch_rxp_rst_ready && (sch_tx_session == t);
+      wire sch_me_done = sch_done_ev && !sch_done_reply && (sch_done_ses == t);
       wire sch_me_init = sch_init_ev && (con_init_session == t);
       wire sch_me_clear = sch_clear_ev && (con_clear_session == t);
       wire [2:0] sch_frames_up = {2'b00, sch_me_grant};

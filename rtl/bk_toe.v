@@ -248,6 +248,17 @@ module bk_toe (
   wire [            31:0] rxp_con_arp_tpa;
   wire                    rxp_con_arp_valid;
   wire                    rxp_err_arp;
+  wire                    rxp_sch_rst_valid;
+  wire                    sch_rxp_rst_ready;
+  wire                    sch_rxp_rst_done;
+  wire                    sch_rxp_rst_commit;
+  wire [            47:0] rxp_tx_rst_mac;
+  wire [            31:0] rxp_tx_rst_ip;
+  wire [            15:0] rxp_tx_rst_local_port;
+  wire [            15:0] rxp_tx_rst_remote_port;
+  wire [            31:0] rxp_sch_rst_seq;
+  wire                    rxp_sch_rst_ack_en;
+  wire [            31:0] rxp_sch_rst_ack;
   wire                    rxp_err_fragment;
   wire                    rxp_err_ip_checksum;
   wire                    rxp_err_malformed;
@@ -772,6 +783,13 @@ module bk_toe (
       .con_sch_ctrl_arp_ip(con_sch_ctrl_arp_ip),
       .sch_con_busy(sch_con_busy),
       .sch_con_drained(sch_con_drained),
+      .rxp_sch_rst_valid(rxp_sch_rst_valid),
+      .sch_rxp_rst_ready(sch_rxp_rst_ready),
+      .rxp_sch_rst_seq(rxp_sch_rst_seq),
+      .rxp_sch_rst_ack_en(rxp_sch_rst_ack_en),
+      .rxp_sch_rst_ack(rxp_sch_rst_ack),
+      .sch_rxp_rst_done(sch_rxp_rst_done),
+      .sch_rxp_rst_commit(sch_rxp_rst_commit),
       .con_init_valid(con_init_valid),
       .con_init_session(con_init_session),
       .con_init_iss1(con_init_iss1),
@@ -849,6 +867,10 @@ module bk_toe (
       .sch_tx_arp_mac(sch_tx_arp_mac),
       .sch_tx_arp_ip(sch_tx_arp_ip),
       .sch_tx_abort(sch_tx_abort),
+      .rxp_tx_rst_mac(rxp_tx_rst_mac),
+      .rxp_tx_rst_ip(rxp_tx_rst_ip),
+      .rxp_tx_rst_local_port(rxp_tx_rst_local_port),
+      .rxp_tx_rst_remote_port(rxp_tx_rst_remote_port),
       .tx_sch_done_valid(tx_sch_done_valid),
       .tx_sch_done_commit(tx_sch_done_commit),
       .tx_sch_done_session(tx_sch_done_session),
@@ -940,6 +962,17 @@ module bk_toe (
       .rxp_con_arp_sha(rxp_con_arp_sha),
       .rxp_con_arp_spa(rxp_con_arp_spa),
       .rxp_con_arp_tpa(rxp_con_arp_tpa),
+      .rxp_sch_rst_valid(rxp_sch_rst_valid),
+      .sch_rxp_rst_ready(sch_rxp_rst_ready),
+      .sch_rxp_rst_done(sch_rxp_rst_done),
+      .sch_rxp_rst_commit(sch_rxp_rst_commit),
+      .rxp_sch_rst_seq(rxp_sch_rst_seq),
+      .rxp_sch_rst_ack_en(rxp_sch_rst_ack_en),
+      .rxp_sch_rst_ack(rxp_sch_rst_ack),
+      .rxp_tx_rst_mac(rxp_tx_rst_mac),
+      .rxp_tx_rst_ip(rxp_tx_rst_ip),
+      .rxp_tx_rst_local_port(rxp_tx_rst_local_port),
+      .rxp_tx_rst_remote_port(rxp_tx_rst_remote_port),
       .rxp_err_ip_checksum(rxp_err_ip_checksum),
       .rxp_err_tcp_checksum(rxp_err_tcp_checksum),
       .rxp_err_unmatched(rxp_err_unmatched),

@@ -15,6 +15,11 @@ module bk_tx (
     input  wire [  47:0] sch_tx_arp_mac,
     input  wire [  31:0] sch_tx_arp_ip,
     input  wire          sch_tx_abort,
+    // fields of a reply RST
+    input  wire [  47:0] rxp_tx_rst_mac,
+    input  wire [  31:0] rxp_tx_rst_ip,
+    input  wire [  15:0] rxp_tx_rst_local_port,
+    input  wire [  15:0] rxp_tx_rst_remote_port,
     // frame done
     output reg           tx_sch_done_valid,
     output reg           tx_sch_done_commit,
@@ -139,6 +144,10 @@ module bk_tx (
       .sch_tx_ctrl_ack    (sch_tx_ctrl_ack),
       .sch_tx_arp_mac     (sch_tx_arp_mac),
       .sch_tx_arp_ip      (sch_tx_arp_ip),
+      .rxp_tx_rst_mac     (rxp_tx_rst_mac),
+      .rxp_tx_rst_ip      (rxp_tx_rst_ip),
+      .rxp_tx_rst_local_port(rxp_tx_rst_local_port),
+      .rxp_tx_rst_remote_port(rxp_tx_rst_remote_port),
       .cfg_mac_addr       (cfg_mac_addr),
       .cfg_ip_addr        (cfg_ip_addr),
       .cfg_ip_tos         (cfg_ip_tos),

@@ -13,6 +13,11 @@ module bk_tx_hdr (
     input  wire [  31:0] sch_tx_ctrl_ack,
     input  wire [  47:0] sch_tx_arp_mac,
     input  wire [  31:0] sch_tx_arp_ip,
+    // fields of a reply RST
+    input  wire [  47:0] rxp_tx_rst_mac,
+    input  wire [  31:0] rxp_tx_rst_ip,
+    input  wire [  15:0] rxp_tx_rst_local_port,
+    input  wire [  15:0] rxp_tx_rst_remote_port,
     // settings
     input  wire [  47:0] cfg_mac_addr,
     input  wire [  31:0] cfg_ip_addr,
@@ -68,7 +73,8 @@ module bk_tx_hdr (
   wire [31:0] tx_sel_rcv_nxt = trx_rcv_nxt[32*tx_grant_session+:32];
 
   // Decode the grant
-  wire tx_grant_ctrl = (sch_tx_kind == BK_FR_CTRL);
+  wire tx_grant_reply = (sch_tx_kind == BK_FR_REPLY);
+  wire tx_grant_ctrl = (sch_tx_kind == BK_FR_CTRL) || tx_grant_reply;
   wire tx_grant_syn = tx_grant_ctrl && (sch_tx_ctrl == BK_CTRL_SYN);
   wire tx_grant_arp_req = tx_grant_ctrl && (sch_tx_ctrl == BK_CTRL_ARP_REQ);
   wire tx_grant_arp_reply = tx_grant_ctrl && (sch_tx_ctrl == BK_CTRL_ARP_REPLY);
@@ -165,18 +171,18 @@ module bk_tx_hdr (
       tx_hdr_ack <= tx_grant_ctrl ? sch_tx_ctrl_ack : tx_sel_rcv_nxt;
       tx_hdr_stamp <= tx_time_low;
       tx_hdr_has_pay <= tx_grant_has_pay;
-      tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE);
+      tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE) || tx_grant_reply;
       tx_hdr_is_arp <= tx_grant_arp;
       tx_hdr_last_beat <= tx_grant_arp ? ARP_LAST_BEAT : tx_grant_frame_end[3+:BK_TX_BEAT_IDX_W];
       tx_hdr_last_bytes <= tx_grant_arp ? 4'd2 : {1'b0, tx_grant_frame_end[2:0]} + 4'd1;
       tx_hdr_dst_mac <= tx_grant_arp_req ? 48'hFFFF_FFFF_FFFF : (tx_grant_arp_reply
-          ? sch_tx_arp_mac : tx_sel_nexthop);
-      tx_hdr_remote_ip <= tx_sel_remote_ip;
-      tx_hdr_local_port <= tx_sel_local_port;
-      tx_hdr_remote_port <= tx_sel_remote_port;
+          ? sch_tx_arp_mac : (tx_grant_reply ? rxp_tx_rst_mac : tx_sel_nexthop));
+      tx_hdr_remote_ip <= tx_grant_reply ? rxp_tx_rst_ip : tx_sel_remote_ip;
+      tx_hdr_local_port <= tx_grant_reply ? rxp_tx_rst_local_port : tx_sel_local_port;
+      tx_hdr_remote_port <= tx_grant_reply ? rxp_tx_rst_remote_port : tx_sel_remote_port;
       tx_hdr_mss <= tx_sel_mss_cap;
       tx_hdr_wscale_opt <= tx_sel_wscale_opt;
-      tx_hdr_rcv_wnd <= tx_sel_rcv_wnd;
+      tx_hdr_rcv_wnd <= tx_grant_reply ? 32'd0 : tx_sel_rcv_wnd;
       tx_hdr_wscale <= tx_grant_syn ? 4'd0 : tx_sel_wscale;
       tx_hdr_flags <= tx_grant_flags;
       tx_hdr_syn <= tx_grant_syn;

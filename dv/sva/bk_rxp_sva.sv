@@ -21,6 +21,17 @@ module bk_rxp_sva (
     input wire        rxp_err_fragment,
     input wire        rxp_err_malformed,
     input wire        rxp_err_ring_full,
+    input wire        rxp_sch_rst_valid,
+    input wire        sch_rxp_rst_ready,
+    input wire        sch_rxp_rst_done,
+    input wire        sch_rxp_rst_commit,
+    input wire [31:0] rxp_sch_rst_seq,
+    input wire        rxp_sch_rst_ack_en,
+    input wire [31:0] rxp_sch_rst_ack,
+    input wire [47:0] rxp_tx_rst_mac,
+    input wire [31:0] rxp_tx_rst_ip,
+    input wire [15:0] rxp_tx_rst_local_port,
+    input wire [15:0] rxp_tx_rst_remote_port,
     // Internal
     input wire        rxp_ring_we,
     input wire [12:0] rxp_ring_wr_q,
@@ -30,7 +41,10 @@ module bk_rxp_sva (
     input wire        rxp_tail_en_s3,
     input wire        rxp_end_v,
     input wire        rxp_good_v,
-    input wire        rxp_desc_full_v
+    input wire        rxp_desc_full_v,
+    input wire        rxp_reply_take_v,
+    input wire [ 1:0] rxp_reply_count_q,
+    input wire        rxp_reply_granted_q
 );
 
   `include "bk_defs.vh"
@@ -104,6 +118,49 @@ module bk_rxp_sva (
   a_desc_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) rxp_trx_valid |-> rxp_trx_ptr[2:0] == 3'd0);
 
+  // A reply holds its fields until granted, is taken only for an unmatched segment, and is
+  // done only after its grant
+  a_reply_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_sch_rst_valid && !sch_rxp_rst_ready |=> rxp_sch_rst_valid && $stable(
+      rxp_sch_rst_seq
+  ) && $stable(
+      rxp_sch_rst_ack_en
+  ) && $stable(
+      rxp_sch_rst_ack
+  ) && $stable(
+      rxp_tx_rst_mac
+  ) && $stable(
+      rxp_tx_rst_ip
+  ) && $stable(
+      rxp_tx_rst_local_port
+  ) && $stable(
+      rxp_tx_rst_remote_port
+  ));
+  a_reply_unmatched :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v |=> rxp_err_unmatched);
+  a_reply_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_reply_take_v |-> rxp_reply_count_q != 2'd2 || (sch_rxp_rst_done && sch_rxp_rst_commit));
+  a_reply_done_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_rxp_rst_done |-> rxp_reply_granted_q);
+  a_reply_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_rxp_rst_ready |-> rxp_sch_rst_valid);
+  a_reply_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_sch_rst_valid |-> (rxp_sch_rst_ack_en ? rxp_sch_rst_seq == 32'd0 : rxp_sch_rst_ack == 32'd0) &&
+      !rxp_tx_rst_mac[0] && rxp_tx_rst_ip[31:28] != 4'hE && rxp_tx_rst_ip != 32'hFFFF_FFFF &&
+      rxp_tx_rst_ip != 32'd0);
+
+  c_reply_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rxp_err_unmatched && $past(rxp_reply_count_q == 2'd2 && !rxp_reply_take_v));
+  c_reply_take_at_done :
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v && rxp_reply_count_q == 2'd2);
+  c_reply_second :
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v && rxp_reply_count_q == 2'd1);
+  c_reply_again :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_rxp_rst_done && !sch_rxp_rst_commit);
   c_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n) rxp_err_ring_full);
   c_rollback_with_data :

@@ -125,6 +125,7 @@ localparam [2:0] BK_FR_ACK          = 3'd2;
 localparam [2:0] BK_FR_PROBE        = 3'd3;
 localparam [2:0] BK_FR_CTRL         = 3'd4;
 localparam [2:0] BK_FR_SPEC         = 3'd5;
+localparam [2:0] BK_FR_REPLY        = 3'd6;  // RST for a segment of no session
 
 // Control frames from bk_con
 localparam integer BK_CTRL_W        = 3;

@@ -88,6 +88,18 @@ module tb_rxptrx;
   wire              rxp_err_malformed;
   wire              rxp_err_ring_full;
   wire              rxp_err_arp;
+  wire              rxp_sch_rst_valid;
+  wire              sch_rxp_rst_ready;
+  wire              sch_rxp_rst_done;
+  logic             reply_done_q = 1'b0;
+  logic             sch_rxp_rst_commit = 1'b0;
+  wire  [     31:0] rxp_sch_rst_seq;
+  wire              rxp_sch_rst_ack_en;
+  wire  [     31:0] rxp_sch_rst_ack;
+  wire  [     47:0] rxp_tx_rst_mac;
+  wire  [     31:0] rxp_tx_rst_ip;
+  wire  [     15:0] rxp_tx_rst_local_port;
+  wire  [     15:0] rxp_tx_rst_remote_port;
 
   logic             con_init_valid = 1'b0;
   logic [      5:0] con_init_session = 6'd0;
@@ -168,6 +180,17 @@ module tb_rxptrx;
       .rxp_con_arp_sha     (rxp_con_arp_sha),
       .rxp_con_arp_spa     (rxp_con_arp_spa),
       .rxp_con_arp_tpa     (rxp_con_arp_tpa),
+      .rxp_sch_rst_valid   (rxp_sch_rst_valid),
+      .sch_rxp_rst_ready   (sch_rxp_rst_ready),
+      .sch_rxp_rst_done    (sch_rxp_rst_done),
+      .sch_rxp_rst_commit  (sch_rxp_rst_commit),
+      .rxp_sch_rst_seq     (rxp_sch_rst_seq),
+      .rxp_sch_rst_ack_en  (rxp_sch_rst_ack_en),
+      .rxp_sch_rst_ack     (rxp_sch_rst_ack),
+      .rxp_tx_rst_mac      (rxp_tx_rst_mac),
+      .rxp_tx_rst_ip       (rxp_tx_rst_ip),
+      .rxp_tx_rst_local_port(rxp_tx_rst_local_port),
+      .rxp_tx_rst_remote_port(rxp_tx_rst_remote_port),
       .rxp_err_ip_checksum (rxp_err_ip_checksum),
       .rxp_err_tcp_checksum(rxp_err_tcp_checksum),
       .rxp_err_unmatched   (rxp_err_unmatched),
@@ -749,6 +772,7 @@ module tb_rxptrx;
   class seg_c;
     int ses = 0;
     logic [47:0] dst_mac = OUR_MAC;
+    logic [47:0] src_mac = PEER_MAC;
     logic [15:0] ethertype = 16'h0800;
     logic [3:0] version = 4'd4;
     int ip_opt_words = 0;
@@ -787,7 +811,7 @@ module tb_rxptrx;
       logic [15:0] sum;
       logic [31:0] pseudo;
       push_mac(f, dst_mac);
-      push_mac(f, PEER_MAC);
+      push_mac(f, src_mac);
       push16(f, ethertype);
       ip_start = f.size();
       f.push_back({version, 4'(ihl)});
@@ -1029,6 +1053,140 @@ module tb_rxptrx;
   endtask
 
   // -------------------------------------------------------------------------
+  // Reply RSTs for segments of no session
+  // -------------------------------------------------------------------------
+  typedef struct {
+    logic [47:0] mac;
+    logic [31:0] ip;
+    logic [15:0] local_port;
+    logic [15:0] remote_port;
+    logic [31:0] seq;
+    bit          ack_en;
+    logic [31:0] ack;
+  } reply_t;
+  reply_t exp_reply[$];
+  int act_reply = 0;
+  bit reply_hold = 0;
+  bit reply_fast = 0;
+  bit reply_done_at_verdict = 0;
+  int reply_abort_pct = 0;
+  int reply_aborts = 0;
+  logic reply_ready_q = 1'b0;
+  reply_t reply_sent[$];
+  int reply_done_at[$];
+
+  // When asked, end the granted head in the verdict cycle of the next unmatched segment, so
+  // that a full register takes it in the cycle its head leaves
+  assign sch_rxp_rst_ready = reply_ready_q;
+  assign sch_rxp_rst_done = reply_done_q ||
+      (reply_done_at_verdict && u_rxp.rxp_reply_granted_q && u_rxp.rxp_bad_unmatched_v);
+
+  // RFC 9293 section 3.10.7.1, CLOSED state
+  function automatic void expect_reply(seg_c sg);
+    reply_t r;
+    r.mac = sg.src_mac;
+    r.ip = sg.src_ip;
+    r.local_port = sg.dport;
+    r.remote_port = sg.sport;
+    if (sg.flags & 8'h10) begin
+      r.seq = sg.ack;
+      r.ack_en = 0;
+      r.ack = 0;
+    end else begin
+      r.seq = 0;
+      r.ack_en = 1;
+      r.ack = sg.seq + 32'(sg.len) + 32'((sg.flags & 8'h02) != 0) + 32'((sg.flags & 8'h01) != 0);
+    end
+    exp_reply.push_back(r);
+  endfunction
+
+  // Grant a waiting reply after zero to two cycles, or at once in fast mode
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reply_ready_q <= 1'b0;
+    end else begin
+      reply_ready_q <= rxp_sch_rst_valid && !sch_rxp_rst_ready && !reply_hold &&
+          (reply_fast || ($urandom % 3) == 0);
+    end
+  end
+
+  // The frame's done follows its grant after 4 to 11 cycles, or 2 in fast mode, and is
+  // sometimes an abort, after which the same reply must be offered again
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reply_done_q <= 1'b0;
+      reply_done_at.delete();
+    end else begin
+      if (rxp_sch_rst_valid && sch_rxp_rst_ready && !reply_done_at_verdict)
+        reply_done_at.push_back(cyc + (reply_fast ? 2 : 4 + int'($urandom % 8)));
+      reply_done_q <= 1'b0;
+      sch_rxp_rst_commit <= 1'b1;
+      if (reply_done_at.size() != 0 && reply_done_at[0] <= cyc) begin
+        void'(reply_done_at.pop_front());
+        reply_done_q <= 1'b1;
+        sch_rxp_rst_commit <= !(int'($urandom % 100) < reply_abort_pct);
+      end
+    end
+  end
+
+  // Check each reply at its grant, and count it once its frame is done whole
+  always @(posedge clk) begin
+    if (rst_n && sch_rxp_rst_done) begin
+      check(reply_sent.size() != 0, "reply done after a grant");
+      if (reply_sent.size() != 0) begin
+        if (sch_rxp_rst_commit) begin
+          void'(reply_sent.pop_front());
+          act_reply++;
+        end else begin
+          reply_aborts++;
+          exp_reply.push_front(reply_sent.pop_front());
+        end
+      end
+    end
+    if (rst_n && rxp_sch_rst_valid && sch_rxp_rst_ready) begin
+      reply_t r;
+      check(exp_reply.size() != 0, "reply RST only for an expected segment");
+      if (exp_reply.size() != 0) begin
+        r = exp_reply.pop_front();
+        reply_sent.push_back(r);
+        check(rxp_tx_rst_mac == r.mac && rxp_tx_rst_ip == r.ip, $sformatf(
+              "reply to MAC %h IP %h, expected %h %h", rxp_tx_rst_mac, rxp_tx_rst_ip, r.mac, r.ip));
+        check(rxp_tx_rst_local_port == r.local_port && rxp_tx_rst_remote_port == r.remote_port,
+              "reply ports swapped from the segment");
+        check(rxp_sch_rst_seq == r.seq && rxp_sch_rst_ack_en == r.ack_en &&
+              rxp_sch_rst_ack == r.ack, $sformatf(
+              "reply seq %h ack_en %0d ack %h, expected %h %0d %h", rxp_sch_rst_seq, rxp_sch_rst_ack_en,
+              rxp_sch_rst_ack, r.seq, r.ack_en, r.ack));
+      end
+    end
+  end
+
+  task automatic wait_replies(string phase);
+    int guard = 0;
+    while ((exp_reply.size() != 0 || reply_sent.size() != 0 || rxp_sch_rst_valid) && guard < 1000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(exp_reply.size() == 0 && reply_sent.size() == 0 && !rxp_sch_rst_valid, $sformatf(
+          "%s: every expected reply taken, %0d left", phase, exp_reply.size()));
+  endtask
+
+  // Unmatched segment from a source that is not any session's
+  function automatic seg_c stranger(int index, logic [7:0] flags, logic [31:0] seq, logic [31:0] ack,
+                                    int len);
+    seg_c sg = new(0);
+    sg.src_ip = 32'h0B00_0000 + 32'(index);
+    sg.src_mac = 48'h00_00_00_5E_00_10 + 48'(index << 8);
+    sg.sport = 16'(5000 + index);
+    sg.dport = 16'(20000 + index);
+    sg.flags = flags;
+    sg.seq = seq;
+    sg.ack = ack;
+    sg.len = len;
+    return sg;
+  endfunction
+
+  // -------------------------------------------------------------------------
   // Test sequence
   // -------------------------------------------------------------------------
   initial begin : main
@@ -1123,8 +1281,10 @@ module tb_rxptrx;
     send_bad(sg, -1, 4'b0001);
     send_bad(sg, -1, 4'b1000);
     sg.dport = 16'd555;
+    expect_reply(sg);
     send_bad(sg, ERR_UNMATCHED);
     sg = new(20);
+    expect_reply(sg);
     send_bad(sg, ERR_UNMATCHED);
     sg = new(0);
     sg.dst_ip = 32'h0A0A_0A0A;
@@ -1239,6 +1399,7 @@ module tb_rxptrx;
     f = build_arp(48'h0000_1111_2222, 16'd1, 48'h0000AABBCCDD, 32'h0A00_00FE, OUR_IP, 16'd1);
     send_frame(f);
     wait_idle();
+    wait_replies("phase 1");
     compare_counts("phase 1");
 
     // -----------------------------------------------------------------------
@@ -1729,6 +1890,179 @@ module tb_rxptrx;
     wait_idle();
     for (int s = 0; s < 4; s++) check(trx_rcv_nxt[s*32+:32] == peer_seq[s], "stream resumes");
     compare_counts("phase 5");
+
+    // -----------------------------------------------------------------------
+    $display("rxptrx: phase 6, replies for segments of no session");
+    begin
+      int replies_before;
+
+      // Each kind of segment, and a RST that draws nothing
+      sg = stranger(1, 8'h18, 32'h1111_1111, 32'h2222_2222, 40);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(2, 8'h10, 32'h0000_1000, 32'h8000_0000, 0);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(3, 8'h11, 32'h6666_6666, 32'hFFFF_FFF0, 0);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(4, 8'h02, 32'h3333_3333, 32'd0, 0);
+      sg.tcp_opts = '{8'd2, 8'd4, 8'h05, 8'hB4};
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(5, 8'h08, 32'h4444_4444, 32'd0, 100);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(6, 8'h01, 32'hFFFF_FFFF, 32'd0, 0);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(7, 8'h03, 32'hFFFF_FF00, 32'd0, 300);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(8, 8'h04, 32'h5555_5555, 32'd0, 0);
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(9, 8'h14, 32'h7777_7777, 32'h1234_5678, 0);
+      send_bad(sg, ERR_UNMATCHED);
+      wait_replies("phase 6 kinds");
+      check(act_reply == 9, $sformatf("%0d replies so far, expected 9", act_reply));
+
+      // No reply to a group MAC, to broadcast, multicast or zero IP, or to another IP
+      replies_before = act_reply;
+      sg = stranger(10, 8'h10, 32'd1, 32'd2, 0);
+      sg.src_mac = 48'h00_00_00_5E_00_01;
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(11, 8'h10, 32'd1, 32'd2, 0);
+      sg.src_ip = 32'hFFFF_FFFF;
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(12, 8'h10, 32'd1, 32'd2, 0);
+      sg.src_ip = 32'hE000_0001;
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(13, 8'h10, 32'd1, 32'd2, 0);
+      sg.src_ip = 32'hEFFF_FFFF;
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(14, 8'h10, 32'd1, 32'd2, 0);
+      sg.src_ip = 32'd0;
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(15, 8'h10, 32'd1, 32'd2, 0);
+      sg.dst_ip = OUR_IP + 32'd1;
+      send_bad(sg, ERR_UNMATCHED);
+      sg = stranger(16, 8'h10, 32'd1, 32'd2, 0);
+      sg.bad_tcp = 1;
+      send_bad(sg, ERR_TCP);
+      sg = stranger(17, 8'h10, 32'd1, 32'd2, 0);
+      sg.more_frags = 1;
+      send_bad(sg, ERR_FRAGMENT);
+      sg = stranger(18, 8'h10, 32'd1, 32'd2, 0);
+      sg.src_ip = 32'hDFFF_FFFF;
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      wait_idle();
+      wait_replies("phase 6 sources");
+      check(act_reply == replies_before + 1, "only the unicast source below 224.0.0.0 drew a reply");
+
+      // A closed session's 4-tuple draws a reply, an open one's does not
+      sg = new(9);
+      sg.seq = 32'h0900_0000;
+      sg.ack = 32'h0900_1000;
+      sg.flags = 8'h11;
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      wait_replies("phase 6 closed session");
+
+      // While two replies wait, later segments are only counted
+      replies_before = act_reply;
+      reply_hold = 1;
+      for (int i = 0; i < 4; i++) begin
+        sg = stranger(20 + i, 8'h10, 32'h100 * i, 32'hA000_0000 + i, 0);
+        if (i < 2) expect_reply(sg);
+        exp_err[ERR_UNMATCHED]++;
+        send_frame(sg.build(), 4'd0, 0);
+      end
+      @(negedge clk);
+      mac_rx_valid = 0;
+      mac_rx_last  = 0;
+      repeat (40) @(negedge clk);
+      check(rxp_sch_rst_valid && act_reply == replies_before, "the first reply waits while held");
+      reply_hold = 0;
+      wait_replies("phase 6 full");
+      check(act_reply == replies_before + 2, "two replies for four segments while the first waited");
+
+      // A full register takes a segment whose verdict falls in the cycle its head is done
+      replies_before = act_reply;
+      reply_hold = 1;
+      for (int i = 0; i < 2; i++) begin
+        sg = stranger(30 + i, 8'h10, 32'd30 + i, 32'h3030_3030 + i, 0);
+        expect_reply(sg);
+        send_bad(sg, ERR_UNMATCHED);
+      end
+      repeat (20) @(negedge clk);
+      reply_done_at_verdict = 1;
+      reply_hold = 0;
+      repeat (10) @(negedge clk);
+      check(u_rxp.rxp_reply_granted_q && act_reply == replies_before, $sformatf(
+            "the head is granted and not done (granted %0d, %0d sent)", u_rxp.rxp_reply_granted_q,
+            act_reply - replies_before));
+      sg = stranger(32, 8'h02, 32'h3232_3232, 32'd0, 0);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      repeat (10) @(negedge clk);
+      reply_done_at_verdict = 0;
+      check(act_reply == replies_before + 1, "the head was done as the third segment was taken");
+      wait_replies("phase 6 done cycle");
+      check(act_reply == replies_before + 3, "all three segments drew a reply");
+
+      // Aborted replies are offered again and sent once
+      replies_before = act_reply;
+      reply_abort_pct = 40;
+      for (int i = 0; i < 16; i++) begin
+        sg = stranger(70 + i, 8'h18, 32'h7000_0000 + i, 32'h7100_0000 + i, 8 * i);
+        expect_reply(sg);
+        send_bad(sg, ERR_UNMATCHED);
+        repeat (30) @(negedge clk);
+      end
+      wait_replies("phase 6 aborts");
+      reply_abort_pct = 0;
+      check(act_reply == replies_before + 16 && reply_aborts > 0, $sformatf(
+            "16 replies sent whole after %0d aborts", reply_aborts));
+
+      // Back to back with prompt grants: every segment gets its own reply, and a short
+      // frame behind one does not disturb its addresses
+      replies_before = act_reply;
+      reply_fast = 1;
+      for (int i = 0; i < 12; i++) begin
+        sg = stranger(40 + i, (i % 2) ? 8'h10 : 8'h02, 32'h3000_0000 + i, 32'h4000_0000 + i, i % 3);
+        expect_reply(sg);
+        exp_err[ERR_UNMATCHED]++;
+        send_frame(sg.build(), 4'd0, 0);
+        if (i % 4 == 3) send_frame('{8'h01, 8'h02, 8'h03}, 4'd0, 0);
+      end
+      @(negedge clk);
+      mac_rx_valid = 0;
+      mac_rx_last  = 0;
+      wait_replies("phase 6 back to back");
+      check(act_reply == replies_before + 12, $sformatf("%0d replies for 12 segments back to back",
+            act_reply - replies_before));
+      reply_fast = 0;
+      wait_idle();
+      compare_counts("phase 6");
+
+      // A core reset drops a waiting reply
+      reply_hold = 1;
+      sg = stranger(60, 8'h10, 32'd5, 32'd6, 0);
+      expect_reply(sg);
+      send_bad(sg, ERR_UNMATCHED);
+      repeat (20) @(negedge clk);
+      check(rxp_sch_rst_valid, "reply waits before the reset");
+      rst_n = 0;
+      repeat (3) @(negedge clk);
+      check(!rxp_sch_rst_valid, "core reset drops the waiting reply");
+      rst_n = 1;
+      void'(exp_reply.pop_back());
+      reply_hold = 0;
+      repeat (5) @(negedge clk);
+      check(!rxp_sch_rst_valid && exp_reply.size() == 0, "no reply after the reset");
+      $display("rxptrx: phase 6 done, %0d replies", act_reply);
+    end
 
     $display("rxptrx: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rxptrx: failures");

@@ -50,6 +50,19 @@ module tb_schtx;
   logic [1279:0] cfg_ses_cutoff_ns;
   logic [  63:0] bat_con_empty;
 
+  // Reply RSTs from bk_rxp
+  logic          rxp_sch_rst_valid;
+  logic          sch_rxp_rst_ready;
+  logic          sch_rxp_rst_done;
+  logic          sch_rxp_rst_commit;
+  logic [  31:0] rxp_sch_rst_seq;
+  logic          rxp_sch_rst_ack_en;
+  logic [  31:0] rxp_sch_rst_ack;
+  logic [  47:0] rxp_tx_rst_mac;
+  logic [  31:0] rxp_tx_rst_ip;
+  logic [  15:0] rxp_tx_rst_local_port;
+  logic [  15:0] rxp_tx_rst_remote_port;
+
   // Staging frames
   logic          ing_sch_stg_valid;
   logic          ing_sch_stg_spec;
@@ -157,6 +170,13 @@ module tb_schtx;
       .con_sch_ctrl_arp_ip   (con_sch_ctrl_arp_ip),
       .sch_con_busy          (sch_con_busy),
       .sch_con_drained       (sch_con_drained),
+      .rxp_sch_rst_valid     (rxp_sch_rst_valid),
+      .sch_rxp_rst_ready     (sch_rxp_rst_ready),
+      .sch_rxp_rst_done      (sch_rxp_rst_done),
+      .sch_rxp_rst_commit    (sch_rxp_rst_commit),
+      .rxp_sch_rst_seq       (rxp_sch_rst_seq),
+      .rxp_sch_rst_ack_en    (rxp_sch_rst_ack_en),
+      .rxp_sch_rst_ack       (rxp_sch_rst_ack),
       .con_init_valid        (con_init_valid),
       .con_init_session      (con_init_session),
       .con_init_iss1         (con_init_iss1),
@@ -232,6 +252,10 @@ module tb_schtx;
       .sch_tx_arp_mac     (sch_tx_arp_mac),
       .sch_tx_arp_ip      (sch_tx_arp_ip),
       .sch_tx_abort       (sch_tx_abort),
+      .rxp_tx_rst_mac     (rxp_tx_rst_mac),
+      .rxp_tx_rst_ip      (rxp_tx_rst_ip),
+      .rxp_tx_rst_local_port(rxp_tx_rst_local_port),
+      .rxp_tx_rst_remote_port(rxp_tx_rst_remote_port),
       .tx_sch_done_valid  (tx_sch_done_valid),
       .tx_sch_done_commit (tx_sch_done_commit),
       .tx_sch_done_session(tx_sch_done_session),
@@ -616,7 +640,8 @@ module tb_schtx;
       g.seq = sch_tx_seq;
       g.len = sch_tx_len;
       g.ctrl = sch_tx_ctrl;
-      g.ack = (sch_tx_kind == BK_FR_CTRL) ? sch_tx_ctrl_ack : trx_rcv_nxt[32*sch_tx_session+:32];
+      g.ack = (sch_tx_kind == BK_FR_CTRL || sch_tx_kind == BK_FR_REPLY) ? sch_tx_ctrl_ack :
+          trx_rcv_nxt[32*sch_tx_session+:32];
       g.arp_mac = sch_tx_arp_mac;
       g.arp_ip = sch_tx_arp_ip;
       g.cycle = cycle;
@@ -688,6 +713,10 @@ module tb_schtx;
     bit [31:0] shifted;
 
     check(getmac(f, 6) == cfg_mac_addr, "source MAC");
+    if (g.kind == BK_FR_REPLY) begin
+      check_reply_frame(g, f);
+      return;
+    end
     if (is_arp) begin
       bit reply = (g.ctrl == BK_CTRL_ARP_REPLY);
       check(f.size() == 42, $sformatf("ARP frame is 42 bytes (%0d)", f.size()));
@@ -828,8 +857,8 @@ module tb_schtx;
           if (g.kind == BK_FR_ACK) ack_frames[g.s]++;
         end else begin
           aborts++;
-          check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE || g.kind == BK_FR_SPEC,
-                "only new data, probes and staging frames are aborted");
+          check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE || g.kind == BK_FR_SPEC ||
+                g.kind == BK_FR_REPLY, "only new data, probes, staging frames and replies are aborted");
           if (mac_q.size() != 0 && mac_q[0].aborted) void'(mac_q.pop_front());
           else dropped++;
         end
@@ -875,7 +904,7 @@ module tb_schtx;
   int seg_commits_at = 0;
   int seg_counts_at = 0;
   always @(posedge clk) begin
-    if (rst_n && tx_sch_done_valid && tx_sch_done_commit &&
+    if (rst_n && tx_sch_done_valid && tx_sch_done_commit && (tx_sch_done_kind != BK_FR_REPLY) &&
         !((tx_sch_done_kind == BK_FR_CTRL) &&
           ((tx_sch_done_ctrl == BK_CTRL_ARP_REQ) || (tx_sch_done_ctrl == BK_CTRL_ARP_REPLY))))
       seg_commits++;
@@ -1105,6 +1134,202 @@ module tb_schtx;
   endtask
 
   // ------------------------------------------------------------------
+  // Reply RSTs for segments of no session
+
+  typedef struct {
+    bit [47:0] mac;
+    bit [31:0] ip;
+    bit [15:0] local_port;
+    bit [15:0] remote_port;
+    bit [31:0] seq;
+    bit        ack_en;
+    bit [31:0] ack;
+  } reply_t;
+  reply_t reply_expect_q[$];
+  int reply_grants = 0;
+  int reply_frames = 0;
+  int reply_grant_cycle = 0;
+  int reply_commit_cycle = 0;
+  int reply_aborts = 0;
+  int ctrl_grant_cycle = 0;
+  int retx_grant_cycle = 0;
+  int data_grants_waiting = 0;
+  bit reply_beat_pending = 0;
+  int reply_beat_latency = 0;
+
+  // Record what bk_tx must send for each granted reply
+  always @(posedge clk) begin
+    if (rst_n && sch_con_ctrl_ready) ctrl_grant_cycle = cycle;
+    if (rst_n && tx_mac_valid && mac_tx_ready && reply_beat_pending) begin
+      reply_beat_latency = cycle - reply_grant_cycle;
+      reply_beat_pending = 0;
+    end
+    if (rst_n && sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_RETX) retx_grant_cycle = cycle;
+    if (rst_n && sch_rxp_rst_done) begin
+      if (sch_rxp_rst_commit) begin
+        reply_commit_cycle = cycle;
+      end else begin
+        reply_aborts++;
+        void'(reply_expect_q.pop_front());
+      end
+    end
+    if (rst_n && rxp_sch_rst_valid && sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_DATA)
+      data_grants_waiting++;
+    if (rst_n && sch_rxp_rst_ready) begin
+      reply_expect_q.push_back('{rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port,
+                                 rxp_tx_rst_remote_port, rxp_sch_rst_seq, rxp_sch_rst_ack_en,
+                                 rxp_sch_rst_ack});
+      reply_grants++;
+      reply_grant_cycle = cycle;
+      reply_beat_pending = 1;
+      check(sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_REPLY,
+            "reply ready only with a reply grant");
+    end
+  end
+
+  task automatic check_reply_frame(input grant_t g, input bit [7:0] f[$]);
+    reply_t r;
+    bit [31:0] acc;
+    reply_frames++;
+    check(reply_expect_q.size() != 0, "reply frame has a granted reply");
+    if (reply_expect_q.size() == 0) return;
+    r = reply_expect_q.pop_front();
+    check(f.size() == 54, $sformatf("reply frame is 54 bytes (%0d)", f.size()));
+    if (f.size() != 54) return;
+    check(getmac(f, 0) == r.mac, "reply destination MAC");
+    check(get16(f, 12) == 16'h0800 && f[14] == 8'h45 && f[15] == cfg_ip_tos, "reply IPv4 header");
+    check(get16(f, 16) == 16'd40 && get16(f, 20) == 16'h4000 && f[22] == cfg_ip_ttl && f[23] == 8'd6,
+          "reply IP length, DF, TTL, protocol");
+    check(get32(f, 26) == cfg_ip_addr && get32(f, 30) == r.ip, "reply IP addresses");
+    acc = 0;
+    for (int j = 14; j < 34; j += 2) acc += get16(f, j);
+    check(fold(acc) == 16'hFFFF, "reply IP header checksum");
+    check(get16(f, 34) == r.local_port && get16(f, 36) == r.remote_port, "reply ports");
+    check(get32(f, 38) == r.seq && g.seq == r.seq, $sformatf("reply seq %h expected %h", get32(f, 38),
+          r.seq));
+    check(get32(f, 42) == (r.ack_en ? r.ack : 32'd0), $sformatf("reply ack %h", get32(f, 42)));
+    check(f[46] == 8'h50 && f[47] == (r.ack_en ? (BK_TCP_RST | BK_TCP_ACK) : BK_TCP_RST),
+          $sformatf("reply data offset and flags %h", f[47]));
+    check(get16(f, 48) == 16'd0 && get16(f, 52) == 16'd0, "reply window and urgent pointer");
+    acc = {16'd0, cfg_ip_addr[31:16]} + cfg_ip_addr[15:0] + r.ip[31:16] + r.ip[15:0] + 32'd6 + 32'd20;
+    for (int j = 34; j < 54; j += 2) acc += get16(f, j);
+    check(fold(acc) == 16'hFFFF, "reply TCP checksum");
+  endtask
+
+  // Offer one reply the way bk_rxp holds it: until its grant, and again after an abort.
+  // The fields stay until the frame is done whole.
+  task automatic offer_reply(input bit ack_en, output int waited);
+    bit sent = 0;
+    int first_grant = -1;
+    waited = 0;
+    @(posedge clk);
+    rxp_sch_rst_ack_en <= ack_en;
+    rxp_sch_rst_seq <= ack_en ? 32'd0 : $urandom;
+    rxp_sch_rst_ack <= ack_en ? $urandom : 32'd0;
+    rxp_tx_rst_mac <= {$urandom, $urandom} & 48'hFFFF_FFFF_FFFE;
+    rxp_tx_rst_ip <= $urandom;
+    rxp_tx_rst_local_port <= 16'($urandom);
+    rxp_tx_rst_remote_port <= 16'($urandom);
+    while (!sent && waited < 4000) begin
+      rxp_sch_rst_valid <= 1'b1;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (!sch_rxp_rst_ready && waited < 4000);
+      if (first_grant < 0) first_grant = waited;
+      rxp_sch_rst_valid <= 1'b0;
+      while (!sch_rxp_rst_done && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+      end
+      sent = sch_rxp_rst_done && sch_rxp_rst_commit;
+    end
+    check(sent, "reply granted and sent");
+    waited = first_grant;
+  endtask
+
+  task automatic run_reply_phase();
+    int waited;
+    int t0;
+    int ackd_before;
+    int seg_before;
+    $display("schtx: reply RSTs for segments of no session");
+    mac_ready_pct = 100;
+    wait_quiet(20000);
+    cycles(20);
+
+    // Idle line: grant in the cycle after the request, RST with and without ACK
+    ackd_before = ackd_seen[0];
+    seg_before = seg_commits;
+    offer_reply(1'b1, waited);
+    check(waited - 1 == 1, $sformatf("reply granted %0d cycles after its request on an idle line",
+          waited - 1));
+    $display("schtx: reply request to grant %0d cycle, grant to first beat %0d cycles", waited - 1,
+             reply_beat_latency);
+    check(reply_beat_latency == 2, "reply frame starts two cycles after its grant");
+    offer_reply(1'b0, waited);
+    wait_quiet(2000);
+    check(reply_frames == reply_grants - reply_aborts && reply_expect_q.size() == 0, "every reply sent once");
+    check(ackd_seen[0] == ackd_before && seg_commits == seg_before,
+          "a reply carries no ACK and counts no segment for session 0");
+
+    // Back to back: the next reply is taken while the first is on the line
+    for (int k = 0; k < 4; k++) offer_reply(k[0], waited);
+    wait_quiet(2000);
+    check(reply_frames == reply_grants - reply_aborts, "back-to-back replies all sent");
+
+    // bk_con's frame goes first when both wait in the same cycle
+    fork
+      send_ctrl(24, BK_CTRL_SYN, 32'h2424_0000, 32'd0);
+      offer_reply(1'b1, waited);
+    join
+    wait_quiet(2000);
+    check(reply_grant_cycle > ctrl_grant_cycle, "bk_con's SYN is granted before the reply");
+
+    // New data does not hold a reply back by more than one frame
+    mac_ready_pct = 60;
+    open_session(25, 32'h2525_0000, 14'd1460, 32'd400000);
+    add_data(25, 60000);
+    cycles(40);
+    data_grants_waiting = 0;
+    offer_reply(1'b0, waited);
+    check(data_grants_waiting <= 1, $sformatf("%0d data frames granted ahead of a waiting reply",
+          data_grants_waiting));
+    wait_quiet(40000);
+    wait_acked(25, 40000);
+
+    // A resend aborts a reply that waits behind a new-data frame, and the reply follows it
+    mac_ready_pct = 30;
+    open_session(26, 32'h2626_0000, 14'd1000, 32'd100000);
+    open_session(27, 32'h2727_0000, 14'd9000, 32'd100000);
+    auto_ack[26] = 0;
+    add_data(26, 1000);
+    while (data_frames[26] == 0) @(posedge clk);
+    add_data(27, 27000);
+    cycles(120);
+    t0 = reply_aborts;
+    fork
+      offer_reply(1'b1, waited);
+      begin
+        while (!sch_rxp_rst_ready) @(posedge clk);
+        pulse_resend(26);
+      end
+    join
+    @(posedge clk);
+    $display("schtx: reply behind a new-data frame aborted %0d times by a resend", reply_aborts - t0);
+    check(reply_aborts > t0 && reply_commit_cycle > retx_grant_cycle,
+          "the resend aborts the waiting reply and goes first");
+    auto_ack[26] = 1;
+    una[26] = peer_nxt[26];
+    wait_quiet(40000);
+    wait_acked(27, 40000);
+    mac_ready_pct = 100;
+    check(reply_frames == reply_grants - reply_aborts && reply_expect_q.size() == 0,
+          $sformatf("%0d replies granted, %0d aborted, %0d sent", reply_grants, reply_aborts, reply_frames));
+    $display("schtx: %0d reply RSTs sent", reply_frames);
+  endtask
+
+  // ------------------------------------------------------------------
   // Test sequence
 
   initial begin
@@ -1137,6 +1362,7 @@ module tb_schtx;
     con_sch_ctrl_ack = 0;
     con_sch_ctrl_arp_mac = 0;
     con_sch_ctrl_arp_ip = 0;
+    rxp_sch_rst_valid = 0;
     con_init_session = 0;
     con_init_iss1 = 0;
     con_clear_session = 0;
@@ -1504,6 +1730,8 @@ module tb_schtx;
       wait_acked(52, 2000);
       $display("schtx: %0d staging frames granted, %0d speculative aborts counted", stg_grants, cnt_spec_aborts);
     end
+
+    run_reply_phase();
 
     // Reset in mid-traffic, then a short run
     $display("schtx: phase 12, reset in mid-traffic");
