@@ -325,14 +325,16 @@ LAST-ACK, sends its FIN again after the engine's TIME-WAIT has ended, the FIN
 is answered with <SEQ=SEG.ACK><CTL=RST> and the peer closes. A later open of
 a session with the same 4-tuple matches it again.
 
-The engine holds one RST at a time, from the segment's checks until the
-transmit scheduler takes it. A segment for no session that arrives in that
-time gets no RST and is only counted, and the peer's next retransmission is
-answered instead. The RST waits behind retransmissions and is sent ahead of
-new data and pure ACKs. A waiting RST is dropped by a core reset. A MAC reset
-leaves it waiting, and it is sent once the MAC is up, unless its first beat
-had already been handed to the MAC, in which case it ends with a poisoned FCS
-like any frame cut by the reset and is not sent again.
+The engine holds up to two RSTs, each from the segment's checks until the RST
+has been sent whole. A segment for no session that arrives while two RSTs are
+held gets no RST and is only counted, and the peer's next retransmission is
+answered instead. A RST waits while any retransmission is pending and is sent
+ahead of new data and pure ACKs. A retransmission can abort a RST on its way
+to the line, like a new-data frame, and the RST is then sent again after it.
+A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
+once the MAC is up, except a RST whose first beat had already been handed to
+the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
+is not sent again.
 
 No RST is sent for a segment that fails a check before the match (see Errors),
 for a frame addressed to another IP address (counted in RX_UNMATCHED), or for
@@ -404,7 +406,8 @@ Index Name                    Counts
 4     MAC_TX_UNDERRUN         transmitted frames aborted by an underrun
 5     RX_IP_CHECKSUM          IPv4 header checksum errors
 6     RX_TCP_CHECKSUM         TCP checksum errors
-7     RX_UNMATCHED            TCP segments matching no open session
+7     RX_UNMATCHED            TCP segments for another IP address or
+                              matching no session, answered with a RST or not
 8     RX_FRAGMENT             IPv4 fragments, dropped
 9     RX_MALFORMED            frames too short for their headers, bad IP
                               version or length, other EtherTypes
@@ -567,7 +570,8 @@ must write every user entry and every bucket you use before you open a
 session. A frame that was on the line ends with a poisoned
 FCS, after zero padding if it held fewer than 60 bytes, so it is never a runt.
 Both FIFOs between the domains are flushed, and the MAC sends idles until
-the core sends again. While ``rst_n`` is
+the core sends again. Segments that the peers send after the reset match no
+session and are answered with a RST (see Segments for no session). While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
 transfer accepted after the reset is handled normally.

@@ -217,7 +217,7 @@ grant, which it does while the current frame is still going out.
 =================== ===== ====================================================
 sch_tx_valid        1
 tx_sch_ready        1
-sch_tx_kind         3     BK_FR_DATA, RETX, ACK, PROBE or CTRL
+sch_tx_kind         3     BK_FR_DATA, RETX, ACK, PROBE, CTRL, SPEC or REPLY
 sch_tx_session      6
 sch_tx_seq          32    sequence number of the first byte or flag
 sch_tx_len          14    payload bytes
@@ -354,21 +354,25 @@ bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
 ``rxp_con_arp_tpa`` (32).
 
 bk_rxp to bk_sch and bk_tx, the RST for a segment that matches no session
-(valid, ready). bk_sch sees only the handshake and grants the frame, and
-bk_tx loads the fields in the grant cycle. The fields are held from
-``rxp_sch_rst_valid`` until the cycle of ``sch_rxp_rst_ready``.
+(valid, ready, then done). bk_sch puts the sequence number, the ack field and
+the flags into its grant, as for a control frame of bk_con, and bk_tx loads
+the addresses and ports in the grant cycle. The fields are held until the
+RST's done event. After a done with ``commit`` low, bk_rxp offers the same RST
+again.
 
 ====================== ===== =================================================
-rxp_sch_rst_valid      1     a RST is waiting
+rxp_sch_rst_valid      1     a RST is waiting for its grant
 sch_rxp_rst_ready      1     the RST was granted, one cycle
+sch_rxp_rst_done       1     the granted RST's done event, one cycle
+sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
+rxp_sch_rst_seq        32    SEG.ACK, or 0 when the segment has no ACK
+rxp_sch_rst_ack_en     1     the segment has no ACK, so the RST carries one
+rxp_sch_rst_ack        32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
 rxp_tx_rst_mac         48    destination MAC, the segment's source MAC, byte 0
                              in bits 7:0
 rxp_tx_rst_ip          32    destination IP, the segment's source IP
 rxp_tx_rst_local_port  16    source port, the segment's destination port
 rxp_tx_rst_remote_port 16    destination port, the segment's source port
-rxp_tx_rst_seq         32    SEG.ACK, or 0 when the segment has no ACK
-rxp_tx_rst_ack_en      1     the segment has no ACK, so the RST carries one
-rxp_tx_rst_ack         32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
 ====================== ===== =================================================
 
 bk_trx to bk_vrx, every segment in order (valid, ready), so that ring space is
@@ -553,18 +557,27 @@ field and its time stamp.
 A RST for a segment that matches no session is granted as a control frame of
 kind ``BK_FR_REPLY``. It ranks below a frame of bk_con that can be granted in
 the same cycle and below the retransmission classes (resend and go-back), and
-above the FIN sent again, pure ACKs, data and probes. It waits behind retransmissions because a RST for a stranger has no
-deadline, while a retransmission has 100 ns. Retransmissions are at most one
-segment per session and request, so the RST cannot starve. With nothing else
+above the FIN sent again, pure ACKs, data and probes. It waits behind
+retransmissions because a RST for a stranger has no deadline, while a
+retransmission must start within 100 ns. A resend or a go-back after a rewind
+is one segment per request, so the RST cannot starve. With nothing else
 to send, the grant comes in the cycle after ``rxp_sch_rst_valid`` rises. The
-reply uses session 0 as its channel, as an ARP reply does, so session 0 counts
-it as a frame in flight until its done. Its done event changes no session's
-state, sends no commit or carried ACK and counts nothing. The frame is never
-aborted by ``sch_tx_abort``.
+grant carries session 0, ``sch_tx_seq`` = ``rxp_sch_rst_seq``,
+``sch_tx_ctrl_ack`` = ``rxp_sch_rst_ack`` and ``sch_tx_ctrl`` =
+``BK_CTRL_RST_ACK`` when ``rxp_sch_rst_ack_en`` is set, else ``BK_CTRL_RST``.
+Session 0 is only the number the grant carries. The RST's grant and done leave
+every session's frame counts, stale and hold timers alone, and its done
+changes no session's state, sends no commit or carried ACK and counts nothing.
 
-bk_tx builds the RST like any control frame without payload, from the fields
-of bk_rxp instead of the session's settings. It is 54 bytes long and leaves
-two cycles after its grant.
+A RST is not picked while any session has a resend or rewind pending, and
+``sch_tx_abort`` aborts a RST that bk_tx holds, like a new-data frame. A RST
+that was granted into bk_tx's next slot behind a new-data frame therefore
+never goes to the line ahead of the retransmission that preempts that frame.
+bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
+
+bk_tx builds the RST like a control frame of bk_con without payload, with the
+addresses and ports of bk_rxp in place of the session's settings. It is 54
+bytes long and its first beat leaves two cycles after its grant.
 
 ========================= ====================================================
 Field                     Value
@@ -575,8 +588,8 @@ IP header                 as for a session's segment (TOS, TTL, ID, DF), IP
                           length 40
 IP source, destination    ``cfg_ip_addr``, ``rxp_tx_rst_ip``
 TCP ports                 ``rxp_tx_rst_local_port`` to ``rxp_tx_rst_remote_port``
-Sequence, ack             ``rxp_tx_rst_seq``, ``rxp_tx_rst_ack``
-Flags                     RST, with ACK when ``rxp_tx_rst_ack_en`` is set
+Sequence, ack             ``rxp_sch_rst_seq``, ``rxp_sch_rst_ack``
+Flags                     RST, with ACK when ``rxp_sch_rst_ack_en`` is set
 Data offset, window       5, 0
 Checksums                 IP header, and TCP with its pseudo-header
 ========================= ====================================================
@@ -611,8 +624,9 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
 
-bk_rxp holds the RST for one segment that matches no session in a reply
-register. It captures one in the verdict cycle when all of these hold:
+bk_rxp holds the RSTs for up to two segments that match no session in a
+two-entry reply queue. It takes a segment in its verdict cycle when all of
+these hold:
 
 * the frame passed every check up to the match (station MAC and IP, IP and TCP
   checksums, no fragment, a well-formed TCP header) and matched no session
@@ -620,10 +634,14 @@ register. It captures one in the verdict cycle when all of these hold:
 * the segment has no RST flag,
 * its source MAC has bit 0 of its first byte clear, and its source IP is not
   0.0.0.0, 255.255.255.255 or in 224.0.0.0/4,
-* the register is empty, or is granted in the same cycle.
+* the queue holds fewer than two RSTs, or its head is done with ``commit``
+  in the same cycle.
 
-A segment that finds the register full is only counted. The register is empty
-again in the cycle after the grant. The source MAC and source IP are copied
+A segment that finds the queue full is only counted. The head is offered to
+bk_sch and stays until its done event with ``commit`` high, so a RST that a
+retransmission aborts is offered again. Two segments back to back are both
+answered, because the second is taken while the first is on the line. The
+source MAC and source IP are copied
 into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
 verdict, while its TCP fields cannot. The RST's sequence and ack fields are
