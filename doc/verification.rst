@@ -43,10 +43,10 @@ Finding                        Rule in the specification                      Te
 An aborted frame rolled rd     An abort rolls rd back to the frame's start,   ``make model``
 back below an una that an ACK  or to una if an ACK has moved it past that
 had moved meanwhile            start.
-A peer whose last ACK was lost Segments that match no open session are        listed as a known
-stays in LAST-ACK, because a   dropped and counted with no RST, so such a     issue
-closed engine session does not peer stays in LAST-ACK until its own retry
-answer its FIN with RST        limit. The model answers with RST.
+A peer whose last ACK was lost A segment that matches no session is          ``rst-unmatched``
+stays in LAST-ACK, because a   answered with a RST (RFC 9293 section
+closed engine session does not 3.10.7.1), as the model answers it.
+answer its FIN with RST
 A frame that was resending     The free base includes the start of a frame    ``make test-rtx``
 rows was overtaken by bk_ing's still reading the partition (DR-6).
 writes once an ACK moved una
@@ -91,11 +91,16 @@ test-rtx       bk_rtx               range sums, partition and sequence wraps, fr
                                     a resend committed after its ACK
 test-schtx     bk_sch, bk_tx        every header field and both checksums, payload
                                     bytes, window and silly-window rules, rewinds,
-                                    resends, probes, preemption, control frames
+                                    resends, probes, preemption, control frames,
+                                    RSTs for segments of no session against bk_con's
+                                    frames, new data and a resend that aborts them
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
                                     an RTO in recovery with the pipeline idle and
-                                    busy, delayed ACKs, RST and SYN handling
+                                    busy, delayed ACKs, RST and SYN handling, the
+                                    RSTs for segments of no session (every flag
+                                    mix, source filters, two held, a refill at a
+                                    done, aborts, back-to-back frames, reset)
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,
