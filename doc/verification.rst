@@ -43,7 +43,7 @@ Finding                        Rule in the specification                      Te
 An aborted frame rolled rd     An abort rolls rd back to the frame's start,   ``make model``
 back below an una that an ACK  or to una if an ACK has moved it past that
 had moved meanwhile            start.
-A peer whose last ACK was lost A segment that matches no session is          ``rst-unmatched``
+A peer whose last ACK was lost A segment that matches no session is           ``rst-unmatched``
 stays in LAST-ACK, because a   answered with a RST (RFC 9293 section
 closed engine session does not 3.10.7.1), as the model answers it.
 answer its FIN with RST
