@@ -751,9 +751,15 @@ module bk_rxp (
   localparam integer REPLY_W = 177;
 
   wire rxp_seg_ack_v = (rxp_flags_q & BK_TCP_ACK) != 8'd0;
-  wire [31:0] rxp_seg_end_v = rxp_seq_q + {18'd0, rxp_pay_len_q} +
-                              {31'd0, (rxp_flags_q & BK_TCP_SYN) != 8'd0} +
-                              {31'd0, (rxp_flags_q & BK_TCP_FIN) != 8'd0};
+  reg [31:0] rxp_seg_end_q;
+
+  // Add SEG.SEQ and SEG.LEN a cycle ahead, off the verdict's path. The TCP fields settle at
+  // least five cycles before the verdict, and the next frame's land after it.
+  always @(posedge clk) begin
+    rxp_seg_end_q <= rxp_seq_q + {18'd0, rxp_pay_len_q} +
+                     {31'd0, (rxp_flags_q & BK_TCP_SYN) != 8'd0} +
+                     {31'd0, (rxp_flags_q & BK_TCP_FIN) != 8'd0};
+  end
   wire [REPLY_W-1:0] rxp_reply_new_v = {
     rxp_reply_mac_q,
     rxp_reply_ip_q,
@@ -761,7 +767,7 @@ module bk_rxp (
     rxp_sport_q,
     rxp_seg_ack_v ? rxp_ack_q : 32'd0,
     !rxp_seg_ack_v,
-    rxp_seg_ack_v ? 32'd0 : rxp_seg_end_v
+    rxp_seg_ack_v ? 32'd0 : rxp_seg_end_q
   };
 
   // Keep two replies, the head until bk_tx has sent it whole. An aborted head is offered again.

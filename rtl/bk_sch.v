@@ -428,9 +428,10 @@ module bk_sch (
     end
   end
 
-  // Put a reply RST behind bk_con's frame and any retransmission. It uses no session state,
-  // so it is never stale, and session 0 is only its channel: its grant and done leave every
-  // session's frame counts alone.
+  // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
+  // channel: its grant and done leave every session's frame counts alone. Its stale flag is
+  // the other picks' own, which can hold it back a cycle, so that the flag's path stays as
+  // short as before.
   wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_pick_retx[6] &&
       !sch_block_new;
   wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && !sch_pick_reply && sch_fin_cand;
@@ -515,7 +516,7 @@ module bk_sch (
         sch_tx_len <= {5'd0, ing_sch_stg_len};
       end else if (sch_pick_reply) begin
         sch_dec_valid_s5 <= !sch_grant;
-        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_stale_s5 <= sch_touched[sch_pick_session];
         sch_dec_class_s5 <= CL_CTRL;
         sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= BK_FR_REPLY;
