@@ -323,6 +323,54 @@ timer already watches the peer. When the idle time runs out with data
 unacknowledged, the session waits another idle time and the count of
 unanswered probes is kept.
 
+Segments for no session
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A TCP segment for the station (its MAC address and IP_ADDR) with good
+checksums matches a session when its source address, source port and
+destination port equal the session's REMOTE_IP and PORTS and the session is
+not CLOSED. A segment that matches no session is dropped, counted in
+RX_UNMATCHED and answered with a RST, as RFC 9293 section 3.10.7.1 gives for
+the CLOSED state:
+
+=================== =====================================================
+Segment             RST sent
+=================== =====================================================
+ACK set             <SEQ=SEG.ACK><CTL=RST>, ack field 0
+ACK clear           <SEQ=0><ACK=SEG.SEQ+SEG.LEN><CTL=RST,ACK>
+RST set             none
+=================== =====================================================
+
+SEG.LEN is the payload length plus one for SYN and one for FIN, and the sum
+wraps modulo 2^32. The RST goes to the segment's source MAC and IP address,
+from its destination port to its source port. It has a window of 0, no
+options and no payload, and the TOS and TTL of IP_CONFIG. It is not counted in
+any session counter.
+
+A session that has not reached CLOSED handles its own segments in every other
+state, TIME_WAIT included. Once it is CLOSED, its old 4-tuple matches nothing.
+For example, when the engine's last ACK was lost and the peer, still in
+LAST-ACK, sends its FIN again after the engine's TIME-WAIT has ended, the FIN
+is answered with <SEQ=SEG.ACK><CTL=RST> and the peer closes. A later open of
+a session with the same 4-tuple matches it again.
+
+The engine holds up to two RSTs, each from the segment's checks until the RST
+has been sent whole. A segment for no session that arrives while two RSTs are
+held gets no RST and is only counted, and the peer's next retransmission is
+answered instead. A RST waits while any retransmission is pending and is sent
+ahead of new data and pure ACKs. A retransmission can abort a RST on its way
+to the line, like a new-data frame, and the RST is then sent again after it.
+A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
+once the MAC is up, except a RST whose first beat had already been handed to
+the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
+is not sent again.
+
+No RST is sent for a segment that fails a check before the match (see Errors),
+for a frame addressed to another IP address (counted in RX_UNMATCHED), or for
+a segment from a group MAC address (bit 0 of the first byte set) or from the
+IP address 0.0.0.0, 255.255.255.255 or 224.0.0.0 to 239.255.255.255, which
+is counted in RX_UNMATCHED.
+
 Registers
 ---------
 
@@ -387,7 +435,8 @@ Index Name                    Counts
 4     MAC_TX_UNDERRUN         transmitted frames aborted by an underrun
 5     RX_IP_CHECKSUM          IPv4 header checksum errors
 6     RX_TCP_CHECKSUM         TCP checksum errors
-7     RX_UNMATCHED            TCP segments matching no open session
+7     RX_UNMATCHED            TCP segments for another IP address or
+                              matching no session, answered with a RST or not
 8     RX_FRAGMENT             IPv4 fragments, dropped
 9     RX_MALFORMED            frames too short for their headers, bad IP
                               version or length, other EtherTypes
@@ -554,7 +603,8 @@ must write every user entry and every bucket you use before you open a
 session. A frame that was on the line ends with a poisoned
 FCS, after zero padding if it held fewer than 60 bytes, so it is never a runt.
 Both FIFOs between the domains are flushed, and the MAC sends idles until
-the core sends again. While ``rst_n`` is
+the core sends again. Segments that the peers send after the reset match no
+session and are answered with a RST (see Segments for no session). While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
 transfer accepted after the reset is handled normally.
@@ -614,7 +664,8 @@ Bad FCS, length, error char    Frame dropped                          MAC_RX_* c
 Receive FIFO overflow          Frame dropped                          MAC_RX_OVERFLOW
 Transmit underrun              Frame aborted, resent later            MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
-Segment for no session         Frame dropped                          RX_UNMATCHED
+Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
+Segment for another IP address Frame dropped                          RX_UNMATCHED
 IPv4 fragment                  Frame dropped                          RX_FRAGMENT
 Receive ring full              Segment dropped, not acknowledged      RX_RING_FULL
 Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED
