@@ -354,7 +354,9 @@ Index Name                    Counts
 0     MAC_RX_FCS              received frames with a bad FCS
 1     MAC_RX_LENGTH           received frames under 64 or over 9,058 bytes
 2     MAC_RX_CHAR             received frames with an error character
-3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO
+3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO,
+                              and frames on the line as a MAC reset ends
+                              (see Resets)
 4     MAC_TX_UNDERRUN         transmitted frames aborted by an underrun
 5     RX_IP_CHECKSUM          IPv4 header checksum errors
 6     RX_TCP_CHECKSUM         TCP checksum errors
@@ -528,13 +530,34 @@ transfer accepted after the reset is handled normally.
 
 A MAC reset (``mac_rst_n``) ends a frame that is on the line with a poisoned
 FCS and its terminate character in the same way, then sends idles. For this,
-``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. The reset drops a frame
-being received, and both FIFOs between the domains are flushed from both
-sides through an acknowledged handshake. After the flush, beats up to the next
-frame start are discarded on both sides.
-The core keeps its sessions. Frames granted while the MAC is in reset are
-aborted and consume no sequence space, so the session resends their bytes
-later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. Both
+FIFOs between the domains are flushed from both sides through an acknowledged
+handshake. The core keeps its sessions. Frames granted while the MAC is in
+reset are aborted and consume no sequence space, so the session resends their
+bytes later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+
+The receive side leaves reset with the second rising edge of ``mac_clk``
+after ``mac_rst_n`` rises, and it watches the line from then on, before the
+flush has finished. In the table, MAC cycle n is the beat sampled at the n-th
+rising edge of ``mac_clk`` after the rise. A frame from the peer is handled
+by the cycle of its start character:
+
+================================== ===========================================
+Frame                              Outcome
+================================== ===========================================
+Start character in MAC cycle 3 or  Received, even though STATUS.MAC_UP may
+later                              still read 0
+Start character earlier, and a     Dropped, and counted once in
+character other than the           MAC_RX_OVERFLOW, which also raises
+terminate on the line in MAC       RX_ERROR
+cycle 3
+Start character earlier, and only  Dropped with the reset, not counted
+the terminate or idles in MAC
+cycle 3
+================================== ===========================================
+
+A frame that is being passed to the core when ``mac_rst_n`` falls is cut
+there and dropped. It is counted only through the rows above.
 
 Meeting requests
 ----------------

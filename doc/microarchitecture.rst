@@ -313,8 +313,10 @@ the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
 the underrun event.
 
 The flush handshake is the module bk_mac_flush, which the formal proof of the
-FIFOs also instantiates. The core side raises a request once it sees the MAC
-side ready, and runs once it sees the MAC side running. Either side stops, and
+FIFOs also instantiates. The core side raises a request as soon as its own
+ends of the FIFOs are held flushed, unless it still sees the MAC side running,
+and it runs once it sees the MAC side running. The MAC side runs from the
+cycle in which it sees the request while ready. Either side stops, and
 flushes its ends of both FIFOs, as soon as it sees the other side leave that
 state. A reset of either domain clears the handshake registers and their
 synchronizers in both domains at once, through a reset synchronizer in each
@@ -324,6 +326,16 @@ arrive after the reading side had started again. The transmit engine is held
 out of a MAC reset for 12 MAC cycles (``BK_MAC_TX_RST_DELAY``), in which it
 pads an open frame to 60 bytes if it is shorter and ends it with a poisoned FCS
 and its terminate.
+
+After a MAC reset the receive engine watches the line at once, before the
+flush ends, and a frame whose start character it sees is received whole,
+because its first beat reaches the receive FIFO after the FIFO opens. A frame
+whose start character came while the engine was still in reset cannot be
+received. If it is still on the line in the engine's first cycle, the engine
+pushes one marker beat (8 zero bytes, overflow status) once the FIFO opens, so
+that bk_rxp drops it and MAC_RX_OVERFLOW counts it once. A frame that the core
+side cuts when its side of the handshake stops is closed with the overflow
+status but without an error pulse, to avoid counting the same frame twice.
 
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.

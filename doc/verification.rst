@@ -76,7 +76,9 @@ Target         Units                Main checks
 ============== ==================== ===============================================
 test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
                                     8, lengths 64 to 9,058, aborts, lane-4 starts,
-                                    error characters, minimum gap, either reset
+                                    error characters, minimum gap, either reset, a
+                                    frame starting in each of the first four MAC
+                                    cycles after a MAC reset
 test-thr       bk_thr               every decision against exact integer arithmetic,
                                     the bucket bound at both ends of the rate and
                                     burst ranges with time-base jumps, forwarding at

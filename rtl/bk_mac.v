@@ -176,6 +176,22 @@ module bk_mac (
       .tx_frame_open     (tx_frame_open)
   );
 
+  // Watch the line from the end of a MAC reset rather than from the end of
+  // the flush, so that a frame starting at once is found at its start
+  // character. Its beats still enter the receive FIFO only after the flush,
+  // and a frame that loses a beat to it ends as an overflow.
+  reg rx_early_q;
+
+  always @(posedge mac_clk or negedge mac_rst_n) begin
+    if (!mac_rst_n) begin
+      rx_early_q <= 1'b1;
+    end else if (mac_run) begin
+      rx_early_q <= 1'b0;
+    end
+  end
+
+  wire rx_listen = mac_run || rx_early_q;
+
   // Check and strip received frames
   wire                        rx_fifo_wr;
   wire [BK_MAC_RX_FIFO_W-1:0] rx_fifo_wdata;
@@ -190,7 +206,7 @@ module bk_mac (
   bk_mac_rx u_rx (
       .mac_clk      (mac_clk),
       .mac_rst_n    (mac_rst_n),
-      .rx_run       (mac_run),
+      .rx_run       (rx_listen),
       .xgmii_rxd    (xgmii_rxd),
       .xgmii_rxc    (xgmii_rxc),
       .rx_fifo_free (rx_fifo_free),
@@ -279,12 +295,13 @@ module bk_mac (
         mac_err_rx_char     <= rx_head_last && rx_head_status[BK_RXST_CHAR];
         mac_err_rx_overflow <= rx_head_last && rx_head_status[BK_RXST_OVERFLOW];
       end else if (rx_close) begin
-        // Close a frame cut by a flush; bk_rxp drops it like an overflow
+        // Close a frame cut by a flush with the overflow status, so that
+        // bk_rxp drops it. The MAC reset that caused it is not counted here,
+        // because the receive side counts a frame still on the line after it.
         rx_open_q           <= 1'b0;
         mac_rx_last         <= 1'b1;
         mac_rx_bytes        <= 4'd8;
         mac_rx_status       <= RX_CUT_STATUS;
-        mac_err_rx_overflow <= 1'b1;
       end
     end
   end

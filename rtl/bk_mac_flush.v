@@ -52,15 +52,15 @@ module bk_mac_flush (
     core_state_next = core_state_q;
     case (core_state_q)
       BK_MAC_CORE_IDLE: begin
-        if (link_seen == BK_MAC_LINK_READY) begin
+        // Request as soon as the core ends of both FIFOs are flushed. Waiting
+        // for the MAC side to show ready would cost a crossing each way.
+        if (!core_run && link_seen != BK_MAC_LINK_RUN) begin
           core_state_next = BK_MAC_CORE_REQ;
         end
       end
       BK_MAC_CORE_REQ: begin
         if (link_seen == BK_MAC_LINK_RUN) begin
           core_state_next = BK_MAC_CORE_RUN;
-        end else if (!link_seen[1]) begin
-          core_state_next = BK_MAC_CORE_IDLE;
         end
       end
       default: begin
@@ -132,7 +132,10 @@ module bk_mac_flush (
     end
   end
 
-  wire      mac_run_raw = (mac_link_q == BK_MAC_LINK_RUN) && req_seen;
+  // Start running in the cycle the request is seen from READY, one cycle
+  // before the state shows RUN, because the request already proves that
+  // the core ends are flushed
+  wire      mac_run_raw = mac_link_q[1] && req_seen;
   reg [1:0] mac_run_q;
 
   always @(posedge mac_clk or negedge mac_rst_n) begin

@@ -19,6 +19,7 @@ module bk_mac_rx (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [63:0] PREAMBLE_BEAT = {BK_XG_SFD, {6{BK_XG_PREAMBLE}}, BK_XG_START};
+  localparam [BK_RXST_W-1:0] RX_JOINED_STATUS = 1 << BK_RXST_OVERFLOW;
 
   // Register the line and keep the previous beat
   reg [63:0] rxd_r0_q;
@@ -41,9 +42,20 @@ module bk_mac_rx (
     rxd_r1_q <= rxd_r0_q;
   end
 
-  // Find a start character in the newest beat
-  wire           start_lane0 = rxc_r0_q[0] && (rxd_r0_q[7:0] == BK_XG_START);
-  wire           start_lane4 = rxc_r0_q[4] && (rxd_r0_q[39:32] == BK_XG_START);
+  // Find a start character in the newest beat, once it holds a sample of
+  // the line rather than the reset value
+  reg [1:0] warm_q;
+
+  always @(posedge mac_clk or negedge mac_rst_n) begin
+    if (!mac_rst_n) begin
+      warm_q <= 2'b00;
+    end else begin
+      warm_q <= {warm_q[0], 1'b1};
+    end
+  end
+
+  wire           start_lane0 = warm_q[0] && rxc_r0_q[0] && (rxd_r0_q[7:0] == BK_XG_START);
+  wire           start_lane4 = warm_q[0] && rxc_r0_q[4] && (rxd_r0_q[39:32] == BK_XG_START);
 
   // Realign a lane-4 frame to lane 0
   reg            lane4_q;
@@ -332,7 +344,29 @@ module bk_mac_rx (
     end
   end
 
-  assign rx_fifo_push = emit_s1_valid_q && rx_run && room;
-  assign rx_fifo_data = {push_status, emit_s1_last_q, emit_s1_bytes_q, emit_s1_data_q};
+  // Note a frame that was already on the line when the reset ended. Its
+  // start character was lost in reset, so it cannot be received, and one
+  // beat with the overflow status is sent instead, so that it is counted.
+  reg       joined_q;
+  wire      line_busy = (rxc_r0_q != 8'hFF) && !start_lane0 && !start_lane4;
+  wire      engine_idle = (state_q == BK_MAC_RX_IDLE) && !pend_valid_q &&
+      !emit_valid && !emit_s0_valid_q && !emit_s1_valid_q;
+  wire      joined_push = joined_q && rx_run && engine_idle && (rx_fifo_free != 5'd0);
+
+  always @(posedge mac_clk or negedge mac_rst_n) begin
+    if (!mac_rst_n) begin
+      joined_q <= 1'b0;
+    end else begin
+      if (warm_q == 2'b01) begin
+        joined_q <= line_busy;
+      end else if (joined_push || !rx_run) begin
+        joined_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rx_fifo_push = (emit_s1_valid_q && rx_run && room) || joined_push;
+  assign rx_fifo_data = joined_push ? {RX_JOINED_STATUS, 1'b1, 4'd8, 64'd0} :
+      {push_status, emit_s1_last_q, emit_s1_bytes_q, emit_s1_data_q};
 
 endmodule

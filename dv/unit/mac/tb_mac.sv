@@ -521,6 +521,7 @@ module tb_mac;
   byte unsigned rx_bytes[$];
   int rx_frames = 0;
   int rx_overflow_frames = 0;
+  int rx_markers = 0;
   int rx_error_pulses[4] = '{0, 0, 0, 0};
   int tx_underrun_pulses = 0;
 
@@ -569,10 +570,22 @@ module tb_mac;
       if (mac_rx_valid) begin
         for (int i = 0; i < int'(mac_rx_bytes); i++) rx_bytes.push_back(mac_rx_data[8*i+:8]);
         if (mac_rx_last) begin
-          if (pulses != mac_rx_status) begin
+          bit cut_by_flush;
+          bit marker;
+          // A frame cut by a flush closes with the overflow status and no
+          // count, and a frame that was on the line as a MAC reset ended is
+          // counted by a lone marker beat rather than delivered
+          cut_by_flush = !dut.core_run && mac_rx_status == 4'b1000 && pulses == 4'd0;
+          marker = mac_rx_status == 4'b1000 && rx_bytes.size() == 8 && pulses == mac_rx_status;
+          foreach (rx_bytes[i]) if (rx_bytes[i] != 8'd0) marker = 1'b0;
+          if (pulses != mac_rx_status && !cut_by_flush) begin
             check(1'b0, "RX error pulses differ from the last beat's status");
           end
-          rx_frame_done(mac_rx_status);
+          if (marker) begin
+            rx_markers++;
+          end else begin
+            rx_frame_done(mac_rx_status);
+          end
           rx_bytes.delete();
         end else if (pulses != 4'd0) begin
           check(1'b0, "RX error pulse without a last beat");
@@ -868,9 +881,8 @@ module tb_mac;
       // Offer a frame on each side in the first cycle after the reset ends
       @(posedge mac_rst_n);
       early_rx = new_frame(100);
-      early_rx.may_lose = 1'b1;
       early_rx.idle_before = 0;
-      early_rx.lane = 0;
+      early_rx.lane = 4 * (round % 2);
       rx_send(early_rx);
       @(posedge clk);
       first_offer = new_frame(rnd_range(60, 300));
@@ -879,7 +891,7 @@ module tb_mac;
       wait_idle();
       wait_core(40);
       check(first_offer.sent, "frame offered at MAC reset release was sent");
-      check(!early_rx.seen, "RX frame at MAC reset release is dropped, the link is not up");
+      check(early_rx.seen, "RX frame starting as the MAC reset ends is received");
       begin
         Frame after = new_frame(rnd_range(60, 300));
         rx_send(after);
@@ -887,6 +899,44 @@ module tb_mac;
       wait_idle();
       wait_core(40);
       expect_drained("MAC reset");
+    end
+
+    // Start a frame in each of the first four MAC cycles after a MAC reset
+    // on a quiet line. The first two start while the synchronized reset is
+    // still held, so each is counted once as an overflow and not delivered.
+    $display("mac: RX frame starting 1 to 4 MAC cycles after a MAC reset");
+    for (int round = 0; round < 16; round++) begin
+      int   start_cycle = 1 + round % 4;
+      int   overflows_before = rx_error_pulses[ST_OVERFLOW];
+      int   markers_before = rx_markers;
+      Frame frame;
+      wait_idle();
+      wait_core(40);
+      mac_reset_raw_n = 1'b0;
+      wait_mac(rnd_range(2, 20));
+      #1;
+      mac_reset_raw_n = 1'b1;
+      wait_mac(start_cycle - 1);
+      frame = new_frame(rnd_range(60, 200));
+      frame.idle_before = 0;
+      frame.lane = 4 * ((round / 4) % 2);
+      frame.may_overflow = (start_cycle <= 2);
+      rx_position -= rx_chars.size();
+      rx_chars.delete();
+      rx_send(frame);
+      wait_up();
+      wait_idle();
+      wait_core(40);
+      if (start_cycle <= 2) begin
+        check(!frame.seen && rx_error_pulses[ST_OVERFLOW] - overflows_before == 1 &&
+                  rx_markers - markers_before == 1,
+              $sformatf("frame from MAC cycle %0d after the reset counted once, %0d overflows",
+                        start_cycle, rx_error_pulses[ST_OVERFLOW] - overflows_before));
+      end else begin
+        check(frame.seen && rx_error_pulses[ST_OVERFLOW] == overflows_before,
+              $sformatf("frame from MAC cycle %0d after the reset received", start_cycle));
+      end
+      expect_drained("frame after a MAC reset");
     end
 
     // Reset either domain just after a frame's start character, which must
