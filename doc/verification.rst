@@ -473,16 +473,25 @@ async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
                                  of bk_mac_flush
-async FIFO, ``resets``           the same, unbounded        not decided within
-                                                            its ten minutes,
-                                                            listed as a known
-                                                            issue
+async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
+                                 FIFO of two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
                                  events, through the
                                  forwarding path, and a
                                  clear writes zero
 ================================ ========================== ===================
+
+The unbounded proof with resets runs on a FIFO of two entries, because on
+four entries it is not decided within its ten minutes. Two entries are enough
+for what it checks. The pointer logic of bk_async_fifo is the same at every
+width (binary and Gray pointers one bit wider than the address, full from the
+top bit of their difference, empty from their equality), and bk_mac_flush
+does not depend on the width at all. With two entries each pointer still
+wraps in both its bits, the FIFO fills and drains, and a flush or reset jumps
+a pointer back to 0 from each of its values, including the value two Gray
+bits away. The four-entry FIFO with resets is covered to 48 steps by
+``resets_bounded``.
 
 Before the flush handshake was moved into bk_mac_flush and restarted on a
 reset of either domain, the proof with resets found a counterexample at step

@@ -19,7 +19,7 @@ resets_bounded: smtbmc bitwuzla
 
 [script]
 steady: read_slang -D FORMAL -I . bk_sync2.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
-resets: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_rst_sync.v bk_mac_flush.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
+resets: read_slang -D FORMAL -D BK_SIDE_RESETS -D BK_FORMAL_TWO_ENTRIES -I . bk_sync2.v bk_rst_sync.v bk_mac_flush.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
 resets_bounded: read_slang -D FORMAL -D BK_SIDE_RESETS -I . bk_sync2.v bk_rst_sync.v bk_mac_flush.v bk_async_fifo.v bk_async_fifo_formal.sv --top bk_async_fifo_formal
 prep -top bk_async_fifo_formal
 

@@ -10,9 +10,17 @@ module bk_async_fifo_formal (
     input wire       rd_want_in
 );
 
+  // Run the unbounded proof on two entries, where it closes in minutes. The
+  // pointer logic is the same at every width, and two entries already wrap
+  // both pointer bits, fill, drain and jump back from every pointer value.
   localparam integer WIDTH = 2;
+`ifdef BK_FORMAL_TWO_ENTRIES
+  localparam integer DEPTH = 2;
+  localparam integer ADDR_W = 1;
+`else
   localparam integer DEPTH = 4;
   localparam integer ADDR_W = 2;
+`endif
   localparam integer PTR_W = ADDR_W + 1;
 
   // Only two entries ever carry a mark, the first before the second

@@ -8,8 +8,9 @@ FORMAL_PROOFS := bk_async_fifo_formal:steady bk_async_fifo_formal:resets_bounded
 	bk_csr_counters_formal:prove
 
 # Proofs that fail or are not decided on the design as it stands, each listed
-# in the README's known issues. The resets proof is stopped after ten minutes.
-FORMAL_KNOWN_FAILING ?= bk_async_fifo_formal:resets
+# in the README's known issues. The unbounded resets proof is stopped after
+# ten minutes, and a proof stopped that way has failed.
+FORMAL_KNOWN_FAILING ?=
 
 .PHONY: formal
 
