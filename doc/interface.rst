@@ -372,6 +372,13 @@ Index Name                    Counts
 15    RX_ARP                  ARP frames received
 ===== ======================= ================================================
 
+At the stated clocks the receive FIFO never overflows and the transmit FIFO
+never underruns. The core takes a waiting receive beat in every cycle, and the
+engine writes the beats of a frame in consecutive core cycles, both faster
+than the line. MAC_RX_OVERFLOW therefore counts only the frames of a MAC reset
+(see Resets), and MAC_TX_UNDERRUN and IRQ_STATUS.TX_UNDERRUN stay 0. Both
+events are reached only with a core clock slower than ``mac_clk``.
+
 Tables
 ~~~~~~
 
@@ -601,8 +608,9 @@ No user token                  Dropped, local reject 5                REJ_USER_R
 No venue token                 Dropped, local reject 6                REJ_VENUE_RATE
 Session closed meanwhile       Dropped, local reject 7                REJ_CLOSED
 Bad FCS, length, error char    Frame dropped                          MAC_RX_* counters
-Receive FIFO overflow          Frame dropped                          MAC_RX_OVERFLOW
-Transmit underrun              Frame aborted, resent later            MAC_TX_UNDERRUN
+Receive FIFO overflow          Cannot occur at the stated clocks      MAC_RX_OVERFLOW
+Frame at a MAC reset           Frame dropped (see Resets)             MAC_RX_OVERFLOW
+Transmit underrun              Cannot occur at the stated clocks      MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
 Segment for no session         Frame dropped                          RX_UNMATCHED
 IPv4 fragment                  Frame dropped                          RX_FRAGMENT

@@ -4,6 +4,7 @@ dv/sva/bk_csr_sva.sv
 dv/sva/bk_ing_sva.sv
 dv/sva/bk_mac_sva.sv
 dv/sva/bk_mac_flush_sva.sv
+dv/sva/bk_mac_rate_sva.sv
 dv/sva/bk_rtx_sva.sv
 dv/sva/bk_rxp_sva.sv
 dv/sva/bk_sch_sva.sv
