@@ -555,8 +555,8 @@ data from una or after the FIN frame was aborted. The FIN is offered after the
 retransmission classes and ahead of pure ACKs, with the closed boundary as its
 sequence number and the session's rcv_nxt as its ack, both looked up two cycles
 before the grant. It waits while the session has a frame in flight or a rewind
-or resend pending. A FIN request from bk_con is still served as before, so a
-FIN may be sent once more than needed.
+or resend pending. bk_con requests the FIN once and leaves every resend to
+bk_sch.
 
 bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
@@ -593,11 +593,20 @@ bk_con and bk_vrx
 bk_con handles one command, bk_trx event, ARP frame or timer expiry at a time
 through a select, execute and write-back pipeline. Its timers are scanned one
 session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
-up after 1 + the configured retries. Admissions stop whenever a session leaves
-ESTABLISHED. bk_vrx keeps each session's partial message in a 512 x 256
-one-port RAM, loaded and written back when the session changes, which costs up
-to 16 cycles per switch. Its response output has a skid register behind the
-output register, so the arbiter never waits for ``m_rsp_tready``. Without
+up after 1 + the configured retries. Our FIN has no timer in bk_con, and a
+give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING and LAST_ACK as
+in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
+
+Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
+a marked ESTABLISHED session with keepalive enabled becomes a work item, below
+the timer expiries, that restarts its keepalive timer. At a keepalive expiry,
+bk_con compares ``trx_snd_una`` with ``sch_snd_max`` of the expiring session,
+registered in the select stage, and sends no probe while they differ.
+
+bk_vrx keeps each session's partial message in a 512 x 256 one-port RAM,
+loaded and written back when the session changes, which costs up to 16 cycles
+per switch. Its response output has a skid register behind the output
+register, so the arbiter never waits for ``m_rsp_tready``. Without
 backpressure a beat leaves in the same cycle as before.
 
 bk_mac
@@ -626,6 +635,7 @@ about 5 MAC cycles (12.8 ns) from the first beat to the start character.
 Step                                 Unit   Speculation off   Speculation on
 ==================================== ====== ================= ================
 decision start (``ing_thr_start``)   bk_ing 1 to 2            1 to 2
+message sum filed (``ing_iq_sum_q``) bk_ing 4                 4
 staging-frame request                bk_ing 12 to 13          3 to 4
 grant (``sch_tx_valid``)             bk_sch 13 to 14          4 to 5
 first beat to bk_mac                 bk_tx  14 to 15          5 to 6
@@ -654,9 +664,12 @@ The logic added for staging frames was timed by synthesis of each unit alone
 with 40.7 ps to spare and bk_tx with 6.3 ps, and bk_ing misses by 19.2 ps on
 its reservation-return path, which the staging-request terms load.
 
-bk_ing sums each message as its beats are accepted, in 16-bit words whose first
-byte is the high byte, and files the sum with the message three cycles after
-its last beat.
+bk_ing registers each accepted beat at the port and sums it in the next
+cycle, in 16-bit words whose first byte is the high byte. The message sum is
+filed with the message four cycles after its last beat. Stage 3 of the check
+reads the filed sum and folds it in the same cycle, so a message whose
+decision starts in cycle 1 finds its sum in place, and the beat register adds
+no cycle to the other steps of the table.
 
 Staging frames
 ~~~~~~~~~~~~~~
