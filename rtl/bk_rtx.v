@@ -715,6 +715,7 @@ module bk_rtx (
       .con_clear_session     (con_clear_session),
       .trx_rtx_ack_valid     (trx_rtx_ack_valid),
       .trx_rtx_ack_session   (trx_rtx_ack_session),
+      .rtx_ack_session_k1    (rtx_ack_ses_k1),
       .rtx_ack_valid_e       (rtx_ack_valid_e),
       .rtx_ack_session_e     (rtx_ack_session_e),
       .rtx_ack_una_e         (rtx_ack_una_e),

@@ -21,6 +21,7 @@ module bk_rtx_tmr (
     // ACK arriving, and una advanced
     input  wire          trx_rtx_ack_valid,
     input  wire [   5:0] trx_rtx_ack_session,
+    input  wire [   5:0] rtx_ack_session_k1,
     input  wire          rtx_ack_valid_e,
     input  wire [   5:0] rtx_ack_session_e,
     input  wire [  31:0] rtx_ack_una_e,
@@ -174,8 +175,25 @@ module bk_rtx_tmr (
     end
   end
 
+  // Start timing a committed segment
+  wire rtx_timed_start = rtx_cmt_valid_e && rtx_cmt_ext_e && !rtx_cmt_retx_e && !rtx_cmt_fin_e &&
+      !rtx_timed_q[rtx_cmt_session_e];
+
+  // Pick the ACK's timed sequence number a cycle ahead, so that the 64:1 select stays off the
+  // compare below. A commit that starts timing the same session in that cycle is forwarded.
+  reg [BK_SEQ_W-1:0] rtx_ack_timed_seq_e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_ack_timed_seq_e <= {BK_SEQ_W{1'b0}};
+    end else if (rtx_timed_start && rtx_cmt_session_e == rtx_ack_session_k1) begin
+      rtx_ack_timed_seq_e <= rtx_cmt_end_e;
+    end else begin
+      rtx_ack_timed_seq_e <= rtx_timed_seq_q[rtx_ack_session_k1];
+    end
+  end
+
   // Time a sample from the timed segment's commit to its ACK
-  wire [BK_SEQ_W-1:0] rtx_ack_past = rtx_ack_una_e - rtx_timed_seq_q[rtx_ack_session_e];
+  wire [BK_SEQ_W-1:0] rtx_ack_past = rtx_ack_una_e - rtx_ack_timed_seq_e;
   wire rtx_ack_covers = rtx_ack_valid_e && rtx_timed_q[rtx_ack_session_e] && !rtx_ack_past[BK_SEQ_W-1];
   wire rtx_ack_same = rtx_ack_valid_e && rtx_cmt_valid_e && rtx_ack_session_e == rtx_cmt_session_e;
 
@@ -472,7 +490,7 @@ module bk_rtx_tmr (
       // Commit: start timing new data, drop it on a resend (Karn), start or restart the RTO
       if (rtx_cmt_valid_e) begin
         rtx_probe_q[rtx_cmt_session_e] <= 1'b0;
-        if (rtx_cmt_ext_e && !rtx_cmt_retx_e && !rtx_cmt_fin_e && !rtx_timed_q[rtx_cmt_session_e]) begin
+        if (rtx_timed_start) begin
           rtx_timed_q[rtx_cmt_session_e]     <= 1'b1;
           rtx_timed_seq_q[rtx_cmt_session_e] <= rtx_cmt_end_e;
           rtx_timed_at_q[rtx_cmt_session_e]  <= time_clock_ns;

@@ -1361,6 +1361,65 @@ module tb_rtx;
     close_session(s);
   endtask
 
+  // Count the cycles in which an ACK's lookup meets a commit that starts timing its session
+  int timed_meet = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.rtx_ack_v_k1 && dut.u_tmr.rtx_timed_start &&
+        dut.u_tmr.rtx_cmt_session_e == dut.rtx_ack_ses_k1) begin
+      timed_meet++;
+    end
+  end
+
+  // An ACK of old data two cycles behind a commit that starts timing new data, after Karn's rule
+  // dropped the last timing, must not be taken as covering the new timed segment
+  task automatic test_timed_commit_ack();
+    int s = 16;
+    longint unsigned now;
+    int meet_before;
+    $display("rtx: ACK of old data beside the commit that starts timing");
+    time_step = 0;
+    min_rto[s] = 10_000;
+    max_rto[s] = 1_000_000_000;
+    snd_wnd[s] = 65535;
+    open_session(s, 28, 1, 32'h0000_1000);
+    m_measured = 0;
+    m_rto = clamp_rto(1_000_000_000, s);
+    write_bytes(s, 1000);
+
+    // Time bytes 0 to 200, then resend the start so that the timing is dropped
+    now = time_clock_ns + 10;
+    set_time(now);
+    commit_new(s, 200);
+    commit_q.push_back('{s, 0, 100, 1'b1});
+    while (commit_q.size() > 0) @(negedge clk);
+    wait_cycles(8);
+    check(!dut.u_tmr.rtx_timed_q[s], "resend dropped the timing");
+
+    // Commit bytes 200 to 500 and acknowledge up to 200 two cycles later
+    now += 1000;
+    set_time(now);
+    meet_before = timed_meet;
+    commit_q.push_back('{s, 200, 300, 1'b0});
+    @(negedge clk);
+    @(negedge clk);
+    #0.1;
+    ack_q.push_back('{s, 200, 0, 1'b0});
+    while (ack_q.size() > 0) @(negedge clk);
+    wait_cycles(12);
+    check(timed_meet == meet_before + 1, "the ACK's lookup met the commit that starts timing");
+    check(dut.u_tmr.rtx_timed_q[s] && !dut.u_tmr.rtx_measured_q[s],
+          "no sample from an ACK short of the newly timed segment");
+
+    // The ACK of the timed segment gives its own sample
+    set_time(now + 30_000);
+    ack_to(s, 500);
+    model_sample(s, 30_000);
+    check_estimate(s, "sample of the segment timed beside the ACK");
+    set_time(now + 30_100);
+    settle(s);
+    close_session(s);
+  endtask
+
   initial begin
     $display("rtx: start");
     drive_idle();
@@ -1392,6 +1451,7 @@ module tb_rtx;
     test_fin();
     test_rto_floor();
     test_late_resend();
+    test_timed_commit_ack();
     $display("rtx: %0d sums, %0d rows checked, %0d cancels", sums_checked, rows_checked, cancels);
     if (tb_rtx_errors() != 0) $display("rtx: %0d checker assertions failed", tb_rtx_errors());
     failed += tb_rtx_errors();
