@@ -282,6 +282,58 @@ Between registers both units now meet. With ports timed, the worst inputs are
 top-level port. In the full design these come from registers of bk_con and
 bk_trx, and in the second run of ``make synth`` neither of them fails.
 
+Ingress beat register and ACK lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The worst path of the second run, from ``s_ord_tkeep`` into the group sums of
+bk_ing, is cut by a register for the accepted beat (``ing_bt_data_q`` and
+``ing_bt_keep_q``) ahead of the sums. The message sum is filed one cycle later,
+and stage 3 of the check now reads and folds it in one cycle, so no step of
+the order-to-wire cycle table moves. ``make measure-latency`` still gives
+39.71 ns with speculation off and 24.39 ns with it on.
+
+The worst group between registers of bk_rtx ran from the ACK's session through
+a 64:1 select of ``rtx_timed_seq_q`` and a 32-bit compare into the timing flag
+``rtx_timed_q``. The select is now made from the session one cycle ahead into
+``rtx_ack_timed_seq_e``, and a commit that starts timing the same session in
+that cycle is forwarded to it. ``make test-rtx`` has a case for that cycle.
+
+``make synth-units`` on these two units gives:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+bk_ing core  dedf10b 53257  12289 20717.2  15.9   15.9    none   none    +14
+bk_ing ports dedf10b 53798  12289 20761.5  -445.4 -35.9   -445.4 -445.4  -439
+bk_rtx core  51bd4cb 164068 34221 119131.7 -90.1  -90.1   none   none    +9
+bk_rtx core  0bafe21 164456 34253 119130.2 -67.8  -67.8   none   none    +15
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+
+bk_ing now meets between registers, where it missed by 19.2 ps. With its ports
+timed, ``make synth-inputs SYNTH_BLOCK=bk_ing`` gives +115.0 ps from
+``s_ord_tkeep``, whose worst path now ends at the keep check. Two inputs of the
+ingress stream still miss at the port budget:
+
+* ``s_ord_tdata`` into the header length check that sets ``ing_iq_bad_q``
+  (-73.4 ps),
+* ``s_ord_tvalid`` into the address of the user table (-20.5 ps).
+
+The worst figure of the ``ports`` run, -445.4 ps, is a path from port to port
+(``rtx_ing_wr_ready`` to ``ing_bat_valid``). In the full design it runs between
+registers of other units, and it was not among the failing groups of the
+second run.
+
+bk_rtx misses by 67.8 ps, 22.3 ps less than before, and the group into
+``rtx_timed_q`` has left its ten worst paths. Its worst paths are now the
+RTTVAR update (``rtx_smp_above_p4`` to ``rtx_smp_var_p5``, -67.8 ps), the gap
+to the partition's free space (``rtx_free_una_f2`` to ``rtx_free_gap_f3``,
+-56.6 ps), the RTO sum (``rtx_smp_srtt_p5`` to ``rtx_smp_raw_p6``, -56.0 ps)
+and the timer scan (``rtx_group_q`` to ``rtx_high_t2``, -49.1 ps). Because the
+estimate of the synthesis tool shows the unit meeting, these adders are built
+small. Taking RTTVAR's own quarter off one stage earlier left the unit at
+-83.6 ps, with its worst path moved to the free-space compare, and that change
+was not kept.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 
@@ -414,7 +466,8 @@ What was not run
   check ran only on single modules, for the deliberate test bugs that are
   proved equivalent (``dv/mutants/proofs.tsv``).
 * ``make synth-units`` on the whole list after the second full run. Only
-  bk_csr and bk_vrx were synthesized alone again.
+  bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
+  only in its ``core`` run.
 * A simulation of a synthesized netlist. It needs macro models (see PDK
   caveats).
 * ``syn/config.mk`` (layout settings) has not been run.

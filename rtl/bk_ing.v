@@ -103,6 +103,7 @@ module bk_ing (
   `include "bk_msg.vh"
   `include "bk_ing_defs.vh"
   // verilator lint_on UNUSEDPARAM
+  `include "bk_csum.vh"
 
   localparam integer UT_W = 11;
   localparam integer PROF_ROW_W = BK_MSG_TYPES * 6;
@@ -272,21 +273,7 @@ module bk_ing (
       .ram_rd_data(ing_drn_arrival)
   );
 
-  // Sum each beat in 16-bit words, first byte high, four words per group
-  function automatic [17:0] ing_group_sum;
-    input [63:0] data;
-    input [7:0] keep;
-    integer w;
-    reg [15:0] word;
-    begin
-      ing_group_sum = 18'd0;
-      for (w = 0; w < 4; w = w + 1) begin
-        word = {keep[2*w] ? data[16*w+:8] : 8'd0, keep[2*w+1] ? data[16*w+8+:8] : 8'd0};
-        ing_group_sum = ing_group_sum + {2'b00, word};
-      end
-    end
-  endfunction
-
+  // Sum each message as its beats arrive
   reg [255:0] ing_bt_data_q;
   reg [31:0] ing_bt_keep_q;
   reg ing_bt_v;
@@ -342,7 +329,7 @@ module bk_ing (
 
       // Add the groups of each accepted beat
       for (i = 0; i < 4; i = i + 1) begin
-        ing_grp_a[i] <= ing_group_sum(ing_bt_data_q[64*i+:64], ing_bt_keep_q[8*i+:8]);
+        ing_grp_a[i] <= bk_group_sum(ing_bt_data_q[64*i+:64], ing_bt_keep_q[8*i+:8]);
       end
       ing_sa_v     <= ing_bt_v;
       ing_sa_first <= ing_bt_first;

@@ -72,6 +72,7 @@ module bk_rtx (
   /* verilator lint_off UNUSEDPARAM */
   `include "bk_defs.vh"
   `include "bk_rtx_defs.vh"
+  `include "bk_csum.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LaneW = 64;
@@ -117,17 +118,6 @@ module bk_rtx (
       plain   = {1'b0, left} + {1'b0, right};
       carried = left + right + {{(SumW - 1) {1'b0}}, 1'b1};
       rtx_eac = plain[SumW] ? carried : plain[SumW-1:0];
-    end
-  endfunction
-
-  function automatic [WordSumW-1:0] rtx_word_sum;
-    input [LaneW-1:0] word;
-    integer i;
-    begin
-      rtx_word_sum = {WordSumW{1'b0}};
-      for (i = 0; i < 4; i = i + 1) begin
-        rtx_word_sum = rtx_word_sum + {{(WordSumW - 16) {1'b0}}, word[16*i+:8], word[16*i+8+:8]};
-      end
     end
   endfunction
 
@@ -214,7 +204,8 @@ module bk_rtx (
   always @(posedge clk) begin
     if (rtx_wr_accept) begin
       for (word = 0; word < BK_RTX_LANES; word = word + 1) begin
-        rtx_wr_word_sum_w1[WordSumW*word+:WordSumW] <= rtx_word_sum(ing_rtx_wr_data[LaneW*word+:LaneW]);
+        rtx_wr_word_sum_w1[WordSumW*word+:WordSumW] <=
+            bk_group_sum(ing_rtx_wr_data[LaneW*word+:LaneW], 8'hFF);
       end
     end
   end

@@ -118,6 +118,45 @@ std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats) {
     return beats;
 }
 
+// Write a fresh user's bucket a second of time base after the last case, with the rate rounded
+// down as in the specification's examples
+void bucket_case_start(Bench& bench, BucketCase& item) {
+    item.rate = u64(std::floor(item.per_second * 1099511627776.0 / 1e9));
+    bench.write_user(item.user, 0, 0, true);
+    bench.load_timebase(bench.timebase.latest(bench.core_cycle) + 1000000000ull);
+    bench.write_bucket(item.user, item.rate, item.burst);
+    item.start_tb = bench.bucket_writes.back().early;
+    item.first = bench.orders.size();
+}
+
+// Count the case's outcomes and its shortfall against the burst plus the refill since the write
+void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us) {
+    settle(bench, settle_us, 20);
+    size_t last = bench.orders.size() - 1;
+    u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
+    item.cycles = bench.orders[last].last_cycle - bench.orders[item.first].first_cycle;
+    for (size_t i = item.first; i <= last; i++) {
+        const auto& order = bench.orders[i];
+        if (!order.rejects) {
+            item.admitted++;
+            continue;
+        }
+        item.rejected++;
+        if (order.reject == kUserRate) item.rate_rejects++;
+        else if (order.reject == kQueueFull) item.queue_rejects++;
+    }
+    item.elapsed_ns = double(end_tb - item.start_tb);
+    item.bound = item.burst + double(item.rate) * item.elapsed_ns / 1099511627776.0;
+    item.shortfall = item.bound - item.admitted;
+}
+
+void bucket_verdict(const char* name, double worst, bool measured, const char* unmeasured) {
+    std::printf("%s: worst shortfall %.2f orders, target at most 1: %s\n", name, worst,
+                worst <= 1.0 && measured ? "met" : "MISSED");
+    TB_CHECK(measured, "%s", unmeasured);
+    TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
+}
+
 // First scenario: one session end to end with every local reject
 static void test_first(Bench& bench) {
     bench.peer->config.tcp.split_segments = 45;
@@ -934,17 +973,12 @@ static void measure_bucket(Bench& bench) {
     u16 user = 2;
     bench.load_timebase(u64(1) << 40);
     for (const Case& item : cases) {
-        // Rate in 2^-40 orders per ns, rounded down as in the specification's examples
-        u64 rate = u64(std::floor(item.per_second * 1099511627776.0 / 1e9));
-        bench.write_user(user, 0, 0, true);
-        bench.load_timebase(bench.timebase.latest(bench.core_cycle) + 1000000000ull);
-        bench.write_bucket(user, rate, item.burst);
-        const Bench::BucketWrite& stamp = bench.bucket_writes.back();
-        size_t first = bench.orders.size();
+        BucketCase result{user++, item.per_second, item.burst};
+        bucket_case_start(bench, result);
 
         // Drain the burst, then jump the time base and drain again
         auto drain = [&](unsigned count) {
-            for (unsigned i = 0; i < count; i++) bench.push_order(user, 3, 32);
+            for (unsigned i = 0; i < count; i++) bench.push_order(result.user, 3, 32);
             bench.run_until([&] { return bench.ingress_idle(); }, 2000, "bucket orders");
         };
         if (item.jump_s > 0) {
@@ -956,7 +990,7 @@ static void measure_bucket(Bench& bench) {
                 drain(unsigned(item.per_second * item.jump_s) + 3);
                 if (bench.options.verbose) {
                     u32 tokens = 0;
-                    bench.read_bucket(user, tokens);
+                    bench.read_bucket(result.user, tokens);
                     u32 low = bench.read(0x0020);
                     u64 value = (u64(bench.read(0x0024)) << 32) | low;
                     Report::get().note("jump %d: time base %llu ns (model %llu), %u tokens left", j,
@@ -968,37 +1002,23 @@ static void measure_bucket(Bench& bench) {
             // Offer faster than the rate for 60 us
             u64 until = bench.now_ps + 60000000;
             while (bench.now_ps < until) {
-                if (bench.ingress_pending() < 2) bench.push_order(user, 3, 32);
+                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
                 bench.step();
             }
             bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
         }
-        settle(bench, 3000, 20);
-        size_t last = bench.orders.size() - 1;
-        u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
-        unsigned admitted = 0, rejected = 0;
-        for (size_t i = first; i <= last; i++) {
-            if (bench.orders[i].rejects) rejected++;
-            else admitted++;
-        }
-        if (!rejected) measured = false;
-        double elapsed_ns = double(end_tb - stamp.early);
-        double bound = item.burst + double(rate) * elapsed_ns / 1099511627776.0;
-        double nominal = item.burst + item.per_second * elapsed_ns * 1e-9;
-        double shortfall = bound - admitted;
-        worst = std::max(worst, shortfall);
+        bucket_case_finish(bench, result, 3000);
+        if (!result.rejected) measured = false;
+        worst = std::max(worst, result.shortfall);
+        double nominal = item.burst + item.per_second * result.elapsed_ns * 1e-9;
         std::printf("measure-bucket: %.0f orders/s (rate %llu) burst %u over %.6f s of time base (%llu core cycles "
                     "simulated): %u admitted, %u rejected, bound %.2f, shortfall %.2f orders (%.2f from the nominal "
                     "rate)\n",
-                    item.per_second, (unsigned long long)rate, item.burst, elapsed_ns * 1e-9,
-                    (unsigned long long)(bench.orders[last].last_cycle - bench.orders[first].first_cycle), admitted,
-                    rejected, bound, shortfall, nominal - admitted);
-        user++;
+                    item.per_second, (unsigned long long)result.rate, item.burst, result.elapsed_ns * 1e-9,
+                    (unsigned long long)result.cycles, result.admitted, result.rejected, result.bound,
+                    result.shortfall, nominal - result.admitted);
     }
-    std::printf("measure-bucket: worst shortfall %.2f orders, target at most 1: %s\n", worst,
-                worst <= 1.0 && measured ? "met" : "MISSED");
-    TB_CHECK(measured, "a bucket case admitted every order, so its bound was never reached");
-    TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
+    bucket_verdict("measure-bucket", worst, measured, "a bucket case admitted every order, so its bound was never reached");
     bench.final_checks();
 }
 

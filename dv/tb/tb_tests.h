@@ -19,6 +19,22 @@ u32 counter(Bench& bench, int session, int index);
 unsigned count_rejects(Bench& bench, int reason, int session = -1);
 std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats);
 
+// One rate and burst of a bucket bound measurement, and what its orders came to
+struct BucketCase {
+    u16 user;
+    double per_second;
+    u32 burst;
+    u64 rate = 0;
+    u64 start_tb = 0;
+    size_t first = 0;
+    u64 cycles = 0;
+    unsigned admitted = 0, rejected = 0, rate_rejects = 0, queue_rejects = 0;
+    double elapsed_ns = 0, bound = 0, shortfall = 0;
+};
+void bucket_case_start(Bench& bench, BucketCase& item);
+void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us);
+void bucket_verdict(const char* name, double worst, bool measured, const char* unmeasured);
+
 // Test lists of the other test files, joined into test_list()
 const std::vector<TestEntry>& fast_path_tests();
 const std::vector<TestEntry>& recovery_tests();

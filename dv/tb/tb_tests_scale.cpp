@@ -876,12 +876,9 @@ void measure_bucket_range(Bench& bench) {
     u16 user = 2;
     bench.load_timebase(u64(1) << 40);
     for (const Case& item : cases) {
-        u64 rate = u64(std::floor(item.per_second * 1099511627776.0 / 1e9));
-        bench.write_user(user, 0, 0, true);
-        bench.load_timebase(bench.timebase.latest(bench.core_cycle) + 1000000000ull);
-        bench.write_bucket(user, rate, item.burst);
-        const Bench::BucketWrite& stamp = bench.bucket_writes.back();
-        size_t first = bench.orders.size();
+        BucketCase result{user++, item.per_second, item.burst};
+        bucket_case_start(bench, result);
+        u64 rate = result.rate;
 
         // Offer until the bucket turns orders away, pacing the ingress to what the line carries
         bench.ingress_gap = item.burst > 1000 ? 0.85 : 0;
@@ -889,7 +886,7 @@ void measure_bucket_range(Bench& bench) {
             size_t start = bench.orders.size();
             unsigned rate_rejects = 0;
             while (rate_rejects < 2) {
-                for (int i = 0; i < 64; i++) bench.push_order(user, 3, 32);
+                for (int i = 0; i < 64; i++) bench.push_order(result.user, 3, 32);
                 bench.run_until([&] { return bench.ingress_pending() < 16; }, 4000, "bucket orders");
                 rate_rejects = 0;
                 for (size_t i = start; i < bench.orders.size(); i++)
@@ -908,7 +905,7 @@ void measure_bucket_range(Bench& bench) {
                 bench.load_timebase(now_tb + step);
                 if (item.jumps > 1) {
                     // Offer two orders per jump, one token's worth, and wait for both outcomes
-                    size_t a = bench.push_order(user, 3, 32), b = bench.push_order(user, 3, 32);
+                    size_t a = bench.push_order(result.user, 3, 32), b = bench.push_order(result.user, 3, 32);
                     bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
                     bench.run_until([&] { return bench.orders[a].rejects || bench.orders[b].rejects; }, 200,
                                     "a reject after the jump");
@@ -920,35 +917,20 @@ void measure_bucket_range(Bench& bench) {
         } else {
             u64 until = bench.now_ps + u64(item.offer_us * 1e6);
             while (bench.now_ps < until) {
-                if (bench.ingress_pending() < 2) bench.push_order(user, 3, 32);
+                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
                 bench.step();
             }
             bench.run_until([&] { return bench.ingress_idle(); }, 400, "bucket orders");
         }
-        settle(bench, 6000, 20);
-        size_t last = bench.orders.size() - 1;
-        u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
-        unsigned admitted = 0, rate_rejects = 0, queue_rejects = 0;
-        for (size_t i = first; i <= last; i++) {
-            if (!bench.orders[i].rejects) admitted++;
-            else if (bench.orders[i].reject == kUserRate) rate_rejects++;
-            else if (bench.orders[i].reject == kQueueFull) queue_rejects++;
-        }
-        if (!rate_rejects) measured = false;
-        double elapsed_ns = double(end_tb - stamp.early);
-        double bound = item.burst + double(rate) * elapsed_ns / 1099511627776.0;
-        double shortfall = bound - admitted;
-        worst = std::max(worst, shortfall);
+        bucket_case_finish(bench, result, 6000);
+        if (!result.rate_rejects) measured = false;
+        worst = std::max(worst, result.shortfall);
         std::printf("measure-bucket-range: %.0f orders/s burst %u over %.6f s of time base: %u admitted, %u rejected "
                     "by the bucket, %u by a full queue, bound %.2f, shortfall %.2f orders\n",
-                    item.per_second, item.burst, elapsed_ns * 1e-9, admitted, rate_rejects, queue_rejects, bound,
-                    shortfall);
-        user++;
+                    item.per_second, item.burst, result.elapsed_ns * 1e-9, result.admitted, result.rate_rejects,
+                    result.queue_rejects, result.bound, result.shortfall);
     }
-    std::printf("measure-bucket-range: worst shortfall %.2f orders, target at most 1: %s\n", worst,
-                worst <= 1.0 && measured ? "met" : "MISSED");
-    TB_CHECK(measured, "a bucket case never reached its bound");
-    TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
+    bucket_verdict("measure-bucket-range", worst, measured, "a bucket case never reached its bound");
     bench.final_checks();
 }
 

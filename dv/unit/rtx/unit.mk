@@ -19,7 +19,7 @@ test-rtx: $(RTX_BUILD)/Vtb_rtx
 		+verilator+quiet
 
 $(RTX_BUILD)/Vtb_rtx: $(UNIT_RTL_rtx) $(RTX_TB) $(BK_ROOT)/rtl/include/bk_defs.vh \
-		$(BK_ROOT)/rtl/include/bk_rtx_defs.vh
+		$(BK_ROOT)/rtl/include/bk_rtx_defs.vh $(BK_ROOT)/rtl/include/bk_csum.vh
 	mkdir -p $(RTX_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique --timescale 1ns/1ps \
