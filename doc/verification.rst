@@ -446,8 +446,13 @@ left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
-Rows 7, 9, 14 and 36 point at the lines they were drawn on, which have moved
-and whose text now appears more than once in their files.
+Each row's line number must point at its text. The runner follows a line that
+has moved if its text occurs once in the file, but the text of rows 7, 9, 14
+and 36 occurs more than once, so those rows apply their fault only at their
+own line. A change that adds or removes lines above a row updates its line
+number in the same commit.
+``python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --check-lines``
+lists every row whose line does not hold its text and fails if there is one.
 
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:

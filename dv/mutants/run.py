@@ -27,18 +27,44 @@ def classify(returncode, output):
     return "no-build"
 
 
+def check_lines(table):
+    """Report each row whose line no longer holds its text, with where the text is now."""
+    with open(table) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    moved = 0
+    for row in rows:
+        lines = pathlib.Path(row["file"]).read_text().splitlines()
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            continue
+        moved += 1
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        where = ", ".join(str(match) for match in matches) if matches else "nowhere"
+        print(f"mutant {row['id']}: {row['file']}:{number} does not hold its text, found at {where}")
+    print(f"mutants: {len(rows) - moved} of {len(rows)} rows hold their text at their line")
+    return 1 if moved else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
-    parser.add_argument("--waivers", required=True)
-    parser.add_argument("--open", required=True, help="survivors still waiting for a test or a proof")
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--units", required=True, help="space-separated units whose rows run")
+    parser.add_argument("--waivers")
+    parser.add_argument("--open", help="survivors still waiting for a test or a proof")
+    parser.add_argument("--build")
+    parser.add_argument("--units", help="space-separated units whose rows run")
     parser.add_argument("--ids", default="", help="space-separated row ids; all rows of the units if empty")
     parser.add_argument("--proofs", help="rows proved equivalent instead of tested, with the module to prove")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--check-lines", action="store_true",
+                        help="only check that every row's line holds its text, and exit")
     args = parser.parse_args()
+
+    if args.check_lines:
+        sys.exit(check_lines(args.table))
+    missing = [name for name in ("waivers", "open", "build", "units") if getattr(args, name) is None]
+    if missing:
+        parser.error("these are needed to run rows: " + ", ".join("--" + name for name in missing))
 
     root = pathlib.Path(".").resolve()
     build = pathlib.Path(args.build).resolve()
