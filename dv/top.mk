@@ -19,7 +19,7 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
-	counters interrupts rx-errors ring-full mac-overflow-underrun
+	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss
@@ -79,8 +79,9 @@ KNOWN_FAST     :=
 KNOWN_RECOVERY :=
 
 # Link: no RST for unmatched segments, a frame in the first MAC cycles after a MAC reset
-# is dropped, and a frame aborted by a transmit underrun is a runt and is never sent again
-KNOWN_LINK     := rst-unmatched link-resets mac-overflow-underrun
+# is dropped, a frame aborted by a transmit underrun is a runt and is never sent again,
+# and a resend behind an aborted new-data frame starts 102.40 ns after the third duplicate ACK
+KNOWN_LINK     := rst-unmatched link-resets mac-overflow-underrun rst-before-retx
 
 KNOWN_SCALE    :=
 

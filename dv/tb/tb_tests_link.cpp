@@ -255,12 +255,12 @@ void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& s
 }
 
 // Wait for a long engine frame to be on the line, so that a RST for a stranger has to wait
-bool in_long_frame(Bench& bench, u64& frame_start_ps) {
+bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100) {
     u64 start_cycle = 0, start_ps = 0;
     bench.phy_rx.on_start = [&](u64 time_ps, u64 cycle) { start_cycle = cycle, start_ps = time_ps; };
     bool found = bench.run_until(
-        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 100; }, 200,
-        "an engine frame 100 MAC cycles long");
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + cycles; }, 200,
+        "a long engine frame");
     bench.phy_rx.on_start = nullptr;
     frame_start_ps = start_ps;
     return found;
@@ -1677,6 +1677,142 @@ static void test_ring_full(Bench& bench) {
     bench.final_checks();
 }
 
+// Resend after a third duplicate ACK with a RST for a stranger granted just before it
+static void test_rst_before_retx(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 2, 2);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 1000000;
+    settings.max_rto = 1000000;
+    SessionSettings busy = settings;
+    busy.partition_base = 8;
+    busy.cutoff = 2000;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) return;
+    settle(bench, 200);
+    const u16 port = bench.session_port(0);
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    bool acked = false;
+    std::set<Bytes> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.bytes)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+        acked = true;
+    };
+    arrivals.attach(bench);
+    bench.push_order(1, 3, 32);
+    settle(bench, 200);
+
+    // Place the SYN for no session before the third duplicate ACK, two frames before it, or leave it out
+    const int positions[] = {1, 2, 0};
+    std::vector<double> samples;
+    for (int round = 0; round < 3; round++) {
+        int position = positions[round];
+        Report::get().note("round %d: %s", round,
+                           position == 1   ? "SYN for no session just before the third duplicate ACK"
+                           : position == 2 ? "SYN for no session two frames before the third duplicate ACK"
+                                           : "no SYN");
+        settle(bench, 400);
+        Peer::Connection* connection = bench.peer->current(0);
+        if (!connection || !acked) {
+            Report::get().fail("round %d: session 0 has no peer connection or no ACK seen", round);
+            return;
+        }
+
+        // Leave three segments of session 0 unacknowledged
+        u32 una = last_ack;
+        u16 window = last_window;
+        bench.peer->hold_acks(0, true);
+        unsigned sent_before = bench.monitor.sessions[0].first_segments;
+        for (int i = 0; i < 3; i++) {
+            bench.push_order(1, 3, 32);
+            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); }, 50,
+                            "a segment of session 0");
+        }
+
+        // Put one new-data frame of session 1 on the line with nothing queued behind it
+        for (int i = 0; i < 5; i++) bench.push_order(3, 2, 256);
+        u64 long_start_ps = 0;
+        if (!in_long_frame(bench, long_start_ps, 20)) return;
+
+        // Inject the duplicate ACKs, told apart by their IP identification
+        std::vector<Bytes> frames;
+        for (int k = 0; k < 3; k++) {
+            TcpSegment ack = peer_segment(bench, 0, Bytes());
+            ack.flags = kTcpAck;
+            ack.ack = una;
+            ack.window = window;
+            ack.ip_id = u16(0xF000 + 3 * round + k);
+            frames.push_back(tcp_to_engine(ack));
+            Bytes with_fcs = frames.back();
+            append_fcs(with_fcs);
+            crafted.insert(with_fcs);
+        }
+        TcpSegment syn = stranger_segment(u16(6300 + round), kTcpSyn, 0x76767676u, 0, 0, bench.random);
+        if (position) frames.insert(frames.end() - position, tcp_to_engine(syn));
+        FaultRecord record;
+        record.direction = 1;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "duplicate ACKs";
+        bench.extra_faults.push_back(record);
+        size_t first = log.frames.size();
+        size_t arrivals_first = arrivals.frames.size();
+        for (auto& frame : frames) inject(bench, frame);
+        u64 resend_ps = 0;
+        bench.run_until(
+            [&] {
+                for (size_t i = first; i < log.frames.size(); i++) {
+                    const EngineFrame& frame = log.frames[i];
+                    if (is_tcp(frame) && frame.parsed.tcp.source_port == port && frame.parsed.tcp.seq == una &&
+                        !frame.parsed.tcp.payload.empty()) {
+                        resend_ps = frame.start_ps;
+                        return true;
+                    }
+                }
+                return false;
+            },
+            20, "the resend after the third duplicate ACK");
+        u64 third_ps = 0;
+        for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
+            if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                arrivals.frames[i].parsed.tcp.ip_id == u16(0xF000 + 3 * round + 2))
+                third_ps = arrivals.frames[i].arrival_ps;
+        auto answers = answers_to(log, first, syn);
+        bool reset_first = !answers.empty() && answers[0]->start_ps < resend_ps;
+        bool preempted = false;
+        for (size_t i = first; i < log.frames.size(); i++)
+            if (log.frames[i].poisoned && log.frames[i].start_ps == long_start_ps) preempted = true;
+        bench.peer->hold_acks(0, false);
+        if (!resend_ps || !third_ps) {
+            Report::get().fail("round %d: no resend after the third duplicate ACK", round);
+            continue;
+        }
+        double latency = (double(resend_ps) - double(third_ps)) / 1000.0;
+        samples.push_back(latency);
+        Report::get().note("round %d: resend %.2f ns after the third duplicate ACK, session 1's frame %s, RST for the "
+                           "stranger %s", round, latency, preempted ? "aborted" : "not aborted",
+                           position == 0 ? "not asked for" : reset_first ? "before it" : "after it");
+        TB_CHECK(preempted, "round %d: session 1's frame was not on the line at the resend, so nothing was measured",
+                 round);
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the third duplicate ACK, 100 ns allowed", round,
+                 latency);
+        if (position) TB_CHECK(answers.size() == 1, "round %d: the SYN drew %zu RSTs", round, answers.size());
+    }
+    settle(bench, 400);
+    TB_CHECK(samples.size() == 3, "resend measured in %zu of 3 rounds", samples.size());
+    arrivals.also = nullptr;
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
 // Receive overflow and transmit underrun with the core clock below the line rate
 static void test_mac_overflow_underrun(Bench& bench) {
     bench.peer->config.unsolicited_probability = 0;
@@ -1815,6 +1951,7 @@ const std::vector<TestEntry>& link_tests() {
         {"rx-errors", test_rx_errors},
         {"ring-full", test_ring_full},
         {"mac-overflow-underrun", test_mac_overflow_underrun},
+        {"rst-before-retx", test_rst_before_retx},
     };
     return tests;
 }
