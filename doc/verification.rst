@@ -333,6 +333,12 @@ mac-overflow-underrun   With ``clk`` at 250 MHz, below the line rate and outside
                         by the frames aborted, TX_UNDERRUN is raised, no aborted frame
                         is under 64 bytes, and the order is sent again once ``clk``
                         is back at 575 MHz.
+rst-before-retx         Three duplicate ACKs for session 0 reach the engine while a
+                        new-data frame of session 1 is on the line, with a SYN for no
+                        session just before the third, two frames before it, or not
+                        at all. The resend starts within 100 ns of the third
+                        duplicate ACK in each case, after session 1's frame was
+                        aborted, and the SYN draws one RST.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test. SPEC_ABORTS moves
