@@ -101,7 +101,10 @@ test-schrtx    bk_sch               an ACK in each cycle from three before to th
                                     segment until una moves across the sequence wrap,
                                     the FIN sent again behind the unacknowledged data
 test-con       bk_con               open with ARP and static next hop, SYN retries,
-                                    options, ISS, close from both ends, abort, reset
+                                    options, ISS, close from both ends, abort, reset,
+                                    keepalive probes timed from the last segment and
+                                    held by unacknowledged data, no FIN resend, and
+                                    the give-up after our FIN
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
                                     lengths, rejects and events under backpressure
 ============== ==================== ===============================================
@@ -573,6 +576,66 @@ captures. In the capture of good frames, the engine's payload bytes that tshark
 counts as first transmissions must equal those of the good frames on the line,
 so an aborted frame is never counted as data. Every frame in the capture of
 aborted frames must have a bad FCS.
+
+The ``early-emit-*`` tests check early header emission itself. A batch's
+deadline is taken as its first order's last ingress beat plus the cutoff, and
+the start character of every batch frame is compared with it. The design gives
+35 to 39 ns on a free line, so each test prints the best, mean and worst time
+over its batches and fails a batch that starts more than 39 ns after its
+deadline. An order is in a batch when its last write into the partition comes
+before the latch. The ports do not show that write, so the tests place the
+last order at every cycle around the deadline and check that each frame
+carries whole, consecutive orders within the MSS, and no other data. An order
+of n 32-byte writes whose last beat is 16 + n cycles or more before the
+deadline must be in the batch, and one 12 + n cycles or less before it must be
+in the next. No order may join while an earlier one did not. On the partition
+route the boundary lies between 14.6 and 15.6 cycles for a 32-byte order and
+between 15.6 and 16.6 cycles for a 96-byte one.
+
+====================== ============================================== ==============================================
+Test                   Stimulus                                       Checks
+====================== ============================================== ==============================================
+early-emit-mss         Cutoff 401 ns, orders of 32, 64 and 64 bytes,  One frame per batch with exactly the orders
+                       then the 96-byte order that fills MSS 256 at   written before the latch, the boundary above,
+                       every cycle from 28 before to 6 after the      start within 39 ns of each batch's deadline,
+                       deadline                                       TX_SEGMENTS equal to the good TCP frames
+early-emit-count       The same with the fourth 32-byte order at      As early-emit-mss
+                       ORDER_LIMIT 4
+early-emit-after-latch The same with a lone 32-byte order after the   As early-emit-mss
+                       first
+early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 39 ns
+                       to 6 after the deadline of a 96-byte batch
+early-emit-window      The peer shrinks its window to 128 bytes under At least one early frame aborted at the latch,
+                       a 192-byte batch, every 8 cycles from 96       at least 64 bytes long with the complement of
+                       before to 8 after the deadline, then at every  zlib's crc32 as its FCS, the next good data
+                       cycle where the outcome changes, and restores  frame at the old end of the stream,
+                       it 1.5 µs later                                SPEC_ABORTS unchanged, TX_SEGMENTS equal to
+                                                                      the good TCP frames, and tshark takes exactly
+                                                                      the session's bytes as new data
+early-emit-retx        A lost frame of session 1 whose RTO resend     Session 0's batch leaves once, within 1 µs of
+                       falls at every cycle from about 14 before to   its deadline, session 0 sends nothing again,
+                       10 after session 0's deadline                  and some round aborts session 0's frame for
+                                                                      the resend
+early-emit-neighbours  A speculative order of session 1 at every      Each order leaves once with its own bytes,
+                       second cycle from 30 before to 10 after        the speculative one in a frame of its own, no
+                       session 0's deadline, then the deadline at 5%  overlap with the long segment, the batch
+                       to 103% of session 2's 9,000-byte segment      within 100 ns of the later of its deadline and
+                                                                      the segment's end, no underrun, no abort
+early-emit-reset       The peer resets session 0 so that its close    After every reset an order of session 1
+                       event falls at every cycle or two from about   still leaves, so the line is never held by an
+                       24 before to 7 after the deadline, and the     early frame waiting for its latch, and the
+                       session reopens                                sweep puts the batch on both sides
+early-emit-cutoff-1ns  Cutoff 1 ns, a second order 0 to 11 cycles     The batch leaves within 100 ns of its order's
+                       behind the first                               last beat
+early-emit-cutoff-1ms  Cutoff 1 ms, orders at its start, half way and One frame with the three orders, start within
+                       60 ns before the deadline                      39 ns
+====================== ============================================== ==============================================
+
+To shrink the window, the peer model resizes its receive buffer and announces
+the new window with a pure ACK at once. A batch that the engine sends whole
+just before it sees the smaller window is cut by the peer and sent again after
+an RTO of 10 µs, which the test records as a fault so that the retransmission
+audit accepts it.
 
 The ports show the last ingress beat and the start character, but not the first
 beat into the MAC. The latency tests therefore report the total in core and MAC
