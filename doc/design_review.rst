@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added the cases
 R-1 to R-6, and a review of the order-to-wire path as it was written
 added R-7 to R-12. A review of early header emission as designed added R-13 to
-R-16. Each row gives the failing case, its severity, the fix and the test
+R-16, and a review of the RST for segments that match no session added R-20 to
+R-24. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -272,3 +273,53 @@ suite yet, and the known-issues list in the README names it.
      - low
      - Proposed: the figure is corrected, or 39 ns is stated as a bound.
      - every ``early-emit-*`` test prints the time per batch and checks 39 ns
+   * - R-20
+     - A RST for a stranger was granted into bk_tx's next slot behind another
+       session's new-data frame, one cycle before a third duplicate ACK. The
+       abort for the resend ended the data frame, but the RST cannot be
+       aborted, so its 84 byte times (26.9 ns) went to the line ahead of a
+       resend that takes up to 99.84 ns without it.
+     - moderate
+     - Proposed: the RST can be aborted like new data and stays in bk_rxp until
+       its done event with commit, so that it is granted again after the
+       resend.
+     - top-level test ``rst-before-retx``: a SYN for no session before the
+       third duplicate ACK, two frames before it and not at all, resend
+       within 100 ns each time
+   * - R-21
+     - A RST waiting behind a long frame was granted while the MAC was in
+       reset. Frames granted then are aborted, and the reply register was
+       already empty, so the RST was lost, while the specification said it is
+       sent once the MAC is up.
+     - low
+     - Proposed: the fix of R-20, or a grant of the RST only while ``mac_up``
+       is high.
+     - top-level test ``rst-unmatched``: a MAC reset with two RSTs waiting
+       behind a 9,000-byte frame
+   * - R-22
+     - The RST counted as a frame of session 0, so a resend of session 0 waited
+       for its done event by the rule of DR-13, about ten core cycles longer
+       than a resend of any other session, and a clear of session 0 waited for
+       it by R-4, although the RST commits nothing.
+     - low
+     - Proposed: the RST has a busy flag of its own in bk_sch and is not a
+       frame of session 0.
+     - top-level test ``rst-before-retx``, whose resending session is
+       session 0
+   * - R-23
+     - After a core reset the peer's next segment for a session that was open
+       matches nothing and draws a RST, which is right by RFC 9293, while the
+       specification said that a core reset sends no RST.
+     - low
+     - Proposed: the specification says that no RST is sent at the reset, and
+       that later segments of those sessions are answered as segments for no
+       session.
+     - top-level test ``link-resets``: frames in the 20 us after a core reset
+   * - R-24
+     - A segment for another IP address, or from a group or broadcast source,
+       counted in RX_UNMATCHED by the new text, while the counter's row named
+       only segments matching no open session.
+     - low
+     - Proposed: the counter's row names every segment that it counts.
+     - top-level test ``rst-unmatched``: the error counters after each single
+       segment
