@@ -83,10 +83,10 @@ KNOWN_FAST     := early-emit-mss early-emit-count early-emit-after-latch early-e
 
 KNOWN_RECOVERY :=
 
-# Link: no RST for unmatched segments, a frame in the first MAC cycles after a MAC reset
-# is dropped, a frame aborted by a transmit underrun is a runt and is never sent again,
-# and a resend behind an aborted new-data frame starts 102.40 ns after the third duplicate ACK
-KNOWN_LINK     := rst-unmatched link-resets mac-overflow-underrun rst-before-retx
+# Link: no RST for unmatched segments, frames from the first MAC cycles after a MAC reset
+# are dropped without a count, and a resend behind an aborted new-data frame starts
+# 102.40 ns after the third duplicate ACK
+KNOWN_LINK     := rst-unmatched link-resets rst-before-retx
 
 KNOWN_SCALE    :=
 

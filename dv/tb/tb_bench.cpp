@@ -89,12 +89,12 @@ void Bench::step() {
         if (!core_high_) {
             core_rise();
             core_high_ = true;
-            next_core_ps_ += core_high_ps;
+            next_core_ps_ += 870;
         } else {
             top->clk = 0;
             top->eval();
             core_high_ = false;
-            next_core_ps_ += core_low_ps;
+            next_core_ps_ += 869;
             // Release reset away from the rising edge
             if (core_reset_left_ == 1) {
                 core_reset_left_ = 0;

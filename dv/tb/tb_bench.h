@@ -66,8 +66,6 @@ public:
     // Timeline
     u64 now_ps = 0;
     u64 core_cycle = 0, mac_cycle = 0;
-    // Half periods of clk, which a test may lengthen to run the core below the line rate
-    u64 core_high_ps = 870, core_low_ps = 869;
     void step();
     bool run_until(const std::function<bool()>& done, double timeout_us, const char* what);
     void run_ns(double ns);

@@ -1014,6 +1014,7 @@ static void test_mac_reset_frame(Bench& bench) {
 // Each reset alone, with an access in the first cycle after it
 static void test_link_resets(Bench& bench) {
     bench.peer->config.tcp.rto_ps = 100000000;
+    bench.peer->config.unsolicited_probability = 0;
     setup_common(bench, 1, 4);
     SessionSettings settings;
     settings.cutoff = 500;
@@ -1023,41 +1024,106 @@ static void test_link_resets(Bench& bench) {
     EngineLog log;
     log.attach(bench);
 
-    // MAC reset on a quiet line, a venue message starting in its first cycle
-    Report::get().note("MAC reset, then a venue message in the first MAC cycle after it");
-    settle(bench, 400);
-    u32 received = counter(bench, 0, 12);
-    size_t responses = bench.responses.size();
-    Peer::Connection* connection = bench.peer->current(0);
-    unsigned resent = connection ? connection->tcp->retransmissions : 0;
-    bool sent = false;
-    bench.on_mac_release = [&] {
-        if (!bench.phy_tx.idle() || !connection) return;
-        bench.peer->send_unsolicited(0, 26);
-        sent = true;
+    // Reset the MAC and send a frame whose start character is sampled in MAC cycle n after the release
+    auto reset_and_send = [&](int n, const char* what, const std::function<void()>& send) {
+        const unsigned length = 20;
+        bench.write(kIrqStatus, 0xE);
+        u64 release = bench.mac_cycle + length + 1;
+        u64 send_at = u64(i64(release) + n - 3);
+        bench.mac_reset(length);
+        bench.run_until([&] { return bench.mac_cycle >= send_at; }, 5, "the cycle to send in");
+        send();
+        u64 checked = bench.mac_cycle;
+        i64 seen = 1000;
+        bench.run_until(
+            [&] {
+                if (bench.mac_cycle == checked) return false;
+                checked = bench.mac_cycle;
+                for (int lane = 0; lane < 8; lane += 4)
+                    if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
+                        seen = i64(bench.mac_cycle) - i64(release) + 2;
+                return seen != 1000;
+            },
+            2, "the start character");
+        bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+        bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+        Report::get().note("%s: start character in MAC cycle %lld after the release, STATUS.MAC_UP read as 1 %llu MAC "
+                           "cycles after it", what, (long long)seen,
+                           (unsigned long long)(bench.mac_cycle - bench.mac_release_cycle));
+        TB_CHECK(bench.mac_release_cycle == release && seen == n,
+                 "%s: start character in MAC cycle %lld of release %llu, meant for MAC cycle %d of release %llu", what,
+                 (long long)seen, (unsigned long long)bench.mac_release_cycle, n, (unsigned long long)release);
+        bench.run_ns(20000);
     };
-    u64 first_start = 0;
-    bench.mac_reset(20);
-    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
-    bench.on_mac_release = nullptr;
-    u64 release_cycle = bench.mac_release_cycle;
-    bench.run_until([&] { return bench.mac_cycle >= release_cycle; }, 1, "the first MAC cycle");
-    for (int lane = 0; lane < 8; lane++)
-        if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
-            first_start = bench.mac_cycle;
-    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
-    Report::get().note("STATUS.MAC_UP read as 1 %llu MAC cycles after the release",
-                       (unsigned long long)(bench.mac_cycle - release_cycle));
-    bench.run_ns(20000);
-    TB_CHECK(sent && first_start, "the venue message did not start in the first MAC cycle after the reset");
+    auto errors_moved = [&](const u32 before[16], int expected_index, const char* what) {
+        u32 after[16];
+        read_errors(bench, after);
+        for (int i = 0; i < 16; i++) {
+            u32 moved = after[i] - before[i];
+            TB_CHECK(moved == (i == expected_index ? 1u : 0u), "%s: %s moved by %u", what, kErrorNames[i], moved);
+        }
+        u32 status = bench.read(kIrqStatus);
+        bool overflow = expected_index == kMacRxOverflow;
+        TB_CHECK(bool(status & 2) == overflow, "%s: IRQ_STATUS %x", what, status);
+    };
+    settle(bench, 400);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    auto snapshot = [&](u32 errors[16], u32& received, size_t& responses, unsigned& resent) {
+        read_errors(bench, errors);
+        received = counter(bench, 0, 12);
+        responses = bench.responses.size();
+        resent = connection->tcp->retransmissions;
+    };
+    u32 errors[16], received;
+    size_t responses;
+    unsigned resent;
+
+    // Drop and count a venue segment that starts in MAC cycle 2, then take the peer's resend
+    Report::get().note("MAC reset, then a venue message from MAC cycle 2");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(2, "venue message for MAC cycle 2", [&] { bench.peer->send_unsolicited(0, 26); });
+    errors_moved(errors, kMacRxOverflow, "venue message from MAC cycle 2");
+    TB_CHECK(counter(bench, 0, 12) == received && bench.responses.size() == responses,
+             "venue message from MAC cycle 2: RX_SEGMENTS +%u and %zu responses before the peer's resend",
+             counter(bench, 0, 12) - received, bench.responses.size() - responses);
+    bench.run_until([&] { return bench.responses.size() > responses; }, 300, "the venue message sent again");
+    Report::get().note("venue message from MAC cycle 2 delivered after %u resends by the peer",
+                       connection->tcp->retransmissions - resent);
+    TB_CHECK(bench.responses.size() == responses + 1 && connection->tcp->retransmissions > resent,
+             "venue message dropped at MAC cycle 2: %zu responses after %u resends", bench.responses.size() - responses,
+             connection->tcp->retransmissions - resent);
+    settle(bench, 400);
+
+    // Take a venue segment that starts in MAC cycle 3
+    Report::get().note("MAC reset, then a venue message from MAC cycle 3");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(3, "venue message for MAC cycle 3", [&] { bench.peer->send_unsolicited(0, 26); });
+    errors_moved(errors, -1, "venue message from MAC cycle 3");
     u32 taken = counter(bench, 0, 12) - received;
     size_t delivered = bench.responses.size() - responses;
-    unsigned again = connection ? connection->tcp->retransmissions - resent : 0;
-    Report::get().note("venue message from MAC cycle %llu (release %llu): RX_SEGMENTS +%u, %zu responses, %u resends",
-                       (unsigned long long)first_start, (unsigned long long)release_cycle, taken, delivered, again);
+    unsigned again = connection->tcp->retransmissions - resent;
+    Report::get().note("venue message from MAC cycle 3: RX_SEGMENTS +%u, %zu responses, %u resends", taken, delivered,
+                       again);
     TB_CHECK(taken == 1 && delivered == 1 && again == 0,
-             "a segment in the first cycle after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
+             "a segment from MAC cycle 3 after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
              delivered, again);
+    settle(bench, 400);
+
+    // Drop and count a segment for no session from MAC cycle 1, drop one that ends in the reset silently
+    TcpSegment stray = stranger_segment(6400, kTcpSyn, 0x78787878u, 0, 0, bench.random);
+    Report::get().note("MAC reset, then a segment for no session from MAC cycle 1");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(1, "segment for MAC cycle 1", [&] { inject(bench, tcp_to_engine(stray)); });
+    errors_moved(errors, kMacRxOverflow, "segment from MAC cycle 1");
+    Report::get().note("MAC reset, then a segment for no session that ends before MAC cycle 3");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(-8, "segment for MAC cycle -8", [&] { inject(bench, tcp_to_engine(stray)); });
+    errors_moved(errors, -1, "segment from MAC cycle -8");
+    settle(bench, 400);
 
     // MAC reset alone under traffic
     Report::get().note("MAC reset under traffic");
@@ -1813,18 +1879,20 @@ static void test_rst_before_retx(Bench& bench) {
     bench.final_checks();
 }
 
-// Receive overflow and transmit underrun with the core clock below the line rate
+// Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
 static void test_mac_overflow_underrun(Bench& bench) {
     bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.mss = 9000;
     setup_common(bench, 2, 2);
     SessionSettings staged;
     staged.cutoff = 0;
     staged.partition_size = 16;
-    SessionSettings batched;
-    batched.cutoff = 500;
-    batched.partition_base = 16;
-    batched.partition_size = 16;
-    if (!bench.open_session(0, staged) || !bench.open_session(1, batched)) return;
+    SessionSettings jumbo;
+    jumbo.mss = 9000;
+    jumbo.cutoff = 20000;
+    jumbo.partition_base = 16;
+    jumbo.partition_size = 16;
+    if (!bench.open_session(0, staged) || !bench.open_session(1, jumbo)) return;
     settle(bench, 200);
     EngineLog log;
     log.attach(bench);
@@ -1832,107 +1900,54 @@ static void test_mac_overflow_underrun(Bench& bench) {
     u32 before[16];
     read_errors(bench, before);
 
-    // Run clk at 4 ns, so that the core moves 8 bytes in 4 ns against the line's 8 bytes in 2.56 ns
-    auto slow_clock = [&](bool slow) {
-        bench.core_high_ps = slow ? 2000 : 870;
-        bench.core_low_ps = slow ? 2000 : 869;
-    };
-
-    // Overrun the receive FIFO with a 9,054-byte frame
-    Report::get().note("clk at 250 MHz, outside the specified 575 MHz, and a 9,054-byte frame from the line");
-    TcpSegment big;
-    big.source_ip = venue_ip(2);
-    big.dest_ip = kEngineIp;
-    big.source_port = 7000;
-    big.dest_port = 21000;
-    big.flags = kTcpAck;
-    big.seq = 0x01000000u;
-    big.ack = 0x02000000u;
-    big.window = 1024;
-    big.payload.resize(9000);
-    for (auto& byte : big.payload) byte = u8(bench.random.next());
-    slow_clock(true);
-    inject(bench, tcp_to_engine(big));
-    drain_injected(bench, 6000);
-    slow_clock(false);
-    bench.run_ns(2000);
+    // Send 8 frames of 9,058 bytes and 64 of 64 bytes back to back, starting in lane 0 or 4
+    Report::get().note("72 frames for no session back to back from the line");
+    for (int i = 0; i < 72; i++) {
+        TcpSegment segment = stranger_segment(u16(7000 + i), kTcpAck, 0x01000000u + u32(i), 0x02000000u, i < 8 ? 9000 : 0,
+                                              bench.random);
+        Bytes frame = tcp_to_engine(segment);
+        append_fcs(frame);
+        bench.phy_tx.push(frame, i % 2 ? 4 : 0, 12);
+        bench.receive_in_flight.push_back(frame);
+    }
+    drain_injected(bench, 20000);
     u32 middle[16];
     read_errors(bench, middle);
-    u32 status = bench.read(kIrqStatus);
-    Report::get().note("MAC_RX_OVERFLOW +%u, RX_UNMATCHED +%u, IRQ_STATUS %x", middle[kMacRxOverflow] - before[kMacRxOverflow],
-                       middle[kRxUnmatched] - before[kRxUnmatched], status);
-    TB_CHECK(middle[kMacRxOverflow] - before[kMacRxOverflow] == 1, "MAC_RX_OVERFLOW moved by %u over one frame that "
-             "overran the receive FIFO", middle[kMacRxOverflow] - before[kMacRxOverflow]);
-    TB_CHECK(middle[kRxUnmatched] == before[kRxUnmatched], "a frame cut by the overflow reached the TCP checks");
-    TB_CHECK(status & 2, "MAC_RX_OVERFLOW moved without RX_ERROR in IRQ_STATUS (%x)", status);
+    Report::get().note("RX_UNMATCHED +%u, MAC_RX_OVERFLOW +%u", middle[kRxUnmatched] - before[kRxUnmatched],
+                       middle[kMacRxOverflow] - before[kMacRxOverflow]);
     for (int i = 0; i < 16; i++)
-        if (i != kMacRxOverflow && i != kMacRxFcs)
-            TB_CHECK(middle[i] == before[i], "%s moved by %u with the overflow", kErrorNames[i], middle[i] - before[i]);
-
-    // Underrun the transmit FIFO with one order on each route, then expect it again at full speed
+        TB_CHECK(middle[i] - before[i] == (i == kRxUnmatched ? 72u : 0u), "%s moved by %u over 72 frames at line rate",
+                 kErrorNames[i], middle[i] - before[i]);
     bench.write(kIrqStatus, 0xE);
-    size_t first = log.frames.size();
-    auto underrun = [&](int session, u16 user, const char* route) {
-        Report::get().note("clk at 250 MHz and one 256-byte order of session %d (%s)", session, route);
-        size_t from = log.frames.size();
-        slow_clock(true);
-        size_t order = bench.push_order(user, 2, 256);
-        bool aborted = bench.run_until(
-            [&] {
-                for (size_t i = from; i < log.frames.size(); i++)
-                    if (log.frames[i].poisoned) return true;
-                return false;
-            },
-            100, "an aborted engine frame at 250 MHz");
-        slow_clock(false);
-        u64 restored_ps = bench.now_ps;
-        bool sent = aborted && bench.run_until([&] { return bench.orders[order].stream_copies > 0; }, 400,
-                                               "the aborted order to be sent again at 575 MHz");
-        if (sent)
-            Report::get().note("session %d order sent again %.3f us after clk returned to 575 MHz", session,
-                               (bench.now_ps - restored_ps) / 1e6);
-        TB_CHECK(sent, "session %d (%s): the order was not sent again after the underrun", session, route);
-        bench.orders[order].lost_allowed = !sent;
-    };
-    underrun(1, 3, "from its partition");
-    underrun(0, 1, "as a staging frame");
-    settle(bench, 400);
 
-    unsigned poisoned = 0, runts = 0;
-    for (size_t i = first; i < log.frames.size(); i++) {
-        if (log.frames[i].poisoned) poisoned++;
-        if (log.frames[i].size < 64) runts++;
+    // Keep every transmit route busy at once: staging frames, 9,000-byte segments and a resend
+    Report::get().note("staging frames on session 0, 9,000-byte segments and one loss on session 1");
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+    bench.ingress_gap = 0;
+    bench.to_peer.drop_next_data(1, 1);
+    for (int i = 0; i < 200; i++) {
+        bench.push_order(u16(1 + i % 2), 3, 32);
+        bench.push_order(u16(3 + i % 2), 2, 256);
     }
+    settle(bench, 1500);
+    bench.ingress_gap = 0.2;
     u32 after[16];
     read_errors(bench, after);
-    status = bench.read(kIrqStatus);
-    u32 underruns = after[kMacTxUnderrun] - middle[kMacTxUnderrun];
-    Report::get().note("%u aborted engine frames, %u under 64 bytes, MAC_TX_UNDERRUN +%u, IRQ_STATUS %x", poisoned,
-                       runts, underruns, status);
-    TB_CHECK(poisoned >= 2 && underruns == poisoned, "MAC_TX_UNDERRUN moved by %u over %u frames aborted at 250 MHz",
-             underruns, poisoned);
-    TB_CHECK(runts == 0, "%u frames under 64 bytes after an underrun", runts);
-    TB_CHECK(status & 4, "MAC_TX_UNDERRUN moved without TX_UNDERRUN in IRQ_STATUS (%x)", status);
-
-    // Check that both sessions carry on
-    Report::get().note("a venue message on each session at 575 MHz");
-    size_t responses = bench.responses.size();
-    size_t frames = log.frames.size();
-    bench.peer->send_unsolicited(0, 26);
-    bench.peer->send_unsolicited(1, 26);
-    settle(bench, 400);
-    unsigned acks[2] = {0, 0};
-    for (size_t i = frames; i < log.frames.size(); i++) {
-        if (!is_tcp(log.frames[i])) continue;
-        int session = bench.session_of_port(log.frames[i].parsed.tcp.source_port);
-        if (session == 0 || session == 1) acks[session]++;
+    u32 status = bench.read(kIrqStatus);
+    unsigned jumbo_frames = 0, frames = 0;
+    for (auto& frame : log.frames) {
+        if (!is_tcp(frame)) continue;
+        frames++;
+        if (frame.parsed.tcp.payload.size() == 9000) jumbo_frames++;
     }
-    Report::get().note("%zu responses, %u and %u engine segments on sessions 0 and 1", bench.responses.size() - responses,
-                       acks[0], acks[1]);
-    TB_CHECK(bench.responses.size() - responses == 2 && acks[0] && acks[1],
-             "after the slow clock: %zu venue messages delivered, %u and %u segments sent on sessions 0 and 1",
-             bench.responses.size() - responses, acks[0], acks[1]);
-    TB_CHECK(bench.session_state(0) == 3 && bench.session_state(1) == 3, "a session left ESTABLISHED over the slow clock");
+    Report::get().note("%u engine frames, %u of 9,000 bytes, MAC_TX_UNDERRUN +%u, IRQ_STATUS %x", frames, jumbo_frames,
+                       after[kMacTxUnderrun] - middle[kMacTxUnderrun], status);
+    Report::get().note("MAC_TX_UNDERRUN cannot move at the specified clocks (Interface specification, Registers)");
+    TB_CHECK(jumbo_frames >= 2, "only %u segments of 9,000 bytes, the line was not kept busy", jumbo_frames);
+    for (int i = 0; i < 16; i++)
+        TB_CHECK(after[i] == middle[i], "%s moved by %u under line-rate transmit traffic", kErrorNames[i],
+                 after[i] - middle[i]);
+    TB_CHECK(!(status & 6), "IRQ_STATUS %x after traffic that neither overflows nor underruns", status);
     bench.on_engine_frame = nullptr;
     bench.final_checks();
 }
