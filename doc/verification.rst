@@ -295,13 +295,20 @@ session-messages        Session messages of a session whose user bucket and venu
 mac-reset-frame         A MAC reset 30 MAC cycles into a frame ends that frame with a
                         terminate character and a poisoned FCS, no start character
                         is sent while ``mac_rst_n`` is low, and the session carries on.
-link-resets             A venue segment that starts in the first MAC cycle after a MAC
-                        reset is taken. A MAC reset alone under traffic changes no
-                        session. A core reset with a frame on the line ends that frame
-                        with a poisoned FCS and sends no RST for it, and the register
-                        read, register write and order presented in the first cycle
-                        after it are handled normally, with the session counters read
-                        back as 0. In the 20 us after that, only RSTs that answer
+link-resets             Each case resets the MAC on a quiet line and places a start
+                        character in a chosen MAC cycle after the release, as the
+                        Resets section counts them. A venue message from cycle 2 is
+                        dropped, moves MAC_RX_OVERFLOW alone and raises RX_ERROR,
+                        and is delivered once after the peer sends it again. One
+                        from cycle 3 is taken with no resend and no error count. A
+                        segment for no session from cycle 1 moves MAC_RX_OVERFLOW
+                        alone, and one that ends before cycle 3 moves nothing. A
+                        MAC reset alone under traffic changes no session. A core
+                        reset with a frame on the line ends that frame with a
+                        poisoned FCS and sends no RST for it, and the register read,
+                        register write and order presented in the first cycle after
+                        it are handled normally, with the session counters read back
+                        as 0. In the 20 us after that, only RSTs that answer
                         segments which arrived after the release may leave.
 rx-jumbo                Two 9,000-byte segments from the peer arrive back to back
                         while the first drains, and neither is dropped (RX_RING_FULL
@@ -329,13 +336,11 @@ ring-full               With ``m_rsp_tready`` held low the peer sends more than 
                         receive ring holds. RX_RING_FULL moves and raises RX_ERROR, and
                         every segment that reached the engine is counted exactly once,
                         in RX_SEGMENTS, RX_DROPPED or RX_RING_FULL.
-mac-overflow-underrun   With ``clk`` at 250 MHz, below the line rate and outside the
-                        specified 575 MHz, a 9,054-byte frame from the line moves
-                        MAC_RX_OVERFLOW by one, raises RX_ERROR and reaches no TCP
-                        check, and an order's frame underruns. MAC_TX_UNDERRUN moves
-                        by the frames aborted, TX_UNDERRUN is raised, no aborted frame
-                        is under 64 bytes, and the order is sent again once ``clk``
-                        is back at 575 MHz.
+mac-overflow-underrun   Eight frames of 9,058 bytes and 64 of 64 bytes reach the
+                        engine back to back, starting in lane 0 or 4, and each is
+                        counted in RX_UNMATCHED with no MAC_RX_OVERFLOW. Staging
+                        frames, 9,000-byte segments and a resend then keep the line
+                        busy, and MAC_TX_UNDERRUN and TX_UNDERRUN stay clear.
 rst-before-retx         Three duplicate ACKs for session 0 reach the engine while a
                         new-data frame of session 1 is on the line, with a SYN for no
                         session just before the third, two frames before it, or not
@@ -344,12 +349,13 @@ rst-before-retx         Three duplicate ACKs for session 0 reach the engine whil
                         aborted, and the SYN draws one RST.
 ======================= ===============================================================
 
-Every counter of the register map moves in a top-level test. SPEC_ABORTS moves
-in ``spec-rejects``. MAC_RX_OVERFLOW and MAC_TX_UNDERRUN move only in
-``mac-overflow-underrun``, because at the specified clocks the core takes and
-gives one 8-byte beat per core cycle, faster than the line. A frame with an
-error character, or one cut by the receive FIFO, may count in MAC_RX_FCS as
-well, because the specification does not make the counters exclusive.
+Every counter of the register map moves in a top-level test but one.
+SPEC_ABORTS moves in ``spec-rejects`` and MAC_RX_OVERFLOW in ``link-resets``.
+MAC_TX_UNDERRUN cannot move at the specified clocks, because bk_tx gives one
+8-byte beat per core cycle, faster than the line takes them, and
+``mac-overflow-underrun`` shows it staying at 0 under line-rate traffic. A
+frame with an error character may count in MAC_RX_FCS as well as in
+MAC_RX_CHAR, because the specification does not make the two exclusive.
 
 The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
