@@ -270,8 +270,9 @@ rst-unmatched           Twenty-one single segments for no session on an idle lin
                         acknowledged, and after TIME-WAIT ends the FIN of a peer in
                         LAST-ACK whose last ACK was lost draws a RST and the peer
                         closes.
-arp-next-hop            A request for the station's address is answered and one for
-                        another address is not. A static session opens without ARP
+arp-next-hop            A request for the station's address is answered, before any
+                        session opens and with three open, and one for another
+                        address is not. A static session opens without ARP
                         and a dynamic one sends one request at its open and uses the
                         answer, not NEXTHOP. A reply and a gratuitous ARP from the
                         next hop move both dynamic sessions on that address to the new

@@ -682,6 +682,23 @@ static void test_arp(Bench& bench) {
     drain_injected(bench);
     check_next_hop(gratuitous, "after a gratuitous ARP");
 
+    // Answer a request for the station's address with sessions open
+    Report::get().note("ARP request for the station's address with three sessions open");
+    first = log.frames.size();
+    inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000063, 0, kEngineIp));
+    drain_injected(bench, 10000);
+    replies = 0;
+    for (size_t i = first; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kArp || frame.parsed.arp.operation != 2) continue;
+        replies++;
+        TB_CHECK(frame.parsed.dest.value() == asker && frame.parsed.arp.target_ip == 0x0A000063 &&
+                     frame.parsed.arp.sender_mac.value() == kEngineMac && frame.parsed.arp.sender_ip == kEngineIp,
+                 "ARP reply with sessions open goes to %012llx for %s", (unsigned long long)frame.parsed.dest.value(),
+                 ip_text(frame.parsed.arp.target_ip).c_str());
+    }
+    TB_CHECK(replies == 1, "%u ARP replies to a request for the station's address with sessions open", replies);
+
     // Give-up toward an address nobody answers
     Report::get().note("session 1 toward %s, which nobody answers", ip_text(kSilentIp).c_str());
     SessionSettings silent;
