@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added the cases
 R-1 to R-6, and a review of the order-to-wire path as it was written
-added R-7 to R-12. Each row gives the failing case, its severity, the fix and the test
+added R-7 to R-12. A review of early header emission as designed added R-13 to
+R-16, and a review of the RST for segments that match no session added R-20 to
+R-24. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -236,3 +238,88 @@ suite yet, and the known-issues list in the README names it.
      - A batch whose deadline has passed when its first order is written closes
        at once.
      - top-level test ``early-cutoff-1ns`` (early emission is not built)
+   * - R-13
+     - An RTO resend of another session asked for in D-1 aborted the early
+       frame before its latch. Its done and the latch's window check met in
+       D+2, so rd could move past a batch that never left, and bk_tx got a
+       latch for a frame it no longer held.
+     - serious
+     - Proposed: a latch of an early frame aborted before it is handled like a
+       failed window check, so rd stays and bk_tx gets no latch.
+     - top-level test ``early-emit-retx``: a resend of session 1 at every cycle
+       around session 0's deadline
+   * - R-14
+     - A clear of the session in the request cycle, which R-4 does not hold
+       back because nothing is granted yet, dropped the open batch while bk_sch
+       still granted its early frame, so bk_tx waited for a latch that never
+       came and no frame left the engine again.
+     - serious
+     - Proposed: no early grant for a session that is not ESTABLISHED or is
+       being cleared, and a clear of a granted batch before its latch ends the
+       frame with a poisoned FCS.
+     - top-level test ``early-emit-reset``: a peer RST whose close falls at
+       every cycle or two around the deadline, then a frame of another session
+   * - R-15
+     - The latch rule put the order that fills the MSS, or reaches the order
+       limit, into the next batch, while the close notice included it.
+     - low
+     - Proposed: an MSS or count close includes the order that causes it.
+     - top-level tests ``early-emit-mss`` and ``early-emit-count``: the filling
+       order at every cycle around the deadline
+   * - R-16
+     - The time from the deadline to the start character counted one core
+       cycle of the MAC side twice, because the MAC starts on beat 1 with
+       beat 0 already waiting. It is 32.9 to 37.1 ns, not 35 to 39 ns.
+     - low
+     - Proposed: the figure is corrected, or 39 ns is stated as a bound.
+     - every ``early-emit-*`` test prints the time per batch and checks 39 ns
+   * - R-20
+     - A RST for a stranger was granted into bk_tx's next slot behind another
+       session's new-data frame, one cycle before a third duplicate ACK. The
+       abort for the resend ended the data frame, but the RST cannot be
+       aborted, so its 84 byte times (26.9 ns) went to the line ahead of a
+       resend that takes up to 99.84 ns without it.
+     - moderate
+     - Proposed: the RST can be aborted like new data and stays in bk_rxp until
+       its done event with commit, so that it is granted again after the
+       resend.
+     - top-level test ``rst-before-retx``: a SYN for no session before the
+       third duplicate ACK, two frames before it and not at all, resend
+       within 100 ns each time
+   * - R-21
+     - A RST waiting behind a long frame was granted while the MAC was in
+       reset. Frames granted then are aborted, and the reply register was
+       already empty, so the RST was lost, while the specification said it is
+       sent once the MAC is up.
+     - low
+     - Proposed: the fix of R-20, or a grant of the RST only while ``mac_up``
+       is high.
+     - top-level test ``rst-unmatched``: a MAC reset with two RSTs waiting
+       behind a 9,000-byte frame
+   * - R-22
+     - The RST counted as a frame of session 0, so a resend of session 0 waited
+       for its done event by the rule of DR-13, about ten core cycles longer
+       than a resend of any other session, and a clear of session 0 waited for
+       it by R-4, although the RST commits nothing.
+     - low
+     - Proposed: the RST has a busy flag of its own in bk_sch and is not a
+       frame of session 0.
+     - top-level test ``rst-before-retx``, whose resending session is
+       session 0
+   * - R-23
+     - After a core reset the peer's next segment for a session that was open
+       matches nothing and draws a RST, which is right by RFC 9293, while the
+       specification said that a core reset sends no RST.
+     - low
+     - Proposed: the specification says that no RST is sent at the reset, and
+       that later segments of those sessions are answered as segments for no
+       session.
+     - top-level test ``link-resets``: frames in the 20 us after a core reset
+   * - R-24
+     - A segment for another IP address, or from a group or broadcast source,
+       counted in RX_UNMATCHED by the new text, while the counter's row named
+       only segments matching no open session.
+     - low
+     - Proposed: the counter's row names every segment that it counts.
+     - top-level test ``rst-unmatched``: the error counters after each single
+       segment

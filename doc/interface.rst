@@ -181,6 +181,14 @@ State Name         Cause Name
 11    CLEARING
 ===== ============ ===== ===============
 
+A session that the engine resets with an RST (an abort, the RTO or keepalive
+retry limit, or a forbidden venue message length) reports CLEARING first. It
+reports CLOSED only after the MAC has taken the whole RST, which can then still
+wait in the MAC behind earlier frames. The last byte of the RST is therefore on
+the 25GMII at most 300 ns after the first beat of the CLOSED event is valid on
+the response stream. A MAC reset in that time aborts the RST like any other
+frame.
+
 Venue messages
 ~~~~~~~~~~~~~~
 
@@ -294,6 +302,27 @@ snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
 LAST_ACK, and the retry limit applies as for data. A FIN sent again counts as a
 retransmission (RETRANSMITS).
 
+Keepalive
+~~~~~~~~~
+
+With CTRL bit 2 set, an ESTABLISHED session probes a peer that has sent
+nothing for the idle time in KEEPALIVE bits 27:0 (an idle time of 0 is taken
+as 1 us). Every segment from the peer that the receive path takes, in order or
+not, restarts the idle time, and segments that the engine sends do not. A probe
+is an ACK without data with the sequence number snd_nxt - 1 and rcv_nxt as its
+ack (RFC 9293 section 3.8.4). It starts on the line no earlier than the idle
+time after the last segment from the peer ended, and on an otherwise idle line
+at most 0.5 us later. The next probe follows one idle time later while none is
+answered. When KEEPALIVE bits 31:28 probes have
+gone unanswered and the idle time runs out once more, the engine sends an RST
+with the sequence number snd_nxt, closes the session with cause 5 and raises
+IRQ_STATUS.SESSION.
+
+A session with unacknowledged data sends no probe, because the retransmission
+timer already watches the peer. When the idle time runs out with data
+unacknowledged, the session waits another idle time and the count of
+unanswered probes is kept.
+
 Segments for no session
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -402,7 +431,9 @@ Index Name                    Counts
 0     MAC_RX_FCS              received frames with a bad FCS
 1     MAC_RX_LENGTH           received frames under 64 or over 9,058 bytes
 2     MAC_RX_CHAR             received frames with an error character
-3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO
+3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO,
+                              and frames on the line as a MAC reset ends
+                              (see Resets)
 4     MAC_TX_UNDERRUN         transmitted frames aborted by an underrun
 5     RX_IP_CHECKSUM          IPv4 header checksum errors
 6     RX_TCP_CHECKSUM         TCP checksum errors
@@ -418,6 +449,13 @@ Index Name                    Counts
 14    RSP_BAD_LENGTH          venue messages with a forbidden length or type
 15    RX_ARP                  ARP frames received
 ===== ======================= ================================================
+
+At the stated clocks the receive FIFO never overflows and the transmit FIFO
+never underruns. The core takes a waiting receive beat in every cycle, and the
+engine writes the beats of a frame in consecutive core cycles, both faster
+than the line. MAC_RX_OVERFLOW therefore counts only the frames of a MAC reset
+(see Resets), and MAC_TX_UNDERRUN and IRQ_STATUS.TX_UNDERRUN stay 0. Both
+events are reached only with a core clock slower than ``mac_clk``.
 
 Tables
 ~~~~~~
@@ -504,10 +542,14 @@ most 64, and a remote address. Otherwise the open is refused with an event
 
 A session without the static entry (NEXTHOP_HI bit 16) resolves its next hop
 when it opens. It sends an ARP request for REMOTE_IP and waits in ARP_WAIT for
-the reply. Afterwards, every ARP request or reply whose sender address is
-REMOTE_IP moves the session to the sender's MAC until it closes. A gratuitous
-ARP from the next hop is therefore followed as well. A session with the static
-entry always uses NEXTHOP and ignores ARP.
+the reply. Each ARP_TIMEOUT without a reply sends the request again, up to
+RETRIES bits 7:4 times, and when the last one times out too, the session closes
+with cause 7 and raises IRQ_STATUS.SESSION. Once the session has left
+ARP_WAIT, every ARP request or reply whose sender address is REMOTE_IP moves
+it to the sender's MAC until it closes. A gratuitous ARP from the next hop is
+therefore followed as well. A session with the static entry always uses
+NEXTHOP and ignores ARP. An ARP request for IP_ADDR is answered with a reply
+from the station MAC to the requester, whatever the state of the sessions.
 
 With a cutoff of 0, an order or session message that finds its session idle
 (nothing unsent, no open batch, no frame in flight, a usable window and an MSS
@@ -578,13 +620,34 @@ transfer accepted after the reset is handled normally.
 
 A MAC reset (``mac_rst_n``) ends a frame that is on the line with a poisoned
 FCS and its terminate character in the same way, then sends idles. For this,
-``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. The reset drops a frame
-being received, and both FIFOs between the domains are flushed from both
-sides through an acknowledged handshake. After the flush, beats up to the next
-frame start are discarded on both sides.
-The core keeps its sessions. Frames granted while the MAC is in reset are
-aborted and consume no sequence space, so the session resends their bytes
-later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. Both
+FIFOs between the domains are flushed from both sides through an acknowledged
+handshake. The core keeps its sessions. Frames granted while the MAC is in
+reset are aborted and consume no sequence space, so the session resends their
+bytes later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+
+The receive side leaves reset with the second rising edge of ``mac_clk``
+after ``mac_rst_n`` rises, and it watches the line from then on, before the
+flush has finished. In the table, MAC cycle n is the beat sampled at the n-th
+rising edge of ``mac_clk`` after the rise. A frame from the peer is handled
+by the cycle of its start character:
+
+================================== ===========================================
+Frame                              Outcome
+================================== ===========================================
+Start character in MAC cycle 3 or  Received, even though STATUS.MAC_UP may
+later                              still read 0
+Start character earlier, and a     Dropped, and counted once in
+character other than the           MAC_RX_OVERFLOW, which also raises
+terminate on the line in MAC       RX_ERROR
+cycle 3
+Start character earlier, and only  Dropped with the reset, not counted
+the terminate or idles in MAC
+cycle 3
+================================== ===========================================
+
+A frame that is being passed to the core when ``mac_rst_n`` falls is cut
+there and dropped. It is counted only through the rows above.
 
 Meeting requests
 ----------------
@@ -628,8 +691,9 @@ No user token                  Dropped, local reject 5                REJ_USER_R
 No venue token                 Dropped, local reject 6                REJ_VENUE_RATE
 Session closed meanwhile       Dropped, local reject 7                REJ_CLOSED
 Bad FCS, length, error char    Frame dropped                          MAC_RX_* counters
-Receive FIFO overflow          Frame dropped                          MAC_RX_OVERFLOW
-Transmit underrun              Frame aborted, resent later            MAC_TX_UNDERRUN
+Receive FIFO overflow          Cannot occur at the stated clocks      MAC_RX_OVERFLOW
+Frame at a MAC reset           Frame dropped (see Resets)             MAC_RX_OVERFLOW
+Transmit underrun              Cannot occur at the stated clocks      MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
 Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
 Segment for another IP address Frame dropped                          RX_UNMATCHED
@@ -638,6 +702,8 @@ Receive ring full              Segment dropped, not acknowledged      RX_RING_FU
 Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED
 Forbidden venue message length Session reset, event, interrupt        RSP_BAD_LENGTH
 SYN retries exhausted          Session CLOSED, event cause 3          event
+ARP retries exhausted          Session CLOSED, event cause 7          event
 RTO retries exhausted          RST, session CLOSED, event cause 4     event
+Keepalive probes unanswered    RST, session CLOSED, event cause 5     event
 Peer reset                     Session CLOSED, event cause 2          event
 ============================== ====================================== ==================

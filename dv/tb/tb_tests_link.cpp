@@ -46,6 +46,7 @@ struct EngineFrame {
     u64 start_ps = 0;
     bool good = false, poisoned = false;
     size_t size = 0;
+    Bytes bytes;
 };
 
 struct EngineLog {
@@ -56,6 +57,7 @@ struct EngineLog {
             EngineFrame entry;
             entry.start_ps = frame.start_ps;
             entry.size = frame.bytes.size();
+            entry.bytes = frame.bytes;
             if (frame.bytes.size() >= 18) {
                 size_t length = frame.bytes.size() - 4;
                 u32 crc = frame_crc(frame.bytes.data(), length);
@@ -166,89 +168,325 @@ bool irq_settled(Bench& bench, bool level) {
 
 }  // namespace
 
+namespace {
+
+// Unmatched segments and their expected answers
+struct UnmatchedCase {
+    const char* name;
+    TcpSegment segment;
+    u64 source_mac = kGatewayMac;
+    bool answered = true;
+    bool bad_ip_checksum = false, bad_tcp_checksum = false;
+    int counter = kRxUnmatched;
+};
+
+Bytes unmatched_frame(const UnmatchedCase& item) {
+    Bytes frame = build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(item.source_mac), item.segment,
+                                  item.bad_tcp_checksum);
+    if (item.bad_ip_checksum) frame[14 + 10] ^= 0x01;
+    return frame;
+}
+
+TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t length, Random& random) {
+    TcpSegment segment;
+    segment.source_ip = venue_ip(1);
+    segment.dest_ip = kEngineIp;
+    segment.source_port = source_port;
+    segment.dest_port = u16(source_port + 15000);
+    segment.seq = seq;
+    segment.ack = ack;
+    segment.flags = flags;
+    segment.window = 4096;
+    segment.payload.resize(length);
+    for (auto& byte : segment.payload) byte = u8(random.next());
+    return segment;
+}
+
+// Answers to one segment: engine TCP frames back to its source port from its destination port
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                           bool poisoned = false) {
+    std::vector<const EngineFrame*> list;
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        bool usable = poisoned ? frame.poisoned : frame.good;
+        if (!usable || frame.parsed.kind != ParsedFrame::kTcp) continue;
+        const TcpSegment& tcp = frame.parsed.tcp;
+        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
+            tcp.dest_ip == segment.source_ip)
+            list.push_back(&frame);
+    }
+    return list;
+}
+
+// Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
+void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& segment, u64 source_mac, u8 ttl,
+                 u8 tos) {
+    const TcpSegment& reset = frame.parsed.tcp;
+    Report::get().note("%s: answer flags %02x seq %08x ack %08x window %u", name, reset.flags, reset.seq, reset.ack,
+                       reset.window);
+    TB_CHECK(frame.parsed.dest.value() == source_mac && frame.parsed.source.value() == kEngineMac,
+             "%s: RST from %012llx to %012llx, expected from the station to %012llx", name,
+             (unsigned long long)frame.parsed.source.value(), (unsigned long long)frame.parsed.dest.value(),
+             (unsigned long long)source_mac);
+    TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
+                 reset.source_port == segment.dest_port && reset.dest_port == segment.source_port,
+             "%s: RST addressed from %s:%u to %s:%u", name, ip_text(reset.source_ip).c_str(), reset.source_port,
+             ip_text(reset.dest_ip).c_str(), reset.dest_port);
+    if (segment.flags & kTcpAck) {
+        TB_CHECK(reset.flags == kTcpRst && reset.seq == segment.ack && reset.ack == 0,
+                 "%s: expected <SEQ=%08x><CTL=RST> with ack field 0, seen flags %02x seq %08x ack %08x", name,
+                 segment.ack, reset.flags, reset.seq, reset.ack);
+    } else {
+        u32 expected_ack = segment.seq + segment.seq_length();
+        TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
+                 "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", name, expected_ack,
+                 reset.flags, reset.seq, reset.ack);
+    }
+    const Bytes& bytes = frame.bytes;
+    unsigned ip_length = bytes.size() >= 54 ? get16be(&bytes[14 + 2]) : 0;
+    unsigned data_offset = bytes.size() >= 54 ? bytes[14 + 20 + 12] >> 4 : 0;
+    TB_CHECK(reset.window == 0 && reset.payload.empty() && ip_length == 40 && data_offset == 5 &&
+                 reset.mss_option < 0 && reset.wscale_option < 0,
+             "%s: RST with window %u, %zu payload bytes, IP length %u, data offset %u", name, reset.window,
+             reset.payload.size(), ip_length, data_offset);
+    TB_CHECK(reset.ip_checksum_ok && reset.tcp_checksum_ok && reset.ttl == ttl && reset.tos == tos,
+             "%s: RST checksums IP %d TCP %d, TTL %u TOS %u, IP_CONFIG gives TTL %u TOS %u", name,
+             reset.ip_checksum_ok, reset.tcp_checksum_ok, reset.ttl, reset.tos, ttl, tos);
+}
+
+// Wait for a long engine frame to be on the line, so that a RST for a stranger has to wait
+bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100) {
+    u64 start_cycle = 0, start_ps = 0;
+    bench.phy_rx.on_start = [&](u64 time_ps, u64 cycle) { start_cycle = cycle, start_ps = time_ps; };
+    bool found = bench.run_until(
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + cycles; }, 200,
+        "a long engine frame");
+    bench.phy_rx.on_start = nullptr;
+    frame_start_ps = start_ps;
+    return found;
+}
+
+}  // namespace
+
 // RST for segments that match no open session (RFC 9293 section 3.10.7.1)
 static void test_rst_unmatched(Bench& bench) {
+    const u8 ttl = 0x3C, tos = 0x28;
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.mss = 9000;
+    bench.peer->config.expected_ttl = ttl;
+    bench.peer->config.expected_tos = tos;
     setup_common(bench, 1, 2);
+    bench.write(0x0004, u32(ttl) | (u32(tos) << 8));
     SessionSettings settings;
+    settings.mss = 9000;
+    settings.cutoff = 20000;
+    settings.partition_size = 16;
     if (!bench.open_session(0, settings)) return;
     settle(bench, 200);
     EngineLog log;
     log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    Random& random = bench.random;
 
-    struct Case {
-        const char* name;
-        u8 flags;
-        u32 seq, ack;
-        size_t length;
+    // Build the single segments, answered and not
+    std::vector<UnmatchedCase> cases;
+    auto add = [&](const char* name, u8 flags, u32 seq, u32 ack, size_t length) {
+        UnmatchedCase item{name, stranger_segment(u16(5000 + cases.size()), flags, seq, ack, length, random)};
+        cases.push_back(item);
+        return &cases.back();
     };
-    const Case cases[] = {
-        {"ACK with data", kTcpAck | kTcpPsh, 0x11111111u, 0x22222222u, 40},
-        {"pure ACK", kTcpAck, 0x00001000u, 0x80000000u, 0},
-        {"FIN ACK", kTcpFin | kTcpAck, 0x66666666u, 0xFFFFFFF0u, 0},
-        {"SYN", kTcpSyn, 0x33333333u, 0, 0},
-        {"data without ACK", kTcpPsh, 0x44444444u, 0, 100},
-        {"FIN without ACK at the wrap", kTcpFin, 0xFFFFFFFFu, 0, 0},
-        {"RST", kTcpRst, 0x55555555u, 0, 0},
-        {"RST ACK", kTcpRst | kTcpAck, 0x77777777u, 0x12345678u, 0},
-    };
-    u32 unmatched_before = error_counter(bench, kRxUnmatched);
-    unsigned index = 0;
-    for (const Case& item : cases) {
-        TcpSegment segment;
-        segment.source_ip = venue_ip(1);
-        segment.dest_ip = kEngineIp;
-        segment.source_port = u16(5000 + index);
-        segment.dest_port = u16(20000 + index);
-        segment.seq = item.seq;
-        segment.ack = item.ack;
-        segment.flags = item.flags;
-        segment.window = 4096;
-        segment.payload.resize(item.length);
-        for (auto& byte : segment.payload) byte = u8(bench.random.next());
-        if (item.flags & kTcpSyn) segment.mss_option = 1460;
+    add("ACK with data", kTcpAck | kTcpPsh, 0x11111111u, 0x22222222u, 40);
+    add("ACK with data from another MAC", kTcpAck | kTcpPsh, 0x12121212u, 0x23232323u, 100)->source_mac =
+        0x025500000007ull;
+    add("pure ACK", kTcpAck, 0x00001000u, 0x80000000u, 0);
+    add("FIN ACK", kTcpFin | kTcpAck, 0x66666666u, 0xFFFFFFF0u, 0);
+    add("SYN with MSS", kTcpSyn, 0x33333333u, 0, 0)->segment.mss_option = 1460;
+    add("SYN without options", kTcpSyn, 0x34343434u, 0, 0);
+    add("SYN-ACK", kTcpSyn | kTcpAck, 0x35353535u, 0x45454545u, 0)->segment.mss_option = 1460;
+    add("data without ACK", kTcpPsh, 0x44444444u, 0, 100);
+    add("data without ACK with options", kTcpPsh, 0x46464646u, 0, 33)->segment.wscale_option = 3;
+    add("FIN without ACK at the wrap", kTcpFin, 0xFFFFFFFFu, 0, 0);
+    add("SYN FIN with data across the wrap", kTcpSyn | kTcpFin, 0xFFFFFFF0u, 0, 20);
+    UnmatchedCase* other_port = add("ACK to session 0's port from another remote port", kTcpAck, 0x47474747u,
+                                    0x57575757u, 0);
+    other_port->segment.source_ip = venue_ip(0);
+    other_port->segment.dest_port = bench.session_port(0);
+    add("RST", kTcpRst, 0x55555555u, 0, 0)->answered = false;
+    add("RST ACK", kTcpRst | kTcpAck, 0x77777777u, 0x12345678u, 0)->answered = false;
+    UnmatchedCase* other_ip = add("ACK to another IP address", kTcpAck, 0x01010101u, 0x02020202u, 0);
+    other_ip->segment.dest_ip = kEngineIp + 1;
+    other_ip->answered = false;
+    UnmatchedCase* group = add("ACK from a group MAC address", kTcpAck, 0x03030303u, 0x04040404u, 0);
+    group->source_mac = 0x01005E000001ull;
+    group->answered = false;
+    const u32 sources[] = {0x00000000u, 0xFFFFFFFFu, 0xE0000001u};
+    const char* source_names[] = {"ACK from 0.0.0.0", "ACK from 255.255.255.255", "ACK from 224.0.0.1"};
+    for (int i = 0; i < 3; i++) {
+        UnmatchedCase* item = add(source_names[i], kTcpAck, 0x05050505u, 0x06060606u, 0);
+        item->segment.source_ip = sources[i];
+        item->answered = false;
+    }
+    UnmatchedCase* bad_tcp = add("SYN with a bad TCP checksum", kTcpSyn, 0x07070707u, 0, 0);
+    bad_tcp->bad_tcp_checksum = true;
+    bad_tcp->answered = false;
+    bad_tcp->counter = kRxTcpChecksum;
+    UnmatchedCase* bad_ip = add("SYN with a bad IPv4 checksum", kTcpSyn, 0x08080808u, 0, 0);
+    bad_ip->bad_ip_checksum = true;
+    bad_ip->answered = false;
+    bad_ip->counter = kRxIpChecksum;
+
+    // Send each alone on an idle line
+    Report::get().note("single segments for no session on an idle line");
+    u32 session_before[16];
+    read_counters(bench, 0, session_before);
+    for (const UnmatchedCase& item : cases) {
+        u32 errors_before[16], errors_after[16];
+        read_errors(bench, errors_before);
         size_t first = log.frames.size();
-        inject(bench, tcp_to_engine(segment));
-        drain_injected(bench, 20000);
-        index++;
-
-        // Answers on the reversed 4-tuple
-        std::vector<TcpSegment> answers;
-        for (size_t i = first; i < log.frames.size(); i++) {
-            const EngineFrame& frame = log.frames[i];
-            if (!is_tcp(frame) || frame.parsed.tcp.dest_port != segment.source_port) continue;
-            answers.push_back(frame.parsed.tcp);
+        inject(bench, unmatched_frame(item));
+        drain_injected(bench, 5000);
+        read_errors(bench, errors_after);
+        for (int i = 0; i < 16; i++) {
+            u32 moved = errors_after[i] - errors_before[i];
+            TB_CHECK(moved == (i == item.counter ? 1u : 0u), "%s: %s moved by %u", item.name, kErrorNames[i], moved);
         }
-        bool with_ack = item.flags & kTcpAck;
-        if (item.flags & kTcpRst) {
-            TB_CHECK(answers.empty(), "%s to no session drew %zu segments, expected none", item.name, answers.size());
-            Report::get().note("%s: %zu answers", item.name, answers.size());
+        auto answers = answers_to(log, first, item.segment);
+        if (!item.answered) {
+            Report::get().note("%s: %zu answers, %s +%u", item.name, answers.size(), kErrorNames[item.counter],
+                               errors_after[item.counter] - errors_before[item.counter]);
+            TB_CHECK(answers.empty(), "%s drew %zu segments, expected none", item.name, answers.size());
             continue;
         }
         if (answers.size() != 1) {
             Report::get().fail("%s to no session drew %zu segments, expected one RST", item.name, answers.size());
             continue;
         }
-        const TcpSegment& reset = answers[0];
-        u32 expected_ack = item.seq + segment.seq_length();
-        Report::get().note("%s: answer flags %02x seq %08x ack %08x", item.name, reset.flags, reset.seq, reset.ack);
-        TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
-                     reset.source_port == segment.dest_port && reset.payload.empty(),
-                 "%s: RST addressed from %s:%u to %s:%u with %zu bytes", item.name, ip_text(reset.source_ip).c_str(),
-                 reset.source_port, ip_text(reset.dest_ip).c_str(), reset.dest_port, reset.payload.size());
-        if (with_ack) {
-            TB_CHECK(reset.flags == kTcpRst && reset.seq == item.ack,
-                     "%s: expected <SEQ=%08x><CTL=RST>, seen flags %02x seq %08x", item.name, item.ack, reset.flags,
-                     reset.seq);
-        } else {
-            TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
-                     "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", item.name,
-                     expected_ack, reset.flags, reset.seq, reset.ack);
-        }
+        check_reset(item.name, *answers[0], item.segment, item.source_mac, ttl, tos);
     }
-    u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
-    TB_CHECK(unmatched == index, "RX_UNMATCHED moved by %u over %u unmatched segments", unmatched, index);
+    u32 session_after[16];
+    read_counters(bench, 0, session_after);
+    for (int i = 0; i < 16; i++)
+        TB_CHECK(session_after[i] == session_before[i], "%s of session 0 moved by %u over RSTs for no session",
+                 kCounterNames[i], session_after[i] - session_before[i]);
 
-    // Peer in LAST-ACK whose last ACK is lost
+    // Send two back to back on an idle line
+    Report::get().note("two SYNs for no session back to back on an idle line");
+    TcpSegment pair[2] = {stranger_segment(6000, kTcpSyn, 0x61616161u, 0, 0, random),
+                          stranger_segment(6001, kTcpSyn, 0x62626262u, 0, 0, random)};
+    size_t first = log.frames.size();
+    for (auto& segment : pair) inject(bench, tcp_to_engine(segment));
+    drain_injected(bench, 5000);
+    for (auto& segment : pair) {
+        auto answers = answers_to(log, first, segment);
+        TB_CHECK(answers.size() == 1, "back-to-back SYN from port %u drew %zu RSTs, expected one", segment.source_port,
+                 answers.size());
+        if (answers.size() == 1) check_reset("back-to-back SYN", *answers[0], segment, kGatewayMac, ttl, tos);
+    }
+
+    // Send five in a row during a 9,000-byte frame, so that one RST waits and the later ones are only counted
+    Report::get().note("five SYNs for no session while session 0 sends 9,000-byte segments");
+    bench.queue_may_fill[0] = true;
+    for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
+    u64 long_start_ps = 0;
+    if (!in_long_frame(bench, long_start_ps)) return;
+    std::vector<TcpSegment> burst;
+    for (int i = 0; i < 5; i++) burst.push_back(stranger_segment(u16(6100 + i), kTcpSyn, 0x70000000u + u32(i), 0, 0, random));
+    u32 unmatched_before = error_counter(bench, kRxUnmatched);
+    first = log.frames.size();
+    size_t arrivals_first = arrivals.frames.size();
+    for (auto& segment : burst) inject(bench, tcp_to_engine(segment));
+    drain_injected(bench, 1000);
+    settle(bench, 400);
+    u32 unmatched_moved = error_counter(bench, kRxUnmatched) - unmatched_before;
+    std::vector<u64> arrived(burst.size(), 0);
+    for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
+        for (size_t k = 0; k < burst.size(); k++)
+            if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                arrivals.frames[i].parsed.tcp.source_port == burst[k].source_port)
+                arrived[k] = arrivals.frames[i].arrival_ps;
+    const EngineFrame* long_frame = nullptr;
+    for (auto& frame : log.frames)
+        if (frame.start_ps == long_start_ps) long_frame = &frame;
+    u64 long_end_ps = long_frame ? long_start_ps + u64(long_frame->size + 8) * kMacPeriodPs / 8 : 0;
+    TB_CHECK(long_frame && arrived.back() && arrived.back() < long_end_ps,
+             "the five segments did not all arrive while the long frame (%zu bytes) was on the line",
+             long_frame ? long_frame->size : 0);
+    std::vector<size_t> unanswered;
+    unsigned answered = 0;
+    for (size_t k = 0; k < burst.size(); k++) {
+        auto answers = answers_to(log, first, burst[k]);
+        TB_CHECK(answers.size() <= 1, "SYN %zu of the burst drew %zu RSTs", k, answers.size());
+        if (answers.empty()) {
+            unanswered.push_back(k);
+            continue;
+        }
+        answered++;
+        check_reset("SYN of the burst", *answers[0], burst[k], kGatewayMac, ttl, tos);
+
+        // Allow the frames granted before the SYN's verdict to go first
+        unsigned ahead = 0;
+        for (size_t i = first; i < log.frames.size(); i++)
+            if (&log.frames[i] != answers[0] && log.frames[i].start_ps > arrived[k] &&
+                log.frames[i].start_ps < answers[0]->start_ps)
+                ahead++;
+        Report::get().note("SYN %zu of the burst answered %.3f us after it arrived, %u frames between", k,
+                           double(answers[0]->start_ps - arrived[k]) / 1e6, ahead);
+        TB_CHECK(ahead <= 2, "RST for SYN %zu of the burst waited behind %u frames that started after the SYN", k,
+                 ahead);
+    }
+    Report::get().note("%u of 5 answered, RX_UNMATCHED +%u", answered, unmatched_moved);
+    TB_CHECK(unmatched_moved == 5, "RX_UNMATCHED moved by %u over five segments for no session", unmatched_moved);
+    TB_CHECK(answered >= 1 && answered <= 2 && unanswered.size() + answered == 5 &&
+                 !answers_to(log, first, burst[0]).empty(),
+             "%u of five back-to-back segments answered during a long frame, expected the first and at most one more",
+             answered);
+
+    // Send the unanswered ones again on an idle line
+    Report::get().note("the %zu unanswered SYNs sent again one at a time", unanswered.size());
+    for (size_t k : unanswered) {
+        first = log.frames.size();
+        inject(bench, tcp_to_engine(burst[k]));
+        drain_injected(bench, 3000);
+        auto answers = answers_to(log, first, burst[k]);
+        TB_CHECK(answers.size() == 1, "SYN %zu sent again drew %zu RSTs, expected one", k, answers.size());
+        if (answers.size() == 1) check_reset("SYN sent again", *answers[0], burst[k], kGatewayMac, ttl, tos);
+    }
+
+    // Reset the MAC while RSTs wait
+    Report::get().note("MAC reset while RSTs for no session wait behind a 9,000-byte frame");
+    for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
+    if (!in_long_frame(bench, long_start_ps)) return;
+    TcpSegment waiting[2] = {stranger_segment(6200, kTcpSyn, 0x71717171u, 0, 0, random),
+                             stranger_segment(6201, kTcpAck, 0x72727272u, 0x73737373u, 0, random)};
+    first = log.frames.size();
+    size_t arrival_count = arrivals.frames.size();
+    for (auto& segment : waiting) inject(bench, tcp_to_engine(segment));
+    bench.run_until([&] { return arrivals.frames.size() >= arrival_count + 2 || bench.phy_tx.idle(); }, 20,
+                    "the two segments");
+    bench.run_ns(200);
+    TB_CHECK(bench.phy_rx.in_frame(), "the long frame ended before the MAC reset");
+    bench.mac_reset(20);
+    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+    u64 up_ps = bench.now_ps;
+    settle(bench, 400);
+    for (auto& segment : waiting) {
+        auto good = answers_to(log, first, segment);
+        auto cut = answers_to(log, first, segment, true);
+        unsigned after_up = 0;
+        for (auto* frame : good)
+            if (frame->start_ps >= up_ps - 100000) after_up++;
+        Report::get().note("segment from port %u: %zu RSTs sent, %u after MAC_UP, %zu ended by the reset",
+                           segment.source_port, good.size(), after_up, cut.size());
+        TB_CHECK(good.size() <= 1 && good.size() + cut.size() >= 1,
+                 "segment from port %u waiting at a MAC reset: %zu RSTs and %zu cut by the reset, expected one",
+                 segment.source_port, good.size(), cut.size());
+        for (auto* frame : good) check_reset("RST after a MAC reset", *frame, segment, kGatewayMac, ttl, tos);
+    }
+    settle(bench, 400);
+
+    // Lose the engine's last ACK to a peer in LAST-ACK
     Report::get().note("closing session 0 and losing the engine's ACK of the peer's FIN");
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) {
@@ -262,13 +500,34 @@ static void test_rst_unmatched(Bench& bench) {
         bench.to_peer.blackhole = true;
         if (is_tcp(frame)) dropped++;
     };
-    TcpSegment peer_fin;
-    bool fin_again = false;
-    ArrivalLog arrivals;
-    arrivals.attach(bench);
+    Bytes peer_fin_frame;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && (entry.parsed.tcp.flags & kTcpFin) &&
+            entry.parsed.tcp.dest_port == bench.session_port(0) && peer_fin_frame.empty())
+            peer_fin_frame.assign(entry.bytes.begin(), entry.bytes.end() - 4);
+    };
     size_t since = bench.events.size();
     bench.command(0, 2);
     bool time_wait = bench.wait_state(0, 7, 400, since);
+
+    // Repeat the peer's FIN in TIME-WAIT, where the session answers it itself
+    if (time_wait && !peer_fin_frame.empty()) {
+        Report::get().note("the peer's FIN again while session 0 is in TIME-WAIT");
+        first = log.frames.size();
+        inject(bench, peer_fin_frame);
+        drain_injected(bench, 2000);
+        unsigned acks = 0, resets = 0;
+        for (size_t i = first; i < log.frames.size(); i++) {
+            if (!is_tcp(log.frames[i]) || log.frames[i].parsed.tcp.source_port != bench.session_port(0)) continue;
+            if (log.frames[i].parsed.tcp.flags & kTcpRst) resets++;
+            else if (log.frames[i].parsed.tcp.flags & kTcpAck) acks++;
+        }
+        Report::get().note("TIME-WAIT: %u ACKs and %u RSTs for the repeated FIN", acks, resets);
+        TB_CHECK(acks >= 1 && resets == 0, "a FIN repeated in TIME-WAIT drew %u ACKs and %u RSTs, expected an ACK",
+                 acks, resets);
+    } else {
+        Report::get().fail("session 0 reached TIME-WAIT %d, peer FIN seen %d", time_wait, !peer_fin_frame.empty());
+    }
     bool closed = bench.wait_state(0, 0, 400, since);
     bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
     dropping = false;
@@ -277,7 +536,11 @@ static void test_rst_unmatched(Bench& bench) {
     TB_CHECK(dropped > 0, "no engine segment was dropped while the peer was in LAST-ACK");
     Report::get().note("engine CLOSED after TIME-WAIT, %u segments dropped, peer in %s", dropped,
                        connection->tcp->state_name().c_str());
-    size_t first = log.frames.size();
+
+    // Expect <SEQ=SEG.ACK><CTL=RST> for the peer's FIN once TIME-WAIT has ended
+    TcpSegment peer_fin;
+    bool fin_again = false;
+    first = log.frames.size();
     arrivals.also = [&](const ArrivalLog::Entry& entry) {
         if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && (entry.parsed.tcp.flags & kTcpFin) &&
             entry.parsed.tcp.dest_port == bench.session_port(0)) {
@@ -292,12 +555,9 @@ static void test_rst_unmatched(Bench& bench) {
     for (size_t i = first; i < log.frames.size(); i++) {
         const EngineFrame& frame = log.frames[i];
         if (!is_tcp(frame) || frame.parsed.tcp.source_port != bench.session_port(0)) continue;
-        const TcpSegment& segment = frame.parsed.tcp;
-        if (!(segment.flags & kTcpRst)) continue;
+        if (!(frame.parsed.tcp.flags & kTcpRst)) continue;
         resets++;
-        TB_CHECK(segment.flags == kTcpRst && segment.seq == peer_fin.ack,
-                 "RST to the repeated FIN has flags %02x seq %08x, expected RST with seq %08x", segment.flags,
-                 segment.seq, peer_fin.ack);
+        if (fin_again) check_reset("RST to the repeated FIN", frame, peer_fin, kGatewayMac, ttl, tos);
     }
     TB_CHECK(resets == 1, "%u RSTs answered the repeated FIN of a closed session, expected one", resets);
     TB_CHECK(connection->tcp->state == TcpEndpoint::kClosed && connection->tcp->resets_received > 0,
@@ -422,6 +682,23 @@ static void test_arp(Bench& bench) {
     drain_injected(bench);
     check_next_hop(gratuitous, "after a gratuitous ARP");
 
+    // Answer a request for the station's address with sessions open
+    Report::get().note("ARP request for the station's address with three sessions open");
+    first = log.frames.size();
+    inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000063, 0, kEngineIp));
+    drain_injected(bench, 10000);
+    replies = 0;
+    for (size_t i = first; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kArp || frame.parsed.arp.operation != 2) continue;
+        replies++;
+        TB_CHECK(frame.parsed.dest.value() == asker && frame.parsed.arp.target_ip == 0x0A000063 &&
+                     frame.parsed.arp.sender_mac.value() == kEngineMac && frame.parsed.arp.sender_ip == kEngineIp,
+                 "ARP reply with sessions open goes to %012llx for %s", (unsigned long long)frame.parsed.dest.value(),
+                 ip_text(frame.parsed.arp.target_ip).c_str());
+    }
+    TB_CHECK(replies == 1, "%u ARP replies to a request for the station's address with sessions open", replies);
+
     // Give-up toward an address nobody answers
     Report::get().note("session 1 toward %s, which nobody answers", ip_text(kSilentIp).c_str());
     SessionSettings silent;
@@ -504,6 +781,7 @@ static void test_keepalive(Bench& bench) {
     struct Probe {
         u64 time_ps, after_peer_ps;
         u32 seq;
+        bool plain_ack;
     };
     std::vector<Probe> probe_list;
     std::vector<std::pair<u64, u32>> data_frames;
@@ -513,8 +791,12 @@ static void test_keepalive(Bench& bench) {
         const TcpSegment& segment = frame.parsed.tcp;
         u32 end = segment.seq + segment.seq_length();
         bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
-        if (started && !control && segment.payload.size() <= 1 && segment.seq == snd_max - 1)
-            probe_list.push_back({frame.start_ps, last_peer_ps, segment.seq});
+        if (started && !control && segment.payload.size() <= 1 && segment.seq == snd_max - 1) {
+            Peer::Connection* connection = bench.peer->current(0);
+            bool plain = segment.flags == kTcpAck && segment.payload.empty() && connection &&
+                         segment.ack == connection->tcp->snd_nxt;
+            probe_list.push_back({frame.start_ps, last_peer_ps, segment.seq, plain});
+        }
         else if (!segment.payload.empty())
             data_frames.push_back({frame.start_ps, segment.seq});
         if (!started || seq_gt(end, snd_max)) snd_max = end;
@@ -574,12 +856,14 @@ static void test_keepalive(Bench& bench) {
     }
     settle(bench, 400, 5);
 
-    // Every probe waited the whole idle time after the peer's last segment
+    // Check that every probe waited the whole idle time after the peer's last segment, and at most 0.5 us more
     for (size_t i = 0; i < probe_list.size(); i++) {
         const Probe& probe = probe_list[i];
-        TB_CHECK(probe.time_ps >= probe.after_peer_ps + idle_ps && probe.time_ps <= probe.after_peer_ps + idle_ps + 3000000,
+        u64 ended_ps = probe.after_peer_ps - kMacPeriodPs;
+        TB_CHECK(probe.time_ps >= ended_ps + idle_ps && probe.time_ps <= probe.after_peer_ps + idle_ps + 500000,
                  "probe %zu sent %.3f us after the peer's last segment, idle time %u us", i,
                  double(probe.time_ps - probe.after_peer_ps) / 1e6, idle_us);
+        TB_CHECK(probe.plain_ack, "probe %zu is not an ACK without data carrying rcv_nxt", i);
     }
 
     // Unanswered probes end in a reset
@@ -588,11 +872,19 @@ static void test_keepalive(Bench& bench) {
     size_t frames_before = log.frames.size();
     u64 silence_ps = bench.now_ps;
     bench.to_engine.blackhole = true;
+    bench.response_backpressure = 0;
     size_t since = bench.events.size();
     bench.unstable_since[0] = silence_ps;
     bool closed = bench.wait_state(0, 0, 400, since);
     bench.unstable[0].push_back({silence_ps, bench.now_ps + 2000000});
+
+    // The event was valid one cycle before its transfer, and the RST's last byte may follow that by up to 300 ns
+    u64 event_ps = bench.now_ps;
+    for (size_t i = since; i < bench.events.size(); i++)
+        if (bench.events[i].session == 0 && bench.events[i].state == 0) event_ps = bench.events[i].time_ps - kCorePeriodPs;
+    bench.run_until([&] { return bench.now_ps >= event_ps + 300000 + 2 * kMacPeriodPs; }, 5, "300 ns after the event");
     bench.to_engine.blackhole = false;
+    bench.response_backpressure = 0.3;
     size_t silent_probes = probe_list.size() - before_silence;
     int cause = -1;
     for (size_t i = since; i < bench.events.size(); i++)
@@ -602,19 +894,28 @@ static void test_keepalive(Bench& bench) {
     TB_CHECK(silent_probes == probes, "%zu unanswered probes before the reset, KEEPALIVE asks for %u", silent_probes,
              probes);
     for (size_t i = before_silence + 1; i < probe_list.size(); i++)
-        TB_CHECK(probe_list[i].time_ps >= probe_list[i - 1].time_ps + idle_ps,
-                 "unanswered probe %zu only %.3f us after the one before", i - before_silence,
-                 double(probe_list[i].time_ps - probe_list[i - 1].time_ps) / 1e6);
+        TB_CHECK(probe_list[i].time_ps >= probe_list[i - 1].time_ps + idle_ps &&
+                     probe_list[i].time_ps <= probe_list[i - 1].time_ps + idle_ps + 500000,
+                 "unanswered probe %zu %.3f us after the one before, idle time %u us", i - before_silence,
+                 double(probe_list[i].time_ps - probe_list[i - 1].time_ps) / 1e6, idle_us);
+
+    // Expect one RST with snd_nxt, a whole idle time after the last probe, ending by 300 ns after the event
     unsigned resets = 0;
     for (size_t i = frames_before; i < log.frames.size(); i++) {
         const EngineFrame& frame = log.frames[i];
         if (!is_tcp(frame) || frame.parsed.tcp.source_port != port || !(frame.parsed.tcp.flags & kTcpRst)) continue;
         resets++;
-        TB_CHECK(frame.parsed.tcp.seq == snd_max, "keepalive RST with seq %u, snd_max %u", frame.parsed.tcp.seq,
+        u64 last_probe_ps = probe_list.empty() ? 0 : probe_list.back().time_ps;
+        Report::get().note("RST %.3f us after the last probe, its end %.1f ns after the CLOSED event",
+                           double(frame.start_ps - last_probe_ps) / 1e6,
+                           (double(frame.start_ps) + double(frame.size + 8) * kMacPeriodPs / 8 - double(event_ps)) / 1000);
+        TB_CHECK(frame.parsed.tcp.seq == snd_max, "keepalive RST with seq %u, snd_nxt %u", frame.parsed.tcp.seq,
                  snd_max);
+        TB_CHECK(frame.start_ps >= last_probe_ps + idle_ps, "keepalive RST only %.3f us after the last probe",
+                 double(frame.start_ps - last_probe_ps) / 1e6);
     }
     Report::get().note("%u RSTs after the unanswered probes", resets);
-    TB_CHECK(resets <= 1, "%u RSTs after the unanswered probes", resets);
+    TB_CHECK(resets == 1, "%u RSTs by 300 ns after the CLOSED event, expected one", resets);
     log.also = nullptr;
     arrivals.also = nullptr;
     bench.on_engine_frame = nullptr;
@@ -730,6 +1031,7 @@ static void test_mac_reset_frame(Bench& bench) {
 // Each reset alone, with an access in the first cycle after it
 static void test_link_resets(Bench& bench) {
     bench.peer->config.tcp.rto_ps = 100000000;
+    bench.peer->config.unsolicited_probability = 0;
     setup_common(bench, 1, 4);
     SessionSettings settings;
     settings.cutoff = 500;
@@ -739,41 +1041,106 @@ static void test_link_resets(Bench& bench) {
     EngineLog log;
     log.attach(bench);
 
-    // MAC reset on a quiet line, a venue message starting in its first cycle
-    Report::get().note("MAC reset, then a venue message in the first MAC cycle after it");
-    settle(bench, 400);
-    u32 received = counter(bench, 0, 12);
-    size_t responses = bench.responses.size();
-    Peer::Connection* connection = bench.peer->current(0);
-    unsigned resent = connection ? connection->tcp->retransmissions : 0;
-    bool sent = false;
-    bench.on_mac_release = [&] {
-        if (!bench.phy_tx.idle() || !connection) return;
-        bench.peer->send_unsolicited(0, 26);
-        sent = true;
+    // Reset the MAC and send a frame whose start character is sampled in MAC cycle n after the release
+    auto reset_and_send = [&](int n, const char* what, const std::function<void()>& send) {
+        const unsigned length = 20;
+        bench.write(kIrqStatus, 0xE);
+        u64 release = bench.mac_cycle + length + 1;
+        u64 send_at = u64(i64(release) + n - 3);
+        bench.mac_reset(length);
+        bench.run_until([&] { return bench.mac_cycle >= send_at; }, 5, "the cycle to send in");
+        send();
+        u64 checked = bench.mac_cycle;
+        i64 seen = 1000;
+        bench.run_until(
+            [&] {
+                if (bench.mac_cycle == checked) return false;
+                checked = bench.mac_cycle;
+                for (int lane = 0; lane < 8; lane += 4)
+                    if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
+                        seen = i64(bench.mac_cycle) - i64(release) + 2;
+                return seen != 1000;
+            },
+            2, "the start character");
+        bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+        bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+        Report::get().note("%s: start character in MAC cycle %lld after the release, STATUS.MAC_UP read as 1 %llu MAC "
+                           "cycles after it", what, (long long)seen,
+                           (unsigned long long)(bench.mac_cycle - bench.mac_release_cycle));
+        TB_CHECK(bench.mac_release_cycle == release && seen == n,
+                 "%s: start character in MAC cycle %lld of release %llu, meant for MAC cycle %d of release %llu", what,
+                 (long long)seen, (unsigned long long)bench.mac_release_cycle, n, (unsigned long long)release);
+        bench.run_ns(20000);
     };
-    u64 first_start = 0;
-    bench.mac_reset(20);
-    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
-    bench.on_mac_release = nullptr;
-    u64 release_cycle = bench.mac_release_cycle;
-    bench.run_until([&] { return bench.mac_cycle >= release_cycle; }, 1, "the first MAC cycle");
-    for (int lane = 0; lane < 8; lane++)
-        if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
-            first_start = bench.mac_cycle;
-    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
-    Report::get().note("STATUS.MAC_UP read as 1 %llu MAC cycles after the release",
-                       (unsigned long long)(bench.mac_cycle - release_cycle));
-    bench.run_ns(20000);
-    TB_CHECK(sent && first_start, "the venue message did not start in the first MAC cycle after the reset");
+    auto errors_moved = [&](const u32 before[16], int expected_index, const char* what) {
+        u32 after[16];
+        read_errors(bench, after);
+        for (int i = 0; i < 16; i++) {
+            u32 moved = after[i] - before[i];
+            TB_CHECK(moved == (i == expected_index ? 1u : 0u), "%s: %s moved by %u", what, kErrorNames[i], moved);
+        }
+        u32 status = bench.read(kIrqStatus);
+        bool overflow = expected_index == kMacRxOverflow;
+        TB_CHECK(bool(status & 2) == overflow, "%s: IRQ_STATUS %x", what, status);
+    };
+    settle(bench, 400);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    auto snapshot = [&](u32 errors[16], u32& received, size_t& responses, unsigned& resent) {
+        read_errors(bench, errors);
+        received = counter(bench, 0, 12);
+        responses = bench.responses.size();
+        resent = connection->tcp->retransmissions;
+    };
+    u32 errors[16], received;
+    size_t responses;
+    unsigned resent;
+
+    // Drop and count a venue segment that starts in MAC cycle 2, then take the peer's resend
+    Report::get().note("MAC reset, then a venue message from MAC cycle 2");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(2, "venue message for MAC cycle 2", [&] { bench.peer->send_unsolicited(0, 26); });
+    errors_moved(errors, kMacRxOverflow, "venue message from MAC cycle 2");
+    TB_CHECK(counter(bench, 0, 12) == received && bench.responses.size() == responses,
+             "venue message from MAC cycle 2: RX_SEGMENTS +%u and %zu responses before the peer's resend",
+             counter(bench, 0, 12) - received, bench.responses.size() - responses);
+    bench.run_until([&] { return bench.responses.size() > responses; }, 300, "the venue message sent again");
+    Report::get().note("venue message from MAC cycle 2 delivered after %u resends by the peer",
+                       connection->tcp->retransmissions - resent);
+    TB_CHECK(bench.responses.size() == responses + 1 && connection->tcp->retransmissions > resent,
+             "venue message dropped at MAC cycle 2: %zu responses after %u resends", bench.responses.size() - responses,
+             connection->tcp->retransmissions - resent);
+    settle(bench, 400);
+
+    // Take a venue segment that starts in MAC cycle 3
+    Report::get().note("MAC reset, then a venue message from MAC cycle 3");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(3, "venue message for MAC cycle 3", [&] { bench.peer->send_unsolicited(0, 26); });
+    errors_moved(errors, -1, "venue message from MAC cycle 3");
     u32 taken = counter(bench, 0, 12) - received;
     size_t delivered = bench.responses.size() - responses;
-    unsigned again = connection ? connection->tcp->retransmissions - resent : 0;
-    Report::get().note("venue message from MAC cycle %llu (release %llu): RX_SEGMENTS +%u, %zu responses, %u resends",
-                       (unsigned long long)first_start, (unsigned long long)release_cycle, taken, delivered, again);
+    unsigned again = connection->tcp->retransmissions - resent;
+    Report::get().note("venue message from MAC cycle 3: RX_SEGMENTS +%u, %zu responses, %u resends", taken, delivered,
+                       again);
     TB_CHECK(taken == 1 && delivered == 1 && again == 0,
-             "a segment in the first cycle after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
+             "a segment from MAC cycle 3 after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
              delivered, again);
+    settle(bench, 400);
+
+    // Drop and count a segment for no session from MAC cycle 1, drop one that ends in the reset silently
+    TcpSegment stray = stranger_segment(6400, kTcpSyn, 0x78787878u, 0, 0, bench.random);
+    Report::get().note("MAC reset, then a segment for no session from MAC cycle 1");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(1, "segment for MAC cycle 1", [&] { inject(bench, tcp_to_engine(stray)); });
+    errors_moved(errors, kMacRxOverflow, "segment from MAC cycle 1");
+    Report::get().note("MAC reset, then a segment for no session that ends before MAC cycle 3");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(-8, "segment for MAC cycle -8", [&] { inject(bench, tcp_to_engine(stray)); });
+    errors_moved(errors, -1, "segment from MAC cycle -8");
+    settle(bench, 400);
 
     // MAC reset alone under traffic
     Report::get().note("MAC reset under traffic");
@@ -802,6 +1169,8 @@ static void test_link_resets(Bench& bench) {
     u64 cut_ps = bench.phy_rx.last_start_ps;
     unsigned violations = bench.phy_rx.violations;
     unsigned rst_before = bench.monitor.rst_frames;
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
     bench.unstable[0].push_back({bench.now_ps, bench.now_ps + 2000000});
     bench.core_reset(unsigned(bench.random.range(5, 30)));
     bench.axil_delay_probability = 0;
@@ -813,6 +1182,7 @@ static void test_link_resets(Bench& bench) {
     auto read_admitted = bench.post_read(0x2000 + 4 * 6);
     auto write_enable = bench.post_write(kIrqEnable, 0x5);
     bench.run_until([&] { return !bench.core_in_reset(); }, 5, "the core reset release");
+    u64 release_ps = bench.now_ps;
     bench.timebase.load(0, bench.core_release_cycle, bench.core_release_cycle + 16);
     bench.run_until([&] { return read_id->done && read_admitted->done && write_enable->done && bench.orders[probe].rejects; },
                     50, "the first accesses after the core reset");
@@ -836,11 +1206,30 @@ static void test_link_resets(Bench& bench) {
     bench.response_backpressure = 0.3;
     size_t after_reset = log.frames.size();
     bench.run_ns(20000);
-    TB_CHECK(bench.monitor.rst_frames == rst_before, "the core reset sent an RST");
-    TB_CHECK(log.frames.size() == after_reset, "%zu frames after a core reset with every session closed",
-             log.frames.size() - after_reset);
+
+    // Allow RSTs for segments that reached the engine after the release, because those match no session
+    unsigned answers = 0, others = 0;
+    for (size_t i = after_reset; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        bool answer = false;
+        for (auto& entry : arrivals.frames) {
+            if (entry.arrival_ps < release_ps || !entry.good || entry.parsed.kind != ParsedFrame::kTcp) continue;
+            const TcpSegment& segment = entry.parsed.tcp;
+            const TcpSegment& reset = frame.parsed.tcp;
+            bool addressed = is_tcp(frame) && (reset.flags & kTcpRst) && reset.dest_port == segment.source_port &&
+                             reset.source_port == segment.dest_port && entry.arrival_ps < frame.start_ps;
+            u32 expected_seq = (segment.flags & kTcpAck) ? segment.ack : 0;
+            if (addressed && reset.seq == expected_seq) answer = true;
+        }
+        if (answer) answers++;
+        else others++;
+    }
+    Report::get().note("%u RSTs for segments that arrived after the release, %u other frames", answers, others);
+    TB_CHECK(bench.monitor.rst_frames == rst_before + answers, "the core reset sent an RST");
+    TB_CHECK(others == 0, "%u frames after a core reset with every session closed", others);
     TB_CHECK(bench.session_state(0) == 0, "session 0 reads state %d after the core reset", bench.session_state(0));
     bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
     bench.final_checks();
 }
 
@@ -1371,6 +1760,215 @@ static void test_ring_full(Bench& bench) {
     bench.final_checks();
 }
 
+// Resend after a third duplicate ACK with a RST for a stranger granted just before it
+static void test_rst_before_retx(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 2, 2);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 1000000;
+    settings.max_rto = 1000000;
+    SessionSettings busy = settings;
+    busy.partition_base = 8;
+    busy.cutoff = 2000;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) return;
+    settle(bench, 200);
+    const u16 port = bench.session_port(0);
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    bool acked = false;
+    std::set<Bytes> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.bytes)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+        acked = true;
+    };
+    arrivals.attach(bench);
+    bench.push_order(1, 3, 32);
+    settle(bench, 200);
+
+    // Place the SYN for no session before the third duplicate ACK, two frames before it, or leave it out
+    const int positions[] = {1, 2, 0};
+    std::vector<double> samples;
+    for (int round = 0; round < 3; round++) {
+        int position = positions[round];
+        Report::get().note("round %d: %s", round,
+                           position == 1   ? "SYN for no session just before the third duplicate ACK"
+                           : position == 2 ? "SYN for no session two frames before the third duplicate ACK"
+                                           : "no SYN");
+        settle(bench, 400);
+        Peer::Connection* connection = bench.peer->current(0);
+        if (!connection || !acked) {
+            Report::get().fail("round %d: session 0 has no peer connection or no ACK seen", round);
+            return;
+        }
+
+        // Leave three segments of session 0 unacknowledged
+        u32 una = last_ack;
+        u16 window = last_window;
+        bench.peer->hold_acks(0, true);
+        unsigned sent_before = bench.monitor.sessions[0].first_segments;
+        for (int i = 0; i < 3; i++) {
+            bench.push_order(1, 3, 32);
+            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); }, 50,
+                            "a segment of session 0");
+        }
+
+        // Put one new-data frame of session 1 on the line with nothing queued behind it
+        for (int i = 0; i < 5; i++) bench.push_order(3, 2, 256);
+        u64 long_start_ps = 0;
+        if (!in_long_frame(bench, long_start_ps, 20)) return;
+
+        // Inject the duplicate ACKs, told apart by their IP identification
+        std::vector<Bytes> frames;
+        for (int k = 0; k < 3; k++) {
+            TcpSegment ack = peer_segment(bench, 0, Bytes());
+            ack.flags = kTcpAck;
+            ack.ack = una;
+            ack.window = window;
+            ack.ip_id = u16(0xF000 + 3 * round + k);
+            frames.push_back(tcp_to_engine(ack));
+            Bytes with_fcs = frames.back();
+            append_fcs(with_fcs);
+            crafted.insert(with_fcs);
+        }
+        TcpSegment syn = stranger_segment(u16(6300 + round), kTcpSyn, 0x76767676u, 0, 0, bench.random);
+        if (position) frames.insert(frames.end() - position, tcp_to_engine(syn));
+        FaultRecord record;
+        record.direction = 1;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "duplicate ACKs";
+        bench.extra_faults.push_back(record);
+        size_t first = log.frames.size();
+        size_t arrivals_first = arrivals.frames.size();
+        for (auto& frame : frames) inject(bench, frame);
+        u64 resend_ps = 0;
+        bench.run_until(
+            [&] {
+                for (size_t i = first; i < log.frames.size(); i++) {
+                    const EngineFrame& frame = log.frames[i];
+                    if (is_tcp(frame) && frame.parsed.tcp.source_port == port && frame.parsed.tcp.seq == una &&
+                        !frame.parsed.tcp.payload.empty()) {
+                        resend_ps = frame.start_ps;
+                        return true;
+                    }
+                }
+                return false;
+            },
+            20, "the resend after the third duplicate ACK");
+        u64 third_ps = 0;
+        for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
+            if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                arrivals.frames[i].parsed.tcp.ip_id == u16(0xF000 + 3 * round + 2))
+                third_ps = arrivals.frames[i].arrival_ps;
+        auto answers = answers_to(log, first, syn);
+        bool reset_first = !answers.empty() && answers[0]->start_ps < resend_ps;
+        bool preempted = false;
+        for (size_t i = first; i < log.frames.size(); i++)
+            if (log.frames[i].poisoned && log.frames[i].start_ps == long_start_ps) preempted = true;
+        bench.peer->hold_acks(0, false);
+        if (!resend_ps || !third_ps) {
+            Report::get().fail("round %d: no resend after the third duplicate ACK", round);
+            continue;
+        }
+        double latency = (double(resend_ps) - double(third_ps)) / 1000.0;
+        samples.push_back(latency);
+        Report::get().note("round %d: resend %.2f ns after the third duplicate ACK, session 1's frame %s, RST for the "
+                           "stranger %s", round, latency, preempted ? "aborted" : "not aborted",
+                           position == 0 ? "not asked for" : reset_first ? "before it" : "after it");
+        TB_CHECK(preempted, "round %d: session 1's frame was not on the line at the resend, so nothing was measured",
+                 round);
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the third duplicate ACK, 100 ns allowed", round,
+                 latency);
+        if (position) TB_CHECK(answers.size() == 1, "round %d: the SYN drew %zu RSTs", round, answers.size());
+    }
+    settle(bench, 400);
+    TB_CHECK(samples.size() == 3, "resend measured in %zu of 3 rounds", samples.size());
+    arrivals.also = nullptr;
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
+static void test_mac_overflow_underrun(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.mss = 9000;
+    setup_common(bench, 2, 2);
+    SessionSettings staged;
+    staged.cutoff = 0;
+    staged.partition_size = 16;
+    SessionSettings jumbo;
+    jumbo.mss = 9000;
+    jumbo.cutoff = 20000;
+    jumbo.partition_base = 16;
+    jumbo.partition_size = 16;
+    if (!bench.open_session(0, staged) || !bench.open_session(1, jumbo)) return;
+    settle(bench, 200);
+    EngineLog log;
+    log.attach(bench);
+    bench.write(kIrqStatus, 0xE);
+    u32 before[16];
+    read_errors(bench, before);
+
+    // Send 8 frames of 9,058 bytes and 64 of 64 bytes back to back, starting in lane 0 or 4
+    Report::get().note("72 frames for no session back to back from the line");
+    for (int i = 0; i < 72; i++) {
+        TcpSegment segment = stranger_segment(u16(7000 + i), kTcpAck, 0x01000000u + u32(i), 0x02000000u, i < 8 ? 9000 : 0,
+                                              bench.random);
+        Bytes frame = tcp_to_engine(segment);
+        append_fcs(frame);
+        bench.phy_tx.push(frame, i % 2 ? 4 : 0, 12);
+        bench.receive_in_flight.push_back(frame);
+    }
+    drain_injected(bench, 20000);
+    u32 middle[16];
+    read_errors(bench, middle);
+    Report::get().note("RX_UNMATCHED +%u, MAC_RX_OVERFLOW +%u", middle[kRxUnmatched] - before[kRxUnmatched],
+                       middle[kMacRxOverflow] - before[kMacRxOverflow]);
+    for (int i = 0; i < 16; i++)
+        TB_CHECK(middle[i] - before[i] == (i == kRxUnmatched ? 72u : 0u), "%s moved by %u over 72 frames at line rate",
+                 kErrorNames[i], middle[i] - before[i]);
+    bench.write(kIrqStatus, 0xE);
+
+    // Keep every transmit route busy at once: staging frames, 9,000-byte segments and a resend
+    Report::get().note("staging frames on session 0, 9,000-byte segments and one loss on session 1");
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+    bench.ingress_gap = 0;
+    bench.to_peer.drop_next_data(1, 1);
+    for (int i = 0; i < 200; i++) {
+        bench.push_order(u16(1 + i % 2), 3, 32);
+        bench.push_order(u16(3 + i % 2), 2, 256);
+    }
+    settle(bench, 1500);
+    bench.ingress_gap = 0.2;
+    u32 after[16];
+    read_errors(bench, after);
+    u32 status = bench.read(kIrqStatus);
+    unsigned jumbo_frames = 0, frames = 0;
+    for (auto& frame : log.frames) {
+        if (!is_tcp(frame)) continue;
+        frames++;
+        if (frame.parsed.tcp.payload.size() == 9000) jumbo_frames++;
+    }
+    Report::get().note("%u engine frames, %u of 9,000 bytes, MAC_TX_UNDERRUN +%u, IRQ_STATUS %x", frames, jumbo_frames,
+                       after[kMacTxUnderrun] - middle[kMacTxUnderrun], status);
+    Report::get().note("MAC_TX_UNDERRUN cannot move at the specified clocks (Interface specification, Registers)");
+    TB_CHECK(jumbo_frames >= 2, "only %u segments of 9,000 bytes, the line was not kept busy", jumbo_frames);
+    for (int i = 0; i < 16; i++)
+        TB_CHECK(after[i] == middle[i], "%s moved by %u under line-rate transmit traffic", kErrorNames[i],
+                 after[i] - middle[i]);
+    TB_CHECK(!(status & 6), "IRQ_STATUS %x after traffic that neither overflows nor underruns", status);
+    bench.on_engine_frame = nullptr;
+    bench.final_checks();
+}
+
 const std::vector<TestEntry>& link_tests() {
     static const std::vector<TestEntry> tests = {
         {"rst-unmatched", test_rst_unmatched},
@@ -1384,6 +1982,8 @@ const std::vector<TestEntry>& link_tests() {
         {"interrupts", test_interrupts},
         {"rx-errors", test_rx_errors},
         {"ring-full", test_ring_full},
+        {"mac-overflow-underrun", test_mac_overflow_underrun},
+        {"rst-before-retx", test_rst_before_retx},
     };
     return tests;
 }
