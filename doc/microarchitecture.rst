@@ -656,8 +656,15 @@ answered, because the second is taken while the first is on the line. The
 source MAC and source IP are copied
 into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
-verdict, while its TCP fields cannot. The RST's sequence and ack fields are
-computed from the parser's registers in the verdict cycle.
+verdict, while its TCP fields cannot. SEG.SEQ + SEG.LEN is added in the cycle
+before the verdict, from TCP fields that have settled at least five cycles
+earlier, so that the 32-bit add is not behind the verdict's checks.
+
+The logic added for these RSTs was timed by synthesis of each unit alone
+(``make synth-units``, core runs at the slow corner). bk_sch meets the clock
+with 54.4 ps to spare and bk_tx with 2.3 ps, on the final add of the TCP
+checksum. bk_rxp misses by 81.1 ps, and its ten worst endpoints all lie in the
+option walker, which the RSTs do not touch.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
