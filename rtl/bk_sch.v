@@ -429,9 +429,9 @@ module bk_sch (
   end
 
   // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
-  // channel: its grant and done leave every session's frame counts alone. Its stale flag is
-  // the other picks' own, which can hold it back a cycle, so that the flag's path stays as
-  // short as before.
+  // channel: its grant and done leave every session's frame counts alone. The stale flag is
+  // taken from the other picks as before, to keep its path short, and the grant ignores it
+  // for a reply, which reads no session state.
   wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_pick_retx[6] &&
       !sch_block_new;
   wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && !sch_pick_reply && sch_fin_cand;
@@ -450,8 +450,8 @@ module bk_sch (
       (sch_dec_new && sch_block_new);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
-  assign sch_tx_valid = sch_dec_valid_s5 && !sch_dec_stale_s5 && !sch_dec_hit && tx_sch_ready &&
-      sch_run_q;
+  assign sch_tx_valid = sch_dec_valid_s5 && (!sch_dec_stale_s5 || (sch_tx_kind == BK_FR_REPLY)) &&
+      !sch_dec_hit && tx_sch_ready && sch_run_q;
   wire sch_grant = sch_tx_valid;
   assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_kind != BK_FR_REPLY);
   assign sch_rxp_rst_ready = sch_grant && (sch_tx_kind == BK_FR_REPLY);
