@@ -85,7 +85,7 @@ KNOWN_RECOVERY :=
 
 # Link: a resend behind an aborted new-data frame starts 102.40 ns after the third
 # duplicate ACK; the others are listed until their run on the merged design
-KNOWN_LINK     := rst-unmatched link-resets rst-before-retx mac-overflow-underrun
+KNOWN_LINK     := link-resets rst-before-retx mac-overflow-underrun
 
 KNOWN_SCALE    :=
 
