@@ -661,10 +661,13 @@ before the verdict, from TCP fields that have settled at least five cycles
 earlier, so that the 32-bit add is not behind the verdict's checks.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
-(``make synth-units``, core runs at the slow corner). bk_sch meets the clock
-with 54.4 ps to spare and bk_tx with 2.3 ps, on the final add of the TCP
-checksum. bk_rxp misses by 81.1 ps, and its ten worst endpoints all lie in the
-option walker, which the RSTs do not touch.
+(``make synth-units``, core runs at the slow corner). bk_tx meets the clock
+with 2.3 ps to spare, on the final add of the TCP checksum. bk_sch misses by
+0.1 ps on ``sch_dec_stale_s5``, whose logic the RSTs leave as it was. The same
+run on bk_sch before the RSTs gave 4.8 ps to spare on that endpoint, and
+bk_sch's runs during this work spread from -10.1 ps to +54.4 ps. bk_rxp misses
+by 81.1 ps, and its ten worst endpoints all lie in the option walker, which the
+RSTs do not touch.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
