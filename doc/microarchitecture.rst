@@ -664,8 +664,8 @@ The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
 with 2.3 ps to spare, on the final add of the TCP checksum. bk_sch misses by
 0.1 ps on ``sch_dec_stale_s5``, whose logic the RSTs leave as it was. The same
-run on bk_sch before the RSTs gave 4.8 ps to spare on that endpoint, and
-bk_sch's runs during this work spread from -10.1 ps to +54.4 ps. bk_rxp misses
+run on bk_sch before the RSTs gave 4.8 ps to spare on that endpoint, and two
+earlier versions of the RST logic gave -10.1 ps and +54.4 ps. bk_rxp misses
 by 81.1 ps, and its ten worst endpoints all lie in the option walker, which the
 RSTs do not touch.
 
