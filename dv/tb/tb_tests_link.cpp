@@ -479,7 +479,7 @@ static void test_rst_unmatched(Bench& bench) {
             if (frame->start_ps >= up_ps - 100000) after_up++;
         Report::get().note("segment from port %u: %zu RSTs sent, %u after MAC_UP, %zu ended by the reset",
                            segment.source_port, good.size(), after_up, cut.size());
-        TB_CHECK(good.size() <= 1 && good.size() + cut.size() >= 1,
+        TB_CHECK(good.size() + cut.size() == 1,
                  "segment from port %u waiting at a MAC reset: %zu RSTs and %zu cut by the reset, expected one",
                  segment.source_port, good.size(), cut.size());
         for (auto* frame : good) check_reset("RST after a MAC reset", *frame, segment, kGatewayMac, ttl, tos);
@@ -1792,15 +1792,16 @@ static void test_rst_before_retx(Bench& bench) {
     bench.push_order(1, 3, 32);
     settle(bench, 200);
 
-    // Place the SYN for no session before the third duplicate ACK, two frames before it, or leave it out
-    const int positions[] = {1, 2, 0};
+    // Place the SYN for no session 0 to 4 frames for another station before the third duplicate ACK, or leave it out
+    const int rounds = 6;
     std::vector<double> samples;
-    for (int round = 0; round < 3; round++) {
-        int position = positions[round];
-        Report::get().note("round %d: %s", round,
-                           position == 1   ? "SYN for no session just before the third duplicate ACK"
-                           : position == 2 ? "SYN for no session two frames before the third duplicate ACK"
-                                           : "no SYN");
+    for (int round = 0; round < rounds; round++) {
+        int spacers = round;
+        bool with_syn = round < rounds - 1;
+        if (with_syn)
+            Report::get().note("round %d: SYN for no session %d frames before the third duplicate ACK", round, spacers + 1);
+        else
+            Report::get().note("round %d: no SYN", round);
         settle(bench, 400);
         Peer::Connection* connection = bench.peer->current(0);
         if (!connection || !acked) {
@@ -1838,7 +1839,13 @@ static void test_rst_before_retx(Bench& bench) {
             crafted.insert(with_fcs);
         }
         TcpSegment syn = stranger_segment(u16(6300 + round), kTcpSyn, 0x76767676u, 0, 0, bench.random);
-        if (position) frames.insert(frames.end() - position, tcp_to_engine(syn));
+        if (with_syn) {
+            std::vector<Bytes> middle{tcp_to_engine(syn)};
+            for (int k = 0; k < spacers; k++)
+                middle.push_back(build_tcp_frame(MacAddress::from(0x027700000001ull), MacAddress::from(kGatewayMac),
+                                                 stranger_segment(u16(6400 + k), kTcpAck, 1, 1, 0, bench.random)));
+            frames.insert(frames.end() - 1, middle.begin(), middle.end());
+        }
         FaultRecord record;
         record.direction = 1;
         record.session = 0;
@@ -1862,12 +1869,14 @@ static void test_rst_before_retx(Bench& bench) {
                 return false;
             },
             20, "the resend after the third duplicate ACK");
+        bench.run_ns(3000);
         u64 third_ps = 0;
         for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
             if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
                 arrivals.frames[i].parsed.tcp.ip_id == u16(0xF000 + 3 * round + 2))
                 third_ps = arrivals.frames[i].arrival_ps;
         auto answers = answers_to(log, first, syn);
+        size_t aborted_resets = answers_to(log, first, syn, true).size();
         bool reset_first = !answers.empty() && answers[0]->start_ps < resend_ps;
         bool preempted = false;
         for (size_t i = first; i < log.frames.size(); i++)
@@ -1880,16 +1889,16 @@ static void test_rst_before_retx(Bench& bench) {
         double latency = (double(resend_ps) - double(third_ps)) / 1000.0;
         samples.push_back(latency);
         Report::get().note("round %d: resend %.2f ns after the third duplicate ACK, session 1's frame %s, RST for the "
-                           "stranger %s", round, latency, preempted ? "aborted" : "not aborted",
-                           position == 0 ? "not asked for" : reset_first ? "before it" : "after it");
+                           "stranger %s, %zu copies of it aborted", round, latency, preempted ? "aborted" : "not aborted",
+                           !with_syn ? "not asked for" : reset_first ? "before it" : "after it", aborted_resets);
         TB_CHECK(preempted, "round %d: session 1's frame was not on the line at the resend, so nothing was measured",
                  round);
         TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the third duplicate ACK, 100 ns allowed", round,
                  latency);
-        if (position) TB_CHECK(answers.size() == 1, "round %d: the SYN drew %zu RSTs", round, answers.size());
+        if (with_syn) TB_CHECK(answers.size() == 1, "round %d: the SYN drew %zu RSTs", round, answers.size());
     }
     settle(bench, 400);
-    TB_CHECK(samples.size() == 3, "resend measured in %zu of 3 rounds", samples.size());
+    TB_CHECK(samples.size() == rounds, "resend measured in %zu of %d rounds", samples.size(), rounds);
     arrivals.also = nullptr;
     bench.on_engine_frame = nullptr;
     bench.on_engine_receive = nullptr;
