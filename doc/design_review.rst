@@ -280,20 +280,22 @@ suite yet, and the known-issues list in the README names it.
        aborted, so its 84 byte times (26.9 ns) went to the line ahead of a
        resend that takes up to 99.84 ns without it.
      - moderate
-     - Proposed: the RST can be aborted like new data and stays in bk_rxp until
-       its done event with commit, so that it is granted again after the
-       resend.
-     - top-level test ``rst-before-retx``: a SYN for no session before the
-       third duplicate ACK, two frames before it and not at all, resend
-       within 100 ns each time
+     - The RST is not picked while any resend or rewind is pending, can be
+       aborted like new data, and stays in bk_rxp until its done event with
+       commit, so that it is granted again after the resend. bk_rxp holds two
+       RSTs, so two back-to-back segments are still answered.
+     - top-level test ``rst-before-retx``: a SYN for no session one to five
+       frames before the third duplicate ACK and none, resend within 100 ns
+       each time
    * - R-21
      - A RST waiting behind a long frame was granted while the MAC was in
        reset. Frames granted then are aborted, and the reply register was
        already empty, so the RST was lost, while the specification said it is
        sent once the MAC is up.
      - low
-     - Proposed: the fix of R-20, or a grant of the RST only while ``mac_up``
-       is high.
+     - The fix of R-20. A RST that the reset aborts is offered again once the
+       MAC is up, and only one whose first beat had reached the MAC is cut and
+       not sent again.
      - top-level test ``rst-unmatched``: a MAC reset with two RSTs waiting
        behind a 9,000-byte frame
    * - R-22
@@ -302,8 +304,8 @@ suite yet, and the known-issues list in the README names it.
        than a resend of any other session, and a clear of session 0 waited for
        it by R-4, although the RST commits nothing.
      - low
-     - Proposed: the RST has a busy flag of its own in bk_sch and is not a
-       frame of session 0.
+     - Session 0 is only the number that the RST's grant carries. Its grant
+       and done leave every session's frame counts and timers alone.
      - top-level test ``rst-before-retx``, whose resending session is
        session 0
    * - R-23
@@ -311,15 +313,15 @@ suite yet, and the known-issues list in the README names it.
        matches nothing and draws a RST, which is right by RFC 9293, while the
        specification said that a core reset sends no RST.
      - low
-     - Proposed: the specification says that no RST is sent at the reset, and
-       that later segments of those sessions are answered as segments for no
-       session.
+     - The specification says that segments the peers send after a core
+       reset match no session and are answered with a RST.
      - top-level test ``link-resets``: frames in the 20 us after a core reset
    * - R-24
      - A segment for another IP address, or from a group or broadcast source,
        counted in RX_UNMATCHED by the new text, while the counter's row named
        only segments matching no open session.
      - low
-     - Proposed: the counter's row names every segment that it counts.
+     - The counter's row names segments for another IP address and those
+       matching no session, answered or not.
      - top-level test ``rst-unmatched``: the error counters after each single
        segment

@@ -265,8 +265,8 @@ rst-unmatched           Twenty-one single segments for no session on an idle lin
                         both draw a RST. Five SYNs during a 9,000-byte frame draw a
                         RST for the first and at most one more, no more than two
                         frames go out between a SYN and its RST, and the others are
-                        answered when sent again. RSTs waiting at a MAC reset are
-                        sent after it or cut by it. In TIME-WAIT a repeated FIN is
+                        answered when sent again. Each RST waiting at a MAC reset is
+                        sent once after it or cut by it. In TIME-WAIT a repeated FIN is
                         acknowledged, and after TIME-WAIT ends the FIN of a peer in
                         LAST-ACK whose last ACK was lost draws a RST and the peer
                         closes.
@@ -344,10 +344,12 @@ mac-overflow-underrun   Eight frames of 9,058 bytes and 64 of 64 bytes reach the
                         busy, and MAC_TX_UNDERRUN and TX_UNDERRUN stay clear.
 rst-before-retx         Three duplicate ACKs for session 0 reach the engine while a
                         new-data frame of session 1 is on the line, with a SYN for no
-                        session just before the third, two frames before it, or not
-                        at all. The resend starts within 100 ns of the third
-                        duplicate ACK in each case, after session 1's frame was
-                        aborted, and the SYN draws one RST.
+                        session one to five frames before the third, or none. The
+                        resend starts within 100 ns of the third duplicate ACK each
+                        time, after session 1's frame was aborted, and the SYN draws
+                        one RST. On seed 1 no round finds the RST inside bk_tx when
+                        the resend aborts new data, so the abort of a RST is checked
+                        by the unit testbench of bk_sch and bk_tx only.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.
