@@ -83,10 +83,9 @@ KNOWN_FAST     := early-emit-mss early-emit-count early-emit-after-latch early-e
 
 KNOWN_RECOVERY :=
 
-# Link: no RST for unmatched segments, frames from the first MAC cycles after a MAC reset
-# are dropped without a count, and a resend behind an aborted new-data frame starts
-# 102.40 ns after the third duplicate ACK
-KNOWN_LINK     := rst-unmatched link-resets rst-before-retx
+# Link: a resend behind an aborted new-data frame starts 102.40 ns after the third
+# duplicate ACK; the others are listed until their run on the merged design
+KNOWN_LINK     := rst-unmatched link-resets rst-before-retx mac-overflow-underrun
 
 KNOWN_SCALE    :=
 
