@@ -83,9 +83,9 @@ KNOWN_FAST     := early-emit-mss early-emit-count early-emit-after-latch early-e
 
 KNOWN_RECOVERY :=
 
-# Link: a resend behind an aborted new-data frame starts 102.40 ns after the third
-# duplicate ACK; the others are listed until their run on the merged design
-KNOWN_LINK     := rst-unmatched link-resets rst-before-retx mac-overflow-underrun
+# Link: in one phase of the two clocks a resend behind another session's aborted new-data
+# frame starts 102.40 ns after the third duplicate ACK
+KNOWN_LINK     := rst-before-retx
 
 KNOWN_SCALE    :=
 

@@ -1792,16 +1792,20 @@ static void test_rst_before_retx(Bench& bench) {
     bench.push_order(1, 3, 32);
     settle(bench, 200);
 
-    // Place the SYN for no session 0 to 4 frames for another station before the third duplicate ACK, or leave it out
-    const int rounds = 6;
+    // Place the SYN for no session 0 to 4 frames for another station before the third duplicate ACK, or leave it
+    // out and move the third duplicate ACK by 0 to 6 bytes of gap in lane 0 or 4, so that both phases of the two
+    // clocks are met
+    const int rounds = 13;
     std::vector<double> samples;
     for (int round = 0; round < rounds; round++) {
         int spacers = round;
-        bool with_syn = round < rounds - 1;
+        bool with_syn = round < 5;
+        unsigned shift = with_syn ? 0 : 2 * unsigned(round - 5);
         if (with_syn)
             Report::get().note("round %d: SYN for no session %d frames before the third duplicate ACK", round, spacers + 1);
         else
-            Report::get().note("round %d: no SYN", round);
+            Report::get().note("round %d: no SYN, third duplicate ACK after %u more bytes of gap, in lane %u", round,
+                               shift % 8, shift < 8 ? 0 : 4);
         settle(bench, 400);
         Peer::Connection* connection = bench.peer->current(0);
         if (!connection || !acked) {
@@ -1854,7 +1858,11 @@ static void test_rst_before_retx(Bench& bench) {
         bench.extra_faults.push_back(record);
         size_t first = log.frames.size();
         size_t arrivals_first = arrivals.frames.size();
-        for (auto& frame : frames) inject(bench, frame);
+        for (size_t i = 0; i + 1 < frames.size(); i++) inject(bench, frames[i]);
+        Bytes third = frames.back();
+        append_fcs(third);
+        bench.phy_tx.push(third, shift < 8 ? 0 : 4, 12 + shift % 8);
+        bench.receive_in_flight.push_back(third);
         u64 resend_ps = 0;
         bench.run_until(
             [&] {
