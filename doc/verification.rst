@@ -350,8 +350,10 @@ mac-overflow-underrun   Eight frames of 9,058 bytes and 64 of 64 bytes reach the
                         frames, 9,000-byte segments and a resend then keep the line
                         busy, and MAC_TX_UNDERRUN and TX_UNDERRUN stay clear.
 rst-before-retx         Three duplicate ACKs for session 0 reach the engine while a
-                        new-data frame of session 1 is on the line, with a SYN for no
-                        session one to five frames before the third, or none. The
+                        new-data frame of session 1 is on the line. A SYN for no
+                        session comes one to five frames before the third, or none
+                        comes and the third is moved by 0 to 6 bytes of gap in lane
+                        0 or 4, so that both phases of the two clocks are met. The
                         resend starts within 100 ns of the third duplicate ACK each
                         time, after session 1's frame was aborted, and the SYN draws
                         one RST. On seed 1 no round finds the RST inside bk_tx when
@@ -361,11 +363,12 @@ rst-before-retx         Three duplicate ACKs for session 0 reach the engine whil
 
 Every counter of the register map moves in a top-level test but one.
 SPEC_ABORTS moves in ``spec-rejects`` and MAC_RX_OVERFLOW in ``link-resets``.
-MAC_TX_UNDERRUN cannot move at the specified clocks, because bk_tx gives one
-8-byte beat per core cycle, faster than the line takes them, and
-``mac-overflow-underrun`` shows it staying at 0 under line-rate traffic. A
-frame with an error character may count in MAC_RX_FCS as well as in
-MAC_RX_CHAR, because the specification does not make the two exclusive.
+The specification rules out MAC_TX_UNDERRUN at the stated clocks, the bound
+checker of the MAC's rates asserts in every top-level test that neither FIFO
+overflows or underruns, and ``mac-overflow-underrun`` shows both counters
+staying at 0 under line-rate traffic both ways. A frame with an error
+character may count in MAC_RX_FCS as well as in MAC_RX_CHAR, because the
+specification does not make the two exclusive.
 
 The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
