@@ -272,8 +272,8 @@ rst-unmatched           Twenty-one single segments for no session on an idle lin
                         both draw a RST. Five SYNs during a 9,000-byte frame draw a
                         RST for the first and at most one more, no more than two
                         frames go out between a SYN and its RST, and the others are
-                        answered when sent again. RSTs waiting at a MAC reset are
-                        sent after it or cut by it. In TIME-WAIT a repeated FIN is
+                        answered when sent again. Each RST waiting at a MAC reset is
+                        sent once after it or cut by it. In TIME-WAIT a repeated FIN is
                         acknowledged, and after TIME-WAIT ends the FIN of a peer in
                         LAST-ACK whose last ACK was lost draws a RST and the peer
                         closes.
@@ -350,20 +350,25 @@ mac-overflow-underrun   Eight frames of 9,058 bytes and 64 of 64 bytes reach the
                         frames, 9,000-byte segments and a resend then keep the line
                         busy, and MAC_TX_UNDERRUN and TX_UNDERRUN stay clear.
 rst-before-retx         Three duplicate ACKs for session 0 reach the engine while a
-                        new-data frame of session 1 is on the line, with a SYN for no
-                        session just before the third, two frames before it, or not
-                        at all. The resend starts within 100 ns of the third
-                        duplicate ACK in each case, after session 1's frame was
-                        aborted, and the SYN draws one RST.
+                        new-data frame of session 1 is on the line. A SYN for no
+                        session comes one to five frames before the third, or none
+                        comes and the third is moved by 0 to 6 bytes of gap in lane
+                        0 or 4, so that both phases of the two clocks are met. The
+                        resend starts within 100 ns of the third duplicate ACK each
+                        time, after session 1's frame was aborted, and the SYN draws
+                        one RST. On seed 1 no round finds the RST inside bk_tx when
+                        the resend aborts new data, so the abort of a RST is checked
+                        by the unit testbench of bk_sch and bk_tx only.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.
 SPEC_ABORTS moves in ``spec-rejects`` and MAC_RX_OVERFLOW in ``link-resets``.
-MAC_TX_UNDERRUN cannot move at the specified clocks, because bk_tx gives one
-8-byte beat per core cycle, faster than the line takes them, and
-``mac-overflow-underrun`` shows it staying at 0 under line-rate traffic. A
-frame with an error character may count in MAC_RX_FCS as well as in
-MAC_RX_CHAR, because the specification does not make the two exclusive.
+The specification rules out MAC_TX_UNDERRUN at the stated clocks, the bound
+checker of the MAC's rates asserts in every top-level test that neither FIFO
+overflows or underruns, and ``mac-overflow-underrun`` shows both counters
+staying at 0 under line-rate traffic both ways. A frame with an error
+character may count in MAC_RX_FCS as well as in MAC_RX_CHAR, because the
+specification does not make the two exclusive.
 
 The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
