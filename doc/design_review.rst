@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added the cases
 R-1 to R-6, and a review of the order-to-wire path as it was written
 added R-7 to R-12. A review of early header emission as designed added R-13 to
-R-16. Each row gives the failing case, its severity, the fix and the test
+R-16, and a review of the RST for segments that match no session added R-20 to
+R-24. Each row gives the failing case, its severity, the fix and the test
 or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -272,3 +273,55 @@ suite yet, and the known-issues list in the README names it.
      - low
      - Proposed: the figure is corrected, or 39 ns is stated as a bound.
      - every ``early-emit-*`` test prints the time per batch and checks 39 ns
+   * - R-20
+     - A RST for a stranger was granted into bk_tx's next slot behind another
+       session's new-data frame, one cycle before a third duplicate ACK. The
+       abort for the resend ended the data frame, but the RST cannot be
+       aborted, so its 84 byte times (26.9 ns) went to the line ahead of a
+       resend that takes up to 99.84 ns without it.
+     - moderate
+     - The RST is not picked while any resend or rewind is pending, can be
+       aborted like new data, and stays in bk_rxp until its done event with
+       commit, so that it is granted again after the resend. bk_rxp holds two
+       RSTs, so two back-to-back segments are still answered.
+     - top-level test ``rst-before-retx``: a SYN for no session one to five
+       frames before the third duplicate ACK and none, resend within 100 ns
+       each time
+   * - R-21
+     - A RST waiting behind a long frame was granted while the MAC was in
+       reset. Frames granted then are aborted, and the reply register was
+       already empty, so the RST was lost, while the specification said it is
+       sent once the MAC is up.
+     - low
+     - The fix of R-20. A RST that the reset aborts is offered again once the
+       MAC is up, and only one whose first beat had reached the MAC is cut and
+       not sent again.
+     - top-level test ``rst-unmatched``: a MAC reset with two RSTs waiting
+       behind a 9,000-byte frame
+   * - R-22
+     - The RST counted as a frame of session 0, so a resend of session 0 waited
+       for its done event by the rule of DR-13, about ten core cycles longer
+       than a resend of any other session, and a clear of session 0 waited for
+       it by R-4, although the RST commits nothing.
+     - low
+     - Session 0 is only the number that the RST's grant carries. Its grant
+       and done leave every session's frame counts and timers alone.
+     - top-level test ``rst-before-retx``, whose resending session is
+       session 0
+   * - R-23
+     - After a core reset the peer's next segment for a session that was open
+       matches nothing and draws a RST, which is right by RFC 9293, while the
+       specification said that a core reset sends no RST.
+     - low
+     - The specification says that segments the peers send after a core
+       reset match no session and are answered with a RST.
+     - top-level test ``link-resets``: frames in the 20 us after a core reset
+   * - R-24
+     - A segment for another IP address, or from a group or broadcast source,
+       counted in RX_UNMATCHED by the new text, while the counter's row named
+       only segments matching no open session.
+     - low
+     - The counter's row names segments for another IP address and those
+       matching no session, answered or not.
+     - top-level test ``rst-unmatched``: the error counters after each single
+       segment

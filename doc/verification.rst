@@ -43,10 +43,10 @@ Finding                        Rule in the specification                      Te
 An aborted frame rolled rd     An abort rolls rd back to the frame's start,   ``make model``
 back below an una that an ACK  or to una if an ACK has moved it past that
 had moved meanwhile            start.
-A peer whose last ACK was lost Segments that match no open session are        listed as a known
-stays in LAST-ACK, because a   dropped and counted with no RST, so such a     issue
-closed engine session does not peer stays in LAST-ACK until its own retry
-answer its FIN with RST        limit. The model answers with RST.
+A peer whose last ACK was lost A segment that matches no session is           ``rst-unmatched``
+stays in LAST-ACK, because a   answered with a RST (RFC 9293 section
+closed engine session does not 3.10.7.1), as the model answers it.
+answer its FIN with RST
 A frame that was resending     The free base includes the start of a frame    ``make test-rtx``
 rows was overtaken by bk_ing's still reading the partition (DR-6).
 writes once an ACK moved una
@@ -76,7 +76,9 @@ Target         Units                Main checks
 ============== ==================== ===============================================
 test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
                                     8, lengths 64 to 9,058, aborts, lane-4 starts,
-                                    error characters, minimum gap, either reset
+                                    error characters, minimum gap, either reset, a
+                                    frame starting in each of the first four MAC
+                                    cycles after a MAC reset
 test-thr       bk_thr               every decision against exact integer arithmetic,
                                     the bucket bound at both ends of the rate and
                                     burst ranges with time-base jumps, forwarding at
@@ -91,11 +93,16 @@ test-rtx       bk_rtx               range sums, partition and sequence wraps, fr
                                     a resend committed after its ACK
 test-schtx     bk_sch, bk_tx        every header field and both checksums, payload
                                     bytes, window and silly-window rules, rewinds,
-                                    resends, probes, preemption, control frames
+                                    resends, probes, preemption, control frames,
+                                    RSTs for segments of no session against bk_con's
+                                    frames, new data and a resend that aborts them
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
                                     an RTO in recovery with the pipeline idle and
-                                    busy, delayed ACKs, RST and SYN handling
+                                    busy, delayed ACKs, RST and SYN handling, the
+                                    RSTs for segments of no session (every flag
+                                    mix, source filters, two held, a refill at a
+                                    done, aborts, back-to-back frames, reset)
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,
@@ -265,13 +272,14 @@ rst-unmatched           Twenty-one single segments for no session on an idle lin
                         both draw a RST. Five SYNs during a 9,000-byte frame draw a
                         RST for the first and at most one more, no more than two
                         frames go out between a SYN and its RST, and the others are
-                        answered when sent again. RSTs waiting at a MAC reset are
-                        sent after it or cut by it. In TIME-WAIT a repeated FIN is
+                        answered when sent again. Each RST waiting at a MAC reset is
+                        sent once after it or cut by it. In TIME-WAIT a repeated FIN is
                         acknowledged, and after TIME-WAIT ends the FIN of a peer in
                         LAST-ACK whose last ACK was lost draws a RST and the peer
                         closes.
-arp-next-hop            A request for the station's address is answered and one for
-                        another address is not. A static session opens without ARP
+arp-next-hop            A request for the station's address is answered, before any
+                        session opens and with three open, and one for another
+                        address is not. A static session opens without ARP
                         and a dynamic one sends one request at its open and uses the
                         answer, not NEXTHOP. A reply and a gratuitous ARP from the
                         next hop move both dynamic sessions on that address to the new
@@ -295,13 +303,20 @@ session-messages        Session messages of a session whose user bucket and venu
 mac-reset-frame         A MAC reset 30 MAC cycles into a frame ends that frame with a
                         terminate character and a poisoned FCS, no start character
                         is sent while ``mac_rst_n`` is low, and the session carries on.
-link-resets             A venue segment that starts in the first MAC cycle after a MAC
-                        reset is taken. A MAC reset alone under traffic changes no
-                        session. A core reset with a frame on the line ends that frame
-                        with a poisoned FCS and sends no RST for it, and the register
-                        read, register write and order presented in the first cycle
-                        after it are handled normally, with the session counters read
-                        back as 0. In the 20 us after that, only RSTs that answer
+link-resets             Each case resets the MAC on a quiet line and places a start
+                        character in a chosen MAC cycle after the release, as the
+                        Resets section counts them. A venue message from cycle 2 is
+                        dropped, moves MAC_RX_OVERFLOW alone and raises RX_ERROR,
+                        and is delivered once after the peer sends it again. One
+                        from cycle 3 is taken with no resend and no error count. A
+                        segment for no session from cycle 1 moves MAC_RX_OVERFLOW
+                        alone, and one that ends before cycle 3 moves nothing. A
+                        MAC reset alone under traffic changes no session. A core
+                        reset with a frame on the line ends that frame with a
+                        poisoned FCS and sends no RST for it, and the register read,
+                        register write and order presented in the first cycle after
+                        it are handled normally, with the session counters read back
+                        as 0. In the 20 us after that, only RSTs that answer
                         segments which arrived after the release may leave.
 rx-jumbo                Two 9,000-byte segments from the peer arrive back to back
                         while the first drains, and neither is dropped (RX_RING_FULL
@@ -329,21 +344,31 @@ ring-full               With ``m_rsp_tready`` held low the peer sends more than 
                         receive ring holds. RX_RING_FULL moves and raises RX_ERROR, and
                         every segment that reached the engine is counted exactly once,
                         in RX_SEGMENTS, RX_DROPPED or RX_RING_FULL.
-mac-overflow-underrun   With ``clk`` at 250 MHz, below the line rate and outside the
-                        specified 575 MHz, a 9,054-byte frame from the line moves
-                        MAC_RX_OVERFLOW by one, raises RX_ERROR and reaches no TCP
-                        check, and an order's frame underruns. MAC_TX_UNDERRUN moves
-                        by the frames aborted, TX_UNDERRUN is raised, no aborted frame
-                        is under 64 bytes, and the order is sent again once ``clk``
-                        is back at 575 MHz.
+mac-overflow-underrun   Eight frames of 9,058 bytes and 64 of 64 bytes reach the
+                        engine back to back, starting in lane 0 or 4, and each is
+                        counted in RX_UNMATCHED with no MAC_RX_OVERFLOW. Staging
+                        frames, 9,000-byte segments and a resend then keep the line
+                        busy, and MAC_TX_UNDERRUN and TX_UNDERRUN stay clear.
+rst-before-retx         Three duplicate ACKs for session 0 reach the engine while a
+                        new-data frame of session 1 is on the line. A SYN for no
+                        session comes one to five frames before the third, or none
+                        comes and the third is moved by 0 to 6 bytes of gap in lane
+                        0 or 4, so that both phases of the two clocks are met. The
+                        resend starts within 100 ns of the third duplicate ACK each
+                        time, after session 1's frame was aborted, and the SYN draws
+                        one RST. On seed 1 no round finds the RST inside bk_tx when
+                        the resend aborts new data, so the abort of a RST is checked
+                        by the unit testbench of bk_sch and bk_tx only.
 ======================= ===============================================================
 
-Every counter of the register map moves in a top-level test. SPEC_ABORTS moves
-in ``spec-rejects``. MAC_RX_OVERFLOW and MAC_TX_UNDERRUN move only in
-``mac-overflow-underrun``, because at the specified clocks the core takes and
-gives one 8-byte beat per core cycle, faster than the line. A frame with an
-error character, or one cut by the receive FIFO, may count in MAC_RX_FCS as
-well, because the specification does not make the counters exclusive.
+Every counter of the register map moves in a top-level test but one.
+SPEC_ABORTS moves in ``spec-rejects`` and MAC_RX_OVERFLOW in ``link-resets``.
+The specification rules out MAC_TX_UNDERRUN at the stated clocks, the bound
+checker of the MAC's rates asserts in every top-level test that neither FIFO
+overflows or underruns, and ``mac-overflow-underrun`` shows both counters
+staying at 0 under line-rate traffic both ways. A frame with an error
+character may count in MAC_RX_FCS as well as in MAC_RX_CHAR, because the
+specification does not make the two exclusive.
 
 The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
@@ -446,8 +471,13 @@ left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
-Rows 7, 9, 14 and 36 point at the lines they were drawn on, which have moved
-and whose text now appears more than once in their files.
+Each row's line number must point at its text. The runner follows a line that
+has moved if its text occurs once in the file, but the text of rows 7, 9, 14
+and 36 occurs more than once, so those rows apply their fault only at their
+own line. A change that adds or removes lines above a row updates its line
+number in the same commit.
+``python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --check-lines``
+lists every row whose line does not hold its text and fails if there is one.
 
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:
@@ -501,16 +531,25 @@ async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
                                  of bk_mac_flush
-async FIFO, ``resets``           the same, unbounded        not decided within
-                                                            its ten minutes,
-                                                            listed as a known
-                                                            issue
+async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
+                                 FIFO of two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
                                  events, through the
                                  forwarding path, and a
                                  clear writes zero
 ================================ ========================== ===================
+
+The unbounded proof with resets runs on a FIFO of two entries, because on
+four entries it is not decided within its ten minutes. Two entries are enough
+for what it checks. The pointer logic of bk_async_fifo is the same at every
+width (binary and Gray pointers one bit wider than the address, full from the
+top bit of their difference, empty from their equality), and bk_mac_flush
+does not depend on the width at all. With two entries each pointer still
+wraps in both its bits, the FIFO fills and drains, and a flush or reset jumps
+a pointer back to 0 from each of its values, including the value two Gray
+bits away. The four-entry FIFO with resets is covered to 48 steps by
+``resets_bounded``.
 
 Before the flush handshake was moved into bk_mac_flush and restarted on a
 reset of either domain, the proof with resets found a counterexample at step

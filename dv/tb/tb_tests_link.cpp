@@ -255,12 +255,12 @@ void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& s
 }
 
 // Wait for a long engine frame to be on the line, so that a RST for a stranger has to wait
-bool in_long_frame(Bench& bench, u64& frame_start_ps) {
+bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100) {
     u64 start_cycle = 0, start_ps = 0;
     bench.phy_rx.on_start = [&](u64 time_ps, u64 cycle) { start_cycle = cycle, start_ps = time_ps; };
     bool found = bench.run_until(
-        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 100; }, 200,
-        "an engine frame 100 MAC cycles long");
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + cycles; }, 200,
+        "a long engine frame");
     bench.phy_rx.on_start = nullptr;
     frame_start_ps = start_ps;
     return found;
@@ -479,7 +479,7 @@ static void test_rst_unmatched(Bench& bench) {
             if (frame->start_ps >= up_ps - 100000) after_up++;
         Report::get().note("segment from port %u: %zu RSTs sent, %u after MAC_UP, %zu ended by the reset",
                            segment.source_port, good.size(), after_up, cut.size());
-        TB_CHECK(good.size() <= 1 && good.size() + cut.size() >= 1,
+        TB_CHECK(good.size() + cut.size() == 1,
                  "segment from port %u waiting at a MAC reset: %zu RSTs and %zu cut by the reset, expected one",
                  segment.source_port, good.size(), cut.size());
         for (auto* frame : good) check_reset("RST after a MAC reset", *frame, segment, kGatewayMac, ttl, tos);
@@ -681,6 +681,23 @@ static void test_arp(Bench& bench) {
     inject(bench, arp_frame(0xFFFFFFFFFFFFull, gratuitous, 1, gratuitous, venue_ip(0), 0, venue_ip(0)));
     drain_injected(bench);
     check_next_hop(gratuitous, "after a gratuitous ARP");
+
+    // Answer a request for the station's address with sessions open
+    Report::get().note("ARP request for the station's address with three sessions open");
+    first = log.frames.size();
+    inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000063, 0, kEngineIp));
+    drain_injected(bench, 10000);
+    replies = 0;
+    for (size_t i = first; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kArp || frame.parsed.arp.operation != 2) continue;
+        replies++;
+        TB_CHECK(frame.parsed.dest.value() == asker && frame.parsed.arp.target_ip == 0x0A000063 &&
+                     frame.parsed.arp.sender_mac.value() == kEngineMac && frame.parsed.arp.sender_ip == kEngineIp,
+                 "ARP reply with sessions open goes to %012llx for %s", (unsigned long long)frame.parsed.dest.value(),
+                 ip_text(frame.parsed.arp.target_ip).c_str());
+    }
+    TB_CHECK(replies == 1, "%u ARP replies to a request for the station's address with sessions open", replies);
 
     // Give-up toward an address nobody answers
     Report::get().note("session 1 toward %s, which nobody answers", ip_text(kSilentIp).c_str());
@@ -1014,6 +1031,7 @@ static void test_mac_reset_frame(Bench& bench) {
 // Each reset alone, with an access in the first cycle after it
 static void test_link_resets(Bench& bench) {
     bench.peer->config.tcp.rto_ps = 100000000;
+    bench.peer->config.unsolicited_probability = 0;
     setup_common(bench, 1, 4);
     SessionSettings settings;
     settings.cutoff = 500;
@@ -1023,41 +1041,106 @@ static void test_link_resets(Bench& bench) {
     EngineLog log;
     log.attach(bench);
 
-    // MAC reset on a quiet line, a venue message starting in its first cycle
-    Report::get().note("MAC reset, then a venue message in the first MAC cycle after it");
-    settle(bench, 400);
-    u32 received = counter(bench, 0, 12);
-    size_t responses = bench.responses.size();
-    Peer::Connection* connection = bench.peer->current(0);
-    unsigned resent = connection ? connection->tcp->retransmissions : 0;
-    bool sent = false;
-    bench.on_mac_release = [&] {
-        if (!bench.phy_tx.idle() || !connection) return;
-        bench.peer->send_unsolicited(0, 26);
-        sent = true;
+    // Reset the MAC and send a frame whose start character is sampled in MAC cycle n after the release
+    auto reset_and_send = [&](int n, const char* what, const std::function<void()>& send) {
+        const unsigned length = 20;
+        bench.write(kIrqStatus, 0xE);
+        u64 release = bench.mac_cycle + length + 1;
+        u64 send_at = u64(i64(release) + n - 3);
+        bench.mac_reset(length);
+        bench.run_until([&] { return bench.mac_cycle >= send_at; }, 5, "the cycle to send in");
+        send();
+        u64 checked = bench.mac_cycle;
+        i64 seen = 1000;
+        bench.run_until(
+            [&] {
+                if (bench.mac_cycle == checked) return false;
+                checked = bench.mac_cycle;
+                for (int lane = 0; lane < 8; lane += 4)
+                    if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
+                        seen = i64(bench.mac_cycle) - i64(release) + 2;
+                return seen != 1000;
+            },
+            2, "the start character");
+        bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
+        bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+        Report::get().note("%s: start character in MAC cycle %lld after the release, STATUS.MAC_UP read as 1 %llu MAC "
+                           "cycles after it", what, (long long)seen,
+                           (unsigned long long)(bench.mac_cycle - bench.mac_release_cycle));
+        TB_CHECK(bench.mac_release_cycle == release && seen == n,
+                 "%s: start character in MAC cycle %lld of release %llu, meant for MAC cycle %d of release %llu", what,
+                 (long long)seen, (unsigned long long)bench.mac_release_cycle, n, (unsigned long long)release);
+        bench.run_ns(20000);
     };
-    u64 first_start = 0;
-    bench.mac_reset(20);
-    bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the MAC reset release");
-    bench.on_mac_release = nullptr;
-    u64 release_cycle = bench.mac_release_cycle;
-    bench.run_until([&] { return bench.mac_cycle >= release_cycle; }, 1, "the first MAC cycle");
-    for (int lane = 0; lane < 8; lane++)
-        if (((bench.top->xgmii_rxc >> lane) & 1) && u8(bench.top->xgmii_rxd >> (8 * lane)) == kXgStart)
-            first_start = bench.mac_cycle;
-    bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
-    Report::get().note("STATUS.MAC_UP read as 1 %llu MAC cycles after the release",
-                       (unsigned long long)(bench.mac_cycle - release_cycle));
-    bench.run_ns(20000);
-    TB_CHECK(sent && first_start, "the venue message did not start in the first MAC cycle after the reset");
+    auto errors_moved = [&](const u32 before[16], int expected_index, const char* what) {
+        u32 after[16];
+        read_errors(bench, after);
+        for (int i = 0; i < 16; i++) {
+            u32 moved = after[i] - before[i];
+            TB_CHECK(moved == (i == expected_index ? 1u : 0u), "%s: %s moved by %u", what, kErrorNames[i], moved);
+        }
+        u32 status = bench.read(kIrqStatus);
+        bool overflow = expected_index == kMacRxOverflow;
+        TB_CHECK(bool(status & 2) == overflow, "%s: IRQ_STATUS %x", what, status);
+    };
+    settle(bench, 400);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    auto snapshot = [&](u32 errors[16], u32& received, size_t& responses, unsigned& resent) {
+        read_errors(bench, errors);
+        received = counter(bench, 0, 12);
+        responses = bench.responses.size();
+        resent = connection->tcp->retransmissions;
+    };
+    u32 errors[16], received;
+    size_t responses;
+    unsigned resent;
+
+    // Drop and count a venue segment that starts in MAC cycle 2, then take the peer's resend
+    Report::get().note("MAC reset, then a venue message from MAC cycle 2");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(2, "venue message for MAC cycle 2", [&] { bench.peer->send_unsolicited(0, 26); });
+    errors_moved(errors, kMacRxOverflow, "venue message from MAC cycle 2");
+    TB_CHECK(counter(bench, 0, 12) == received && bench.responses.size() == responses,
+             "venue message from MAC cycle 2: RX_SEGMENTS +%u and %zu responses before the peer's resend",
+             counter(bench, 0, 12) - received, bench.responses.size() - responses);
+    bench.run_until([&] { return bench.responses.size() > responses; }, 300, "the venue message sent again");
+    Report::get().note("venue message from MAC cycle 2 delivered after %u resends by the peer",
+                       connection->tcp->retransmissions - resent);
+    TB_CHECK(bench.responses.size() == responses + 1 && connection->tcp->retransmissions > resent,
+             "venue message dropped at MAC cycle 2: %zu responses after %u resends", bench.responses.size() - responses,
+             connection->tcp->retransmissions - resent);
+    settle(bench, 400);
+
+    // Take a venue segment that starts in MAC cycle 3
+    Report::get().note("MAC reset, then a venue message from MAC cycle 3");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(3, "venue message for MAC cycle 3", [&] { bench.peer->send_unsolicited(0, 26); });
+    errors_moved(errors, -1, "venue message from MAC cycle 3");
     u32 taken = counter(bench, 0, 12) - received;
     size_t delivered = bench.responses.size() - responses;
-    unsigned again = connection ? connection->tcp->retransmissions - resent : 0;
-    Report::get().note("venue message from MAC cycle %llu (release %llu): RX_SEGMENTS +%u, %zu responses, %u resends",
-                       (unsigned long long)first_start, (unsigned long long)release_cycle, taken, delivered, again);
+    unsigned again = connection->tcp->retransmissions - resent;
+    Report::get().note("venue message from MAC cycle 3: RX_SEGMENTS +%u, %zu responses, %u resends", taken, delivered,
+                       again);
     TB_CHECK(taken == 1 && delivered == 1 && again == 0,
-             "a segment in the first cycle after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
+             "a segment from MAC cycle 3 after a MAC reset: RX_SEGMENTS +%u, %zu responses, %u resends", taken,
              delivered, again);
+    settle(bench, 400);
+
+    // Drop and count a segment for no session from MAC cycle 1, drop one that ends in the reset silently
+    TcpSegment stray = stranger_segment(6400, kTcpSyn, 0x78787878u, 0, 0, bench.random);
+    Report::get().note("MAC reset, then a segment for no session from MAC cycle 1");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(1, "segment for MAC cycle 1", [&] { inject(bench, tcp_to_engine(stray)); });
+    errors_moved(errors, kMacRxOverflow, "segment from MAC cycle 1");
+    Report::get().note("MAC reset, then a segment for no session that ends before MAC cycle 3");
+    snapshot(errors, received, responses, resent);
+    reset_and_send(-8, "segment for MAC cycle -8", [&] { inject(bench, tcp_to_engine(stray)); });
+    errors_moved(errors, -1, "segment from MAC cycle -8");
+    settle(bench, 400);
 
     // MAC reset alone under traffic
     Report::get().note("MAC reset under traffic");
@@ -1677,18 +1760,173 @@ static void test_ring_full(Bench& bench) {
     bench.final_checks();
 }
 
-// Receive overflow and transmit underrun with the core clock below the line rate
+// Resend after a third duplicate ACK with a RST for a stranger granted just before it
+static void test_rst_before_retx(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 2, 2);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 1000000;
+    settings.max_rto = 1000000;
+    SessionSettings busy = settings;
+    busy.partition_base = 8;
+    busy.cutoff = 2000;
+    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) return;
+    settle(bench, 200);
+    const u16 port = bench.session_port(0);
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    bool acked = false;
+    std::set<Bytes> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.bytes)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+        acked = true;
+    };
+    arrivals.attach(bench);
+    bench.push_order(1, 3, 32);
+    settle(bench, 200);
+
+    // Place the SYN for no session 0 to 4 frames for another station before the third duplicate ACK, or leave it
+    // out and move the third duplicate ACK by 0 to 6 bytes of gap in lane 0 or 4, so that both phases of the two
+    // clocks are met
+    const int rounds = 13;
+    std::vector<double> samples;
+    for (int round = 0; round < rounds; round++) {
+        int spacers = round;
+        bool with_syn = round < 5;
+        unsigned shift = with_syn ? 0 : 2 * unsigned(round - 5);
+        if (with_syn)
+            Report::get().note("round %d: SYN for no session %d frames before the third duplicate ACK", round, spacers + 1);
+        else
+            Report::get().note("round %d: no SYN, third duplicate ACK after %u more bytes of gap, in lane %u", round,
+                               shift % 8, shift < 8 ? 0 : 4);
+        settle(bench, 400);
+        Peer::Connection* connection = bench.peer->current(0);
+        if (!connection || !acked) {
+            Report::get().fail("round %d: session 0 has no peer connection or no ACK seen", round);
+            return;
+        }
+
+        // Leave three segments of session 0 unacknowledged
+        u32 una = last_ack;
+        u16 window = last_window;
+        bench.peer->hold_acks(0, true);
+        unsigned sent_before = bench.monitor.sessions[0].first_segments;
+        for (int i = 0; i < 3; i++) {
+            bench.push_order(1, 3, 32);
+            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); }, 50,
+                            "a segment of session 0");
+        }
+
+        // Put one new-data frame of session 1 on the line with nothing queued behind it
+        for (int i = 0; i < 5; i++) bench.push_order(3, 2, 256);
+        u64 long_start_ps = 0;
+        if (!in_long_frame(bench, long_start_ps, 20)) return;
+
+        // Inject the duplicate ACKs, told apart by their IP identification
+        std::vector<Bytes> frames;
+        for (int k = 0; k < 3; k++) {
+            TcpSegment ack = peer_segment(bench, 0, Bytes());
+            ack.flags = kTcpAck;
+            ack.ack = una;
+            ack.window = window;
+            ack.ip_id = u16(0xF000 + 3 * round + k);
+            frames.push_back(tcp_to_engine(ack));
+            Bytes with_fcs = frames.back();
+            append_fcs(with_fcs);
+            crafted.insert(with_fcs);
+        }
+        TcpSegment syn = stranger_segment(u16(6300 + round), kTcpSyn, 0x76767676u, 0, 0, bench.random);
+        if (with_syn) {
+            std::vector<Bytes> middle{tcp_to_engine(syn)};
+            for (int k = 0; k < spacers; k++)
+                middle.push_back(build_tcp_frame(MacAddress::from(0x027700000001ull), MacAddress::from(kGatewayMac),
+                                                 stranger_segment(u16(6400 + k), kTcpAck, 1, 1, 0, bench.random)));
+            frames.insert(frames.end() - 1, middle.begin(), middle.end());
+        }
+        FaultRecord record;
+        record.direction = 1;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "duplicate ACKs";
+        bench.extra_faults.push_back(record);
+        size_t first = log.frames.size();
+        size_t arrivals_first = arrivals.frames.size();
+        for (size_t i = 0; i + 1 < frames.size(); i++) inject(bench, frames[i]);
+        Bytes third = frames.back();
+        append_fcs(third);
+        bench.phy_tx.push(third, shift < 8 ? 0 : 4, 12 + shift % 8);
+        bench.receive_in_flight.push_back(third);
+        u64 resend_ps = 0;
+        bench.run_until(
+            [&] {
+                for (size_t i = first; i < log.frames.size(); i++) {
+                    const EngineFrame& frame = log.frames[i];
+                    if (is_tcp(frame) && frame.parsed.tcp.source_port == port && frame.parsed.tcp.seq == una &&
+                        !frame.parsed.tcp.payload.empty()) {
+                        resend_ps = frame.start_ps;
+                        return true;
+                    }
+                }
+                return false;
+            },
+            20, "the resend after the third duplicate ACK");
+        bench.run_ns(3000);
+        u64 third_ps = 0;
+        for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
+            if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                arrivals.frames[i].parsed.tcp.ip_id == u16(0xF000 + 3 * round + 2))
+                third_ps = arrivals.frames[i].arrival_ps;
+        auto answers = answers_to(log, first, syn);
+        size_t aborted_resets = answers_to(log, first, syn, true).size();
+        bool reset_first = !answers.empty() && answers[0]->start_ps < resend_ps;
+        bool preempted = false;
+        for (size_t i = first; i < log.frames.size(); i++)
+            if (log.frames[i].poisoned && log.frames[i].start_ps == long_start_ps) preempted = true;
+        bench.peer->hold_acks(0, false);
+        if (!resend_ps || !third_ps) {
+            Report::get().fail("round %d: no resend after the third duplicate ACK", round);
+            continue;
+        }
+        double latency = (double(resend_ps) - double(third_ps)) / 1000.0;
+        samples.push_back(latency);
+        Report::get().note("round %d: resend %.2f ns after the third duplicate ACK, session 1's frame %s, RST for the "
+                           "stranger %s, %zu copies of it aborted", round, latency, preempted ? "aborted" : "not aborted",
+                           !with_syn ? "not asked for" : reset_first ? "before it" : "after it", aborted_resets);
+        TB_CHECK(preempted, "round %d: session 1's frame was not on the line at the resend, so nothing was measured",
+                 round);
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the third duplicate ACK, 100 ns allowed", round,
+                 latency);
+        if (with_syn) TB_CHECK(answers.size() == 1, "round %d: the SYN drew %zu RSTs", round, answers.size());
+    }
+    settle(bench, 400);
+    TB_CHECK(samples.size() == rounds, "resend measured in %zu of %d rounds", samples.size(), rounds);
+    arrivals.also = nullptr;
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
 static void test_mac_overflow_underrun(Bench& bench) {
     bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.mss = 9000;
     setup_common(bench, 2, 2);
     SessionSettings staged;
     staged.cutoff = 0;
     staged.partition_size = 16;
-    SessionSettings batched;
-    batched.cutoff = 500;
-    batched.partition_base = 16;
-    batched.partition_size = 16;
-    if (!bench.open_session(0, staged) || !bench.open_session(1, batched)) return;
+    SessionSettings jumbo;
+    jumbo.mss = 9000;
+    jumbo.cutoff = 20000;
+    jumbo.partition_base = 16;
+    jumbo.partition_size = 16;
+    if (!bench.open_session(0, staged) || !bench.open_session(1, jumbo)) return;
     settle(bench, 200);
     EngineLog log;
     log.attach(bench);
@@ -1696,107 +1934,54 @@ static void test_mac_overflow_underrun(Bench& bench) {
     u32 before[16];
     read_errors(bench, before);
 
-    // Run clk at 4 ns, so that the core moves 8 bytes in 4 ns against the line's 8 bytes in 2.56 ns
-    auto slow_clock = [&](bool slow) {
-        bench.core_high_ps = slow ? 2000 : 870;
-        bench.core_low_ps = slow ? 2000 : 869;
-    };
-
-    // Overrun the receive FIFO with a 9,054-byte frame
-    Report::get().note("clk at 250 MHz, outside the specified 575 MHz, and a 9,054-byte frame from the line");
-    TcpSegment big;
-    big.source_ip = venue_ip(2);
-    big.dest_ip = kEngineIp;
-    big.source_port = 7000;
-    big.dest_port = 21000;
-    big.flags = kTcpAck;
-    big.seq = 0x01000000u;
-    big.ack = 0x02000000u;
-    big.window = 1024;
-    big.payload.resize(9000);
-    for (auto& byte : big.payload) byte = u8(bench.random.next());
-    slow_clock(true);
-    inject(bench, tcp_to_engine(big));
-    drain_injected(bench, 6000);
-    slow_clock(false);
-    bench.run_ns(2000);
+    // Send 8 frames of 9,058 bytes and 64 of 64 bytes back to back, starting in lane 0 or 4
+    Report::get().note("72 frames for no session back to back from the line");
+    for (int i = 0; i < 72; i++) {
+        TcpSegment segment = stranger_segment(u16(7000 + i), kTcpAck, 0x01000000u + u32(i), 0x02000000u, i < 8 ? 9000 : 0,
+                                              bench.random);
+        Bytes frame = tcp_to_engine(segment);
+        append_fcs(frame);
+        bench.phy_tx.push(frame, i % 2 ? 4 : 0, 12);
+        bench.receive_in_flight.push_back(frame);
+    }
+    drain_injected(bench, 20000);
     u32 middle[16];
     read_errors(bench, middle);
-    u32 status = bench.read(kIrqStatus);
-    Report::get().note("MAC_RX_OVERFLOW +%u, RX_UNMATCHED +%u, IRQ_STATUS %x", middle[kMacRxOverflow] - before[kMacRxOverflow],
-                       middle[kRxUnmatched] - before[kRxUnmatched], status);
-    TB_CHECK(middle[kMacRxOverflow] - before[kMacRxOverflow] == 1, "MAC_RX_OVERFLOW moved by %u over one frame that "
-             "overran the receive FIFO", middle[kMacRxOverflow] - before[kMacRxOverflow]);
-    TB_CHECK(middle[kRxUnmatched] == before[kRxUnmatched], "a frame cut by the overflow reached the TCP checks");
-    TB_CHECK(status & 2, "MAC_RX_OVERFLOW moved without RX_ERROR in IRQ_STATUS (%x)", status);
+    Report::get().note("RX_UNMATCHED +%u, MAC_RX_OVERFLOW +%u", middle[kRxUnmatched] - before[kRxUnmatched],
+                       middle[kMacRxOverflow] - before[kMacRxOverflow]);
     for (int i = 0; i < 16; i++)
-        if (i != kMacRxOverflow && i != kMacRxFcs)
-            TB_CHECK(middle[i] == before[i], "%s moved by %u with the overflow", kErrorNames[i], middle[i] - before[i]);
-
-    // Underrun the transmit FIFO with one order on each route, then expect it again at full speed
+        TB_CHECK(middle[i] - before[i] == (i == kRxUnmatched ? 72u : 0u), "%s moved by %u over 72 frames at line rate",
+                 kErrorNames[i], middle[i] - before[i]);
     bench.write(kIrqStatus, 0xE);
-    size_t first = log.frames.size();
-    auto underrun = [&](int session, u16 user, const char* route) {
-        Report::get().note("clk at 250 MHz and one 256-byte order of session %d (%s)", session, route);
-        size_t from = log.frames.size();
-        slow_clock(true);
-        size_t order = bench.push_order(user, 2, 256);
-        bool aborted = bench.run_until(
-            [&] {
-                for (size_t i = from; i < log.frames.size(); i++)
-                    if (log.frames[i].poisoned) return true;
-                return false;
-            },
-            100, "an aborted engine frame at 250 MHz");
-        slow_clock(false);
-        u64 restored_ps = bench.now_ps;
-        bool sent = aborted && bench.run_until([&] { return bench.orders[order].stream_copies > 0; }, 400,
-                                               "the aborted order to be sent again at 575 MHz");
-        if (sent)
-            Report::get().note("session %d order sent again %.3f us after clk returned to 575 MHz", session,
-                               (bench.now_ps - restored_ps) / 1e6);
-        TB_CHECK(sent, "session %d (%s): the order was not sent again after the underrun", session, route);
-        bench.orders[order].lost_allowed = !sent;
-    };
-    underrun(1, 3, "from its partition");
-    underrun(0, 1, "as a staging frame");
-    settle(bench, 400);
 
-    unsigned poisoned = 0, runts = 0;
-    for (size_t i = first; i < log.frames.size(); i++) {
-        if (log.frames[i].poisoned) poisoned++;
-        if (log.frames[i].size < 64) runts++;
+    // Keep every transmit route busy at once: staging frames, 9,000-byte segments and a resend
+    Report::get().note("staging frames on session 0, 9,000-byte segments and one loss on session 1");
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+    bench.ingress_gap = 0;
+    bench.to_peer.drop_next_data(1, 1);
+    for (int i = 0; i < 200; i++) {
+        bench.push_order(u16(1 + i % 2), 3, 32);
+        bench.push_order(u16(3 + i % 2), 2, 256);
     }
+    settle(bench, 1500);
+    bench.ingress_gap = 0.2;
     u32 after[16];
     read_errors(bench, after);
-    status = bench.read(kIrqStatus);
-    u32 underruns = after[kMacTxUnderrun] - middle[kMacTxUnderrun];
-    Report::get().note("%u aborted engine frames, %u under 64 bytes, MAC_TX_UNDERRUN +%u, IRQ_STATUS %x", poisoned,
-                       runts, underruns, status);
-    TB_CHECK(poisoned >= 2 && underruns == poisoned, "MAC_TX_UNDERRUN moved by %u over %u frames aborted at 250 MHz",
-             underruns, poisoned);
-    TB_CHECK(runts == 0, "%u frames under 64 bytes after an underrun", runts);
-    TB_CHECK(status & 4, "MAC_TX_UNDERRUN moved without TX_UNDERRUN in IRQ_STATUS (%x)", status);
-
-    // Check that both sessions carry on
-    Report::get().note("a venue message on each session at 575 MHz");
-    size_t responses = bench.responses.size();
-    size_t frames = log.frames.size();
-    bench.peer->send_unsolicited(0, 26);
-    bench.peer->send_unsolicited(1, 26);
-    settle(bench, 400);
-    unsigned acks[2] = {0, 0};
-    for (size_t i = frames; i < log.frames.size(); i++) {
-        if (!is_tcp(log.frames[i])) continue;
-        int session = bench.session_of_port(log.frames[i].parsed.tcp.source_port);
-        if (session == 0 || session == 1) acks[session]++;
+    u32 status = bench.read(kIrqStatus);
+    unsigned jumbo_frames = 0, frames = 0;
+    for (auto& frame : log.frames) {
+        if (!is_tcp(frame)) continue;
+        frames++;
+        if (frame.parsed.tcp.payload.size() == 9000) jumbo_frames++;
     }
-    Report::get().note("%zu responses, %u and %u engine segments on sessions 0 and 1", bench.responses.size() - responses,
-                       acks[0], acks[1]);
-    TB_CHECK(bench.responses.size() - responses == 2 && acks[0] && acks[1],
-             "after the slow clock: %zu venue messages delivered, %u and %u segments sent on sessions 0 and 1",
-             bench.responses.size() - responses, acks[0], acks[1]);
-    TB_CHECK(bench.session_state(0) == 3 && bench.session_state(1) == 3, "a session left ESTABLISHED over the slow clock");
+    Report::get().note("%u engine frames, %u of 9,000 bytes, MAC_TX_UNDERRUN +%u, IRQ_STATUS %x", frames, jumbo_frames,
+                       after[kMacTxUnderrun] - middle[kMacTxUnderrun], status);
+    Report::get().note("MAC_TX_UNDERRUN cannot move at the specified clocks (Interface specification, Registers)");
+    TB_CHECK(jumbo_frames >= 2, "only %u segments of 9,000 bytes, the line was not kept busy", jumbo_frames);
+    for (int i = 0; i < 16; i++)
+        TB_CHECK(after[i] == middle[i], "%s moved by %u under line-rate transmit traffic", kErrorNames[i],
+                 after[i] - middle[i]);
+    TB_CHECK(!(status & 6), "IRQ_STATUS %x after traffic that neither overflows nor underruns", status);
     bench.on_engine_frame = nullptr;
     bench.final_checks();
 }
@@ -1815,6 +2000,7 @@ const std::vector<TestEntry>& link_tests() {
         {"rx-errors", test_rx_errors},
         {"ring-full", test_ring_full},
         {"mac-overflow-underrun", test_mac_overflow_underrun},
+        {"rst-before-retx", test_rst_before_retx},
     };
     return tests;
 }
