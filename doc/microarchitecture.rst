@@ -718,12 +718,140 @@ reached rd.
 Early header emission
 ~~~~~~~~~~~~~~~~~~~~~
 
-Early header emission is not built. A batch with a non-zero cutoff is closed at
-its deadline and sent through the partition route. When early emission is
-built, it must follow these rules, which the review of this section added. The
-segment read is issued at the latch for the latched length, so that no row is
-taken before the orders of the batch are written. Nothing else of the session
-is granted while an early frame is open, and a flush or a close between the
-request and the deadline is merged into the latch like an MSS close. A batch
-whose deadline has already passed when its first order is written closes at
-once and takes the partition route.
+A batch with a non-zero cutoff can have its frame granted a few cycles before
+its deadline, so that the grant, the header fields and beat 0 are done when
+the batch closes. The IP total length is latched in the cycle the batch
+closes, and the payload is read from the partition for exactly that length.
+Early emission is always on for a batch that qualifies, and no register
+switches it. A batch that does not qualify is closed at its deadline and sent
+through the partition route as before.
+
+The deadline cycle D is the first core cycle in which the free-running clock
+is at or past the batch's deadline (the first order's ``ing_bat_arrival_ns``
+plus the cutoff). The latch is in D, or in the earlier cycle in which the MSS,
+the order-count limit or a flush closes the batch. An order whose
+``ing_bat_valid`` is high in the cycle before the latch or earlier is in the
+batch. One that is high in the latch cycle or later goes into the next batch,
+which is the rule of the normal close as well. A timer close and an MSS or
+count close in the same cycle are one close and one latch.
+
+bk_bat requests the early start in the first cycle in which the deadline is
+more than 0 and at most ``BK_BAT_EARLY_NS`` (4 ns) ahead of the clock. At
+the default increment of 1.739 ns this is L = 2 or 3 cycles before D,
+depending on the phase of the clock. L was chosen as the shortest distance
+that puts the grant and beat 0 ahead of D. A longer L gains nothing, because
+the rest of the frame waits for the payload read, which starts after the
+latch, and every cycle of L is a cycle in which bk_tx holds the early frame
+and takes no other grant.
+
+================================== ======== ============== ==============================
+Step                               Unit     Cycle          Signal
+================================== ======== ============== ==============================
+early-start request                bk_bat   D-L            ``bat_sch_erl_valid``
+grant                              bk_sch   D-L+1          ``sch_tx_valid``, ``sch_bat_erl_grant``
+beat 0 to bk_mac                   bk_tx    D-L+2          ``tx_mac_valid``
+latch (timer close)                bk_bat   D
+latch event                        bk_bat   D+1            ``bat_sch_lat_valid``
+window check, latch at bk_tx       bk_sch   D+2            ``sch_tx_lat_valid``
+segment read accepted              bk_tx    D+3            ``tx_rtx_seg_valid``
+payload sum                        bk_rtx   D+11           ``rtx_tx_sum_valid``
+beat 1 to bk_mac                   bk_tx    D+13           ``tx_mac_valid``
+beats 2 to 5 to bk_mac             bk_tx    D+14 to D+17   ``tx_mac_valid``
+beat 6 to bk_mac                   bk_tx    D+20           ``tx_mac_valid``
+================================== ======== ============== ==============================
+
+For a close before D the latch event and every later step move with the close
+cycle. The read is accepted at D+3 when bk_rtx is ready, which it is because
+the line was free at the request and bk_tx has no other read open.
+
+Beat 0 (the destination MAC and two bytes of the source MAC) waits in the MAC's
+transmit FIFO until beat 1 arrives, because bk_mac starts a frame only with
+two beats or a last beat in its FIFO. From beat 1 on, the beats follow each
+other as in a frame sent from the partition, so bk_mac sees the same gaps as
+there and cannot underrun. Beat 2 holds the IP total length and the IP ID,
+beat 3 the IP header checksum and beat 6 the TCP checksum and the first two
+payload bytes. bk_tx takes the length and the IP ID at the latch and starts
+both header sums again from them.
+
+The payload sum comes from the prefix lookup of the segment read, not from a
+sum kept by bk_bat. Beat 6 needs the first payload row as well as the TCP
+checksum, and bk_rtx returns the rows after the sum, so a sum from bk_bat
+would not let beat 6 leave any earlier. The TCP checksum is ready in D+12,
+several cycles before beat 6.
+
+bk_bat requests the early start for a batch when all of these hold:
+
+* the batch is open, its deadline is ahead of the clock and at most 4 ns
+  away, and the batch has not been requested before,
+* bk_bat has no unannounced close of the session, so the batch starts at the
+  closed boundary,
+* no other early frame is requested or open.
+
+bk_sch grants the request in the next cycle or not at all, when all of these
+hold in the cycle of the request:
+
+* rd is at the closed boundary, no close notice of the session is in this
+  cycle, and the session has no granted or uncommitted frame, no staging
+  frame and no rewind or resend pending (DR-5),
+* the session's usable window is at least the MSS,
+* bk_tx holds no frame (``tx_idle``), bk_sch has no other frame to grant, no
+  staging frame is requested in the same cycle and no retransmission is
+  waiting.
+
+A request that is not granted is dropped, and the batch closes at its deadline
+and takes the partition route.
+
+=================== ===== ====================================================
+bat_sch_erl_valid   1     early-start request, one cycle
+bat_sch_erl_session 6
+sch_bat_erl_grant   1     the request was granted, one cycle after it
+bat_sch_lat_valid   1     latch of a requested batch, the cycle after its close
+bat_sch_lat_session 6
+bat_sch_lat_len     14    bytes of the batch at the latch, 1 to the MSS
+sch_tx_lat_valid    1     latch at bk_tx, the cycle after bk_bat's
+sch_tx_lat_ok       1     the batch fits the usable window; 0 aborts the frame
+sch_tx_lat_len      14    payload bytes of the frame
+=================== ===== ====================================================
+
+The grant has kind ``BK_FR_EARLY``, the session's rd as its sequence number and
+a length of 0. rd does not move at the grant. At the latch event bk_sch
+compares the length with the session's usable window, and if it fits it moves
+rd past the batch and passes the latch to bk_tx with ``sch_tx_lat_ok`` set.
+bk_tx then issues the segment read for the latched length, fills in the IP
+length and the IP ID, and sends beats 1 onward once the payload sum is in. The
+frame commits like a data frame. The batch's close notice reaches bk_sch as for
+any batch and moves the closed boundary to the batch's end. If an MSS close
+also closes whole MSS pieces of the order that did not fit, those pieces lie
+beyond the latched length and are sent as data frames after the early frame.
+
+These rules hold while an early frame is open:
+
+* The segment read is issued at the latch for the latched length, so no row is
+  taken before the orders of the batch are written (R-8).
+* Nothing else of the session is granted from the grant until the frame is
+  done and the closed boundary has reached rd, and a rewind or a resend of the
+  session waits (R-9).
+* A flush, whether a flush message or the flush command, and an MSS or
+  order-count close between the request and D are the latch. The batch is
+  closed once, and its bytes go out in the early frame only (R-9).
+* A batch whose deadline has passed when its first order is written closes at
+  once and takes the partition route, so it is never requested (R-12). This
+  includes every batch with a cutoff of 1 ns.
+* A close in the request cycle itself is still the latch when the request is
+  granted in the next cycle, and is a normal close when it is not.
+
+If at the latch the batch no longer fits the usable window (the peer's window
+or cwnd has shrunk since the grant), bk_sch leaves rd where it is and sends the
+latch with ``sch_tx_lat_ok`` low. bk_tx then ends the frame after beat 0 with a
+poisoned FCS, bk_mac pads it to 60 bytes, and no read is issued. The frame
+consumes no sequence space and is not counted in any counter. Once it is done,
+the batch is sent from its partition as window-limited data. A retransmission
+of another session aborts an early frame like a new-data frame, before or after
+the latch, and rd rolls back to the frame's sequence number at its done.
+
+From the deadline to the start character, an early frame takes about 13 core
+cycles to beat 1 at bk_mac, plus up to one cycle for the phase of the deadline
+within D, plus the MAC side of 5 to 5.7 MAC cycles. This comes to 35 to 39 ns,
+against 15 cycles to beat 0 and 40 to 43 ns for the same batch sent through
+the partition route. The early frame holds bk_tx from D-L+1 to its end, about
+14 cycles longer than the same frame sent through the partition route would.
