@@ -887,7 +887,9 @@ module bk_ing (
         ing_stg_run_q <= 1'b1;
       end else if (ing_stg_run_q & (ing_stg_left_q == {BK_ING_BEAT_W{1'b0}}) & !ing_stg_rd_q) begin
         ing_stg_run_q <= 1'b0;
-      end else if (!ing_stg_run_q & !ing_sch_stg_valid & !ing_stg_wait_q & !ing_stg_vpend_q) begin
+      end else if (!ing_stg_run_q & !ing_sch_stg_valid & !ing_stg_wait_q & !ing_stg_vpend_q &
+                   (ing_ob_cnt_q == 2'd0)) begin
+        // Stay busy until bk_tx has taken the last row, so that no request meets an open frame
         ing_stg_busy_q <= 1'b0;
       end
 
