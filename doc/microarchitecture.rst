@@ -728,21 +728,27 @@ through the partition route as before.
 
 The deadline cycle D is the first core cycle in which the free-running clock
 is at or past the batch's deadline (the first order's ``ing_bat_arrival_ns``
-plus the cutoff). The latch is in D, or in the earlier cycle in which the MSS,
-the order-count limit or a flush closes the batch. An order whose
-``ing_bat_valid`` is high in the cycle before the latch or earlier is in the
-batch. One that is high in the latch cycle or later goes into the next batch,
-which is the rule of the normal close as well. A timer close and an MSS or
-count close in the same cycle are one close and one latch.
+plus the cutoff). The latch is in the cycle in which bk_bat closes the batch.
+This is D for the timer, the cycle of a flush command, and the cycle after the
+``ing_bat_valid`` of a flush message or of an order that fills the MSS, does
+not fit it or reaches the order-count limit, if that is earlier than D. An
+order whose ``ing_bat_valid`` is high before the latch cycle is in the batch,
+including the order that fills the MSS or reaches the limit. The exception is
+an order that does not fit the MSS, which closes the batch without itself and
+opens the next one. An order that is high in the latch cycle or later goes
+into the next batch. These are the rules of the normal close as well. A timer
+close and an MSS or count close in the same cycle are one close and one
+latch.
 
-bk_bat requests the early start in the first cycle in which the deadline is
-more than 0 and at most ``BK_BAT_EARLY_NS`` (4 ns) ahead of the clock. At
-the default increment of 1.739 ns this is L = 2 or 3 cycles before D,
-depending on the phase of the clock. L was chosen as the shortest distance
-that puts the grant and beat 0 ahead of D. A longer L gains nothing, because
-the rest of the frame waits for the payload read, which starts after the
-latch, and every cycle of L is a cycle in which bk_tx holds the early frame
-and takes no other grant.
+bk_bat raises the early-start request in the cycle after the first one in
+which the deadline is more than 0 and at most ``BK_BAT_EARLY_NS`` (6 ns) ahead
+of the clock. At the default increment of 1.739 ns the request is L = 2 or 3
+cycles before D, depending on the phase of the clock, and fewer when the batch
+opens less than 6 ns before its deadline. L was chosen as the shortest
+distance that always puts the grant and beat 0 ahead of D. A longer L gains
+nothing, because the rest of the frame waits for the payload read, which
+starts after the latch, and every cycle of L is a cycle in which bk_tx holds
+the early frame and takes no other grant.
 
 ================================== ======== ============== ==============================
 Step                               Unit     Cycle          Signal
@@ -781,8 +787,10 @@ several cycles before beat 6.
 
 bk_bat requests the early start for a batch when all of these hold:
 
-* the batch is open, its deadline is ahead of the clock and at most 4 ns
+* the batch is open, its deadline is ahead of the clock and at most 6 ns
   away, and the batch has not been requested before,
+* no order or flush of the session is taken and no flush command of it
+  arrives in that cycle,
 * bk_bat has no unannounced close of the session, so the batch starts at the
   closed boundary,
 * no other early frame is requested or open.
@@ -793,13 +801,16 @@ hold in the cycle of the request:
 * rd is at the closed boundary, no close notice of the session is in this
   cycle, and the session has no granted or uncommitted frame, no staging
   frame and no rewind or resend pending (DR-5),
+* the session is open and no init or clear event is in this cycle,
 * the session's usable window is at least the MSS,
-* bk_tx holds no frame (``tx_idle``), bk_sch has no other frame to grant, no
-  staging frame is requested in the same cycle and no retransmission is
-  waiting.
+* bk_tx holds no frame (``tx_idle``), no decision of bk_sch is waiting or
+  being granted in this cycle, no control frame or staging frame is requested
+  and no retransmission is waiting.
 
 A request that is not granted is dropped, and the batch closes at its deadline
-and takes the partition route.
+and takes the partition route. The grant is withdrawn like any other when a
+done, an init or a clear of the session, or a move of its una, falls in the
+grant cycle.
 
 =================== ===== ====================================================
 bat_sch_erl_valid   1     early-start request, one cycle
@@ -845,13 +856,27 @@ or cwnd has shrunk since the grant), bk_sch leaves rd where it is and sends the
 latch with ``sch_tx_lat_ok`` low. bk_tx then ends the frame after beat 0 with a
 poisoned FCS, bk_mac pads it to 60 bytes, and no read is issued. The frame
 consumes no sequence space and is not counted in any counter. Once it is done,
-the batch is sent from its partition as window-limited data. A retransmission
-of another session aborts an early frame like a new-data frame, before or after
-the latch, and rd rolls back to the frame's sequence number at its done.
+the batch is sent from its partition as window-limited data.
 
-From the deadline to the start character, an early frame takes about 13 core
-cycles to beat 1 at bk_mac, plus up to one cycle for the phase of the deadline
-within D, plus the MAC side of 5 to 5.7 MAC cycles. This comes to 35 to 39 ns,
-against 15 cycles to beat 0 and 40 to 43 ns for the same batch sent through
-the partition route. The early frame holds bk_tx from D-L+1 to its end, about
-14 cycles longer than the same frame sent through the partition route would.
+A retransmission of another session aborts an early frame like a new-data
+frame, before or after the latch. bk_sch moves rd at the latch event only while
+the frame still waits for it. A latch event in the cycle of the aborted frame's
+done, or after it, is dropped, and one before it is undone by the rollback of rd
+to the frame's sequence number at the done. bk_tx applies a latch only to an
+early frame that it still holds unaborted and unlatched, so a frame granted
+after the abort never takes the early frame's length. In every case the batch
+is sent from its partition once the early frame is done.
+
+A clear of the session while its early frame waits for the latch drops the
+batch in bk_bat. bk_sch then sends bk_tx a latch with ``sch_tx_lat_ok`` low, so
+the frame ends with a poisoned FCS and bk_tx is free again.
+
+From the deadline to the start character, an early frame takes 13 core cycles
+to beat 1 at bk_mac, plus up to one cycle for the phase of the deadline within
+D. bk_mac starts the frame on beat 1, because beat 0 is already in its FIFO, so
+its side is one core cycle shorter than the 4.69 to 5.67 MAC cycles that
+``make test-mac`` counts from a first beat with the second one behind it, which
+leaves 10.3 to 12.8 ns. This comes to 33 to 37 ns, against 38 to 42 ns for the
+same batch sent through the partition route, a gain of 3 core cycles. The
+early frame holds bk_tx from D-L+1 to its end, about 14 cycles longer than the
+same frame sent through the partition route would.

@@ -28,7 +28,14 @@ module bk_bat (
     output reg           bat_sch_valid,
     output reg  [   5:0] bat_sch_session,
     output reg  [  31:0] bat_sch_closed_seq,
-    output wire [  63:0] bat_con_empty
+    output wire [  63:0] bat_con_empty,
+    // early header emission
+    output reg           bat_sch_erl_valid,
+    output reg  [   5:0] bat_sch_erl_session,
+    input  wire          sch_bat_erl_grant,
+    output reg           bat_sch_lat_valid,
+    output reg  [   5:0] bat_sch_lat_session,
+    output reg  [  13:0] bat_sch_lat_len
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -37,6 +44,7 @@ module bk_bat (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer DL_W = 24;
+  localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0];
 
   integer i;
 
@@ -169,6 +177,67 @@ module bk_bat (
     end
   end
 
+  // Find batches whose deadline is close enough for an early start
+  reg [BK_SESSIONS-1:0] bat_asked_q;
+  reg bat_erl_on_q;
+  reg [BK_SESSIONS-1:0] bat_erl_cand;
+  reg [DL_W-1:0] bat_ahead;
+  wire bat_erl_busy = bat_erl_on_q || bat_sch_erl_valid || sch_bat_erl_grant;
+
+  always @(*) begin
+    for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+      bat_ahead = bat_dl_q[i] - bat_now;
+      bat_erl_cand[i] = bat_open_q[i] && !bat_pend_q[i] && !bat_asked_q[i] && !bat_tmr[i] &&
+          (bat_ahead <= EARLY_NS) && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0]));
+    end
+  end
+
+  wire [BK_SESSIONS-1:0] bat_erl_pick = bat_erl_cand & ~(bat_erl_cand - 1'b1);
+  reg  [            5:0] bat_erl_pick_ses;
+
+  always @(*) begin
+    bat_erl_pick_ses = 6'd0;
+    for (i = BK_SESSIONS - 1; i >= 0; i = i - 1) begin
+      if (bat_erl_pick[i]) begin
+        bat_erl_pick_ses = i[5:0];
+      end
+    end
+  end
+
+  // Latch the requested batch at its first close, whatever closes it
+  wire [5:0] bat_erl_ses = bat_sch_erl_session;
+  wire bat_erl_live = bat_sch_erl_valid || (sch_bat_erl_grant && !bat_sch_lat_valid) || bat_erl_on_q;
+  wire bat_erl_ev = bat_v_e1 && (bat_ses_e1 == bat_erl_ses);
+  wire bat_erl_gone = (con_clear_valid && (con_clear_session == bat_erl_ses)) ||
+      (con_init_valid && (con_init_session == bat_erl_ses));
+  wire bat_erl_close_ev = bat_open_e2 && (bat_flush_e1 || !bat_join_e2 || bat_jclose_e2);
+  wire bat_erl_close_tmr = bat_open_q[bat_erl_ses] &&
+      (bat_tmr[bat_erl_ses] || bat_cmd_flush[bat_erl_ses]);
+  wire bat_erl_close = bat_erl_ev ? bat_erl_close_ev : bat_erl_close_tmr;
+  wire [BK_MSS_W-1:0] bat_erl_len = !bat_erl_ev ? bat_bytes_q[bat_erl_ses] :
+      ((bat_join_e2 && !bat_flush_e1) ? bat_sum_e2[BK_MSS_W-1:0] : bat_bytes_e2);
+  wire bat_erl_latch = bat_erl_live && bat_erl_close && !bat_erl_gone;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bat_erl_on_q        <= 1'b0;
+      bat_sch_erl_valid   <= 1'b0;
+      bat_sch_erl_session <= 6'd0;
+      bat_sch_lat_valid   <= 1'b0;
+      bat_sch_lat_session <= 6'd0;
+      bat_sch_lat_len     <= 14'd0;
+    end else begin
+      bat_sch_erl_valid <= !bat_erl_busy && (|bat_erl_cand);
+      if (!bat_erl_busy && (|bat_erl_cand)) begin
+        bat_sch_erl_session <= bat_erl_pick_ses;
+      end
+      bat_erl_on_q        <= bat_erl_live && !bat_sch_erl_valid && !bat_erl_close && !bat_erl_gone;
+      bat_sch_lat_valid   <= bat_erl_latch;
+      bat_sch_lat_session <= bat_erl_ses;
+      bat_sch_lat_len     <= bat_erl_len;
+    end
+  end
+
   // Pick one closed session to announce
   wire [BK_SESSIONS-1:0] bat_pick = bat_pend_q & ~(bat_pend_q - 1'b1);
   reg  [            5:0] bat_pick_ses;
@@ -193,6 +262,7 @@ module bk_bat (
         bat_closed_q[i] <= {BK_SEQ_W{1'b0}};
       end
       bat_pend_q         <= {BK_SESSIONS{1'b0}};
+      bat_asked_q        <= {BK_SESSIONS{1'b0}};
       bat_sch_valid      <= 1'b0;
       bat_sch_session    <= 6'd0;
       bat_sch_closed_seq <= {BK_SEQ_W{1'b0}};
@@ -209,7 +279,13 @@ module bk_bat (
           bat_open_q[i]   <= 1'b0;
           bat_closed_q[i] <= bat_end_q[i];
           bat_pend_q[i]   <= 1'b1;
+          bat_asked_q[i]  <= 1'b0;
         end
+      end
+
+      // Ask once per batch
+      if (!bat_erl_busy && (|bat_erl_cand)) begin
+        bat_asked_q[bat_erl_pick_ses] <= 1'b1;
       end
 
       // Let the event's session override
@@ -224,13 +300,15 @@ module bk_bat (
         if (bat_close_e2) begin
           bat_closed_q[bat_ses_e1] <= bat_bound_e2;
           bat_pend_q[bat_ses_e1]   <= 1'b1;
+          bat_asked_q[bat_ses_e1]  <= 1'b0;
         end
       end
 
       // Let open and clear win
       if (con_clear_valid) begin
-        bat_open_q[con_clear_session] <= 1'b0;
-        bat_pend_q[con_clear_session] <= 1'b0;
+        bat_open_q[con_clear_session]  <= 1'b0;
+        bat_pend_q[con_clear_session]  <= 1'b0;
+        bat_asked_q[con_clear_session] <= 1'b0;
       end
       if (con_init_valid) begin
         bat_open_q[con_init_session]   <= 1'b0;
@@ -239,6 +317,7 @@ module bk_bat (
         bat_end_q[con_init_session]    <= con_init_iss1;
         bat_closed_q[con_init_session] <= con_init_iss1;
         bat_pend_q[con_init_session]   <= 1'b0;
+        bat_asked_q[con_init_session]  <= 1'b0;
       end
     end
   end

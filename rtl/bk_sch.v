@@ -47,6 +47,16 @@ module bk_sch (
     input  wire [   8:0] ing_sch_stg_len,
     output wire          sch_ing_stg_grant,
     input  wire          tx_idle,
+    // early header emission
+    input  wire          bat_sch_erl_valid,
+    input  wire [   5:0] bat_sch_erl_session,
+    output wire          sch_bat_erl_grant,
+    input  wire          bat_sch_lat_valid,
+    input  wire [   5:0] bat_sch_lat_session,
+    input  wire [  13:0] bat_sch_lat_len,
+    output reg           sch_tx_lat_valid,
+    output reg           sch_tx_lat_ok,
+    output reg  [  13:0] sch_tx_lat_len,
     // grants to bk_tx
     output wire          sch_tx_valid,
     input  wire          tx_sch_ready,
@@ -98,14 +108,15 @@ module bk_sch (
   localparam [2:0] HOLD = BK_SCH_HOLD[2:0];
 
   // Classes of the decided frame
-  localparam [2:0] CL_CTRL = 3'd0;
-  localparam [2:0] CL_RESEND = 3'd1;
-  localparam [2:0] CL_GOBACK = 3'd2;
-  localparam [2:0] CL_ACK = 3'd3;
-  localparam [2:0] CL_DATA = 3'd4;
-  localparam [2:0] CL_PROBE = 3'd5;
-  localparam [2:0] CL_FIN = 3'd6;
-  localparam [2:0] CL_STAGE = 3'd7;
+  localparam [3:0] CL_CTRL = 4'd0;
+  localparam [3:0] CL_RESEND = 4'd1;
+  localparam [3:0] CL_GOBACK = 4'd2;
+  localparam [3:0] CL_ACK = 4'd3;
+  localparam [3:0] CL_DATA = 4'd4;
+  localparam [3:0] CL_PROBE = 4'd5;
+  localparam [3:0] CL_FIN = 4'd6;
+  localparam [3:0] CL_STAGE = 4'd7;
+  localparam [3:0] CL_EARLY = 4'd8;
 
   // Lowest set bit at or above a start index, else the lowest set bit
   function automatic [6:0] rr_pick;
@@ -174,7 +185,7 @@ module bk_sch (
   // Decided frame
   reg          sch_dec_valid_s5;
   reg          sch_dec_stale_s5;
-  reg  [  2:0] sch_dec_class_s5;
+  reg  [  3:0] sch_dec_class_s5;
   reg          sch_dec_spec_s5;
 
   // Done stage
@@ -366,7 +377,7 @@ module bk_sch (
 
   // Choose the class and build the frame
   reg sch_found;
-  reg [2:0] sch_pick_class;
+  reg [3:0] sch_pick_class;
   reg [5:0] sch_pick_session;
   reg [2:0] sch_pick_kind;
   reg [31:0] sch_pick_seq;
@@ -427,7 +438,7 @@ module bk_sch (
   wire sch_init_ev = con_init_valid;
   wire sch_clear_ev = con_clear_valid;
   wire sch_dec_new = (sch_dec_class_s5 == CL_DATA) || (sch_dec_class_s5 == CL_PROBE) ||
-      (sch_dec_class_s5 == CL_STAGE);
+      (sch_dec_class_s5 == CL_STAGE) || (sch_dec_class_s5 == CL_EARLY);
   wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
@@ -440,6 +451,7 @@ module bk_sch (
   wire sch_grant = sch_tx_valid;
   assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL);
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
+  assign sch_bat_erl_grant = sch_grant && (sch_dec_class_s5 == CL_EARLY);
 
   // Take a staging frame only when it can be granted in the next cycle, else it is withdrawn
   // Every term comes from registers or the window pipeline, so that the choice does not sit
@@ -456,6 +468,41 @@ module bk_sch (
       (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
       ({5'd0, ing_sch_stg_len} <= sch_stg_cap) && (ing_sch_stg_len != 9'd0);
 
+  // Take an early start on the same terms, behind any staging request, with a full MSS of window
+  wire [5:0] sch_erl_ses = bat_sch_erl_session;
+  wire [13:0] sch_erl_mss = con_mss[14*sch_erl_ses+:14];
+  wire sch_erl_ok = bat_sch_erl_valid && !ing_sch_stg_valid && sch_run_q && tx_idle &&
+      !sch_dec_valid_s5 && !con_sch_ctrl_valid && !sch_block_new && !con_init_valid &&
+      !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
+      !sch_una_moved[sch_erl_ses] && !sch_rewind_q[sch_erl_ses] && !sch_resend_q[sch_erl_ses] &&
+      sch_win_drained[sch_erl_ses] && !(bat_sch_valid && (bat_sch_session == sch_erl_ses)) &&
+      (sch_win_cap[sch_erl_ses] == sch_erl_mss) && (sch_erl_mss != 14'd0);
+
+  // Latch the early frame of a session, also in the cycle of its grant
+  reg [N-1:0] sch_erl_wait_q;
+  wire [5:0] sch_lat_ses = bat_sch_lat_session;
+  wire sch_lat_grant = sch_grant && (sch_dec_class_s5 == CL_EARLY) && (sch_tx_session == sch_lat_ses);
+  // A latch that meets the done of its aborted frame is dropped, since no rollback follows it
+  wire sch_lat_done = sch_done_valid_d1 && (sch_done_kind_d1 == BK_FR_EARLY) &&
+      (sch_done_session_d1 == sch_lat_ses);
+  wire sch_lat_hit = bat_sch_lat_valid && (sch_erl_wait_q[sch_lat_ses] || sch_lat_grant) &&
+      !sch_lat_done;
+  wire sch_lat_fit = (bat_sch_lat_len != 14'd0) && (bat_sch_lat_len <= sch_win_cap[sch_lat_ses]);
+  // A clear drops the batch before its latch, so end the waiting frame as a failed latch
+  wire sch_lat_kill = con_clear_valid && sch_erl_wait_q[con_clear_session];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tx_lat_valid <= 1'b0;
+      sch_tx_lat_ok <= 1'b0;
+      sch_tx_lat_len <= {BK_LEN_W{1'b0}};
+    end else begin
+      sch_tx_lat_valid <= sch_lat_hit || sch_lat_kill;
+      sch_tx_lat_ok <= sch_lat_fit && !sch_lat_kill;
+      sch_tx_lat_len <= bat_sch_lat_len;
+    end
+  end
+
   // Rewind once nothing of the session is in flight, and lift rd back to una after late ACKs
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
@@ -464,7 +511,7 @@ module bk_sch (
       sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
           !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
       sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved[i] ||
-          (sch_grant && (sch_tx_session == i[5:0])) ||
+          (sch_grant && (sch_tx_session == i[5:0])) || (sch_lat_hit && (sch_lat_ses == i[5:0])) ||
           (sch_done_ev && (sch_done_session_d1 == i[5:0])) ||
           (sch_init_ev && (con_init_session == i[5:0])) ||
           (sch_clear_ev && (con_clear_session == i[5:0]));
@@ -496,6 +543,15 @@ module bk_sch (
         sch_tx_session <= sch_stg_ses;
         sch_tx_seq <= sch_stg_rd;
         sch_tx_len <= {5'd0, ing_sch_stg_len};
+      end else if (sch_erl_ok) begin
+        sch_dec_valid_s5 <= 1'b1;
+        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_class_s5 <= CL_EARLY;
+        sch_dec_spec_s5 <= 1'b0;
+        sch_tx_kind <= BK_FR_EARLY;
+        sch_tx_session <= sch_erl_ses;
+        sch_tx_seq <= sch_rd_q[sch_erl_ses];
+        sch_tx_len <= {BK_LEN_W{1'b0}};
       end else begin
         sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
         sch_dec_stale_s5 <= sch_touched[sch_pick_session];
@@ -562,9 +618,11 @@ module bk_sch (
 
   wire [5:0] sch_done_ses = sch_done_session_d1;
   wire sch_done_spec = (sch_done_kind_d1 == BK_FR_SPEC);
-  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE);
+  wire sch_done_early = (sch_done_kind_d1 == BK_FR_EARLY);
+  wire sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE) ||
+      sch_done_early;
   wire       sch_done_pay = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_RETX) ||
-      (sch_done_kind_d1 == BK_FR_PROBE) || sch_done_spec;
+      (sch_done_kind_d1 == BK_FR_PROBE) || sch_done_spec || sch_done_early;
   wire sch_done_fin = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_FIN);
   wire       sch_done_arp = (sch_done_kind_d1 == BK_FR_CTRL) &&
       ((sch_done_ctrl_d1 == BK_CTRL_ARP_REQ) || (sch_done_ctrl_d1 == BK_CTRL_ARP_REPLY));
@@ -617,6 +675,7 @@ module bk_sch (
           sch_stage_q[t] <= 1'b0;
           sch_spec_q[t] <= 1'b0;
           sch_stg_done_q[t] <= 1'b0;
+          sch_erl_wait_q[t] <= 1'b0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
@@ -624,16 +683,25 @@ module bk_sch (
 
           // Track the session's staging frame until its done, and after an admit until the
           // order's close notice has brought the closed boundary up to rd
-          if (sch_me_grant && (sch_dec_class_s5 == CL_STAGE)) begin
+          if (sch_me_grant && ((sch_dec_class_s5 == CL_STAGE) || (sch_dec_class_s5 == CL_EARLY))) begin
             sch_stage_q[t] <= 1'b1;
             sch_spec_q[t] <= sch_dec_spec_s5;
             sch_stg_done_q[t] <= 1'b0;
-          end else if (sch_me_done && sch_done_spec) begin
+          end else if (sch_me_done && (sch_done_spec || sch_done_early)) begin
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b1;
           end else if (sch_stg_done_q[t] && !seq_before(sch_closed_q[t], sch_rd_q[t])) begin
             sch_stage_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
+          end
+
+          // Wait for the latch of an early frame until it comes or the frame is done
+          if (sch_me_done && sch_done_early) begin
+            sch_erl_wait_q[t] <= 1'b0;
+          end else if (sch_lat_hit && (sch_lat_ses == t)) begin
+            sch_erl_wait_q[t] <= 1'b0;
+          end else if (sch_me_grant && (sch_dec_class_s5 == CL_EARLY)) begin
+            sch_erl_wait_q[t] <= 1'b1;
           end
 
           // Mask the session while its window pipeline catches up
@@ -667,7 +735,9 @@ module bk_sch (
             sch_stage_q[t] <= 1'b0;
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
+            sch_erl_wait_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
+            sch_erl_wait_q[t] <= 1'b0;
             sch_stage_q[t] <= 1'b0;
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
@@ -683,6 +753,8 @@ module bk_sch (
               sch_rd_q[t] <= trx_snd_una[32*t+:32];
             end else if (sch_me_done && sch_rollback_ev) begin
               sch_rd_q[t] <= sch_done_seq_d1;
+            end else if (sch_lat_hit && sch_lat_fit && (sch_lat_ses == t)) begin
+              sch_rd_q[t] <= sch_rd_q[t] + {18'd0, bat_sch_lat_len};
             end else if (sch_me_grant && sch_grant_advance) begin
               sch_rd_q[t] <= sch_rd_q[t] + {18'd0, sch_tx_len};
             end else if (sch_me_grant && sch_grant_fin) begin

@@ -286,6 +286,15 @@ module bk_toe (
   wire [            31:0] sch_trx_ackd_stamp;
   wire                    sch_trx_ackd_valid;
   wire                    sch_tx_abort;
+  wire                    bat_sch_erl_valid;
+  wire [             5:0] bat_sch_erl_session;
+  wire                    sch_bat_erl_grant;
+  wire                    bat_sch_lat_valid;
+  wire [             5:0] bat_sch_lat_session;
+  wire [            13:0] bat_sch_lat_len;
+  wire                    sch_tx_lat_valid;
+  wire                    sch_tx_lat_ok;
+  wire [            13:0] sch_tx_lat_len;
   wire [            31:0] sch_tx_arp_ip;
   wire [            47:0] sch_tx_arp_mac;
   wire [             2:0] sch_tx_ctrl;
@@ -691,7 +700,13 @@ module bk_toe (
       .bat_sch_valid(bat_sch_valid),
       .bat_sch_session(bat_sch_session),
       .bat_sch_closed_seq(bat_sch_closed_seq),
-      .bat_con_empty(bat_con_empty)
+      .bat_con_empty(bat_con_empty),
+      .bat_sch_erl_valid(bat_sch_erl_valid),
+      .bat_sch_erl_session(bat_sch_erl_session),
+      .sch_bat_erl_grant(sch_bat_erl_grant),
+      .bat_sch_lat_valid(bat_sch_lat_valid),
+      .bat_sch_lat_session(bat_sch_lat_session),
+      .bat_sch_lat_len(bat_sch_lat_len)
   );
 
   // Retransmission buffer
@@ -797,6 +812,15 @@ module bk_toe (
       .ing_sch_stg_len(ing_sch_stg_len),
       .sch_ing_stg_grant(sch_ing_stg_grant),
       .tx_idle(tx_idle),
+      .bat_sch_erl_valid(bat_sch_erl_valid),
+      .bat_sch_erl_session(bat_sch_erl_session),
+      .sch_bat_erl_grant(sch_bat_erl_grant),
+      .bat_sch_lat_valid(bat_sch_lat_valid),
+      .bat_sch_lat_session(bat_sch_lat_session),
+      .bat_sch_lat_len(bat_sch_lat_len),
+      .sch_tx_lat_valid(sch_tx_lat_valid),
+      .sch_tx_lat_ok(sch_tx_lat_ok),
+      .sch_tx_lat_len(sch_tx_lat_len),
       .sch_tx_valid(sch_tx_valid),
       .tx_sch_ready(tx_sch_ready),
       .sch_tx_kind(sch_tx_kind),
@@ -849,6 +873,9 @@ module bk_toe (
       .sch_tx_arp_mac(sch_tx_arp_mac),
       .sch_tx_arp_ip(sch_tx_arp_ip),
       .sch_tx_abort(sch_tx_abort),
+      .sch_tx_lat_valid(sch_tx_lat_valid),
+      .sch_tx_lat_ok(sch_tx_lat_ok),
+      .sch_tx_lat_len(sch_tx_lat_len),
       .tx_sch_done_valid(tx_sch_done_valid),
       .tx_sch_done_commit(tx_sch_done_commit),
       .tx_sch_done_session(tx_sch_done_session),

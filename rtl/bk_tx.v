@@ -15,6 +15,9 @@ module bk_tx (
     input  wire [  47:0] sch_tx_arp_mac,
     input  wire [  31:0] sch_tx_arp_ip,
     input  wire          sch_tx_abort,
+    input  wire          sch_tx_lat_valid,
+    input  wire          sch_tx_lat_ok,
+    input  wire [  13:0] sch_tx_lat_len,
     // frame done
     output reg           tx_sch_done_valid,
     output reg           tx_sch_done_commit,
@@ -105,6 +108,7 @@ module bk_tx (
 
   wire                  tx_grant = sch_tx_valid && tx_sch_ready;
   wire                  tx_grant_spec = tx_grant && (sch_tx_kind == BK_FR_SPEC);
+  wire                  tx_grant_early = tx_grant && (sch_tx_kind == BK_FR_EARLY);
   wire                  tx_abort_req = sch_tx_abort && tx_run_q;
   assign tx_sch_ready = tx_run_q && !tx_head_valid;
 
@@ -127,10 +131,20 @@ module bk_tx (
   wire                        tx_hdr_psum_valid;
   wire [                15:0] tx_psum_in;
 
+  // Take the latched length of an early frame that is still live
+  reg tx_head_early;
+  reg tx_head_lat_q;
+  wire tx_lat_take = sch_tx_lat_valid && tx_head_valid && tx_head_early && !tx_head_lat_q &&
+      !tx_head_abort;
+  wire tx_lat_set = tx_lat_take && sch_tx_lat_ok;
+  wire tx_lat_kill = tx_lat_take && !sch_tx_lat_ok;
+
   bk_tx_hdr u_hdr (
       .clk                (clk),
       .rst_n              (rst_n),
       .tx_hdr_load        (tx_grant),
+      .tx_hdr_latch       (tx_lat_set),
+      .tx_hdr_latch_len   (sch_tx_lat_len),
       .sch_tx_kind        (sch_tx_kind),
       .sch_tx_session     (sch_tx_session),
       .sch_tx_seq         (sch_tx_seq),
@@ -277,7 +291,12 @@ module bk_tx (
       if (tx_head_abort) begin
         tx_head_ok = (tx_head_beat != 3'd0);
         tx_head_poison = 1'b1;
-      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_hdr_psum_ok && !tx_head_spec) begin
+      end else if (tx_head_early && (tx_head_beat != 3'd0) && !tx_hdr_psum_ok) begin
+        // Hold an early frame after beat 0 until its latched payload sum is in. bk_mac does
+        // not start a frame on one beat, so beat 0 waits in its FIFO meanwhile.
+        tx_head_ok = 1'b0;
+      end else if ((tx_head_beat == 3'd0) && tx_hdr_has_pay && !tx_hdr_psum_ok && !tx_head_spec &&
+                   !tx_head_early) begin
         // Start a frame with payload only once its payload sum is in, so
         // that the line never waits between the header and the payload
         tx_head_ok = 1'b0;
@@ -302,7 +321,7 @@ module bk_tx (
   wire tx_out_free = !tx_mac_valid || mac_tx_ready;
 
   // Send beat 0 of a staging frame from the grant itself
-  wire tx_beat0_now = tx_grant_spec && tx_out_free && !tx_pay_valid;
+  wire tx_beat0_now = (tx_grant_spec || tx_grant_early) && tx_out_free && !tx_pay_valid;
   wire [47:0] tx_beat0_dst = con_nexthop_mac[48*sch_tx_session+:48];
   wire tx_emit_pay = tx_out_free && tx_pay_ok && !tx_pay_hold;
   wire tx_emit_head = tx_out_free && tx_head_ok;
@@ -315,6 +334,8 @@ module bk_tx (
     if (!rst_n) begin
       tx_head_valid <= 1'b0;
       tx_head_spec <= 1'b0;
+      tx_head_early <= 1'b0;
+      tx_head_lat_q <= 1'b0;
       tx_head_id <= {BK_TX_ID_W{1'b0}};
       tx_head_beat <= 3'd0;
       tx_head_abort <= 1'b0;
@@ -322,6 +343,8 @@ module bk_tx (
     end else begin
       if (tx_grant) begin
         tx_head_spec <= sch_tx_kind == BK_FR_SPEC;
+        tx_head_early <= sch_tx_kind == BK_FR_EARLY;
+        tx_head_lat_q <= 1'b0;
         tx_head_valid <= 1'b1;
         tx_head_id <= tx_next_id;
         tx_head_beat <= tx_beat0_now ? 3'd1 : 3'd0;
@@ -335,8 +358,11 @@ module bk_tx (
           tx_head_beat <= tx_head_beat + 3'd1;
         end
         if ((tx_abort_req && tx_head_valid && tx_hdr_abortable) ||
-            (tx_vrd_kill && tx_head_valid && tx_head_spec)) begin
+            (tx_vrd_kill && tx_head_valid && tx_head_spec) || tx_lat_kill) begin
           tx_head_abort <= 1'b1;
+        end
+        if (tx_lat_set) begin
+          tx_head_lat_q <= 1'b1;
         end
       end
     end
@@ -470,7 +496,8 @@ module bk_tx (
   reg tx_head_read_issued;
   wire tx_read_from_grant = tx_grant && tx_grant_pay && (tx_read_state == RD_IDLE);
   wire tx_read_from_head = !tx_grant && (tx_read_state == RD_IDLE) && tx_head_live
-      && tx_hdr_has_pay && !tx_head_read_issued && !tx_head_spec;
+      && tx_hdr_has_pay && !tx_head_read_issued && !tx_head_spec && (!tx_head_early || tx_head_lat_q);
+  wire tx_read_from_lat = tx_lat_set && (tx_read_state == RD_IDLE) && !tx_head_read_issued;
   wire tx_in_end = tx_in_fire && tx_in_last;
 
   assign tx_rtx_seg_cancel = (tx_read_state == RD_CANCEL);
@@ -519,7 +546,7 @@ module bk_tx (
     end else begin
       if (tx_grant) begin
         tx_head_read_issued <= tx_read_from_grant;
-      end else if (tx_read_from_head) begin
+      end else if (tx_read_from_head || tx_read_from_lat) begin
         tx_head_read_issued <= 1'b1;
       end
 
@@ -544,13 +571,14 @@ module bk_tx (
             tx_read_stg <= 1'b1;
             tx_read_id <= tx_next_id;
             tx_read_first <= 1'b1;
-          end else if (tx_read_from_grant || tx_read_from_head) begin
+          end else if (tx_read_from_grant || tx_read_from_head || tx_read_from_lat) begin
             tx_read_state <= RD_REQ;
             tx_read_id <= tx_read_from_grant ? tx_next_id : tx_head_id;
             tx_rtx_seg_valid <= 1'b1;
             tx_rtx_seg_session <= tx_read_from_grant ? sch_tx_session : tx_hdr_session;
             tx_rtx_seg_seq <= tx_read_from_grant ? sch_tx_seq : tx_hdr_seq;
-            tx_rtx_seg_len <= tx_read_from_grant ? sch_tx_len : tx_hdr_len;
+            tx_rtx_seg_len <= tx_read_from_grant ? sch_tx_len : (tx_read_from_lat ? sch_tx_lat_len :
+                tx_hdr_len);
           end
         end
         RD_REQ: begin

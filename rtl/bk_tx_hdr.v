@@ -5,6 +5,8 @@ module bk_tx_hdr (
     input  wire          rst_n,
     // grant being taken
     input  wire          tx_hdr_load,
+    input  wire          tx_hdr_latch,
+    input  wire [  13:0] tx_hdr_latch_len,
     input  wire [   2:0] sch_tx_kind,
     input  wire [   5:0] sch_tx_session,
     input  wire [  31:0] sch_tx_seq,
@@ -75,7 +77,9 @@ module bk_tx_hdr (
   wire tx_grant_arp = tx_grant_arp_req || tx_grant_arp_reply;
   wire tx_grant_payload_kind = (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_RETX) ||
       (sch_tx_kind == BK_FR_PROBE) || (sch_tx_kind == BK_FR_SPEC);
-  wire tx_grant_has_pay = tx_grant_payload_kind && (sch_tx_len != {BK_LEN_W{1'b0}});
+  wire tx_grant_early = (sch_tx_kind == BK_FR_EARLY);
+  wire tx_grant_has_pay = (tx_grant_payload_kind && (sch_tx_len != {BK_LEN_W{1'b0}})) ||
+      tx_grant_early;
   wire [13:0] tx_grant_len = tx_grant_has_pay ? sch_tx_len : {BK_LEN_W{1'b0}};
 
   reg [7:0] tx_grant_flags;
@@ -104,6 +108,7 @@ module bk_tx_hdr (
   wire [13:0] tx_grant_opt_bytes = tx_grant_syn ? SYN_OPT_BYTES : 14'd0;
   wire [15:0] tx_grant_ip_len = IP_TCP_BYTES + {2'b00, tx_grant_opt_bytes} + {2'b00, tx_grant_len};
   wire [13:0] tx_grant_frame_end = HDR_END + tx_grant_opt_bytes + tx_grant_len;
+  wire [13:0] tx_latch_frame_end = HDR_END + tx_hdr_latch_len;
 
   // Header registers
   reg         tx_hdr_is_arp;
@@ -165,7 +170,8 @@ module bk_tx_hdr (
       tx_hdr_ack <= tx_grant_ctrl ? sch_tx_ctrl_ack : tx_sel_rcv_nxt;
       tx_hdr_stamp <= tx_time_low;
       tx_hdr_has_pay <= tx_grant_has_pay;
-      tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE);
+      tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE) ||
+          tx_grant_early;
       tx_hdr_is_arp <= tx_grant_arp;
       tx_hdr_last_beat <= tx_grant_arp ? ARP_LAST_BEAT : tx_grant_frame_end[3+:BK_TX_BEAT_IDX_W];
       tx_hdr_last_bytes <= tx_grant_arp ? 4'd2 : {1'b0, tx_grant_frame_end[2:0]} + 4'd1;
@@ -186,6 +192,19 @@ module bk_tx_hdr (
       tx_hdr_ip_len <= tx_grant_ip_len;
       tx_hdr_ip_id <= tx_ip_id_next;
       tx_ip_id_next <= tx_grant_arp ? tx_ip_id_next : tx_ip_id_next + 16'd1;
+      // An early frame takes its IP ID at the latch instead
+      if (tx_grant_early) begin
+        tx_ip_id_next <= tx_ip_id_next;
+      end
+      tx_hdr_age <= 3'd0;
+    end else if (tx_hdr_latch) begin
+      // Fill in the length of an early frame and start both header sums again
+      tx_hdr_len <= tx_hdr_latch_len;
+      tx_hdr_ip_len <= IP_TCP_BYTES + {2'b00, tx_hdr_latch_len};
+      tx_hdr_last_beat <= tx_latch_frame_end[3+:BK_TX_BEAT_IDX_W];
+      tx_hdr_last_bytes <= {1'b0, tx_latch_frame_end[2:0]} + 4'd1;
+      tx_hdr_ip_id <= tx_ip_id_next;
+      tx_ip_id_next <= tx_ip_id_next + 16'd1;
       tx_hdr_age <= 3'd0;
     end else if (tx_hdr_age != 3'd7) begin
       tx_hdr_age <= tx_hdr_age + 3'd1;
@@ -296,8 +315,8 @@ module bk_tx_hdr (
       tx_psum_q   <= 16'd0;
       tx_csum_ok  <= 1'b0;
       tx_tcp_csum <= 16'd0;
-    end else if (tx_hdr_load) begin
-      tx_psum_ok <= !tx_grant_has_pay;
+    end else if (tx_hdr_load || tx_hdr_latch) begin
+      tx_psum_ok <= tx_hdr_load && !tx_grant_has_pay;
       tx_psum_q  <= 16'd0;
       tx_csum_ok <= 1'b0;
     end else begin

@@ -15,7 +15,20 @@ module bk_bat_sva (
     input logic        bat_close_e2,
     input logic        bat_open_e2,
     input logic        bat_flush_e1,
-    input logic        bat_v_e1
+    input logic        bat_v_e1,
+    input logic [ 895:0] con_mss,
+    input logic [  63:0] bat_tmr,
+    input logic          bat_open_q        [0:63],
+    input logic [  31:0] bat_closed_q      [0:63],
+    input logic [  31:0] bat_end_q         [0:63],
+    input logic          bat_sch_erl_valid,
+    input logic [   5:0] bat_sch_erl_session,
+    input logic          bat_erl_live,
+    input logic          bat_erl_close,
+    input logic          bat_erl_gone,
+    input logic          bat_sch_lat_valid,
+    input logic [   5:0] bat_sch_lat_session,
+    input logic [  13:0] bat_sch_lat_len
 );
 
   default clocking cb @(posedge clk);
@@ -42,10 +55,37 @@ module bk_bat_sva (
     end
   end
 
+  function automatic logic step_neg(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] d;
+    d = a - b;
+    return d[31];
+  endfunction
+
   wire [31:0] step = bat_sch_closed_seq - last_seq[bat_sch_session];
 
   a_monotonic :
   assert property (bat_sch_valid |-> step != 32'd0 && !step[31]);
+
+  // Early start: the batch starts at the announced boundary and is latched at its first close
+  logic [31:0] erl_start;
+  always @(posedge clk) begin
+    if (bat_sch_erl_valid) erl_start <= bat_closed_q[bat_sch_erl_session];
+  end
+
+  a_erl_request_open :
+  assert property (bat_sch_erl_valid |-> bat_open_q[bat_sch_erl_session]);
+  a_erl_latch_at_deadline :
+  assert property (bat_erl_live && bat_tmr[bat_sch_erl_session] && !bat_erl_gone |=> bat_sch_lat_valid);
+  a_erl_latch_at_close :
+  assert property (bat_sch_lat_valid |-> $past(bat_erl_live && bat_erl_close));
+  a_erl_latch_len :
+  assert property (bat_sch_lat_valid |-> (bat_sch_lat_len != 14'd0) &&
+      (bat_sch_lat_len <= con_mss[14*bat_sch_lat_session+:14]));
+  a_erl_latch_written :
+  assert property (bat_sch_lat_valid |-> !step_neg(bat_end_q[bat_sch_lat_session],
+      erl_start + {18'd0, bat_sch_lat_len}));
+  c_erl_latch :
+  cover property (bat_sch_lat_valid);
 
 endmodule
 

@@ -42,7 +42,10 @@ module bk_sch_sva (
     input wire [  63:0] sch_open_q,
     input wire [  63:0] sch_stage_q,
     input wire [  31:0] sch_rd_q              [0:63],
-    input wire [  31:0] sch_closed_q          [0:63]
+    input wire [  31:0] sch_closed_q          [0:63],
+    input wire          sch_tx_lat_valid,
+    input wire          sch_tx_lat_ok,
+    input wire [  13:0] sch_tx_lat_len
 );
 
   `include "bk_defs.vh"
@@ -90,6 +93,10 @@ module bk_sch_sva (
         fifo_seq[wr_ptr] <= sch_tx_seq;
         fifo_len[wr_ptr] <= sch_tx_len;
         wr_ptr <= wr_ptr + 2'd1;
+      end
+      // An early frame takes its length at the latch, while it is the newest grant
+      if (sch_tx_lat_valid && sch_tx_lat_ok && (fifo_kind[wr_ptr-2'd1] == BK_FR_EARLY)) begin
+        fifo_len[wr_ptr-2'd1] <= sch_tx_lat_len;
       end
       if (tx_sch_done_valid) begin
         rd_ptr <= rd_ptr + 2'd1;
@@ -156,6 +163,15 @@ module bk_sch_sva (
   a_drained_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ((sch_con_drained & sch_con_busy) == 64'd0));
 
+  // An early frame is granted empty, and only a session's newest grant can be latched
+  a_erl_grant_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && (sch_tx_kind == BK_FR_EARLY) |-> sch_tx_len == 14'd0);
+  a_erl_latch_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_lat_valid && sch_tx_lat_ok |-> (sch_tx_lat_len != 14'd0) &&
+        (sch_tx_lat_len <= con_mss[14*fifo_session[wr_ptr-2'd1]+:14]));
+
   // Coverage of the classes
   c_retx :
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_RETX));
@@ -163,6 +179,8 @@ module bk_sch_sva (
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_PROBE));
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_abort);
+  c_erl_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_tx_lat_valid && !sch_tx_lat_ok);
   c_fin_again :
   cover property (@(posedge clk) disable iff (!rst_n)
     sch_rtx_commit_valid && sch_rtx_commit_fin && sch_rtx_commit_retx);

@@ -36,7 +36,17 @@ module bk_tx_sva (
     input wire        ing_tx_vrd_valid,
     input wire        tx_pay_hold,
     input wire        tx_vrd_wait_q,
-    input wire        tx_idle
+    input wire        tx_idle,
+    input wire        sch_tx_lat_valid,
+    input wire        sch_tx_lat_ok,
+    input wire [13:0] sch_tx_lat_len,
+    input wire        tx_lat_set,
+    input wire        tx_head_valid,
+    input wire        tx_head_early,
+    input wire        tx_head_lat_q,
+    input wire        tx_head_abort,
+    input wire [ 2:0] tx_head_beat,
+    input wire        tx_emit_head
 );
 
   `include "bk_defs.vh"
@@ -126,6 +136,9 @@ module bk_tx_sva (
       if (tx_sch_done_valid) begin
         rd_ptr <= rd_ptr + 2'd1;
       end
+      if (tx_lat_set) begin
+        fifo_len[wr_ptr-2'd1] <= sch_tx_lat_len;
+      end
       count <= count + {2'd0, grant} - {2'd0, tx_sch_done_valid};
     end
   end
@@ -141,7 +154,8 @@ module bk_tx_sva (
   a_done_aborted_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_sch_done_valid && !tx_sch_done_commit |-> (tx_sch_done_kind == BK_FR_DATA) ||
-        (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC));
+        (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC) ||
+        (tx_sch_done_kind == BK_FR_EARLY));
 
   // Bytes of each frame against what its done reports
   reg [13:0] frame_bytes;
@@ -160,7 +174,8 @@ module bk_tx_sva (
     end
   end
   wire done_data = (tx_sch_done_kind == BK_FR_DATA) || (tx_sch_done_kind == BK_FR_RETX) ||
-      (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC);
+      (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC) ||
+      (tx_sch_done_kind == BK_FR_EARLY);
   wire done_arp = (tx_sch_done_kind == BK_FR_CTRL) &&
       ((tx_sch_done_ctrl == BK_CTRL_ARP_REQ) || (tx_sch_done_ctrl == BK_CTRL_ARP_REPLY));
   wire done_syn = (tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_SYN);
@@ -181,6 +196,18 @@ module bk_tx_sva (
   a_spec_grant_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_valid && tx_sch_ready && (sch_tx_kind == BK_FR_SPEC) |-> tx_idle);
+
+  // An early frame reads exactly its latched length at the latch, and holds beat 1 until then
+  a_erl_read_at_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_lat_set |=> tx_rtx_seg_valid && (tx_rtx_seg_len == $past(sch_tx_lat_len)));
+  a_erl_beat1_after_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_head_valid && tx_head_early && !tx_head_lat_q && !tx_head_abort && tx_emit_head |->
+        tx_head_beat == 3'd0);
+  a_erl_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && tx_sch_ready && (sch_tx_kind == BK_FR_EARLY) |-> tx_idle);
 
   // An abort request is a single pulse
   a_abort_pulse :

@@ -42,6 +42,7 @@ localparam integer BK_MSS_W         = 14;
 localparam integer BK_WSCALE_W      = 4;
 localparam integer BK_WND_W         = 32;    // scaled window in bytes
 localparam integer BK_CUTOFF_W      = 20;    // 0 to 1,000,000 ns
+localparam integer BK_BAT_EARLY_NS  = 6;     // early-start request distance before a deadline
 localparam integer BK_QLIMIT_W      = 19;    // 0 to 262,144 bytes
 localparam integer BK_OLIMIT_W      = 16;
 localparam integer BK_RTO_W         = 32;    // ns
@@ -125,6 +126,7 @@ localparam [2:0] BK_FR_ACK          = 3'd2;
 localparam [2:0] BK_FR_PROBE        = 3'd3;
 localparam [2:0] BK_FR_CTRL         = 3'd4;
 localparam [2:0] BK_FR_SPEC         = 3'd5;
+localparam [2:0] BK_FR_EARLY        = 3'd6;
 
 // Control frames from bk_con
 localparam integer BK_CTRL_W        = 3;

@@ -115,6 +115,9 @@ module tb_ingbat;
   logic [5:0] bat_sch_session;
   logic [31:0] bat_sch_closed_seq;
   logic [63:0] bat_con_empty;
+  logic bat_sch_erl_valid, sch_bat_erl_grant, bat_sch_lat_valid;
+  logic [5:0] bat_sch_erl_session, bat_sch_lat_session;
+  logic [13:0] bat_sch_lat_len;
 
   // Batch events come from bk_ing, or from the testbench in the direct phase
   logic direct = 1'b0;
@@ -240,8 +243,21 @@ module tb_ingbat;
       .bat_sch_valid      (bat_sch_valid),
       .bat_sch_session    (bat_sch_session),
       .bat_sch_closed_seq (bat_sch_closed_seq),
-      .bat_con_empty      (bat_con_empty)
+      .bat_con_empty      (bat_con_empty),
+      .bat_sch_erl_valid  (bat_sch_erl_valid),
+      .bat_sch_erl_session(bat_sch_erl_session),
+      .sch_bat_erl_grant  (sch_bat_erl_grant),
+      .bat_sch_lat_valid  (bat_sch_lat_valid),
+      .bat_sch_lat_session(bat_sch_lat_session),
+      .bat_sch_lat_len    (bat_sch_lat_len)
   );
+
+  // Grant early starts at random, one cycle after the request as bk_sch does
+  int erl_grant_pct = 0;
+  always @(posedge clk) begin
+    if (!rst_n) sch_bat_erl_grant <= 1'b0;
+    else sch_bat_erl_grant <= bat_sch_erl_valid && (($urandom % 100) < erl_grant_pct);
+  end
 
   // Results
   int n_pass = 0;
@@ -773,7 +789,24 @@ module tb_ingbat;
   longint e_arr;
   int n_closes = 0, n_tmr_mss = 0, n_splits = 0, n_limit = 0, n_flush_close = 0, n_timer = 0;
 
+  // Early start model: the first close of a requested batch is its latch
+  bit erl_on_m = 0;
+  bit erl_live_m = 0;
+  int erl_ses_m = -1;
+  bit exp_lat = 0;
+  int exp_lat_len = 0;
+  int exp_lat_ses = 0;
+  int n_latch = 0, n_latch_early = 0, n_erl_req = 0;
+  int last_lat_cycle = -1, last_lat_len = -1;
+  int last_req_cycle = -1;
+  longint prev_time = 0;
+
   function automatic void bm_close(int s, bit [31:0] bound);
+    if (erl_live_m && s == erl_ses_m && !exp_lat) begin
+      exp_lat = 1;
+      exp_lat_len = int'(bound - bm[s].closed);
+      exp_lat_ses = s;
+    end
     bm[s].open   = 0;
     bm[s].closed = bound;
     n_closes++;
@@ -792,6 +825,28 @@ module tb_ingbat;
       automatic
       bit [63:0]
       cmdf = (csr_cmd_valid && csr_cmd_code == BK_CMD_FLUSH) ? (64'd1 << csr_cmd_session) : 0;
+      // Latches one cycle after the model's close, requests within 4 ns of the deadline
+      check(bat_sch_lat_valid == exp_lat, $sformatf("latch expected %0d, seen %0d", exp_lat,
+                                                    bat_sch_lat_valid));
+      if (bat_sch_lat_valid && exp_lat) begin
+        check(bat_sch_lat_len == 14'(exp_lat_len) && bat_sch_lat_session == 6'(exp_lat_ses),
+              $sformatf("latch of session %0d: %0d bytes, model %0d", bat_sch_lat_session,
+                        bat_sch_lat_len, exp_lat_len));
+        n_latch++;
+        last_lat_cycle = cycle;
+        last_lat_len = int'(bat_sch_lat_len);
+      end
+      if (bat_sch_erl_valid) begin
+        automatic longint ahead = bm[bat_sch_erl_session].dl - prev_time;
+        check(bm[bat_sch_erl_session].open && ahead > 0 && ahead <= BK_BAT_EARLY_NS,
+              $sformatf("early request %0d ns before the deadline", ahead));
+        n_erl_req++;
+        last_req_cycle = cycle;
+        erl_ses_m = bat_sch_erl_session;
+      end
+      exp_lat = 0;
+      erl_live_m = bat_sch_erl_valid || (sch_bat_erl_grant && !bat_sch_lat_valid) || erl_on_m;
+      prev_time = longint'(time_clock_ns);
       // Every batch opens and closes in the model's cycle
       for (int s = 0; s < 64; s++)
       if (bm[s].open != u_bat.bat_open_q[s] || bm[s].closed != u_bat.bat_closed_q[s] ||
@@ -856,6 +911,12 @@ module tb_ingbat;
         bm[con_init_session].closed = con_init_iss1;
         ann[con_init_session] = con_init_iss1;
       end
+      if ((con_clear_valid && con_clear_session == erl_ses_m) ||
+          (con_init_valid && con_init_session == erl_ses_m)) begin
+        exp_lat = 0;
+        erl_live_m = 0;
+      end
+      erl_on_m = erl_live_m && !bat_sch_erl_valid && !exp_lat;
       for (int s = 0; s < 64; s++) bm_hist[cycle%4][s] = bm[s].closed;
       e_valid = b_valid;
       e_flush = b_flush;
@@ -936,6 +997,48 @@ module tb_ingbat;
     d_arrival = arrival;
     @(negedge clk);
     d_valid = 1'b0;
+  endtask
+
+  // Cycles from now until the first one whose clock is at or past a deadline
+  function automatic int cycles_to(longint dl);
+    automatic bit [95:0] t = {time_clock_ns, time_frac};
+    automatic int j = 0;
+    while (longint'(t[95:32]) < dl) begin
+      t = t + {32'd0, 32'd1, BK_TIME_INC_FRAC_RST};
+      j++;
+    end
+    return j;
+  endfunction
+
+  // The deadline cycle D of a batch, taken while the deadline is ahead
+  task automatic deadline_cycle(longint dl, output int d);
+    @(negedge clk);
+    d = cycle + cycles_to(dl);
+  endtask
+
+  // Write an order in the cycle k after the deadline cycle D of a batch
+  task automatic event_at(int s, int len, int d, int k);
+    @(negedge clk);
+    while (cycle < d + k) @(negedge clk);
+    d_valid   = 1'b1;
+    d_flush   = 1'b0;
+    d_session = 6'(s);
+    d_len     = 9'(len);
+    d_arrival = time_clock_ns;
+    @(negedge clk);
+    d_valid = 1'b0;
+  endtask
+
+  // Wait for the next latch and return its cycle relative to D and its length
+  task automatic wait_latch(int d, output int rel, output int len);
+    automatic int n = 0;
+    @(negedge clk);
+    while (!(bat_sch_lat_valid) && n < 2000) begin
+      @(negedge clk);
+      n++;
+    end
+    rel = cycle - d;
+    len = bat_sch_lat_valid ? int'(bat_sch_lat_len) : -1;
   endtask
 
   // Wait until every message sent has its outcome
@@ -1404,6 +1507,162 @@ module tb_ingbat;
     end
     direct = 1'b0;
     settle("batch close causes");
+
+    // Early start and latch, driven directly
+    $display("[%0d] early header emission", cycle);
+    direct = 1'b1;
+    erl_grant_pct = 100;
+    for (int s = 16; s < 24; s++) begin
+      cutoff[s] = 300;
+      mss[s] = 1460;
+      olimit[s] = 0;
+    end
+    mss[17] = 200;
+    mss[18] = 128;
+    olimit[19] = 3;
+    @(negedge clk);
+    apply_cfg();
+    for (int s = 16; s < 24; s++) con_init(s, 32'h4000_0000 * (s % 4) + 32'(s));
+    begin
+      automatic int rel, len, req0, lat0, tm0, d;
+      automatic longint arr, dl;
+      // An order written at D-2, D-1, D and D+1: in the batch before D, in the next one after
+      for (int k = -2; k <= 1; k++) begin
+        arr = longint'(time_clock_ns);
+        dl = arr + cutoff[16];
+        req0 = n_erl_req;
+        bat_event(16, 0, 64, arr);
+        deadline_cycle(dl, d);
+        fork
+          event_at(16, 32, d, k);
+          wait_latch(d, rel, len);
+        join
+        $display("early: order written at D%0s%0d, latch at D+%0d with %0d bytes", k < 0 ? "" : "+", k,
+                 rel, len);
+        check(n_erl_req == req0 + 1 && last_req_cycle - d >= -3 && last_req_cycle - d <= -2,
+              $sformatf("one early request for the batch, at D%0d", last_req_cycle - d));
+        check(rel == 1 && len == (k < 0 ? 96 : 64), $sformatf(
+              "order at D%0d: latch at D+1 with %0d bytes (D+%0d, %0d)", k, k < 0 ? 96 : 64, rel, len));
+        clk_n(400);
+      end
+
+      // Timer and MSS in one cycle make one latch, and the order opens the next batch
+      tm0 = n_tmr_mss;
+      arr = longint'(time_clock_ns);
+      dl = arr + cutoff[17];
+      lat0 = n_latch;
+      bat_event(17, 0, 120, arr);
+      deadline_cycle(dl, d);
+      fork
+        event_at(17, 120, d, -1);
+        wait_latch(d, rel, len);
+      join
+      check(rel == 1 && len == 120 && n_tmr_mss == tm0 + 1,
+            $sformatf("timer and MSS in one cycle: one latch at D+1 of 120 bytes (D+%0d, %0d)", rel, len));
+      clk_n(400);
+      check(n_latch == lat0 + 2 && last_lat_len == 120,
+            "the order past the MSS is latched with the next batch at its own deadline");
+
+      // The MSS and the order limit close the batch before its deadline
+      arr = longint'(time_clock_ns);
+      dl = arr + cutoff[18];
+      bat_event(18, 0, 64, arr);
+      deadline_cycle(dl, d);
+      fork
+        event_at(18, 64, d, -2);
+        wait_latch(d, rel, len);
+      join
+      check(rel == 0 && len == 128, $sformatf("MSS close at D-1 latched at D (D+%0d, %0d)", rel, len));
+      clk_n(400);
+      arr = longint'(time_clock_ns);
+      dl = arr + cutoff[19];
+      bat_event(19, 0, 32, arr);
+      bat_event(19, 0, 32, arr);
+      deadline_cycle(dl, d);
+      fork
+        event_at(19, 32, d, -3);
+        wait_latch(d, rel, len);
+      join
+      check(rel == -1 && len == 96, $sformatf("order limit at D-2 latched at D-1 (D+%0d, %0d)", rel, len));
+      clk_n(400);
+
+      // A flush command at every cycle from D-4 to D+1 merges into the latch
+      for (int k = -4; k <= 1; k++) begin
+        automatic int target;
+        arr = longint'(time_clock_ns);
+        dl = arr + cutoff[20];
+        req0 = n_erl_req;
+        lat0 = n_latch;
+        bat_event(20, 0, 64, arr);
+        deadline_cycle(dl, d);
+        fork
+          begin
+            @(negedge clk);
+            target = d + k;
+            while (cycle < target) @(negedge clk);
+            csr_cmd_valid   = 1'b1;
+            csr_cmd_session = 6'd20;
+            csr_cmd_code    = BK_CMD_FLUSH;
+            @(negedge clk);
+            csr_cmd_valid = 1'b0;
+          end
+          wait_latch(d, rel, len);
+        join
+        // Before the request the flush is a normal close, and in the request cycle it may be either
+        if (k == -4) check(len == -1, $sformatf("flush at D-4 comes before the request (D+%0d, %0d)", rel, len));
+        else if (k == -3) check(len == -1 || (rel == -2 && len == 64), $sformatf(
+              "flush at D-3: no latch or a latch at D-2 (D+%0d, %0d)", rel, len));
+        else check(rel == (k < 0 ? k + 1 : 1) && len == 64, $sformatf(
+              "flush at D%0d: latch at D+%0d of 64 bytes (D+%0d, %0d)", k, k < 0 ? k + 1 : 1, rel, len));
+        clk_n(400);
+        check(n_latch <= lat0 + 1, "at most one latch for the flushed batch");
+      end
+
+      // A flush message just after the request
+      arr = longint'(time_clock_ns);
+      dl = arr + cutoff[21];
+      bat_event(21, 0, 64, arr);
+      deadline_cycle(dl, d);
+      fork
+        begin
+          @(negedge clk);
+          while (!bat_sch_erl_valid) @(negedge clk);
+          d_valid   = 1'b1;
+          d_flush   = 1'b1;
+          d_session = 6'd21;
+          d_len     = 9'd0;
+          @(negedge clk);
+          d_valid = 1'b0;
+        end
+        wait_latch(d, rel, len);
+      join
+      check(len == 64 && rel < 1, $sformatf("flush message latches the batch early (D+%0d, %0d)", rel,
+                                            len));
+      clk_n(400);
+
+      // A deadline that passed before the first order was written: no request
+      cutoff[22] = 1;
+      @(negedge clk);
+      apply_cfg();
+      req0 = n_erl_req;
+      for (int k = 0; k < 8; k++) begin
+        bat_event(22, 0, 64, longint'(time_clock_ns) - 2 * k);
+        clk_n(20);
+      end
+      check(n_erl_req == req0, "no early request with a cutoff of 1 ns");
+
+      // Requests that are never granted leave the normal close
+      erl_grant_pct = 0;
+      lat0 = n_latch;
+      arr = longint'(time_clock_ns);
+      bat_event(23, 0, 64, arr);
+      clk_n(400);
+      check(n_latch == lat0, "no latch without a grant");
+      $display("early: %0d requests, %0d latches", n_erl_req, n_latch);
+      check(n_latch >= 13, "early latches seen");
+    end
+    direct = 1'b0;
+    settle("early header emission");
 
     // Staging frames with and without speculation, granted at random
     $display("[%0d] staging frames", cycle);

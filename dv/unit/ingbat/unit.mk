@@ -24,7 +24,7 @@ $(INGBAT_BUILD)/Vtb_ingbat: $(UNIT_RTL_ingbat) $(INGBAT_TB) $(BK_ROOT)/rtl/inclu
 		--x-assign unique --x-initial unique --coverage-line --coverage-user \
 		--unroll-count 4 --output-split 3000 --output-split-cfuncs 300 -CFLAGS -O1 \
 		-I$(BK_ROOT)/rtl/include --timescale 1ps/1ps --top-module tb_ingbat \
-		--Mdir $(INGBAT_BUILD)/obj -o ../Vtb_ingbat -j 0 \
+		--Mdir $(INGBAT_BUILD)/obj -o ../Vtb_ingbat -j $(JOBS) \
 		$(UNIT_RTL_ingbat) $(INGBAT_TB) >$(INGBAT_BUILD)/build.log 2>&1 \
 		|| (tail -40 $(INGBAT_BUILD)/build.log; exit 1)
 

@@ -66,6 +66,17 @@ module tb_schtx;
   logic          ing_tx_vrd_valid;
   logic          ing_tx_vrd_admit;
 
+  // Early header emission
+  logic          bat_sch_erl_valid;
+  logic [   5:0] bat_sch_erl_session;
+  logic          sch_bat_erl_grant;
+  logic          bat_sch_lat_valid;
+  logic [   5:0] bat_sch_lat_session;
+  logic [  13:0] bat_sch_lat_len;
+  logic          sch_tx_lat_valid;
+  logic          sch_tx_lat_ok;
+  logic [  13:0] sch_tx_lat_len;
+
   // Between the two units
   logic          sch_tx_valid;
   logic          tx_sch_ready;
@@ -181,6 +192,15 @@ module tb_schtx;
       .ing_sch_stg_len       (ing_sch_stg_len),
       .sch_ing_stg_grant     (sch_ing_stg_grant),
       .tx_idle               (tx_idle),
+      .bat_sch_erl_valid     (bat_sch_erl_valid),
+      .bat_sch_erl_session   (bat_sch_erl_session),
+      .sch_bat_erl_grant     (sch_bat_erl_grant),
+      .bat_sch_lat_valid     (bat_sch_lat_valid),
+      .bat_sch_lat_session   (bat_sch_lat_session),
+      .bat_sch_lat_len       (bat_sch_lat_len),
+      .sch_tx_lat_valid      (sch_tx_lat_valid),
+      .sch_tx_lat_ok         (sch_tx_lat_ok),
+      .sch_tx_lat_len        (sch_tx_lat_len),
       .cfg_ses_cc_en         (cfg_ses_cc_en),
       .sch_tx_valid          (sch_tx_valid),
       .tx_sch_ready          (tx_sch_ready),
@@ -232,6 +252,9 @@ module tb_schtx;
       .sch_tx_arp_mac     (sch_tx_arp_mac),
       .sch_tx_arp_ip      (sch_tx_arp_ip),
       .sch_tx_abort       (sch_tx_abort),
+      .sch_tx_lat_valid   (sch_tx_lat_valid),
+      .sch_tx_lat_ok      (sch_tx_lat_ok),
+      .sch_tx_lat_len     (sch_tx_lat_len),
       .tx_sch_done_valid  (tx_sch_done_valid),
       .tx_sch_done_commit (tx_sch_done_commit),
       .tx_sch_done_session(tx_sch_done_session),
@@ -462,6 +485,8 @@ module tb_schtx;
   int        cancels = 0;
   int        stale_wait = 0;
   int        stale_sums = 0;
+  int        rd_sum_fixed = 0;
+  int        rd_accept_cycle = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -499,7 +524,8 @@ module tb_schtx;
         rd_row_off = 32'(first_off) & ~32'd31;
         rd_rows = ((first_off % 32) + rd_len + 31) / 32;
         rd_row <= 0;
-        rd_sum_wait <= 1 + ($urandom % 8);
+        rd_sum_wait <= (rd_sum_fixed != 0) ? rd_sum_fixed : 1 + ($urandom % 8);
+        rd_accept_cycle = cycle;
         rd_sum_sent <= 1'b0;
         check(rd_len >= 1 && rd_len <= 9000, "segment read length in range");
       end else if (rd_busy) begin
@@ -547,6 +573,7 @@ module tb_schtx;
   int frames_seen = 0;
   int aborted_seen = 0;
   int last_first_beat = 0;
+  bit cur_early = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -555,13 +582,16 @@ module tb_schtx;
       cur_frame.bytes.delete();
     end else begin
       if (tx_mac_valid && mac_tx_ready) begin
-        if (in_frame && mac_ready_pct == 100 && cycle - last_beat_cycle - 1 > max_gap) begin
+        // Beat 0 of an early frame waits for the latch by design, so that gap is not a stall
+        if (in_frame && mac_ready_pct == 100 && cycle - last_beat_cycle - 1 > max_gap &&
+            !(cur_early && cur_frame.bytes.size() == 8)) begin
           max_gap = cycle - last_beat_cycle - 1;
         end
         last_beat_cycle = cycle;
         if (!in_frame) begin
           cur_frame.bytes.delete();
           cur_frame.first_cycle = cycle;
+          cur_early = (cycle == erl_grant_cycle + 1);
           last_first_beat = cycle;
           in_frame = 1;
         end
@@ -678,7 +708,7 @@ module tb_schtx;
     bit is_arp = (g.kind == BK_FR_CTRL) && (g.ctrl == BK_CTRL_ARP_REQ || g.ctrl == BK_CTRL_ARP_REPLY);
     bit is_syn = (g.kind == BK_FR_CTRL) && (g.ctrl == BK_CTRL_SYN);
     bit has_pay = (g.kind == BK_FR_DATA || g.kind == BK_FR_RETX || g.kind == BK_FR_PROBE ||
-                   g.kind == BK_FR_SPEC) && g.len != 0;
+                   g.kind == BK_FR_SPEC || g.kind == BK_FR_EARLY) && g.len != 0;
     int pay = has_pay ? int'(g.len) : 0;
     int opt = is_syn ? 8 : 0;
     bit [31:0] acc;
@@ -792,7 +822,9 @@ module tb_schtx;
         check(
             tx_sch_done_session == 6'(g.s) && tx_sch_done_kind == g.kind && tx_sch_done_seq == g.seq,
             "done matches its grant");
-        check(tx_sch_done_len == ((g.kind == BK_FR_CTRL || g.kind == BK_FR_ACK) ? 14'd0 : g.len),
+        // An early frame aborted around its latch may report either length
+        check(tx_sch_done_len == ((g.kind == BK_FR_CTRL || g.kind == BK_FR_ACK) ? 14'd0 : g.len) ||
+              (g.kind == BK_FR_EARLY && !tx_sch_done_commit && tx_sch_done_len == 14'd0),
               "done length matches its grant");
         check(tx_sch_done_ack == g.ack, "done carries the ack field");
         if (tx_sch_done_commit) begin
@@ -804,7 +836,7 @@ module tb_schtx;
             check_frame(g, fr.bytes);
           end
           if ((g.kind == BK_FR_DATA || g.kind == BK_FR_RETX || g.kind == BK_FR_PROBE ||
-               g.kind == BK_FR_SPEC) && g.len != 0) begin
+               g.kind == BK_FR_SPEC || g.kind == BK_FR_EARLY) && g.len != 0) begin
             bit lost;
             lost = lose[g.s] || ((loss_pct != 0) && (($urandom % 100) < loss_pct));
             if (lost && !lose[g.s]) holey[g.s] = 1;
@@ -828,8 +860,8 @@ module tb_schtx;
           if (g.kind == BK_FR_ACK) ack_frames[g.s]++;
         end else begin
           aborts++;
-          check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE || g.kind == BK_FR_SPEC,
-                "only new data, probes and staging frames are aborted");
+          check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE || g.kind == BK_FR_SPEC ||
+                g.kind == BK_FR_EARLY, "only new data, probes, staging and early frames are aborted");
           if (mac_q.size() != 0 && mac_q[0].aborted) void'(mac_q.pop_front());
           else dropped++;
         end
@@ -965,6 +997,91 @@ module tb_schtx;
       #0.1;
       if (tx_mac_valid) first_beat = cycle - n;
     end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Early header emission: requests and latches as bk_bat makes them
+
+  int erl_grant_cycle = -1;
+  int erl_done_cycle = -1;
+  int erl_lat_cycle = -1;
+  int erl_txlat_cycle = -1;
+  int erl_sum_cycle = -1;
+  int erl_read_cycle = -1;
+  int erl_beat_cycle[7];
+  int erl_beat_idx = -1;
+  int erl_s = -1;
+  int erl_other_grants = 0;
+  int erl_aborted = 0;
+  int erl_committed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sch_tx_valid && tx_sch_ready) begin
+        if (sch_tx_kind == BK_FR_EARLY) begin
+          check(sch_bat_erl_grant, "an early grant answers the request");
+          erl_s = sch_tx_session;
+          erl_grant_cycle = cycle;
+          erl_done_cycle = -1;
+          erl_txlat_cycle = -1;
+          erl_read_cycle = -1;
+          erl_sum_cycle = -1;
+          erl_beat_idx = 0;
+          foreach (erl_beat_cycle[k]) erl_beat_cycle[k] = -1;
+        end else if (erl_done_cycle < 0 && erl_s == int'(sch_tx_session) &&
+                     sch_tx_kind != BK_FR_CTRL) begin
+          erl_other_grants++;
+        end
+      end
+      if (sch_tx_lat_valid) begin
+        erl_txlat_cycle = cycle;
+        // The early frame takes its length at the latch
+        for (int k = grant_q.size() - 1; k >= 0; k--) begin
+          if (grant_q[k].kind == BK_FR_EARLY) begin
+            if (sch_tx_lat_ok) grant_q[k].len = sch_tx_lat_len;
+            break;
+          end
+        end
+      end
+      if (tx_rtx_seg_valid && rtx_tx_seg_ready && erl_txlat_cycle >= 0 && erl_read_cycle < 0)
+        erl_read_cycle = cycle;
+      if (rtx_tx_sum_valid && erl_read_cycle >= 0 && erl_sum_cycle < 0) erl_sum_cycle = cycle;
+      if (tx_mac_valid && mac_tx_ready && erl_beat_idx >= 0 && erl_beat_idx < 7 && erl_done_cycle < 0) begin
+        erl_beat_cycle[erl_beat_idx] = cycle;
+        erl_beat_idx++;
+        if (tx_mac_last) erl_beat_idx = 7;
+      end
+      if (tx_sch_done_valid && tx_sch_done_kind == BK_FR_EARLY) begin
+        erl_done_cycle = cycle;
+        if (tx_sch_done_commit) erl_committed++;
+        else erl_aborted++;
+      end
+    end
+  end
+
+  // Offer an early-start request and report whether it was granted in the next cycle
+  task automatic erl_request(input int s, output bit granted);
+    @(posedge clk);
+    bat_sch_erl_valid <= 1'b1;
+    bat_sch_erl_session <= 6'(s);
+    @(posedge clk);
+    bat_sch_erl_valid <= 1'b0;
+    #0.1;
+    granted = sch_bat_erl_grant;
+    check(!sch_bat_erl_grant || (sch_tx_seq == closed[s] && sch_tx_len == 0),
+          "early frame starts at rd with no length");
+  endtask
+
+  // Latch a batch in the next cycle, and announce its close as bk_bat does a cycle later
+  task automatic erl_latch(input int s, input int len, input int extra);
+    @(posedge clk);
+    bat_sch_lat_valid <= 1'b1;
+    bat_sch_lat_session <= 6'(s);
+    bat_sch_lat_len <= 14'(len);
+    erl_lat_cycle = cycle + 1;
+    @(posedge clk);
+    bat_sch_lat_valid <= 1'b0;
+    add_data(s, len + extra);
   endtask
 
   // ------------------------------------------------------------------
@@ -1126,6 +1243,11 @@ module tb_schtx;
     ing_sch_stg_spec = 0;
     ing_sch_stg_session = 0;
     ing_sch_stg_len = 0;
+    bat_sch_erl_valid = 0;
+    bat_sch_erl_session = 0;
+    bat_sch_lat_valid = 0;
+    bat_sch_lat_session = 0;
+    bat_sch_lat_len = 0;
     cfg_mac_addr = 48'h0200_0000_0A02;
     cfg_ip_addr = 32'hC0A8_0A02;
     cfg_ip_tos = 8'h10;
@@ -1505,8 +1627,164 @@ module tb_schtx;
       $display("schtx: %0d staging frames granted, %0d speculative aborts counted", stg_grants, cnt_spec_aborts);
     end
 
+    // Early header emission: request, grant, latch and the frame, against the cycle table
+    $display("schtx: phase 12, early header emission");
+    begin
+      bit g;
+      bit g2;
+      int fb;
+      int d;
+      int aborts0;
+      int segs0;
+      mac_ready_pct = 100;
+      rtx_ready_pct = 100;
+      row_gap_pct = 0;
+      rd_sum_fixed = BK_RTX_SUM_LATENCY - 1;
+      wait_quiet(20000);
+      open_session(53, 32'hFFFF_FF80, 14'd1460, 32'd100000);
+      open_session(54, 32'h0005_4000, 14'd1460, 32'd100000);
+      open_session(55, 32'h0005_5000, 14'd1460, 32'd100000);
+      cycles(10);
+
+      // Timer latch three cycles after the request, with the cycles of every step
+      erl_request(53, g);
+      check(g, "early start granted on an idle session");
+      check(tx_mac_valid == 1'b0, "beat 0 not yet at the MAC in the grant cycle");
+      cycles(1);
+      erl_latch(53, 200, 0);
+      d = erl_lat_cycle - 1;
+      wait_quiet(2000);
+      wait_acked(53, 2000);
+      $display("schtx: early frame, cycles from the deadline D: grant %0d, beat 0 %0d, latch at bk_tx %0d, read %0d, sum %0d",
+               erl_grant_cycle - d, erl_beat_cycle[0] - d, erl_txlat_cycle - d, erl_read_cycle - d,
+               erl_sum_cycle - d);
+      $display("schtx: early frame beats 1 to 6 at D+%0d, %0d, %0d, %0d, %0d, %0d", erl_beat_cycle[1] - d,
+               erl_beat_cycle[2] - d, erl_beat_cycle[3] - d, erl_beat_cycle[4] - d,
+               erl_beat_cycle[5] - d, erl_beat_cycle[6] - d);
+      check(erl_beat_cycle[0] == erl_grant_cycle + 1, "beat 0 of an early frame leaves from its grant");
+      check(erl_txlat_cycle == d + 2, "latch reaches bk_tx at D+2");
+      check(erl_read_cycle == d + 3, $sformatf("segment read accepted at D+3 (D+%0d)", erl_read_cycle - d));
+      check(erl_sum_cycle == d + 3 + BK_RTX_SUM_LATENCY, "payload sum at D+11");
+      check(erl_beat_cycle[1] == d + 13, $sformatf("beat 1 at D+13 (D+%0d)", erl_beat_cycle[1] - d));
+      check(erl_beat_cycle[6] != -1 && erl_beat_cycle[6] <= d + 20,
+            $sformatf("beat 6 by D+20 (D+%0d)", erl_beat_cycle[6] - d));
+      for (int k = 2; k < 6; k++)
+        check(erl_beat_cycle[k] == erl_beat_cycle[k-1] + 1, "header beats 1 to 5 back to back");
+      check(erl_committed == 1 && erl_other_grants == 0, "early frame committed alone");
+
+      // Latch in the grant cycle, for a close in the request cycle
+      cycles(10);
+      fork
+        erl_request(54, g);
+        begin
+          @(posedge clk);
+          erl_latch(54, 64, 0);
+        end
+      join
+      check(g, "early start granted with the latch in the same cycle");
+      wait_quiet(2000);
+      wait_acked(54, 2000);
+      check(erl_committed == 2, "early frame latched in its grant cycle commits");
+
+      // Bytes closed beyond the latch wait for the early frame to be done
+      cycles(10);
+      erl_other_grants = 0;
+      erl_request(53, g);
+      check(g, "second early start on the session");
+      cycles(2);
+      erl_latch(53, 96, 1400);
+      wait_quiet(4000);
+      wait_acked(53, 4000);
+      check(erl_committed == 3 && erl_other_grants == 0,
+            "nothing else of the session granted while its early frame is open");
+
+      // Window shrinks below the batch before the latch: the frame is aborted
+      cycles(10);
+      aborts0 = aborts;
+      segs0 = seg_commits;
+      erl_request(55, g);
+      check(g, "early start granted with a full window");
+      wnd[55] = 32'd100;
+      cycles(8);
+      erl_latch(55, 300, 0);
+      cycles(60);
+      check(erl_aborted == 1 && aborts == aborts0 + 1, "early frame aborted at the latch");
+      check(data_frames[55] == 0, "nothing sent into the small window yet");
+      wnd[55] = 32'd100000;
+      wait_quiet(4000);
+      wait_acked(55, 4000);
+      check(data_frames[55] >= 1, "the batch went out as data after the abort");
+
+      // A resend of another session aborts an early frame, with the latch before, with and
+      // after the abort's done
+      for (int k = 0; k < 9; k++) begin
+        cycles(10);
+        auto_ack[54] = 0;
+        add_data(54, 1000);
+        while (data_frames[54] == 0 || grant_q.size() != 0) @(posedge clk);
+        aborts0 = erl_aborted;
+        segs0 = erl_committed;
+        erl_request(55, g);
+        check(g, "early start granted while another session waits for its ACK");
+        pulse_resend(54);
+        cycles(k);
+        erl_latch(55, 128, 0);
+        wait_quiet(4000);
+        check(erl_aborted + erl_committed == aborts0 + segs0 + 1, "the early frame is done once");
+        auto_ack[54] = 1;
+        una[54] = peer_nxt[54];
+        wait_acked(54, 4000);
+        wait_acked(55, 4000);
+        data_frames[54] = 0;
+      end
+      check(erl_aborted >= 5, $sformatf("retransmissions abort early frames (%0d)", erl_aborted));
+
+      // A clear after the grant ends the waiting frame, and the line is free again
+      open_session(56, 32'h0005_6000, 14'd1460, 32'd100000);
+      cycles(10);
+      aborts0 = erl_aborted;
+      erl_request(56, g);
+      check(g, "early start granted before the clear");
+      @(posedge clk);
+      con_clear_valid <= 1'b1;
+      con_clear_session <= 6'd56;
+      @(posedge clk);
+      con_clear_valid <= 1'b0;
+      opened[56] = 0;
+      wait_quiet(2000);
+      check(erl_aborted == aborts0 + 1 && tx_idle, "a clear ends the early frame before its latch");
+
+      // Refusals: window below the MSS, line busy, a staging request in the same cycle
+      cycles(10);
+      wnd[55] = 32'd1000;
+      cycles(8);
+      erl_request(55, g);
+      check(!g, "no early start with less than an MSS of window");
+      wnd[55] = 32'd100000;
+      add_data(54, 8000);
+      cycles(12);
+      erl_request(55, g);
+      check(!g, "no early start while the line is busy");
+      wait_quiet(20000);
+      wait_acked(54, 20000);
+      cycles(10);
+      fork
+        stg_request(50, 64, 0, g2, fb);
+        erl_request(55, g);
+      join
+      check(g2 && !g, "a staging request wins over an early start in the same cycle");
+      cycles(4);
+      add_data(50, 64);
+      wait_quiet(2000);
+      wait_acked(50, 2000);
+      $display("schtx: %0d early frames committed, %0d aborted", erl_committed, erl_aborted);
+      rd_sum_fixed = 0;
+      rtx_ready_pct = 90;
+      row_gap_pct = 10;
+    end
+
     // Reset in mid-traffic, then a short run
-    $display("schtx: phase 12, reset in mid-traffic");
+    $display("schtx: phase 13, reset in mid-traffic");
     mac_ready_pct = 70;
     open_session(22, 32'h0002_2000, 14'd1460, 32'd100000);
     add_data(22, 20000);
