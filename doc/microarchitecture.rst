@@ -826,8 +826,9 @@ sch_tx_lat_len      14    payload bytes of the frame
 
 The grant has kind ``BK_FR_EARLY``, the session's rd as its sequence number and
 a length of 0. rd does not move at the grant. At the latch event bk_sch
-compares the length with the session's usable window, and if it fits it moves
-rd past the batch and passes the latch to bk_tx with ``sch_tx_lat_ok`` set.
+compares the length with the session's usable window, and if it fits it passes
+the latch to bk_tx with ``sch_tx_lat_ok`` set and moves rd past the batch in the
+same cycle (D+2).
 bk_tx then issues the segment read for the latched length, fills in the IP
 length and the IP ID, and sends beats 1 onward once the payload sum is in. The
 frame commits like a data frame. The batch's close notice reaches bk_sch as for
@@ -859,10 +860,10 @@ consumes no sequence space and is not counted in any counter. Once it is done,
 the batch is sent from its partition as window-limited data.
 
 A retransmission of another session aborts an early frame like a new-data
-frame, before or after the latch. bk_sch moves rd at the latch event only while
-the frame still waits for it. A latch event in the cycle of the aborted frame's
-done, or after it, is dropped, and one before it is undone by the rollback of rd
-to the frame's sequence number at the done. bk_tx applies a latch only to an
+frame, before or after the latch. bk_sch moves rd only while the frame still
+waits for its latch. A latch that meets the aborted frame's done in D+1 or D+2,
+or comes after it, leaves rd where it is, and a done after D+2 rolls rd back to
+the frame's sequence number. bk_tx applies a latch only to an
 early frame that it still holds unaborted and unlatched, so a frame granted
 after the abort never takes the early frame's length. In every case the batch
 is sent from its partition once the early frame is done.

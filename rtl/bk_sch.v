@@ -491,17 +491,30 @@ module bk_sch (
   // A clear drops the batch before its latch, so end the waiting frame as a failed latch
   wire sch_lat_kill = con_clear_valid && sch_erl_wait_q[con_clear_session];
 
+  // Move rd past the batch a cycle after the latch, from a registered sum, to keep the window
+  // check and the add off the path into rd. Nothing else moves the session's rd meanwhile.
+  reg [5:0] sch_lat_ses_q;
+  reg [31:0] sch_lat_rd_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_tx_lat_valid <= 1'b0;
       sch_tx_lat_ok <= 1'b0;
       sch_tx_lat_len <= {BK_LEN_W{1'b0}};
+      sch_lat_ses_q <= 6'd0;
+      sch_lat_rd_q <= 32'd0;
     end else begin
       sch_tx_lat_valid <= sch_lat_hit || sch_lat_kill;
       sch_tx_lat_ok <= sch_lat_fit && !sch_lat_kill;
       sch_tx_lat_len <= bat_sch_lat_len;
+      sch_lat_ses_q <= sch_lat_ses;
+      sch_lat_rd_q <= sch_rd_q[sch_lat_ses] + {18'd0, bat_sch_lat_len};
     end
   end
+
+  // A done of the aborted frame in the same cycle drops the move, since no rollback follows it
+  wire sch_lat_move = sch_tx_lat_valid && sch_tx_lat_ok && !(sch_done_valid_d1 &&
+      (sch_done_kind_d1 == BK_FR_EARLY) && (sch_done_session_d1 == sch_lat_ses_q));
 
   // Rewind once nothing of the session is in flight, and lift rd back to una after late ACKs
   always @(*) begin
@@ -511,7 +524,7 @@ module bk_sch (
       sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
           !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
       sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved[i] ||
-          (sch_grant && (sch_tx_session == i[5:0])) || (sch_lat_hit && (sch_lat_ses == i[5:0])) ||
+          (sch_grant && (sch_tx_session == i[5:0])) || (sch_lat_move && (sch_lat_ses_q == i[5:0])) ||
           (sch_done_ev && (sch_done_session_d1 == i[5:0])) ||
           (sch_init_ev && (con_init_session == i[5:0])) ||
           (sch_clear_ev && (con_clear_session == i[5:0]));
@@ -753,8 +766,8 @@ module bk_sch (
               sch_rd_q[t] <= trx_snd_una[32*t+:32];
             end else if (sch_me_done && sch_rollback_ev) begin
               sch_rd_q[t] <= sch_done_seq_d1;
-            end else if (sch_lat_hit && sch_lat_fit && (sch_lat_ses == t)) begin
-              sch_rd_q[t] <= sch_rd_q[t] + {18'd0, bat_sch_lat_len};
+            end else if (sch_lat_move && (sch_lat_ses_q == t)) begin
+              sch_rd_q[t] <= sch_lat_rd_q;
             end else if (sch_me_grant && sch_grant_advance) begin
               sch_rd_q[t] <= sch_rd_q[t] + {18'd0, sch_tx_len};
             end else if (sch_me_grant && sch_grant_fin) begin

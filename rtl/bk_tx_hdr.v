@@ -315,8 +315,8 @@ module bk_tx_hdr (
       tx_psum_q   <= 16'd0;
       tx_csum_ok  <= 1'b0;
       tx_tcp_csum <= 16'd0;
-    end else if (tx_hdr_load || tx_hdr_latch) begin
-      tx_psum_ok <= tx_hdr_load && !tx_grant_has_pay;
+    end else if (tx_hdr_load) begin
+      tx_psum_ok <= !tx_grant_has_pay;
       tx_psum_q  <= 16'd0;
       tx_csum_ok <= 1'b0;
     end else begin
