@@ -243,32 +243,42 @@ suite yet, and the known-issues list in the README names it.
        D+2, so rd could move past a batch that never left, and bk_tx got a
        latch for a frame it no longer held.
      - serious
-     - Proposed: a latch of an early frame aborted before it is handled like a
-       failed window check, so rd stays and bk_tx gets no latch.
-     - top-level test ``early-emit-retx``: a resend of session 1 at every cycle
-       around session 0's deadline
+     - bk_sch moves rd at the latch only while the frame still waits for it, a
+       latch that meets the aborted frame's done or comes after it leaves rd
+       alone, and bk_tx applies a latch only to an early frame it still holds
+       unaborted and unlatched.
+     - ``make test-schtx``: the latch 0 to 8 cycles after another session's
+       resend; top-level test ``early-emit-retx``: a resend of session 1 at
+       every cycle around session 0's deadline, every round aborts session 0's
+       frame and its batch then leaves once
    * - R-14
      - A clear of the session in the request cycle, which R-4 does not hold
        back because nothing is granted yet, dropped the open batch while bk_sch
        still granted its early frame, so bk_tx waited for a latch that never
        came and no frame left the engine again.
      - serious
-     - Proposed: no early grant for a session that is not ESTABLISHED or is
-       being cleared, and a clear of a granted batch before its latch ends the
-       frame with a poisoned FCS.
-     - top-level test ``early-emit-reset``: a peer RST whose close falls at
-       every cycle or two around the deadline, then a frame of another session
+     - No grant with a clear or init of the session in the request cycle, the
+       grant is withdrawn for one in the grant cycle, and a clear while the
+       frame waits for its latch ends the frame with a poisoned FCS.
+     - ``make test-schtx``: a clear two cycles after the grant; top-level test
+       ``early-emit-reset``: a peer RST whose close falls at every cycle or two
+       around the deadline never holds the line, but bk_bat's request assertion
+       fires when the clear comes just before the request (known issue)
    * - R-15
      - The latch rule put the order that fills the MSS, or reaches the order
        limit, into the next batch, while the close notice included it.
      - low
-     - Proposed: an MSS or count close includes the order that causes it.
-     - top-level tests ``early-emit-mss`` and ``early-emit-count``: the filling
-       order at every cycle around the deadline
+     - The latch is the cycle after that order's ``ing_bat_valid``, and the
+       order is in the batch. An order that does not fit the MSS closes the
+       batch without itself.
+     - ``make test-ingbat``; top-level tests ``early-emit-mss`` and
+       ``early-emit-count``: the filling order at every cycle around the
+       deadline
    * - R-16
      - The time from the deadline to the start character counted one core
        cycle of the MAC side twice, because the MAC starts on beat 1 with
        beat 0 already waiting. It is 32.9 to 37.1 ns, not 35 to 39 ns.
      - low
-     - Proposed: the figure is corrected, or 39 ns is stated as a bound.
-     - every ``early-emit-*`` test prints the time per batch and checks 39 ns
+     - The design states 33 to 37 ns.
+     - every ``early-emit-*`` test prints the time per batch and checks 37 ns,
+       or 42 ns for a batch sent by the partition route

@@ -574,9 +574,14 @@ aborted frames must have a bad FCS.
 The ``early-emit-*`` tests check early header emission itself. A batch's
 deadline is taken as its first order's last ingress beat plus the cutoff, and
 the start character of every batch frame is compared with it. The design gives
-35 to 39 ns on a free line, so each test prints the best, mean and worst time
-over its batches and fails a batch that starts more than 39 ns after its
-deadline. An order is in a batch when its last write into the partition comes
+33 to 37 ns for an early frame on a free line. A batch whose session had a
+message taken by bk_bat in the request cycle is not requested and takes the
+partition route, for which the design gives 38 to 42 ns. The ports do not show
+the request cycle, so a message of n 32-byte writes whose last beat lies 12 + n
+to 19 + n cycles before the deadline counts as taken near it. Each test prints
+the best, mean and worst time over its batches and fails a batch that starts
+more than 37 ns after its deadline, or more than 42 ns when a message was near
+the request. An order is in a batch when its last write into the partition comes
 before the latch. The ports do not show that write, so the tests place the
 last order at every cycle around the deadline and check that each frame
 carries whole, consecutive orders within the MSS, and no other data. An order
@@ -591,14 +596,14 @@ Test                   Stimulus                                       Checks
 ====================== ============================================== ==============================================
 early-emit-mss         Cutoff 401 ns, orders of 32, 64 and 64 bytes,  One frame per batch with exactly the orders
                        then the 96-byte order that fills MSS 256 at   written before the latch, the boundary above,
-                       every cycle from 28 before to 6 after the      start within 39 ns of each batch's deadline,
+                       every cycle from 28 before to 6 after the      start within 37 or 42 ns as above,
                        deadline                                       TX_SEGMENTS equal to the good TCP frames
 early-emit-count       The same with the fourth 32-byte order at      As early-emit-mss
                        ORDER_LIMIT 4
 early-emit-after-latch The same with a lone 32-byte order after the   As early-emit-mss
                        first
-early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 39 ns
-                       to 6 after the deadline of a 96-byte batch
+early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 37 or
+                       to 6 after the deadline of a 96-byte batch     42 ns as above
 early-emit-window      The peer shrinks its window to 128 bytes under At least one early frame aborted at the latch,
                        a 192-byte batch, every 8 cycles from 96       at least 64 bytes long with the complement of
                        before to 8 after the deadline, then at every  zlib's crc32 as its FCS, the next good data
@@ -622,7 +627,7 @@ early-emit-reset       The peer resets session 0 so that its close    After ever
 early-emit-cutoff-1ns  Cutoff 1 ns, a second order 0 to 11 cycles     The batch leaves within 100 ns of its order's
                        behind the first                               last beat
 early-emit-cutoff-1ms  Cutoff 1 ms, orders at its start, half way and One frame with the three orders, start within
-                       60 ns before the deadline                      39 ns
+                       60 ns before the deadline                      37 ns
 ====================== ============================================== ==============================================
 
 To shrink the window, the peer model resizes its receive buffer and announces

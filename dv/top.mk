@@ -76,10 +76,8 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     :=
 
-# Fast path: early header emission is not built, so batches start 38 to 42 ns after their deadline (bound 39 ns)
-# and no early frame is aborted when the window shrinks
-KNOWN_FAST     := early-emit-mss early-emit-count early-emit-after-latch early-emit-flush early-emit-window \
-	early-emit-cutoff-1ms
+# Fast path: bk_bat's early request assertion fires when a peer reset clears the session just before the request
+KNOWN_FAST     := early-emit-reset
 
 KNOWN_RECOVERY :=
 

@@ -1001,9 +1001,11 @@ void test_early_cutoff(Bench& bench, u32 cutoff) {
     check_tshark_counts(bench, log, 0);
 }
 
-// Early header emission: the design gives 35 to 39 ns from a batch's deadline
-// to its start character on a free line
-constexpr double kEarlyStartBoundNs = 39.0;
+// Early header emission: the design gives 33 to 37 ns from a batch's deadline
+// to its start character on a free line, and 38 to 42 ns for a batch that does
+// not qualify and takes the partition route
+constexpr double kEarlyStartBoundNs = 37.0;
+constexpr double kRouteStartBoundNs = 42.0;
 constexpr int kRetransmits = 2;
 constexpr int kTxSegments = 0;
 
@@ -1019,6 +1021,7 @@ int message_writes(const OrderRecord& order) { return int((order.bytes.size() + 
 // One round of messages around a batch's deadline
 struct EarlyRound {
     std::vector<size_t> orders;
+    std::vector<size_t> flushes;
     size_t late = SIZE_MAX;
     double late_offset = 0;
     u64 deadline_ps = 0;
@@ -1065,9 +1068,11 @@ public:
             const OrderRecord& opener = bench_.orders[round.orders[group.second.front()]];
             double start_ns = (double(frame.start_ps) - double(batch_deadline_ps(opener, cutoff_))) / 1000.0;
             starts_.push_back(start_ns);
-            if (start_ns > kEarlyStartBoundNs && line_free)
+            bool near = near_request(round, batch_deadline_cycle(opener, cutoff_));
+            if (start_ns > kEarlyStartBoundNs) near ? routed_++ : late_++;
+            if (line_free && start_ns > (near ? kRouteStartBoundNs : kEarlyStartBoundNs))
                 Report::get().fail("%s: batch of %zu orders started %.2f ns after its deadline, bound %.0f ns", test_,
-                                   group.second.size(), start_ns, kEarlyStartBoundNs);
+                                   group.second.size(), start_ns, near ? kRouteStartBoundNs : kEarlyStartBoundNs);
             if (group.first == groups.front().first) round.start_ps = frame.start_ps;
         }
 
@@ -1128,6 +1133,22 @@ public:
                  test_);
     }
 
+    // A message of the session taken by bk_bat around the request cycle sends the batch by the partition
+    // route. Its write comes 13 + n to 14 + n cycles after its last beat, for n writes of 32 bytes.
+    bool near_request(const EarlyRound& round, double deadline_cycle) const {
+        auto near = [&](size_t index) {
+            const OrderRecord& message = bench_.orders[index];
+            double offset = double(message.last_cycle) - deadline_cycle;
+            int writes = message_writes(message);
+            return offset >= -(19.0 + writes) && offset <= -(12.0 + writes);
+        };
+        for (size_t index : round.orders)
+            if (near(index)) return true;
+        for (size_t index : round.flushes)
+            if (near(index)) return true;
+        return false;
+    }
+
     // Another session's frames can hold the line, and then the bound does not apply
     bool line_free = true;
 
@@ -1142,10 +1163,10 @@ public:
         double sum = 0;
         for (double start : starts_) sum += start;
         std::printf("%s: deadline to start character over %zu batches: best %.2f ns, mean %.2f ns, worst %.2f ns "
-                    "(%.1f core cycles), bound %.0f ns: %s\n",
-                    test_, starts_.size(), best, sum / double(starts_.size()), worst, worst / kCoreNs,
-                    kEarlyStartBoundNs, !line_free ? "not applied, the line was shared" :
-                                        worst <= kEarlyStartBoundNs ? "met" : "MISSED");
+                    "(%.1f core cycles); %u over %.0f ns with an order at the request, %u without: %s\n",
+                    test_, starts_.size(), best, sum / double(starts_.size()), worst, worst / kCoreNs, routed_,
+                    kEarlyStartBoundNs, late_, !line_free ? "bound not applied, the line was shared" :
+                                               late_ == 0 && worst <= kRouteStartBoundNs ? "met" : "MISSED");
     }
 
 private:
@@ -1155,6 +1176,7 @@ private:
     u32 cutoff_;
     std::vector<double> starts_;
     std::vector<EarlyRound> rounds_;
+    unsigned routed_ = 0, late_ = 0;
 };
 
 SessionSettings early_settings(u32 cutoff) {
@@ -1257,6 +1279,7 @@ void test_early_emit_flush(Bench& bench) {
         double deadline = batch_deadline_cycle(bench.orders[first], cutoff);
         run_to_offset(bench, deadline, offset, 1);
         size_t flush = bench.push_flush(0);
+        round.flushes.push_back(flush);
         if (!await_outcome(bench, log, round.orders.back(), 50)) break;
         bench.run_ns(200);
         Report::get().note("flush %+.1f cycles from the deadline", double(bench.orders[flush].last_cycle) - deadline);
