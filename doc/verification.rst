@@ -577,8 +577,8 @@ the start character of every batch frame is compared with it. The design gives
 33 to 37 ns for an early frame on a free line. A batch whose session had a
 message taken by bk_bat in the request cycle is not requested and takes the
 partition route, for which the design gives 38 to 42 ns. The ports do not show
-the request cycle, so a message of n 32-byte writes whose last beat lies 12 + n
-to 19 + n cycles before the deadline counts as taken near it. Each test prints
+the request cycle, so a message of n 32-byte writes whose last beat lies 13 to
+19 + n cycles before the deadline counts as taken near it. Each test prints
 the best, mean and worst time over its batches and fails a batch that starts
 more than 37 ns after its deadline, or more than 42 ns when a message was near
 the request. An order is in a batch when its last write into the partition comes

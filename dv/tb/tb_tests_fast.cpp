@@ -1134,13 +1134,13 @@ public:
     }
 
     // A message of the session taken by bk_bat around the request cycle sends the batch by the partition
-    // route. Its write comes 13 + n to 14 + n cycles after its last beat, for n writes of 32 bytes.
+    // route. Its n writes of 32 bytes end 13 + n to 14 + n cycles after its last beat.
     bool near_request(const EarlyRound& round, double deadline_cycle) const {
         auto near = [&](size_t index) {
             const OrderRecord& message = bench_.orders[index];
             double offset = double(message.last_cycle) - deadline_cycle;
             int writes = message_writes(message);
-            return offset >= -(19.0 + writes) && offset <= -(12.0 + writes);
+            return offset >= -(19.0 + writes) && offset <= -13.0;
         };
         for (size_t index : round.orders)
             if (near(index)) return true;
@@ -1209,6 +1209,7 @@ void early_sweep(Bench& bench, LateKind kind, const char* test) {
     settings.order_limit = kind == LateKind::count ? 4 : 0;
     if (!bench.open_session(0, settings)) return;
     bench.ingress_gap = 0;
+    quiet(bench, 4);
     FrameLog log(bench);
     EarlyLedger ledger(bench, log, test, cutoff);
     u32 tx_before = counter(bench, 0, kTxSegments);
@@ -1375,6 +1376,7 @@ void test_early_emit_window(Bench& bench) {
     set_rto(settings, 10000);
     if (!bench.open_session(0, settings)) return;
     bench.ingress_gap = 0;
+    quiet(bench, 4);
     FrameLog log(bench);
     u32 spec_before = counter(bench, 0, kSpecAborts);
     u32 tx_before = counter(bench, 0, kTxSegments);
