@@ -217,7 +217,7 @@ grant, which it does while the current frame is still going out.
 =================== ===== ====================================================
 sch_tx_valid        1
 tx_sch_ready        1
-sch_tx_kind         3     BK_FR_DATA, RETX, ACK, PROBE or CTRL
+sch_tx_kind         3     BK_FR_DATA, RETX, ACK, PROBE, CTRL, SPEC or REPLY
 sch_tx_session      6
 sch_tx_seq          32    sequence number of the first byte or flag
 sch_tx_len          14    payload bytes
@@ -313,8 +313,10 @@ the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
 the underrun event.
 
 The flush handshake is the module bk_mac_flush, which the formal proof of the
-FIFOs also instantiates. The core side raises a request once it sees the MAC
-side ready, and runs once it sees the MAC side running. Either side stops, and
+FIFOs also instantiates. The core side raises a request as soon as its own
+ends of the FIFOs are held flushed, unless it still sees the MAC side running,
+and it runs once it sees the MAC side running. The MAC side runs from the
+cycle in which it sees the request while ready. Either side stops, and
 flushes its ends of both FIFOs, as soon as it sees the other side leave that
 state. A reset of either domain clears the handshake registers and their
 synchronizers in both domains at once, through a reset synchronizer in each
@@ -324,6 +326,16 @@ arrive after the reading side had started again. The transmit engine is held
 out of a MAC reset for 12 MAC cycles (``BK_MAC_TX_RST_DELAY``), in which it
 pads an open frame to 60 bytes if it is shorter and ends it with a poisoned FCS
 and its terminate.
+
+After a MAC reset the receive engine watches the line at once, before the
+flush ends, and a frame whose start character it sees is received whole,
+because its first beat reaches the receive FIFO after the FIFO opens. A frame
+whose start character came while the engine was still in reset cannot be
+received. If it is still on the line in the engine's first cycle, the engine
+pushes one marker beat (8 zero bytes, overflow status) once the FIFO opens, so
+that bk_rxp drops it and MAC_RX_OVERFLOW counts it once. A frame that the core
+side cuts when its side of the handshake stops is closed with the overflow
+status but without an error pulse, to avoid counting the same frame twice.
 
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.
@@ -352,6 +364,28 @@ pointer.
 bk_rxp to bk_con, ARP (valid only): ``rxp_con_arp_valid``, ``rxp_con_arp_op``
 (2, 1 request, 2 reply), ``rxp_con_arp_sha`` (48), ``rxp_con_arp_spa`` (32),
 ``rxp_con_arp_tpa`` (32).
+
+bk_rxp to bk_sch and bk_tx, the RST for a segment that matches no session
+(valid, ready, then done). bk_sch puts the sequence number, the ack field and
+the flags into its grant, as for a control frame of bk_con, and bk_tx loads
+the addresses and ports in the grant cycle. The fields are held until the
+RST's done event. After a done with ``commit`` low, bk_rxp offers the same RST
+again.
+
+====================== ===== =================================================
+rxp_sch_rst_valid      1     a RST is waiting for its grant
+sch_rxp_rst_ready      1     the RST was granted, one cycle
+sch_rxp_rst_done       1     the granted RST's done event, one cycle
+sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
+rxp_sch_rst_seq        32    SEG.ACK, or 0 when the segment has no ACK
+rxp_sch_rst_ack_en     1     the segment has no ACK, so the RST carries one
+rxp_sch_rst_ack        32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
+rxp_tx_rst_mac         48    destination MAC, the segment's source MAC, byte 0
+                             in bits 7:0
+rxp_tx_rst_ip          32    destination IP, the segment's source IP
+rxp_tx_rst_local_port  16    source port, the segment's destination port
+rxp_tx_rst_remote_port 16    destination port, the segment's source port
+====================== ===== =================================================
 
 bk_trx to bk_vrx, every segment in order (valid, ready), so that ring space is
 freed in order. ``len`` is 0 for a dropped segment.
@@ -532,6 +566,46 @@ the order-to-wire path, and holds its last beat until its verdict is in. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
+A RST for a segment that matches no session is granted as a control frame of
+kind ``BK_FR_REPLY``. It ranks below a frame of bk_con that can be granted in
+the same cycle and below the retransmission classes (resend and go-back), and
+above the FIN sent again, pure ACKs, data and probes. It waits behind
+retransmissions because a RST for a stranger has no deadline, while a
+retransmission must start within 100 ns. A resend or a go-back after a rewind
+is one segment per request, so the RST cannot starve. With nothing else
+to send, the grant comes in the cycle after ``rxp_sch_rst_valid`` rises. The
+grant carries session 0, ``sch_tx_seq`` = ``rxp_sch_rst_seq``,
+``sch_tx_ctrl_ack`` = ``rxp_sch_rst_ack`` and ``sch_tx_ctrl`` =
+``BK_CTRL_RST_ACK`` when ``rxp_sch_rst_ack_en`` is set, else ``BK_CTRL_RST``.
+Session 0 is only the number the grant carries. The RST's grant and done leave
+every session's frame counts, stale and hold timers alone, and its done
+changes no session's state, sends no commit or carried ACK and counts nothing.
+
+A RST is not picked while any session has a resend or rewind pending, and
+``sch_tx_abort`` aborts a RST that bk_tx holds, like a new-data frame. A RST
+that was granted into bk_tx's next slot behind a new-data frame therefore
+never goes to the line ahead of the retransmission that preempts that frame.
+bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
+
+bk_tx builds the RST like a control frame of bk_con without payload, with the
+addresses and ports of bk_rxp in place of the session's settings. It is 54
+bytes long and its first beat leaves two cycles after its grant.
+
+========================= ====================================================
+Field                     Value
+========================= ====================================================
+Ethernet destination      ``rxp_tx_rst_mac``
+Ethernet source, type     station MAC, 0x0800
+IP header                 as for a session's segment (TOS, TTL, ID, DF), IP
+                          length 40
+IP source, destination    ``cfg_ip_addr``, ``rxp_tx_rst_ip``
+TCP ports                 ``rxp_tx_rst_local_port`` to ``rxp_tx_rst_remote_port``
+Sequence, ack             ``rxp_sch_rst_seq``, ``rxp_sch_rst_ack``
+Flags                     RST, with ACK when ``rxp_sch_rst_ack_en`` is set
+Data offset, window       5, 0
+Checksums                 IP header, and TCP with its pseudo-header
+========================= ====================================================
+
 After a rewind, bk_sch grants one go-back segment and then holds the session's
 go-back until una moves, so that bytes the peer already holds are not sent
 again before its ACK arrives. The hold applies with congestion control on or
@@ -561,6 +635,29 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 ``trx_vrx_end`` is the segment's end rounded up to eight bytes, the next
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
+
+bk_rxp holds the RSTs for up to two segments that match no session in a
+two-entry reply queue. It takes a segment in its verdict cycle when all of
+these hold:
+
+* the frame passed every check up to the match (station MAC and IP, IP and TCP
+  checksums, no fragment, a well-formed TCP header) and matched no session
+  that is not CLOSED, so ``rxp_err_unmatched`` is raised for it,
+* the segment has no RST flag,
+* its source MAC has bit 0 of its first byte clear, and its source IP is not
+  0.0.0.0, 255.255.255.255 or in 224.0.0.0/4,
+* the queue holds fewer than two RSTs, or its head is done with ``commit``
+  in the same cycle.
+
+A segment that finds the queue full is only counted. The head is offered to
+bk_sch and stays until its done event with ``commit`` high, so a RST that a
+retransmission aborts is offered again. Two segments back to back are both
+answered, because the second is taken while the first is on the line. The
+source MAC and source IP are copied
+into holding registers when the TCP header starts, because the next frame's
+Ethernet and IP fields can overwrite the parser's own registers before the
+verdict, while its TCP fields cannot. The RST's sequence and ack fields are
+computed from the parser's registers in the verdict cycle.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
@@ -817,8 +914,12 @@ hold in the cycle of the request:
 * the session is open and no init or clear event is in this cycle,
 * the session's usable window is at least the MSS,
 * bk_tx holds no frame (``tx_idle``), no decision of bk_sch is waiting or
-  being granted in this cycle, no control frame or staging frame is requested
-  and no retransmission is waiting.
+  being granted in this cycle, no control frame is requested, no staging
+  frame is granted in the same cycle and no retransmission is waiting.
+
+A staging request that bk_sch refuses, such as the one bk_ing makes for every
+admitted order of a session with a non-zero cutoff, does not hold up the early
+start.
 
 A request that is not granted is dropped, and the batch closes at its deadline
 and takes the partition route. The grant is withdrawn like any other when a
@@ -841,10 +942,9 @@ The grant has kind ``BK_FR_EARLY``, the session's rd as its sequence number and
 a length of 0. rd does not move at the grant. At the latch event bk_sch
 compares the length with the session's usable window, and if it fits it passes
 the latch to bk_tx with ``sch_tx_lat_ok`` set and moves rd past the batch in the
-same cycle (D+2).
-bk_tx then issues the segment read for the latched length, fills in the IP
-length and the IP ID, and sends beats 1 onward once the payload sum is in. The
-frame commits like a data frame. The batch's close notice reaches bk_sch as for
+same cycle (D+2). bk_tx then issues the segment read for the latched length,
+fills in the IP length and the IP ID, and sends beats 1 onward once the
+payload sum is in. The frame commits like a data frame. The batch's close notice reaches bk_sch as for
 any batch and moves the closed boundary to the batch's end. If an MSS close
 also closes whole MSS pieces of the order that did not fit, those pieces lie
 beyond the latched length and are sent as data frames after the early frame.
@@ -876,10 +976,10 @@ A retransmission of another session aborts an early frame like a new-data
 frame, before or after the latch. bk_sch moves rd only while the frame still
 waits for its latch. A latch that meets the aborted frame's done in D+1 or D+2,
 or comes after it, leaves rd where it is, and a done after D+2 rolls rd back to
-the frame's sequence number. bk_tx applies a latch only to an
-early frame that it still holds unaborted and unlatched, so a frame granted
-after the abort never takes the early frame's length. In every case the batch
-is sent from its partition once the early frame is done.
+the frame's sequence number. bk_tx applies a latch only to an early frame that
+it still holds unaborted and unlatched, so a frame granted after the abort
+never takes the early frame's length. The batch of an aborted early frame is
+sent from its partition once the frame is done.
 
 A clear of the session while its early frame waits for the latch drops the
 batch in bk_bat. bk_sch then sends bk_tx a latch with ``sch_tx_lat_ok`` low, so
@@ -892,5 +992,14 @@ its side is one core cycle shorter than the 4.69 to 5.67 MAC cycles that
 ``make test-mac`` counts from a first beat with the second one behind it, which
 leaves 10.3 to 12.8 ns. This comes to 33 to 37 ns, against 38 to 42 ns for the
 same batch sent through the partition route, a gain of 3 core cycles. The
+top-level tests early-emit-after-latch and early-emit-mss measured 33.6 to
+36.1 ns over 115 batches on seed 1 (``make test-top``). The
 early frame holds bk_tx from D-L+1 to its end, about 14 cycles longer than the
 same frame sent through the partition route would.
+
+The logic added for early emission was timed by synthesis of each unit alone
+(``make synth-units``, core runs at the slow corner). bk_tx meets the clock
+with 42.7 ps to spare and bk_bat with 21.6 ps. bk_sch, with the reply RSTs
+merged in as well, misses by 0.9 ps on the pick into ``sch_tx_seq``. To get there,
+bk_sch moves rd from a sum registered in D+1 rather than adding the length into
+rd directly, which changes no step of the cycle table.

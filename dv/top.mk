@@ -83,9 +83,9 @@ KNOWN_FAST     := early-emit-mss early-emit-count early-emit-after-latch early-e
 
 KNOWN_RECOVERY :=
 
-# Link: no RST for unmatched segments, a frame in the first MAC cycles after a MAC reset
-# is dropped, and a frame aborted by a transmit underrun is a runt and is never sent again
-KNOWN_LINK     := rst-unmatched link-resets mac-overflow-underrun
+# Link: a frame in the first MAC cycles after a MAC reset is dropped, and a frame aborted
+# by a transmit underrun is a runt and is never sent again
+KNOWN_LINK     := link-resets mac-overflow-underrun
 
 KNOWN_SCALE    :=
 
