@@ -323,6 +323,54 @@ timer already watches the peer. When the idle time runs out with data
 unacknowledged, the session waits another idle time and the count of
 unanswered probes is kept.
 
+Segments for no session
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A TCP segment for the station (its MAC address and IP_ADDR) with good
+checksums matches a session when its source address, source port and
+destination port equal the session's REMOTE_IP and PORTS and the session is
+not CLOSED. A segment that matches no session is dropped, counted in
+RX_UNMATCHED and answered with a RST, as RFC 9293 section 3.10.7.1 gives for
+the CLOSED state:
+
+=================== =====================================================
+Segment             RST sent
+=================== =====================================================
+ACK set             <SEQ=SEG.ACK><CTL=RST>, ack field 0
+ACK clear           <SEQ=0><ACK=SEG.SEQ+SEG.LEN><CTL=RST,ACK>
+RST set             none
+=================== =====================================================
+
+SEG.LEN is the payload length plus one for SYN and one for FIN, and the sum
+wraps modulo 2^32. The RST goes to the segment's source MAC and IP address,
+from its destination port to its source port. It has a window of 0, no
+options and no payload, and the TOS and TTL of IP_CONFIG. It is not counted in
+any session counter.
+
+A session that has not reached CLOSED handles its own segments in every other
+state, TIME_WAIT included. Once it is CLOSED, its old 4-tuple matches nothing.
+For example, when the engine's last ACK was lost and the peer, still in
+LAST-ACK, sends its FIN again after the engine's TIME-WAIT has ended, the FIN
+is answered with <SEQ=SEG.ACK><CTL=RST> and the peer closes. A later open of
+a session with the same 4-tuple matches it again.
+
+The engine holds up to two RSTs, each from the segment's checks until the RST
+has been sent whole. A segment for no session that arrives while two RSTs are
+held gets no RST and is only counted, and the peer's next retransmission is
+answered instead. A RST waits while any retransmission is pending and is sent
+ahead of new data and pure ACKs. A retransmission can abort a RST on its way
+to the line, like a new-data frame, and the RST is then sent again after it.
+A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
+once the MAC is up, except a RST whose first beat had already been handed to
+the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
+is not sent again.
+
+No RST is sent for a segment that fails a check before the match (see Errors),
+for a frame addressed to another IP address (counted in RX_UNMATCHED), or for
+a segment from a group MAC address (bit 0 of the first byte set) or from the
+IP address 0.0.0.0, 255.255.255.255 or 224.0.0.0 to 239.255.255.255, which
+is counted in RX_UNMATCHED.
+
 Registers
 ---------
 
@@ -383,11 +431,14 @@ Index Name                    Counts
 0     MAC_RX_FCS              received frames with a bad FCS
 1     MAC_RX_LENGTH           received frames under 64 or over 9,058 bytes
 2     MAC_RX_CHAR             received frames with an error character
-3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO
+3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO,
+                              and frames on the line as a MAC reset ends
+                              (see Resets)
 4     MAC_TX_UNDERRUN         transmitted frames aborted by an underrun
 5     RX_IP_CHECKSUM          IPv4 header checksum errors
 6     RX_TCP_CHECKSUM         TCP checksum errors
-7     RX_UNMATCHED            TCP segments matching no open session
+7     RX_UNMATCHED            TCP segments for another IP address or
+                              matching no session, answered with a RST or not
 8     RX_FRAGMENT             IPv4 fragments, dropped
 9     RX_MALFORMED            frames too short for their headers, bad IP
                               version or length, other EtherTypes
@@ -398,6 +449,13 @@ Index Name                    Counts
 14    RSP_BAD_LENGTH          venue messages with a forbidden length or type
 15    RX_ARP                  ARP frames received
 ===== ======================= ================================================
+
+At the stated clocks the receive FIFO never overflows and the transmit FIFO
+never underruns. The core takes a waiting receive beat in every cycle, and the
+engine writes the beats of a frame in consecutive core cycles, both faster
+than the line. MAC_RX_OVERFLOW therefore counts only the frames of a MAC reset
+(see Resets), and MAC_TX_UNDERRUN and IRQ_STATUS.TX_UNDERRUN stay 0. Both
+events are reached only with a core clock slower than ``mac_clk``.
 
 Tables
 ~~~~~~
@@ -554,20 +612,42 @@ must write every user entry and every bucket you use before you open a
 session. A frame that was on the line ends with a poisoned
 FCS, after zero padding if it held fewer than 60 bytes, so it is never a runt.
 Both FIFOs between the domains are flushed, and the MAC sends idles until
-the core sends again. While ``rst_n`` is
+the core sends again. Segments that the peers send after the reset match no
+session and are answered with a RST (see Segments for no session). While ``rst_n`` is
 low and for a few cycles after, ``s_ord_tready``, ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``m_rsp_tvalid`` are low. The first
 transfer accepted after the reset is handled normally.
 
 A MAC reset (``mac_rst_n``) ends a frame that is on the line with a poisoned
 FCS and its terminate character in the same way, then sends idles. For this,
-``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. The reset drops a frame
-being received, and both FIFOs between the domains are flushed from both
-sides through an acknowledged handshake. After the flush, beats up to the next
-frame start are discarded on both sides.
-The core keeps its sessions. Frames granted while the MAC is in reset are
-aborted and consume no sequence space, so the session resends their bytes
-later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+``mac_clk`` must keep running for 12 cycles after ``mac_rst_n`` falls. Both
+FIFOs between the domains are flushed from both sides through an acknowledged
+handshake. The core keeps its sessions. Frames granted while the MAC is in
+reset are aborted and consume no sequence space, so the session resends their
+bytes later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+
+The receive side leaves reset with the second rising edge of ``mac_clk``
+after ``mac_rst_n`` rises, and it watches the line from then on, before the
+flush has finished. In the table, MAC cycle n is the beat sampled at the n-th
+rising edge of ``mac_clk`` after the rise. A frame from the peer is handled
+by the cycle of its start character:
+
+================================== ===========================================
+Frame                              Outcome
+================================== ===========================================
+Start character in MAC cycle 3 or  Received, even though STATUS.MAC_UP may
+later                              still read 0
+Start character earlier, and a     Dropped, and counted once in
+character other than the           MAC_RX_OVERFLOW, which also raises
+terminate on the line in MAC       RX_ERROR
+cycle 3
+Start character earlier, and only  Dropped with the reset, not counted
+the terminate or idles in MAC
+cycle 3
+================================== ===========================================
+
+A frame that is being passed to the core when ``mac_rst_n`` falls is cut
+there and dropped. It is counted only through the rows above.
 
 Meeting requests
 ----------------
@@ -611,10 +691,12 @@ No user token                  Dropped, local reject 5                REJ_USER_R
 No venue token                 Dropped, local reject 6                REJ_VENUE_RATE
 Session closed meanwhile       Dropped, local reject 7                REJ_CLOSED
 Bad FCS, length, error char    Frame dropped                          MAC_RX_* counters
-Receive FIFO overflow          Frame dropped                          MAC_RX_OVERFLOW
-Transmit underrun              Frame aborted, resent later            MAC_TX_UNDERRUN
+Receive FIFO overflow          Cannot occur at the stated clocks      MAC_RX_OVERFLOW
+Frame at a MAC reset           Frame dropped (see Resets)             MAC_RX_OVERFLOW
+Transmit underrun              Cannot occur at the stated clocks      MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
-Segment for no session         Frame dropped                          RX_UNMATCHED
+Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
+Segment for another IP address Frame dropped                          RX_UNMATCHED
 IPv4 fragment                  Frame dropped                          RX_FRAGMENT
 Receive ring full              Segment dropped, not acknowledged      RX_RING_FULL
 Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED

@@ -43,10 +43,10 @@ Finding                        Rule in the specification                      Te
 An aborted frame rolled rd     An abort rolls rd back to the frame's start,   ``make model``
 back below an una that an ACK  or to una if an ACK has moved it past that
 had moved meanwhile            start.
-A peer whose last ACK was lost Segments that match no open session are        listed as a known
-stays in LAST-ACK, because a   dropped and counted with no RST, so such a     issue
-closed engine session does not peer stays in LAST-ACK until its own retry
-answer its FIN with RST        limit. The model answers with RST.
+A peer whose last ACK was lost A segment that matches no session is           ``rst-unmatched``
+stays in LAST-ACK, because a   answered with a RST (RFC 9293 section
+closed engine session does not 3.10.7.1), as the model answers it.
+answer its FIN with RST
 A frame that was resending     The free base includes the start of a frame    ``make test-rtx``
 rows was overtaken by bk_ing's still reading the partition (DR-6).
 writes once an ACK moved una
@@ -76,7 +76,9 @@ Target         Units                Main checks
 ============== ==================== ===============================================
 test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
                                     8, lengths 64 to 9,058, aborts, lane-4 starts,
-                                    error characters, minimum gap, either reset
+                                    error characters, minimum gap, either reset, a
+                                    frame starting in each of the first four MAC
+                                    cycles after a MAC reset
 test-thr       bk_thr               every decision against exact integer arithmetic,
                                     the bucket bound at both ends of the rate and
                                     burst ranges with time-base jumps, forwarding at
@@ -91,11 +93,16 @@ test-rtx       bk_rtx               range sums, partition and sequence wraps, fr
                                     a resend committed after its ACK
 test-schtx     bk_sch, bk_tx        every header field and both checksums, payload
                                     bytes, window and silly-window rules, rewinds,
-                                    resends, probes, preemption, control frames
+                                    resends, probes, preemption, control frames,
+                                    RSTs for segments of no session against bk_con's
+                                    frames, new data and a resend that aborts them
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
                                     an RTO in recovery with the pipeline idle and
-                                    busy, delayed ACKs, RST and SYN handling
+                                    busy, delayed ACKs, RST and SYN handling, the
+                                    RSTs for segments of no session (every flag
+                                    mix, source filters, two held, a refill at a
+                                    done, aborts, back-to-back frames, reset)
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,
@@ -446,8 +453,13 @@ left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
-Rows 7, 9, 14 and 36 point at the lines they were drawn on, which have moved
-and whose text now appears more than once in their files.
+Each row's line number must point at its text. The runner follows a line that
+has moved if its text occurs once in the file, but the text of rows 7, 9, 14
+and 36 occurs more than once, so those rows apply their fault only at their
+own line. A change that adds or removes lines above a row updates its line
+number in the same commit.
+``python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --check-lines``
+lists every row whose line does not hold its text and fails if there is one.
 
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:
@@ -501,16 +513,25 @@ async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
                                  of bk_mac_flush
-async FIFO, ``resets``           the same, unbounded        not decided within
-                                                            its ten minutes,
-                                                            listed as a known
-                                                            issue
+async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
+                                 FIFO of two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
                                  events, through the
                                  forwarding path, and a
                                  clear writes zero
 ================================ ========================== ===================
+
+The unbounded proof with resets runs on a FIFO of two entries, because on
+four entries it is not decided within its ten minutes. Two entries are enough
+for what it checks. The pointer logic of bk_async_fifo is the same at every
+width (binary and Gray pointers one bit wider than the address, full from the
+top bit of their difference, empty from their equality), and bk_mac_flush
+does not depend on the width at all. With two entries each pointer still
+wraps in both its bits, the FIFO fills and drains, and a flush or reset jumps
+a pointer back to 0 from each of its values, including the value two Gray
+bits away. The four-entry FIFO with resets is covered to 48 steps by
+``resets_bounded``.
 
 Before the flush handshake was moved into bk_mac_flush and restarted on a
 reset of either domain, the proof with resets found a counterexample at step

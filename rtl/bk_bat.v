@@ -188,7 +188,8 @@ module bk_bat (
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_ahead = bat_dl_q[i] - bat_now;
       bat_erl_cand[i] = bat_open_q[i] && !bat_pend_q[i] && !bat_asked_q[i] && !bat_tmr[i] &&
-          (bat_ahead <= EARLY_NS) && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0]));
+          (bat_ahead <= EARLY_NS) && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          !(con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
 

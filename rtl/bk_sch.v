@@ -19,6 +19,14 @@ module bk_sch (
     input  wire [  31:0] con_sch_ctrl_arp_ip,
     output wire [  63:0] sch_con_busy,
     output wire [  63:0] sch_con_drained,
+    // RST for a segment of no session, from bk_rxp
+    input  wire          rxp_sch_rst_valid,
+    output wire          sch_rxp_rst_ready,
+    input  wire [  31:0] rxp_sch_rst_seq,
+    input  wire          rxp_sch_rst_ack_en,
+    input  wire [  31:0] rxp_sch_rst_ack,
+    output wire          sch_rxp_rst_done,
+    output wire          sch_rxp_rst_commit,
     // session events from bk_con
     input  wire          con_init_valid,
     input  wire [   5:0] con_init_session,
@@ -431,7 +439,13 @@ module bk_sch (
     end
   end
 
-  wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && sch_fin_cand;
+  // Put a reply RST behind bk_con's frame and any retransmission. It uses no session state,
+  // so it is never stale, and session 0 is only its channel: its grant and done leave every
+  // session's frame counts alone.
+  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_pick_retx[6] &&
+      !sch_block_new;
+  wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && !sch_pick_reply && sch_fin_cand;
+  wire sch_done_reply = (sch_done_kind_d1 == BK_FR_REPLY);
 
   // Events that change a session's state this cycle
   wire sch_done_ev = sch_done_valid_d1;
@@ -449,7 +463,10 @@ module bk_sch (
   assign sch_tx_valid = sch_dec_valid_s5 && !sch_dec_stale_s5 && !sch_dec_hit && tx_sch_ready &&
       sch_run_q;
   wire sch_grant = sch_tx_valid;
-  assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL);
+  assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_kind != BK_FR_REPLY);
+  assign sch_rxp_rst_ready = sch_grant && (sch_tx_kind == BK_FR_REPLY);
+  assign sch_rxp_rst_done = sch_done_valid_d1 && sch_done_reply;
+  assign sch_rxp_rst_commit = sch_done_commit_d1;
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
   assign sch_bat_erl_grant = sch_grant && (sch_dec_class_s5 == CL_EARLY);
 
@@ -468,11 +485,12 @@ module bk_sch (
       (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
       ({5'd0, ing_sch_stg_len} <= sch_stg_cap) && (ing_sch_stg_len != 9'd0);
 
-  // Take an early start on the same terms, behind any staging request, with a full MSS of window
+  // Take an early start on the same terms with a full MSS of window. A staging frame granted in
+  // the same cycle takes precedence in the decision register.
   wire [5:0] sch_erl_ses = bat_sch_erl_session;
   wire [13:0] sch_erl_mss = con_mss[14*sch_erl_ses+:14];
-  wire sch_erl_ok = bat_sch_erl_valid && !ing_sch_stg_valid && sch_run_q && tx_idle &&
-      !sch_dec_valid_s5 && !con_sch_ctrl_valid && !sch_block_new && !con_init_valid &&
+  wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
+      tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !sch_block_new && !con_init_valid &&
       !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
       !sch_una_moved[sch_erl_ses] && !sch_rewind_q[sch_erl_ses] && !sch_resend_q[sch_erl_ses] &&
       sch_win_drained[sch_erl_ses] && !(bat_sch_valid && (bat_sch_session == sch_erl_ses)) &&
@@ -524,8 +542,9 @@ module bk_sch (
       sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
           !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
       sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved[i] ||
-          (sch_grant && (sch_tx_session == i[5:0])) || (sch_lat_move && (sch_lat_ses_q == i[5:0])) ||
-          (sch_done_ev && (sch_done_session_d1 == i[5:0])) ||
+          (sch_grant && !sch_rxp_rst_ready && (sch_tx_session == i[5:0])) ||
+          (sch_lat_move && (sch_lat_ses_q == i[5:0])) ||
+          (sch_done_ev && !sch_done_reply && (sch_done_session_d1 == i[5:0])) ||
           (sch_init_ev && (con_init_session == i[5:0])) ||
           (sch_clear_ev && (con_clear_session == i[5:0]));
     end
@@ -565,6 +584,15 @@ module bk_sch (
         sch_tx_session <= sch_erl_ses;
         sch_tx_seq <= sch_rd_q[sch_erl_ses];
         sch_tx_len <= {BK_LEN_W{1'b0}};
+      end else if (sch_pick_reply) begin
+        sch_dec_valid_s5 <= !sch_grant;
+        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_class_s5 <= CL_CTRL;
+        sch_dec_spec_s5 <= 1'b0;
+        sch_tx_kind <= BK_FR_REPLY;
+        sch_tx_session <= {BK_SESSION_W{1'b0}};
+        sch_tx_seq <= rxp_sch_rst_seq;
+        sch_tx_len <= {BK_LEN_W{1'b0}};
       end else begin
         sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
         sch_dec_stale_s5 <= sch_touched[sch_pick_session];
@@ -575,8 +603,13 @@ module bk_sch (
         sch_tx_seq <= sch_pick_seq;
         sch_tx_len <= sch_pick_len;
       end
-      sch_tx_ctrl <= sch_pick_fin_again ? BK_CTRL_FIN : con_sch_ctrl_kind;
-      sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
+      if (sch_pick_reply) begin
+        sch_tx_ctrl <= rxp_sch_rst_ack_en ? BK_CTRL_RST_ACK : BK_CTRL_RST;
+        sch_tx_ctrl_ack <= rxp_sch_rst_ack;
+      end else begin
+        sch_tx_ctrl <= sch_pick_fin_again ? BK_CTRL_FIN : con_sch_ctrl_kind;
+        sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
+      end
       sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
       sch_tx_arp_ip <= con_sch_ctrl_arp_ip;
     end
@@ -644,7 +677,7 @@ module bk_sch (
   wire sch_end_below_max = seq_before(sch_done_end_d1, sch_max_q[sch_done_ses]);
   wire sch_seq_below_max = seq_before(sch_done_seq_d1, sch_max_q[sch_done_ses]);
   wire sch_seq_below_rd = seq_before(sch_done_seq_d1, sch_rd_q[sch_done_ses]);
-  wire sch_done_live = sch_done_ev && sch_open_q[sch_done_ses];
+  wire sch_done_live = sch_done_ev && sch_open_q[sch_done_ses] && !sch_done_reply;
   wire sch_commit_ev = sch_done_live && sch_done_commit_d1;
   wire sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd;
   wire sch_advance_max = sch_commit_ev && (sch_done_pay || sch_done_fin) && !sch_end_below_max;
@@ -660,8 +693,8 @@ module bk_sch (
   genvar t;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_state
-      wire sch_me_grant = sch_grant && (sch_tx_session == t);
-      wire sch_me_done = sch_done_ev && (sch_done_ses == t);
+      wire sch_me_grant = sch_grant && !sch_rxp_rst_ready && (sch_tx_session == t);
+      wire sch_me_done = sch_done_ev && !sch_done_reply && (sch_done_ses == t);
       wire sch_me_init = sch_init_ev && (con_init_session == t);
       wire sch_me_clear = sch_clear_ev && (con_clear_session == t);
       wire [2:0] sch_frames_up = {2'b00, sch_me_grant};
