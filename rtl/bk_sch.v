@@ -439,9 +439,10 @@ module bk_sch (
     end
   end
 
-  // Put a reply RST behind bk_con's frame and any retransmission. It uses no session state,
-  // so it is never stale, and session 0 is only its channel: its grant and done leave every
-  // session's frame counts alone.
+  // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
+  // channel: its grant and done leave every session's frame counts alone. The stale flag is
+  // taken from the other picks as before, to keep its path short, and the grant ignores it
+  // for a reply, which reads no session state.
   wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_pick_retx[6] &&
       !sch_block_new;
   wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && !sch_pick_reply && sch_fin_cand;
@@ -460,8 +461,8 @@ module bk_sch (
       (sch_dec_new && sch_block_new);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
-  assign sch_tx_valid = sch_dec_valid_s5 && !sch_dec_stale_s5 && !sch_dec_hit && tx_sch_ready &&
-      sch_run_q;
+  assign sch_tx_valid = sch_dec_valid_s5 && (!sch_dec_stale_s5 || (sch_tx_kind == BK_FR_REPLY)) &&
+      !sch_dec_hit && tx_sch_ready && sch_run_q;
   wire sch_grant = sch_tx_valid;
   assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_kind != BK_FR_REPLY);
   assign sch_rxp_rst_ready = sch_grant && (sch_tx_kind == BK_FR_REPLY);
@@ -586,7 +587,7 @@ module bk_sch (
         sch_tx_len <= {BK_LEN_W{1'b0}};
       end else if (sch_pick_reply) begin
         sch_dec_valid_s5 <= !sch_grant;
-        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_stale_s5 <= sch_touched[sch_pick_session];
         sch_dec_class_s5 <= CL_CTRL;
         sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= BK_FR_REPLY;
