@@ -263,8 +263,8 @@ suite yet, and the known-issues list in the README names it.
        frame waits for its latch ends the frame with a poisoned FCS.
      - ``make test-schtx``: a clear two cycles after the grant; top-level test
        ``early-emit-reset``: a peer RST whose close falls at every cycle or two
-       around the deadline never holds the line, but bk_bat's request assertion
-       fires when the clear comes just before the request (known issue)
+       around the deadline never holds the line, and no early start is asked
+       for a session whose clear is in the request cycle
    * - R-15
      - The latch rule put the order that fills the MSS, or reaches the order
        limit, into the next batch, while the close notice included it.

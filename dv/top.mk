@@ -76,8 +76,7 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     :=
 
-# Fast path: bk_bat's early request assertion fires when a peer reset clears the session just before the request
-KNOWN_FAST     := early-emit-reset
+KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
