@@ -615,6 +615,13 @@ bk_mac
 See the paragraph on bk_mac under the receive path. An RX FIFO overflow at a
 frame's last beat loses that frame without a status.
 
+Each FIFO registers its full flag from the next values of both pointers, so
+``mac_tx_ready`` comes from two flops and bk_tx's output stage no longer sits
+behind the pointer subtraction. The flag is the same in every cycle as one
+taken from the registered pointers, so no latency changes. In the ``ports``
+run of bk_mac (``make synth-units``) the slack at ``mac_tx_ready`` went from
++258.8 ps to +396.9 ps.
+
 Order-to-wire path
 ------------------
 

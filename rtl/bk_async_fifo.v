@@ -151,7 +151,23 @@ module bk_async_fifo #(
   wire [PTR_W-1:0] wr_used = wr_bin_q - rd_seen_bin_q;
 
   assign wr_free = wr_flush ? {PTR_W{1'b0}} : DEPTH[PTR_W-1:0] - wr_used;
-  assign wr_full = wr_flush || (wr_used[ADDR_W] == 1'b1);
+
+  // Register the full flag from the next values of both pointers. It equals
+  // the flag taken from the registered pointers, but the writer's ready path
+  // then starts at a flop instead of behind the pointer subtraction.
+  wire [PTR_W-1:0] wr_bin_d = wr_flush ? {PTR_W{1'b0}} : wr_en ? wr_bin_next : wr_bin_q;
+  wire [PTR_W-1:0] wr_used_d = wr_bin_d - gray_to_bin(rd_sync_gray);
+  reg              wr_full_q;
+
+  always @(posedge wr_clk or negedge wr_rst_n) begin
+    if (!wr_rst_n) begin
+      wr_full_q <= 1'b0;
+    end else begin
+      wr_full_q <= wr_used_d[ADDR_W];
+    end
+  end
+
+  assign wr_full = wr_flush || wr_full_q;
   assign wr_ptr_gray = wr_gray_q;
   assign wr_rd_ptr_gray = rd_seen_gray_q;
 
