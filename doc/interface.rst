@@ -582,19 +582,16 @@ flush has finished. In the table, MAC cycle n is the beat sampled at the n-th
 rising edge of ``mac_clk`` after the rise. A frame from the peer is handled
 by the cycle of its start character:
 
-================================== ===========================================
-Frame                              Outcome
-================================== ===========================================
-Start character in MAC cycle 3 or  Received, even though STATUS.MAC_UP may
-later                              still read 0
-Start character earlier, and a     Dropped, and counted once in
-character other than the           MAC_RX_OVERFLOW, which also raises
-terminate on the line in MAC       RX_ERROR
-cycle 3
-Start character earlier, and only  Dropped with the reset, not counted
-the terminate or idles in MAC
-cycle 3
-================================== ===========================================
+============================== ================================================
+Start character                Outcome
+============================== ================================================
+In MAC cycle 3 or later        Received, even while STATUS.MAC_UP still reads 0
+Earlier, frame in MAC cycle 3  Dropped, and counted once in MAC_RX_OVERFLOW,
+                               which also raises RX_ERROR. The frame is in MAC
+                               cycle 3 if any of its characters other than the
+                               terminate is on the line then.
+Earlier, frame ended before    Dropped with the reset, not counted
+============================== ================================================
 
 A frame that is being passed to the core when ``mac_rst_n`` falls is cut
 there and dropped. It is counted only through the rows above.
