@@ -350,7 +350,7 @@ module bk_mac_rx (
   reg       joined_q;
   wire      line_busy = (rxc_r0_q != 8'hFF) && !start_lane0 && !start_lane4;
   wire      engine_idle = (state_q == BK_MAC_RX_IDLE) && !pend_valid_q &&
-      !emit_valid && !emit_s0_valid_q && !emit_s1_valid_q;
+      !emit_s0_valid_q && !emit_s1_valid_q;
   wire      joined_push = joined_q && rx_run && engine_idle && (rx_fifo_free != 5'd0);
 
   always @(posedge mac_clk or negedge mac_rst_n) begin
