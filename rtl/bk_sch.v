@@ -759,13 +759,19 @@ module bk_sch (
     end
   endgenerate
 
-  // Abort what bk_tx holds once, then wait for those frames to come back
+  // Abort what bk_tx holds once, then wait for those frames to come back. A request arriving
+  // now counts at once, a cycle before its flag is set, for the retransmission start.
+  wire [N-1:0] sch_retx_in = ({{(N - 1) {1'b0}}, trx_sch_resend_valid} << trx_sch_resend_session) |
+      ({{(N - 1) {1'b0}}, rtx_sch_rewind_valid} << rtx_sch_rewind_session);
+  wire [N-1:0] sch_retx_gone = ({{(N - 1) {1'b0}}, con_init_valid} << con_init_session) |
+      ({{(N - 1) {1'b0}}, con_clear_valid} << con_clear_session);
+  wire [N-1:0] sch_retx_soon = sch_retx_wait | (sch_retx_in & sch_open_q & ~sch_retx_gone);
   reg [N-1:0] sch_preempt_ready;
   reg         sch_any_pframes;
   always @(*) begin
     sch_any_pframes = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
-      sch_preempt_ready[i] = sch_retx_wait[i] && (sch_frames_q[i] == sch_pframes_q[i]);
+      sch_preempt_ready[i] = sch_retx_soon[i] && (sch_frames_q[i] == sch_pframes_q[i]);
       sch_any_pframes = sch_any_pframes || (sch_pframes_q[i] != 3'd0);
     end
   end

@@ -60,8 +60,8 @@ module bk_trx #(
     output wire [     63:0] trx_ack_pend,
 
     // Events
-    output reg        trx_sch_resend_valid,
-    output reg [ 5:0] trx_sch_resend_session,
+    output wire       trx_sch_resend_valid,
+    output wire [ 5:0] trx_sch_resend_session,
     output reg        trx_rtx_ack_valid,
     output reg [ 5:0] trx_rtx_ack_session,
     output reg [31:0] trx_rtx_ack_seq,
@@ -464,6 +464,14 @@ module bk_trx #(
   wire trx_wb = trx_wb_any && !trx_seg_rto_q;
   wire trx_wb_rto = trx_wb_any && trx_seg_rto_q;
   wire trx_wb_ack_path = trx_wb && trx_sync_s6;
+
+  // Ask for the resend from the write-back stage itself, a cycle ahead of the other outputs,
+  // because the retransmission start has no cycle to spare. A clear of the session in this
+  // cycle is left to bk_sch, which drops the request, so that con_clear_valid does not reach
+  // this output.
+  assign trx_sch_resend_valid = trx_stage_q[6] && !trx_kill_q && !trx_init_hit && !trx_seg_rto_q &&
+      trx_sync_s6 && trx_resend_s6;
+  assign trx_sch_resend_session = trx_sid;
   wire trx_delivered = trx_deliver_len_s6 != 14'd0 || trx_fin_in_s6;
   wire trx_second_full = trx_full_seg_s6 && trx_full_q[trx_sid];
   wire trx_ack_now = trx_imm_ack_s6 || trx_second_full;
@@ -661,7 +669,6 @@ module bk_trx #(
     if (!rst_n) begin
       trx_vrx_valid <= 1'b0;
       trx_rtx_ack_valid <= 1'b0;
-      trx_sch_resend_valid <= 1'b0;
       trx_con_evt_valid <= 1'b0;
       trx_cnt_valid <= 1'b0;
       trx_cnt_dup_q <= 1'b0;
@@ -674,7 +681,6 @@ module bk_trx #(
         trx_vrx_valid <= 1'b0;
       end
       trx_rtx_ack_valid <= trx_wb_ack_path && trx_new_ack_s6;
-      trx_sch_resend_valid <= trx_wb_ack_path && trx_resend_s6;
 
       // A FIN that also acknowledges ours gives two events, FIN acknowledged first
       trx_con_evt_valid <= (trx_wb && trx_evt_s6) || trx_evt_second_q;
@@ -701,7 +707,6 @@ module bk_trx #(
       trx_vrx_end <= trx_seg_end_s6;
       trx_rtx_ack_session <= trx_sid;
       trx_rtx_ack_seq <= trx_seg_ack_q;
-      trx_sch_resend_session <= trx_sid;
       trx_con_evt_session <= trx_sid;
       trx_con_evt_code <= trx_fin_evt_both_s6 ? BK_EVT_FIN_ACKED : trx_evt_code_s6;
       trx_con_evt_seq <= trx_seg_seq_q;
