@@ -535,7 +535,7 @@ on the 25GMII. The steps in bk_trx and bk_rtx are fixed:
 =============================================== ================ ==========================
 Step                                            Core cycles      Signal at its end
 =============================================== ================ ==========================
-bk_trx, segment taken to the resend request     7                ``trx_sch_resend_valid``
+bk_trx, segment taken to the resend request     6                ``trx_sch_resend_valid``
 bk_rtx, clock at the deadline to the rewind     4 to 7           ``rtx_sch_rewind_valid``
 =============================================== ================ ==========================
 
@@ -543,6 +543,15 @@ The rewind takes one cycle more than before the timer actions were
 registered (3 to 6), for the timing of the scan. The receive side before bk_trx
 and the scheduler, bk_tx and the MAC after it make up the rest of the
 measured figure (``make measure-retx``).
+
+bk_trx drives the resend request from its write-back stage rather than from a
+register behind it, and bk_sch counts a resend or rewind request toward
+``sch_tx_abort`` in the cycle it arrives. A new-data frame that holds the line
+is therefore aborted in the cycle after the write-back. On a loaded line the
+resend starts as soon as the aborted frame has left the MAC's FIFO, so only
+the cycles up to the abort count there, and the read of bk_rtx overlaps the
+drain. ``make measure-retx`` gives 97.28 ns after the third duplicate ACK on a
+loaded line and 81.92 ns on an idle one.
 
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
