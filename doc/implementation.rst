@@ -144,6 +144,7 @@ RTL                      Cells  Flops  Macros Area um2 clk    clk reg clk in clk
 Before the re-timing     824686 191889 302    384964.1 -802.2 -802.2  -421.0 204.8   -44.3   -44.3       -737
 After the re-timing      829785 193124 302    385971.6 -814.8 -814.8  -487.1 252.7   96.9    96.9        -789
 Second run               844520 194968 302    387925.7 -661.2 -572.3  -661.2 239.0   96.9    96.9        -661
+Third run                860108 196166 318    394464.5 -383.1 -383.1  -223.1 255.0   -80.1   -80.1       -383
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
 The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
@@ -161,9 +162,22 @@ handshake of bk_mac. Between registers it misses by 572.3 ps, 242.5 ps less
 than the run before, and its worst path is now an input, ``s_ord_tkeep`` into
 the group sums of bk_ing (-661.2 ps). ``mac_clk`` is unchanged.
 
+The third run is ``make synth`` on commit ``fc40965``, a merge of main that
+adds the ingress beat register of bk_ing, the ACK lookup ahead in bk_rtx, the
+shared group sum, the timing changes of bk_con, the RST for segments of no
+session and the MAC changes of the day. It misses by 383.1 ps, 278.1 ps less
+than the second run, and the path from ``s_ord_tkeep`` no longer fails. Its
+worst path runs between registers of bk_rtx, from ``rtx_free_una_f2`` to the
+free-space compare ``rtx_free_below_f3``. The worst input is now
+``s_ord_tvalid`` into ``ing_rdy_q`` (-223.1 ps). ``mac_clk`` misses for the
+first time, by 80.1 ps, inside the RX CRC of bk_mac (``u_rx.lane4_q`` to
+``u_rx.u_crc.h_s1_q``), and that is the only ``mac_clk`` group. The earlier
+abort for a retransmission (commit ``24f76ad``) came after this run and is not
+in its netlist.
+
 Because the worst path is far out of reach, synthesis aims the whole clock
-lower: at about 1,976 ps in the first run after the re-timing and 2,144 ps in
-the second, instead of 1,739 ps. Paths that miss by less than the difference
+lower: at about 1,976 ps in the first run after the re-timing, 2,144 ps in
+the second and 2,122 ps in the third, instead of 1,739 ps. Paths that miss by less than the difference
 may therefore meet once the worst paths are fixed, while those that miss by
 more are too long in the RTL.
 
@@ -171,8 +185,46 @@ Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
 ``make synth-paths`` times the netlist again, lists every failing endpoint
-and keeps the worst of each group. On the second run it found 29,416 failing
-endpoints of ``clk`` in these groups (``mac_clk`` has none):
+and keeps the worst of each group. On the third run it found 11,669 failing
+endpoints of ``clk`` and 10 of ``mac_clk`` in these groups:
+
+======= ==== ======== ======== ========= ====== ============================================================
+Clock   Kind Start    End      Endpoints Slack  Worst path (start, end)
+======= ==== ======== ======== ========= ====== ============================================================
+clk     reg  bk_rtx   bk_rtx   8070      -383.1 ``rtx_free_una_f2[0]``, ``rtx_free_below_f3[2]``
+clk     reg  timebase timebase 16        -343.1 ``u_clock.tb_low_q[0]``, ``u_clock.tb_low_q[31]``
+clk     reg  bk_csr   timebase 12        -285.1 ``csr_time_inc_frac_q[0]``, ``u_base.tb_frac_carry_q``
+clk     reg  bk_sch   bk_sch   1204      -282.6 ``sch_stale_q[63][0]``, ``sch_tx_seq[29]``
+clk     reg  bk_thr   bk_thr   103       -245.3 user bucket RAM ``read_row_q[0]``, ``u_user_dt.thr_neg0_b``
+clk     reg  bk_trx   bk_trx   42        -240.5 ``u_seg.trx_ca_step_s5``, ``u_seg.trx_bacc_new_s6[31]``
+clk     reg  bk_con   bk_con   409       -235.6 ``u_hash.y_q[0][0]``, ``u_hash.y_q[1][31]``
+clk     reg  bk_csr   bk_csr   415       -228.8 ``u_counters.cnt_fifo_rd_q[0][2]``, counter RAM read enable
+clk     in   port     bk_ing   400       -223.1 ``s_ord_tvalid``, ``ing_rdy_q``
+clk     reg  bk_rxp   bk_rxp   74        -222.8 ``u_opt.rxp_opt_next_q[6]``, ``u_opt.rxp_opt_wscale[0]``
+clk     reg  bk_bat   bk_sch   315       -187.2 ``bat_sch_valid``, ``g_win[1].u_win.sch_win_data_ok_s4``
+clk     reg  bk_con   bk_sch   1         -158.8 ``ctrl_out_q[153]``, ``sch_dec_stale_s5``
+clk     in   port     bk_vrx   281       -141.9 ``m_rsp_tready``, ``m_rsp_tdata[72]``
+clk     reg  bk_tx    bk_sch   4         -120.8 ``tx_sch_done_ctrl[0]``, ``sch_done_end_d1[31]``
+clk     reg  bk_ing   bk_bat   87        -119.3 ``u_drain.ing_rtx_wr_session[2]``, ``bat_fullm_e1[8]``
+clk     reg  bk_con   bk_rtx   31        -94.0  ``con_init_session[0]``, ``u_tmr.rtx_rto_q[53][25]``
+clk     reg  bk_trx   bk_sch   200       -94.0  ``trx_cwnd_q[17][20]``, ``g_win[17].u_win.sch_wnd_s1[2]``
+mac_clk reg  bk_mac   bk_mac   10        -80.1  ``u_rx.lane4_q``, ``u_rx.u_crc.h_s1_q[18]``
+clk     reg  bk_trx   bk_tx    2         -30.3  ``trx_snd_una_q[4][17]``, ``u_hdr.tx_ip_id_next[15]``
+clk     reg  timebase bk_rtx   2         -18.9  ``u_clock.tb_low_out_q[0]``, ``u_tmr.rtx_smp_low_p2[32]``
+clk     reg  bk_rtx   bk_con   1         -2.1   ``u_tmr.rtx_group_q[1]``, ``u_timer.scan1_borrow_q``
+======= ==== ======== ======== ========= ====== ============================================================
+
+With the aim 22 ps closer to the clock than in the second run, most groups of
+the second run fail by less or not at all. The give-up decode of bk_con, the
+keep bits into bk_ing, bk_tx to bk_rtx and bk_mac to bk_tx no longer fail. The
+paths that still miss by more than 200 ps are single long adds or compares in
+one cycle: the free-space compare of bk_rtx, the time-base add and its
+increment from bk_csr, the 64-session pick of bk_sch into the grant sequence
+number, the dt of the user bucket, the cwnd update of bk_trx and the ISS hash
+of bk_con.
+
+On the second run it found 29,416 failing endpoints of ``clk`` in these
+groups (``mac_clk`` has none):
 
 ====== ========== ========== ========= ====== =============================================================
 Kind   Start      End        Endpoints Slack  Worst path (start, end)
