@@ -386,6 +386,32 @@ small. Taking RTTVAR's own quarter off one stage earlier left the unit at
 -83.6 ps, with its worst path moved to the free-space compare, and that change
 was not kept.
 
+Retransmission request and abort
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The resend request of bk_trx now leaves its write-back stage through a few
+gates instead of a flop, and it reaches the abort flop of bk_sch in the same
+cycle. The ``ports`` runs of ``make synth-units`` on commit ``24f76ad`` time
+both halves at the budget of a port between units:
+
+====== ===== ====== ===== ======== ====== ======= ====== ======= ========
+Block  Run   Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ====== ===== ======== ====== ======= ====== ======= ========
+bk_sch ports 171868 37741 28127.5  -848.2 -259.4  -848.2 -848.2  -799
+bk_trx ports 104691 25291 17031.6  -210.3 -49.7   -210.3 284.5   -3
+====== ===== ====== ===== ======== ====== ======= ====== ======= ========
+
+``make synth-inputs SYNTH_BLOCK=bk_sch`` gives +93.2 ps from
+``trx_sch_resend_valid`` and +50.1 ps from ``trx_sch_resend_session`` to
+``sch_tx_abort``, and +55.5 ps and +30.4 ps from the rewind request. In bk_trx
+the output ``trx_sch_resend_valid`` has +284.5 ps by ``report_checks``, while
+the estimate of the synthesis tool puts it 3 ps short, as the latest path of
+the unit. The worst figures of both runs are other port paths: ports to ports
+through bk_sch (``trx_snd_una`` to ``sch_con_ctrl_ready``), and ``con_mss``
+and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
+its ``core`` mode after the change, and the full design has not been
+synthesized with it.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 
