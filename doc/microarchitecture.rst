@@ -914,8 +914,8 @@ hold in the cycle of the request:
 * the session is open and no init or clear event is in this cycle,
 * the session's usable window is at least the MSS,
 * bk_tx holds no frame (``tx_idle``), no decision of bk_sch is waiting or
-  being granted in this cycle, no control frame is requested, no staging
-  frame is granted in the same cycle and no retransmission is waiting.
+  being granted in this cycle, no control frame is requested and no staging
+  frame is granted in the same cycle.
 
 A staging request that bk_sch refuses, such as the one bk_ing makes for every
 admitted order of a session with a non-zero cutoff, does not hold up the early
@@ -923,8 +923,8 @@ start.
 
 A request that is not granted is dropped, and the batch closes at its deadline
 and takes the partition route. The grant is withdrawn like any other when a
-done, an init or a clear of the session, or a move of its una, falls in the
-grant cycle.
+retransmission is waiting in the grant cycle, or when a done, an init or a
+clear of the session, or a move of its una, falls in it.
 
 =================== ===== ====================================================
 bat_sch_erl_valid   1     early-start request, one cycle
@@ -999,7 +999,8 @@ same frame sent through the partition route would.
 
 The logic added for early emission was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
-with 42.7 ps to spare and bk_bat with 21.6 ps. bk_sch, with the reply RSTs
-merged in as well, misses by 0.9 ps on the pick into ``sch_tx_seq``. To get there,
+with 42.7 ps to spare, bk_bat with 21.6 ps and bk_sch, with the reply RSTs
+merged in as well, with 0.8 ps on the pick into ``sch_tx_seq``. To get there,
 bk_sch moves rd from a sum registered in D+1 rather than adding the length into
-rd directly, which changes no step of the cycle table.
+rd directly, and leaves a waiting retransmission to withdraw the grant rather
+than refuse the request. Neither changes a step of the cycle table.

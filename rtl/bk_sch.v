@@ -490,7 +490,7 @@ module bk_sch (
   wire [5:0] sch_erl_ses = bat_sch_erl_session;
   wire [13:0] sch_erl_mss = con_mss[14*sch_erl_ses+:14];
   wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
-      tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !sch_block_new && !con_init_valid &&
+      tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
       !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
       !sch_una_moved[sch_erl_ses] && !sch_rewind_q[sch_erl_ses] && !sch_resend_q[sch_erl_ses] &&
       sch_win_drained[sch_erl_ses] && !(bat_sch_valid && (bat_sch_session == sch_erl_ses)) &&
