@@ -474,6 +474,12 @@ number in the same commit.
 ``python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --check-lines``
 lists every row whose line does not hold its text and fails if there is one.
 
+On the RTL of commit ``24f76ad`` the 26 rows of bk_bat, bk_sch, bk_tx,
+bk_rxp, bk_con, bk_mac, bk_ing, bk_rtx and bk_trx (``run.py`` with ``--ids``
+as ``make mutants`` calls it) give 20 caught, 4 proved equivalent (13, 15, 17
+and 22) and 2 waived (12 and 28), with no survivor. The rows of bk_thr,
+bk_vrx and bk_csr were not run on it.
+
 A fault that survives its test gets a new test, an equivalence proof or a
 waiver, and at most two are waived:
 
