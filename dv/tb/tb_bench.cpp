@@ -966,13 +966,15 @@ void Bench::check_outcomes() {
         } else if (outcome == 5) {
             TB_CHECK(!user_must || allowed.count(5), "order %zu rejected for user rate with a token certain", order.index);
         } else if (outcome == 6) {
-            TB_CHECK(user_may && (!venue_must || allowed.count(6)), "order %zu rejected for venue rate wrongly", order.index);
+            TB_CHECK((user_may || !user.written) && (!venue_must || allowed.count(6)),
+                     "order %zu rejected for venue rate wrongly", order.index);
         } else {
             TB_CHECK(allowed.count(outcome), "order %zu of user %u: %s not expected", order.index, order.user,
                      reason_name(outcome));
         }
+        // Every decision refills both buckets, whichever of them rejects the order
         if (user.written) user.decided(outcome == 0, outcome == 0, true, early, late);
-        if (venue.written) venue.decided(outcome == 0, outcome == 0, outcome == 0 || outcome == 6, early, late);
+        if (venue.written) venue.decided(outcome == 0, outcome == 0, true, early, late);
     }
     std::string text;
     for (auto& entry : reasons) text += " " + std::string(reason_name(entry.first)) + " " + std::to_string(entry.second);
