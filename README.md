@@ -43,6 +43,13 @@ where the known issues say otherwise.
 - Per-user and per-session token buckets in 2^-40 token/ns fixed point with a
   pipelined, shared refill multiply and forwarding between back-to-back orders.
 - Batches closed by the cutoff timer, the MSS, an order-count limit or a flush.
+- Early header emission: on an idle line and session with an MSS of window, a
+  batch with a non-zero cutoff is granted two or three cycles before its
+  deadline and sends beat 0 at once. Its IP length is latched in the cycle the
+  batch closes (the deadline, or an earlier MSS, order-limit or flush close),
+  and exactly that length is read from its partition. A batch that no longer
+  fits the window at the latch ends after beat 0 with a poisoned FCS, uses no
+  sequence space and is sent from its partition.
 - Staging frames: an order on an idle session with a zero cutoff is sent from
   the staging buffer as a frame of its own, one cycle after its admitting
   verdict.
@@ -69,14 +76,29 @@ where the known issues say otherwise.
   a second 9,000-byte segment while the first drains, and per-session receive
   state with duplicate-ACK counting, window updates, and delayed and
   piggybacked ACKs.
-- Active open with MSS and window-scale options and a static next hop,
-  orderly close through TIME-WAIT, abort and peer reset.
+- Active open with MSS and window-scale options and a static or ARP-resolved
+  next hop (a request at open, retries every ARP_TIMEOUT, a close with cause 7
+  when none answers, and every later reply or gratuitous ARP from the next hop
+  followed), requests for the station's address answered, and orderly close
+  through TIME-WAIT, abort and peer reset.
+- Keepalive probes (RFC 9293 section 3.8.4) after an idle time that every
+  segment from the peer restarts, held while data is unacknowledged, and a
+  reset with cause 5 after the configured number of unanswered probes. After
+  a reset the session's CLOSED event follows the hand-over of its RST to the
+  MAC, and the RST is on the line at most 300 ns after the event.
+- A RST for every TCP segment that matches no session and carries no RST
+  (RFC 9293 section 3.10.7.1), sent to the segment's source MAC, address and
+  port. Two are held at a time, a pending retransmission goes first and aborts
+  one already in the segment builder, and RX_UNMATCHED counts every such
+  segment.
 - Venue messages reframed across segments and routed to their users, and
   host-injected session messages that bypass the throttles.
 - A 25G MAC with the shared-register CRC and async FIFOs. The flush handshake
   between the clock domains (bk_mac_flush) restarts in both domains on a reset
   of either, and a frame cut by either reset is padded to 60 bytes and ends
-  with a poisoned FCS and its terminate.
+  with a poisoned FCS and its terminate. After a MAC reset a frame whose start
+  character arrives from the third MAC cycle on is received, and one that
+  started earlier is dropped and counted once in MAC_RX_OVERFLOW.
 - A register block with counters, interrupts and indirect table access, and a
   C header in `sw/bk_toe_regs.h`.
 
@@ -91,7 +113,7 @@ packages it needs. It runs:
 | `make test` | the unit testbenches, then the top-level harness with its measurements |
 | `make elab` | the synthesis front end reads the design under chip rules: no latch, loop, undriven or multiply driven net |
 | `make coverage` | the unit and top-level tests again with line and branch coverage, merged, and the cover points |
-| `make formal` | proofs of the async FIFO, with and without resets, and of the counter pipeline at small sizes |
+| `make formal` | proofs of the async FIFO, with and without resets (unbounded with resets on two entries, bounded at 48 steps on four), and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
@@ -121,10 +143,11 @@ the order-to-wire path.
 | Order latency, speculation off | at most 45 ns | 39.71 ns worst over 24 orders, 12 in each phase of the decision cycle (22.8 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 24.39 ns worst over 24 orders (14.0 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns behind a new-data frame (57.4 core and 39.0 MAC cycles), 81.92 ns on an idle line, 76.80 ns after an RTO, met | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 97.28 ns behind an aborted new-data frame (55.9 core and 38.0 MAC cycles), 81.92 ns on an idle line, 79.36 ns after an RTO, met | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order, met | `make measure-bucket` |
-| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -661.2 ps on the full design (-572.3 ps between registers), missed; -814.8 ps at the first attempt | `make synth` |
-| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +96.9 ps, met | `make synth` |
+| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
+| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
+| Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
 | Line and branch coverage | at least 90% | 99.8% of lines, 98.1% of branches, no exclusions | `make coverage` |
 | Cover points, including the range ends | every one hit | 42 of 42 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
@@ -132,66 +155,54 @@ the order-to-wire path.
 
 Each figure was measured on seed 1 on the design as it is committed, except
 the synthesis figures, which `doc/implementation.rst` ties to the RTL they
-were taken on, and `make soak` on seeds 4 to 8, which ran on the design
-before its last merges. The unit testbenches print their own figures, for
-example the MAC's transmit latency of 4.69 to 5.67 MAC cycles
+were taken on, and `make soak` on seeds 4 to 8, which ran on the committed
+RTL before the last change to the harness's bucket check. The unit testbenches print their own figures, for
+example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 (`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
 
 ## Known issues
 
-Each line is a test that fails, a target that is missed or a feature that is
-not built. The failing top-level tests are in the `KNOWN_*` lists of
-`dv/top.mk`.
+Each line is a test that fails, a target that is missed, a feature that is
+not built or a weakness found by a test or a review. The failing top-level
+tests are in the `KNOWN_*` lists of `dv/top.mk`.
 
-- Early header emission is not built. A batch with a non-zero cutoff closes
-  at its deadline and is sent from its partition, so its frame starts after
-  the deadline instead of latching its length there. The rules it must follow
-  are in `doc/microarchitecture.rst` and rows R-8, R-9 and R-12 of the design
-  review, and the `early-*` tests check the normal close today.
-- Synthesis at 575 MHz misses by 661.2 ps on the full design after two
-  attempts (`make synth`). The worst groups are the ingress keep bits into
-  bk_ing's message sums (-661 ps), bk_sch's 64-session pick into the grant
-  sequence number, bk_con's give-up decode, bk_trx's window update, the bk_con
-  to bk_sch control path, the time-base add and bk_rtx's timer scan.
-  `make synth-paths` lists every failing endpoint by unit. Between registers alone
-  (`make synth-units`, core runs, each taken on the unit as last changed,
-  before the final merge) bk_thr, bk_sch, bk_tx, bk_trx, bk_csr and bk_vrx
-  meet, while bk_rtx misses by 90.1 ps, bk_rxp by 98.3 ps (its option walker),
-  bk_ing by 19.2 ps and bk_con by 6.8 ps. `make pnr` and the equivalence check
-  of the routed netlist were not run.
-- Top-level test `rto-backoff-limit`: at the data retry limit the session
-  closes with cause 4 and raises its interrupt, and the RST follows on the
-  line, but the CLOSED event reaches the host about 9 ns before the RST has
-  fully arrived, and the test looks for the RST at the event. The
-  specification does not yet say whether the event may precede the RST on the
-  line. The RST carries snd_max, which a peer that follows RFC 5961 answers
-  with a challenge ACK when data was lost.
-- Top-level test `rst-unmatched`: segments that match no open session get no
-  RST (RFC 9293 section 3.10.7.1), so a peer whose last ACK was lost after
-  TIME-WAIT ends stays in LAST-ACK until its own retry limit.
-- Top-level test `arp-next-hop`: bk_sch holds an ARP frame until its session
-  is open, as if it took its sequence number from rd, so the frame never
-  leaves and blocks every control frame queued behind it. No ARP request or
-  reply is sent, and sessions with a static next hop cannot open once an ARP
-  frame is queued. A dynamic session also takes a new next-hop MAC only while
-  it waits for ARP, not from a later reply or a gratuitous ARP. Sessions must
-  use static next-hop entries.
-- Top-level test `keepalive`: a segment from the peer does not restart the
-  idle time, so with an idle time of 30 µs the probes come 50 to 60 µs after
-  the peer's last segment. Unanswered probes close the session with cause 5
-  as specified.
-- Top-level test `link-resets`: a frame that starts within about ten MAC
-  cycles after `mac_rst_n` rises, while the FIFOs are flushed, is dropped
-  without a count, and the peer resends it after its RTO.
-- bk_con still runs its own FIN retry timer beside the RTO, so a lost FIN can
-  be sent once more than needed.
-- The unbounded formal proof of the async FIFO with a reset of either side is
-  not decided within its ten minutes (`make formal`). The same proof bounded
-  at depth 48 passes.
-- The counters MAC_RX_OVERFLOW and MAC_TX_UNDERRUN and the TX_UNDERRUN
-  interrupt cause are not moved by any top-level test, because no stimulus at
-  the ports forces them. `make test-mac` checks the MAC's overflow and
-  underrun events that feed them, but not the counters.
+- Synthesis at 575 MHz misses by 383.1 ps on the full design after three
+  attempts (`make synth`, taken on the design before the last merges; the
+  earlier retransmission abort, the bk_con, bk_mac and early-emission timing
+  changes were timed only in unit runs). The worst groups are bk_rtx's
+  free-space compare (-383.1 ps), the time-base add and its increment from
+  bk_csr, bk_sch's 64-session pick into the grant sequence number, the user
+  bucket's time difference in bk_thr, bk_trx's cwnd update, bk_con's ISS
+  hash, bk_csr's counter RAM read, the ingress valid into bk_ing's ready
+  (-223.1 ps) and bk_rxp's option walker. The MAC clock misses by 80.1 ps in
+  bk_mac's receive CRC (lane 4 into the first CRC stage). `make synth-paths`
+  lists every failing endpoint by unit. Between registers alone
+  (`make synth-units`, core runs) bk_ing, bk_con (+14.2 ps), bk_tx, bk_bat
+  and bk_mac meet, bk_sch meets by only 0.8 ps, and bk_rtx misses by 67.8 ps
+  and bk_rxp by 81.1 ps. `make pnr` and the equivalence check of the routed
+  netlist were not run.
+- The unbounded formal proof of the async FIFO with resets of either side is
+  decided on a FIFO of two entries, which `doc/verification.rst` argues is
+  enough. On the shipped four entries it was not decided in 45 minutes, and
+  the bounded proof covers it to 48 steps (`make formal`).
+- MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause cannot move at the
+  stated clocks, and a receive FIFO overflow happens only at a MAC reset. A
+  bound checker asserts both in every top-level test, and
+  `mac-overflow-underrun` saturates both directions, but neither is proved.
+  With a core clock below the stated one, an underrun ends a frame unpadded
+  (a runt), and its bytes are never sent again because the frame committed
+  when its last beat entered the MAC.
+- One ARP reply waits at a time. A request that arrives while a reply is
+  queued replaces it, and the earlier requester is answered when it asks
+  again.
+- No top-level test reaches the abort of a RST for a segment of no session by
+  a retransmission. The testbench of bk_sch and bk_tx covers it.
+- A keepalive probe aborted on the line by another session's retransmission
+  is not tested at the top level.
+- With the ISS hash made eight cycles slower in a trial, `range-mss` failed
+  (147 resends with no loss and two venue messages not delivered). The
+  shipped hash passes, but the cause on the receive or resend path was not
+  found, so a timing-dependent fault may remain there.
 - The user table and the user buckets are RAMs that a reset leaves as they
   were. Software must write every entry it uses before it opens a session.
 - Two deliberate test bugs are waived: a reset value that bk_sch_win shows for
