@@ -95,6 +95,15 @@ module tb_schrtx;
   logic [   8:0] ing_sch_stg_len;
   wire           sch_ing_stg_grant;
   logic          tx_idle;
+  logic          bat_sch_erl_valid;
+  logic [   5:0] bat_sch_erl_session;
+  wire           sch_bat_erl_grant;
+  logic          bat_sch_lat_valid;
+  logic [   5:0] bat_sch_lat_session;
+  logic [  13:0] bat_sch_lat_len;
+  wire           sch_tx_lat_valid;
+  wire           sch_tx_lat_ok;
+  wire  [  13:0] sch_tx_lat_len;
 
   bk_sch dut (.*);
 
@@ -183,6 +192,11 @@ module tb_schrtx;
   // Drive helpers, all at the falling edge
   task automatic idle_inputs();
     bat_sch_valid = 1'b0;
+    bat_sch_erl_valid = 1'b0;
+    bat_sch_erl_session = '0;
+    bat_sch_lat_valid = 1'b0;
+    bat_sch_lat_session = '0;
+    bat_sch_lat_len = '0;
     bat_sch_session = '0;
     bat_sch_closed_seq = '0;
     con_sch_ctrl_valid = 1'b0;
