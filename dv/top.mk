@@ -80,9 +80,7 @@ KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-# Link: in one phase of the two clocks a resend behind another session's aborted new-data
-# frame starts 102.40 ns after the third duplicate ACK
-KNOWN_LINK     := rst-before-retx
+KNOWN_LINK     :=
 
 KNOWN_SCALE    :=
 

@@ -148,8 +148,8 @@ the order-to-wire path.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Line and branch coverage | at least 90% | 99.8% of lines, 98.1% of branches, no exclusions | `make coverage` |
-| Cover points, including the range ends | every one hit | 42 of 42 | `make coverage` |
+| Line and branch coverage | at least 90% | 99.7% of lines, 98.1% of branches, no exclusions | `make coverage` |
+| Cover points, including the range ends | every one hit | 48 of 48 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 3 pass in CI, seeds 1 to 8 pass | `make test-top`, `make soak` |
 
