@@ -522,9 +522,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
-fails if one that is not listed as a known issue does not pass. Each property
-is also written as a concurrent assertion, and ``make formal-sim`` runs those
-in the simulator.
+fails if one that is not listed as a known issue does not pass. Each proof is
+a make target of its own, so ``make -j`` runs the long proofs side by side. The
+unbounded proof with resets is stopped after twenty minutes, and a proof
+stopped that way has failed. Each property is also written as a concurrent
+assertion, and ``make formal-sim`` runs those in the simulator.
 
 ================================ ========================== ===================
 Proof                            Property                   Result
@@ -547,7 +549,7 @@ counter pipeline                 a chosen counter always    passes, unbounded
 ================================ ========================== ===================
 
 The unbounded proof with resets runs on a FIFO of two entries, because on
-four entries it is not decided within its ten minutes. Two entries are enough
+four entries it was not decided within ten minutes. Two entries are enough
 for what it checks. The pointer logic of bk_async_fifo is the same at every
 width (binary and Gray pointers one bit wider than the address, full from the
 top bit of their difference, empty from their equality), and bk_mac_flush
