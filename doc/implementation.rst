@@ -73,7 +73,36 @@ PDK caveats
 * The PDK's Verilog models of the fakeregfile macros have the one-port pins
   ``addr_in``, ``we_in`` and ``wd_in``, unlike their LEF and Liberty views. The
   fakeram models OR the write data into the old word. A simulation of the
-  netlist therefore needs models of its own for the macros.
+  netlist therefore needs models of its own for the macros (see Macro models).
+
+Macro models
+~~~~~~~~~~~~
+
+``dv/gate`` holds simulation models of the macros, written from the pin lists
+of their LEF and Liberty views, for every size in the wrappers' tables. They
+behave as the wrappers expect and are as pessimistic as the macros allow, so
+that a netlist which relies on a value the macro does not give shows unknown
+data in a four-state simulator:
+
+=============================== ============================= ==============================
+Case                            fakeram (one port)            fakeregfile (one write, one
+                                                              read)
+=============================== ============================= ==============================
+Enabled read                    word on ``rd_out`` after the  word on ``rdata_out`` after
+                                clock                         the clock
+Write                           word written, ``rd_out``      bits under ``wmask_in``
+                                gives the old word            written
+Read port disabled              ``rd_out`` unknown            ``rdata_out`` unknown
+Read of the word written at the not possible                  ``rdata_out`` unknown
+same edge
+Enable or address unknown       read data unknown, and the    the words that the write can
+                                words that the write can      reach unknown
+                                reach unknown
+=============================== ============================= ==============================
+
+The register file model compares the two addresses at the read clock, so it
+assumes that both ports share one clock, as every instance does. The models
+start with every word unknown, as the RAMs start in the RTL.
 
 Constraints
 -----------
@@ -546,6 +575,4 @@ What was not run
 * ``make synth-units`` on the whole list after the second full run. Only
   bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
   only in its ``core`` run.
-* A simulation of a synthesized netlist. It needs macro models (see PDK
-  caveats).
 * ``syn/config.mk`` (layout settings) has not been run.

@@ -685,3 +685,69 @@ The ports show the last ingress beat and the start character, but not the first
 beat into the MAC. The latency tests therefore report the total in core and MAC
 cycles, and derive the core part by taking off the MAC side of about 5 MAC
 cycles that the microarchitecture gives.
+
+Synthesized netlist
+-------------------
+
+The netlist of ``make synth`` runs in the simulator with the PDK's cell models
+and the macro models described in Implementation, Macro models. The cell
+models' delays and timing checks are off, so these runs check function and
+reset, not timing. The bound checkers are left out, because the netlist no
+longer has the signals they watch.
+
+================================== ====================================================
+Target                             What it runs
+================================== ====================================================
+make gate-reset                    The whole design from unknown state, in four
+                                   states. Both clocks run, ``rst_n`` and ``mac_rst_n``
+                                   are held low for 64 core cycles and released
+                                   between edges, and each control output is sampled
+                                   half a cycle after every rising edge of its clock
+                                   for 1,200 core cycles (``GATE_RESET_CYCLES``).
+                                   Every output that is unknown at any sample is
+                                   named in an error.
+make gate-reset GATE_BLOCK=bk_mac  The same on the MAC's netlist alone, with the
+                                   MAC's own control outputs
+make gate-unit GATE_BLOCK=bk_vrx   The unit testbench of bk_vrx on its netlist, in
+                                   four states (two fakeram7_256x256 and seven
+                                   fakeregfile_32x46)
+make gate-test                     The top-level harness on the netlist, built as for
+                                   ``make test-top``, with the tests of
+                                   ``GATE_TEST_NAMES`` (``first`` by default)
+================================== ====================================================
+
+The control outputs of the whole design are ``s_ord_tready``,
+``m_rsp_tvalid``, ``m_rsp_tlast``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq`` and
+``xgmii_txc``. Those of the MAC are ``mac_tx_ready``, ``mac_rx_valid``,
+``mac_rx_last``, its five error strobes, ``mac_up`` and ``xgmii_txc``. The
+data inputs are driven unknown while their valid is low, and the 25GMII
+receive lanes carry idles. With ``+no_reset`` the reset testbench leaves both
+resets high from the start. Every output is then reported unknown, which
+shows that the check can fail.
+
+The figures below were taken on the netlist of ``make synth`` for commit
+a001370 (860,838 cells, 318 macros) and on the ``ports`` netlists of bk_mac
+(15,101 cells) and bk_vrx (25,628 cells, 9 macros) for the same RTL, on a
+shared machine.
+
+============================== ======================== =======================
+Run                            Result                   Wall time
+============================== ======================== =======================
+gate-reset, bk_mac             10 of 10 outputs known   1 s
+gate-reset, bk_toe             10 of 10 outputs known   51 s
+gate-reset, bk_toe, no reset    10 of 10 unknown, fails  24 s (200 cycles)
+gate-unit, bk_vrx              61,423 checks passed,    66 s
+                               0 failed
+gate-test build                built, 7.1 GB at peak    264 s
+gate-test, first               passed, 262,808 core     1,082 s
+                               cycles (457 us)
+============================== ======================== =======================
+
+With a one-port macro model that ORs the write data into the old word, as the
+PDK's model does, the bk_vrx testbench made no progress in its second phase
+for ten minutes and was stopped, where it otherwise ends in about a minute.
+
+The harness runs the netlist at about 240 core cycles a second, so ``first``
+takes 18 minutes and most other top-level tests would take hours. Run them on
+the netlist one at a time with ``GATE_TEST_NAMES``.
