@@ -74,8 +74,15 @@ gate-unit: gate-check-inputs
 # hierarchy and are left out.
 GATE_TOP_DIR := $(GATE_DIR)/top
 GATE_TOP_BIN := $(GATE_TOP_DIR)/obj/Vbk_toe
+GATE_TOP_STAMP := $(GATE_TOP_DIR)/netlist.path
 
-$(GATE_TOP_BIN): $(wildcard $(GATE_NETLIST)) $(GATE_MODELS) $(TOP_BENCH_SOURCES) $(TOP_HEADERS) | gate-check-inputs
+# Rebuild when another netlist is named, even an older one
+ifneq ($(filter gate-test,$(MAKECMDGOALS)),)
+$(shell mkdir -p $(GATE_TOP_DIR); [ "$$(cat $(GATE_TOP_STAMP) 2>/dev/null)" = "$(GATE_NETLIST)" ] \
+  || echo "$(GATE_NETLIST)" > $(GATE_TOP_STAMP))
+endif
+
+$(GATE_TOP_BIN): $(wildcard $(GATE_NETLIST)) $(GATE_TOP_STAMP) $(GATE_MODELS) $(TOP_BENCH_SOURCES) $(TOP_HEADERS) | gate-check-inputs
 	@mkdir -p $(GATE_TOP_DIR)
 	@echo "gate-test: building the netlist and harness in $(GATE_TOP_DIR)/obj, log in $(GATE_TOP_DIR)/build.log"
 	@start=$$(date +%s); \
