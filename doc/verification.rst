@@ -742,12 +742,15 @@ gate-unit, bk_vrx              61,423 checks passed,    66 s
 gate-test build                built, 7.1 GB at peak    264 s
 gate-test, first               passed, 262,808 core     1,082 s
                                cycles (457 us)
+gate-test, measure-latency-on  passed, worst 24.39 ns,  518 s
+                               as on the RTL, 147,074
+                               core cycles
 ============================== ======================== =======================
 
 With a one-port macro model that ORs the write data into the old word, as the
 PDK's model does, the bk_vrx testbench made no progress in its second phase
 for ten minutes and was stopped, where it otherwise ends in about a minute.
 
-The harness runs the netlist at about 240 core cycles a second, so ``first``
+The harness runs the netlist at 240 to 280 core cycles a second, so ``first``
 takes 18 minutes and most other top-level tests would take hours. Run them on
 the netlist one at a time with ``GATE_TEST_NAMES``.
