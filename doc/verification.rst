@@ -745,6 +745,8 @@ gate-test, first               passed, 262,808 core     1,082 s
 gate-test, measure-latency-on  passed, worst 24.39 ns,  518 s
                                as on the RTL, 147,074
                                core cycles
+gate-test, resets              passed, 140,362 core     557 s
+                               cycles
 ============================== ======================== =======================
 
 With a one-port macro model that ORs the write data into the old word, as the
