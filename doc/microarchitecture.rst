@@ -476,7 +476,8 @@ bk_thr
 
 A decision takes a pair of cycles. The user bucket is read from its RAM in the
 start cycle, dt takes two stages and the shared multiplier takes the user
-operands in odd cycles and the venue operands in even ones. The venue bucket
+operands in odd cycles and the venue operands in even ones. The operands are
+selected into registers a cycle ahead of the multiply. The venue bucket
 is read from flip-flops when the session arrives in cycle 4, its dt takes
 cycle 5 and its multiply cycles 6 and 7. The add, cap and compare of both
 buckets take cycles 8 and 9, and the verdict is registered for cycle 10. The
@@ -696,7 +697,10 @@ bk_con and bk_vrx
 
 bk_con handles one command, bk_trx event, ARP frame or timer expiry at a time
 through a select, execute and write-back pipeline. Its timers are scanned one
-session per cycle, so an expiry is acted on within 64 cycles. ARP and SYN give
+session per cycle, and the deadline read and the two halves of its compare
+take a stage each, so an expiry is found within 67 cycles of its deadline. The
+ISS hash of an open takes 15 cycles, and the open waits for its done pulse
+rather than for a fixed count. ARP and SYN give
 up after 1 + the configured retries. Our FIN has no timer in bk_con, and a
 give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING and LAST_ACK as
 in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
