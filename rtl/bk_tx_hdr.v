@@ -134,7 +134,27 @@ module bk_tx_hdr (
   reg  [15:0] tx_hdr_ip_len;
   reg  [15:0] tx_hdr_ip_id;
   reg  [15:0] tx_ip_id_next;
+  reg         tx_ip_id_step_q;
   reg  [ 2:0] tx_hdr_age;
+
+  // Count the IP ID a cycle after a frame takes it, so that the grant, which
+  // arrives late, only sets the step flag. A frame taken in that cycle gets
+  // the count forwarded. ARP carries no IP ID, and an early frame takes its
+  // own at the latch.
+  wire [15:0] tx_ip_id_plus = tx_ip_id_next + 16'd1;
+  wire [15:0] tx_ip_id_take = tx_ip_id_step_q ? tx_ip_id_plus : tx_ip_id_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ip_id_step_q <= 1'b0;
+      tx_ip_id_next   <= 16'd0;
+    end else begin
+      tx_ip_id_step_q <= tx_hdr_load ? !(tx_grant_arp || tx_grant_early) : tx_hdr_latch;
+      if (tx_ip_id_step_q) begin
+        tx_ip_id_next <= tx_ip_id_plus;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,7 +185,6 @@ module bk_tx_hdr (
       tx_hdr_arp_ip <= 32'd0;
       tx_hdr_ip_len <= 16'd0;
       tx_hdr_ip_id <= 16'd0;
-      tx_ip_id_next <= 16'd0;
       tx_hdr_age <= 3'd0;
     end else if (tx_hdr_load) begin
       tx_hdr_kind <= sch_tx_kind;
@@ -196,12 +215,7 @@ module bk_tx_hdr (
       tx_hdr_arp_mac <= sch_tx_arp_mac;
       tx_hdr_arp_ip <= sch_tx_arp_ip;
       tx_hdr_ip_len <= tx_grant_ip_len;
-      tx_hdr_ip_id <= tx_ip_id_next;
-      tx_ip_id_next <= tx_grant_arp ? tx_ip_id_next : tx_ip_id_next + 16'd1;
-      // An early frame takes its IP ID at the latch instead
-      if (tx_grant_early) begin
-        tx_ip_id_next <= tx_ip_id_next;
-      end
+      tx_hdr_ip_id <= tx_ip_id_take;
       tx_hdr_age <= 3'd0;
     end else if (tx_hdr_latch) begin
       // Fill in the length of an early frame and start both header sums again
@@ -209,8 +223,7 @@ module bk_tx_hdr (
       tx_hdr_ip_len <= IP_TCP_BYTES + {2'b00, tx_hdr_latch_len};
       tx_hdr_last_beat <= tx_latch_frame_end[3+:BK_TX_BEAT_IDX_W];
       tx_hdr_last_bytes <= {1'b0, tx_latch_frame_end[2:0]} + 4'd1;
-      tx_hdr_ip_id <= tx_ip_id_next;
-      tx_ip_id_next <= tx_ip_id_next + 16'd1;
+      tx_hdr_ip_id <= tx_ip_id_take;
       tx_hdr_age <= 3'd0;
     end else if (tx_hdr_age != 3'd7) begin
       tx_hdr_age <= tx_hdr_age + 3'd1;
@@ -312,8 +325,10 @@ module bk_tx_hdr (
   wire        tx_hsum_ok = (tx_hdr_age >= 3'd4);
   wire        tx_psum_now = tx_hdr_psum_valid && !tx_psum_ok;
   wire [15:0] tx_psum_use = tx_psum_ok ? tx_psum_q : tx_hdr_psum;
+  // Take the end-around carry by a select between the sum and the sum plus one
   wire [16:0] tx_final_a = {1'b0, tx_tcp_hsum} + {1'b0, tx_psum_use};
-  wire [15:0] tx_final_b = tx_final_a[15:0] + {15'd0, tx_final_a[16]};
+  wire [16:0] tx_final_a1 = {1'b0, tx_tcp_hsum} + {1'b0, tx_psum_use} + 17'd1;
+  wire [15:0] tx_final_b = tx_final_a[16] ? tx_final_a1[15:0] : tx_final_a[15:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
