@@ -41,8 +41,14 @@ module bk_con_timer (
 
   assign tmr_on = on_q;
 
-  // Scan one session a cycle, comparing in two 24-bit halves
+  // Scan one session a cycle. The deadline is read into a register first and
+  // then compared in two 24-bit halves, because the 64:1 read and a 24-bit
+  // subtract do not fit one cycle. A stale expiry is dropped by its tag.
   reg [5:0] scan_idx_q;
+  reg scan0_on_q;
+  reg [5:0] scan0_idx_q;
+  reg [CON_TAG_W-1:0] scan0_tag_q;
+  reg [CON_DL_W-1:0] scan0_dl_q;
   reg scan1_on_q;
   reg [5:0] scan1_idx_q;
   reg [CON_TAG_W-1:0] scan1_tag_q;
@@ -50,9 +56,8 @@ module bk_con_timer (
   reg [CON_DL_HALF_W-1:0] scan1_now_hi_q;
   reg scan1_borrow_q;
 
-  wire [CON_DL_W-1:0] scan_dl = deadline_q[scan_idx_q];
   wire [CON_DL_HALF_W:0] scan_lo_diff = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} -
-      {1'b0, scan_dl[CON_DL_HALF_W-1:0]};
+      {1'b0, scan0_dl_q[CON_DL_HALF_W-1:0]};
   wire [CON_DL_HALF_W-1:0] scan_hi_diff = scan1_now_hi_q - scan1_dl_hi_q -
       {{(CON_DL_HALF_W - 1) {1'b0}}, scan1_borrow_q};
   wire scan_expired = scan1_on_q && !scan_hi_diff[CON_DL_HALF_W-1];
@@ -60,6 +65,10 @@ module bk_con_timer (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_idx_q <= 6'd0;
+      scan0_on_q <= 1'b0;
+      scan0_idx_q <= 6'd0;
+      scan0_tag_q <= {CON_TAG_W{1'b0}};
+      scan0_dl_q <= {CON_DL_W{1'b0}};
       scan1_on_q <= 1'b0;
       scan1_idx_q <= 6'd0;
       scan1_tag_q <= {CON_TAG_W{1'b0}};
@@ -71,18 +80,26 @@ module bk_con_timer (
       tmr_exp_tag <= {CON_TAG_W{1'b0}};
     end else begin
       scan_idx_q <= scan_idx_q + 6'd1;
-      scan1_on_q <= on_q[scan_idx_q];
-      scan1_idx_q <= scan_idx_q;
-      scan1_tag_q <= tag_q[scan_idx_q];
-      scan1_dl_hi_q <= scan_dl[CON_DL_W-1:CON_DL_HALF_W];
+      scan0_on_q <= on_q[scan_idx_q];
+      scan0_idx_q <= scan_idx_q;
+      scan0_tag_q <= tag_q[scan_idx_q];
+      scan0_dl_q <= deadline_q[scan_idx_q];
+      scan1_on_q <= scan0_on_q;
+      scan1_idx_q <= scan0_idx_q;
+      scan1_tag_q <= scan0_tag_q;
+      scan1_dl_hi_q <= scan0_dl_q[CON_DL_W-1:CON_DL_HALF_W];
       scan1_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
       scan1_borrow_q <= scan_lo_diff[CON_DL_HALF_W];
 
-      // An expiry found while one waits is found again on the next lap
+      // An expiry found while one waits is found again on the next lap. A take
+      // comes only while an expiry is held, so the late take gates the valid
+      // flag alone and not the load of the session and tag.
       if (tmr_exp_take) begin
         tmr_exp_valid <= 1'b0;
       end else if (!tmr_exp_valid && scan_expired) begin
-        tmr_exp_valid   <= 1'b1;
+        tmr_exp_valid <= 1'b1;
+      end
+      if (!tmr_exp_valid && scan_expired) begin
         tmr_exp_session <= scan1_idx_q;
         tmr_exp_tag     <= scan1_tag_q;
       end
@@ -100,7 +117,9 @@ module bk_con_timer (
   reg [5:0] arm2_session_q;
   reg [CON_TAG_W-1:0] arm2_tag_q;
   reg [46:0] arm2_base_q;
-  reg [37:0] arm2_ka_sub_q;
+  reg [16:0] arm2_ka_lo_q;
+  reg [21:0] arm2_ka_hi16_q;
+  reg [21:0] arm2_ka_hi8_q;
   reg arm2_ka_q;
   reg arm3_valid_q;
   reg [5:0] arm3_session_q;
@@ -117,6 +136,9 @@ module bk_con_timer (
   reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
 
   wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
+  wire [37:0] arm2_ka_sub = {
+    arm2_ka_hi16_q + arm2_ka_hi8_q + {21'd0, arm2_ka_lo_q[16]}, arm2_ka_lo_q[15:0]
+  };
   wire [27:0] set_ka_us = cfg_ses_ka_idle_us[tmr_set_session*28+:28];
   wire [27:0] set_ka_floor = (set_ka_us == 28'd0) ? 28'd1 : set_ka_us;
   // Subtract the keepalive term inside the deadline add, as the complement
@@ -139,7 +161,9 @@ module bk_con_timer (
       arm2_session_q <= 6'd0;
       arm2_tag_q <= {CON_TAG_W{1'b0}};
       arm2_base_q <= 47'd0;
-      arm2_ka_sub_q <= 38'd0;
+      arm2_ka_lo_q <= 17'd0;
+      arm2_ka_hi16_q <= 22'd0;
+      arm2_ka_hi8_q <= 22'd0;
       arm2_ka_q <= 1'b0;
       arm3_valid_q <= 1'b0;
       arm3_session_q <= 6'd0;
@@ -164,12 +188,15 @@ module bk_con_timer (
       // Select the idle time here, a stage ahead of its scaling add
       arm1_ka_floor_q <= set_ka_floor;
 
-      // The keepalive idle in ns is us * 1024 - us * 24
+      // The keepalive idle in ns is us * 1024 - us * 24. The us * 24 add is
+      // split at bit 16, its upper half taken in the next stage.
       arm2_valid_q <= arm1_valid_q;
       arm2_session_q <= arm1_session_q;
       arm2_tag_q <= arm1_tag_q;
       arm2_ka_q <= (arm1_dur_q == CON_DUR_KEEPALIVE);
-      arm2_ka_sub_q <= {6'd0, arm1_ka_floor_q, 4'd0} + {7'd0, arm1_ka_floor_q, 3'd0};
+      arm2_ka_lo_q <= {1'b0, arm1_ka_floor_q[11:0], 4'd0} + {1'b0, arm1_ka_floor_q[12:0], 3'd0};
+      arm2_ka_hi16_q <= {6'd0, arm1_ka_floor_q[27:12]};
+      arm2_ka_hi8_q <= {7'd0, arm1_ka_floor_q[27:13]};
       case (arm1_dur_q)
         CON_DUR_ARP: arm2_base_q <= {15'd0, cfg_arp_timeout_ns};
         CON_DUR_SYN: arm2_base_q <= {15'd0, cfg_syn_rto_ns} << arm1_retry_q;
@@ -181,7 +208,7 @@ module bk_con_timer (
       arm3_session_q <= arm2_session_q;
       arm3_tag_q <= arm2_tag_q;
       arm3_base_q <= {1'b0, arm2_base_q};
-      arm3_neg_q <= arm2_ka_q ? ~{10'd0, arm2_ka_sub_q} : {CON_DL_W{1'b0}};
+      arm3_neg_q <= arm2_ka_q ? ~{10'd0, arm2_ka_sub} : {CON_DL_W{1'b0}};
       arm3_ka_q <= arm2_ka_q;
 
       arm4_valid_q <= arm3_valid_q;
