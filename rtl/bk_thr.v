@@ -130,7 +130,6 @@ module bk_thr (
   wire [        BK_DT_W-1:0] thr_dt_s2;
   reg  [        BK_DT_W-1:0] thr_dt_s3;
   reg  [        BK_DT_W-1:0] thr_dt_s4;
-  reg  [        BK_DT_W-1:0] thr_dt_s5;
   reg  [     BK_TOKEN_W-1:0] thr_tok_s2;
   reg  [     BK_TOKEN_W-1:0] thr_tok_s3;
   reg  [     BK_TOKEN_W-1:0] thr_tok_s4;
@@ -158,7 +157,6 @@ module bk_thr (
   reg  [      BK_TIME_W-1:0] thr_vlast_s5;
   reg  [     BK_TOKEN_W-1:0] thr_vtok_s5;
   wire [        BK_DT_W-1:0] thr_vdt_s5;
-  reg  [        BK_DT_W-1:0] thr_vdt_s6;
   reg  [     BK_TOKEN_W-1:0] thr_vtok_s6;
   reg  [     BK_TOKEN_W-1:0] thr_vtok_s7;
   reg  [     BK_TOKEN_W-1:0] thr_vtok_s8;
@@ -167,9 +165,8 @@ module bk_thr (
   wire [     BK_TOKEN_W-1:0] thr_vcap_s9;
 
   // Shared multiplier
-  wire                       thr_mul_user;
-  wire [      BK_RATE_W-1:0] thr_mul_rate;
-  wire [        BK_DT_W-1:0] thr_mul_dt;
+  reg  [      BK_RATE_W-1:0] thr_mul_rate;
+  reg  [        BK_DT_W-1:0] thr_mul_dt;
   wire [   BK_THR_SUM_W-1:0] thr_mul_sum;
   wire [   BK_THR_SUM_W-1:0] thr_mul_carry;
 
@@ -356,7 +353,6 @@ module bk_thr (
   always @(posedge clk) begin
     thr_dt_s3  <= thr_dt_s2;
     thr_dt_s4  <= thr_dt_s3;
-    thr_dt_s5  <= thr_dt_s4;
     thr_tok_s2 <= thr_tok_s1;
     thr_tok_s3 <= thr_umatch_p[2][4] ? thr_res_utok_s10 : thr_tok_s2;
     thr_tok_s4 <= thr_tok_s3;
@@ -428,7 +424,6 @@ module bk_thr (
   );
 
   always @(posedge clk) begin
-    thr_vdt_s6  <= thr_vdt_s5;
     thr_vtok_s6 <= thr_vtok_s5;
     thr_vtok_s7 <= thr_vmatch_p[6][2] ? thr_res_vtok_s10 : thr_vtok_s6;
     thr_vtok_s8 <= thr_vtok_s7;
@@ -436,20 +431,17 @@ module bk_thr (
 
   assign thr_vtok_x_s8 = thr_vmatch_p[FINAL][1] ? thr_res_vtok_s10 : thr_vtok_s8;
 
-  // Share the multiplier, user refills in odd cycles and venue refills in even ones. Decode the
-  // select a cycle ahead from the stage before, so that only a flop drives the operand muxes.
-  reg thr_mul_user_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      thr_mul_user_q <= 1'b0;
+  // Share the multiplier, user refills in odd cycles and venue refills in even ones. The
+  // operands are picked a cycle ahead, and the multiplier registers them.
+  always @(*) begin
+    if (thr_op_p[USER_MUL-1] != BK_THR_OP_NONE) begin
+      thr_mul_rate = thr_rate_p[USER_MUL-1];
+      thr_mul_dt   = thr_dt_s4;
     end else begin
-      thr_mul_user_q <= thr_op_p[USER_MUL-1] != BK_THR_OP_NONE;
+      thr_mul_rate = thr_vrate_p[USER_MUL];
+      thr_mul_dt   = thr_vdt_s5;
     end
   end
-
-  assign thr_mul_user = thr_mul_user_q;
-  assign thr_mul_rate = thr_mul_user ? thr_rate_p[USER_MUL] : thr_vrate_p[USER_MUL+1];
-  assign thr_mul_dt = thr_mul_user ? thr_dt_s5 : thr_vdt_s6;
 
   bk_thr_mul u_mul (
       .clk      (clk),

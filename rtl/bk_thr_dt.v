@@ -17,87 +17,110 @@ module bk_thr_dt #(
   `include "bk_thr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer TOP_W = BK_TIME_W - BK_THR_HALF_W;
-  localparam integer KEEP_W = BK_DT_W - BK_THR_HALF_W;
+  // Borrows between chunks are taken a stage after the chunks are subtracted
+  localparam integer CW = 8;
+  localparam integer CHUNKS = BK_TIME_W / CW;
 
-  wire [  BK_THR_HALF_W:0] thr_lo_diff;
-  wire [          TOP_W:0] thr_hi_diff0;
-  wire [          TOP_W:0] thr_hi_diff1;
+  // Bits of each chunk at or above BK_DT_W, which only count as too large
+  function [CW-1:0] upper_mask;
+    input integer chunk;
+    integer b;
+    begin
+      for (b = 0; b < CW; b = b + 1) begin
+        upper_mask[b] = (chunk * CW + b) >= BK_DT_W;
+      end
+    end
+  endfunction
 
-  reg  [BK_THR_HALF_W-1:0] thr_lo_a;
-  reg                      thr_borrow_a;
-  reg  [       KEEP_W-1:0] thr_keep0_a;
-  reg  [       KEEP_W-1:0] thr_keep1_a;
-  reg                      thr_neg0_a;
-  reg                      thr_neg1_a;
-  reg                      thr_big0_a;
-  reg                      thr_big1_a;
+  wire [CW:0] thr_diff0_x[0:CHUNKS-1];
+  wire [CW:0] thr_diff1_x[0:CHUNKS-1];
 
-  reg  [BK_THR_HALF_W-1:0] thr_lo_b;
-  reg                      thr_borrow_b;
-  reg  [       KEEP_W-1:0] thr_keep0_b;
-  reg  [       KEEP_W-1:0] thr_keep1_b;
-  reg                      thr_neg0_b;
-  reg                      thr_neg1_b;
-  reg                      thr_big0_b;
-  reg                      thr_big1_b;
+  reg [CW-1:0] thr_diff0_a[0:CHUNKS-1];
+  reg [CW-1:0] thr_diff1_a[0:CHUNKS-1];
+  reg [CHUNKS-1:0] thr_borrow0_a;
+  reg [CHUNKS-1:0] thr_borrow1_a;
+  reg [CHUNKS-1:0] thr_big0_a;
+  reg [CHUNKS-1:0] thr_big1_a;
 
-  reg                      thr_neg_b;
-  reg                      thr_big_b;
+  reg [CW-1:0] thr_diff0_b[0:CHUNKS-1];
+  reg [CW-1:0] thr_diff1_b[0:CHUNKS-1];
+  reg [CHUNKS-1:0] thr_borrow0_b;
+  reg [CHUNKS-1:0] thr_borrow1_b;
+  reg [CHUNKS-1:0] thr_big0_b;
+  reg [CHUNKS-1:0] thr_big1_b;
 
-  // Subtract both halves, upper half for either borrow
-  assign thr_lo_diff = {1'b0, dt_now[BK_THR_HALF_W-1:0]} - {1'b0, dt_last[BK_THR_HALF_W-1:0]};
-  assign thr_hi_diff0 = {1'b0, dt_now[BK_TIME_W-1:BK_THR_HALF_W]}
-                      - {1'b0, dt_last[BK_TIME_W-1:BK_THR_HALF_W]};
-  assign thr_hi_diff1 = {1'b0, dt_now[BK_TIME_W-1:BK_THR_HALF_W]}
-                      + {1'b1, ~dt_last[BK_TIME_W-1:BK_THR_HALF_W]};
+  reg [CHUNKS:0] thr_borrow_b;
+  reg [CW-1:0] thr_chunk_b;
+  reg [BK_DT_W-1:0] thr_diff_b;
+  reg thr_big_b;
+
+  integer c;
+  integer b;
+
+  // Subtract each chunk for either borrow in
+  genvar g;
+  generate
+    for (g = 0; g < CHUNKS; g = g + 1) begin : g_chunk
+      assign thr_diff0_x[g] = {1'b0, dt_now[g*CW+:CW]} - {1'b0, dt_last[g*CW+:CW]};
+      assign thr_diff1_x[g] = {1'b0, dt_now[g*CW+:CW]} + {1'b1, ~dt_last[g*CW+:CW]};
+    end
+  endgenerate
 
   always @(*) begin
-    thr_lo_a     = thr_lo_diff[BK_THR_HALF_W-1:0];
-    thr_borrow_a = thr_lo_diff[BK_THR_HALF_W];
-    thr_keep0_a  = thr_hi_diff0[KEEP_W-1:0];
-    thr_keep1_a  = thr_hi_diff1[KEEP_W-1:0];
-    thr_neg0_a   = thr_hi_diff0[TOP_W];
-    thr_neg1_a   = thr_hi_diff1[TOP_W];
-    thr_big0_a   = |thr_hi_diff0[TOP_W-1:KEEP_W];
-    thr_big1_a   = |thr_hi_diff1[TOP_W-1:KEEP_W];
+    for (c = 0; c < CHUNKS; c = c + 1) begin
+      thr_diff0_a[c]   = thr_diff0_x[c][CW-1:0];
+      thr_diff1_a[c]   = thr_diff1_x[c][CW-1:0];
+      thr_borrow0_a[c] = thr_diff0_x[c][CW];
+      thr_borrow1_a[c] = thr_diff1_x[c][CW];
+      thr_big0_a[c]    = |(thr_diff0_x[c][CW-1:0] & upper_mask(c));
+      thr_big1_a[c]    = |(thr_diff1_x[c][CW-1:0] & upper_mask(c));
+    end
   end
 
-  // Register between the halves when the stage is split
+  // Register the chunks when the stage is split
   generate
     if (SPLIT != 0) begin : g_split
       always @(posedge clk) begin
-        thr_lo_b     <= thr_lo_a;
-        thr_borrow_b <= thr_borrow_a;
-        thr_keep0_b  <= thr_keep0_a;
-        thr_keep1_b  <= thr_keep1_a;
-        thr_neg0_b   <= thr_neg0_a;
-        thr_neg1_b   <= thr_neg1_a;
-        thr_big0_b   <= thr_big0_a;
-        thr_big1_b   <= thr_big1_a;
+        for (c = 0; c < CHUNKS; c = c + 1) begin
+          thr_diff0_b[c] <= thr_diff0_a[c];
+          thr_diff1_b[c] <= thr_diff1_a[c];
+        end
+        thr_borrow0_b <= thr_borrow0_a;
+        thr_borrow1_b <= thr_borrow1_a;
+        thr_big0_b    <= thr_big0_a;
+        thr_big1_b    <= thr_big1_a;
       end
     end else begin : g_flat
       always @(*) begin
-        thr_lo_b     = thr_lo_a;
-        thr_borrow_b = thr_borrow_a;
-        thr_keep0_b  = thr_keep0_a;
-        thr_keep1_b  = thr_keep1_a;
-        thr_neg0_b   = thr_neg0_a;
-        thr_neg1_b   = thr_neg1_a;
-        thr_big0_b   = thr_big0_a;
-        thr_big1_b   = thr_big1_a;
+        for (c = 0; c < CHUNKS; c = c + 1) begin
+          thr_diff0_b[c] = thr_diff0_a[c];
+          thr_diff1_b[c] = thr_diff1_a[c];
+        end
+        thr_borrow0_b = thr_borrow0_a;
+        thr_borrow1_b = thr_borrow1_a;
+        thr_big0_b    = thr_big0_a;
+        thr_big1_b    = thr_big1_a;
       end
     end
   endgenerate
 
-  // Clamp to zero below and to the largest difference above
+  // Ripple the borrows through the chunks
   always @(*) begin
-    thr_neg_b = thr_borrow_b ? thr_neg1_b : thr_neg0_b;
-    thr_big_b = thr_borrow_b ? thr_big1_b : thr_big0_b;
+    thr_borrow_b[0] = 1'b0;
+    thr_big_b = 1'b0;
+    for (c = 0; c < CHUNKS; c = c + 1) begin
+      thr_chunk_b = thr_borrow_b[c] ? thr_diff1_b[c] : thr_diff0_b[c];
+      for (b = 0; b < CW; b = b + 1) begin
+        if (c * CW + b < BK_DT_W) begin
+          thr_diff_b[c*CW+b] = thr_chunk_b[b];
+        end
+      end
+      thr_big_b = thr_big_b | (thr_borrow_b[c] ? thr_big1_b[c] : thr_big0_b[c]);
+      thr_borrow_b[c+1] = thr_borrow_b[c] ? thr_borrow1_b[c] : thr_borrow0_b[c];
+    end
   end
 
-  assign dt_value = thr_neg_b ? {BK_DT_W{1'b0}} :
-                    thr_big_b ? BK_THR_DT_MAX :
-                    {(thr_borrow_b ? thr_keep1_b : thr_keep0_b), thr_lo_b};
+  // Clamp to zero below and to the largest difference above
+  assign dt_value = thr_borrow_b[CHUNKS] ? {BK_DT_W{1'b0}} : thr_big_b ? BK_THR_DT_MAX : thr_diff_b;
 
 endmodule
