@@ -259,6 +259,7 @@ module bk_trx #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [15:0] trx_seg_wnd_q;
   reg  [13:0] trx_seg_len_q;
+  reg  [15:0] trx_seg_span_q;
   reg  [RING_PTR_W-1:0] trx_seg_ptr_q;
   reg  [15:0] trx_seg_mss_q;
   reg         trx_seg_mss_ok_q;
@@ -303,6 +304,7 @@ module bk_trx #(
       trx_seg_session_q <= trx_rto_pick;
       trx_seg_flags_q <= 8'd0;
       trx_seg_len_q <= 14'd0;
+      trx_seg_span_q <= 16'hFFFF;
     end else if (trx_accept) begin
       trx_seg_session_q <= rxp_trx_session;
       trx_seg_seq_q <= rxp_trx_seq;
@@ -310,6 +312,8 @@ module bk_trx #(
       trx_seg_flags_q <= rxp_trx_flags;
       trx_seg_wnd_q <= rxp_trx_wnd;
       trx_seg_len_q <= rxp_trx_len;
+      // Length plus SYN plus FIN less one, so the last sequence number is a two-operand add
+      trx_seg_span_q <= {2'b00, rxp_trx_len} + {15'd0, rxp_trx_flags[1]} + {15'd0, rxp_trx_flags[0]} - 16'd1;
       trx_seg_ptr_q <= rxp_trx_ptr;
       trx_seg_mss_q <= rxp_trx_mss;
       trx_seg_mss_ok_q <= rxp_trx_mss_ok;
@@ -340,6 +344,7 @@ module bk_trx #(
   reg [16:0] trx_ack_una_lo_s2;
   reg [16:0] trx_max_una_lo_s2;
   reg [16:0] trx_seq_wl1_lo_s2;
+  reg [16:0] trx_seq_rn_lo_s2;
 
   always @(posedge clk) begin
     trx_rn_s2 <= trx_rcv_nxt_q[trx_sid];
@@ -361,10 +366,11 @@ module bk_trx #(
     trx_probe_s2 <= rtx_sch_probe[trx_sid];
     trx_cc_s2 <= cfg_ses_cc_en[trx_sid];
 
-    // Take the lower halves of three differences with the read, to split their carry chains
+    // Take the lower halves of four differences with the read, to split their carry chains
     trx_ack_una_lo_s2 <= {1'b0, trx_seg_ack_q[15:0]} - {1'b0, trx_snd_una_q[trx_sid][15:0]};
     trx_max_una_lo_s2 <= {1'b0, sch_snd_max[trx_sid*32+:16]} - {1'b0, trx_snd_una_q[trx_sid][15:0]};
     trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} - {1'b0, trx_wl1_q[trx_sid][15:0]};
+    trx_seq_rn_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} - {1'b0, trx_rcv_nxt_q[trx_sid][15:0]};
   end
 
   // Stages 2 to 5: compare, decide and compute
@@ -404,6 +410,7 @@ module bk_trx #(
       .trx_ack_una_lo_s2(trx_ack_una_lo_s2),
       .trx_max_una_lo_s2(trx_max_una_lo_s2),
       .trx_seq_wl1_lo_s2(trx_seq_wl1_lo_s2),
+      .trx_seq_rn_lo_s2(trx_seq_rn_lo_s2),
       .trx_cc_s2(trx_cc_s2),
       .trx_cw_s2(trx_cw_s2),
       .trx_dup_count_s2(trx_dup_count_s2),
@@ -422,6 +429,7 @@ module bk_trx #(
       .trx_seg_ptr_q(trx_seg_ptr_q),
       .trx_seg_rst(trx_seg_rst),
       .trx_seg_seq_q(trx_seg_seq_q),
+      .trx_seg_span_q(trx_seg_span_q),
       .trx_seg_syn(trx_seg_syn),
       .trx_seg_wnd_q(trx_seg_wnd_q),
       .trx_ssth_s2(trx_ssth_s2),

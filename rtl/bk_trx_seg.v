@@ -8,6 +8,7 @@ module bk_trx_seg #(
     input  wire [16:0] trx_ack_una_lo_s2,
     input  wire [16:0] trx_max_una_lo_s2,
     input  wire [16:0] trx_seq_wl1_lo_s2,
+    input  wire [16:0] trx_seq_rn_lo_s2,
     input  wire        trx_cc_s2,
     input  wire [31:0] trx_cw_s2,
     input  wire [ 1:0] trx_dup_count_s2,
@@ -26,6 +27,7 @@ module bk_trx_seg #(
     input  wire [RING_PTR_W-1:0] trx_seg_ptr_q,
     input  wire        trx_seg_rst,
     input  wire [31:0] trx_seg_seq_q,
+    input  wire [15:0] trx_seg_span_q,
     input  wire        trx_seg_syn,
     input  wire [15:0] trx_seg_wnd_q,
     input  wire [31:0] trx_ssth_s2,
@@ -73,14 +75,15 @@ module bk_trx_seg #(
 
   localparam [31:0] CWND_GROW_LIMIT = 32'h4000_0000;
 
-  // Find the last sequence number of the segment while the session state is
-  // read, because the segment fields hold from accept to write-back. The SYN
-  // and FIN adjustment is a third operand so that two adds do not run in series.
-  reg  [31:0] trx_seg_end_s2;
-  wire [ 1:0] trx_seg_adjust = {1'b0, trx_seg_syn} + {1'b0, trx_seg_fin} - 2'd1;
+  // Find the lower half of the last sequence number of the segment while the
+  // session state is read, because the segment fields hold from accept to
+  // write-back. The span (length, SYN and FIN less one) is summed at the
+  // accept, and the upper half goes into the offset's upper half next stage.
+  reg  [16:0] trx_seg_end_lo_s2;
+  wire [15:0] trx_span_hi = {16{trx_seg_span_q[15]}};
 
   always @(posedge clk) begin
-    trx_seg_end_s2 <= trx_seg_seq_q + {18'd0, trx_seg_len_q} + {{30{trx_seg_adjust[1]}}, trx_seg_adjust};
+    trx_seg_end_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} + {1'b0, trx_seg_span_q};
   end
 
   // Stage 2: differences against the session
@@ -108,11 +111,13 @@ module bk_trx_seg #(
   reg        trx_syn_sent_s3;
 
   always @(posedge clk) begin
-    trx_seq_off_s3 <= trx_seg_seq_q - trx_rn_s2;
+    trx_seq_off_s3 <= {trx_seg_seq_q[31:16] - trx_rn_s2[31:16] - {15'd0, trx_seq_rn_lo_s2[16]},
+                       trx_seq_rn_lo_s2[15:0]};
 
     // Split the segment end offset at the half; the borrow is taken next stage
-    trx_end_low_s3 <= {1'b0, trx_seg_end_s2[15:0]} - {1'b0, trx_rn_s2[15:0]};
-    trx_end_high_s3 <= trx_seg_end_s2[31:16] - trx_rn_s2[31:16];
+    trx_end_low_s3 <= {1'b0, trx_seg_end_lo_s2[15:0]} - {1'b0, trx_rn_s2[15:0]};
+    trx_end_high_s3 <= trx_seg_seq_q[31:16] + trx_span_hi + {15'd0, trx_seg_end_lo_s2[16]} -
+        trx_rn_s2[31:16];
 
     // Finish the upper halves of the differences whose lower halves came with the read
     trx_ack_una_s3 <= {trx_seg_ack_q[31:16] - trx_una_s2[31:16] - {15'd0, trx_ack_una_lo_s2[16]},
@@ -386,8 +391,10 @@ module bk_trx_seg #(
   reg        trx_enter_rec_s5;
   reg        trx_partial_s5;
   reg        trx_exit_rec_s5;
-  reg [31:0] trx_ss_inc_s5;
-  reg        trx_ca_step_s5;
+  reg [31:0] trx_cw_slow_s5;
+  reg [31:0] trx_cw_enter_s5;
+  reg        trx_bacc_short_s5;
+  reg [31:0] trx_bacc_left_s5;
   reg [31:0] trx_rn_s5;
   reg [31:0] trx_cw_s5;
   reg [31:0] trx_ssth_s5;
@@ -395,9 +402,9 @@ module bk_trx_seg #(
   reg [31:0] trx_cw_plus_mss_s5;
   reg [31:0] trx_cw_minus_acked_s5;
   reg        trx_cw_under_s5;
+  reg [31:0] trx_cw_deflate_mss_s5;
   reg        trx_acked_ge_mss_s5;
   reg [31:0] trx_bacc_sum_s5;
-  reg [15:0] trx_mss3_s5;
   reg [13:0] trx_mss_s5;
   reg [ 1:0] trx_dup_next_s5;
   reg        trx_inrec_s5;
@@ -427,8 +434,11 @@ module bk_trx_seg #(
     trx_enter_rec_s5 <= trx_dup_s4 && trx_dup_count_s4 == 2'd2 && !trx_inrec_s4 && trx_full_ack_s4;
     trx_partial_s5 <= trx_new_ack_s4 && trx_inrec_s4 && !trx_full_ack_s4;
     trx_exit_rec_s5 <= trx_new_ack_s4 && trx_inrec_s4 && trx_full_ack_s4;
-    trx_ss_inc_s5 <= trx_acked_ge_mss_s4 ? {18'd0, trx_mss_s4} : trx_ack_una_s4;
-    trx_ca_step_s5 <= trx_bacc_sum_s4 >= trx_cw_s4;
+    // Slow start adds the MSS or the acked bytes, whichever is less; cwnd plus MSS is ready
+    trx_cw_slow_s5 <= trx_acked_ge_mss_s4 ? trx_cw_plus_mss_s4 : trx_cw_s4 + trx_ack_una_s4;
+    trx_cw_enter_s5 <= trx_ssth_new_s4 + {16'd0, trx_mss3_s4};
+    // Take the step and what it leaves from one subtract, so stage 5 only selects
+    {trx_bacc_short_s5, trx_bacc_left_s5} <= {1'b0, trx_bacc_sum_s4} - {1'b0, trx_cw_s4};
     trx_rn_s5 <= trx_rn_s4;
     trx_cw_s5 <= trx_cw_s4;
     trx_ssth_s5 <= trx_ssth_s4;
@@ -437,9 +447,10 @@ module bk_trx_seg #(
     {trx_cw_under_s5, trx_cw_minus_acked_s5[31:16]} <= trx_cwa_high_s4 -
         {16'd0, trx_cwa_low_s4[16]};
     trx_cw_minus_acked_s5[15:0] <= trx_cwa_low_s4[15:0];
+    // Deflated window plus one MSS, so that stage 5 only selects
+    trx_cw_deflate_mss_s5 <= trx_cw_s4 - trx_ack_una_s4 + {18'd0, trx_mss_s4};
     trx_acked_ge_mss_s5 <= trx_acked_ge_mss_s4;
     trx_bacc_sum_s5 <= trx_bacc_sum_s4;
-    trx_mss3_s5 <= trx_mss3_s4;
     trx_mss_s5 <= trx_mss_s4;
     trx_dup_next_s5 <= (trx_dup_count_s4 == 2'd3) ? 2'd3 : trx_dup_count_s4 + 2'd1;
     trx_inrec_s5 <= trx_inrec_s4;
@@ -452,10 +463,8 @@ module bk_trx_seg #(
 
   // Stage 5: new sequence and congestion values
 
-  wire [31:0] trx_cw_slow_s5 = trx_cw_s5 + trx_ss_inc_s5;
-  wire [31:0] trx_cw_enter_s5 = trx_ssth_new_s5 + {16'd0, trx_mss3_s5};
-  wire [31:0] trx_cw_partial_s5 = trx_cw_minus_acked_s5 + (trx_acked_ge_mss_s5 ? {18'd0, trx_mss_s5} : 32'd0);
-  wire [31:0] trx_bacc_left_s5 = trx_bacc_sum_s5 - trx_cw_s5;
+  wire [31:0] trx_cw_partial_s5 = trx_acked_ge_mss_s5 ? trx_cw_deflate_mss_s5 : trx_cw_minus_acked_s5;
+  wire trx_ca_step_s5 = !trx_bacc_short_s5;
 
   always @(posedge clk) begin
     trx_rn_new_s6 <= trx_rn_s5 + {18'd0, trx_deliver_len_s5} + {31'd0, trx_fin_in_s5};
