@@ -698,12 +698,11 @@ bk_con and bk_vrx
 bk_con handles one command, bk_trx event, ARP frame or timer expiry at a time
 through a select, execute and write-back pipeline. Its timers are scanned one
 session per cycle, and the deadline read and the two halves of its compare
-take a stage each, so an expiry is found within 67 cycles of its deadline. The
-ISS hash of an open takes 15 cycles, and the open waits for its done pulse
-rather than for a fixed count. ARP and SYN give
-up after 1 + the configured retries. Our FIN has no timer in bk_con, and a
-give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING and LAST_ACK as
-in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
+take a stage each, so an expiry is found within 67 cycles of its deadline. An
+open waits for the done pulse of the ISS hash rather than for a fixed count.
+ARP and SYN give up after 1 + the configured retries. Our FIN has no timer in
+bk_con, and a give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING
+and LAST_ACK as in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
 
 Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
 a marked ESTABLISHED session with keepalive enabled becomes a work item, below
