@@ -412,6 +412,106 @@ and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
 
+Long single-cycle paths
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Six groups of the third run that end in bk_thr, bk_trx, bk_con, bk_rxp and
+bk_tx are long adds or selects in one cycle. They are cut as follows, and no
+step of the cycle tables moves:
+
+* bk_thr subtracts the bucket time in 8-bit chunks, each for either borrow,
+  and ripples the borrows through the chunks in the second dt stage. The read
+  of the user bucket RAM is then followed by an 8-bit subtract instead of a
+  32-bit one. The refill multiplier registers its operands once for every
+  17 x 8 partial product, marked to be kept apart in synthesis, and keeps each
+  product as a sum and a carry, so that its first stage holds no carry chain.
+* bk_trx takes the congestion-avoidance step and the bytes it leaves from one
+  subtract in stage 4, and the slow-start sum, the recovery window and the
+  deflated window a stage ahead of their select. The segment's span (length,
+  SYN and FIN less one) is summed at the accept. The lower half of
+  SEG.SEQ - RCV.NXT comes with the session read, and the upper half of the
+  segment end goes straight into the upper half of its offset.
+* The timer scan of bk_con reads the deadline into a register before the
+  compare, the keepalive scaling add is split over two stages, and the expiry
+  take gates only the valid flag of the held expiry. The ISS hash is left as
+  it was. A hash that took each add in two 16-bit stages, ready 15 cycles
+  after its start instead of 7, met in the core run (``93e65b6``) but failed
+  ``range-mss`` with 147 resends and two venue messages lost, as a slower hash
+  did before (see the known issues in the README), although bk_con waits for
+  the hash's done pulse. A carry-select form at the old latency was joined
+  back into one carry chain by synthesis and missed by 62.6 ps.
+* The option walker of bk_rxp decodes the first step and the step after the
+  current one side by side, so that the late start only picks between them.
+  The option starts of a window are found from the closure of the one-hop
+  matrix, which the carried pointer only indexes, and the window scale is
+  clamped at every position ahead of the select.
+* bk_tx counts the IP ID a cycle after a frame takes it, so that the grant
+  from bk_sch only sets a step flag, and takes the end-around carry of the TCP
+  checksum by a select between the sum and the sum plus one.
+
+``make synth-units`` core runs, before (``a001370``) and after:
+
+====== ======= ====== ===== ======== ===== ======== ================================================
+Block  RTL     Cells  Flops Area um2 clk   Estimate Worst path (start, end)
+====== ======= ====== ===== ======== ===== ======== ================================================
+bk_thr a001370 55772  14774 143241.8 1.6   +9       ``thr_mul_user_q``, ``u_mul.thr_pp12_m1``
+bk_thr 9e16da8 58331  15394 143570.3 104.1 +38      ``thr_res_utok_s10``, ``u_user_fin.thr_high0_y``
+bk_trx a001370 104005 25291 16987.0  -24.2 0        ``trx_rn_s2``, ``u_seg.trx_seq_off_s3``
+bk_trx 88f4029 103982 25390 16997.3  60.9  +25      ``u_seg.trx_cw_s4``, ``u_seg.trx_cw_slow_s5``
+bk_rxp a001370 27380  5239  12635.2  -81.1 +2       ``rxp_beat_s1``, ``u_opt.rxp_opt_leaves_q``
+bk_rxp cf42118 26484  5239  12647.5  37.7  +40      ``rxp_pay_len_q``, ``rxp_seg_end_q``
+bk_con a001370 68143  14817 10801.0  14.2  +54      ``u_hash.key_q``, ``u_hash.x_q[4]``
+bk_con 93e65b6 69377  15738 11075.2  22.3  +10      ``u_timer.arm3_neg_q``, ``u_timer.arm4_carry_q``
+bk_con cde9e7b 68465  14875 10824.0  -31.2 +11      ``u_hash.tick_q[5]``, ``u_hash.hash_iss``
+bk_tx  a001370 15983  1960  2331.7   -7.3  +8       ``u_hdr.tx_psum_ok``, ``u_hdr.tx_tcp_csum``
+bk_tx  cbd6586 15933  1961  2327.9   76.6  +40      ``tx_head_spec``, ``u_hdr.tx_tcp_csum``
+====== ======= ====== ===== ======== ===== ======== ================================================
+
+The macro count is 40 for bk_thr and 32 for bk_rxp in every run. The worst
+path of bk_rxp now lies in bk_rxp itself, outside the option walker, which has
+99 ps or more to spare. bk_thr, bk_trx, bk_rxp and bk_tx meet with more than
+the aim of 30 ps.
+
+bk_con does not. The ``93e65b6`` row has the 15-cycle hash, and its worst
+path is the low-half deadline add of the timer, a 24-bit sum that synthesis
+builds as a ripple of full adders while its estimate shows the unit meeting.
+With the hash back at 7 cycles (``cde9e7b``), the unit misses by 31.2 ps on
+the last add of the hash, 45.4 ps worse than before on the same hash RTL, and
+the select into ``wb_event_q`` in bk_con itself misses by 21.0 ps. The adds
+of the hash are built as ripples, as the timer's is, and the slack of such
+adds moves by tens of ps between runs as the rest of the unit changes.
+
+Two of the six groups cross units (bk_trx into the IP ID of bk_tx, bk_rtx
+into the timer scan of bk_con) and are not timed by a core run. In the
+``ports`` run of bk_tx, ``make synth-inputs SYNTH_BLOCK=bk_tx`` gives the
+worst slack and end of the grant inputs from bk_sch:
+
+==================== ======================== =============================
+Input                ``a001370``              ``cbd6586``
+==================== ======================== =============================
+``sch_tx_valid``     -76.0, ``tx_ip_id_next`` -51.1, ``tx_hdr_remote_port``
+``sch_tx_lat_valid`` -62.0, ``tx_ip_id_next`` -22.4, ``tx_hdr_last_beat``
+``sch_tx_ctrl``      -23.1, ``tx_ip_id_next`` +16.1, ``tx_hdr_last_beat``
+``sch_tx_lat_ok``    -19.5, ``tx_ip_id_next`` +16.0, ``tx_hdr_last_bytes``
+==================== ======================== =============================
+
+No input ends at the IP ID any more. The worst inputs of both runs are the
+payload sums into the TCP checksum (-105.7 and -105.3 ps), at the budget of a
+top-level port. The full design has not been synthesized with these changes.
+
+The top-level tests ``first``, ``measure-bucket``, ``measure-bucket-range``,
+``measure-latency-off``, ``measure-latency-on``, ``measure-retx``,
+``newreno``, ``newreno-cc-off``, ``loss``, ``range-wscale``, ``range-mss``,
+``range-rto``, ``mss88``, ``mss9000``, ``sessions64``, ``peer-reset`` and
+``zero-window`` pass on these changes, run with the ISS hash in a
+carry-select form that computes the same sums in the same cycles as
+``cde9e7b``.
+``make measure-latency`` gives 39.71 ns with speculation off and 24.39 ns with
+it on, and ``make measure-retx`` 97.28 ns, as before. With the 15-cycle hash
+the worst case with speculation off was 40.57 ns, and it returns to 39.71 ns
+with the hash at 7 cycles, so the later SYN only shifted the orders against
+``mac_clk``.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 
