@@ -480,6 +480,11 @@ the last add of the hash, 45.4 ps worse than before on the same hash RTL, and
 the select into ``wb_event_q`` in bk_con itself misses by 21.0 ps. The adds
 of the hash are built as ripples, as the timer's is, and the slack of such
 adds moves by tens of ps between runs as the rest of the unit changes.
+Summing key word 0 and the tick ahead, so that the last add of the hash takes
+two stages at the same latency, moved the miss to the first add of the hash
+(-31.7 ps) and to that new sum, a plain 32-bit add between flops (-28.4 ps),
+and was not kept. The hash can take two stages per add once the fault behind
+the ``range-mss`` failure is found.
 
 Two of the six groups cross units (bk_trx into the IP ID of bk_tx, bk_rtx
 into the timer scan of bk_con) and are not timed by a core run. In the
