@@ -48,6 +48,22 @@ module bk_bat (
 
   integer i;
 
+  // Encode the lowest set bit of a session mask
+  function automatic [5:0] bat_lowest;
+    input [BK_SESSIONS-1:0] mask;
+    reg [BK_SESSIONS-1:0] low;
+    integer b;
+    begin
+      low = mask & ~(mask - 1'b1);
+      bat_lowest = 6'd0;
+      for (b = BK_SESSIONS - 1; b >= 0; b = b - 1) begin
+        if (low[b]) begin
+          bat_lowest = b[5:0];
+        end
+      end
+    end
+  endfunction
+
   // Keep the open batch of each session
   reg bat_open_q[0:BK_SESSIONS-1];
   reg [BK_MSS_W-1:0] bat_bytes_q[0:BK_SESSIONS-1];
@@ -193,17 +209,7 @@ module bk_bat (
     end
   end
 
-  wire [BK_SESSIONS-1:0] bat_erl_pick = bat_erl_cand & ~(bat_erl_cand - 1'b1);
-  reg  [            5:0] bat_erl_pick_ses;
-
-  always @(*) begin
-    bat_erl_pick_ses = 6'd0;
-    for (i = BK_SESSIONS - 1; i >= 0; i = i - 1) begin
-      if (bat_erl_pick[i]) begin
-        bat_erl_pick_ses = i[5:0];
-      end
-    end
-  end
+  wire [5:0] bat_erl_pick_ses = bat_lowest(bat_erl_cand);
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -240,17 +246,7 @@ module bk_bat (
   end
 
   // Pick one closed session to announce
-  wire [BK_SESSIONS-1:0] bat_pick = bat_pend_q & ~(bat_pend_q - 1'b1);
-  reg  [            5:0] bat_pick_ses;
-
-  always @(*) begin
-    bat_pick_ses = 6'd0;
-    for (i = BK_SESSIONS - 1; i >= 0; i = i - 1) begin
-      if (bat_pick[i]) begin
-        bat_pick_ses = i[5:0];
-      end
-    end
-  end
+  wire [5:0] bat_pick_ses = bat_lowest(bat_pend_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,7 +268,9 @@ module bk_bat (
       bat_sch_valid      <= |bat_pend_q;
       bat_sch_session    <= bat_pick_ses;
       bat_sch_closed_seq <= bat_closed_q[bat_pick_ses];
-      bat_pend_q         <= bat_pend_q & ~bat_pick;
+      if (|bat_pend_q) begin
+        bat_pend_q[bat_pick_ses] <= 1'b0;
+      end
 
       // Close on deadlines and flush commands
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
