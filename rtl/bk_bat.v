@@ -86,12 +86,16 @@ module bk_bat (
 
   // Split an order at whole multiples of the MSS
   wire [BK_MSS_W-1:0] bat_mss_in = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
-  wire [BK_MSS_W:0] bat_len_x = {6'd0, ing_bat_len};
-  wire [BK_MSS_W:0] bat_rem1 = bat_len_x - {1'b0, bat_mss_in};
-  wire [8:0] bat_rem2 = bat_rem1[8:0] - bat_mss_in[8:0];
-  wire bat_one = bat_len_x < {1'b0, bat_mss_in};
-  wire bat_two = bat_rem1 < {1'b0, bat_mss_in};
-  wire [8:0] bat_rem_in = bat_one ? ing_bat_len : bat_two ? bat_rem1[8:0] : bat_rem2;
+  wire [BK_MSS_W+1:0] bat_len_x = {7'd0, ing_bat_len};
+  wire [BK_MSS_W+1:0] bat_mss1_x = {2'b00, bat_mss_in};
+  wire [BK_MSS_W+1:0] bat_mss2_x = {1'b0, bat_mss_in, 1'b0};
+  wire bat_one = bat_len_x < bat_mss1_x;
+  wire bat_two = bat_len_x < bat_mss2_x;
+
+  // Take the whole part from the compares alone, so the remainder is not on its path
+  wire [8:0] bat_fullm_in = bat_one ? 9'd0 : bat_two ? bat_mss1_x[8:0] : bat_mss2_x[8:0];
+  wire [8:0] bat_rem_in = bat_one ? ing_bat_len :
+      bat_two ? ing_bat_len - bat_mss1_x[8:0] : ing_bat_len - bat_mss2_x[8:0];
   wire [BK_CUTOFF_W-1:0] bat_cut_in = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -114,7 +118,7 @@ module bk_bat (
       bat_mss_e1   <= bat_mss_in;
       bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
       bat_rem_e1   <= bat_rem_in;
-      bat_fullm_e1 <= ing_bat_len - bat_rem_in;
+      bat_fullm_e1 <= bat_fullm_in;
     end
   end
 
