@@ -21,25 +21,20 @@ module bk_mac_rx (
   localparam [63:0] PREAMBLE_BEAT = {BK_XG_SFD, {6{BK_XG_PREAMBLE}}, BK_XG_START};
   localparam [BK_RXST_W-1:0] RX_JOINED_STATUS = 1 << BK_RXST_OVERFLOW;
 
-  // Register the line and keep the previous beat
+  // Register the line
   reg [63:0] rxd_r0_q;
   reg [ 7:0] rxc_r0_q;
-  reg [63:0] rxd_r1_q;
-  reg [ 7:0] rxc_r1_q;
 
   always @(posedge mac_clk or negedge mac_rst_n) begin
     if (!mac_rst_n) begin
       rxc_r0_q <= 8'hFF;
-      rxc_r1_q <= 8'hFF;
     end else begin
       rxc_r0_q <= xgmii_rxc;
-      rxc_r1_q <= rxc_r0_q;
     end
   end
 
   always @(posedge mac_clk) begin
     rxd_r0_q <= xgmii_rxd;
-    rxd_r1_q <= rxd_r0_q;
   end
 
   // Find a start character in the newest beat, once it holds a sample of
@@ -54,40 +49,55 @@ module bk_mac_rx (
     end
   end
 
-  wire           start_lane0 = warm_q[0] && rxc_r0_q[0] && (rxd_r0_q[7:0] == BK_XG_START);
-  wire           start_lane4 = warm_q[0] && rxc_r0_q[4] && (rxd_r0_q[39:32] == BK_XG_START);
+  wire        start_lane0 = warm_q[0] && rxc_r0_q[0] && (rxd_r0_q[7:0] == BK_XG_START);
+  wire        start_lane4 = warm_q[0] && rxc_r0_q[4] && (rxd_r0_q[39:32] == BK_XG_START);
 
-  // Realign a lane-4 frame to lane 0
-  reg            lane4_q;
-  wire    [95:0] window_data = {rxd_r0_q[31:0], rxd_r1_q};
-  wire    [11:0] window_ctrl = {rxc_r0_q[3:0], rxc_r1_q};
-  wire    [63:0] beat_data = lane4_q ? window_data[95:32] : window_data[63:0];
-  wire    [ 7:0] beat_ctrl = lane4_q ? window_ctrl[11:4] : window_ctrl[7:0];
+  // Realign a lane-4 frame to lane 0. The aligned beat is registered from the
+  // next alignment rather than muxed after lane4_q, to keep that fan-out off
+  // the path into the CRC.
+  reg         lane4_q;
+  reg         lane4_next;
+  reg  [63:0] beat_data_q;
+  reg  [ 7:0] beat_ctrl_q;
+  wire [95:0] window_data_next = {xgmii_rxd[31:0], rxd_r0_q};
+  wire [11:0] window_ctrl_next = {xgmii_rxc[3:0], rxc_r0_q};
+
+  always @(posedge mac_clk or negedge mac_rst_n) begin
+    if (!mac_rst_n) begin
+      beat_ctrl_q <= 8'hFF;
+    end else begin
+      beat_ctrl_q <= lane4_next ? window_ctrl_next[11:4] : window_ctrl_next[7:0];
+    end
+  end
+
+  always @(posedge mac_clk) begin
+    beat_data_q <= lane4_next ? window_data_next[95:32] : window_data_next[63:0];
+  end
 
   // Classify the control lanes of the aligned beat
-  reg            end_found;
-  reg     [ 3:0] end_lane;
-  reg            error_before_end;
-  integer        lane;
+  reg           end_found;
+  reg     [3:0] end_lane;
+  reg           error_before_end;
+  integer       lane;
 
   always @* begin
     end_found        = 1'b0;
     end_lane         = 4'd8;
     error_before_end = 1'b0;
     for (lane = 7; lane >= 0; lane = lane - 1) begin
-      if (beat_ctrl[lane] && beat_data[8*lane+:8] != BK_XG_ERROR) begin
+      if (beat_ctrl_q[lane] && beat_data_q[8*lane+:8] != BK_XG_ERROR) begin
         end_found = 1'b1;
         end_lane  = lane[3:0];
       end
     end
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      if (beat_ctrl[lane] && lane < end_lane) begin
+      if (beat_ctrl_q[lane] && lane < end_lane) begin
         error_before_end = 1'b1;
       end
     end
   end
 
-  wire end_not_term = end_found && (beat_data[8*end_lane[2:0]+:8] != BK_XG_TERM);
+  wire end_not_term = end_found && (beat_data_q[8*end_lane[2:0]+:8] != BK_XG_TERM);
   wire char_now = error_before_end || end_not_term;
 
   // Track the frame and emit beats one behind the line
@@ -101,7 +111,6 @@ module bk_mac_rx (
   reg [3:0] pend_bytes_q;
 
   reg [1:0] state_next;
-  reg lane4_next;
   reg [BK_MAC_BEAT_W-1:0] beats_next;
   reg char_err_next;
   reg hold_valid_next;
@@ -152,7 +161,7 @@ module bk_mac_rx (
         crc_init        = 1'b1;
         beats_next      = {BK_MAC_BEAT_W{1'b0}};
         hold_valid_next = 1'b0;
-        char_err_next   = (beat_data != PREAMBLE_BEAT) || (beat_ctrl != 8'h01);
+        char_err_next   = (beat_data_q != PREAMBLE_BEAT) || (beat_ctrl_q != 8'h01);
         state_next      = BK_MAC_RX_DATA;
       end
 
@@ -184,7 +193,7 @@ module bk_mac_rx (
           mark_char = char_err_q || char_now;
           emit_valid = 1'b1;
           if (!hold_valid_q) begin
-            emit_data  = beat_data;
+            emit_data  = beat_data_q;
             emit_bytes = (end_lane > 4'd4) ? end_lane - 4'd4 : 4'd1;
           end else if (end_lane > 4'd4) begin
             emit_data       = hold_data_q;
@@ -240,9 +249,9 @@ module bk_mac_rx (
 
   always @(posedge mac_clk) begin
     if (state_q == BK_MAC_RX_DATA) begin
-      hold_data_q <= beat_data;
+      hold_data_q <= beat_data_q;
     end
-    pend_data_q <= beat_data;
+    pend_data_q <= beat_data_q;
   end
 
   assign rx_frame_open = (state_q != BK_MAC_RX_IDLE);
@@ -257,7 +266,7 @@ module bk_mac_rx (
       .crc_init (crc_init),
       .crc_zero (1'b0),
       .crc_bytes(crc_bytes),
-      .crc_data (beat_data),
+      .crc_data (beat_data_q),
       .crc_next (crc_next)
   );
 
@@ -347,11 +356,11 @@ module bk_mac_rx (
   // Note a frame that was already on the line when the reset ended. Its
   // start character was lost in reset, so it cannot be received, and one
   // beat with the overflow status is sent instead, so that it is counted.
-  reg       joined_q;
-  wire      line_busy = (rxc_r0_q != 8'hFF) && !start_lane0 && !start_lane4;
+  reg joined_q;
+  wire line_busy = (rxc_r0_q != 8'hFF) && !start_lane0 && !start_lane4;
   wire      engine_idle = (state_q == BK_MAC_RX_IDLE) && !pend_valid_q &&
       !emit_s0_valid_q && !emit_s1_valid_q;
-  wire      joined_push = joined_q && rx_run && engine_idle && (rx_fifo_free != 5'd0);
+  wire joined_push = joined_q && rx_run && engine_idle && (rx_fifo_free != 5'd0);
 
   always @(posedge mac_clk or negedge mac_rst_n) begin
     if (!mac_rst_n) begin
