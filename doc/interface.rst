@@ -457,6 +457,15 @@ than the line. MAC_RX_OVERFLOW therefore counts only the frames of a MAC reset
 (see Resets), and MAC_TX_UNDERRUN and IRQ_STATUS.TX_UNDERRUN stay 0. Both
 events are reached only with a core clock slower than ``mac_clk``.
 
+An underrun ends the frame on the line as an abort does. The MAC sends the
+frame's FCS poisoned and its terminate character, after zero padding to 60
+bytes if it held fewer, so the frame is at least 64 bytes long with its FCS
+and never a runt. The rest of the frame's beats are discarded as they arrive,
+and the next frame is sent normally. MAC_TX_UNDERRUN counts the frame and
+IRQ_STATUS.TX_UNDERRUN is set. A data segment's sequence space was committed
+before it reached the MAC and its bytes stay in the retransmission buffer, so
+the session's normal recovery (duplicate ACKs or the RTO) sends them again.
+
 Tables
 ~~~~~~
 
@@ -693,7 +702,7 @@ Session closed meanwhile       Dropped, local reject 7                REJ_CLOSED
 Bad FCS, length, error char    Frame dropped                          MAC_RX_* counters
 Receive FIFO overflow          Cannot occur at the stated clocks      MAC_RX_OVERFLOW
 Frame at a MAC reset           Frame dropped (see Resets)             MAC_RX_OVERFLOW
-Transmit underrun              Cannot occur at the stated clocks      MAC_TX_UNDERRUN
+Transmit underrun              Frame poisoned, resent by recovery     MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
 Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
 Segment for another IP address Frame dropped                          RX_UNMATCHED

@@ -46,11 +46,13 @@ module bk_mac_tx (
   reg [1:0] gap_q;
   reg [3:0] beats_q;
   reg poison_q;
+  reg drop_q;
 
   reg [1:0] state_next;
   reg [1:0] gap_next;
   reg [3:0] beats_next;
   reg poison_next;
+  reg drop_next;
   reg underrun;
 
   reg [1:0] beat_kind;
@@ -68,6 +70,7 @@ module bk_mac_tx (
     gap_next    = (gap_q != 2'd0) ? gap_q - 2'd1 : 2'd0;
     beats_next  = beats_q;
     poison_next = poison_q;
+    drop_next   = drop_q;
     underrun    = 1'b0;
     tx_fifo_pop = 1'b0;
     beat_kind   = BK_MAC_BEAT_IDLE;
@@ -82,26 +85,31 @@ module bk_mac_tx (
           beat_kind  = BK_MAC_BEAT_START;
           gap_next   = 2'd0;
           beats_next = 4'd0;
+          drop_next  = 1'b0;
           state_next = BK_MAC_TX_DATA;
         end
       end
 
       BK_MAC_TX_DATA, BK_MAC_TX_PAD: begin
         beat_kind = BK_MAC_BEAT_DATA;
-        if (state_q == BK_MAC_TX_PAD || (!tx_run && beats_q <= BK_MAC_PAD_BEATS[3:0])) begin
-          // Pad with zeros to 60 bytes, also when a flush cuts a short frame,
-          // so that a poisoned frame is never a runt
+        if (state_q == BK_MAC_TX_PAD ||
+            ((!tx_run || !head_valid) && beats_q <= BK_MAC_PAD_BEATS[3:0])) begin
+          // Pad with zeros to 60 bytes, also when a flush or an underrun cuts
+          // a short frame, so that a poisoned frame is never a runt. The rest
+          // of an underrun frame is dropped after the pad.
           beats_next = beats_inc;
           state_next = BK_MAC_TX_PAD;
           if (state_q == BK_MAC_TX_DATA) begin
             poison_next = 1'b1;
+            drop_next   = tx_run;
+            underrun    = tx_run;
           end
           if (beats_q == BK_MAC_PAD_BEATS[3:0]) begin
             beat_bytes  = BK_MAC_PAD_LAST_BYTES[3:0];
             beat_last   = 1'b1;
             beat_poison = poison_q || (state_q == BK_MAC_TX_DATA);
             gap_next    = 2'd2;
-            state_next  = BK_MAC_TX_IDLE;
+            state_next  = (tx_run && drop_next) ? BK_MAC_TX_DROP : BK_MAC_TX_IDLE;
           end else begin
             beat_bytes = 4'd8;
           end
@@ -158,12 +166,14 @@ module bk_mac_tx (
       gap_q              <= 2'd0;
       beats_q            <= 4'd0;
       poison_q           <= 1'b0;
+      drop_q             <= 1'b0;
       tx_underrun_toggle <= 1'b0;
     end else begin
       state_q            <= state_next;
       gap_q              <= gap_next;
       beats_q            <= beats_next;
       poison_q           <= poison_next;
+      drop_q             <= drop_next;
       tx_underrun_toggle <= tx_underrun_toggle ^ underrun;
     end
   end

@@ -314,6 +314,14 @@ module tb_mac;
   real          latency_max = 0.0;
   bit           measure_latency = 1'b0;
 
+  // Keep what each line frame ended with, for tests that look at one frame
+  typedef struct {
+    int size;
+    bit good;
+    bit poisoned;
+  } LineEnd;
+  LineEnd line_ends[$];
+
   function automatic bit is_prefix(ref byte unsigned part[$], ref byte unsigned whole[$]);
     if (part.size() > whole.size()) return 1'b0;
     for (int i = 0; i < part.size(); i++) if (part[i] != whole[i]) return 1'b0;
@@ -343,6 +351,7 @@ module tb_mac;
     bit good;
     bit poisoned;
     if (!terminated) begin
+      line_ends.push_back('{line_bytes.size(), 1'b0, 1'b0});
       line_cut++;
       check(1'b0, "TX frame ended without its terminate");
       if (tx_expect.size() > 0 && tx_expect[0].may_lose) void'(tx_expect.pop_front());
@@ -358,6 +367,7 @@ module tb_mac;
     crc = zlib_crc(payload, payload.size());
     good = (fcs == crc);
     poisoned = (fcs == ~crc);
+    line_ends.push_back('{line_bytes.size(), good, poisoned});
     if (good) line_good++;
     if (poisoned) line_poisoned++;
     // A frame open at a MAC reset ends poisoned unless its last beat was
@@ -386,7 +396,7 @@ module tb_mac;
         return;
       end
       if (poisoned && (head.stall || head.may_lose) &&
-          (is_prefix(payload, want) || (head.may_lose && is_padded_prefix(payload, want)))) begin
+          (is_prefix(payload, want) || is_padded_prefix(payload, want))) begin
         void'(tx_expect.pop_front());
         check(1'b1, "cut TX frame has the complement FCS");
         return;
@@ -747,6 +757,42 @@ module tb_mac;
     check(tx_underrun_pulses == 3, $sformatf("%0d underrun pulses, expected 3", tx_underrun_pulses
           ));
     check(dut.u_bk_mac_sva.underrun_count - underrun_base == 3, "underruns counted by the checker");
+
+    // Starve the core side within the first 60 bytes, where the frame must
+    // still end padded with a poisoned FCS and a terminate, never as a runt
+    $display("mac: TX underrun in the first 60 bytes");
+    for (int stall_beat = 2; stall_beat <= 6; stall_beat++) begin
+      Frame frame = new_frame(rnd_range(100, 600));
+      Frame after = new_frame(rnd_range(60, 200));
+      int ends_before = line_ends.size();
+      int pulses_before = tx_underrun_pulses;
+      frame.stall = 1'b1;
+      frame.stall_beat = stall_beat;
+      frame.stall_cycles = 60;
+      tx_pending.push_back(frame);
+      tx_pending.push_back(after);
+      wait_idle();
+      wait_core(20);
+      expect_drained("TX underrun in the first 60 bytes");
+      check(tx_underrun_pulses - pulses_before == 1, $sformatf(
+            "underrun at beat %0d raised %0d pulses, expected 1", stall_beat,
+            tx_underrun_pulses - pulses_before));
+      if (line_ends.size() - ends_before != 2) begin
+        check(1'b0, $sformatf("underrun at beat %0d left %0d line frames, expected 2", stall_beat,
+                              line_ends.size() - ends_before));
+      end else begin
+        LineEnd cut = line_ends[ends_before];
+        LineEnd next = line_ends[ends_before+1];
+        check(cut.poisoned && !cut.good, $sformatf(
+              "underrun frame at beat %0d ends with a bad FCS", stall_beat));
+        check(cut.size >= MIN_FRAME, $sformatf(
+              "underrun frame at beat %0d holds %0d bytes with its FCS, a runt", stall_beat,
+              cut.size));
+        check(next.good && next.size == after.data.size() + 4 ||
+                  next.good && after.data.size() < MIN_FRAME - 4 && next.size == MIN_FRAME,
+              $sformatf("frame after the underrun at beat %0d sent with a good FCS", stall_beat));
+      end
+    end
 
     // RX good frames, lane 0 and lane 4, every length remainder
     $display("mac: RX good frames, lane 0 and lane 4");
