@@ -22,19 +22,32 @@ module bk_mac_crc (
   // registered a stage ahead, so the register loop holds only g, the XOR with
   // h and the select by count.
 
-  // Advance the reflected CRC-32 state over a number of bytes, LSB first
-  function [31:0] crc_advance;
-    input [31:0] state;
-    input [63:0] data;
+  localparam integer TERMS = 96;
+
+  // Find, for each CRC bit after a number of bytes, which state and data bits
+  // it is the XOR of. The rows are written out as constants so that every
+  // formula is a flat XOR of masked bits, which synthesis builds as a balanced
+  // tree rather than as the bit-serial chain of the recurrence.
+  function [32*TERMS-1:0] crc_matrix;
     input integer bytes;
     integer bit_index;
-    reg [31:0] next;
+    integer row;
+    reg [32*TERMS-1:0] rows;
+    reg [32*TERMS-1:0] next;
+    reg [TERMS-1:0] feedback;
     begin
-      next = state;
-      for (bit_index = 0; bit_index < 8 * bytes; bit_index = bit_index + 1) begin
-        next = {1'b0, next[31:1]} ^ ({32{next[0] ^ data[bit_index]}} & BK_MAC_CRC_POLY);
+      for (row = 0; row < 32; row = row + 1) begin
+        rows[TERMS*row+:TERMS] = {{(TERMS - 1) {1'b0}}, 1'b1} << row;
       end
-      crc_advance = next;
+      for (bit_index = 0; bit_index < 8 * bytes; bit_index = bit_index + 1) begin
+        feedback = rows[0+:TERMS] ^ ({{(TERMS - 1) {1'b0}}, 1'b1} << (32 + bit_index));
+        for (row = 0; row < 32; row = row + 1) begin
+          next[TERMS*row+:TERMS] = ((row < 31) ? rows[TERMS*(row+1)+:TERMS] : {TERMS{1'b0}}) ^
+              (BK_MAC_CRC_POLY[row] ? feedback : {TERMS{1'b0}});
+        end
+        rows = next;
+      end
+      crc_matrix = rows;
     end
   endfunction
 
@@ -47,10 +60,14 @@ module bk_mac_crc (
   assign state_term[0] = state_in;
 
   genvar count;
+  genvar out_bit;
   generate
     for (count = 1; count <= 8; count = count + 1) begin : g_formula
-      assign data_term[count]  = crc_advance(32'd0, crc_data, count);
-      assign state_term[count] = crc_advance(state_in, 64'd0, count);
+      localparam [32*TERMS-1:0] MATRIX = crc_matrix(count);
+      for (out_bit = 0; out_bit < 32; out_bit = out_bit + 1) begin : g_bit
+        assign state_term[count][out_bit] = ^(state_in & MATRIX[TERMS*out_bit+:32]);
+        assign data_term[count][out_bit]  = ^(crc_data & MATRIX[TERMS*out_bit+32+:64]);
+      end
     end
   endgenerate
 
