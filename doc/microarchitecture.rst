@@ -738,27 +738,30 @@ that does not take this route is written into its partition, closed into a
 batch by bk_bat and read back from bk_rtx.
 
 The table counts core cycles for a 64-byte order (two staging rows). Cycle 0 is
-the cycle in which the order's last beat is accepted, and each entry is the
-cycle in which the step's signal is first high, best and worst case. bk_mac adds
-about 5 MAC cycles (12.8 ns) from the first beat to the start character.
+the cycle in which the order's last beat is accepted at the port, and each entry
+is the cycle in which the step's signal is first high, best and worst case.
+bk_ing takes every beat into a register slice at the port before it checks it,
+which adds one cycle to every step. bk_mac adds about 5 MAC cycles (12.8 ns)
+from the first beat to the start character.
 
 ==================================== ====== ================= ================
 Step                                 Unit   Speculation off   Speculation on
 ==================================== ====== ================= ================
-decision start (``ing_thr_start``)   bk_ing 1 to 2            1 to 2
-message sum filed (``ing_iq_sum_q``) bk_ing 4                 4
-staging-frame request                bk_ing 12 to 13          3 to 4
-grant (``sch_tx_valid``)             bk_sch 13 to 14          4 to 5
-first beat to bk_mac                 bk_tx  14 to 15          5 to 6
-verdict (``thr_vrd_valid``)          bk_thr 11 to 12          11 to 12
-verdict at bk_tx                     bk_ing 13 to 14          12 to 13
-last row written to the partition    bk_ing 15 to 16          15 to 16
-close notice (``bat_sch_valid``)     bk_bat 18 to 19          18 to 19
+last beat out of the slice           bk_ing 1                 1
+decision start (``ing_thr_start``)   bk_ing 2 to 3            2 to 3
+message sum filed (``ing_iq_sum_q``) bk_ing 5                 5
+staging-frame request                bk_ing 13 to 14          4 to 5
+grant (``sch_tx_valid``)             bk_sch 14 to 15          5 to 6
+first beat to bk_mac                 bk_tx  15 to 16          6 to 7
+verdict (``thr_vrd_valid``)          bk_thr 12 to 13          12 to 13
+verdict at bk_tx                     bk_ing 14 to 15          13 to 14
+last row written to the partition    bk_ing 16 to 17          16 to 17
+close notice (``bat_sch_valid``)     bk_bat 19 to 20          19 to 20
 ==================================== ====== ================= ================
 
-The worst cases are 15 core cycles with speculation off and 6 with speculation
+The worst cases are 16 core cycles with speculation off and 7 with speculation
 on. With the MAC side of up to 5.7 MAC cycles (14.6 ns, ``make test-mac``) they
-come to 40.7 ns and 25.0 ns, against requirements of 45 ns and 32 ns.
+come to 42.4 ns and 26.8 ns, against requirements of 45 ns and 32 ns.
 ``make measure-latency`` measured a worst case of 39.71 ns with speculation off
 and 24.39 ns with speculation on (24 orders each, seed 1).
 
@@ -775,12 +778,12 @@ The logic added for staging frames was timed by synthesis of each unit alone
 with 40.7 ps to spare and bk_tx with 6.3 ps, and bk_ing misses by 19.2 ps on
 its reservation-return path, which the staging-request terms load.
 
-bk_ing registers each accepted beat at the port and sums it in the next
+bk_ing registers each beat that leaves the slice and sums it in the next
 cycle, in 16-bit words whose first byte is the high byte. The message sum is
-filed with the message four cycles after its last beat. Stage 3 of the check
-reads the filed sum and folds it in the same cycle, so a message whose
-decision starts in cycle 1 finds its sum in place, and the beat register adds
-no cycle to the other steps of the table.
+filed with the message four cycles after its last beat leaves the slice. Stage
+3 of the check reads the filed sum and folds it in the same cycle, so a message
+whose decision starts in cycle 2 finds its sum in place, and the beat register
+adds no cycle to the other steps of the table.
 
 Staging frames
 ~~~~~~~~~~~~~~
