@@ -851,10 +851,10 @@ module bk_vrx (
   // Track the message in progress and the next source
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_venue_q   <= 1'b0;
-      arb_next_q   <= VRX_SRC_VENUE;
+      in_venue_q <= 1'b0;
+      arb_next_q <= VRX_SRC_VENUE;
     end else if (head_take) begin
-      in_venue_q  <= !head_last;
+      in_venue_q <= !head_last;
       if (head_last) begin
         arb_next_q <= VRX_SRC_REJECT;
       end
@@ -865,7 +865,10 @@ module bk_vrx (
     end
   end
 
-  // Output and skid registers
+  // Output and skid registers. The output loads the skid entry when it holds
+  // one and the arbiter's beat otherwise, and the skid entry follows the
+  // arbiter while it is empty, so that m_rsp_tready drives only the output
+  // hold select.
   reg [BK_STREAM_W-1:0] rsp_skid_tdata_q;
   reg [BK_STREAM_KEEP_W-1:0] rsp_skid_tkeep_q;
   reg rsp_skid_tlast_q;
@@ -875,42 +878,43 @@ module bk_vrx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_rsp_tvalid <= 1'b0;
-      m_rsp_tdata  <= {BK_STREAM_W{1'b0}};
-      m_rsp_tkeep  <= {BK_STREAM_KEEP_W{1'b0}};
-      m_rsp_tlast  <= 1'b0;
-      m_rsp_tuser  <= 2'd0;
-      m_rsp_tdest  <= 14'd0;
+      m_rsp_tvalid     <= 1'b0;
       rsp_skid_valid_q <= 1'b0;
+    end else if (rsp_move) begin
+      m_rsp_tvalid     <= rsp_skid_valid_q || out_fire;
+      rsp_skid_valid_q <= 1'b0;
+    end else if (out_fire) begin
+      rsp_skid_valid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_rsp_tdata      <= {BK_STREAM_W{1'b0}};
+      m_rsp_tkeep      <= {BK_STREAM_KEEP_W{1'b0}};
+      m_rsp_tlast      <= 1'b0;
+      m_rsp_tuser      <= 2'd0;
+      m_rsp_tdest      <= 14'd0;
       rsp_skid_tdata_q <= {BK_STREAM_W{1'b0}};
       rsp_skid_tkeep_q <= {BK_STREAM_KEEP_W{1'b0}};
       rsp_skid_tlast_q <= 1'b0;
       rsp_skid_tuser_q <= 2'd0;
       rsp_skid_tdest_q <= 14'd0;
-    end else if (rsp_move && rsp_skid_valid_q) begin
-      m_rsp_tvalid <= 1'b1;
-      m_rsp_tdata  <= rsp_skid_tdata_q;
-      m_rsp_tkeep  <= rsp_skid_tkeep_q;
-      m_rsp_tlast  <= rsp_skid_tlast_q;
-      m_rsp_tuser  <= rsp_skid_tuser_q;
-      m_rsp_tdest  <= rsp_skid_tdest_q;
-      rsp_skid_valid_q <= 1'b0;
-    end else if (rsp_move) begin
-      m_rsp_tvalid <= out_fire;
-      if (out_fire) begin
-        m_rsp_tdata <= arb_tdata;
-        m_rsp_tkeep <= arb_tkeep;
-        m_rsp_tlast <= arb_tlast;
-        m_rsp_tuser <= arb_tuser;
-        m_rsp_tdest <= arb_tdest;
+    end else begin
+      if (rsp_move) begin
+        m_rsp_tdata <= rsp_skid_valid_q ? rsp_skid_tdata_q : arb_tdata;
+        m_rsp_tkeep <= rsp_skid_valid_q ? rsp_skid_tkeep_q : arb_tkeep;
+        m_rsp_tlast <= rsp_skid_valid_q ? rsp_skid_tlast_q : arb_tlast;
+        m_rsp_tuser <= rsp_skid_valid_q ? rsp_skid_tuser_q : arb_tuser;
+        m_rsp_tdest <= rsp_skid_valid_q ? rsp_skid_tdest_q : arb_tdest;
       end
-    end else if (out_fire) begin
-      rsp_skid_valid_q <= 1'b1;
-      rsp_skid_tdata_q <= arb_tdata;
-      rsp_skid_tkeep_q <= arb_tkeep;
-      rsp_skid_tlast_q <= arb_tlast;
-      rsp_skid_tuser_q <= arb_tuser;
-      rsp_skid_tdest_q <= arb_tdest;
+      if (!rsp_skid_valid_q) begin
+        rsp_skid_tdata_q <= arb_tdata;
+        rsp_skid_tkeep_q <= arb_tkeep;
+        rsp_skid_tlast_q <= arb_tlast;
+        rsp_skid_tuser_q <= arb_tuser;
+        rsp_skid_tdest_q <= arb_tdest;
+      end
     end
   end
 
