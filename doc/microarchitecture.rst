@@ -456,8 +456,9 @@ bk_ing
 ~~~~~~
 
 A message's throttle decision starts in the first decision slot after its
-last beat is accepted (1 to 6 cycles, 1.65 on average under load), so a
-paused multi-beat order is never admitted before it has arrived. The user
+last beat leaves the register slice at the port (2 to 11 cycles after the port
+accepts it, 2.76 on average under load in the unit testbench), so a paused
+multi-beat order is never admitted before it has arrived. The user
 table is read with beat 0's user tag. Its check result reaches bk_thr
 exactly ``BK_THR_CHK_DELAY`` cycles after the start. Reservations are taken
 at the check and returned when a verdict rejects. The generation bit is

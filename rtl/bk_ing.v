@@ -110,11 +110,63 @@ module bk_ing (
 
   integer i;
 
-  // Accept beats
-  reg     ing_rdy_q;
-  wire    ing_acc = s_ord_tvalid & ing_rdy_q;
+  // Take each beat into a register slice at the port. The slice's ready comes
+  // from a flop, and the checks below see only its registered beat.
+  localparam integer IN_W = 64 + BK_STREAM_W + BK_STREAM_KEEP_W + 1 + 2 + 6;
 
-  assign s_ord_tready = ing_rdy_q;
+  reg ing_rdy_q;
+  reg ing_in_rdy_q;
+  reg ing_pipe_v_q;
+  reg ing_skid_v_q;
+  reg [IN_W-1:0] ing_pipe_q;
+  reg [IN_W-1:0] ing_skid_q;
+  wire [IN_W-1:0] ing_port_beat = {
+    time_clock_ns, s_ord_tdest, s_ord_tuser, s_ord_tlast, s_ord_tkeep, s_ord_tdata
+  };
+  wire ing_port_take = s_ord_tvalid & ing_in_rdy_q;
+  wire ing_pipe_free = !ing_pipe_v_q | ing_rdy_q;
+  wire ing_skid_v_next = ing_pipe_free ? 1'b0 : (ing_skid_v_q | ing_port_take);
+
+  assign s_ord_tready = ing_in_rdy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_in_rdy_q <= 1'b0;
+      ing_pipe_v_q <= 1'b0;
+      ing_skid_v_q <= 1'b0;
+    end else begin
+      ing_in_rdy_q <= !ing_skid_v_next;
+      ing_skid_v_q <= ing_skid_v_next;
+      if (ing_pipe_free) begin
+        ing_pipe_v_q <= ing_skid_v_q | ing_port_take;
+      end
+    end
+  end
+
+  // Load data without the valid, which only the flags above follow
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_pipe_q <= {IN_W{1'b0}};
+      ing_skid_q <= {IN_W{1'b0}};
+    end else begin
+      if (ing_pipe_free) begin
+        ing_pipe_q <= ing_skid_v_q ? ing_skid_q : ing_port_beat;
+      end
+      if (!ing_skid_v_q) begin
+        ing_skid_q <= ing_port_beat;
+      end
+    end
+  end
+
+  wire [BK_STREAM_W-1:0] ing_in_tdata = ing_pipe_q[0+:BK_STREAM_W];
+  wire [BK_STREAM_KEEP_W-1:0] ing_in_tkeep = ing_pipe_q[BK_STREAM_W+:BK_STREAM_KEEP_W];
+  wire ing_in_tlast = ing_pipe_q[BK_STREAM_W+BK_STREAM_KEEP_W];
+  wire [1:0] ing_in_tuser = ing_pipe_q[BK_STREAM_W+BK_STREAM_KEEP_W+1+:2];
+  wire [5:0] ing_in_tdest = ing_pipe_q[BK_STREAM_W+BK_STREAM_KEEP_W+3+:6];
+  wire [63:0] ing_in_time = ing_pipe_q[BK_STREAM_W+BK_STREAM_KEEP_W+9+:64];
+
+  // Accept beats from the slice
+  wire ing_acc = ing_pipe_v_q & ing_rdy_q;
 
   // Track the message being received
   reg ing_first_q;
@@ -132,18 +184,18 @@ module bk_ing (
   wire [BK_ING_PTR_W-1:0] ing_rp;
 
   // Decode the header of beat 0
-  wire [15:0] ing_hlen = s_ord_tdata[15:0];
-  wire [7:0] ing_htype = s_ord_tdata[23:16];
-  wire ing_hhdr = &s_ord_tkeep[15:0];
+  wire [15:0] ing_hlen = ing_in_tdata[15:0];
+  wire [7:0] ing_htype = ing_in_tdata[23:16];
+  wire ing_hhdr = &ing_in_tkeep[15:0];
   wire ing_hlenok = ing_hhdr & (ing_hlen >= 16'd32) & (ing_hlen <= 16'd256) &
       (ing_hlen[2:0] == 3'd0) & (ing_htype[7:4] == 4'd0);
 
-  wire [1:0] ing_kind_c = ing_first_q ? s_ord_tuser : ing_kind_q;
-  wire [5:0] ing_dest_c = ing_first_q ? s_ord_tdest : ing_dest_q;
+  wire [1:0] ing_kind_c = ing_first_q ? ing_in_tuser : ing_kind_q;
+  wire [5:0] ing_dest_c = ing_first_q ? ing_in_tdest : ing_dest_q;
   wire [8:0] ing_len_c = ing_first_q ? ing_hlen[8:0] : ing_len_q;
   wire ing_lenok_c = ing_first_q ? ing_hlenok : ing_lenok_q;
   wire [4:0] ing_type_c = ing_first_q ? ing_htype[4:0] : ing_type_q;
-  wire [13:0] ing_user_c = ing_first_q ? s_ord_tdata[BK_MSG_USER_LSB+:14] : ing_user_q;
+  wire [13:0] ing_user_c = ing_first_q ? ing_in_tdata[BK_MSG_USER_LSB+:14] : ing_user_q;
   wire ing_hdr_c = ing_first_q ? ing_hhdr : ing_hdr_q;
   wire [BK_ING_BEAT_W-1:0] ing_idx_c = ing_first_q ? {BK_ING_BEAT_W{1'b0}} : ing_beat_q;
   wire [BK_ING_ROW_W-1:0] ing_start_c = ing_first_q ? ing_wp_q[BK_ING_ROW_W-1:0] : ing_start_q;
@@ -162,10 +214,10 @@ module bk_ing (
     endcase
   end
 
-  wire ing_data_bad = !ing_lenok_c | (s_ord_tlast ?
-      (!ing_at_end | (s_ord_tkeep != ing_lastkeep_c)) : (!(&s_ord_tkeep) | ing_at_end));
+  wire ing_data_bad = !ing_lenok_c | (ing_in_tlast ?
+      (!ing_at_end | (ing_in_tkeep != ing_lastkeep_c)) : (!(&ing_in_tkeep) | ing_at_end));
   wire ing_beat_bad = (ing_kind_c == BK_IN_RESERVED) |
-      ((ing_kind_c == BK_IN_FLUSH) ? !s_ord_tlast : ing_data_bad);
+      ((ing_kind_c == BK_IN_FLUSH) ? !ing_in_tlast : ing_data_bad);
   wire ing_msg_bad = (!ing_first_q & ing_bad_q) | ing_beat_bad;
 
   // Write beats to staging, dropping those past the eighth
@@ -174,7 +226,7 @@ module bk_ing (
   wire [BK_ING_PTR_W-1:0] ing_wp_next = ing_wp_q + {{(BK_ING_PTR_W - 1) {1'b0}}, ing_stage_we};
   wire [BK_ING_BEAT_W-1:0] ing_rows_c = ing_idx_row ? ing_idx_c + 1'b1 :
       BK_ING_MSG_ROWS[BK_ING_BEAT_W-1:0];
-  wire ing_push = ing_acc & s_ord_tlast;
+  wire ing_push = ing_acc & ing_in_tlast;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,7 +245,7 @@ module bk_ing (
     end else begin
       ing_wp_q <= ing_wp_next;
       if (ing_acc) begin
-        ing_first_q <= s_ord_tlast;
+        ing_first_q <= ing_in_tlast;
         ing_beat_q  <= (&ing_idx_c) ? ing_idx_c : ing_idx_c + 1'b1;
         ing_kind_q  <= ing_kind_c;
         ing_dest_q  <= ing_dest_c;
@@ -221,7 +273,7 @@ module bk_ing (
       .clk      (clk),
       .ram_en   (ing_ut_look | ing_ut_csr),
       .ram_we   (ing_ut_csr & csr_ut_we),
-      .ram_addr (ing_ut_look ? s_ord_tdata[BK_MSG_USER_LSB+:14] : csr_ut_index),
+      .ram_addr (ing_ut_look ? ing_in_tdata[BK_MSG_USER_LSB+:14] : csr_ut_index),
       .ram_wdata(csr_ut_wdata),
       .ram_rdata(ing_ut_q)
   );
@@ -253,7 +305,7 @@ module bk_ing (
       .clk        (clk),
       .ram_wr_en  (ing_stage_we),
       .ram_wr_addr(ing_wp_q[BK_ING_ROW_W-1:0]),
-      .ram_wr_data(s_ord_tdata),
+      .ram_wr_data(ing_in_tdata),
       .ram_rd_en  (ing_drn_rd_en | ing_stg_rd),
       .ram_rd_addr(ing_stg_rd ? ing_stg_row_q : ing_drn_rd_addr),
       .ram_rd_data(ing_drn_row)
@@ -267,7 +319,7 @@ module bk_ing (
       .clk        (clk),
       .ram_wr_en  (ing_push),
       .ram_wr_addr(ing_start_c),
-      .ram_wr_data(time_clock_ns),
+      .ram_wr_data(ing_in_time),
       .ram_rd_en  (ing_drn_rd_en),
       .ram_rd_addr(ing_drn_rd_addr),
       .ram_rd_data(ing_drn_arrival)
@@ -320,11 +372,11 @@ module bk_ing (
       ing_iq_sum_q[1] <= 24'd0;
     end else begin
       // Register each beat at the port, so that tkeep drives no adder in its own cycle
-      ing_bt_data_q <= s_ord_tdata;
-      ing_bt_keep_q <= s_ord_tkeep;
+      ing_bt_data_q <= ing_in_tdata;
+      ing_bt_keep_q <= ing_in_tkeep;
       ing_bt_v      <= ing_acc;
       ing_bt_first  <= ing_first_q;
-      ing_bt_last   <= s_ord_tlast;
+      ing_bt_last   <= ing_in_tlast;
       ing_bt_slot   <= ing_iq_wr_now;
 
       // Add the groups of each accepted beat

@@ -39,7 +39,12 @@ module bk_ing_sva (
     input logic [  6:0] ing_vrd_start,
     input logic         ing_held_neg_s2,
     input logic         ing_issued_q,
-    input logic         ing_issue
+    input logic         ing_issue,
+    input logic         ing_rdy_q,
+    input logic         ing_pipe_v_q,
+    input logic         ing_skid_v_q,
+    input logic [360:0] ing_pipe_q,
+    input logic [360:0] ing_skid_q
 );
 
   `include "bk_defs.vh"
@@ -126,6 +131,24 @@ module bk_ing_sva (
   a_vrd_session :
   assert property (thr_vrd_valid |-> thr_vrd_session == $past(
       ing_thr_chk_session, BK_THR_LATENCY - BK_THR_CHK_DELAY
+  ));
+
+  // Keep the port's register slice in order: ready only with the skid entry
+  // free, and a held beat or skid entry kept until the logic takes it
+  a_slice_ready :
+  assert property (s_ord_tready |-> !ing_skid_v_q);
+  a_slice_skid_full :
+  assert property (ing_skid_v_q |-> ing_pipe_v_q);
+  a_slice_pipe_hold :
+  assert property (ing_pipe_v_q && !ing_rdy_q |=> ing_pipe_v_q && $stable(ing_pipe_q));
+  a_slice_skid_hold :
+  assert property (ing_skid_v_q && !ing_rdy_q |=> ing_skid_v_q && $stable(ing_skid_q));
+  a_slice_skid_next :
+  assert property (ing_skid_v_q && ing_rdy_q |=> ing_pipe_v_q && ing_pipe_q == $past(ing_skid_q));
+  a_slice_port_beat :
+  assert property (s_ord_tvalid && s_ord_tready && !(ing_pipe_v_q && !ing_rdy_q) && !ing_skid_v_q
+                   |=> ing_pipe_v_q && ing_pipe_q[296:0] == $past(
+      {s_ord_tdest, s_ord_tuser, s_ord_tlast, s_ord_tkeep, s_ord_tdata}
   ));
 
   // Refuse transfers in reset

@@ -1702,7 +1702,7 @@ module tb_ingbat;
     $display(
         "decision start after the last beat: min %0d, max %0d, mean %0.2f cycles over %0d orders",
         lat_min, lat_max, real'(lat_sum) / (lat_n > 0 ? lat_n : 1), lat_n);
-    check(lat_min == 1, "one cycle from the last beat to the decision start");
+    check(lat_min == 2, "two cycles from the last beat at the port to the decision start");
     $display("written order seen by the batch unit %0d cycles after its verdict at best", wlat_min);
     check(wlat_min <= 3, "written within three cycles of the verdict");
     $display("batch closes %0d: timer %0d, timer with MSS %0d, split %0d, limit %0d, flush %0d",
