@@ -851,10 +851,10 @@ module bk_vrx (
   // Track the message in progress and the next source
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_venue_q <= 1'b0;
-      arb_next_q <= VRX_SRC_VENUE;
+      in_venue_q   <= 1'b0;
+      arb_next_q   <= VRX_SRC_VENUE;
     end else if (head_take) begin
-      in_venue_q <= !head_last;
+      in_venue_q  <= !head_last;
       if (head_last) begin
         arb_next_q <= VRX_SRC_REJECT;
       end
