@@ -62,6 +62,13 @@ bytes valid, and the last has bytes 0 to ``n-1`` valid, so ``tkeep`` is a
 contiguous run from bit 0. ``tuser`` and ``tdest`` are held for the whole
 message.
 
+``s_ord_tready`` and ``m_rsp_tvalid`` come straight from flops, and
+``s_ord_*`` and ``m_rsp_tready`` enter only a register or its load select, so
+you can time both streams with 60 percent of the core period outside the
+block. The ingress stream is taken into a two-entry register slice, and an
+order's arrival time is the free-running clock in the cycle its last beat is
+accepted at the port.
+
 Messages
 --------
 
