@@ -344,7 +344,9 @@ module bk_ing (
   reg ing_sb_slot;
   reg [23:0] ing_acc_q;
   reg [23:0] ing_iq_sum_q[0:1];
-  wire [23:0] ing_acc_next = (ing_sb_first ? 24'd0 : ing_acc_q) + {4'd0, ing_beat_b};
+  // Select the first beat after the add, so the flag's fan-out is not ahead of the carry chain
+  wire [23:0] ing_acc_sum = ing_acc_q + {4'd0, ing_beat_b};
+  wire [23:0] ing_acc_next = ing_sb_first ? {4'd0, ing_beat_b} : ing_acc_sum;
   wire ing_iq_wr_now;
 
   always @(posedge clk or negedge rst_n) begin
