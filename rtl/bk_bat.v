@@ -48,19 +48,21 @@ module bk_bat (
 
   integer i;
 
-  // Encode the lowest set bit of a session mask
-  function automatic [5:0] bat_lowest;
+  // Pick the lowest set bit of a session mask, as a one-hot mask and its index
+  function automatic [BK_SESSIONS+5:0] bat_lowest;
     input [BK_SESSIONS-1:0] mask;
     reg [BK_SESSIONS-1:0] low;
+    reg [5:0] index;
     integer b;
     begin
-      low = mask & ~(mask - 1'b1);
-      bat_lowest = 6'd0;
+      low   = mask & ~(mask - 1'b1);
+      index = 6'd0;
       for (b = BK_SESSIONS - 1; b >= 0; b = b - 1) begin
         if (low[b]) begin
-          bat_lowest = b[5:0];
+          index = b[5:0];
         end
       end
+      bat_lowest = {low, index};
     end
   endfunction
 
@@ -213,7 +215,10 @@ module bk_bat (
     end
   end
 
-  wire [5:0] bat_erl_pick_ses = bat_lowest(bat_erl_cand);
+  wire [BK_SESSIONS-1:0] bat_erl_pick;
+  wire [5:0] bat_erl_pick_ses;
+
+  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_cand);
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -250,7 +255,10 @@ module bk_bat (
   end
 
   // Pick one closed session to announce
-  wire [5:0] bat_pick_ses = bat_lowest(bat_pend_q);
+  wire [BK_SESSIONS-1:0] bat_pick;
+  wire [5:0] bat_pick_ses;
+
+  assign {bat_pick, bat_pick_ses} = bat_lowest(bat_pend_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,9 +280,7 @@ module bk_bat (
       bat_sch_valid      <= |bat_pend_q;
       bat_sch_session    <= bat_pick_ses;
       bat_sch_closed_seq <= bat_closed_q[bat_pick_ses];
-      if (|bat_pend_q) begin
-        bat_pend_q[bat_pick_ses] <= 1'b0;
-      end
+      bat_pend_q         <= bat_pend_q & ~bat_pick;
 
       // Close on deadlines and flush commands
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
@@ -287,8 +293,10 @@ module bk_bat (
       end
 
       // Ask once per batch
-      if (!bat_erl_busy && (|bat_erl_cand)) begin
-        bat_asked_q[bat_erl_pick_ses] <= 1'b1;
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        if (!bat_erl_busy && bat_erl_pick[i]) begin
+          bat_asked_q[i] <= 1'b1;
+        end
       end
 
       // Let the event's session override
