@@ -55,12 +55,11 @@ module bk_bat (
     reg [5:0] index;
     integer b;
     begin
+      // Encode with an OR per index bit, which holds because low is one-hot
       low   = mask & ~(mask - 1'b1);
       index = 6'd0;
-      for (b = BK_SESSIONS - 1; b >= 0; b = b - 1) begin
-        if (low[b]) begin
-          index = b[5:0];
-        end
+      for (b = 0; b < BK_SESSIONS; b = b + 1) begin
+        index = index | ({6{low[b]}} & b[5:0]);
       end
       bat_lowest = {low, index};
     end
