@@ -412,6 +412,86 @@ and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
 
+Stream ports, batch split and receive CRC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four groups of the third run are fixed in the RTL:
+
+* bk_ing takes every ingress beat into a two-entry register slice before any
+  check (commit ``b98a619``). ``s_ord_tready`` comes from a flop, and
+  ``s_ord_*`` reach only the slice registers. The slice adds one cycle to the
+  order-to-wire path (see the cycle table in the microarchitecture).
+* bk_vrx loads its response output from the skid entry or the arbiter by a
+  select of its own flops, so ``m_rsp_tready`` only holds the output
+  (``fbadff2``).
+* bk_bat takes the whole-MSS part of an order from two compares made in
+  parallel, so the session's MSS no longer runs through a subtract chain into
+  ``bat_fullm_e1`` (``05ff601``). Its two lowest-set-bit picks share one
+  function that returns the one-hot pick and its index (``6cb8d31``).
+* The CRC of bk_mac writes each formula as constant XOR rows per byte count
+  (``0720cf0``), and the receive beat is registered from the next alignment
+  (``82eea17``). Synthesis had built the bit-serial recurrence of the formulas
+  as long chains. Both the data term and the receive status now meet with
+  over 690 ps to spare.
+
+``make synth-units`` on these units gives (the first row of each unit is the
+RTL before the changes, ``a001370``. Its bk_mac, bk_vrx and bk_ing runs were
+made on ``05ff601``, which differs from it only in bk_bat, and bk_tx is
+unchanged since):
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ======= ========
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out mac_clk Estimate
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ======= ========
+bk_mac core  a001370 15125  3451  2240.1   509.5  509.5   none   none    103.9   +1
+bk_mac core  0720cf0 17725  3452  2588.9   547.9  547.9   none   none    690.8   +492
+bk_vrx ports a001370 25628  5797  9889.2   -185.4 105.2   -185.4 350.6   -       +1
+bk_vrx ports fbadff2 25359  5797  9851.5   -184.0 45.7    -184.0 342.5   -       +0
+bk_vrx core  fbadff2 24942  5797  9819.1   61.8   61.8    none   none    -       +2
+bk_ing ports a001370 53819  12289 20753.1  -445.8 -0.3    -445.8 -445.8  -       -441
+bk_ing ports b98a619 56897  13014 21170.5  -445.6 6.3     -445.6 -445.6  -       -441
+bk_ing core  b98a619 55414  13014 21115.1  -20.8  -20.8   none   none    -       +5
+bk_ing core  db2bb47 55593  13014 21125.3  12.8   12.8    none   none    -       +2
+bk_bat core  a001370 43788  7901  6581.6   21.6   21.6    none   none    -       +41
+bk_bat core  b98a619 42466  7901  6508.1   -25.6  -25.6   none   none    -       +15
+bk_bat core  6cb8d31 43145  7901  6543.5   26.4   26.4    none   none    -       +35
+bk_tx  core  a001370 15983  1960  2331.7   -7.3   -7.3    none   none    -       +8
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ======= ========
+
+``make synth-inputs`` gives the worst path from each stream input at the port
+budget:
+
+============== ======= ====== ===================================================
+Input          RTL     Slack  End
+============== ======= ====== ===================================================
+s_ord_tdata    a001370 -44.9  ``ing_iq_bad_q`` (header length check)
+s_ord_tvalid   a001370 5.7    user table address
+s_ord_tdata    b98a619 510.9  slice register ``ing_pipe_q``
+s_ord_tvalid   b98a619 531.7  ``ing_in_rdy_q``
+m_rsp_tready   a001370 -39.9  ``rsp_skid_tlast_q``
+m_rsp_tready   fbadff2 97.1   ``m_rsp_tkeep``
+============== ======= ====== ===================================================
+
+Every input of the ingress stream now meets with more than 500 ps, and
+``m_rsp_tready`` with 97.1 ps. The worst figures of the two ``ports`` runs are
+paths between other units' ports (``rtx_ing_wr_ready`` to ``ing_bat_valid`` in
+bk_ing, ``trx_vrx_session`` in bk_vrx), as before.
+
+Between registers bk_ing meets by 12.8 ps after the first-beat select of its
+sum accumulator moved behind the add. Its worst path is now the reservation
+update (``ing_ses_s[3]`` to ``ing_resv_q``). bk_bat meets by 26.4 ps, and its
+worst path is the early-start pick into ``bat_sch_erl_session``. bk_tx was not
+changed, and it misses by 7.3 ps on its TCP checksum (``u_hdr.tx_psum_ok`` to
+``u_hdr.tx_tcp_csum``), a path that met by 2.0 ps in an earlier run. None of
+the three reaches the aim of 30 ps.
+
+In the ``ports`` run of bk_bat, ``ing_bat_session`` still misses at the port
+budget: by 173.0 ps into ``bat_fullm_e1``, 191.4 ps into ``bat_rem_e1`` and
+194.5 ps into the cutoff add of ``bat_dl_e1``, while the MSS select alone
+(``bat_mss_e1``) meets by 40.0 ps. A register for the event at the input of
+bk_bat, one cycle on the batch path, is the fix that remains. ``make synth``
+was not run on these changes, so the full-design figures of this group and of
+``mac_clk`` are not measured.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 

@@ -763,8 +763,9 @@ close notice (``bat_sch_valid``)     bk_bat 19 to 20          19 to 20
 The worst cases are 16 core cycles with speculation off and 7 with speculation
 on. With the MAC side of up to 5.7 MAC cycles (14.6 ns, ``make test-mac``) they
 come to 42.4 ns and 26.8 ns, against requirements of 45 ns and 32 ns.
-``make measure-latency`` measured a worst case of 39.71 ns with speculation off
-and 24.39 ns with speculation on (24 orders each, seed 1).
+``make measure-latency`` measured a worst case of 42.32 ns with speculation off
+and 26.51 ns with speculation on (24 orders each, seed 1), against 39.71 ns and
+24.39 ns before the register slice.
 
 A staging frame is granted with kind ``BK_FR_SPEC``. bk_tx sends its beat 0
 from the grant itself, so the first beat reaches bk_mac one cycle after the
