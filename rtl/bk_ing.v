@@ -836,10 +836,12 @@ module bk_ing (
     end
   end
 
+  // Report a session busy from stage 1 on, in the cycle its count is taken,
+  // so that bk_con sees the message one cycle before the count shows it
   genvar g;
   generate
     for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_idle
-      assign ing_con_idle[g] = ing_busy_q[g] == {BK_ING_BUSY_W{1'b0}};
+      assign ing_con_idle[g] = (ing_busy_q[g] == {BK_ING_BUSY_W{1'b0}}) & !ing_inc_oh[g];
     end
   endgenerate
 
