@@ -195,7 +195,9 @@ bk_ing to bk_vrx, local rejects (valid, ready): ``ing_vrx_rej_valid``,
 ``ing_vrx_rej_reason`` (4), ``ing_vrx_rej_session`` (6), ``ing_vrx_rej_type`` (8).
 
 bk_ing to bk_con: ``ing_con_idle`` (64), high for a session with no order in
-the throttle, the staging buffer or the write port.
+the throttle, the staging buffer or the write port. A message counts from the
+cycle it enters stage 1 of the check, rejected ones included, until the drain
+is done with it.
 bk_con to bk_ing: ``con_ing_accept`` (64), high while admissions are allowed.
 
 bk_bat to bk_sch, closed batches.
