@@ -471,6 +471,9 @@ left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
+Row 28, the waived count of the IP identification in bk_tx_hdr, left the
+table when that count moved a cycle after the frame that takes it, because its
+line is gone.
 Each row's line number must point at its text. The runner follows a line that
 has moved if its text occurs once in the file, but the text of rows 7, 9, 14
 and 36 occurs more than once, so those rows apply their fault only at their

@@ -48,6 +48,23 @@ module bk_bat (
 
   integer i;
 
+  // Pick the lowest set bit of a session mask, as a one-hot mask and its index
+  function automatic [BK_SESSIONS+5:0] bat_lowest;
+    input [BK_SESSIONS-1:0] mask;
+    reg [BK_SESSIONS-1:0] low;
+    reg [5:0] index;
+    integer b;
+    begin
+      // Encode with an OR per index bit, which holds because low is one-hot
+      low   = mask & ~(mask - 1'b1);
+      index = 6'd0;
+      for (b = 0; b < BK_SESSIONS; b = b + 1) begin
+        index = index | ({6{low[b]}} & b[5:0]);
+      end
+      bat_lowest = {low, index};
+    end
+  endfunction
+
   // Keep the open batch of each session
   reg bat_open_q[0:BK_SESSIONS-1];
   reg [BK_MSS_W-1:0] bat_bytes_q[0:BK_SESSIONS-1];
@@ -70,12 +87,16 @@ module bk_bat (
 
   // Split an order at whole multiples of the MSS
   wire [BK_MSS_W-1:0] bat_mss_in = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
-  wire [BK_MSS_W:0] bat_len_x = {6'd0, ing_bat_len};
-  wire [BK_MSS_W:0] bat_rem1 = bat_len_x - {1'b0, bat_mss_in};
-  wire [8:0] bat_rem2 = bat_rem1[8:0] - bat_mss_in[8:0];
-  wire bat_one = bat_len_x < {1'b0, bat_mss_in};
-  wire bat_two = bat_rem1 < {1'b0, bat_mss_in};
-  wire [8:0] bat_rem_in = bat_one ? ing_bat_len : bat_two ? bat_rem1[8:0] : bat_rem2;
+  wire [BK_MSS_W+1:0] bat_len_x = {7'd0, ing_bat_len};
+  wire [BK_MSS_W+1:0] bat_mss1_x = {2'b00, bat_mss_in};
+  wire [BK_MSS_W+1:0] bat_mss2_x = {1'b0, bat_mss_in, 1'b0};
+  wire bat_one = bat_len_x < bat_mss1_x;
+  wire bat_two = bat_len_x < bat_mss2_x;
+
+  // Take the whole part from the compares alone, so the remainder is not on its path
+  wire [8:0] bat_fullm_in = bat_one ? 9'd0 : bat_two ? bat_mss1_x[8:0] : bat_mss2_x[8:0];
+  wire [8:0] bat_rem_in = bat_one ? ing_bat_len :
+      bat_two ? ing_bat_len - bat_mss1_x[8:0] : ing_bat_len - bat_mss2_x[8:0];
   wire [BK_CUTOFF_W-1:0] bat_cut_in = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -98,7 +119,7 @@ module bk_bat (
       bat_mss_e1   <= bat_mss_in;
       bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
       bat_rem_e1   <= bat_rem_in;
-      bat_fullm_e1 <= ing_bat_len - bat_rem_in;
+      bat_fullm_e1 <= bat_fullm_in;
     end
   end
 
@@ -193,17 +214,10 @@ module bk_bat (
     end
   end
 
-  wire [BK_SESSIONS-1:0] bat_erl_pick = bat_erl_cand & ~(bat_erl_cand - 1'b1);
-  reg  [            5:0] bat_erl_pick_ses;
+  wire [BK_SESSIONS-1:0] bat_erl_pick;
+  wire [5:0] bat_erl_pick_ses;
 
-  always @(*) begin
-    bat_erl_pick_ses = 6'd0;
-    for (i = BK_SESSIONS - 1; i >= 0; i = i - 1) begin
-      if (bat_erl_pick[i]) begin
-        bat_erl_pick_ses = i[5:0];
-      end
-    end
-  end
+  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_cand);
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -240,17 +254,10 @@ module bk_bat (
   end
 
   // Pick one closed session to announce
-  wire [BK_SESSIONS-1:0] bat_pick = bat_pend_q & ~(bat_pend_q - 1'b1);
-  reg  [            5:0] bat_pick_ses;
+  wire [BK_SESSIONS-1:0] bat_pick;
+  wire [5:0] bat_pick_ses;
 
-  always @(*) begin
-    bat_pick_ses = 6'd0;
-    for (i = BK_SESSIONS - 1; i >= 0; i = i - 1) begin
-      if (bat_pick[i]) begin
-        bat_pick_ses = i[5:0];
-      end
-    end
-  end
+  assign {bat_pick, bat_pick_ses} = bat_lowest(bat_pend_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,8 +292,10 @@ module bk_bat (
       end
 
       // Ask once per batch
-      if (!bat_erl_busy && (|bat_erl_cand)) begin
-        bat_asked_q[bat_erl_pick_ses] <= 1'b1;
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        if (!bat_erl_busy && bat_erl_pick[i]) begin
+          bat_asked_q[i] <= 1'b1;
+        end
       end
 
       // Let the event's session override
