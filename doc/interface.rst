@@ -416,6 +416,8 @@ Offset  Name             Type Reset       Fields
 0x0058  TIME_WAIT        RW   1,000,000   TIME-WAIT duration in ns
 0x005C  ARP_TIMEOUT      RW   100,000     ARP retry interval in ns
 0x0060  STATUS           RO   0           0 MAC up
+0x0064  ARP_DROPS        RO   0           ARP requests dropped for a full reply
+                                          queue (32 bits, wrapping)
 0x0080  ERR_COUNT0-15    RO   0           global error counters, 0x80 to 0xBC
 ======= ================ ==== =========== ========================================
 
@@ -549,10 +551,21 @@ ARP_WAIT, every ARP request or reply whose sender address is REMOTE_IP moves
 it to the sender's MAC until it closes. A gratuitous ARP from the next hop is
 therefore followed as well. A session with the static entry always uses
 NEXTHOP and ignores ARP. An ARP request for IP_ADDR is answered with a reply
-from the station MAC to the requester, whatever the state of the sessions. One
-reply waits at a time, so a request that comes while the previous reply is
-still queued replaces it, and the earlier requester gets its answer when it
-asks again.
+from the station MAC to the requester, whatever the state of the sessions.
+
+Replies wait in a queue of four entries, one per requester, where the
+requester is the sender IP address of the request. Replies are sent in the
+order in which their entries were taken. A request from a requester that
+already holds an entry updates that entry with the request's sender MAC and
+takes no new entry, so the reply goes to the latest MAC and keeps its place.
+A request from a new requester that finds all four entries taken is dropped
+without a reply and counted in ARP_DROPS. That requester gets its answer when
+it asks again. An entry is freed when its reply moves on to the control queue
+of the transmit path, which holds four control frames of all sessions
+together, and a later request from the same requester takes a new entry. The
+reply queue therefore fills only while the control queue is full. ARP replies
+and requests for another address never take an entry and are never counted in
+ARP_DROPS, but RX_ARP counts every ARP frame, dropped requests included.
 
 With a cutoff of 0, an order or session message that finds its session idle
 (nothing unsent, no open batch, no frame in flight, a usable window and an MSS
