@@ -562,8 +562,10 @@ A request from a new requester that finds all four entries taken is dropped
 without a reply and counted in ARP_DROPS. That requester gets its answer when
 it asks again. An entry is freed when its reply moves on to the control queue
 of the transmit path, which holds four control frames of all sessions
-together, and a later request from the same requester takes a new entry. The
-reply queue therefore fills only while the control queue is full. ARP replies
+together, and a later request from the same requester takes a new entry.
+Replies come last among the work of the connection unit, so the reply queue
+fills only while the control queue is full or session work holds the unit for
+several frame times. ARP replies
 and requests for another address never take an entry and are never counted in
 ARP_DROPS, but RX_ARP counts every ARP frame, dropped requests included.
 
