@@ -701,6 +701,17 @@ up after 1 + the configured retries. Our FIN has no timer in bk_con, and a
 give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING and LAST_ACK as
 in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
 
+ARP replies wait in a four-entry queue of flops, shifted toward entry 0 as the
+head is taken, so the entries are always packed from the head. A request for
+the station's address is compared with every entry's sender IP in the cycle
+after ``rxp_con_arp_valid``. When the head leaves in that cycle, the match
+vector is shifted with the queue, so a requester whose reply has just left
+takes a new entry. A hit rewrites that entry's MAC in place, a miss takes the
+first free entry, and a miss with no free entry pulses ``con_arp_drop`` to
+bk_csr, which counts it in ARP_DROPS. The select stage takes the head as its
+lowest-priority work item and copies its MAC and IP into the execute stage,
+so a later request can never change a reply already selected.
+
 Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
 a marked ESTABLISHED session with keepalive enabled becomes a work item, below
 the timer expiries, that restarts its keepalive timer. At a keepalive expiry,

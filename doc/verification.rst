@@ -110,8 +110,11 @@ test-schrtx    bk_sch               an ACK in each cycle from three before to th
 test-con       bk_con               open with ARP and static next hop, SYN retries,
                                     options, ISS, close from both ends, abort, reset,
                                     keepalive probes timed from the last segment and
-                                    held by unacknowledged data, no FIN resend, and
-                                    the give-up after our FIN
+                                    held by unacknowledged data, no FIN resend, the
+                                    give-up after our FIN, ARP replies to five hosts
+                                    in a burst, and with the control port held a
+                                    full reply queue, a repeated requester's new MAC
+                                    and the drops that con_arp_drop counts
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
                                     lengths, rejects and events under backpressure
 ============== ==================== ===============================================

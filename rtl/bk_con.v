@@ -96,7 +96,8 @@ module bk_con (
     output wire [   3:0] con_vrx_evt_state,
     output wire [   3:0] con_vrx_evt_cause,
     output reg           con_irq_valid,
-    output reg  [   5:0] con_irq_session
+    output reg  [   5:0] con_irq_session,
+    output reg           con_arp_drop
 );
 
   `include "bk_defs.vh"
@@ -229,9 +230,12 @@ module bk_con (
   reg [47:0] arp_sha_q;
   reg [31:0] arp_spa_q;
   reg [31:0] arp_tpa_q;
-  reg reply_pend_q;
-  reg [47:0] reply_mac_q;
-  reg [31:0] reply_ip_q;
+
+  // ARP reply queue, head in entry 0
+  reg [CON_ARPQ_DEPTH-1:0] arpq_valid_q;
+  reg [47:0] arpq_mac_q[0:CON_ARPQ_DEPTH-1];
+  reg [31:0] arpq_ip_q[0:CON_ARPQ_DEPTH-1];
+  wire arpq_pop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,6 +255,62 @@ module bk_con (
 
   wire arp_request_hit = arp_valid_q && (arp_op_q == CON_ARP_REQUEST) && (arp_tpa_q == cfg_ip_addr);
   wire arp_reply_seen = arp_valid_q && (arp_op_q == CON_ARP_REPLY);
+
+  // Match the requester against the queue before the head leaves, then shift
+  // the match with the queue
+  reg [CON_ARPQ_DEPTH-1:0] arpq_hit;
+  reg [CON_ARPQ_DEPTH-1:0] arpq_match;
+  reg [CON_ARPQ_DEPTH-1:0] arpq_left;
+  reg [CON_ARPQ_DEPTH-1:0] arpq_free;
+  reg [47:0] arpq_left_mac[0:CON_ARPQ_DEPTH-1];
+  reg [31:0] arpq_left_ip[0:CON_ARPQ_DEPTH-1];
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < CON_ARPQ_DEPTH; q = q + 1) begin
+      arpq_hit[q] = arpq_valid_q[q] && (arpq_ip_q[q] == arp_spa_q);
+      if (arpq_pop) begin
+        arpq_match[q] = (q < CON_ARPQ_DEPTH - 1) ? arpq_hit[(q+1)%CON_ARPQ_DEPTH] : 1'b0;
+        arpq_left[q] = (q < CON_ARPQ_DEPTH - 1) ? arpq_valid_q[(q+1)%CON_ARPQ_DEPTH] : 1'b0;
+        arpq_left_mac[q] = arpq_mac_q[(q+1)%CON_ARPQ_DEPTH];
+        arpq_left_ip[q] = arpq_ip_q[(q+1)%CON_ARPQ_DEPTH];
+      end else begin
+        arpq_match[q] = arpq_hit[q];
+        arpq_left[q] = arpq_valid_q[q];
+        arpq_left_mac[q] = arpq_mac_q[q];
+        arpq_left_ip[q] = arpq_ip_q[q];
+      end
+    end
+    for (q = 0; q < CON_ARPQ_DEPTH; q = q + 1) begin
+      arpq_free[q] = !arpq_left[q] && ((q == 0) || arpq_left[(q+CON_ARPQ_DEPTH-1)%CON_ARPQ_DEPTH]);
+    end
+  end
+
+  wire arpq_new = arp_request_hit && !(|arpq_match);
+  wire arpq_take = arpq_new && (|arpq_free);
+  wire arpq_drop = arpq_new && !(|arpq_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arpq_valid_q <= {CON_ARPQ_DEPTH{1'b0}};
+      con_arp_drop <= 1'b0;
+      for (q = 0; q < CON_ARPQ_DEPTH; q = q + 1) begin
+        arpq_mac_q[q] <= 48'd0;
+        arpq_ip_q[q]  <= 32'd0;
+      end
+    end else begin
+      con_arp_drop <= arpq_drop;
+      for (q = 0; q < CON_ARPQ_DEPTH; q = q + 1) begin
+        arpq_valid_q[q] <= arpq_left[q] || (arpq_take && arpq_free[q]);
+        arpq_ip_q[q] <= (arpq_take && arpq_free[q]) ? arp_spa_q : arpq_left_ip[q];
+        if ((arpq_take && arpq_free[q]) || (arp_request_hit && arpq_match[q])) begin
+          arpq_mac_q[q] <= arp_sha_q;
+        end else begin
+          arpq_mac_q[q] <= arpq_left_mac[q];
+        end
+      end
+    end
+  end
 
   // Timers
 
@@ -286,6 +346,8 @@ module bk_con (
   reg ex_wscale_ok_q;
   reg [CON_TAG_W-1:0] ex_tag_q;
   reg ex_outstanding_q;
+  reg [47:0] ex_reply_mac_q;
+  reg [31:0] ex_reply_ip_q;
 
   // Output queue room for the item in execution and the new one
   wire [CON_CTRL_PTR_W:0] ctrl_count;
@@ -373,7 +435,7 @@ module bk_con (
     end else if (restart_pick[6]) begin
       sel_src = CON_SRC_RESTART;
       sel_session = restart_pick[5:0];
-    end else if (!reply_pend_q) begin
+    end else if (!arpq_valid_q[0]) begin
       sel_valid = 1'b0;
     end
   end
@@ -399,6 +461,8 @@ module bk_con (
       ex_wscale_ok_q <= 1'b0;
       ex_tag_q <= {CON_TAG_W{1'b0}};
       ex_outstanding_q <= 1'b0;
+      ex_reply_mac_q <= 48'd0;
+      ex_reply_ip_q <= 32'd0;
     end else begin
       ex_valid_q <= sel_fire;
       ex_src_q <= sel_src;
@@ -414,8 +478,13 @@ module bk_con (
       ex_wscale_ok_q <= trx_head[0];
       ex_tag_q <= tm_tag_q;
       ex_outstanding_q <= tm_outstanding;
+      ex_reply_mac_q <= arpq_mac_q[0];
+      ex_reply_ip_q <= arpq_ip_q[0];
     end
   end
+
+  // Free the head reply as it moves into execute
+  assign arpq_pop = sel_fire && (sel_src == CON_SRC_ARP_REPLY);
 
   // Execute: one item on one session
 
@@ -522,8 +591,8 @@ module bk_con (
 
   wire ex_changed = ex_valid_q && (nx_state != ex_state);
   wire ex_event = ex_changed || (ex_valid_q && nx_refused);
-  wire [47:0] ex_arp_mac = (ex_src_q == CON_SRC_ARP_REPLY) ? reply_mac_q : 48'd0;
-  wire [31:0] ex_arp_ip = (ex_src_q == CON_SRC_ARP_REPLY) ? reply_ip_q : cfg_ses_remote_ip[xs*32+:32];
+  wire [47:0] ex_arp_mac = (ex_src_q == CON_SRC_ARP_REPLY) ? ex_reply_mac_q : 48'd0;
+  wire [31:0] ex_arp_ip = (ex_src_q == CON_SRC_ARP_REPLY) ? ex_reply_ip_q : cfg_ses_remote_ip[xs*32+:32];
 
   // Write-back stage. The results of the item are applied a cycle later, so
   // that the session decode and its fanout have a cycle of their own.
@@ -782,9 +851,6 @@ module bk_con (
       iss_valid_q <= 1'b0;
       iss_session_q <= 6'd0;
       open_busy_q <= 1'b0;
-      reply_pend_q <= 1'b0;
-      reply_mac_q <= 48'd0;
-      reply_ip_q <= 32'd0;
       con_init_valid <= 1'b0;
       con_init_session <= 6'd0;
       con_init_iss1 <= 32'd0;
@@ -803,12 +869,8 @@ module bk_con (
       if (sel_fire && (sel_src == CON_SRC_CMD) && (cmd_head_code == BK_CMD_OPEN)) begin
         open_busy_q <= 1'b1;
       end
-      if (sel_fire) begin
-        case (sel_src)
-          CON_SRC_ISS: iss_valid_q <= 1'b0;
-          CON_SRC_ARP_REPLY: reply_pend_q <= 1'b0;
-          default: ;
-        endcase
+      if (sel_fire && (sel_src == CON_SRC_ISS)) begin
+        iss_valid_q <= 1'b0;
       end
 
       // Clear taken pending bits from the execute stage, because a decode of
@@ -881,13 +943,6 @@ module bk_con (
       end
       if (trx_con_rx_valid) begin
         activity_q[trx_con_rx_session] <= 1'b1;
-      end
-
-      // ARP
-      if (arp_request_hit) begin
-        reply_pend_q <= 1'b1;
-        reply_mac_q  <= arp_sha_q;
-        reply_ip_q   <= arp_spa_q;
       end
 
       // Follow the next hop to a new MAC, also from a gratuitous request

@@ -37,7 +37,13 @@ module bk_con_sva (
     input logic [2047:0] trx_snd_una,
     input logic [2047:0] sch_snd_max,
     input logic         wb_event_q,
-    input logic         wb_cancel
+    input logic         wb_cancel,
+    input logic [  3:0] arpq_valid_q,
+    input logic [  3:0] arpq_hit,
+    input logic [  3:0] arpq_match,
+    input logic         arpq_pop,
+    input logic         arpq_drop,
+    input logic         con_arp_drop
 );
 
   localparam logic [3:0] ST_CLOSED = 4'd0;
@@ -149,6 +155,19 @@ module bk_con_sva (
   a_probe_acked :
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_ctrl_q && wb_kind == CTRL_KEEPALIVE |-> acked_d2_q[wb_session_q]);
+
+  // ARP replies fill the queue from its head, one entry per requester
+  a_arpq_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((arpq_valid_q + 4'd1) & arpq_valid_q) == 4'd0);
+  a_arpq_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arpq_hit) && $onehot0(arpq_match));
+  a_arpq_pop_head :
+  assert property (@(posedge clk) disable iff (!rst_n) arpq_pop |-> arpq_valid_q[0]);
+  a_arpq_drop_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arpq_drop |-> (&arpq_valid_q) && !arpq_pop && !(|arpq_hit));
+  a_arpq_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) con_arp_drop == $past(arpq_drop));
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !con_sch_ctrl_valid && !con_vrx_evt_valid);

@@ -58,6 +58,7 @@ localparam integer CON_CTRL_DEPTH = 4;
 localparam integer CON_CTRL_PTR_W = 2;
 localparam integer CON_EVQ_DEPTH = 16;
 localparam integer CON_EVQ_PTR_W = 4;
+localparam integer CON_ARPQ_DEPTH = 4;
 
 // Queue entry widths
 localparam integer CON_CMD_ENTRY_W = 9;

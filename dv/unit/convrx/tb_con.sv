@@ -105,6 +105,7 @@ module tb_con;
   logic [3:0] con_vrx_evt_cause;
   logic con_irq_valid;
   logic [5:0] con_irq_session;
+  logic con_arp_drop;
 
   bk_con dut (.*);
 
@@ -148,9 +149,11 @@ module tb_con;
   int init_session = -1;
   longint unsigned init_iss1, init_irs1, init_wnd;
   int ready_random = 0;
+  bit ctrl_hold = 0;
+  int arp_drops = 0;
 
   always @(negedge clk) begin
-    sch_con_ctrl_ready <= ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+    sch_con_ctrl_ready <= ctrl_hold ? 1'b0 : ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
     vrx_con_evt_ready  <= ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
   end
 
@@ -179,6 +182,7 @@ module tb_con;
       end
       if (con_clear_valid) clear_log.push_back(con_clear_session);
       if (con_irq_valid) irq_count++;
+      if (con_arp_drop) arp_drops++;
       if (con_init_valid) begin
         init_session = con_init_session;
         init_iss1 = con_init_iss1;
@@ -646,6 +650,52 @@ module tb_con;
     check(c.mac == 48'h0011_2233_4455 && c.ip == 32'h0A00_0063, "ARP reply to the requester");
     pulse_arp(1, 48'h0011_2233_4455, 32'h0A00_0063, 32'h0A00_0002);
     expect_quiet(0, 100);
+
+    $display("con: ARP requests of five hosts in a burst");
+    for (int h = 0; h < 5; h++) pulse_arp(1, 48'h0022_0000_0000 + h, 32'h0A00_0070 + h, cfg_ip_addr);
+    for (int h = 0; h < 5; h++) begin
+      expect_ctrl(0, K_ARP_REPLY, c);
+      check(c.mac == 48'h0022_0000_0000 + h && c.ip == 32'h0A00_0070 + h, $sformatf(
+            "burst reply %0d to host %08x at %012x", h, c.ip, c.mac));
+    end
+    expect_quiet(0, 100);
+    check(arp_drops == 0, "no drop in a burst the queue absorbs");
+
+    // Hold the control port, so five replies fill the output register and
+    // the control queue and the next four stay in the ARP queue
+    $display("con: ARP queue full, repeated requester and drops");
+    ctrl_hold = 1;
+    repeat (2) @(negedge clk);
+    for (int h = 0; h < 9; h++) begin
+      pulse_arp(1, 48'h0033_0000_0000 + h, 32'h0A00_0080 + h, cfg_ip_addr);
+      repeat (3) @(negedge clk);
+    end
+    check(arp_drops == 0, "nine requesters held without a drop");
+    pulse_arp(1, 48'h0033_0000_00A6, 32'h0A00_0086, cfg_ip_addr);
+    pulse_arp(1, 48'h0033_0000_00A8, 32'h0A00_0088, cfg_ip_addr);
+    repeat (3) @(negedge clk);
+    check(arp_drops == 0, "a queued requester takes no new entry");
+    pulse_arp(1, 48'h0033_0000_0009, 32'h0A00_0089, cfg_ip_addr);
+    pulse_arp(1, 48'h0033_0000_000A, 32'h0A00_008A, cfg_ip_addr);
+    pulse_arp(2, 48'h0033_0000_000B, 32'h0A00_008B, cfg_ip_addr);
+    pulse_arp(1, 48'h0033_0000_000C, 32'h0A00_008C, 32'h0A00_0002);
+    pulse_arp(1, 48'h0033_0000_00B4, 32'h0A00_0084, cfg_ip_addr);
+    repeat (3) @(negedge clk);
+    check(arp_drops == 3, $sformatf("two new requesters and one already sent dropped (%0d)", arp_drops));
+    check(ctrl_log.size() == 0, "nothing sent while the port is held");
+    ctrl_hold = 0;
+    for (int h = 0; h < 9; h++) begin
+      longint unsigned want_mac;
+      want_mac = (h == 6) ? 48'h0033_0000_00A6 : (h == 8) ? 48'h0033_0000_00A8 : 48'h0033_0000_0000 + h;
+      expect_ctrl(0, K_ARP_REPLY, c);
+      check(c.mac == want_mac && c.ip == 32'h0A00_0080 + h, $sformatf(
+            "held reply %0d to host %08x at %012x", h, c.ip, c.mac));
+    end
+    expect_quiet(0, 100);
+    pulse_arp(1, 48'h0033_0000_0009, 32'h0A00_0089, cfg_ip_addr);
+    expect_ctrl(0, K_ARP_REPLY, c);
+    check(c.mac == 48'h0033_0000_0009 && c.ip == 32'h0A00_0089, "dropped requester answered when it asks again");
+    check(arp_drops == 3, "no further drop");
 
     $display("con: ISS placed near 2^32 by the key");
     set_session(25, 40, 4, 1);
