@@ -124,6 +124,7 @@ module bk_csr (
     input wire [ 63:0] con_gen,
     input wire         con_irq_valid,
     input wire [  5:0] con_irq_session,
+    input wire         con_arp_drop,
     input wire         mac_up
 );
 
@@ -169,6 +170,8 @@ module bk_csr (
   reg [31:0] csr_retries_q;
   reg [31:0] csr_time_wait_q;
   reg [31:0] csr_arp_timeout_q;
+  reg        csr_arp_drop_q;
+  reg [31:0] csr_arp_drops_q;
   reg [31:0] csr_err_count_q[0:BK_ERR_COUNT-1];
   reg [13:0] csr_user_index_q;
   reg [16:0] csr_user_data_q;
@@ -574,6 +577,19 @@ module bk_csr (
     end
   end
 
+  // Count ARP requests dropped by bk_con
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_arp_drop_q  <= 1'b0;
+      csr_arp_drops_q <= 32'd0;
+    end else begin
+      csr_arp_drop_q <= con_arp_drop;
+      if (csr_arp_drop_q) begin
+        csr_arp_drops_q <= csr_arp_drops_q + 32'd1;
+      end
+    end
+  end
+
   wire [BK_IRQ_BITS-1:0] csr_irq_status_view = {csr_irq_status_q, |csr_session_evt_q};
   assign irq = |(csr_irq_status_view & csr_irq_enable_q);
 
@@ -766,6 +782,7 @@ module bk_csr (
         BK_REG_TIME_WAIT: csr_global_value = csr_time_wait_q;
         BK_REG_ARP_TIMEOUT: csr_global_value = csr_arp_timeout_q;
         BK_REG_STATUS: csr_global_value = {31'd0, mac_up};
+        BK_REG_ARP_DROPS: csr_global_value = csr_arp_drops_q;
         BK_REG_USER_INDEX: csr_global_value = {18'd0, csr_user_index_q};
         BK_REG_USER_DATA: csr_global_value = {15'd0, csr_user_data_q};
         BK_REG_USER_CMD: csr_global_value = {csr_ut_req, 31'd0};

@@ -149,6 +149,7 @@ module bk_toe (
   wire                    con_init_valid;
   wire [             5:0] con_irq_session;
   wire                    con_irq_valid;
+  wire                    con_arp_drop;
   wire [           895:0] con_mss;
   wire [          3071:0] con_nexthop_mac;
   wire [           255:0] con_rcv_wscale;
@@ -525,6 +526,7 @@ module bk_toe (
       .con_gen               (con_gen),
       .con_irq_valid         (con_irq_valid),
       .con_irq_session       (con_irq_session),
+      .con_arp_drop          (con_arp_drop),
       .mac_up                (mac_up)
   );
 
@@ -1217,7 +1219,8 @@ module bk_toe (
       .con_vrx_evt_state(con_vrx_evt_state),
       .con_vrx_evt_cause(con_vrx_evt_cause),
       .con_irq_valid(con_irq_valid),
-      .con_irq_session(con_irq_session)
+      .con_irq_session(con_irq_session),
+      .con_arp_drop(con_arp_drop)
   );
 
 endmodule

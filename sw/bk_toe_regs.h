@@ -27,6 +27,7 @@
 #define BK_REG_TIME_WAIT        0x0058u
 #define BK_REG_ARP_TIMEOUT      0x005Cu
 #define BK_REG_STATUS           0x0060u
+#define BK_REG_ARP_DROPS        0x0064u
 #define BK_REG_ERR_COUNT(i)     (0x0080u + 4u * (uint32_t)(i))
 
 #define BK_ID_VALUE             0x424B0100u

@@ -28,6 +28,7 @@ localparam [15:0] BK_REG_RETRIES       = 16'h0054;
 localparam [15:0] BK_REG_TIME_WAIT     = 16'h0058;
 localparam [15:0] BK_REG_ARP_TIMEOUT   = 16'h005C;
 localparam [15:0] BK_REG_STATUS        = 16'h0060;
+localparam [15:0] BK_REG_ARP_DROPS     = 16'h0064;
 localparam [15:0] BK_REG_ERR_BASE      = 16'h0080;  // 16 counters, 4 bytes apart
 
 // Indirect table access
