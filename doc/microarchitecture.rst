@@ -680,8 +680,14 @@ RSTs do not touch.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
-the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``), and the
-descriptor FIFO entry is 145 bits wide.
+the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``). The
+descriptor FIFO holds 128 entries of 145 bits. bk_trx hands every segment to
+bk_vrx and waits for it, so while bk_vrx copies a 9,000-byte segment (1,125
+cycles) every frame behind it waits in the FIFO, and the line can deliver 73
+minimum-size frames in that time. With 16 entries a segment inside the
+advertised window was dropped as RX_RING_FULL after a 3,168-byte segment,
+because the pure ACKs and small segments of two other sessions arrived during
+its copy.
 
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment

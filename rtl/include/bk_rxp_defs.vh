@@ -14,9 +14,10 @@ localparam [7:0] BK_OPT_NOP         = 8'd1;
 localparam [7:0] BK_OPT_MSS         = 8'd2;
 localparam [7:0] BK_OPT_WSCALE      = 8'd3;
 
-// Descriptor FIFO, 16 entries
-localparam integer BK_RXD_DEPTH     = 16;
-localparam integer BK_RXD_ADDR_W    = 4;
+// Descriptor FIFO. While bk_vrx drains a 9,000-byte segment (1,125 cycles)
+// the line can deliver 73 minimum frames, each taking an entry.
+localparam integer BK_RXD_DEPTH     = 128;
+localparam integer BK_RXD_ADDR_W    = 7;
 localparam integer BK_RXD_W         = 145;
 
 // Descriptor fields
