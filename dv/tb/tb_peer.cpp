@@ -291,7 +291,8 @@ void Peer::receive(const Bytes& frame, u64 now_ps) {
 
     // New connection on a SYN
     Connection* connection = find(segment);
-    if ((segment.flags & kTcpSyn) && !(segment.flags & kTcpAck)) {
+    bool opening = (segment.flags & kTcpSyn) && !(segment.flags & kTcpAck);
+    if (opening) {
         syn_received++;
         syns.push_back(segment);
         if (!connection || connection->tcp->state == TcpEndpoint::kClosed ||
@@ -331,10 +332,20 @@ void Peer::receive(const Bytes& frame, u64 now_ps) {
     connection->tcp->receive(segment, now_ps);
     venue(*connection, now_ps);
     connection->tcp->poll(now_ps);
+
+    // Hold the SYN-ACK to shift the session's timing against the engine's
+    if (opening && config.syn_ack_delay_ps) {
+        TcpEndpoint& tcp = *connection->tcp;
+        for (; !tcp.output.empty(); tcp.output.pop_front())
+            held_.push_back({now_ps + config.syn_ack_delay_ps,
+                             build_tcp_frame(config.engine_mac, config.mac, tcp.output.front())});
+    }
     flush_output(*connection);
 }
 
 void Peer::poll(u64 now_ps) {
+    for (; !held_.empty() && held_.front().first <= now_ps; held_.pop_front())
+        frames_out.push_back(held_.front().second);
     for (auto& connection : connections) {
         venue(*connection, now_ps);
         connection->tcp->poll(now_ps);

@@ -98,6 +98,7 @@ struct PeerConfig {
     u8 expected_ttl = 64;
     u8 expected_tos = 0;
     std::vector<MacAddress> aliases;   // further addresses the gateway answers to
+    u64 syn_ack_delay_ps = 0;          // each new connection's SYN-ACK is held this long
 };
 
 class Peer {
@@ -147,6 +148,7 @@ private:
     Bytes make_message(u8 type, u64 coid);
     void flush_output(Connection& connection);
     Random* random_;
+    std::deque<std::pair<u64, Bytes>> held_;
 };
 
 const char* fault_direction_name(int direction);
