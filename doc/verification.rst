@@ -237,7 +237,18 @@ ack-at-rewind-batched The same with a cutoff of 200 ns, so that every
                       order leaves from the partition.
 retx-seq-wrap         ISS_KEY0 places the ISS 2,500 bytes below 2^32, and
                       the segment that holds the wrap is lost twice.
+phase-syn-ack         Sixteen steps of three fresh sessions with MSS 88 and
+                      9,000 each way and 600 orders, the peer holding each
+                      SYN-ACK 0 to 15 core cycles. With no loss injected,
+                      RX_RING_FULL must stay 0 and each step must go quiet,
+                      and the final checks then require every stream once
+                      and in order, no resend and every venue message.
 ===================== ======================================================
+
+The SYN-ACK hold of ``phase-syn-ack`` shifts all later traffic of a step
+against the engine's free-running timers and clock phases, so that the
+peer's large and small segments of different sessions reach bk_rxp at
+different offsets. A step that fails ends the sweep.
 
 A test that holds the peer's ACKs records the hold as a fault toward the
 engine, so that the RTO resends after it count as explained in tshark's audit.

@@ -18,7 +18,7 @@ TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-r
 	early-emit-cutoff-1ms
 
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
-	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap
+	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap phase-syn-ack
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx

@@ -976,6 +976,61 @@ void test_retx_seq_wrap(Bench& bench) {
     bench.final_checks();
 }
 
+// Three sessions with MSS 88 and 9,000 each way, the peer's SYN-ACKs held a swept
+// number of core cycles, so that the peer's large and small segments of the
+// sessions meet the receive path at shifting times. Each step uses three fresh
+// sessions and closes them afterwards.
+void test_phase_syn_ack(Bench& bench) {
+    constexpr int kSteps = 16;
+    constexpr int kOrders = 600;
+    setup_common(bench, 3 * kSteps, 2);
+    struct Pair { u32 engine, peer; };
+    const Pair pairs[] = {{88, 9000}, {9000, 88}, {9000, 9000}};
+    bench.ingress_gap = 0;
+    u32 ring_full = bench.read(0x00A8);
+    for (int step = 0; step < kSteps; step++) {
+        bench.peer->config.syn_ack_delay_ps = u64(step) * kCorePeriodPs;
+        Report::get().note("SYN-ACKs held %d core cycles, sessions %d to %d", step, 3 * step, 3 * step + 2);
+        int first = 3 * step;
+        for (int k = 0; k < 3; k++) {
+            SessionSettings settings;
+            settings.partition_base = u32(16 * k);
+            settings.partition_size = 16;
+            settings.mss = pairs[k].engine;
+            settings.cutoff = 20000;
+            bench.peer->config.tcp.mss = u16(pairs[k].peer);
+            bench.queue_may_fill[first + k] = true;
+            if (!bench.open_session(first + k, settings)) return;
+        }
+        for (int i = 0; i < kOrders; i++) {
+            int session = first + i % 3;
+            u8 type = i % 2 ? 2 : kOrderTypes[bench.random.below(kOrderTypeCount)];
+            bench.push_order(random_user(bench, session, 2), type, type_length(type));
+        }
+        bool quiet = settle(bench, 600);
+        u32 now_full = bench.read(0x00A8);
+        TB_CHECK(now_full == ring_full, "SYN-ACK held %d cycles: %u segments dropped for a full receive ring", step,
+                 now_full - ring_full);
+        TB_CHECK(quiet, "SYN-ACK held %d cycles: the sessions never went quiet", step);
+        if (!quiet || now_full != ring_full) break;
+
+        // Close the three sessions to free their partitions
+        size_t since = bench.events.size();
+        for (int k = 0; k < 3; k++) {
+            bench.unstable_since[first + k] = bench.now_ps;
+            bench.command(first + k, 2);
+        }
+        for (int k = 0; k < 3; k++) {
+            bool closed = bench.wait_state(first + k, 0, 800, since);
+            bench.unstable[first + k].push_back({bench.unstable_since[first + k], bench.now_ps + 2000000});
+            TB_CHECK(closed, "session %d did not close", first + k);
+            if (!closed) return;
+        }
+    }
+    bench.peer->config.syn_ack_delay_ps = 0;
+    bench.final_checks();
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& recovery_tests() {
@@ -992,6 +1047,7 @@ const std::vector<TestEntry>& recovery_tests() {
         {"ack-at-rewind", [](Bench& bench) { test_ack_at_rewind(bench, 0); }},
         {"ack-at-rewind-batched", [](Bench& bench) { test_ack_at_rewind(bench, 200); }},
         {"retx-seq-wrap", test_retx_seq_wrap},
+        {"phase-syn-ack", test_phase_syn_ack},
     };
     return tests;
 }
