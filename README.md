@@ -73,13 +73,15 @@ where the known issues say otherwise.
   segment. A session can turn congestion control off.
 - A receive path whose frames become visible only after the FCS, both
   checksums and the 4-tuple match pass, with a 32 KiB receive ring that takes
-  a second 9,000-byte segment while the first drains, and per-session receive
+  a second 9,000-byte segment while the first drains, 128 descriptors for the
+  minimum-size frames that arrive meanwhile, and per-session receive
   state with duplicate-ACK counting, window updates, and delayed and
   piggybacked ACKs.
 - Active open with MSS and window-scale options and a static or ARP-resolved
   next hop (a request at open, retries every ARP_TIMEOUT, a close with cause 7
   when none answers, and every later reply or gratuitous ARP from the next hop
-  followed), requests for the station's address answered, and orderly close
+  followed), requests for the station's address answered from a queue of four
+  requesters (ARP_DROPS counts requests that find it full), and orderly close
   through TIME-WAIT, abort and peer reset.
 - Keepalive probes (RFC 9293 section 3.8.4) after an idle time that every
   segment from the peer restarts, held while data is unacknowledged, and a
@@ -192,17 +194,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   With a core clock below the stated one, an underrun ends a frame unpadded
   (a runt), and its bytes are never sent again because the frame committed
   when its last beat entered the MAC.
-- One ARP reply waits at a time. A request that arrives while a reply is
-  queued replaces it, and the earlier requester is answered when it asks
-  again.
 - No top-level test reaches the abort of a RST for a segment of no session by
   a retransmission. The testbench of bk_sch and bk_tx covers it.
 - A keepalive probe aborted on the line by another session's retransmission
   is not tested at the top level.
-- With the ISS hash made eight cycles slower in a trial, `range-mss` failed
-  (147 resends with no loss and two venue messages not delivered). The
-  shipped hash passes, but the cause on the receive or resend path was not
-  found, so a timing-dependent fault may remain there.
 - The user table and the user buckets are RAMs that a reset leaves as they
   were. Software must write every entry it uses before it opens a session.
 - Two deliberate test bugs are waived: a reset value that bk_sch_win shows for
