@@ -1469,7 +1469,7 @@ module tb_rxptrx;
     begin
       automatic int desc_start = act_desc;
       automatic int dropped_before = act_err[ERR_RING_FULL];
-      for (int i = 0; i < 30; i++) begin
+      for (int i = 0; i < 140; i++) begin
         automatic seg_c p = new(6);
         p.seq = peer_seq[6];
         p.ack = m_una[6];
@@ -1483,10 +1483,10 @@ module tb_rxptrx;
         if (exp_desc.size() > 0) void'(exp_desc.pop_back());
       end
       exp_err[ERR_RING_FULL] += act_err[ERR_RING_FULL] - dropped_before;
-      check(exp_desc.size() + (act_desc - desc_start) >= 16, "descriptor FIFO holds 16 entries");
+      check(exp_desc.size() + (act_desc - desc_start) >= 128, "descriptor FIFO holds 128 entries");
       vrx_stall = 0;
       wait_idle();
-      check(act_desc - desc_start + act_err[ERR_RING_FULL] - dropped_before == 30,
+      check(act_desc - desc_start + act_err[ERR_RING_FULL] - dropped_before == 140,
             "every small frame delivered or counted, once");
     end
     compare_counts("phase 3");
@@ -2002,11 +2002,15 @@ module tb_rxptrx;
       check(u_rxp.rxp_reply_granted_q && act_reply == replies_before, $sformatf(
             "the head is granted and not done (granted %0d, %0d sent)", u_rxp.rxp_reply_granted_q,
             act_reply - replies_before));
+      // Hold the next grant until the done at the verdict is over, because a
+      // grant in this window would get no done
+      reply_hold = 1;
       sg = stranger(32, 8'h02, 32'h3232_3232, 32'd0, 0);
       expect_reply(sg);
       send_bad(sg, ERR_UNMATCHED);
       repeat (10) @(negedge clk);
       reply_done_at_verdict = 0;
+      reply_hold = 0;
       check(act_reply == replies_before + 1, "the head was done as the third segment was taken");
       wait_replies("phase 6 done cycle");
       check(act_reply == replies_before + 3, "all three segments drew a reply");
