@@ -561,7 +561,7 @@ takes no new entry, so the reply goes to the latest MAC and keeps its place.
 A request from a new requester that finds all four entries taken is dropped
 without a reply and counted in ARP_DROPS. That requester gets its answer when
 it asks again. An entry is freed when its reply moves on to the control queue
-of the transmit path, which holds four control frames of all sessions
+of the transmit path, which holds five control frames of all sessions
 together, and a later request from the same requester takes a new entry.
 Replies come last among the work of the connection unit, so the reply queue
 fills only while the control queue is full or session work holds the unit for
