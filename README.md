@@ -179,9 +179,12 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   (-223.1 ps) and bk_rxp's option walker. The MAC clock misses by 80.1 ps in
   bk_mac's receive CRC (lane 4 into the first CRC stage). `make synth-paths`
   lists every failing endpoint by unit. Between registers alone
-  (`make synth-units`, core runs) bk_ing, bk_con (+14.2 ps), bk_tx, bk_bat
-  and bk_mac meet, bk_sch meets by only 0.8 ps, and bk_rtx misses by 67.8 ps
-  and bk_rxp by 81.1 ps. `make pnr` and the equivalence check of the routed
+  (`make synth-units`, core runs) bk_ing, bk_tx, bk_bat and bk_mac meet,
+  bk_sch meets by only 0.8 ps, and bk_rtx misses by 67.8 ps. bk_rxp misses by
+  55.2 ps in its option walker, with the 128-entry descriptor FIFO in three
+  register files. bk_con met by 14.2 ps before the ARP reply queue and misses
+  by 35.9 ps after it, on the final add of the ISS hash, which the queue does
+  not touch (its own worst path has 11.6 ps to spare). `make pnr` and the equivalence check of the routed
   netlist were not run.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
