@@ -28,13 +28,14 @@ bk_ing u_stage_time        1w1r     128 x 64         fakeregfile_128x64 1
 bk_rtx g_lane[0..3].u_lane one-port 4 x (8,192 x 64) fakeram_256x64     128
 bk_rtx u_side              one-port 8,192 x 16       fakeram_512x8      32
 bk_rxp u_ring              1w1r     4,096 x 64       fakeregfile_128x64 32
+bk_rxp u_desc              1w1r     128 x 145        fakeregfile_128x64 3
 bk_vrx u_partial_ram       one-port 512 x 256        fakeram7_256x256   2
 bk_vrx u_beat_ram          1w1r     16 x 305         fakeregfile_32x46  7
 bk_csr u_counter_ram       1w1r     1,024 x 32       fakeregfile_128x64 8
 ====== =================== ======== ================ ================== =====
 
-``u_stage_meta`` of bk_ing (128 x 29), ``u_desc`` of bk_rxp (16 x 145) and the
-other small arrays are built from flip-flops. In all, 318 macros are placed.
+``u_stage_meta`` of bk_ing (128 x 29) and the other small arrays are built
+from flip-flops. In all, 321 macros are placed.
 
 No register file is deeper than 128 words, so the 1,024 x 32 counters and the
 4,096 x 64 receive ring are stacks of 8 and 32 fakeregfile_128x64 with a read
