@@ -35,7 +35,8 @@ bk_csr u_counter_ram       1w1r     1,024 x 32       fakeregfile_128x64 8
 ====== =================== ======== ================ ================== =====
 
 ``u_stage_meta`` of bk_ing (128 x 29) and the other small arrays are built
-from flip-flops. In all, 321 macros are placed.
+from flip-flops. The design holds 321 macros, three more than the last layout
+run placed, which had a 16-entry descriptor FIFO of flip-flops.
 
 No register file is deeper than 128 words, so the 1,024 x 32 counters and the
 4,096 x 64 receive ring are stacks of 8 and 32 fakeregfile_128x64 with a read
