@@ -715,8 +715,10 @@ vector is shifted with the queue, so a requester whose reply has just left
 takes a new entry. A hit rewrites that entry's MAC in place, a miss takes the
 first free entry, and a miss with no free entry pulses ``con_arp_drop`` to
 bk_csr, which counts it in ARP_DROPS. The select stage takes the head as its
-lowest-priority work item and copies its MAC and IP into the execute stage,
-so a later request can never change a reply already selected.
+lowest-priority work item. The head leaves the queue in the execute cycle,
+when its MAC and IP are read into the control entry, and the select stage
+skips the queue in that cycle. The pop therefore starts at a flop rather than
+behind the select stage's 64-session picks.
 
 Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
 a marked ESTABLISHED session with keepalive enabled becomes a work item, below

@@ -346,8 +346,6 @@ module bk_con (
   reg ex_wscale_ok_q;
   reg [CON_TAG_W-1:0] ex_tag_q;
   reg ex_outstanding_q;
-  reg [47:0] ex_reply_mac_q;
-  reg [31:0] ex_reply_ip_q;
 
   // Output queue room for the item in execution and the new one
   wire [CON_CTRL_PTR_W:0] ctrl_count;
@@ -435,7 +433,7 @@ module bk_con (
     end else if (restart_pick[6]) begin
       sel_src = CON_SRC_RESTART;
       sel_session = restart_pick[5:0];
-    end else if (!arpq_valid_q[0]) begin
+    end else if (!arpq_valid_q[0] || arpq_pop) begin
       sel_valid = 1'b0;
     end
   end
@@ -461,8 +459,6 @@ module bk_con (
       ex_wscale_ok_q <= 1'b0;
       ex_tag_q <= {CON_TAG_W{1'b0}};
       ex_outstanding_q <= 1'b0;
-      ex_reply_mac_q <= 48'd0;
-      ex_reply_ip_q <= 32'd0;
     end else begin
       ex_valid_q <= sel_fire;
       ex_src_q <= sel_src;
@@ -478,13 +474,11 @@ module bk_con (
       ex_wscale_ok_q <= trx_head[0];
       ex_tag_q <= tm_tag_q;
       ex_outstanding_q <= tm_outstanding;
-      ex_reply_mac_q <= arpq_mac_q[0];
-      ex_reply_ip_q <= arpq_ip_q[0];
     end
   end
 
-  // Free the head reply as it moves into execute
-  assign arpq_pop = sel_fire && (sel_src == CON_SRC_ARP_REPLY);
+  // Free the head reply in execute, and keep it out of the select meanwhile
+  assign arpq_pop = ex_valid_q && (ex_src_q == CON_SRC_ARP_REPLY);
 
   // Execute: one item on one session
 
@@ -591,8 +585,8 @@ module bk_con (
 
   wire ex_changed = ex_valid_q && (nx_state != ex_state);
   wire ex_event = ex_changed || (ex_valid_q && nx_refused);
-  wire [47:0] ex_arp_mac = (ex_src_q == CON_SRC_ARP_REPLY) ? ex_reply_mac_q : 48'd0;
-  wire [31:0] ex_arp_ip = (ex_src_q == CON_SRC_ARP_REPLY) ? ex_reply_ip_q : cfg_ses_remote_ip[xs*32+:32];
+  wire [47:0] ex_arp_mac = (ex_src_q == CON_SRC_ARP_REPLY) ? arpq_mac_q[0] : 48'd0;
+  wire [31:0] ex_arp_ip = (ex_src_q == CON_SRC_ARP_REPLY) ? arpq_ip_q[0] : cfg_ses_remote_ip[xs*32+:32];
 
   // Write-back stage. The results of the item are applied a cycle later, so
   // that the session decode and its fanout have a cycle of their own.
