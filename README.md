@@ -183,9 +183,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   bk_sch meets by only 0.8 ps, and bk_rtx misses by 67.8 ps. bk_rxp misses by
   55.2 ps in its option walker, with the 128-entry descriptor FIFO in three
   register files. bk_con met by 14.2 ps before the ARP reply queue and misses
-  by 18.3 ps after it, in the ISS hash's second and third stages, which the
-  queue does not touch. Outside the hash and the timers its worst path has
-  12.7 ps to spare. `make pnr` and the equivalence check of the routed
+  by 18.3 ps after it, in the ISS hash's second and third stages, and by
+  0.9 ps in the keepalive timer, neither of which the queue touches. Outside
+  the hash and the timers its worst path has 12.7 ps to spare. `make pnr` and the equivalence check of the routed
   netlist were not run.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
