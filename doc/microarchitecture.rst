@@ -684,8 +684,14 @@ RSTs do not touch.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
-the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``), and the
-descriptor FIFO entry is 145 bits wide.
+the first. Ring pointers are 15-bit byte addresses (``BK_RING_PTR_W``). The
+descriptor FIFO holds 128 entries of 145 bits. bk_trx hands every segment to
+bk_vrx and waits for it, so while bk_vrx copies a 9,000-byte segment (1,125
+cycles) every frame behind it waits in the FIFO, and the line can deliver 73
+minimum-size frames in that time. With 16 entries a segment inside the
+advertised window was dropped as RX_RING_FULL after a 3,168-byte segment,
+because the pure ACKs and small segments of two other sessions arrived during
+its copy.
 
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment
@@ -706,6 +712,19 @@ open waits for the done pulse of the ISS hash rather than for a fixed count.
 ARP and SYN give up after 1 + the configured retries. Our FIN has no timer in
 bk_con, and a give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING
 and LAST_ACK as in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
+
+ARP replies wait in a four-entry queue of flops, shifted toward entry 0 as the
+head is taken, so the entries are always packed from the head. A request for
+the station's address is compared with every entry's sender IP in the cycle
+after ``rxp_con_arp_valid``. When the head leaves in that cycle, the match
+vector is shifted with the queue, so a requester whose reply has just left
+takes a new entry. A hit rewrites that entry's MAC in place, a miss takes the
+first free entry, and a miss with no free entry pulses ``con_arp_drop`` to
+bk_csr, which counts it in ARP_DROPS. The select stage takes the head as its
+lowest-priority work item. The head leaves the queue in the execute cycle,
+when its MAC and IP are read into the control entry, and the select stage
+skips the queue in that cycle. The pop therefore starts at a flop rather than
+behind the select stage's 64-session picks.
 
 Every segment that bk_trx takes (``trx_con_rx_valid``) marks its session, and
 a marked ESTABLISHED session with keepalive enabled becomes a work item, below
