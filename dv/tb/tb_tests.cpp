@@ -157,6 +157,44 @@ void bucket_verdict(const char* name, double worst, bool measured, const char* u
     TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
 }
 
+// Each corner on a fresh user, with the worst shortfall over the corners returned
+double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners, const BucketSweep& sweep,
+                          bool& measured) {
+    double worst = 0;
+    u16 user = 2;
+    bench.load_timebase(u64(1) << 40);
+    for (const BucketCorner& corner : corners) {
+        BucketCase result{user++, corner.per_second, corner.burst};
+        bucket_case_start(bench, result);
+        if (sweep.prepare) sweep.prepare(corner, result);
+
+        // Drain the burst, then jump the time base and offer again after each jump
+        if (corner.jumps) {
+            sweep.drain(corner, result);
+            for (int j = 0; j < corner.jumps; j++) {
+                bench.run_ns(200);
+                u64 now_tb = bench.timebase.latest(bench.core_cycle);
+                u64 step = sweep.step ? sweep.step(corner, result) : u64(corner.jump_s * 1e9);
+                bench.load_timebase(now_tb + step);
+                sweep.after_jump(corner, result, j);
+            }
+        } else {
+            // Offer faster than the rate for the corner's time
+            u64 until = bench.now_ps + u64(corner.offer_us * 1e6);
+            while (bench.now_ps < until) {
+                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
+                bench.step();
+            }
+            bench.run_until([&] { return bench.ingress_idle(); }, 400, "bucket orders");
+        }
+        bucket_case_finish(bench, result, sweep.settle_us);
+        if (!sweep.reached(result)) measured = false;
+        worst = std::max(worst, result.shortfall);
+        sweep.report(corner, result);
+    }
+    return worst;
+}
+
 // First scenario: one session end to end with every local reject
 static void test_first(Bench& bench) {
     bench.peer->config.tcp.split_segments = 45;
@@ -958,66 +996,45 @@ static void measure_bucket(Bench& bench) {
         return;
     }
     bench.ingress_gap = 0;
-    struct Case { double per_second; u32 burst; double jump_s; int jumps; };
-    const Case cases[] = {
-        {1, 100, 60, 3},
-        {1, 1000, 900, 1},
-        {100, 50, 0.4, 3},
-        {10000, 20, 0.002, 3},
-        {1000000, 10, 0, 0},
-        {10000000, 5, 0, 0},
-        {10000000, 200, 0, 0},
+    const std::vector<BucketCorner> corners = {
+        {1, 100, 60, 3, 0},
+        {1, 1000, 900, 1, 0},
+        {100, 50, 0.4, 3, 0},
+        {10000, 20, 0.002, 3, 0},
+        {1000000, 10, 0, 0, 60},
+        {10000000, 5, 0, 0, 60},
+        {10000000, 200, 0, 0, 60},
     };
-    double worst = 0;
-    bool measured = true;
-    u16 user = 2;
-    bench.load_timebase(u64(1) << 40);
-    for (const Case& item : cases) {
-        BucketCase result{user++, item.per_second, item.burst};
-        bucket_case_start(bench, result);
 
-        // Drain the burst, then jump the time base and drain again
-        auto drain = [&](unsigned count) {
-            for (unsigned i = 0; i < count; i++) bench.push_order(result.user, 3, 32);
-            bench.run_until([&] { return bench.ingress_idle(); }, 2000, "bucket orders");
-        };
-        if (item.jump_s > 0) {
-            drain(item.burst + 2);
-            for (int j = 0; j < item.jumps; j++) {
-                bench.run_ns(200);
-                u64 now_tb = bench.timebase.latest(bench.core_cycle);
-                bench.load_timebase(now_tb + u64(item.jump_s * 1e9));
-                drain(unsigned(item.per_second * item.jump_s) + 3);
-                if (bench.options.verbose) {
-                    u32 tokens = 0;
-                    bench.read_bucket(result.user, tokens);
-                    u32 low = bench.read(0x0020);
-                    u64 value = (u64(bench.read(0x0024)) << 32) | low;
-                    Report::get().note("jump %d: time base %llu ns (model %llu), %u tokens left", j,
-                                       (unsigned long long)value,
-                                       (unsigned long long)bench.timebase.latest(bench.core_cycle), tokens);
-                }
-            }
-        } else {
-            // Offer faster than the rate for 60 us
-            u64 until = bench.now_ps + 60000000;
-            while (bench.now_ps < until) {
-                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
-                bench.step();
-            }
-            bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
-        }
-        bucket_case_finish(bench, result, 3000);
-        if (!result.rejected) measured = false;
-        worst = std::max(worst, result.shortfall);
-        double nominal = item.burst + item.per_second * result.elapsed_ns * 1e-9;
+    // Drain the burst, then a rate's worth of orders after each jump
+    auto offer = [&](const BucketCase& result, unsigned count) {
+        for (unsigned i = 0; i < count; i++) bench.push_order(result.user, 3, 32);
+        bench.run_until([&] { return bench.ingress_idle(); }, 2000, "bucket orders");
+    };
+    BucketSweep sweep;
+    sweep.drain = [&](const BucketCorner& corner, BucketCase& result) { offer(result, corner.burst + 2); };
+    sweep.after_jump = [&](const BucketCorner& corner, BucketCase& result, int jump) {
+        offer(result, unsigned(corner.per_second * corner.jump_s) + 3);
+        if (!bench.options.verbose) return;
+        u32 tokens = 0;
+        bench.read_bucket(result.user, tokens);
+        u32 low = bench.read(0x0020);
+        u64 value = (u64(bench.read(0x0024)) << 32) | low;
+        Report::get().note("jump %d: time base %llu ns (model %llu), %u tokens left", jump, (unsigned long long)value,
+                           (unsigned long long)bench.timebase.latest(bench.core_cycle), tokens);
+    };
+    sweep.reached = [](const BucketCase& result) { return result.rejected > 0; };
+    sweep.report = [](const BucketCorner& corner, const BucketCase& result) {
+        double nominal = corner.burst + corner.per_second * result.elapsed_ns * 1e-9;
         std::printf("measure-bucket: %.0f orders/s (rate %llu) burst %u over %.6f s of time base (%llu core cycles "
                     "simulated): %u admitted, %u rejected, bound %.2f, shortfall %.2f orders (%.2f from the nominal "
                     "rate)\n",
-                    item.per_second, (unsigned long long)result.rate, item.burst, result.elapsed_ns * 1e-9,
+                    corner.per_second, (unsigned long long)result.rate, corner.burst, result.elapsed_ns * 1e-9,
                     (unsigned long long)result.cycles, result.admitted, result.rejected, result.bound,
                     result.shortfall, nominal - result.admitted);
-    }
+    };
+    bool measured = true;
+    double worst = run_bucket_corners(bench, corners, sweep, measured);
     bucket_verdict("measure-bucket", worst, measured, "a bucket case admitted every order, so its bound was never reached");
     bench.final_checks();
 }

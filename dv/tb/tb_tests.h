@@ -35,6 +35,125 @@ void bucket_case_start(Bench& bench, BucketCase& item);
 void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us);
 void bucket_verdict(const char* name, double worst, bool measured, const char* unmeasured);
 
+// One corner of a bucket sweep: drain the burst and jump the time base, or offer orders for a while
+struct BucketCorner {
+    double per_second;
+    u32 burst;
+    double jump_s;
+    int jumps;
+    double offer_us;
+};
+
+// How a bucket sweep offers its orders, moves the time base and judges each corner
+struct BucketSweep {
+    double settle_us = 3000;
+    std::function<void(const BucketCorner&, BucketCase&)> prepare;
+    std::function<void(const BucketCorner&, BucketCase&)> drain;
+    std::function<u64(const BucketCorner&, const BucketCase&)> step;
+    std::function<void(const BucketCorner&, BucketCase&, int)> after_jump;
+    std::function<bool(const BucketCase&)> reached;
+    std::function<void(const BucketCorner&, const BucketCase&)> report;
+};
+double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners, const BucketSweep& sweep,
+                          bool& measured);
+
+// Engine frames with their FCS checked by zlib
+struct EngineFrame {
+    ParsedFrame parsed;
+    u64 start_ps = 0;
+    bool good = false, poisoned = false;
+    size_t size = 0;
+    Bytes bytes;
+};
+
+struct EngineLog {
+    std::vector<EngineFrame> frames;
+    std::function<void(const EngineFrame&)> also;
+    void attach(Bench& bench) {
+        bench.on_engine_frame = [this](const LineFrame& frame) {
+            EngineFrame entry;
+            entry.start_ps = frame.start_ps;
+            entry.size = frame.bytes.size();
+            entry.bytes = frame.bytes;
+            if (frame.bytes.size() >= 18) {
+                size_t length = frame.bytes.size() - 4;
+                u32 crc = frame_crc(frame.bytes.data(), length);
+                u32 fcs = get32le(&frame.bytes[length]);
+                entry.good = fcs == crc;
+                entry.poisoned = fcs == ~crc;
+                entry.parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.begin() + long(length)));
+            }
+            frames.push_back(entry);
+            if (also) also(entry);
+        };
+    }
+};
+
+// Frames that reached the engine's receive port
+struct ArrivalLog {
+    struct Entry {
+        ParsedFrame parsed;
+        u64 arrival_ps;
+        bool good;
+        Bytes bytes;
+    };
+    std::vector<Entry> frames;
+    std::function<void(const Entry&)> also;
+    void attach(Bench& bench) {
+        bench.on_engine_receive = [this](const Bytes& frame, u64 arrival_ps) {
+            Entry entry{ParsedFrame(), arrival_ps, false, frame};
+            if (frame.size() >= 18) {
+                size_t length = frame.size() - 4;
+                entry.good = frame_crc(frame.data(), length) == get32le(&frame[length]);
+                entry.parsed = parse_frame(Bytes(frame.begin(), frame.begin() + long(length)));
+            }
+            frames.push_back(entry);
+            if (also) also(frames.back());
+        };
+    }
+};
+
+// Frame from the line side, queued behind the peer's own frames
+inline void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
+    append_fcs(frame);
+    if (bad_fcs) frame[frame.size() - 1] ^= 0x5A;
+    bench.phy_tx.push(frame, 0, 12, error_character);
+    bench.receive_in_flight.push_back(frame);
+}
+
+inline Bytes tcp_to_engine(const TcpSegment& segment) {
+    return build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(kGatewayMac), segment);
+}
+
+inline Bytes arp_frame(u64 dest, u64 source, u16 operation, u64 sender_mac, u32 sender_ip, u64 target_mac,
+                       u32 target_ip) {
+    ArpPacket arp;
+    arp.operation = operation;
+    arp.sender_mac = MacAddress::from(sender_mac);
+    arp.sender_ip = sender_ip;
+    arp.target_mac = MacAddress::from(target_mac);
+    arp.target_ip = target_ip;
+    return build_arp_frame(MacAddress::from(dest), MacAddress::from(source), arp);
+}
+
+// Segment of the peer's connection for a session, as the peer would send it next
+inline TcpSegment peer_segment(Bench& bench, int session, const Bytes& payload) {
+    TcpSegment segment;
+    Peer::Connection* connection = bench.peer->current(session);
+    segment.source_ip = venue_ip(session);
+    segment.dest_ip = kEngineIp;
+    segment.source_port = u16(kRemotePortBase + session);
+    segment.dest_port = bench.session_port(session);
+    if (connection) {
+        segment.seq = connection->tcp->snd_nxt;
+        segment.ack = connection->tcp->rcv_nxt;
+        segment.window = u16(connection->tcp->advertised_window());
+    }
+    segment.flags = kTcpAck | (payload.empty() ? 0 : kTcpPsh);
+    segment.payload = payload;
+    return segment;
+}
+
 // Test lists of the other test files, joined into test_list()
 const std::vector<TestEntry>& fast_path_tests();
 const std::vector<TestEntry>& recovery_tests();

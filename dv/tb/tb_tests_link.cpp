@@ -40,95 +40,17 @@ void read_counters(Bench& bench, int session, u32 values[16]) {
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
 
-// Engine frames with their FCS checked by zlib
-struct EngineFrame {
-    ParsedFrame parsed;
-    u64 start_ps = 0;
-    bool good = false, poisoned = false;
-    size_t size = 0;
-    Bytes bytes;
-};
-
-struct EngineLog {
-    std::vector<EngineFrame> frames;
-    std::function<void(const EngineFrame&)> also;
-    void attach(Bench& bench) {
-        bench.on_engine_frame = [this](const LineFrame& frame) {
-            EngineFrame entry;
-            entry.start_ps = frame.start_ps;
-            entry.size = frame.bytes.size();
-            entry.bytes = frame.bytes;
-            if (frame.bytes.size() >= 18) {
-                size_t length = frame.bytes.size() - 4;
-                u32 crc = frame_crc(frame.bytes.data(), length);
-                u32 fcs = get32le(&frame.bytes[length]);
-                entry.good = fcs == crc;
-                entry.poisoned = fcs == ~crc;
-                entry.parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.begin() + long(length)));
-            }
-            frames.push_back(entry);
-            if (also) also(entry);
-        };
-    }
-};
-
-// Frames that reached the engine's receive port
-struct ArrivalLog {
-    struct Entry {
-        ParsedFrame parsed;
-        u64 arrival_ps;
-        bool good;
-        Bytes bytes;
-    };
-    std::vector<Entry> frames;
-    std::function<void(const Entry&)> also;
-    void attach(Bench& bench) {
-        bench.on_engine_receive = [this](const Bytes& frame, u64 arrival_ps) {
-            Entry entry{ParsedFrame(), arrival_ps, false, frame};
-            if (frame.size() >= 18) {
-                size_t length = frame.size() - 4;
-                entry.good = frame_crc(frame.data(), length) == get32le(&frame[length]);
-                entry.parsed = parse_frame(Bytes(frame.begin(), frame.begin() + long(length)));
-            }
-            frames.push_back(entry);
-            if (also) also(frames.back());
-        };
-    }
-};
-
 bool is_tcp(const EngineFrame& frame) { return frame.good && frame.parsed.kind == ParsedFrame::kTcp; }
-
-// Frame from the line side, queued behind the peer's own frames
-void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
-    append_fcs(frame);
-    if (bad_fcs) frame[frame.size() - 1] ^= 0x5A;
-    bench.phy_tx.push(frame, 0, 12, error_character);
-    bench.receive_in_flight.push_back(frame);
-}
 
 void drain_injected(Bench& bench, double extra_ns = 4000) {
     bench.run_until([&] { return bench.phy_tx.idle(); }, 200, "the injected frames to leave the PHY model");
     bench.run_ns(extra_ns);
 }
 
-Bytes tcp_to_engine(const TcpSegment& segment) {
-    return build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(kGatewayMac), segment);
-}
-
 void refresh_ip_checksum(Bytes& frame) {
     u8* ip = &frame[14];
     put16be(ip + 10, 0);
     put16be(ip + 10, u16(~ones_sum(ip, 20)));
-}
-
-Bytes arp_frame(u64 dest, u64 source, u16 operation, u64 sender_mac, u32 sender_ip, u64 target_mac, u32 target_ip) {
-    ArpPacket arp;
-    arp.operation = operation;
-    arp.sender_mac = MacAddress::from(sender_mac);
-    arp.sender_ip = sender_ip;
-    arp.target_mac = MacAddress::from(target_mac);
-    arp.target_ip = target_ip;
-    return build_arp_frame(MacAddress::from(dest), MacAddress::from(source), arp);
 }
 
 // Valid venue message for session 0's receive profile
@@ -143,27 +65,28 @@ Bytes venue_message(Bench& bench, u8 type) {
     return message;
 }
 
-// Segment of the peer's connection for session 0, as the peer would send it next
-TcpSegment peer_segment(Bench& bench, int session, const Bytes& payload) {
-    TcpSegment segment;
-    Peer::Connection* connection = bench.peer->current(session);
-    segment.source_ip = venue_ip(session);
-    segment.dest_ip = kEngineIp;
-    segment.source_port = u16(kRemotePortBase + session);
-    segment.dest_port = bench.session_port(session);
-    if (connection) {
-        segment.seq = connection->tcp->snd_nxt;
-        segment.ack = connection->tcp->rcv_nxt;
-        segment.window = u16(connection->tcp->advertised_window());
-    }
-    segment.flags = kTcpAck | (payload.empty() ? 0 : kTcpPsh);
-    segment.payload = payload;
-    return segment;
-}
-
 bool irq_settled(Bench& bench, bool level) {
     bench.run_ns(60);
     return bool(bench.top->irq) == level;
+}
+
+// Program a quiet peer and the users, open the sessions in turn and let the line settle
+bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session = 2,
+                const std::function<void()>& before_open = nullptr) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, int(sessions.size()), users_per_session);
+    if (before_open) before_open();
+    for (size_t session = 0; session < sessions.size(); session++)
+        if (!bench.open_session(int(session), sessions[session])) return false;
+    settle(bench, 200);
+    return true;
+}
+
+// Drop the line hooks and run the final checks
+void finish(Bench& bench) {
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
 }
 
 }  // namespace
@@ -271,18 +194,14 @@ bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100) {
 // RST for segments that match no open session (RFC 9293 section 3.10.7.1)
 static void test_rst_unmatched(Bench& bench) {
     const u8 ttl = 0x3C, tos = 0x28;
-    bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.tcp.mss = 9000;
     bench.peer->config.expected_ttl = ttl;
     bench.peer->config.expected_tos = tos;
-    setup_common(bench, 1, 2);
-    bench.write(0x0004, u32(ttl) | (u32(tos) << 8));
     SessionSettings settings;
     settings.mss = 9000;
     settings.cutoff = 20000;
     settings.partition_size = 16;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {settings}, 2, [&] { bench.write(0x0004, u32(ttl) | (u32(tos) << 8)); })) return;
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
@@ -562,11 +481,7 @@ static void test_rst_unmatched(Bench& bench) {
     TB_CHECK(resets == 1, "%u RSTs answered the repeated FIN of a closed session, expected one", resets);
     TB_CHECK(connection->tcp->state == TcpEndpoint::kClosed && connection->tcp->resets_received > 0,
              "peer still in %s after its FIN was sent again", connection->tcp->state_name().c_str());
-    log.also = nullptr;
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Next-hop ARP: retries, give-up, updates and answers
@@ -755,9 +670,7 @@ static void test_arp(Bench& bench) {
     u32 counted = error_counter(bench, kRxArp) - arp_before;
     Report::get().note("RX_ARP moved by %u, %u ARP frames reached the engine", counted, arp_frames);
     TB_CHECK(counted == arp_frames, "RX_ARP moved by %u, %u ARP frames reached the engine", counted, arp_frames);
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Keepalive probes, restarts, preemption and give-up
@@ -916,11 +829,7 @@ static void test_keepalive(Bench& bench) {
     }
     Report::get().note("%u RSTs after the unanswered probes", resets);
     TB_CHECK(resets == 1, "%u RSTs by 300 ns after the CLOSED event, expected one", resets);
-    log.also = nullptr;
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Session messages pass the throttles in order with the session's orders
@@ -1228,9 +1137,7 @@ static void test_link_resets(Bench& bench) {
     TB_CHECK(bench.monitor.rst_frames == rst_before + answers, "the core reset sent an RST");
     TB_CHECK(others == 0, "%u frames after a core reset with every session closed", others);
     TB_CHECK(bench.session_state(0) == 0, "session 0 reads state %d after the core reset", bench.session_state(0));
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Back-to-back 9,000-byte segments from the peer
@@ -1533,11 +1440,7 @@ static void test_counters(Bench& bench) {
         settle(bench, 200);
     }
 
-    log.also = nullptr;
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Interrupt causes, enables and write-one-to-clear
@@ -1622,11 +1525,7 @@ static void test_interrupts(Bench& bench) {
 
 // Frames with errors are counted and never seen downstream
 static void test_rx_errors(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 2);
-    SessionSettings settings;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {SessionSettings()})) return;
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) return;
     u32 before[16];
@@ -1712,11 +1611,7 @@ static void test_rx_errors(Bench& bench) {
 
 // Receive ring full while the response stream is blocked
 static void test_ring_full(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 2);
-    SessionSettings settings;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {SessionSettings()})) return;
     const u16 port = bench.session_port(0);
     unsigned arrived = 0;
     ArrivalLog arrivals;
@@ -1762,8 +1657,6 @@ static void test_ring_full(Bench& bench) {
 
 // Resend after a third duplicate ACK with a RST for a stranger granted just before it
 static void test_rst_before_retx(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 2, 2);
     SessionSettings settings;
     settings.cutoff = 0;
     settings.min_rto = 1000000;
@@ -1771,8 +1664,7 @@ static void test_rst_before_retx(Bench& bench) {
     SessionSettings busy = settings;
     busy.partition_base = 8;
     busy.cutoff = 2000;
-    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {settings, busy})) return;
     const u16 port = bench.session_port(0);
     EngineLog log;
     log.attach(bench);
@@ -1907,17 +1799,12 @@ static void test_rst_before_retx(Bench& bench) {
     }
     settle(bench, 400);
     TB_CHECK(samples.size() == rounds, "resend measured in %zu of %d rounds", samples.size(), rounds);
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
 static void test_mac_overflow_underrun(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.tcp.mss = 9000;
-    setup_common(bench, 2, 2);
     SessionSettings staged;
     staged.cutoff = 0;
     staged.partition_size = 16;
@@ -1926,8 +1813,7 @@ static void test_mac_overflow_underrun(Bench& bench) {
     jumbo.cutoff = 20000;
     jumbo.partition_base = 16;
     jumbo.partition_size = 16;
-    if (!bench.open_session(0, staged) || !bench.open_session(1, jumbo)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {staged, jumbo})) return;
     EngineLog log;
     log.attach(bench);
     bench.write(kIrqStatus, 0xE);

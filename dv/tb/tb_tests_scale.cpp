@@ -864,72 +864,58 @@ void measure_bucket_range(Bench& bench) {
         return;
     }
     bench.watchdog_cycles = 400000000;
-    struct Case { double per_second; u32 burst; double jump_s; int jumps; double offer_us; };
-    const Case cases[] = {
+    const std::vector<BucketCorner> corners = {
         {1, 1, 1, 1000, 0},
         {1, 65535, 1000, 1, 0},
         {10000000, 1, 0, 0, 60},
         {10000000, 65535, 0, 0, 1500},
     };
-    double worst = 0;
-    bool measured = true;
-    u16 user = 2;
-    bench.load_timebase(u64(1) << 40);
-    for (const Case& item : cases) {
-        BucketCase result{user++, item.per_second, item.burst};
-        bucket_case_start(bench, result);
-        u64 rate = result.rate;
 
-        // Offer until the bucket turns orders away, pacing the ingress to what the line carries
-        bench.ingress_gap = item.burst > 1000 ? 0.85 : 0;
-        auto drain = [&] {
-            size_t start = bench.orders.size();
-            unsigned rate_rejects = 0;
-            while (rate_rejects < 2) {
-                for (int i = 0; i < 64; i++) bench.push_order(result.user, 3, 32);
-                bench.run_until([&] { return bench.ingress_pending() < 16; }, 4000, "bucket orders");
-                rate_rejects = 0;
-                for (size_t i = start; i < bench.orders.size(); i++)
-                    rate_rejects += bench.orders[i].rejects && bench.orders[i].reject == kUserRate;
-            }
-            bench.run_until([&] { return bench.ingress_idle(); }, 4000, "bucket orders");
-        };
-        if (item.jumps) {
-            drain();
-            for (int j = 0; j < item.jumps; j++) {
-                bench.run_ns(200);
-                // Jump by exactly one token's time when the burst is one, because a bucket at its cap
-                // drops any refill beyond it and an order that always waits never sees a longer gap
-                u64 now_tb = bench.timebase.latest(bench.core_cycle);
-                u64 step = item.burst == 1 ? (kTokenOne + rate - 1) / rate : u64(item.jump_s * 1e9);
-                bench.load_timebase(now_tb + step);
-                if (item.jumps > 1) {
-                    // Offer two orders per jump, one token's worth, and wait for both outcomes
-                    size_t a = bench.push_order(result.user, 3, 32), b = bench.push_order(result.user, 3, 32);
-                    bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
-                    bench.run_until([&] { return bench.orders[a].rejects || bench.orders[b].rejects; }, 200,
-                                    "a reject after the jump");
-                } else {
-                    drain();
-                }
-                if (j % 250 == 249) Report::get().note("%d jumps of %.6f s", j + 1, double(step) * 1e-9);
-            }
-        } else {
-            u64 until = bench.now_ps + u64(item.offer_us * 1e6);
-            while (bench.now_ps < until) {
-                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
-                bench.step();
-            }
-            bench.run_until([&] { return bench.ingress_idle(); }, 400, "bucket orders");
+    // Offer until the bucket turns orders away, pacing the ingress to what the line carries
+    auto drain = [&](BucketCase& result) {
+        size_t start = bench.orders.size();
+        unsigned rate_rejects = 0;
+        while (rate_rejects < 2) {
+            for (int i = 0; i < 64; i++) bench.push_order(result.user, 3, 32);
+            bench.run_until([&] { return bench.ingress_pending() < 16; }, 4000, "bucket orders");
+            rate_rejects = 0;
+            for (size_t i = start; i < bench.orders.size(); i++)
+                rate_rejects += bench.orders[i].rejects && bench.orders[i].reject == kUserRate;
         }
-        bucket_case_finish(bench, result, 6000);
-        if (!result.rate_rejects) measured = false;
-        worst = std::max(worst, result.shortfall);
+        bench.run_until([&] { return bench.ingress_idle(); }, 4000, "bucket orders");
+    };
+    BucketSweep sweep;
+    sweep.settle_us = 6000;
+    sweep.prepare = [&](const BucketCorner& corner, BucketCase&) { bench.ingress_gap = corner.burst > 1000 ? 0.85 : 0; };
+    sweep.drain = [&](const BucketCorner&, BucketCase& result) { drain(result); };
+
+    // Jump by exactly one token's time when the burst is one, because a bucket at its cap drops any refill
+    // beyond it and an order that always waits never sees a longer gap
+    sweep.step = [](const BucketCorner& corner, const BucketCase& result) {
+        return corner.burst == 1 ? (kTokenOne + result.rate - 1) / result.rate : u64(corner.jump_s * 1e9);
+    };
+    sweep.after_jump = [&](const BucketCorner& corner, BucketCase& result, int jump) {
+        if (corner.jumps > 1) {
+            // Offer two orders per jump, one token's worth, and wait for both outcomes
+            size_t a = bench.push_order(result.user, 3, 32), b = bench.push_order(result.user, 3, 32);
+            bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
+            bench.run_until([&] { return bench.orders[a].rejects || bench.orders[b].rejects; }, 200,
+                            "a reject after the jump");
+        } else {
+            drain(result);
+        }
+        if (jump % 250 == 249)
+            Report::get().note("%d jumps of %.6f s", jump + 1, double(sweep.step(corner, result)) * 1e-9);
+    };
+    sweep.reached = [](const BucketCase& result) { return result.rate_rejects > 0; };
+    sweep.report = [](const BucketCorner& corner, const BucketCase& result) {
         std::printf("measure-bucket-range: %.0f orders/s burst %u over %.6f s of time base: %u admitted, %u rejected "
                     "by the bucket, %u by a full queue, bound %.2f, shortfall %.2f orders\n",
-                    item.per_second, item.burst, result.elapsed_ns * 1e-9, result.admitted, result.rate_rejects,
+                    corner.per_second, corner.burst, result.elapsed_ns * 1e-9, result.admitted, result.rate_rejects,
                     result.queue_rejects, result.bound, result.shortfall);
-    }
+    };
+    bool measured = true;
+    double worst = run_bucket_corners(bench, corners, sweep, measured);
     bucket_verdict("measure-bucket-range", worst, measured, "a bucket case never reached its bound");
     bench.final_checks();
 }
