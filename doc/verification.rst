@@ -170,6 +170,28 @@ and 14), ``mss9000`` (full 9,000-byte segments) and ``fin-retx-fin-wait-1``
 (a FIN sent again from the retransmission buffer, ``c_fin_again`` of
 bk_sch's checker).
 
+Window and retransmission start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This test of ``dv/tb/tb_tests.cpp`` (``TOP_TESTS_CORE``) checks a rule that
+its name does not give away:
+
+============= ==============================================================
+Test          Stimulus and expected result
+============= ==============================================================
+window-shrink The peer (window scale 0, 16 KiB buffer) moves the right edge
+              of its window back (RFC 9293 section 3.8.6). Four times the
+              session is idle and the edge moves to 0, 96, 700 or 2,000
+              bytes past rcv_nxt while 60 orders follow, and four times it
+              moves to rcv_nxt under a stream of 256-byte orders, below
+              bytes already on their way. No data frame ends past the
+              newest right edge that had reached the engine 150 ns before
+              the frame started, or before the frame ahead of it started
+              when the two follow each other. A 1-byte probe at the edge of
+              a zero window is allowed. The window then opens again, and
+              the stream reaches the peer once and in order.
+============= ==============================================================
+
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
 

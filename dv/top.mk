@@ -8,7 +8,7 @@ TOP_CASES    := $(BK_ROOT)/dv/tests/cases
 TOP_SEED     ?= 1
 TOP_COVERAGE ?= 0
 # Tests of each test file; a test joins its list once it is written
-TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
+TOP_TESTS_CORE     := first registers resets loss zero-window window-shrink peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
 	measure-line measure-bucket measure-retx
 
 TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \

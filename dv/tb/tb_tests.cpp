@@ -688,6 +688,190 @@ static void test_zero_window(Bench& bench) {
     bench.final_checks();
 }
 
+// Right edges the peer announced and the engine frames checked against them
+struct EdgeWatch {
+    struct Edge {
+        u64 arrival_ps;
+        u32 edge;
+        u32 window;
+    };
+    struct Sent {
+        u64 start_ps, end_ps;
+        bool data;
+        u32 seq, length;
+    };
+    std::vector<Edge> edges;
+    std::vector<Sent> frames;
+    unsigned checked = 0, probes = 0, resends = 0, past_edge = 0;
+    u32 highest_end = 0;
+    bool sent_any = false;
+    u32 closest = 0xFFFFFFFFu;
+
+    // Edge in force for a frame: the newest one that arrived before the reference, or any that arrived after it
+    bool allowed(u64 reference_ps, u64 start_ps, u32& edge, u32& window) const {
+        bool known = false;
+        for (const Edge& item : edges) {
+            if (item.arrival_ps > start_ps) break;
+            if (item.arrival_ps <= reference_ps || !known || seq_gt(item.edge, edge)) {
+                edge = item.edge;
+                window = item.window;
+                known = true;
+            }
+        }
+        return known;
+    }
+};
+
+// Peer window whose right edge moves back (RFC 9293 section 3.8.6)
+static void test_window_shrink(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.wscale = 0;
+    const u32 buffer = 16384;
+    bench.peer->receive_buffer_of_session[0] = buffer;
+    setup_common(bench, 1, 4);
+    SessionSettings settings;
+    settings.cutoff = 300;
+    if (!bench.open_session(0, settings)) return;
+    bench.queue_may_fill[0] = true;
+    settle(bench, 200);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    const u16 port = bench.session_port(0);
+
+    // Record every right edge that reaches the engine and every frame that leaves it
+    EdgeWatch watch;
+    bench.on_engine_receive = [&](const Bytes& frame, u64 arrival_ps) {
+        if (frame.size() < 64 || frame_crc(frame.data(), frame.size() - 4) != get32le(&frame[frame.size() - 4])) return;
+        ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
+        if (parsed.kind != ParsedFrame::kTcp || parsed.tcp.dest_port != port) return;
+        const TcpSegment& segment = parsed.tcp;
+        if (!(segment.flags & kTcpAck) || (segment.flags & (kTcpSyn | kTcpRst))) return;
+        u32 window = u32(segment.window) << connection->tcp->receive_shift;
+        watch.edges.push_back({arrival_ps, segment.ack + window, window});
+    };
+    bench.on_engine_frame = [&](const LineFrame& frame) {
+        EdgeWatch::Sent sent{frame.start_ps, frame.end_ps, false, 0, 0};
+        if (frame.bytes.size() >= 64 &&
+            frame_crc(frame.bytes.data(), frame.bytes.size() - 4) == get32le(&frame.bytes[frame.bytes.size() - 4])) {
+            ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
+            if (parsed.kind == ParsedFrame::kTcp && parsed.tcp.source_port == port && !parsed.tcp.payload.empty()) {
+                sent.data = true;
+                sent.seq = parsed.tcp.seq;
+                sent.length = u32(parsed.tcp.payload.size());
+            }
+        }
+        watch.frames.push_back(sent);
+    };
+    auto record_shrink = [&] {
+        FaultRecord record;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "zero window";
+        for (int direction = 0; direction < 2; direction++) {
+            record.direction = direction;
+            bench.extra_faults.push_back(record);
+        }
+    };
+
+    // Rounds: the edge moves back on an idle session to k bytes past rcv_nxt, or under a stream of
+    // orders to below the bytes already in flight
+    const u32 idle_room[] = {0, 96, 700, 2000};
+    for (int round = 0; round < 8; round++) {
+        bool streaming = round % 2 == 1;
+        settle(bench, 2000, 20);
+        bench.peer->pause(0, true);
+        record_shrink();
+        u32 old_edge = connection->tcp->rcv_nxt + (connection->tcp->advertised_window() << connection->tcp->receive_shift);
+        auto check_moved_back = [&] {
+            u32 new_edge = connection->tcp->rcv_nxt + (connection->tcp->advertised_window() << connection->tcp->receive_shift);
+            TB_CHECK(seq_lt(new_edge, old_edge), "round %d: the right edge went from %u to %u, not back", round, old_edge,
+                     new_edge);
+        };
+        if (!streaming) {
+            u32 room = idle_room[(round / 2) % 4];
+            bench.peer->set_receive_buffer(0, u32(connection->tcp->inbox.size()) + room);
+            u32 new_edge = connection->tcp->rcv_nxt + room;
+            check_moved_back();
+            Report::get().note("round %d: idle session, right edge moves back by %u bytes to rcv_nxt + %u, 60 orders follow",
+                               round, old_edge - new_edge, room);
+            for (int i = 0; i < 60; i++) {
+                u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
+                bench.push_order(random_user(bench, 0, 4), type, type_length(type));
+                bench.run_ns(300);
+            }
+        } else {
+            for (int i = 0; i < 120; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
+            size_t target = 4000 + 1000 * size_t(round / 2);
+            bench.run_until([&] { return connection->tcp->inbox.size() >= target; }, 400, "the peer to take data");
+            u32 cut = u32(bench.random.range(500, 3000));
+            u32 held = u32(connection->tcp->inbox.size());
+            bench.peer->set_receive_buffer(0, held > cut ? held - cut : 0);
+            check_moved_back();
+            Report::get().note("round %d: under a stream of 256-byte orders, right edge moves back from rcv_nxt + %u to "
+                               "rcv_nxt, %u bytes sent beyond it",
+                               round, old_edge - connection->tcp->rcv_nxt,
+                               u32(bench.monitor.sessions[0].stream.size()) - u32(connection->tcp->stream.size()));
+            for (int i = 0; i < 40; i++) {
+                bench.push_order(random_user(bench, 0, 4), 3, 32);
+                bench.run_ns(400);
+            }
+        }
+        bench.run_ns(30000);
+
+        // Reopen the window, first to the smaller buffer with the peer reading, then in full
+        Report::get().note("round %d: the peer reads again, %zu bytes held", round, connection->tcp->inbox.size());
+        bench.peer->pause(0, false);
+        bench.run_ns(20000);
+        bench.peer->set_receive_buffer(0, buffer);
+    }
+    settle(bench, 3000);
+
+    // Check each data frame against the newest right edge. A frame may have been granted up to the
+    // receive and grant pipeline before its start, or while the frame ahead of it was on the line.
+    const u64 margin_ps = 150000;
+    for (size_t i = 0; i < watch.frames.size(); i++) {
+        const EdgeWatch::Sent& frame = watch.frames[i];
+        if (!frame.data) continue;
+        u64 reference_ps = frame.start_ps > margin_ps ? frame.start_ps - margin_ps : 0;
+        if (i > 0 && watch.frames[i - 1].end_ps + margin_ps >= frame.start_ps) {
+            u64 before = watch.frames[i - 1].start_ps;
+            reference_ps = std::min(reference_ps, before > margin_ps ? before - margin_ps : 0);
+        }
+        u32 edge = 0, window = 0;
+        if (!watch.allowed(reference_ps, frame.start_ps, edge, window)) continue;
+        u32 end = frame.seq + frame.length;
+        bool resend = watch.sent_any && seq_lt(frame.seq, watch.highest_end);
+        if (!watch.sent_any || seq_gt(end, watch.highest_end)) watch.highest_end = end;
+        watch.sent_any = true;
+        watch.checked++;
+        if (resend) watch.resends++;
+        if (seq_le(end, edge)) {
+            watch.closest = std::min(watch.closest, edge - end);
+            continue;
+        }
+        if (window == 0 && frame.length == 1 && frame.seq == edge) {
+            watch.probes++;
+            continue;
+        }
+        watch.past_edge++;
+        Report::get().fail("%s of seq %u, %u bytes, started at %.3f us, ends %u bytes past the newest right edge %u "
+                           "(window %u)",
+                           resend ? "resend" : "new data", frame.seq, frame.length, frame.start_ps / 1e6, end - edge,
+                           edge, window);
+    }
+    Report::get().note("%u data frames checked against %zu right edges, %u resends, %u zero-window probes, closest "
+                       "end %u bytes below its edge",
+                       watch.checked, watch.edges.size(), watch.resends, watch.probes, watch.closest);
+    TB_CHECK(watch.checked > 100, "only %u data frames checked", watch.checked);
+    TB_CHECK(watch.past_edge == 0, "%u frames sent bytes past the newest right edge", watch.past_edge);
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
 // Peer resets a session with orders in flight
 static void test_peer_reset(Bench& bench) {
     setup_common(bench, 2, 4);
@@ -1112,6 +1296,7 @@ const std::vector<TestEntry>& test_list() {
         {"resets", test_resets},
         {"loss", test_loss},
         {"zero-window", test_zero_window},
+        {"window-shrink", test_window_shrink},
         {"peer-seq-wrap", test_peer_wrap},
         {"peer-reset", test_peer_reset},
         {"mss88", [](Bench& bench) { test_mss(bench, 88); }},

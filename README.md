@@ -208,9 +208,7 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - Two deliberate test bugs are waived: a reset value that bk_sch_win shows for
   one clock after reset, when no session can be open, and the IP ID sequence,
   which the specification leaves free.
-- Gaps in the top-level tests: a peer window whose right edge moves back is
-  not tested (the tests narrow it by reading slowly), 10^7 orders/s with a
-  burst of 65,535 runs over 1.5 ms rather than 1,000 s of time base, and the
-  mix of partition sizes that fills 256 KiB uses 8 sessions, because 64
-  sessions of at least 4 KiB each can only fill it at 4 KiB each, which
-  `sessions64` and the soak run.
+- Gaps in the top-level tests: 10^7 orders/s with a burst of 65,535 runs over
+  1.5 ms rather than 1,000 s of time base, and the mix of partition sizes that
+  fills 256 KiB uses 8 sessions, because 64 sessions of at least 4 KiB each
+  can only fill it at 4 KiB each, which `sessions64` and the soak run.
