@@ -173,8 +173,8 @@ bk_sch's checker).
 Window and retransmission start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This test of ``dv/tb/tb_tests.cpp`` (``TOP_TESTS_CORE``) checks a rule that
-its name does not give away:
+Two tests of ``dv/tb/tb_tests.cpp`` (``TOP_TESTS_CORE``) check rules that
+their names do not give away:
 
 ============= ==============================================================
 Test          Stimulus and expected result
@@ -190,6 +190,21 @@ window-shrink The peer (window scale 0, 16 KiB buffer) moves the right edge
               when the two follow each other. A 1-byte probe at the edge of
               a zero window is allowed. The window then opens again, and
               the stream reaches the peer once and in order.
+measure-retx  The time from the third duplicate ACK (its last byte at the
+              port) or from the RTO deadline to the resend's start
+              character. The deadline is taken as the original's start
+              character plus the RTO of 20 us, a few nanoseconds before the
+              timer's own deadline, which starts at the commit. Each trigger
+              is sampled six times on an idle line, 27 times with a
+              new-data frame of another session due to end 50 to 115 ns
+              after it, and ten times each with a staging frame of a
+              256-byte order, a pure ACK and an ARP reply due to start from
+              40 ns before to 80 ns after it. Each sample is named after the
+              frame that held the line between the trigger and the resend.
+              The samples of each trigger must meet every kind of frame and
+              all four quarters of the core clock's phase at the trigger,
+              and every sample must be within 100 ns. The worst and where it
+              happened are printed.
 ============= ==============================================================
 
 Loss recovery tests

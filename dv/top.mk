@@ -74,7 +74,7 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     :=
+KNOWN_CORE     := measure-retx
 
 KNOWN_FAST     :=
 

@@ -1032,139 +1032,329 @@ static void measure_line(Bench& bench) {
     bench.final_checks();
 }
 
-// Retransmission start after the third duplicate ACK or RTO expiry
+// Retransmission start after the third duplicate ACK or RTO expiry, on an idle line and behind each kind of
+// frame, with the trigger spread over the phases of the two clocks
+namespace {
+
+enum RetxBlocker { kRetxIdle, kRetxNewData, kRetxStaging, kRetxAck, kRetxControl, kRetxBlockers };
+const char* const kRetxBlockerNames[kRetxBlockers] = {"idle line", "new-data frame", "staging frame", "pure ACK",
+                                                      "control frame"};
+
+struct RetxSample {
+    bool by_rto;
+    int blocker;
+    bool aborted;
+    double offset_ns, latency_ns;
+    int core_quarter;
+};
+
+}  // namespace
+
 static void measure_retx(Bench& bench) {
-    setup_common(bench, 2, 2);
-    SessionSettings settings;
-    settings.cutoff = 0;
-    settings.min_rto = 40000;
-    settings.max_rto = 40000;
-    SessionSettings busy = settings;
-    busy.partition_base = 8;
-    busy.cutoff = 2000;
-    bench.peer->config.tcp.ack_every_segment = true;
-    bench.queue_may_fill[1] = true;
-    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) {
+    const double rto_ns = 20000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 3, 2);
+    SessionSettings lossy;
+    lossy.cutoff = 0;
+    lossy.min_rto = u32(rto_ns);
+    lossy.max_rto = u32(rto_ns);
+    SessionSettings batched;
+    batched.cutoff = 200;
+    batched.partition_base = 8;
+    SessionSettings staged;
+    staged.cutoff = 0;
+    staged.partition_base = 16;
+    if (!bench.open_session(0, lossy) || !bench.open_session(1, batched) || !bench.open_session(2, staged)) {
         std::printf("measure-retx: not measured, the sessions did not open\n");
+        Report::get().fail("the sessions did not open");
         return;
     }
-    std::vector<double> samples;
-    std::vector<std::string> labels;
+    bench.queue_may_fill[1] = bench.queue_may_fill[2] = true;
+    settle(bench, 400);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    const u16 port = bench.session_port(0);
 
-    // Frames of session 0 carrying the lost sequence number
-    u32 lost_seq = 0;
-    bool armed = false;
-    u64 original_ps = 0, retx_ps = 0, third_dup_ps = 0;
-    unsigned copies = 0, dup_acks = 0, later_segments = 0;
-    bench.on_engine_frame = [&](const LineFrame& frame) {
-        if (!armed || frame.bytes.size() < 64) return;
-        if (frame_crc(frame.bytes.data(), frame.bytes.size() - 4) != get32le(&frame.bytes[frame.bytes.size() - 4])) return;
-        ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
-        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.source_port) != 0) return;
-        if (parsed.tcp.payload.empty()) return;
-        if (parsed.tcp.seq != lost_seq) {
-            if (seq_gt(parsed.tcp.seq, lost_seq)) later_segments++;
+    // Frames on the line, and what the peer last told session 0
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    std::set<Bytes> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.bytes)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+    };
+    arrivals.attach(bench);
+
+    // Let the peer acknowledge one order, so that the duplicate ACKs can copy its ACK and window
+    bench.push_order(1, 3, 32);
+    settle(bench, 400, 5);
+    auto fault = [&](int session, const char* kind) {
+        FaultRecord record;
+        record.direction = 1;
+        record.session = session;
+        record.time_ps = bench.now_ps;
+        record.kind = kind;
+        bench.extra_faults.push_back(record);
+    };
+
+    // Start each kind of frame: five orders batched on session 1, one order sent alone on session 2, an
+    // out-of-order segment that session 2 answers with a pure ACK, and an ARP request that draws a reply
+    const u64 asker = 0x025500000011ull;
+    auto stimulate = [&](int blocker) {
+        switch (blocker) {
+        case kRetxNewData:
+            for (int i = 0; i < 5; i++) bench.push_order(3, 2, 256);
+            break;
+        case kRetxStaging:
+            bench.push_order(5, 2, 256);
+            break;
+        case kRetxAck: {
+            TcpSegment ahead = peer_segment(bench, 2, Bytes(48, 0x5A));
+            ahead.seq += 4000;
+            fault(2, "out of order");
+            inject(bench, tcp_to_engine(ahead));
+            break;
+        }
+        case kRetxControl:
+            inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000064, 0, kEngineIp));
+            break;
+        default:
+            break;
+        }
+    };
+    auto is_blocker = [&](const EngineFrame& frame, int blocker) {
+        if (frame.parsed.kind == ParsedFrame::kArp) return blocker == kRetxControl;
+        if (frame.parsed.kind != ParsedFrame::kTcp) return false;
+        const TcpSegment& segment = frame.parsed.tcp;
+        int session = bench.session_of_port(segment.source_port);
+        if (blocker == kRetxNewData) return session == 1 && !segment.payload.empty();
+        if (blocker == kRetxStaging) return session == 2 && !segment.payload.empty();
+        if (blocker == kRetxAck) return session == 2 && segment.payload.empty() && segment.flags == kTcpAck;
+        return false;
+    };
+    // An aborted frame is shorter than its IP length says, so tell its kind from the raw header
+    auto kind_of = [&](const EngineFrame& frame) {
+        for (int blocker = kRetxNewData; blocker < kRetxBlockers; blocker++)
+            if (is_blocker(frame, blocker)) return blocker;
+        const Bytes& bytes = frame.bytes;
+        if (frame.parsed.kind != ParsedFrame::kArp && bytes.size() >= 54 && get16be(&bytes[12]) == kEtherTypeIpv4) {
+            int session = bench.session_of_port(get16be(&bytes[34]));
+            bool data = get16be(&bytes[16]) > 40;
+            if (session == 1 && data) return int(kRetxNewData);
+            if (session == 2 && data) return int(kRetxStaging);
+        }
+        return int(kRetxControl);
+    };
+
+    // Learn how long each stimulus takes to put its frame on the line, and a 64-byte frame to arrive
+    double lead_ns[kRetxBlockers] = {0, 0, 0, 0, 0}, length_ns[kRetxBlockers] = {0, 0, 0, 0, 0};
+    double arrival_lead_ns = 0;
+    Report::get().note("timing each kind of frame on an idle line");
+    for (int blocker = kRetxNewData; blocker < kRetxBlockers; blocker++) {
+        settle(bench, 400, 5);
+        size_t from = log.frames.size(), arrived = arrivals.frames.size();
+        u64 stimulus_ps = bench.now_ps;
+        stimulate(blocker);
+        bench.run_until(
+            [&] {
+                for (size_t i = from; i < log.frames.size(); i++)
+                    if (is_blocker(log.frames[i], blocker)) return true;
+                return false;
+            },
+            20, "the frame to time");
+        for (size_t i = from; i < log.frames.size(); i++)
+            if (is_blocker(log.frames[i], blocker)) {
+                lead_ns[blocker] = double(log.frames[i].start_ps - stimulus_ps) / 1000.0;
+                length_ns[blocker] = double(log.frames[i].size + 8) * 0.32;
+                break;
+            }
+        if (blocker == kRetxControl && arrivals.frames.size() > arrived)
+            arrival_lead_ns = double(arrivals.frames[arrived].arrival_ps - stimulus_ps) / 1000.0;
+        Report::get().note("%s starts %.2f ns after its stimulus and lasts %.2f ns", kRetxBlockerNames[blocker],
+                           lead_ns[blocker], length_ns[blocker]);
+    }
+    TB_CHECK(arrival_lead_ns > 0, "the ARP request was not seen arriving");
+
+    // One sample: lose a segment by an RTO or by three duplicate ACKs, with the blocker's frame due to start
+    // at an offset from the trigger, or for new data due to end there, because a long frame delays the resend
+    // most when its last beat has just left bk_tx
+    std::vector<RetxSample> samples;
+    unsigned dup_rounds = 0;
+    auto placed_by_end = [&](int blocker) { return blocker == kRetxNewData ? length_ns[blocker] : 0.0; };
+    auto sample = [&](bool by_rto, int blocker, double offset_ns) {
+        settle(bench, 400, 5);
+        bench.run_ns(double(bench.random.below(8)) * 0.65);
+        size_t first = log.frames.size();
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        u64 trigger_ps = 0;
+        auto wait_and = [&](u64 time_ps, const std::function<void()>& action) {
+            bench.run_until([&] { return bench.now_ps >= time_ps; }, 60, "the time of a stimulus");
+            action();
+        };
+        if (by_rto) {
+            bench.to_peer.drop_next_data(0, 1);
+            bench.push_order(1, 3, 32);
+            const EngineFrame* original = nullptr;
+            bench.run_until(
+                [&] {
+                    for (size_t i = first; i < log.frames.size() && !original; i++)
+                        if (is_tcp_data(log.frames[i], port, lost_seq)) original = &log.frames[i];
+                    return original != nullptr;
+                },
+                50, "the segment to lose");
+            if (!original) {
+                Report::get().fail("RTO sample: the segment to lose was not sent");
+                return;
+            }
+            trigger_ps = original->start_ps + u64(rto_ns * 1000);
+            first = size_t(original - log.frames.data()) + 1;
+            if (blocker != kRetxIdle)
+                wait_and(u64(double(trigger_ps) + (offset_ns - lead_ns[blocker] - placed_by_end(blocker)) * 1000),
+                         [&] { stimulate(blocker); });
+            bench.run_until([&] { return bench.now_ps > trigger_ps; }, 60, "the RTO deadline");
+        } else {
+            // Leave three segments unacknowledged and inject the duplicate ACKs, the third at the trigger
+            u32 una = last_ack;
+            u16 window = last_window;
+            lost_seq = una;
+            bench.peer->hold_acks(0, true);
+            unsigned sent_before = bench.monitor.sessions[0].first_segments;
+            for (int i = 0; i < 3; i++) {
+                bench.push_order(1, 3, 32);
+                bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); },
+                                50, "a segment of session 0");
+            }
+            std::vector<Bytes> frames;
+            u16 id = u16(0xE000 + 3 * dup_rounds++);
+            for (int k = 0; k < 3; k++) {
+                TcpSegment ack = peer_segment(bench, 0, Bytes());
+                ack.ack = una;
+                ack.window = window;
+                ack.ip_id = u16(id + k);
+                frames.push_back(tcp_to_engine(ack));
+                Bytes with_fcs = frames.back();
+                append_fcs(with_fcs);
+                crafted.insert(with_fcs);
+            }
+            fault(0, "duplicate ACKs");
+            first = log.frames.size();
+            inject(bench, frames[0]);
+            inject(bench, frames[1]);
+            trigger_ps = bench.now_ps + 1500000;
+            u64 third_ps = u64(double(trigger_ps) - arrival_lead_ns * 1000);
+            u64 stimulus_ps = u64(double(trigger_ps) + (offset_ns - lead_ns[blocker] - placed_by_end(blocker)) * 1000);
+            auto send_third = [&] { inject(bench, frames[2]); };
+            if (blocker == kRetxIdle) {
+                wait_and(third_ps, send_third);
+            } else if (stimulus_ps < third_ps) {
+                wait_and(stimulus_ps, [&] { stimulate(blocker); });
+                wait_and(third_ps, send_third);
+            } else {
+                wait_and(third_ps, send_third);
+                wait_and(stimulus_ps, [&] { stimulate(blocker); });
+            }
+            bench.run_until(
+                [&] {
+                    for (auto it = arrivals.frames.rbegin(); it != arrivals.frames.rend(); ++it)
+                        if (it->parsed.kind == ParsedFrame::kTcp && it->parsed.tcp.ip_id == u16(id + 2)) {
+                            trigger_ps = it->arrival_ps;
+                            return true;
+                        }
+                    return false;
+                },
+                20, "the third duplicate ACK");
+        }
+
+        // Find the resend and what held the line between the trigger and its start
+        size_t resend_index = 0;
+        bench.run_until(
+            [&] {
+                for (size_t i = first; i < log.frames.size() && !resend_index; i++)
+                    if (is_tcp_data(log.frames[i], port, lost_seq)) resend_index = i;
+                return resend_index != 0;
+            },
+            60, "the resend");
+        if (!by_rto) bench.peer->hold_acks(0, false);
+        bench.run_ns(1000);
+        if (!resend_index) {
+            Report::get().fail("%s sample: no resend of seq %u", by_rto ? "RTO" : "duplicate ACK", lost_seq);
             return;
         }
-        copies++;
-        if (copies == 1) original_ps = frame.start_ps;
-        if (copies == 2) retx_ps = frame.start_ps;
+        const EngineFrame* resend = &log.frames[resend_index];
+        RetxSample result{by_rto, kRetxIdle, false, offset_ns, (double(resend->start_ps) - double(trigger_ps)) / 1000.0,
+                          int((trigger_ps % kCorePeriodPs) * 4 / kCorePeriodPs)};
+        for (size_t i = first; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (&frame == resend || frame.start_ps >= resend->start_ps) continue;
+            u64 end_ps = frame.start_ps + u64(frame.size + 8 + 12) * kMacPeriodPs / 8;
+            bool ours = frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
+            if (end_ps <= trigger_ps || ours) continue;
+            result.blocker = kind_of(frame);
+            result.aborted = frame.poisoned;
+        }
+        samples.push_back(result);
+        std::printf("measure-retx: %s, %s%s (%s asked at %+.1f ns), core phase %d/4: %.2f ns (%.1f core cycles, %.1f "
+                    "MAC cycles)\n",
+                    by_rto ? "RTO expiry" : "third duplicate ACK", result.blocker ? "behind a " : "",
+                    kRetxBlockerNames[result.blocker], kRetxBlockerNames[blocker], offset_ns, result.core_quarter,
+                    result.latency_ns, result.latency_ns / 1.739, result.latency_ns / 2.56);
+        std::fflush(stdout);
+        if (result.aborted) std::printf("measure-retx:   the frame ahead was aborted\n");
     };
 
-    // Count duplicate ACKs as RFC 5681 defines them, so an ACK whose window differs from the last
-    // one is a window update and not a duplicate
-    u64 last_window = 0;
-    bool window_known = false;
-    bench.on_engine_receive = [&](const Bytes& frame, u64 arrival_ps) {
-        if (frame.size() < 64 || frame_crc(frame.data(), frame.size() - 4) != get32le(&frame[frame.size() - 4])) return;
-        ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
-        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.dest_port) != 0) return;
-        if (!(parsed.tcp.flags & kTcpAck)) return;
-        Peer::Connection* connection = bench.peer->current(0);
-        int shift = connection && !(parsed.tcp.flags & kTcpSyn) ? connection->tcp->receive_shift : 0;
-        u64 window = u64(parsed.tcp.window) << shift;
-        bool same_window = window_known && window == last_window;
-        last_window = window;
-        window_known = true;
-        if (!armed || retx_ps) return;
-        if (parsed.tcp.ack != lost_seq || !parsed.tcp.payload.empty() || copies == 0 || !same_window) return;
-        if (++dup_acks == 3) third_dup_ps = arrival_ps;
-    };
-    for (int round = 0; round < 8; round++) {
-        bool with_rto = round >= 4;
-        bool loaded = round % 2 == 1;
-        settle(bench, 600);
-        if (loaded) {
-            for (int i = 0; i < 300; i++) bench.push_order(3, 2, 256);
-            bench.run_ns(3000);
-        }
-
-        // Lose one segment of session 0
-        u32 engine_dups_before = counter(bench, 0, 5), engine_fast_before = counter(bench, 0, 4);
-        Peer::Connection* connection = bench.peer->current(0);
-        if (!connection) break;
-        lost_seq = connection->tcp->rcv_nxt;
-        bench.to_peer.drop_next_data(0, 1);
-        copies = 0;
-        dup_acks = 0;
-        later_segments = 0;
-        original_ps = retx_ps = third_dup_ps = 0;
-        armed = true;
-        bench.push_order(1, 0, 64);
-        bench.run_until([&] { return copies > 0; }, 50, "the segment to be lost");
-
-        // Send more orders for three duplicate ACKs. Each waits until the one before has left, because
-        // orders queued behind a loaded line may share a segment and then draw fewer ACKs.
-        if (!with_rto) {
-            for (int extra = 0; extra < 6 && dup_acks < 3 && !retx_ps; extra++) {
-                unsigned before = later_segments;
-                bench.push_order(1, 0, 64);
-                bench.run_until([&] { return later_segments > before || retx_ps != 0; }, 50,
-                                "a segment after the lost one");
-                bench.run_ns(400);
-            }
-        }
-        bench.run_until([&] { return retx_ps != 0; }, 200, "the retransmission");
-        armed = false;
-        if (!with_rto)
-            Report::get().note("round %d: %u duplicate ACKs reached the engine, which counted %u and made %u fast "
-                               "retransmits",
-                               round, dup_acks, counter(bench, 0, 5) - engine_dups_before,
-                               counter(bench, 0, 4) - engine_fast_before);
-        if (!retx_ps || !original_ps) {
-            Report::get().fail("round %d: retransmission of seq %u not seen", round, lost_seq);
-            continue;
-        }
-        double latency = 0;
-        if (with_rto) {
-            // MIN_RTO = MAX_RTO pins the RTO at 40 us, taken from the original start character
-            latency = (double(retx_ps) - double(original_ps) - 40000000.0) / 1000.0;
-            if (loaded) {
-                // The original may wait behind other frames after its timer starts, so this is a lower bound only
-                std::printf("measure-retx: RTO expiry, line loaded: %.2f ns from the original start plus the RTO "
-                            "(not counted, the timer start is not seen at the ports)\n", latency);
-                continue;
-            }
-            labels.push_back("RTO expiry, idle line");
-        } else {
-            if (!third_dup_ps) {
-                Report::get().fail("round %d: third duplicate ACK not seen before the retransmission", round);
-                continue;
-            }
-            latency = (double(retx_ps) - double(third_dup_ps)) / 1000.0;
-            labels.push_back(std::string("third duplicate ACK") + (loaded ? ", line loaded" : ", idle line"));
-        }
-        samples.push_back(latency);
-        std::printf("measure-retx: %s: %.2f ns (%.1f core cycles, %.1f MAC cycles)\n", labels.back().c_str(), latency,
-                    latency / 1.739, latency / 2.56);
+    // Sample the idle line six times, the end of a new-data frame every 2.5 ns from 50 to 115 ns after the
+    // trigger, and the start of each short frame at ten offsets around the trigger
+    const double starts[] = {-40, -10, 10, 25, 40, 50, 55, 60, 65, 80};
+    for (int by_rto = 0; by_rto < 2; by_rto++) {
+        for (int i = 0; i < 6; i++) sample(by_rto != 0, kRetxIdle, 0);
+        for (double end = 50; end <= 115; end += 2.5)
+            sample(by_rto != 0, kRetxNewData, end + double(bench.random.below(5)) * 0.64);
+        for (int blocker = kRetxStaging; blocker < kRetxBlockers; blocker++)
+            for (double offset : starts) sample(by_rto != 0, blocker, offset + double(bench.random.below(5)) * 0.64);
     }
     bench.on_engine_frame = nullptr;
     bench.on_engine_receive = nullptr;
-    double worst = samples.empty() ? 0 : *std::max_element(samples.begin(), samples.end());
-    std::printf("measure-retx: worst %.2f ns over %zu samples, target 100 ns: %s\n", worst, samples.size(),
-                !samples.empty() && worst <= 100 ? "met" : "MISSED");
-    TB_CHECK(samples.size() == 6, "retransmission latency measured in %zu of 6 rounds", samples.size());
-    TB_CHECK(worst <= 100, "retransmission latency %.2f ns over the 100 ns target", worst);
+
+    // Report the worst and where, and check that every trigger met every kind of frame in every phase
+    const RetxSample* worst = nullptr;
+    unsigned counts[2][kRetxBlockers] = {}, quarters[2][4] = {};
+    for (const RetxSample& item : samples) {
+        counts[item.by_rto][item.blocker]++;
+        quarters[item.by_rto][item.core_quarter]++;
+        if (!worst || item.latency_ns > worst->latency_ns) worst = &item;
+    }
+    for (int by_rto = 0; by_rto < 2; by_rto++) {
+        std::printf("measure-retx: %s:", by_rto ? "RTO expiry" : "third duplicate ACK");
+        for (int blocker = 0; blocker < kRetxBlockers; blocker++)
+            std::printf(" %u %s", counts[by_rto][blocker], kRetxBlockerNames[blocker]);
+        std::printf(", core phases %u %u %u %u\n", quarters[by_rto][0], quarters[by_rto][1], quarters[by_rto][2],
+                    quarters[by_rto][3]);
+        for (int blocker = 0; blocker < kRetxBlockers; blocker++)
+            TB_CHECK(counts[by_rto][blocker] > 0, "no sample after the %s %s", by_rto ? "RTO expiry" : "third duplicate ACK",
+                     blocker ? std::string(std::string("behind a ") + kRetxBlockerNames[blocker]).c_str()
+                             : "on an idle line");
+        for (int quarter = 0; quarter < 4; quarter++)
+            TB_CHECK(quarters[by_rto][quarter] > 0, "no %s sample in quarter %d of the core clock",
+                     by_rto ? "RTO" : "duplicate ACK", quarter);
+    }
+    double worst_ns = worst ? worst->latency_ns : 0;
+    std::printf("measure-retx: worst %.2f ns over %zu samples, after the %s %s%s, core phase %d/4, target 100 ns: %s\n",
+                worst_ns, samples.size(), worst && worst->by_rto ? "RTO expiry" : "third duplicate ACK",
+                worst && worst->blocker ? "behind a " : "on an ", worst ? kRetxBlockerNames[worst->blocker] : "",
+                worst ? worst->core_quarter : 0, !samples.empty() && worst_ns <= 100 ? "met" : "MISSED");
+    TB_CHECK(samples.size() >= 32, "retransmission start measured %zu times, at least 32 asked for", samples.size());
+    for (const RetxSample& item : samples)
+        TB_CHECK(item.latency_ns <= 100, "resend %.2f ns after the %s %s%s, over the 100 ns target", item.latency_ns,
+                 item.by_rto ? "RTO expiry" : "third duplicate ACK", item.blocker ? "behind a " : "on an ",
+                 kRetxBlockerNames[item.blocker]);
     settle(bench, 1000);
     bench.final_checks();
 }

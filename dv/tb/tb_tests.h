@@ -113,6 +113,12 @@ struct ArrivalLog {
     }
 };
 
+// Good data frame of a session's port at a sequence number
+inline bool is_tcp_data(const EngineFrame& frame, u16 port, u32 seq) {
+    return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port &&
+           frame.parsed.tcp.seq == seq && !frame.parsed.tcp.payload.empty();
+}
+
 // Frame from the line side, queued behind the peer's own frames
 inline void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
     append_fcs(frame);
