@@ -393,9 +393,22 @@ rst-before-retx         Three duplicate ACKs for session 0 reach the engine whil
                         0 or 4, so that both phases of the two clocks are met. The
                         resend starts within 100 ns of the third duplicate ACK each
                         time, after session 1's frame was aborted, and the SYN draws
-                        one RST. On seed 1 no round finds the RST inside bk_tx when
-                        the resend aborts new data, so the abort of a RST is checked
-                        by the unit testbench of bk_sch and bk_tx only.
+                        one RST.
+rst-retx-abort          A RST for no session waits behind a 1,338-byte frame of
+                        session 1, and the end of that frame is swept across the RTO
+                        deadline of session 0, first by halving the range between a
+                        RST sent whole before the resend and one held behind it, then
+                        in steps of 1 ns across the boundary. At least one RST must
+                        end with a poisoned FCS and be sent again whole after the
+                        resend, every SYN draws exactly one whole RST, RX_UNMATCHED
+                        counts every SYN, and each resend starts within 100 ns of the
+                        deadline.
+keepalive-retx-abort    The same sweep with the keepalive probe of session 0 (12 us
+                        idle time, probes left unanswered and their period learned
+                        from the line) behind session 2's long frame, and the RTO of
+                        session 1. At least one probe must be aborted and sent again
+                        after the resend, and session 0 sends no RST and stays
+                        ESTABLISHED.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.

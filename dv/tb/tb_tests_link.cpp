@@ -1802,6 +1802,385 @@ static void test_rst_before_retx(Bench& bench) {
     finish(bench);
 }
 
+namespace {
+
+// Where a frame stood when a retransmission met it on the line
+enum class Meeting { kBefore, kAborted, kAfter, kUnseen };
+
+const char* meeting_text(Meeting meeting) {
+    switch (meeting) {
+    case Meeting::kBefore: return "went whole before the resend";
+    case Meeting::kAborted: return "was aborted on the line";
+    case Meeting::kAfter: return "waited behind the resend";
+    default: return "was not seen";
+    }
+}
+
+// Halve the range between an offset whose frame goes whole before the resend and one whose frame waits
+// behind it, then step across the boundary, and count the rounds that abort the frame
+unsigned sweep_for_abort(double low_ns, double high_ns, double step_ns, int half_width,
+                         const std::function<Meeting(double)>& round) {
+    unsigned aborted = 0;
+    Meeting low = round(low_ns), high = round(high_ns);
+    aborted += unsigned(low == Meeting::kAborted) + unsigned(high == Meeting::kAborted);
+    TB_CHECK(low == Meeting::kBefore && high == Meeting::kAfter,
+             "the frame at %+.1f ns %s and at %+.1f ns %s, so the sweep range does not hold the abort", low_ns,
+             meeting_text(low), high_ns, meeting_text(high));
+    double below = low_ns, above = high_ns;
+    while (above - below > step_ns) {
+        double middle = (below + above) / 2;
+        Meeting seen = round(middle);
+        if (seen == Meeting::kUnseen) break;
+        if (seen == Meeting::kAborted) {
+            aborted++;
+            below = above = middle;
+        } else if (seen == Meeting::kBefore) {
+            below = middle;
+        } else {
+            above = middle;
+        }
+    }
+    double boundary = (below + above) / 2;
+    Report::get().note("stepping across the boundary near %+.1f ns in steps of %.1f ns", boundary, step_ns);
+    for (int k = -half_width; k <= half_width; k++)
+        aborted += unsigned(round(boundary + k * step_ns) == Meeting::kAborted);
+    return aborted;
+}
+
+// First good data frame of a session at a sequence number, from a log position on
+const EngineFrame* data_frame(const EngineLog& log, size_t from, u16 port, u32 seq) {
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_data(log.frames[i], port, seq)) return &log.frames[i];
+    return nullptr;
+}
+
+}  // namespace
+
+namespace {
+
+// New-data frame of five 256-byte orders (about 430 ns on the line) that a session sends on demand
+struct LongFrame {
+    int session;
+    u16 user;
+    u16 port;
+    u64 lead_ps = 245000;
+    u64 pushed_ps = 0;
+    bool learned = false;
+
+    // Push the orders so that the frame starts near the given time
+    void place(Bench& bench, u64 start_ps) {
+        bench.run_until([&] { return bench.now_ps + lead_ps >= start_ps; }, 50, "the time to start the long frame");
+        pushed_ps = bench.now_ps;
+        for (int i = 0; i < 5; i++) bench.push_order(user, 2, 256);
+    }
+
+    // Find the frame, and learn the time from the orders to its start once
+    const EngineFrame* find(const EngineLog& log, size_t from) {
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (frame.parsed.kind != ParsedFrame::kTcp || frame.parsed.tcp.source_port != port ||
+                frame.parsed.tcp.payload.empty() || frame.start_ps < pushed_ps)
+                continue;
+            if (!learned) lead_ps = frame.start_ps - pushed_ps;
+            learned = true;
+            return &frame;
+        }
+        return nullptr;
+    }
+};
+
+// Session settings of the resending session and of the session with the long frames
+void abort_rig(double rto_ns, SessionSettings& lossy, SessionSettings& long_frames, u32 lossy_base, u32 long_base) {
+    lossy.cutoff = 0;
+    lossy.min_rto = u32(rto_ns);
+    lossy.max_rto = u32(rto_ns);
+    lossy.partition_base = lossy_base;
+    long_frames.cutoff = 200;
+    long_frames.partition_base = long_base;
+}
+
+}  // namespace
+
+// RST for a segment of no session aborted on the line by an RTO resend. The RST waits behind a long frame of
+// another session, and the end of that frame is swept across the RTO deadline, so that the RST is in turn
+// sent whole before the resend, cut while its beats go out, or held back with the long frame's abort.
+static void test_rst_retx_abort(Bench& bench) {
+    const double rto_ns = 10000;
+    SessionSettings lossy, long_frames;
+    abort_rig(rto_ns, lossy, long_frames, 0, 8);
+    if (!open_quiet(bench, {lossy, long_frames})) return;
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    bench.queue_may_fill[1] = true;
+    const u16 port = bench.session_port(0);
+    LongFrame blocker{1, 3, bench.session_port(1)};
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    u32 unmatched_before = error_counter(bench, kRxUnmatched);
+    u64 syn_lead_ps = 30000;
+    unsigned syns = 0, resent_after_abort = 0, blocker_aborts = 0;
+    double worst_ns = 0;
+    int number = 0;
+
+    // Lose one segment of session 0, start the long frame at an offset from its RTO deadline, and send a SYN
+    // for no session 80 ns into the long frame
+    auto round = [&](double offset_ns) {
+        int index = number++;
+        settle(bench, 400, 5);
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        size_t first = log.frames.size();
+        bench.to_peer.drop_next_data(0, 1);
+        bench.push_order(1, 3, 32);
+        bench.run_until([&] { return data_frame(log, first, port, lost_seq) != nullptr; }, 50, "the segment to lose");
+        const EngineFrame* original = data_frame(log, first, port, lost_seq);
+        if (!original) {
+            Report::get().fail("round %d: the segment to lose was not sent", index);
+            return Meeting::kUnseen;
+        }
+        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
+        size_t after_original = size_t(original - log.frames.data()) + 1;
+        u64 start_ps = u64(i64(deadline_ps) + i64(offset_ns * 1000));
+        blocker.place(bench, start_ps);
+        TcpSegment syn = stranger_segment(u16(6500 + index), kTcpSyn, 0x79000000u + u32(index), 0, 0, bench.random);
+        bench.run_until([&] { return bench.now_ps + syn_lead_ps >= start_ps + 80000; }, 50, "the time to send the SYN");
+        u64 pushed_ps = bench.now_ps;
+        inject(bench, tcp_to_engine(syn));
+        syns++;
+        bench.run_until(
+            [&] {
+                return data_frame(log, after_original, port, lost_seq) && !answers_to(log, after_original, syn).empty();
+            },
+            60, "the resend and the RST");
+        bench.run_ns(1000);
+        for (auto& entry : arrivals.frames)
+            if (entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.source_port == syn.source_port &&
+                entry.arrival_ps > pushed_ps && index == 0)
+                syn_lead_ps = entry.arrival_ps - pushed_ps;
+        const EngineFrame* resend = data_frame(log, after_original, port, lost_seq);
+        const EngineFrame* long_frame = blocker.find(log, after_original);
+        auto good = answers_to(log, after_original, syn);
+        auto cut = answers_to(log, after_original, syn, true);
+        if (!resend || good.empty() || !long_frame) {
+            Report::get().fail("round %d: resend %s, long frame %s, %zu whole RSTs", index, resend ? "seen" : "not seen",
+                               long_frame ? "seen" : "not seen", good.size());
+            return Meeting::kUnseen;
+        }
+
+        // Expect one whole RST, and after an abort only once the resend has started
+        Meeting meeting = !cut.empty() ? Meeting::kAborted
+                          : good[0]->start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        double latency = (double(resend->start_ps) - double(deadline_ps)) / 1000.0;
+        worst_ns = std::max(worst_ns, latency);
+        blocker_aborts += long_frame->poisoned;
+        Report::get().note("round %d: long frame of %zu bytes from %+.1f to %+.1f ns around the RTO deadline (asked to "
+                           "start at %+.1f)%s, its RST %s, resend %.2f ns after the deadline",
+                           index, long_frame->size, (double(long_frame->start_ps) - double(deadline_ps)) / 1000.0,
+                           (double(long_frame->start_ps) + double(long_frame->size + 8) * kMacPeriodPs / 8 -
+                            double(deadline_ps)) / 1000.0,
+                           offset_ns, long_frame->poisoned ? " and aborted" : "", meeting_text(meeting), latency);
+        TB_CHECK(good.size() == 1, "round %d: the SYN drew %zu whole RSTs", index, good.size());
+        check_reset("RST in the sweep", *good[0], syn, kGatewayMac, 64, 0);
+        if (meeting == Meeting::kAborted) {
+            bool again = good[0]->start_ps > resend->start_ps;
+            for (auto* frame : cut) again &= frame->start_ps < resend->start_ps;
+            resent_after_abort += again;
+            TB_CHECK(again, "round %d: the aborted RST was not sent again whole after the resend", index);
+        }
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the RTO deadline, 100 ns allowed", index, latency);
+        return meeting;
+    };
+    Report::get().note("RSTs for no session behind a long frame whose end meets the RTO deadline of session 0");
+    unsigned aborted = sweep_for_abort(-700, -100, 1.0, 12, round);
+    settle(bench, 400, 5);
+    u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
+    Report::get().note("%u of %d RSTs aborted on the line and sent again, %u long frames aborted, RX_UNMATCHED +%u over "
+                       "%u SYNs, worst resend %.2f ns after the deadline",
+                       aborted, number, blocker_aborts, unmatched, syns, worst_ns);
+    TB_CHECK(unmatched == syns, "RX_UNMATCHED moved by %u over %u segments for no session", unmatched, syns);
+    TB_CHECK(aborted >= 1, "no RST for a segment of no session was aborted on the line in %d rounds", number);
+    TB_CHECK(resent_after_abort == aborted, "%u of %u aborted RSTs were sent again whole", resent_after_abort, aborted);
+    finish(bench);
+}
+
+// Keepalive probe of session 0 aborted on the line by an RTO resend of session 1. The probe waits behind a
+// long frame of session 2, whose end is swept across the RTO deadline as for the RST above.
+static void test_keepalive_retx_abort(Bench& bench) {
+    const u32 idle_us = 12;
+    const u32 probes = 15;
+    const double rto_ns = 10000;
+    SessionSettings watched;
+    watched.keepalive = idle_us | (probes << 28);
+    watched.cutoff = 0;
+    SessionSettings lossy, long_frames;
+    abort_rig(rto_ns, lossy, long_frames, 8, 16);
+    EngineLog log;
+    u32 snd_max = 0;
+    bool started = false;
+    const u16 port = bench.session_port(0), lossy_port = bench.session_port(1);
+    struct Probe {
+        u64 start_ps;
+        u32 seq;
+        bool good;
+    };
+    std::vector<Probe> probe_list;
+    unsigned resets = 0;
+    log.also = [&](const EngineFrame& frame) {
+        if (!(frame.good || frame.poisoned) || frame.parsed.kind != ParsedFrame::kTcp ||
+            frame.parsed.tcp.source_port != port)
+            return;
+        const TcpSegment& segment = frame.parsed.tcp;
+        if (segment.flags & kTcpRst) resets++;
+        bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
+        if (started && !control && segment.payload.empty() && segment.seq == snd_max - 1)
+            probe_list.push_back({frame.start_ps, segment.seq, frame.good});
+        u32 end = segment.seq + segment.seq_length();
+        if (frame.good && (!started || seq_gt(end, snd_max))) snd_max = end;
+        started |= frame.good;
+    };
+    log.attach(bench);
+    if (!open_quiet(bench, {watched, lossy, long_frames})) return;
+    Peer::Connection* connection = bench.peer->current(1);
+    if (!connection) {
+        Report::get().fail("session 1 has no peer connection");
+        return;
+    }
+    bench.queue_may_fill[2] = true;
+    LongFrame blocker{2, 5, bench.session_port(2)};
+    size_t events_since = bench.events.size();
+
+    // Turn keepalive on only now, because the settling before needs a quiet line
+    bench.write(session_address(0, 0x00), 4);
+
+    // Learn the period of unanswered probes
+    Report::get().note("probes of session 0 every %u us, left unanswered", idle_us);
+    auto next_good = [&](size_t from, double timeout_us) {
+        bench.run_until(
+            [&] {
+                for (size_t i = from; i < probe_list.size(); i++)
+                    if (probe_list[i].good) return true;
+                return false;
+            },
+            timeout_us, "a keepalive probe");
+        for (size_t i = from; i < probe_list.size(); i++)
+            if (probe_list[i].good) return i;
+        return probe_list.size();
+    };
+    size_t first = next_good(probe_list.size(), 3 * idle_us);
+    size_t second = next_good(first + 1, 3 * idle_us);
+    if (second >= probe_list.size()) {
+        Report::get().fail("fewer than two keepalive probes seen");
+        return;
+    }
+    const u64 period_ps = probe_list[second].start_ps - probe_list[first].start_ps;
+    Report::get().note("unanswered probes follow each other by %.3f us", period_ps / 1e6);
+    size_t reference = second;
+    unsigned unanswered = 2;
+    u64 lead_ps = 45000;
+    bool lead_known = false;
+    double worst_ns = 0;
+    unsigned aborted_sent_again = 0, blocker_aborts = 0;
+    int number = 0;
+
+    // Start the long frame 200 ns before the next probe, and place the RTO deadline of a lost session 1
+    // segment so that the long frame starts at an offset from it
+    auto round = [&](double offset_ns) {
+        int index = number++;
+
+        // Answer the probes before the count runs out, and take the next probe as the reference
+        if (unanswered + 2 >= probes) {
+            bench.peer->send_unsolicited(0, 26);
+            reference = next_good(reference + 1, 3 * idle_us);
+            if (reference >= probe_list.size()) return Meeting::kUnseen;
+            unanswered = 1;
+        }
+        u64 probe_ps = probe_list[reference].start_ps + period_ps;
+        u64 start_ps = probe_ps - 200000;
+        u64 deadline_target_ps = u64(i64(start_ps) - i64(offset_ns * 1000));
+        u64 push_ps = deadline_target_ps - u64(rto_ns * 1000) - lead_ps;
+        if (push_ps <= bench.now_ps) {
+            Report::get().fail("round %d: the probe comes too soon to place the lost segment", index);
+            return Meeting::kUnseen;
+        }
+        bench.run_until([&] { return bench.now_ps >= push_ps; }, 3 * idle_us, "the time to send the lost segment");
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        size_t from = log.frames.size();
+        bench.to_peer.drop_next_data(1, 1);
+        u64 pushed_ps = bench.now_ps;
+        bench.push_order(3, 3, 32);
+        bench.run_until([&] { return data_frame(log, from, lossy_port, lost_seq) != nullptr; }, 50,
+                        "the segment to lose");
+        const EngineFrame* original = data_frame(log, from, lossy_port, lost_seq);
+        if (!original) return Meeting::kUnseen;
+        if (!lead_known) lead_ps = original->start_ps - pushed_ps;
+        lead_known = true;
+        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
+        size_t after_original = size_t(original - log.frames.data()) + 1;
+        size_t probes_before = probe_list.size();
+        blocker.place(bench, start_ps);
+        bench.run_until(
+            [&] {
+                if (!data_frame(log, after_original, lossy_port, lost_seq)) return false;
+                for (size_t i = probes_before; i < probe_list.size(); i++)
+                    if (probe_list[i].good) return true;
+                return false;
+            },
+            3 * idle_us, "the resend and the probe");
+        bench.run_ns(1000);
+        const EngineFrame* resend = data_frame(log, after_original, lossy_port, lost_seq);
+        const EngineFrame* long_frame = blocker.find(log, after_original);
+        size_t good = next_good(probes_before, 1);
+        if (!resend || !long_frame || good >= probe_list.size()) {
+            Report::get().fail("round %d: resend %s, long frame %s, probe %s", index, resend ? "seen" : "not seen",
+                               long_frame ? "seen" : "not seen", good < probe_list.size() ? "seen" : "not seen");
+            return Meeting::kUnseen;
+        }
+        bool cut = good > probes_before;
+        Meeting meeting = cut ? Meeting::kAborted
+                          : probe_list[good].start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        double latency = (double(resend->start_ps) - double(deadline_ps)) / 1000.0;
+        worst_ns = std::max(worst_ns, latency);
+        blocker_aborts += long_frame->poisoned;
+        Report::get().note("round %d: long frame of %zu bytes from %+.1f to %+.1f ns around the RTO deadline (asked to "
+                           "start at %+.1f)%s, the probe due %+.1f ns from the deadline %s, resend %.2f ns after the "
+                           "deadline",
+                           index, long_frame->size, (double(long_frame->start_ps) - double(deadline_ps)) / 1000.0,
+                           (double(long_frame->start_ps) + double(long_frame->size + 8) * kMacPeriodPs / 8 -
+                            double(deadline_ps)) / 1000.0,
+                           offset_ns, long_frame->poisoned ? " and aborted" : "",
+                           (double(probe_ps) - double(deadline_ps)) / 1000.0, meeting_text(meeting), latency);
+        for (size_t i = probes_before; i < good; i++)
+            TB_CHECK(!probe_list[i].good, "round %d: a whole probe before the one that counts", index);
+        if (cut) {
+            bool again = probe_list[good].seq == probe_list[probes_before].seq &&
+                         probe_list[good].start_ps > resend->start_ps;
+            aborted_sent_again += again;
+            TB_CHECK(again, "round %d: the aborted probe was not sent again after the resend", index);
+        }
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the RTO deadline, 100 ns allowed", index, latency);
+        reference = good;
+        unanswered++;
+        return meeting;
+    };
+    unsigned aborted = sweep_for_abort(-700, -100, 1.0, 12, round);
+    settle(bench, 400, 5);
+    unsigned changes = 0;
+    for (size_t i = events_since; i < bench.events.size(); i++) changes += bench.events[i].session == 0;
+    Report::get().note("%u of %d probes aborted on the line and sent again, %u long frames aborted, worst resend %.2f ns "
+                       "after the deadline",
+                       aborted, number, blocker_aborts, worst_ns);
+    TB_CHECK(aborted >= 1, "no keepalive probe was aborted on the line in %d rounds", number);
+    TB_CHECK(aborted_sent_again == aborted, "%u of %u aborted probes were sent again", aborted_sent_again, aborted);
+    TB_CHECK(resets == 0 && changes == 0 && bench.session_state(0) == 3,
+             "session 0 sent %u RSTs and changed state %u times, state %d", resets, changes, bench.session_state(0));
+    log.also = nullptr;
+    finish(bench);
+}
+
 // Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
 static void test_mac_overflow_underrun(Bench& bench) {
     bench.peer->config.tcp.mss = 9000;
@@ -1887,6 +2266,8 @@ const std::vector<TestEntry>& link_tests() {
         {"ring-full", test_ring_full},
         {"mac-overflow-underrun", test_mac_overflow_underrun},
         {"rst-before-retx", test_rst_before_retx},
+        {"rst-retx-abort", test_rst_retx_abort},
+        {"keepalive-retx-abort", test_keepalive_retx_abort},
     };
     return tests;
 }

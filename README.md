@@ -202,10 +202,20 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - One ARP reply waits at a time. A request that arrives while a reply is
   queued replaces it, and the earlier requester is answered when it asks
   again.
-- No top-level test reaches the abort of a RST for a segment of no session by
-  a retransmission. The testbench of bk_sch and bk_tx covers it.
-- A keepalive probe aborted on the line by another session's retransmission
-  is not tested at the top level.
+- `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
+  with a RST for no session waiting behind it, across an RTO deadline in 1 ns
+  steps, no RST ends on the line with a poisoned FCS. The RST goes whole
+  before the resend or waits behind it, and every SYN draws one RST. A
+  new-data frame whose last beat has just gone when the rewind comes is not
+  aborted, and the resend then starts 104.32 ns after the deadline as the
+  harness takes it (the original's start character plus the RTO, a few
+  nanoseconds before the timer's own deadline). `a_abort_busy` fires here as
+  in `measure-retx`.
+- `keepalive-retx-abort` fails. A keepalive probe that waits in bk_tx behind
+  an early frame of another session when a third session's RTO rewind comes
+  is not aborted, unlike the early frame, and the resend starts up to
+  109.44 ns after the deadline as the harness takes it. No round aborts a
+  probe, and the session is never reset.
 - With the ISS hash made eight cycles slower in a trial, `range-mss` failed
   (147 resends with no loss and two venue messages not delivered). The
   shipped hash passes, but the cause on the receive or resend path was not
