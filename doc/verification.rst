@@ -409,6 +409,16 @@ keepalive-retx-abort    The same sweep with the keepalive probe of session 0 (12
                         session 1. At least one probe must be aborted and sent again
                         after the resend, and session 0 sends no RST and stays
                         ESTABLISHED.
+arp-burst               Six requests from four hosts on an idle line, two of them
+                        asking twice with a new MAC, draw a reply for every host in
+                        the order of their first requests, the last one to the latest
+                        MAC, and no drop. Fourteen requesters while a 9,000-byte frame
+                        holds the line, one asking twice, fill the reply queue and the
+                        control queue: the first eight or more are answered once each
+                        in request order, the repeated one at its new MAC, and the
+                        others are counted in ARP_DROPS and answered when they ask
+                        again. A request for another address and a reply take no
+                        entry, and RX_ARP counts every ARP frame.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.

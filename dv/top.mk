@@ -21,7 +21,8 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
-	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx rst-retx-abort keepalive-retx-abort
+	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx rst-retx-abort keepalive-retx-abort \
+	arp-burst
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss
@@ -80,7 +81,7 @@ KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := rst-retx-abort keepalive-retx-abort
+KNOWN_LINK     := rst-retx-abort keepalive-retx-abort arp-burst
 
 KNOWN_SCALE    :=
 

@@ -2181,6 +2181,167 @@ static void test_keepalive_retx_abort(Bench& bench) {
     finish(bench);
 }
 
+// Bursts of ARP requests for the station's address from several hosts, on an idle line and while a
+// 9,000-byte frame holds the line so that the queues of replies fill
+static void test_arp_burst(Bench& bench) {
+    const u16 arp_drops = 0x0064;
+    bench.peer->config.tcp.mss = 9000;
+    SessionSettings settings;
+    settings.mss = 9000;
+    settings.cutoff = 20000;
+    settings.partition_size = 16;
+    if (!open_quiet(bench, {settings})) return;
+    bench.queue_may_fill[0] = true;
+    EngineLog log;
+    log.attach(bench);
+    u32 arp_before = error_counter(bench, kRxArp);
+    u8 response = 0;
+    u32 drops_before = bench.read(arp_drops, &response);
+    TB_CHECK(response == 0, "ARP_DROPS read answered %u", response);
+    unsigned arp_frames = 0;
+
+    // Requester i asks from IP 10.0.0.(100 + i) with a MAC that a repeat can change
+    auto requester_ip = [](int i) { return u32(0x0A000064 + i); };
+    auto requester_mac = [](int i, int version) { return 0x025600000000ull | (u64(version) << 16) | u64(i); };
+    struct Request {
+        int requester;
+        int version;
+    };
+    auto send_burst = [&](const std::vector<Request>& burst, bool with_others) {
+        for (const Request& request : burst) {
+            u64 mac = requester_mac(request.requester, request.version);
+            inject(bench, arp_frame(0xFFFFFFFFFFFFull, mac, 1, mac, requester_ip(request.requester), 0, kEngineIp));
+            arp_frames++;
+        }
+        if (!with_others) return;
+
+        // Another address and a reply take no entry and are never counted as drops
+        inject(bench, arp_frame(0xFFFFFFFFFFFFull, requester_mac(40, 0), 1, requester_mac(40, 0), requester_ip(40), 0,
+                                0x0A000077));
+        inject(bench, arp_frame(kEngineMac, requester_mac(41, 0), 2, requester_mac(41, 0), requester_ip(41), kEngineMac,
+                                kEngineIp));
+        arp_frames += 2;
+    };
+
+    // Replies from a log position on, in the order they left, each checked against its requester
+    struct Reply {
+        int requester;
+        u64 mac;
+    };
+    auto replies_from = [&](size_t from) {
+        std::vector<Reply> list;
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (!frame.good || frame.parsed.kind != ParsedFrame::kArp || frame.parsed.arp.operation != 2) continue;
+            const ArpPacket& arp = frame.parsed.arp;
+            int requester = int(arp.target_ip - requester_ip(0));
+            TB_CHECK(frame.parsed.dest == arp.target_mac && arp.sender_mac.value() == kEngineMac &&
+                         arp.sender_ip == kEngineIp && frame.parsed.source.value() == kEngineMac,
+                     "ARP reply to %012llx for %s is not from the station to its target",
+                     (unsigned long long)frame.parsed.dest.value(), ip_text(arp.target_ip).c_str());
+            list.push_back({requester, arp.target_mac.value()});
+        }
+        return list;
+    };
+    auto drops = [&] { return bench.read(arp_drops) - drops_before; };
+
+    // Four requesters on an idle line, two of them asking twice with a new MAC
+    Report::get().note("six requests from four hosts on an idle line, one for another address and a reply");
+    size_t first = log.frames.size();
+    send_burst({{0, 0}, {1, 0}, {0, 1}, {2, 0}, {3, 0}, {2, 1}}, true);
+    drain_injected(bench, 5000);
+    std::vector<Reply> replies = replies_from(first);
+    std::vector<int> order;
+    for (const Reply& reply : replies) {
+        Report::get().note("reply to host %d at %012llx", reply.requester, (unsigned long long)reply.mac);
+        TB_CHECK(reply.requester >= 0 && reply.requester < 4, "reply to host %d, which asked nothing", reply.requester);
+        if (std::find(order.begin(), order.end(), reply.requester) == order.end()) order.push_back(reply.requester);
+    }
+    TB_CHECK(order == std::vector<int>({0, 1, 2, 3}), "hosts first answered in an order other than their requests");
+    for (int host = 0; host < 4; host++) {
+        std::vector<u64> macs;
+        for (const Reply& reply : replies)
+            if (reply.requester == host) macs.push_back(reply.mac);
+        bool asked_twice = host == 0 || host == 2;
+        TB_CHECK(!macs.empty() && macs.size() <= (asked_twice ? 2u : 1u), "host %d got %zu replies", host, macs.size());
+        if (!macs.empty())
+            TB_CHECK(macs.back() == requester_mac(host, asked_twice ? 1 : 0),
+                     "host %d's last reply went to %012llx, not to the MAC of its latest request", host,
+                     (unsigned long long)macs.back());
+    }
+    TB_CHECK(drops() == 0, "ARP_DROPS moved by %u with four requesters", drops());
+
+    // Fourteen requesters while a 9,000-byte frame holds the line, host 11 asking again with a new MAC after host 12
+    Report::get().note("fourteen requesters during a 9,000-byte frame, host 11 twice");
+    for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
+    u64 long_start_ps = 0;
+    if (!in_long_frame(bench, long_start_ps)) return;
+    first = log.frames.size();
+    u64 last_arrival_ps = 0;
+    ArrivalLog arrivals;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.parsed.kind == ParsedFrame::kArp) last_arrival_ps = entry.arrival_ps;
+    };
+    arrivals.attach(bench);
+    std::vector<Request> burst;
+    for (int host = 4; host < 18; host++) {
+        burst.push_back({host, 0});
+        if (host == 12) burst.push_back({11, 1});
+    }
+    send_burst(burst, true);
+    drain_injected(bench, 2000);
+    settle(bench, 400, 5);
+    const EngineFrame* long_frame = nullptr;
+    for (auto& frame : log.frames)
+        if (frame.start_ps == long_start_ps) long_frame = &frame;
+    u64 long_end_ps = long_frame ? long_start_ps + u64(long_frame->size + 8) * kMacPeriodPs / 8 : 0;
+    TB_CHECK(long_frame && last_arrival_ps < long_end_ps,
+             "the burst did not arrive while the long frame (%zu bytes) was on the line", long_frame ? long_frame->size : 0);
+    replies = replies_from(first);
+    order.clear();
+    for (const Reply& reply : replies) order.push_back(reply.requester);
+    std::string seen;
+    for (int host : order) seen += " " + std::to_string(host);
+    unsigned dropped = drops();
+    Report::get().note("replies in order to hosts%s, ARP_DROPS +%u", seen.c_str(), dropped);
+    arrivals.also = nullptr;
+    bench.on_engine_receive = nullptr;
+
+    // Expect the first k requesters answered once each in request order, host 11 at its new MAC, and the rest
+    // dropped and counted, with at least the four queue entries and four control slots taken
+    size_t answered = order.size();
+    bool prefix = answered <= 14;
+    for (size_t i = 0; i < answered && prefix; i++) prefix = order[i] == int(4 + i);
+    TB_CHECK(prefix, "replies to hosts%s, expected hosts 4 onward once each in request order", seen.c_str());
+    TB_CHECK(answered >= 8, "%zu requesters answered during the long frame, the reply queue and the control queue "
+             "hold eight", answered);
+    TB_CHECK(dropped >= 1 && dropped + answered == 14, "ARP_DROPS moved by %u with %zu of 14 requesters answered",
+             dropped, answered);
+    for (const Reply& reply : replies)
+        if (reply.requester == 11)
+            TB_CHECK(reply.mac == requester_mac(11, 1), "host 11's reply went to %012llx, not to its repeated request's "
+                     "MAC", (unsigned long long)reply.mac);
+
+    // The dropped requesters ask again on an idle line and are answered
+    std::vector<Request> again;
+    for (int host = 4 + int(answered); host < 18; host++) again.push_back({host, 0});
+    Report::get().note("the %zu dropped requesters ask again on an idle line", again.size());
+    u32 dropped_before_again = drops();
+    for (const Request& request : again) {
+        first = log.frames.size();
+        send_burst({request}, false);
+        drain_injected(bench, 2000);
+        auto answers = replies_from(first);
+        TB_CHECK(answers.size() == 1 && answers[0].requester == request.requester,
+                 "host %d asking again drew %zu replies", request.requester, answers.size());
+    }
+    TB_CHECK(drops() == dropped_before_again, "ARP_DROPS moved by %u on an idle line", drops() - dropped_before_again);
+    u32 counted = error_counter(bench, kRxArp) - arp_before;
+    Report::get().note("RX_ARP moved by %u over %u ARP frames", counted, arp_frames);
+    TB_CHECK(counted == arp_frames, "RX_ARP moved by %u, %u ARP frames sent", counted, arp_frames);
+    finish(bench);
+}
+
 // Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
 static void test_mac_overflow_underrun(Bench& bench) {
     bench.peer->config.tcp.mss = 9000;
@@ -2268,6 +2429,7 @@ const std::vector<TestEntry>& link_tests() {
         {"rst-before-retx", test_rst_before_retx},
         {"rst-retx-abort", test_rst_retx_abort},
         {"keepalive-retx-abort", test_keepalive_retx_abort},
+        {"arp-burst", test_arp_burst},
     };
     return tests;
 }

@@ -201,7 +201,8 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   just after the done of the last frame out.
 - One ARP reply waits at a time. A request that arrives while a reply is
   queued replaces it, and the earlier requester is answered when it asks
-  again.
+  again. `arp-burst` tests the queue of four replies and the ARP_DROPS
+  counter that replace this rule, and fails until they are merged.
 - `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
   with a RST for no session waiting behind it, across an RTO deadline in 1 ns
   steps, no RST ends on the line with a poisoned FCS. The RST goes whole
