@@ -6,8 +6,10 @@ working concrete cases through it. A second review of the plan added the cases
 R-1 to R-6, and a review of the order-to-wire path as it was written
 added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
-R-24. Each row gives the failing case, its severity, the fix and the test
-or run that covers it. A row that says "not yet covered" has no test in the
+R-24. The stages added for timing in the scheduler, the ingress port, the
+connection unit and the throttle, worked against the retransmission-start and
+order-to-wire budgets with top-level runs, added R-25 to R-28. Each row gives
+the failing case, its severity, the fix and the test or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
 .. list-table::
@@ -335,3 +337,49 @@ suite yet, and the known-issues list in the README names it.
        matching no session, answered or not.
      - top-level test ``rst-unmatched``: the error counters after each single
        segment
+   * - R-25
+     - The retransmission-start budget has no step for a staging frame that
+       bk_tx holds, and a retransmission does not preempt one. With a
+       256-byte order of session 2 granted as a staging frame just before
+       session 0's resend request, the resend starts 161.28 ns after the third
+       duplicate ACK (157.44 ns after the RTO deadline), and 166.40 ns with
+       the two-level pick of the scheduler.
+     - serious
+     - Not fixed yet. A retransmission should abort a staging frame like new
+       data, rolling rd back as for a rejected order, so that the admitted
+       order leaves from its partition after the resend.
+     - ``make measure-retx`` (known issue): staging frames due from 40 ns
+       before to 80 ns after the trigger
+   * - R-26
+     - DR-10 says a retransmission aborts a keepalive probe. A probe of
+       session 0 that waits in bk_tx behind an early frame of session 2 when
+       session 1's RTO rewind comes is not aborted, while the early frame is,
+       and the resend starts 109.44 ns after the deadline as the harness
+       takes it (the original's start character plus the RTO). No probe was
+       aborted in 37 rounds of 1 ns steps.
+     - moderate
+     - Not fixed yet. Abort a keepalive probe that has a beat left, like a
+       RST, and offer it again after the resend.
+     - top-level test ``keepalive-retx-abort`` (known issue)
+   * - R-27
+     - The bound checker ``a_abort_busy`` (an abort only while a session's
+       frame is out) fails when a resend or rewind request arrives just after
+       the done of the last frame out: in ``measure-retx`` a session 1 frame
+       ending about 80 ns after the third duplicate ACK (571.56 us, seed 1)
+       and one ending near the RTO deadline (2,251.38 us), and in
+       ``rst-retx-abort`` with only a RST for no session held (433.54 us).
+       A RST counts as no session's frame (R-22), so the checker cannot hold
+       for the abort of a RST either.
+     - low
+     - Not fixed yet. Raise ``sch_tx_abort`` only while bk_tx holds a frame
+       it can abort, and count a held RST in the checker.
+     - top-level tests ``measure-retx`` and ``rst-retx-abort`` (known issues)
+   * - R-28
+     - The order-to-wire table with the register slice at the ingress port
+       has a worst case of 16 core cycles to the first beat, which with the
+       MAC side of at least 4.69 MAC cycles is at least 39.83 ns, while the
+       text below it still quotes 39.71 ns measured with speculation off, a
+       figure of the design without the slice.
+     - low
+     - Measure again on the RTL with the slice and quote that figure.
+     - ``make measure-latency``
