@@ -381,5 +381,8 @@ suite yet, and the known-issues list in the README names it.
        text below it still quotes 39.71 ns measured with speculation off, a
        figure of the design without the slice.
      - low
-     - Measure again on the RTL with the slice and quote that figure.
+     - Quote the figure of the RTL with the slice. On that RTL (commit
+       ``1d26034``) ``make measure-latency`` gives 42.32 ns with speculation
+       off and 26.51 ns with it on (seed 1), so both targets still hold, with
+       2.68 ns to spare off.
      - ``make measure-latency``
