@@ -351,12 +351,12 @@ suite yet, and the known-issues list in the README names it.
      - ``make measure-retx`` (known issue): staging frames due from 40 ns
        before to 80 ns after the trigger
    * - R-26
-     - DR-10 says a retransmission aborts a keepalive probe. A probe of
-       session 0 that waits in bk_tx behind an early frame of session 2 when
-       session 1's RTO rewind comes is not aborted, while the early frame is,
-       and the resend starts 109.44 ns after the deadline as the harness
-       takes it (the original's start character plus the RTO). No probe was
-       aborted in 37 rounds of 1 ns steps.
+     - DR-10 says a retransmission aborts a keepalive probe. When session
+       1's RTO rewind aborts an early frame of session 2, a probe of session
+       0 due at the same time is not aborted and goes out whole ahead of the
+       resend, which starts 109.44 ns after the deadline as the harness takes
+       it (the original's start character plus the RTO). No probe was aborted
+       in 37 rounds of 1 ns steps.
      - moderate
      - Not fixed yet. Abort a keepalive probe that has a beat left, like a
        RST, and offer it again after the resend.

@@ -212,11 +212,11 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   harness takes it (the original's start character plus the RTO, a few
   nanoseconds before the timer's own deadline). `a_abort_busy` fires here as
   in `measure-retx`.
-- `keepalive-retx-abort` fails. A keepalive probe that waits in bk_tx behind
-  an early frame of another session when a third session's RTO rewind comes
-  is not aborted, unlike the early frame, and the resend starts up to
-  109.44 ns after the deadline as the harness takes it. No round aborts a
-  probe, and the session is never reset.
+- `keepalive-retx-abort` fails. When a session's RTO rewind aborts an early
+  frame of another session, a keepalive probe of a third session that is due
+  at the same time is not aborted. It goes out whole ahead of the resend,
+  which starts up to 109.44 ns after the deadline as the harness takes it. No
+  round aborts a probe, and the session is never reset.
 - With the ISS hash made eight cycles slower in a trial, `range-mss` failed
   (147 resends with no loss and two venue messages not delivered). The
   shipped hash passes, but the cause on the receive or resend path was not
