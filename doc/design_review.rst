@@ -8,7 +8,7 @@ added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
 R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
-order-to-wire budgets with top-level runs, added R-25 to R-28. Each row gives
+order-to-wire budgets with top-level runs, added R-25 to R-29. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -386,3 +386,16 @@ suite yet, and the known-issues list in the README names it.
        off and 26.51 ns with it on (seed 1), so both targets still hold, with
        2.68 ns to spare off.
      - ``make measure-latency``
+   * - R-29
+     - With every add of the ISS hash split into two 16-bit stages and the
+       timer deadline read a stage ahead (connection unit, commit
+       ``93e65b6``), ``range-mss`` fails on seed 1 as it did in the earlier
+       trial with a slower hash: session 0 (MSS cap 88, peer MSS 9,000)
+       resends 147 segments of 88 bytes with no loss injected, two venue
+       messages never reach the response stream, and the line does not go
+       quiet within 3 ms.
+     - serious
+     - Not fixed yet. The later timing of the open exposes a fault on the
+       receive or resend path rather than causing it, so that fault must be
+       found before the change is merged.
+     - top-level test ``range-mss``
