@@ -381,9 +381,9 @@ suite yet, and the known-issues list in the README names it.
        text below it still quotes 39.71 ns measured with speculation off, a
        figure of the design without the slice.
      - low
-     - Quote the figure of the RTL with the slice. On that RTL (commit
-       ``1d26034``) ``make measure-latency`` gives 42.32 ns with speculation
-       off and 26.51 ns with it on (seed 1), so both targets still hold, with
+     - The text quotes the figure of the RTL with the slice, 42.32 ns with
+       speculation off and 26.51 ns with it on (seed 1), which a run of the
+       same RTL (commit ``1d26034``) confirms. Both targets still hold, with
        2.68 ns to spare off.
      - ``make measure-latency``
    * - R-29
@@ -395,7 +395,7 @@ suite yet, and the known-issues list in the README names it.
        messages never reach the response stream, and the line does not go
        quiet within 3 ms.
      - serious
-     - Not fixed yet. The later timing of the open exposes a fault on the
-       receive or resend path rather than causing it, so that fault must be
-       found before the change is merged.
+     - The hash is back at single-stage adds and 7 cycles. The later timing
+       of the open exposes a fault on the receive or resend path rather than
+       causing it, and that fault is not yet found (README known issues).
      - top-level test ``range-mss``
