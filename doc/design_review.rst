@@ -397,5 +397,5 @@ suite yet, and the known-issues list in the README names it.
      - serious
      - The hash is back at single-stage adds and 7 cycles. The later timing
        of the open exposes a fault on the receive or resend path rather than
-       causing it, and that fault is not yet found (README known issues).
+       causing it, and that fault is not yet found, as the known issues say.
      - top-level test ``range-mss``
