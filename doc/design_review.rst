@@ -8,7 +8,7 @@ added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
 R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
-order-to-wire budgets with top-level runs, added R-25 to R-29. Each row gives
+order-to-wire budgets with top-level runs, added R-25 to R-30. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row that says "not yet covered" has no test in the
 suite yet, and the known-issues list in the README names it.
 
@@ -399,3 +399,13 @@ suite yet, and the known-issues list in the README names it.
        of the open exposes a fault on the receive or resend path rather than
        causing it, and that fault is not yet found, as the known issues say.
      - top-level test ``range-mss``
+   * - R-30
+     - The entry register for the scheduler's control frames adds a cycle,
+       and the text says control frames have no latency target. The
+       specification bounds two of them: a keepalive probe leaves at most
+       0.5 us after the idle time on an idle line, and the RST of a reset is
+       on the line at most 300 ns after the session's CLOSED event.
+     - low
+     - Both bounds still hold with one more cycle, which the text should say
+       instead. The keepalive and RTO give-up tests check them.
+     - top-level tests ``keepalive`` and ``rto-backoff-limit``
