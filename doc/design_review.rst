@@ -406,6 +406,7 @@ suite yet, and the known-issues list in the README names it.
        0.5 us after the idle time on an idle line, and the RST of a reset is
        on the line at most 300 ns after the session's CLOSED event.
      - low
-     - Both bounds still hold with one more cycle, which the text should say
-       instead. The keepalive and RTO give-up tests check them.
+     - Both still hold by the numbers: the cycle is 1.74 ns against 0.5 us,
+       and the RST's bound counts from an event that follows its hand-over
+       to the MAC. The text should say so instead.
      - top-level tests ``keepalive`` and ``rto-backoff-limit``
