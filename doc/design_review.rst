@@ -9,8 +9,9 @@ R-16, and a review of the RST for segments that match no session added R-20 to
 R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
 order-to-wire budgets with top-level runs, added R-25 to R-30. Each row gives
-the failing case, its severity, the fix and the test or run that covers it. A row that says "not yet covered" has no test in the
-suite yet, and the known-issues list in the README names it.
+the failing case, its severity, the fix and the test or run that covers it. A
+row that says "not yet covered" has no test in the suite yet, and the
+known-issues list in the README names it.
 
 .. list-table::
    :header-rows: 1
