@@ -707,7 +707,7 @@ struct EdgeWatch {
     bool sent_any = false;
     u32 closest = 0xFFFFFFFFu;
 
-    // Edge in force for a frame: the newest one that arrived before the reference, or any that arrived after it
+    // Take as the edge in force the newest one that arrived before the reference, or any larger one after it
     bool allowed(u64 reference_ps, u64 start_ps, u32& edge, u32& window) const {
         bool known = false;
         for (const Edge& item : edges) {
@@ -776,8 +776,8 @@ static void test_window_shrink(Bench& bench) {
         }
     };
 
-    // Rounds: the edge moves back on an idle session to k bytes past rcv_nxt, or under a stream of
-    // orders to below the bytes already in flight
+    // Move the edge back on an idle session to k bytes past rcv_nxt, or under a stream of orders to
+    // below the bytes already in flight
     const u32 idle_room[] = {0, 96, 700, 2000};
     for (int round = 0; round < 8; round++) {
         bool streaming = round % 2 == 1;
@@ -1183,7 +1183,7 @@ static void measure_retx(Bench& bench) {
     }
     TB_CHECK(arrival_lead_ns > 0, "the ARP request was not seen arriving");
 
-    // One sample: lose a segment by an RTO or by three duplicate ACKs, with the blocker's frame due to start
+    // Lose a segment by an RTO or by three duplicate ACKs for each sample, with the blocker's frame due to start
     // at an offset from the trigger, or for new data due to end there, because a long frame delays the resend
     // most when its last beat has just left bk_tx
     std::vector<RetxSample> samples;

@@ -35,7 +35,7 @@ void bucket_case_start(Bench& bench, BucketCase& item);
 void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us);
 void bucket_verdict(const char* name, double worst, bool measured, const char* unmeasured);
 
-// One corner of a bucket sweep: drain the burst and jump the time base, or offer orders for a while
+// One corner of a bucket sweep, which drains the burst and jumps the time base or offers orders for a while
 struct BucketCorner {
     double per_second;
     u32 burst;

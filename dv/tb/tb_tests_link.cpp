@@ -2245,7 +2245,7 @@ static void test_arp_burst(Bench& bench) {
     };
     auto drops = [&] { return bench.read(arp_drops) - drops_before; };
 
-    // Four requesters on an idle line, two of them asking twice with a new MAC
+    // Ask from four hosts on an idle line, two of them twice with a new MAC
     Report::get().note("six requests from four hosts on an idle line, one for another address and a reply");
     size_t first = log.frames.size();
     send_burst({{0, 0}, {1, 0}, {0, 1}, {2, 0}, {3, 0}, {2, 1}}, true);
@@ -2271,7 +2271,7 @@ static void test_arp_burst(Bench& bench) {
     }
     TB_CHECK(drops() == 0, "ARP_DROPS moved by %u with four requesters", drops());
 
-    // Fourteen requesters while a 9,000-byte frame holds the line, host 11 asking again with a new MAC after host 12
+    // Ask from fourteen hosts while a 9,000-byte frame holds the line, host 11 again with a new MAC after host 12
     Report::get().note("fourteen requesters during a 9,000-byte frame, host 11 twice");
     for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
     u64 long_start_ps = 0;
@@ -2322,7 +2322,7 @@ static void test_arp_burst(Bench& bench) {
             TB_CHECK(reply.mac == requester_mac(11, 1), "host 11's reply went to %012llx, not to its repeated request's "
                      "MAC", (unsigned long long)reply.mac);
 
-    // The dropped requesters ask again on an idle line and are answered
+    // Let the dropped requesters ask again on an idle line
     std::vector<Request> again;
     for (int host = 4 + int(answered); host < 18; host++) again.push_back({host, 0});
     Report::get().note("the %zu dropped requesters ask again on an idle line", again.size());
