@@ -73,7 +73,36 @@ PDK caveats
 * The PDK's Verilog models of the fakeregfile macros have the one-port pins
   ``addr_in``, ``we_in`` and ``wd_in``, unlike their LEF and Liberty views. The
   fakeram models OR the write data into the old word. A simulation of the
-  netlist therefore needs models of its own for the macros.
+  netlist therefore needs models of its own for the macros (see Macro models).
+
+Macro models
+~~~~~~~~~~~~
+
+``dv/gate`` holds simulation models of the macros, written from the pin lists
+of their LEF and Liberty views, for every size in the wrappers' tables. They
+behave as the wrappers expect and are as pessimistic as the macros allow, so
+that a netlist which relies on a value the macro does not give shows unknown
+data in a four-state simulator:
+
+=============================== ============================= ==============================
+Case                            fakeram (one port)            fakeregfile (one write, one
+                                                              read)
+=============================== ============================= ==============================
+Enabled read                    word on ``rd_out`` after the  word on ``rdata_out`` after
+                                clock                         the clock
+Write                           word written, ``rd_out``      bits under ``wmask_in``
+                                gives the old word            written
+Read port disabled              ``rd_out`` unknown            ``rdata_out`` unknown
+Read of the word written at the not possible                  ``rdata_out`` unknown
+same edge
+Enable or address unknown       read data unknown, and the    the words that the write can
+                                words that the write can      reach unknown
+                                reach unknown
+=============================== ============================= ==============================
+
+The register file model compares the two addresses at the read clock, so it
+assumes that both ports share one clock, as every instance does. The models
+start with every word unknown, as the RAMs start in the RTL.
 
 Constraints
 -----------
@@ -412,6 +441,191 @@ and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
 
+Long single-cycle paths
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Six groups of the third run that end in bk_thr, bk_trx, bk_con, bk_rxp and
+bk_tx are long adds or selects in one cycle. They are cut as follows, and no
+step of the cycle tables moves:
+
+* bk_thr subtracts the bucket time in 8-bit chunks, each for either borrow,
+  and ripples the borrows through the chunks in the second dt stage. The read
+  of the user bucket RAM is then followed by an 8-bit subtract instead of a
+  32-bit one. The refill multiplier registers its operands once for every
+  17 x 8 partial product, marked to be kept apart in synthesis, and keeps each
+  product as a sum and a carry, so that its first stage holds no carry chain.
+* bk_trx takes the congestion-avoidance step and the bytes it leaves from one
+  subtract in stage 4, and the slow-start sum, the recovery window and the
+  deflated window a stage ahead of their select. The segment's span (length,
+  SYN and FIN less one) is summed at the accept. The lower half of
+  SEG.SEQ - RCV.NXT comes with the session read, and the upper half of the
+  segment end goes straight into the upper half of its offset.
+* The timer scan of bk_con reads the deadline into a register before the
+  compare, the keepalive scaling add is split over two stages, and the expiry
+  take gates only the valid flag of the held expiry. The ISS hash is left as
+  it was. A hash that took each add in two 16-bit stages, ready 15 cycles
+  after its start instead of 7, met in the core run (``93e65b6``) but failed
+  ``range-mss`` with 147 resends and two venue messages lost, as a slower hash
+  did before (see the known issues in the README), although bk_con waits for
+  the hash's done pulse. A carry-select form at the old latency was joined
+  back into one carry chain by synthesis and missed by 62.6 ps.
+* The option walker of bk_rxp decodes the first step and the step after the
+  current one side by side, so that the late start only picks between them.
+  The option starts of a window are found from the closure of the one-hop
+  matrix, which the carried pointer only indexes, and the window scale is
+  clamped at every position ahead of the select.
+* bk_tx counts the IP ID a cycle after a frame takes it, so that the grant
+  from bk_sch only sets a step flag, and takes the end-around carry of the TCP
+  checksum by a select between the sum and the sum plus one.
+
+``make synth-units`` core runs, before (``a001370``) and after:
+
+====== ======= ====== ===== ======== ===== ======== ================================================
+Block  RTL     Cells  Flops Area um2 clk   Estimate Worst path (start, end)
+====== ======= ====== ===== ======== ===== ======== ================================================
+bk_thr a001370 55772  14774 143241.8 1.6   +9       ``thr_mul_user_q``, ``u_mul.thr_pp12_m1``
+bk_thr 9e16da8 58331  15394 143570.3 104.1 +38      ``thr_res_utok_s10``, ``u_user_fin.thr_high0_y``
+bk_trx a001370 104005 25291 16987.0  -24.2 0        ``trx_rn_s2``, ``u_seg.trx_seq_off_s3``
+bk_trx 88f4029 103982 25390 16997.3  60.9  +25      ``u_seg.trx_cw_s4``, ``u_seg.trx_cw_slow_s5``
+bk_rxp a001370 27380  5239  12635.2  -81.1 +2       ``rxp_beat_s1``, ``u_opt.rxp_opt_leaves_q``
+bk_rxp cf42118 26484  5239  12647.5  37.7  +40      ``rxp_pay_len_q``, ``rxp_seg_end_q``
+bk_con a001370 68143  14817 10801.0  14.2  +54      ``u_hash.key_q``, ``u_hash.x_q[4]``
+bk_con 93e65b6 69377  15738 11075.2  22.3  +10      ``u_timer.arm3_neg_q``, ``u_timer.arm4_carry_q``
+bk_con cde9e7b 68465  14875 10824.0  -31.2 +11      ``u_hash.tick_q[5]``, ``u_hash.hash_iss``
+bk_tx  a001370 15983  1960  2331.7   -7.3  +8       ``u_hdr.tx_psum_ok``, ``u_hdr.tx_tcp_csum``
+bk_tx  cbd6586 15933  1961  2327.9   76.6  +40      ``tx_head_spec``, ``u_hdr.tx_tcp_csum``
+====== ======= ====== ===== ======== ===== ======== ================================================
+
+The macro count is 40 for bk_thr and 32 for bk_rxp in every run. The worst
+path of bk_rxp now lies in bk_rxp itself, outside the option walker, which has
+99 ps or more to spare. bk_thr, bk_trx, bk_rxp and bk_tx meet with more than
+the aim of 30 ps.
+
+bk_con does not. The ``93e65b6`` row has the 15-cycle hash, and its worst
+path is the low-half deadline add of the timer, a 24-bit sum that synthesis
+builds as a ripple of full adders while its estimate shows the unit meeting.
+With the hash back at 7 cycles (``cde9e7b``), the unit misses by 31.2 ps on
+the last add of the hash, 45.4 ps worse than before on the same hash RTL, and
+the select into ``wb_event_q`` in bk_con itself misses by 21.0 ps. The adds
+of the hash are built as ripples, as the timer's is, and the slack of such
+adds moves by tens of ps between runs as the rest of the unit changes.
+Summing key word 0 and the tick ahead, so that the last add of the hash takes
+two stages at the same latency, moved the miss to the first add of the hash
+(-31.7 ps) and to that new sum, a plain 32-bit add between flops (-28.4 ps),
+and was not kept. The hash can take two stages per add once the fault behind
+the ``range-mss`` failure is found.
+
+Two of the six groups cross units (bk_trx into the IP ID of bk_tx, bk_rtx
+into the timer scan of bk_con) and are not timed by a core run. In the
+``ports`` run of bk_tx, ``make synth-inputs SYNTH_BLOCK=bk_tx`` gives the
+worst slack and end of the grant inputs from bk_sch:
+
+==================== ======================== =============================
+Input                ``a001370``              ``cbd6586``
+==================== ======================== =============================
+``sch_tx_valid``     -76.0, ``tx_ip_id_next`` -51.1, ``tx_hdr_remote_port``
+``sch_tx_lat_valid`` -62.0, ``tx_ip_id_next`` -22.4, ``tx_hdr_last_beat``
+``sch_tx_ctrl``      -23.1, ``tx_ip_id_next`` +16.1, ``tx_hdr_last_beat``
+``sch_tx_lat_ok``    -19.5, ``tx_ip_id_next`` +16.0, ``tx_hdr_last_bytes``
+==================== ======================== =============================
+
+No input ends at the IP ID any more. The worst inputs of both runs are the
+payload sums into the TCP checksum (-105.7 and -105.3 ps), at the budget of a
+top-level port. The full design has not been synthesized with these changes.
+
+The top-level tests ``first``, ``measure-bucket``, ``measure-bucket-range``,
+``measure-latency-off``, ``measure-latency-on``, ``measure-retx``,
+``newreno``, ``newreno-cc-off``, ``loss``, ``range-wscale``, ``range-mss``,
+``range-rto``, ``mss88``, ``mss9000``, ``sessions64``, ``peer-reset`` and
+``zero-window`` pass on these changes, run with the ISS hash in a
+carry-select form that computes the same sums in the same cycles as
+``cde9e7b``.
+``make measure-latency`` gives 39.71 ns with speculation off and 24.39 ns with
+it on, and ``make measure-retx`` 97.28 ns, as before. With the 15-cycle hash
+the worst case with speculation off was 40.57 ns, and it returns to 39.71 ns
+with the hash at 7 cycles, so the later SYN only shifted the orders against
+``mac_clk``.
+
+Stream ports, batch split and receive CRC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four groups of the third run are fixed in the RTL:
+
+* bk_ing takes every ingress beat into a two-entry register slice before any
+  check (commit ``b98a619``). ``s_ord_tready`` comes from a flop, and
+  ``s_ord_*`` reach only the slice registers. The slice adds one cycle to the
+  order-to-wire path (see the cycle table in the microarchitecture).
+* bk_vrx loads its response output from the skid entry or the arbiter by a
+  select of its own flops, so ``m_rsp_tready`` only holds the output
+  (``fbadff2``).
+* bk_bat takes the whole-MSS part of an order from two compares made in
+  parallel, so the session's MSS no longer runs through a subtract chain into
+  ``bat_fullm_e1`` (``05ff601``). Its two lowest-set-bit picks share one
+  function that returns the one-hot pick and its index (``6cb8d31``).
+* The CRC of bk_mac writes each formula as constant XOR rows per byte count
+  (``0720cf0``), and the receive beat is registered from the next alignment
+  (``82eea17``). Synthesis had built the bit-serial recurrence of the formulas
+  as long chains. Both the data term and the receive status now meet with
+  over 690 ps to spare.
+
+``make synth-units`` on these units gives (the first row of each unit is the
+RTL before the changes, ``a001370``. Its bk_mac, bk_vrx and bk_ing runs were
+made on ``05ff601``, which differs from it only in bk_bat, and bk_tx is
+unchanged since):
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ======= ========
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out mac_clk Estimate
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ======= ========
+bk_mac core  a001370 15125  3451  2240.1   509.5  509.5   none   none    103.9   +1
+bk_mac core  0720cf0 17725  3452  2588.9   547.9  547.9   none   none    690.8   +492
+bk_vrx ports a001370 25628  5797  9889.2   -185.4 105.2   -185.4 350.6   -       +1
+bk_vrx ports fbadff2 25359  5797  9851.5   -184.0 45.7    -184.0 342.5   -       +0
+bk_vrx core  fbadff2 24942  5797  9819.1   61.8   61.8    none   none    -       +2
+bk_ing ports a001370 53819  12289 20753.1  -445.8 -0.3    -445.8 -445.8  -       -441
+bk_ing ports b98a619 56897  13014 21170.5  -445.6 6.3     -445.6 -445.6  -       -441
+bk_ing core  b98a619 55414  13014 21115.1  -20.8  -20.8   none   none    -       +5
+bk_ing core  db2bb47 55593  13014 21125.3  12.8   12.8    none   none    -       +2
+bk_bat core  a001370 43788  7901  6581.6   21.6   21.6    none   none    -       +41
+bk_bat core  b98a619 42466  7901  6508.1   -25.6  -25.6   none   none    -       +15
+bk_bat core  6cb8d31 43145  7901  6543.5   26.4   26.4    none   none    -       +35
+bk_tx  core  a001370 15983  1960  2331.7   -7.3   -7.3    none   none    -       +8
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ======= ========
+
+``make synth-inputs`` gives the worst path from each stream input at the port
+budget:
+
+============== ======= ====== ===================================================
+Input          RTL     Slack  End
+============== ======= ====== ===================================================
+s_ord_tdata    a001370 -44.9  ``ing_iq_bad_q`` (header length check)
+s_ord_tvalid   a001370 5.7    user table address
+s_ord_tdata    b98a619 510.9  slice register ``ing_pipe_q``
+s_ord_tvalid   b98a619 531.7  ``ing_in_rdy_q``
+m_rsp_tready   a001370 -39.9  ``rsp_skid_tlast_q``
+m_rsp_tready   fbadff2 97.1   ``m_rsp_tkeep``
+============== ======= ====== ===================================================
+
+Every input of the ingress stream now meets with more than 500 ps, and
+``m_rsp_tready`` with 97.1 ps. The worst figures of the two ``ports`` runs are
+paths between other units' ports (``rtx_ing_wr_ready`` to ``ing_bat_valid`` in
+bk_ing, ``trx_vrx_session`` in bk_vrx), as before.
+
+Between registers bk_ing meets by 12.8 ps after the first-beat select of its
+sum accumulator moved behind the add. Its worst path is now the reservation
+update (``ing_ses_s[3]`` to ``ing_resv_q``). bk_bat meets by 26.4 ps, and its
+worst path is the early-start pick into ``bat_sch_erl_session``. bk_tx was not
+changed, and it misses by 7.3 ps on its TCP checksum (``u_hdr.tx_psum_ok`` to
+``u_hdr.tx_tcp_csum``), a path that met by 2.0 ps in an earlier run. None of
+the three reaches the aim of 30 ps.
+
+In the ``ports`` run of bk_bat, ``ing_bat_session`` still misses at the port
+budget: by 173.0 ps into ``bat_fullm_e1``, 191.4 ps into ``bat_rem_e1`` and
+194.5 ps into the cutoff add of ``bat_dl_e1``, while the MSS select alone
+(``bat_mss_e1``) meets by 40.0 ps. A register for the event at the input of
+bk_bat, one cycle on the batch path, is the fix that remains. ``make synth``
+was not run on these changes, so the full-design figures of this group and of
+``mac_clk`` are not measured.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 
@@ -546,6 +760,4 @@ What was not run
 * ``make synth-units`` on the whole list after the second full run. Only
   bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
   only in its ``core`` run.
-* A simulation of a synthesized netlist. It needs macro models (see PDK
-  caveats).
 * ``syn/config.mk`` (layout settings) has not been run.

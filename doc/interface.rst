@@ -62,6 +62,13 @@ bytes valid, and the last has bytes 0 to ``n-1`` valid, so ``tkeep`` is a
 contiguous run from bit 0. ``tuser`` and ``tdest`` are held for the whole
 message.
 
+``s_ord_tready`` and ``m_rsp_tvalid`` come straight from flops, and
+``s_ord_*`` and ``m_rsp_tready`` enter only a register or its load select, so
+you can time both streams with 60 percent of the core period outside the
+block. The ingress stream is taken into a two-entry register slice, and an
+order's arrival time is the free-running clock in the cycle its last beat is
+accepted at the port.
+
 Messages
 --------
 
@@ -457,6 +464,15 @@ than the line. MAC_RX_OVERFLOW therefore counts only the frames of a MAC reset
 (see Resets), and MAC_TX_UNDERRUN and IRQ_STATUS.TX_UNDERRUN stay 0. Both
 events are reached only with a core clock slower than ``mac_clk``.
 
+An underrun ends the frame on the line as an abort does. The MAC sends the
+frame's FCS poisoned and its terminate character, after zero padding to 60
+bytes if it held fewer, so the frame is at least 64 bytes long with its FCS
+and never a runt. The rest of the frame's beats are discarded as they arrive,
+and the next frame is sent normally. MAC_TX_UNDERRUN counts the frame and
+IRQ_STATUS.TX_UNDERRUN is set. A data segment's sequence space was committed
+before it reached the MAC and its bytes stay in the retransmission buffer, so
+the session's normal recovery (duplicate ACKs or the RTO) sends them again.
+
 Tables
 ~~~~~~
 
@@ -693,7 +709,7 @@ Session closed meanwhile       Dropped, local reject 7                REJ_CLOSED
 Bad FCS, length, error char    Frame dropped                          MAC_RX_* counters
 Receive FIFO overflow          Cannot occur at the stated clocks      MAC_RX_OVERFLOW
 Frame at a MAC reset           Frame dropped (see Resets)             MAC_RX_OVERFLOW
-Transmit underrun              Cannot occur at the stated clocks      MAC_TX_UNDERRUN
+Transmit underrun              Frame poisoned, resent by recovery     MAC_TX_UNDERRUN
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
 Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
 Segment for another IP address Frame dropped                          RX_UNMATCHED

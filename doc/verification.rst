@@ -531,6 +531,9 @@ left the table and row 35 was drawn in its place with seed 34. Rows 32, 33
 and 35 are caught. Row 11 left the table when the RTT sample subtract of
 bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
+Row 28, the waived count of the IP identification in bk_tx_hdr, left the
+table when that count moved a cycle after the frame that takes it, because its
+line is gone.
 Each row's line number must point at its text. The runner follows a line that
 has moved if its text occurs once in the file, but the text of rows 7, 9, 14
 and 36 occurs more than once, so those rows apply their fault only at their
@@ -582,9 +585,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
-fails if one that is not listed as a known issue does not pass. Each property
-is also written as a concurrent assertion, and ``make formal-sim`` runs those
-in the simulator.
+fails if one that is not listed as a known issue does not pass. Each proof is
+a make target of its own, so ``make -j`` runs the long proofs side by side. The
+unbounded proof with resets is stopped after twenty minutes, and a proof
+stopped that way has failed. Each property is also written as a concurrent
+assertion, and ``make formal-sim`` runs those in the simulator.
 
 ================================ ========================== ===================
 Proof                            Property                   Result
@@ -607,7 +612,7 @@ counter pipeline                 a chosen counter always    passes, unbounded
 ================================ ========================== ===================
 
 The unbounded proof with resets runs on a FIFO of two entries, because on
-four entries it is not decided within its ten minutes. Two entries are enough
+four entries it was not decided within ten minutes. Two entries are enough
 for what it checks. The pointer logic of bk_async_fifo is the same at every
 width (binary and Gray pointers one bit wider than the address, full from the
 top bit of their difference, empty from their equality), and bk_mac_flush
@@ -745,3 +750,74 @@ The ports show the last ingress beat and the start character, but not the first
 beat into the MAC. The latency tests therefore report the total in core and MAC
 cycles, and derive the core part by taking off the MAC side of about 5 MAC
 cycles that the microarchitecture gives.
+
+Synthesized netlist
+-------------------
+
+The netlist of ``make synth`` runs in the simulator with the PDK's cell models
+and the macro models described in Implementation, Macro models. The cell
+models' delays and timing checks are off, so these runs check function and
+reset, not timing. The bound checkers are left out, because the netlist no
+longer has the signals they watch.
+
+================================== ====================================================
+Target                             What it runs
+================================== ====================================================
+make gate-reset                    The whole design from unknown state, in four
+                                   states. Both clocks run, ``rst_n`` and ``mac_rst_n``
+                                   are held low for 64 core cycles and released
+                                   between edges, and each control output is sampled
+                                   half a cycle after every rising edge of its clock
+                                   for 1,200 core cycles (``GATE_RESET_CYCLES``).
+                                   Every output that is unknown at any sample is
+                                   named in an error.
+make gate-reset GATE_BLOCK=bk_mac  The same on the MAC's netlist alone, with the
+                                   MAC's own control outputs
+make gate-unit GATE_BLOCK=bk_vrx   The unit testbench of bk_vrx on its netlist, in
+                                   four states (two fakeram7_256x256 and seven
+                                   fakeregfile_32x46)
+make gate-test                     The top-level harness on the netlist, built as for
+                                   ``make test-top``, with the tests of
+                                   ``GATE_TEST_NAMES`` (``first`` by default)
+================================== ====================================================
+
+The control outputs of the whole design are ``s_ord_tready``,
+``m_rsp_tvalid``, ``m_rsp_tlast``, ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_bvalid``, ``s_axil_arready``, ``s_axil_rvalid``, ``irq`` and
+``xgmii_txc``. Those of the MAC are ``mac_tx_ready``, ``mac_rx_valid``,
+``mac_rx_last``, its five error strobes, ``mac_up`` and ``xgmii_txc``. The
+data inputs are driven unknown while their valid is low, and the 25GMII
+receive lanes carry idles. With ``+no_reset`` the reset testbench leaves both
+resets high from the start. Every output is then reported unknown, which
+shows that the check can fail.
+
+The figures below were taken on the netlist of ``make synth`` for commit
+a001370 (860,838 cells, 318 macros) and on the ``ports`` netlists of bk_mac
+(15,101 cells) and bk_vrx (25,628 cells, 9 macros) for the same RTL, on a
+shared machine.
+
+============================== ======================== =======================
+Run                            Result                   Wall time
+============================== ======================== =======================
+gate-reset, bk_mac             10 of 10 outputs known   1 s
+gate-reset, bk_toe             10 of 10 outputs known   51 s
+gate-reset, bk_toe, no reset    10 of 10 unknown, fails  24 s (200 cycles)
+gate-unit, bk_vrx              61,423 checks passed,    66 s
+                               0 failed
+gate-test build                built, 7.1 GB at peak    264 s
+gate-test, first               passed, 262,808 core     1,082 s
+                               cycles (457 us)
+gate-test, measure-latency-on  passed, worst 24.39 ns,  518 s
+                               as on the RTL, 147,074
+                               core cycles
+gate-test, resets              passed, 140,362 core     557 s
+                               cycles
+============================== ======================== =======================
+
+With a one-port macro model that ORs the write data into the old word, as the
+PDK's model does, the bk_vrx testbench made no progress in its second phase
+for ten minutes and was stopped, where it otherwise ends in about a minute.
+
+The harness runs the netlist at 240 to 280 core cycles a second, so ``first``
+takes 18 minutes and most other top-level tests would take hours. Run them on
+the netlist one at a time with ``GATE_TEST_NAMES``.
