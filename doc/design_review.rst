@@ -343,8 +343,9 @@ known-issues list in the README names it.
        bk_tx holds, and a retransmission does not preempt one. With a
        256-byte order of session 2 granted as a staging frame just before
        session 0's resend request, the resend starts 161.28 ns after the third
-       duplicate ACK (157.44 ns after the RTO deadline), and 166.40 ns with
-       the two-level pick of the scheduler.
+       duplicate ACK (157.44 ns after the RTO deadline), 166.40 ns with the
+       two-level pick of the scheduler, and 168.96 ns with the ingress
+       register slice and the timing splits merged.
      - serious
      - Not fixed yet. A retransmission should abort a staging frame like new
        data, rolling rd back as for a rejected order, so that the admitted

@@ -143,7 +143,7 @@ the order-to-wire path.
 | Order latency, speculation off | at most 45 ns | 39.71 ns worst over 24 orders, 12 in each phase of the decision cycle (22.8 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 24.39 ns worst over 24 orders (14.0 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 161.28 ns after the third duplicate ACK behind a staging frame of another session (92.7 core cycles), missed; over 126 samples 81.92 ns on an idle line, 97.28 ns behind a new-data frame, 72.96 ns after an RTO on an idle line and 157.44 ns after an RTO behind a staging frame | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 168.96 ns after the third duplicate ACK behind a staging frame of another session (97.2 core cycles), missed; over 126 samples 81.92 ns on an idle line, 97.28 ns behind a new-data frame, 72.96 ns after an RTO on an idle line and 144.64 ns after an RTO behind a staging frame | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order, met | `make measure-bucket` |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
@@ -195,7 +195,7 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - `measure-retx` misses the 100 ns retransmission start behind a staging
   frame. A retransmission does not preempt a staging frame and waits for it
   to end, so a 256-byte order's frame granted just before the resend request
-  puts the resend 161.28 ns after the third duplicate ACK and 157.44 ns after
+  puts the resend 168.96 ns after the third duplicate ACK and 144.64 ns after
   the RTO deadline (seed 1). In the same test the bound checker
   `a_abort_busy` of bk_sch fires twice, when a resend or rewind request comes
   just after the done of the last frame out.
