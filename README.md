@@ -208,7 +208,7 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   steps, no RST ends on the line with a poisoned FCS. The RST goes whole
   before the resend or waits behind it, and every SYN draws one RST. A
   new-data frame whose last beat has just gone when the rewind comes is not
-  aborted, and the resend then starts 104.32 ns after the deadline as the
+  aborted, and the resend then starts 101.76 ns after the deadline as the
   harness takes it (the original's start character plus the RTO, a few
   nanoseconds before the timer's own deadline). `a_abort_busy` fires here as
   in `measure-retx`.
