@@ -6,9 +6,12 @@ working concrete cases through it. A second review of the plan added the cases
 R-1 to R-6, and a review of the order-to-wire path as it was written
 added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
-R-24. Each row gives the failing case, its severity, the fix and the test
-or run that covers it. A row that says "not yet covered" has no test in the
-suite yet, and the known-issues list in the README names it.
+R-24. The stages added for timing in the scheduler, the ingress port, the
+connection unit and the throttle, worked against the retransmission-start and
+order-to-wire budgets with top-level runs, added R-25 to R-30. Each row gives
+the failing case, its severity, the fix and the test or run that covers it. A
+row that says "not yet covered" has no test in the suite yet, and the
+known-issues list in the README names it.
 
 .. list-table::
    :header-rows: 1
@@ -335,3 +338,77 @@ suite yet, and the known-issues list in the README names it.
        matching no session, answered or not.
      - top-level test ``rst-unmatched``: the error counters after each single
        segment
+   * - R-25
+     - The retransmission-start budget has no step for a staging frame that
+       bk_tx holds, and a retransmission does not preempt one. With a
+       256-byte order of session 2 granted as a staging frame just before
+       session 0's resend request, the resend starts 161.28 ns after the third
+       duplicate ACK (157.44 ns after the RTO deadline), 166.40 ns with the
+       two-level pick of the scheduler, and 168.96 ns with the ingress
+       register slice and the timing splits merged.
+     - serious
+     - Not fixed yet. A retransmission should abort a staging frame like new
+       data, rolling rd back as for a rejected order, so that the admitted
+       order leaves from its partition after the resend.
+     - ``make measure-retx`` (known issue): staging frames due from 40 ns
+       before to 80 ns after the trigger
+   * - R-26
+     - DR-10 says a retransmission aborts a keepalive probe. When session
+       1's RTO rewind aborts an early frame of session 2, a probe of session
+       0 due at the same time is not aborted and goes out whole ahead of the
+       resend, which starts 109.44 ns after the deadline as the harness takes
+       it (the original's start character plus the RTO). No probe was aborted
+       in 37 rounds of 1 ns steps.
+     - moderate
+     - Not fixed yet. Abort a keepalive probe that has a beat left, like a
+       RST, and offer it again after the resend.
+     - top-level test ``keepalive-retx-abort`` (known issue)
+   * - R-27
+     - The bound checker ``a_abort_busy`` (an abort only while a session's
+       frame is out) fails when a resend or rewind request arrives just after
+       the done of the last frame out: in ``measure-retx`` a session 1 frame
+       ending about 80 ns after the third duplicate ACK (571.56 us, seed 1)
+       and one ending near the RTO deadline (2,251.38 us), and in
+       ``rst-retx-abort`` with only a RST for no session held (433.54 us).
+       A RST counts as no session's frame (R-22), so the checker cannot hold
+       for the abort of a RST either.
+     - low
+     - Not fixed yet. Raise ``sch_tx_abort`` only while bk_tx holds a frame
+       it can abort, and count a held RST in the checker.
+     - top-level tests ``measure-retx`` and ``rst-retx-abort`` (known issues)
+   * - R-28
+     - The order-to-wire table with the register slice at the ingress port
+       has a worst case of 16 core cycles to the first beat, which with the
+       MAC side of at least 4.69 MAC cycles is at least 39.83 ns, while the
+       text below it still quotes 39.71 ns measured with speculation off, a
+       figure of the design without the slice.
+     - low
+     - The text quotes the figure of the RTL with the slice, 42.32 ns with
+       speculation off and 26.51 ns with it on (seed 1), which a run of the
+       same RTL (commit ``1d26034``) confirms. Both targets still hold, with
+       2.68 ns to spare off.
+     - ``make measure-latency``
+   * - R-29
+     - With every add of the ISS hash split into two 16-bit stages and the
+       timer deadline read a stage ahead (connection unit, commit
+       ``93e65b6``), ``range-mss`` fails on seed 1 as it did in the earlier
+       trial with a slower hash: session 0 (MSS cap 88, peer MSS 9,000)
+       resends 147 segments of 88 bytes with no loss injected, two venue
+       messages never reach the response stream, and the line does not go
+       quiet within 3 ms.
+     - serious
+     - The hash is back at single-stage adds and 7 cycles. The later timing
+       of the open exposes a fault on the receive or resend path rather than
+       causing it, and that fault is not yet found, as the known issues say.
+     - top-level test ``range-mss``
+   * - R-30
+     - The entry register for the scheduler's control frames adds a cycle,
+       and the text says control frames have no latency target. The
+       specification bounds two of them: a keepalive probe leaves at most
+       0.5 us after the idle time on an idle line, and the RST of a reset is
+       on the line at most 300 ns after the session's CLOSED event.
+     - low
+     - Both still hold by the numbers: the cycle is 1.74 ns against 0.5 us,
+       and the RST's bound counts from an event that follows its hand-over
+       to the MAC. The text should say so instead.
+     - top-level tests ``keepalive`` and ``rto-backoff-limit``

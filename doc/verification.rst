@@ -173,6 +173,43 @@ and 14), ``mss9000`` (full 9,000-byte segments) and ``fin-retx-fin-wait-1``
 (a FIN sent again from the retransmission buffer, ``c_fin_again`` of
 bk_sch's checker).
 
+Window and retransmission start
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two tests of ``dv/tb/tb_tests.cpp`` (``TOP_TESTS_CORE``) check rules that
+their names do not give away:
+
+============= ==============================================================
+Test          Stimulus and expected result
+============= ==============================================================
+window-shrink The peer (window scale 0, 16 KiB buffer) moves the right edge
+              of its window back (RFC 9293 section 3.8.6). Four times the
+              session is idle and the edge moves to 0, 96, 700 or 2,000
+              bytes past rcv_nxt while 60 orders follow, and four times it
+              moves to rcv_nxt under a stream of 256-byte orders, below
+              bytes already on their way. No data frame ends past the
+              newest right edge that had reached the engine 150 ns before
+              the frame started, or before the frame ahead of it started
+              when the two follow each other. A 1-byte probe at the edge of
+              a zero window is allowed. The window then opens again, and
+              the stream reaches the peer once and in order.
+measure-retx  The time from the third duplicate ACK (its last byte at the
+              port) or from the RTO deadline to the resend's start
+              character. The deadline is taken as the original's start
+              character plus the RTO of 20 us, a few nanoseconds before the
+              timer's own deadline, which starts at the commit. Each trigger
+              is sampled six times on an idle line, 27 times with a
+              new-data frame of another session due to end 50 to 115 ns
+              after it, and ten times each with a staging frame of a
+              256-byte order, a pure ACK and an ARP reply due to start from
+              40 ns before to 80 ns after it. Each sample is named after the
+              frame that held the line between the trigger and the resend.
+              The samples of each trigger must meet every kind of frame and
+              all four quarters of the core clock's phase at the trigger,
+              and every sample must be within 100 ns. The worst and where it
+              happened are printed.
+============= ==============================================================
+
 Loss recovery tests
 ~~~~~~~~~~~~~~~~~~~
 
@@ -370,9 +407,32 @@ rst-before-retx         Three duplicate ACKs for session 0 reach the engine whil
                         0 or 4, so that both phases of the two clocks are met. The
                         resend starts within 100 ns of the third duplicate ACK each
                         time, after session 1's frame was aborted, and the SYN draws
-                        one RST. On seed 1 no round finds the RST inside bk_tx when
-                        the resend aborts new data, so the abort of a RST is checked
-                        by the unit testbench of bk_sch and bk_tx only.
+                        one RST.
+rst-retx-abort          A RST for no session waits behind a 1,338-byte frame of
+                        session 1, and the end of that frame is swept across the RTO
+                        deadline of session 0, first by halving the range between a
+                        RST sent whole before the resend and one held behind it, then
+                        in steps of 1 ns across the boundary. At least one RST must
+                        end with a poisoned FCS and be sent again whole after the
+                        resend, every SYN draws exactly one whole RST, RX_UNMATCHED
+                        counts every SYN, and each resend starts within 100 ns of the
+                        deadline.
+keepalive-retx-abort    The same sweep with the keepalive probe of session 0 (12 us
+                        idle time, probes left unanswered and their period learned
+                        from the line) behind session 2's long frame, and the RTO of
+                        session 1. At least one probe must be aborted and sent again
+                        after the resend, and session 0 sends no RST and stays
+                        ESTABLISHED.
+arp-burst               Six requests from four hosts on an idle line, two of them
+                        asking twice with a new MAC, draw a reply for every host in
+                        the order of their first requests, the last one to the latest
+                        MAC, and no drop. Fourteen requesters while a 9,000-byte frame
+                        holds the line, one asking twice, fill the reply queue and the
+                        control queue: the first eight or more are answered once each
+                        in request order, the repeated one at its new MAC, and the
+                        others are counted in ARP_DROPS and answered when they ask
+                        again. A request for another address and a reply take no
+                        entry, and RX_ARP counts every ARP frame.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.

@@ -8,7 +8,7 @@ TOP_CASES    := $(BK_ROOT)/dv/tests/cases
 TOP_SEED     ?= 1
 TOP_COVERAGE ?= 0
 # Tests of each test file; a test joins its list once it is written
-TOP_TESTS_CORE     := first registers resets loss zero-window peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
+TOP_TESTS_CORE     := first registers resets loss zero-window window-shrink peer-seq-wrap peer-reset mss88 mss9000 sessions64 \
 	measure-line measure-bucket measure-retx
 
 TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-rto spec-abort-retx spec-jumbo \
@@ -21,7 +21,8 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap phase-syn-ack
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
-	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx
+	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx rst-retx-abort keepalive-retx-abort \
+	arp-burst
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss
@@ -74,13 +75,13 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     :=
+KNOWN_CORE     := measure-retx
 
 KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     :=
+KNOWN_LINK     := rst-retx-abort keepalive-retx-abort arp-burst
 
 KNOWN_SCALE    :=
 

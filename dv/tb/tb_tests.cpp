@@ -157,6 +157,44 @@ void bucket_verdict(const char* name, double worst, bool measured, const char* u
     TB_CHECK(worst <= 1.0, "bucket shortfall %.2f orders over one", worst);
 }
 
+// Each corner on a fresh user, with the worst shortfall over the corners returned
+double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners, const BucketSweep& sweep,
+                          bool& measured) {
+    double worst = 0;
+    u16 user = 2;
+    bench.load_timebase(u64(1) << 40);
+    for (const BucketCorner& corner : corners) {
+        BucketCase result{user++, corner.per_second, corner.burst};
+        bucket_case_start(bench, result);
+        if (sweep.prepare) sweep.prepare(corner, result);
+
+        // Drain the burst, then jump the time base and offer again after each jump
+        if (corner.jumps) {
+            sweep.drain(corner, result);
+            for (int j = 0; j < corner.jumps; j++) {
+                bench.run_ns(200);
+                u64 now_tb = bench.timebase.latest(bench.core_cycle);
+                u64 step = sweep.step ? sweep.step(corner, result) : u64(corner.jump_s * 1e9);
+                bench.load_timebase(now_tb + step);
+                sweep.after_jump(corner, result, j);
+            }
+        } else {
+            // Offer faster than the rate for the corner's time
+            u64 until = bench.now_ps + u64(corner.offer_us * 1e6);
+            while (bench.now_ps < until) {
+                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
+                bench.step();
+            }
+            bench.run_until([&] { return bench.ingress_idle(); }, 400, "bucket orders");
+        }
+        bucket_case_finish(bench, result, sweep.settle_us);
+        if (!sweep.reached(result)) measured = false;
+        worst = std::max(worst, result.shortfall);
+        sweep.report(corner, result);
+    }
+    return worst;
+}
+
 // First scenario: one session end to end with every local reject
 static void test_first(Bench& bench) {
     bench.peer->config.tcp.split_segments = 45;
@@ -650,6 +688,190 @@ static void test_zero_window(Bench& bench) {
     bench.final_checks();
 }
 
+// Right edges the peer announced and the engine frames checked against them
+struct EdgeWatch {
+    struct Edge {
+        u64 arrival_ps;
+        u32 edge;
+        u32 window;
+    };
+    struct Sent {
+        u64 start_ps, end_ps;
+        bool data;
+        u32 seq, length;
+    };
+    std::vector<Edge> edges;
+    std::vector<Sent> frames;
+    unsigned checked = 0, probes = 0, resends = 0, past_edge = 0;
+    u32 highest_end = 0;
+    bool sent_any = false;
+    u32 closest = 0xFFFFFFFFu;
+
+    // Take as the edge in force the newest one that arrived before the reference, or any larger one after it
+    bool allowed(u64 reference_ps, u64 start_ps, u32& edge, u32& window) const {
+        bool known = false;
+        for (const Edge& item : edges) {
+            if (item.arrival_ps > start_ps) break;
+            if (item.arrival_ps <= reference_ps || !known || seq_gt(item.edge, edge)) {
+                edge = item.edge;
+                window = item.window;
+                known = true;
+            }
+        }
+        return known;
+    }
+};
+
+// Peer window whose right edge moves back (RFC 9293 section 3.8.6)
+static void test_window_shrink(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.wscale = 0;
+    const u32 buffer = 16384;
+    bench.peer->receive_buffer_of_session[0] = buffer;
+    setup_common(bench, 1, 4);
+    SessionSettings settings;
+    settings.cutoff = 300;
+    if (!bench.open_session(0, settings)) return;
+    bench.queue_may_fill[0] = true;
+    settle(bench, 200);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    const u16 port = bench.session_port(0);
+
+    // Record every right edge that reaches the engine and every frame that leaves it
+    EdgeWatch watch;
+    bench.on_engine_receive = [&](const Bytes& frame, u64 arrival_ps) {
+        if (frame.size() < 64 || frame_crc(frame.data(), frame.size() - 4) != get32le(&frame[frame.size() - 4])) return;
+        ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
+        if (parsed.kind != ParsedFrame::kTcp || parsed.tcp.dest_port != port) return;
+        const TcpSegment& segment = parsed.tcp;
+        if (!(segment.flags & kTcpAck) || (segment.flags & (kTcpSyn | kTcpRst))) return;
+        u32 window = u32(segment.window) << connection->tcp->receive_shift;
+        watch.edges.push_back({arrival_ps, segment.ack + window, window});
+    };
+    bench.on_engine_frame = [&](const LineFrame& frame) {
+        EdgeWatch::Sent sent{frame.start_ps, frame.end_ps, false, 0, 0};
+        if (frame.bytes.size() >= 64 &&
+            frame_crc(frame.bytes.data(), frame.bytes.size() - 4) == get32le(&frame.bytes[frame.bytes.size() - 4])) {
+            ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
+            if (parsed.kind == ParsedFrame::kTcp && parsed.tcp.source_port == port && !parsed.tcp.payload.empty()) {
+                sent.data = true;
+                sent.seq = parsed.tcp.seq;
+                sent.length = u32(parsed.tcp.payload.size());
+            }
+        }
+        watch.frames.push_back(sent);
+    };
+    auto record_shrink = [&] {
+        FaultRecord record;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "zero window";
+        for (int direction = 0; direction < 2; direction++) {
+            record.direction = direction;
+            bench.extra_faults.push_back(record);
+        }
+    };
+
+    // Move the edge back on an idle session to k bytes past rcv_nxt, or under a stream of orders to
+    // below the bytes already in flight
+    const u32 idle_room[] = {0, 96, 700, 2000};
+    for (int round = 0; round < 8; round++) {
+        bool streaming = round % 2 == 1;
+        settle(bench, 2000, 20);
+        bench.peer->pause(0, true);
+        record_shrink();
+        u32 old_edge = connection->tcp->rcv_nxt + (connection->tcp->advertised_window() << connection->tcp->receive_shift);
+        auto check_moved_back = [&] {
+            u32 new_edge = connection->tcp->rcv_nxt + (connection->tcp->advertised_window() << connection->tcp->receive_shift);
+            TB_CHECK(seq_lt(new_edge, old_edge), "round %d: the right edge went from %u to %u, not back", round, old_edge,
+                     new_edge);
+        };
+        if (!streaming) {
+            u32 room = idle_room[(round / 2) % 4];
+            bench.peer->set_receive_buffer(0, u32(connection->tcp->inbox.size()) + room);
+            u32 new_edge = connection->tcp->rcv_nxt + room;
+            check_moved_back();
+            Report::get().note("round %d: idle session, right edge moves back by %u bytes to rcv_nxt + %u, 60 orders follow",
+                               round, old_edge - new_edge, room);
+            for (int i = 0; i < 60; i++) {
+                u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
+                bench.push_order(random_user(bench, 0, 4), type, type_length(type));
+                bench.run_ns(300);
+            }
+        } else {
+            for (int i = 0; i < 120; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
+            size_t target = 4000 + 1000 * size_t(round / 2);
+            bench.run_until([&] { return connection->tcp->inbox.size() >= target; }, 400, "the peer to take data");
+            u32 cut = u32(bench.random.range(500, 3000));
+            u32 held = u32(connection->tcp->inbox.size());
+            bench.peer->set_receive_buffer(0, held > cut ? held - cut : 0);
+            check_moved_back();
+            Report::get().note("round %d: under a stream of 256-byte orders, right edge moves back from rcv_nxt + %u to "
+                               "rcv_nxt, %u bytes sent beyond it",
+                               round, old_edge - connection->tcp->rcv_nxt,
+                               u32(bench.monitor.sessions[0].stream.size()) - u32(connection->tcp->stream.size()));
+            for (int i = 0; i < 40; i++) {
+                bench.push_order(random_user(bench, 0, 4), 3, 32);
+                bench.run_ns(400);
+            }
+        }
+        bench.run_ns(30000);
+
+        // Reopen the window, first to the smaller buffer with the peer reading, then in full
+        Report::get().note("round %d: the peer reads again, %zu bytes held", round, connection->tcp->inbox.size());
+        bench.peer->pause(0, false);
+        bench.run_ns(20000);
+        bench.peer->set_receive_buffer(0, buffer);
+    }
+    settle(bench, 3000);
+
+    // Check each data frame against the newest right edge. A frame may have been granted up to the
+    // receive and grant pipeline before its start, or while the frame ahead of it was on the line.
+    const u64 margin_ps = 150000;
+    for (size_t i = 0; i < watch.frames.size(); i++) {
+        const EdgeWatch::Sent& frame = watch.frames[i];
+        if (!frame.data) continue;
+        u64 reference_ps = frame.start_ps > margin_ps ? frame.start_ps - margin_ps : 0;
+        if (i > 0 && watch.frames[i - 1].end_ps + margin_ps >= frame.start_ps) {
+            u64 before = watch.frames[i - 1].start_ps;
+            reference_ps = std::min(reference_ps, before > margin_ps ? before - margin_ps : 0);
+        }
+        u32 edge = 0, window = 0;
+        if (!watch.allowed(reference_ps, frame.start_ps, edge, window)) continue;
+        u32 end = frame.seq + frame.length;
+        bool resend = watch.sent_any && seq_lt(frame.seq, watch.highest_end);
+        if (!watch.sent_any || seq_gt(end, watch.highest_end)) watch.highest_end = end;
+        watch.sent_any = true;
+        watch.checked++;
+        if (resend) watch.resends++;
+        if (seq_le(end, edge)) {
+            watch.closest = std::min(watch.closest, edge - end);
+            continue;
+        }
+        if (window == 0 && frame.length == 1 && frame.seq == edge) {
+            watch.probes++;
+            continue;
+        }
+        watch.past_edge++;
+        Report::get().fail("%s of seq %u, %u bytes, started at %.3f us, ends %u bytes past the newest right edge %u "
+                           "(window %u)",
+                           resend ? "resend" : "new data", frame.seq, frame.length, frame.start_ps / 1e6, end - edge,
+                           edge, window);
+    }
+    Report::get().note("%u data frames checked against %zu right edges, %u resends, %u zero-window probes, closest "
+                       "end %u bytes below its edge",
+                       watch.checked, watch.edges.size(), watch.resends, watch.probes, watch.closest);
+    TB_CHECK(watch.checked > 100, "only %u data frames checked", watch.checked);
+    TB_CHECK(watch.past_edge == 0, "%u frames sent bytes past the newest right edge", watch.past_edge);
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
 // Peer resets a session with orders in flight
 static void test_peer_reset(Bench& bench) {
     setup_common(bench, 2, 4);
@@ -810,139 +1032,329 @@ static void measure_line(Bench& bench) {
     bench.final_checks();
 }
 
-// Retransmission start after the third duplicate ACK or RTO expiry
+// Retransmission start after the third duplicate ACK or RTO expiry, on an idle line and behind each kind of
+// frame, with the trigger spread over the phases of the two clocks
+namespace {
+
+enum RetxBlocker { kRetxIdle, kRetxNewData, kRetxStaging, kRetxAck, kRetxControl, kRetxBlockers };
+const char* const kRetxBlockerNames[kRetxBlockers] = {"idle line", "new-data frame", "staging frame", "pure ACK",
+                                                      "control frame"};
+
+struct RetxSample {
+    bool by_rto;
+    int blocker;
+    bool aborted;
+    double offset_ns, latency_ns;
+    int core_quarter;
+};
+
+}  // namespace
+
 static void measure_retx(Bench& bench) {
-    setup_common(bench, 2, 2);
-    SessionSettings settings;
-    settings.cutoff = 0;
-    settings.min_rto = 40000;
-    settings.max_rto = 40000;
-    SessionSettings busy = settings;
-    busy.partition_base = 8;
-    busy.cutoff = 2000;
-    bench.peer->config.tcp.ack_every_segment = true;
-    bench.queue_may_fill[1] = true;
-    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) {
+    const double rto_ns = 20000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 3, 2);
+    SessionSettings lossy;
+    lossy.cutoff = 0;
+    lossy.min_rto = u32(rto_ns);
+    lossy.max_rto = u32(rto_ns);
+    SessionSettings batched;
+    batched.cutoff = 200;
+    batched.partition_base = 8;
+    SessionSettings staged;
+    staged.cutoff = 0;
+    staged.partition_base = 16;
+    if (!bench.open_session(0, lossy) || !bench.open_session(1, batched) || !bench.open_session(2, staged)) {
         std::printf("measure-retx: not measured, the sessions did not open\n");
+        Report::get().fail("the sessions did not open");
         return;
     }
-    std::vector<double> samples;
-    std::vector<std::string> labels;
+    bench.queue_may_fill[1] = bench.queue_may_fill[2] = true;
+    settle(bench, 400);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    const u16 port = bench.session_port(0);
 
-    // Frames of session 0 carrying the lost sequence number
-    u32 lost_seq = 0;
-    bool armed = false;
-    u64 original_ps = 0, retx_ps = 0, third_dup_ps = 0;
-    unsigned copies = 0, dup_acks = 0, later_segments = 0;
-    bench.on_engine_frame = [&](const LineFrame& frame) {
-        if (!armed || frame.bytes.size() < 64) return;
-        if (frame_crc(frame.bytes.data(), frame.bytes.size() - 4) != get32le(&frame.bytes[frame.bytes.size() - 4])) return;
-        ParsedFrame parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.end() - 4));
-        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.source_port) != 0) return;
-        if (parsed.tcp.payload.empty()) return;
-        if (parsed.tcp.seq != lost_seq) {
-            if (seq_gt(parsed.tcp.seq, lost_seq)) later_segments++;
+    // Frames on the line, and what the peer last told session 0
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    std::set<Bytes> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.bytes)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+    };
+    arrivals.attach(bench);
+
+    // Let the peer acknowledge one order, so that the duplicate ACKs can copy its ACK and window
+    bench.push_order(1, 3, 32);
+    settle(bench, 400, 5);
+    auto fault = [&](int session, const char* kind) {
+        FaultRecord record;
+        record.direction = 1;
+        record.session = session;
+        record.time_ps = bench.now_ps;
+        record.kind = kind;
+        bench.extra_faults.push_back(record);
+    };
+
+    // Start each kind of frame: five orders batched on session 1, one order sent alone on session 2, an
+    // out-of-order segment that session 2 answers with a pure ACK, and an ARP request that draws a reply
+    const u64 asker = 0x025500000011ull;
+    auto stimulate = [&](int blocker) {
+        switch (blocker) {
+        case kRetxNewData:
+            for (int i = 0; i < 5; i++) bench.push_order(3, 2, 256);
+            break;
+        case kRetxStaging:
+            bench.push_order(5, 2, 256);
+            break;
+        case kRetxAck: {
+            TcpSegment ahead = peer_segment(bench, 2, Bytes(48, 0x5A));
+            ahead.seq += 4000;
+            fault(2, "out of order");
+            inject(bench, tcp_to_engine(ahead));
+            break;
+        }
+        case kRetxControl:
+            inject(bench, arp_frame(0xFFFFFFFFFFFFull, asker, 1, asker, 0x0A000064, 0, kEngineIp));
+            break;
+        default:
+            break;
+        }
+    };
+    auto is_blocker = [&](const EngineFrame& frame, int blocker) {
+        if (frame.parsed.kind == ParsedFrame::kArp) return blocker == kRetxControl;
+        if (frame.parsed.kind != ParsedFrame::kTcp) return false;
+        const TcpSegment& segment = frame.parsed.tcp;
+        int session = bench.session_of_port(segment.source_port);
+        if (blocker == kRetxNewData) return session == 1 && !segment.payload.empty();
+        if (blocker == kRetxStaging) return session == 2 && !segment.payload.empty();
+        if (blocker == kRetxAck) return session == 2 && segment.payload.empty() && segment.flags == kTcpAck;
+        return false;
+    };
+    // An aborted frame is shorter than its IP length says, so tell its kind from the raw header
+    auto kind_of = [&](const EngineFrame& frame) {
+        for (int blocker = kRetxNewData; blocker < kRetxBlockers; blocker++)
+            if (is_blocker(frame, blocker)) return blocker;
+        const Bytes& bytes = frame.bytes;
+        if (frame.parsed.kind != ParsedFrame::kArp && bytes.size() >= 54 && get16be(&bytes[12]) == kEtherTypeIpv4) {
+            int session = bench.session_of_port(get16be(&bytes[34]));
+            bool data = get16be(&bytes[16]) > 40;
+            if (session == 1 && data) return int(kRetxNewData);
+            if (session == 2 && data) return int(kRetxStaging);
+        }
+        return int(kRetxControl);
+    };
+
+    // Learn how long each stimulus takes to put its frame on the line, and a 64-byte frame to arrive
+    double lead_ns[kRetxBlockers] = {0, 0, 0, 0, 0}, length_ns[kRetxBlockers] = {0, 0, 0, 0, 0};
+    double arrival_lead_ns = 0;
+    Report::get().note("timing each kind of frame on an idle line");
+    for (int blocker = kRetxNewData; blocker < kRetxBlockers; blocker++) {
+        settle(bench, 400, 5);
+        size_t from = log.frames.size(), arrived = arrivals.frames.size();
+        u64 stimulus_ps = bench.now_ps;
+        stimulate(blocker);
+        bench.run_until(
+            [&] {
+                for (size_t i = from; i < log.frames.size(); i++)
+                    if (is_blocker(log.frames[i], blocker)) return true;
+                return false;
+            },
+            20, "the frame to time");
+        for (size_t i = from; i < log.frames.size(); i++)
+            if (is_blocker(log.frames[i], blocker)) {
+                lead_ns[blocker] = double(log.frames[i].start_ps - stimulus_ps) / 1000.0;
+                length_ns[blocker] = double(log.frames[i].size + 8) * 0.32;
+                break;
+            }
+        if (blocker == kRetxControl && arrivals.frames.size() > arrived)
+            arrival_lead_ns = double(arrivals.frames[arrived].arrival_ps - stimulus_ps) / 1000.0;
+        Report::get().note("%s starts %.2f ns after its stimulus and lasts %.2f ns", kRetxBlockerNames[blocker],
+                           lead_ns[blocker], length_ns[blocker]);
+    }
+    TB_CHECK(arrival_lead_ns > 0, "the ARP request was not seen arriving");
+
+    // Lose a segment by an RTO or by three duplicate ACKs for each sample, with the blocker's frame due to start
+    // at an offset from the trigger, or for new data due to end there, because a long frame delays the resend
+    // most when its last beat has just left bk_tx
+    std::vector<RetxSample> samples;
+    unsigned dup_rounds = 0;
+    auto placed_by_end = [&](int blocker) { return blocker == kRetxNewData ? length_ns[blocker] : 0.0; };
+    auto sample = [&](bool by_rto, int blocker, double offset_ns) {
+        settle(bench, 400, 5);
+        bench.run_ns(double(bench.random.below(8)) * 0.65);
+        size_t first = log.frames.size();
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        u64 trigger_ps = 0;
+        auto wait_and = [&](u64 time_ps, const std::function<void()>& action) {
+            bench.run_until([&] { return bench.now_ps >= time_ps; }, 60, "the time of a stimulus");
+            action();
+        };
+        if (by_rto) {
+            bench.to_peer.drop_next_data(0, 1);
+            bench.push_order(1, 3, 32);
+            const EngineFrame* original = nullptr;
+            bench.run_until(
+                [&] {
+                    for (size_t i = first; i < log.frames.size() && !original; i++)
+                        if (is_tcp_data(log.frames[i], port, lost_seq)) original = &log.frames[i];
+                    return original != nullptr;
+                },
+                50, "the segment to lose");
+            if (!original) {
+                Report::get().fail("RTO sample: the segment to lose was not sent");
+                return;
+            }
+            trigger_ps = original->start_ps + u64(rto_ns * 1000);
+            first = size_t(original - log.frames.data()) + 1;
+            if (blocker != kRetxIdle)
+                wait_and(u64(double(trigger_ps) + (offset_ns - lead_ns[blocker] - placed_by_end(blocker)) * 1000),
+                         [&] { stimulate(blocker); });
+            bench.run_until([&] { return bench.now_ps > trigger_ps; }, 60, "the RTO deadline");
+        } else {
+            // Leave three segments unacknowledged and inject the duplicate ACKs, the third at the trigger
+            u32 una = last_ack;
+            u16 window = last_window;
+            lost_seq = una;
+            bench.peer->hold_acks(0, true);
+            unsigned sent_before = bench.monitor.sessions[0].first_segments;
+            for (int i = 0; i < 3; i++) {
+                bench.push_order(1, 3, 32);
+                bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); },
+                                50, "a segment of session 0");
+            }
+            std::vector<Bytes> frames;
+            u16 id = u16(0xE000 + 3 * dup_rounds++);
+            for (int k = 0; k < 3; k++) {
+                TcpSegment ack = peer_segment(bench, 0, Bytes());
+                ack.ack = una;
+                ack.window = window;
+                ack.ip_id = u16(id + k);
+                frames.push_back(tcp_to_engine(ack));
+                Bytes with_fcs = frames.back();
+                append_fcs(with_fcs);
+                crafted.insert(with_fcs);
+            }
+            fault(0, "duplicate ACKs");
+            first = log.frames.size();
+            inject(bench, frames[0]);
+            inject(bench, frames[1]);
+            trigger_ps = bench.now_ps + 1500000;
+            u64 third_ps = u64(double(trigger_ps) - arrival_lead_ns * 1000);
+            u64 stimulus_ps = u64(double(trigger_ps) + (offset_ns - lead_ns[blocker] - placed_by_end(blocker)) * 1000);
+            auto send_third = [&] { inject(bench, frames[2]); };
+            if (blocker == kRetxIdle) {
+                wait_and(third_ps, send_third);
+            } else if (stimulus_ps < third_ps) {
+                wait_and(stimulus_ps, [&] { stimulate(blocker); });
+                wait_and(third_ps, send_third);
+            } else {
+                wait_and(third_ps, send_third);
+                wait_and(stimulus_ps, [&] { stimulate(blocker); });
+            }
+            bench.run_until(
+                [&] {
+                    for (auto it = arrivals.frames.rbegin(); it != arrivals.frames.rend(); ++it)
+                        if (it->parsed.kind == ParsedFrame::kTcp && it->parsed.tcp.ip_id == u16(id + 2)) {
+                            trigger_ps = it->arrival_ps;
+                            return true;
+                        }
+                    return false;
+                },
+                20, "the third duplicate ACK");
+        }
+
+        // Find the resend and what held the line between the trigger and its start
+        size_t resend_index = 0;
+        bench.run_until(
+            [&] {
+                for (size_t i = first; i < log.frames.size() && !resend_index; i++)
+                    if (is_tcp_data(log.frames[i], port, lost_seq)) resend_index = i;
+                return resend_index != 0;
+            },
+            60, "the resend");
+        if (!by_rto) bench.peer->hold_acks(0, false);
+        bench.run_ns(1000);
+        if (!resend_index) {
+            Report::get().fail("%s sample: no resend of seq %u", by_rto ? "RTO" : "duplicate ACK", lost_seq);
             return;
         }
-        copies++;
-        if (copies == 1) original_ps = frame.start_ps;
-        if (copies == 2) retx_ps = frame.start_ps;
+        const EngineFrame* resend = &log.frames[resend_index];
+        RetxSample result{by_rto, kRetxIdle, false, offset_ns, (double(resend->start_ps) - double(trigger_ps)) / 1000.0,
+                          int((trigger_ps % kCorePeriodPs) * 4 / kCorePeriodPs)};
+        for (size_t i = first; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (&frame == resend || frame.start_ps >= resend->start_ps) continue;
+            u64 end_ps = frame.start_ps + u64(frame.size + 8 + 12) * kMacPeriodPs / 8;
+            bool ours = frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
+            if (end_ps <= trigger_ps || ours) continue;
+            result.blocker = kind_of(frame);
+            result.aborted = frame.poisoned;
+        }
+        samples.push_back(result);
+        std::printf("measure-retx: %s, %s%s (%s asked at %+.1f ns), core phase %d/4: %.2f ns (%.1f core cycles, %.1f "
+                    "MAC cycles)\n",
+                    by_rto ? "RTO expiry" : "third duplicate ACK", result.blocker ? "behind a " : "",
+                    kRetxBlockerNames[result.blocker], kRetxBlockerNames[blocker], offset_ns, result.core_quarter,
+                    result.latency_ns, result.latency_ns / 1.739, result.latency_ns / 2.56);
+        std::fflush(stdout);
+        if (result.aborted) std::printf("measure-retx:   the frame ahead was aborted\n");
     };
 
-    // Count duplicate ACKs as RFC 5681 defines them, so an ACK whose window differs from the last
-    // one is a window update and not a duplicate
-    u64 last_window = 0;
-    bool window_known = false;
-    bench.on_engine_receive = [&](const Bytes& frame, u64 arrival_ps) {
-        if (frame.size() < 64 || frame_crc(frame.data(), frame.size() - 4) != get32le(&frame[frame.size() - 4])) return;
-        ParsedFrame parsed = parse_frame(Bytes(frame.begin(), frame.end() - 4));
-        if (parsed.kind != ParsedFrame::kTcp || bench.session_of_port(parsed.tcp.dest_port) != 0) return;
-        if (!(parsed.tcp.flags & kTcpAck)) return;
-        Peer::Connection* connection = bench.peer->current(0);
-        int shift = connection && !(parsed.tcp.flags & kTcpSyn) ? connection->tcp->receive_shift : 0;
-        u64 window = u64(parsed.tcp.window) << shift;
-        bool same_window = window_known && window == last_window;
-        last_window = window;
-        window_known = true;
-        if (!armed || retx_ps) return;
-        if (parsed.tcp.ack != lost_seq || !parsed.tcp.payload.empty() || copies == 0 || !same_window) return;
-        if (++dup_acks == 3) third_dup_ps = arrival_ps;
-    };
-    for (int round = 0; round < 8; round++) {
-        bool with_rto = round >= 4;
-        bool loaded = round % 2 == 1;
-        settle(bench, 600);
-        if (loaded) {
-            for (int i = 0; i < 300; i++) bench.push_order(3, 2, 256);
-            bench.run_ns(3000);
-        }
-
-        // Lose one segment of session 0
-        u32 engine_dups_before = counter(bench, 0, 5), engine_fast_before = counter(bench, 0, 4);
-        Peer::Connection* connection = bench.peer->current(0);
-        if (!connection) break;
-        lost_seq = connection->tcp->rcv_nxt;
-        bench.to_peer.drop_next_data(0, 1);
-        copies = 0;
-        dup_acks = 0;
-        later_segments = 0;
-        original_ps = retx_ps = third_dup_ps = 0;
-        armed = true;
-        bench.push_order(1, 0, 64);
-        bench.run_until([&] { return copies > 0; }, 50, "the segment to be lost");
-
-        // Send more orders for three duplicate ACKs. Each waits until the one before has left, because
-        // orders queued behind a loaded line may share a segment and then draw fewer ACKs.
-        if (!with_rto) {
-            for (int extra = 0; extra < 6 && dup_acks < 3 && !retx_ps; extra++) {
-                unsigned before = later_segments;
-                bench.push_order(1, 0, 64);
-                bench.run_until([&] { return later_segments > before || retx_ps != 0; }, 50,
-                                "a segment after the lost one");
-                bench.run_ns(400);
-            }
-        }
-        bench.run_until([&] { return retx_ps != 0; }, 200, "the retransmission");
-        armed = false;
-        if (!with_rto)
-            Report::get().note("round %d: %u duplicate ACKs reached the engine, which counted %u and made %u fast "
-                               "retransmits",
-                               round, dup_acks, counter(bench, 0, 5) - engine_dups_before,
-                               counter(bench, 0, 4) - engine_fast_before);
-        if (!retx_ps || !original_ps) {
-            Report::get().fail("round %d: retransmission of seq %u not seen", round, lost_seq);
-            continue;
-        }
-        double latency = 0;
-        if (with_rto) {
-            // MIN_RTO = MAX_RTO pins the RTO at 40 us, taken from the original start character
-            latency = (double(retx_ps) - double(original_ps) - 40000000.0) / 1000.0;
-            if (loaded) {
-                // The original may wait behind other frames after its timer starts, so this is a lower bound only
-                std::printf("measure-retx: RTO expiry, line loaded: %.2f ns from the original start plus the RTO "
-                            "(not counted, the timer start is not seen at the ports)\n", latency);
-                continue;
-            }
-            labels.push_back("RTO expiry, idle line");
-        } else {
-            if (!third_dup_ps) {
-                Report::get().fail("round %d: third duplicate ACK not seen before the retransmission", round);
-                continue;
-            }
-            latency = (double(retx_ps) - double(third_dup_ps)) / 1000.0;
-            labels.push_back(std::string("third duplicate ACK") + (loaded ? ", line loaded" : ", idle line"));
-        }
-        samples.push_back(latency);
-        std::printf("measure-retx: %s: %.2f ns (%.1f core cycles, %.1f MAC cycles)\n", labels.back().c_str(), latency,
-                    latency / 1.739, latency / 2.56);
+    // Sample the idle line six times, the end of a new-data frame every 2.5 ns from 50 to 115 ns after the
+    // trigger, and the start of each short frame at ten offsets around the trigger
+    const double starts[] = {-40, -10, 10, 25, 40, 50, 55, 60, 65, 80};
+    for (int by_rto = 0; by_rto < 2; by_rto++) {
+        for (int i = 0; i < 6; i++) sample(by_rto != 0, kRetxIdle, 0);
+        for (double end = 50; end <= 115; end += 2.5)
+            sample(by_rto != 0, kRetxNewData, end + double(bench.random.below(5)) * 0.64);
+        for (int blocker = kRetxStaging; blocker < kRetxBlockers; blocker++)
+            for (double offset : starts) sample(by_rto != 0, blocker, offset + double(bench.random.below(5)) * 0.64);
     }
     bench.on_engine_frame = nullptr;
     bench.on_engine_receive = nullptr;
-    double worst = samples.empty() ? 0 : *std::max_element(samples.begin(), samples.end());
-    std::printf("measure-retx: worst %.2f ns over %zu samples, target 100 ns: %s\n", worst, samples.size(),
-                !samples.empty() && worst <= 100 ? "met" : "MISSED");
-    TB_CHECK(samples.size() == 6, "retransmission latency measured in %zu of 6 rounds", samples.size());
-    TB_CHECK(worst <= 100, "retransmission latency %.2f ns over the 100 ns target", worst);
+
+    // Report the worst and where, and check that every trigger met every kind of frame in every phase
+    const RetxSample* worst = nullptr;
+    unsigned counts[2][kRetxBlockers] = {}, quarters[2][4] = {};
+    for (const RetxSample& item : samples) {
+        counts[item.by_rto][item.blocker]++;
+        quarters[item.by_rto][item.core_quarter]++;
+        if (!worst || item.latency_ns > worst->latency_ns) worst = &item;
+    }
+    for (int by_rto = 0; by_rto < 2; by_rto++) {
+        std::printf("measure-retx: %s:", by_rto ? "RTO expiry" : "third duplicate ACK");
+        for (int blocker = 0; blocker < kRetxBlockers; blocker++)
+            std::printf(" %u %s", counts[by_rto][blocker], kRetxBlockerNames[blocker]);
+        std::printf(", core phases %u %u %u %u\n", quarters[by_rto][0], quarters[by_rto][1], quarters[by_rto][2],
+                    quarters[by_rto][3]);
+        for (int blocker = 0; blocker < kRetxBlockers; blocker++)
+            TB_CHECK(counts[by_rto][blocker] > 0, "no sample after the %s %s", by_rto ? "RTO expiry" : "third duplicate ACK",
+                     blocker ? std::string(std::string("behind a ") + kRetxBlockerNames[blocker]).c_str()
+                             : "on an idle line");
+        for (int quarter = 0; quarter < 4; quarter++)
+            TB_CHECK(quarters[by_rto][quarter] > 0, "no %s sample in quarter %d of the core clock",
+                     by_rto ? "RTO" : "duplicate ACK", quarter);
+    }
+    double worst_ns = worst ? worst->latency_ns : 0;
+    std::printf("measure-retx: worst %.2f ns over %zu samples, after the %s %s%s, core phase %d/4, target 100 ns: %s\n",
+                worst_ns, samples.size(), worst && worst->by_rto ? "RTO expiry" : "third duplicate ACK",
+                worst && worst->blocker ? "behind a " : "on an ", worst ? kRetxBlockerNames[worst->blocker] : "",
+                worst ? worst->core_quarter : 0, !samples.empty() && worst_ns <= 100 ? "met" : "MISSED");
+    TB_CHECK(samples.size() >= 32, "retransmission start measured %zu times, at least 32 asked for", samples.size());
+    for (const RetxSample& item : samples)
+        TB_CHECK(item.latency_ns <= 100, "resend %.2f ns after the %s %s%s, over the 100 ns target", item.latency_ns,
+                 item.by_rto ? "RTO expiry" : "third duplicate ACK", item.blocker ? "behind a " : "on an ",
+                 kRetxBlockerNames[item.blocker]);
     settle(bench, 1000);
     bench.final_checks();
 }
@@ -958,66 +1370,45 @@ static void measure_bucket(Bench& bench) {
         return;
     }
     bench.ingress_gap = 0;
-    struct Case { double per_second; u32 burst; double jump_s; int jumps; };
-    const Case cases[] = {
-        {1, 100, 60, 3},
-        {1, 1000, 900, 1},
-        {100, 50, 0.4, 3},
-        {10000, 20, 0.002, 3},
-        {1000000, 10, 0, 0},
-        {10000000, 5, 0, 0},
-        {10000000, 200, 0, 0},
+    const std::vector<BucketCorner> corners = {
+        {1, 100, 60, 3, 0},
+        {1, 1000, 900, 1, 0},
+        {100, 50, 0.4, 3, 0},
+        {10000, 20, 0.002, 3, 0},
+        {1000000, 10, 0, 0, 60},
+        {10000000, 5, 0, 0, 60},
+        {10000000, 200, 0, 0, 60},
     };
-    double worst = 0;
-    bool measured = true;
-    u16 user = 2;
-    bench.load_timebase(u64(1) << 40);
-    for (const Case& item : cases) {
-        BucketCase result{user++, item.per_second, item.burst};
-        bucket_case_start(bench, result);
 
-        // Drain the burst, then jump the time base and drain again
-        auto drain = [&](unsigned count) {
-            for (unsigned i = 0; i < count; i++) bench.push_order(result.user, 3, 32);
-            bench.run_until([&] { return bench.ingress_idle(); }, 2000, "bucket orders");
-        };
-        if (item.jump_s > 0) {
-            drain(item.burst + 2);
-            for (int j = 0; j < item.jumps; j++) {
-                bench.run_ns(200);
-                u64 now_tb = bench.timebase.latest(bench.core_cycle);
-                bench.load_timebase(now_tb + u64(item.jump_s * 1e9));
-                drain(unsigned(item.per_second * item.jump_s) + 3);
-                if (bench.options.verbose) {
-                    u32 tokens = 0;
-                    bench.read_bucket(result.user, tokens);
-                    u32 low = bench.read(0x0020);
-                    u64 value = (u64(bench.read(0x0024)) << 32) | low;
-                    Report::get().note("jump %d: time base %llu ns (model %llu), %u tokens left", j,
-                                       (unsigned long long)value,
-                                       (unsigned long long)bench.timebase.latest(bench.core_cycle), tokens);
-                }
-            }
-        } else {
-            // Offer faster than the rate for 60 us
-            u64 until = bench.now_ps + 60000000;
-            while (bench.now_ps < until) {
-                if (bench.ingress_pending() < 2) bench.push_order(result.user, 3, 32);
-                bench.step();
-            }
-            bench.run_until([&] { return bench.ingress_idle(); }, 200, "bucket orders");
-        }
-        bucket_case_finish(bench, result, 3000);
-        if (!result.rejected) measured = false;
-        worst = std::max(worst, result.shortfall);
-        double nominal = item.burst + item.per_second * result.elapsed_ns * 1e-9;
+    // Drain the burst, then a rate's worth of orders after each jump
+    auto offer = [&](const BucketCase& result, unsigned count) {
+        for (unsigned i = 0; i < count; i++) bench.push_order(result.user, 3, 32);
+        bench.run_until([&] { return bench.ingress_idle(); }, 2000, "bucket orders");
+    };
+    BucketSweep sweep;
+    sweep.drain = [&](const BucketCorner& corner, BucketCase& result) { offer(result, corner.burst + 2); };
+    sweep.after_jump = [&](const BucketCorner& corner, BucketCase& result, int jump) {
+        offer(result, unsigned(corner.per_second * corner.jump_s) + 3);
+        if (!bench.options.verbose) return;
+        u32 tokens = 0;
+        bench.read_bucket(result.user, tokens);
+        u32 low = bench.read(0x0020);
+        u64 value = (u64(bench.read(0x0024)) << 32) | low;
+        Report::get().note("jump %d: time base %llu ns (model %llu), %u tokens left", jump, (unsigned long long)value,
+                           (unsigned long long)bench.timebase.latest(bench.core_cycle), tokens);
+    };
+    sweep.reached = [](const BucketCase& result) { return result.rejected > 0; };
+    sweep.report = [](const BucketCorner& corner, const BucketCase& result) {
+        double nominal = corner.burst + corner.per_second * result.elapsed_ns * 1e-9;
         std::printf("measure-bucket: %.0f orders/s (rate %llu) burst %u over %.6f s of time base (%llu core cycles "
                     "simulated): %u admitted, %u rejected, bound %.2f, shortfall %.2f orders (%.2f from the nominal "
                     "rate)\n",
-                    item.per_second, (unsigned long long)result.rate, item.burst, result.elapsed_ns * 1e-9,
+                    corner.per_second, (unsigned long long)result.rate, corner.burst, result.elapsed_ns * 1e-9,
                     (unsigned long long)result.cycles, result.admitted, result.rejected, result.bound,
                     result.shortfall, nominal - result.admitted);
-    }
+    };
+    bool measured = true;
+    double worst = run_bucket_corners(bench, corners, sweep, measured);
     bucket_verdict("measure-bucket", worst, measured, "a bucket case admitted every order, so its bound was never reached");
     bench.final_checks();
 }
@@ -1095,6 +1486,7 @@ const std::vector<TestEntry>& test_list() {
         {"resets", test_resets},
         {"loss", test_loss},
         {"zero-window", test_zero_window},
+        {"window-shrink", test_window_shrink},
         {"peer-seq-wrap", test_peer_wrap},
         {"peer-reset", test_peer_reset},
         {"mss88", [](Bench& bench) { test_mss(bench, 88); }},

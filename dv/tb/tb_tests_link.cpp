@@ -40,95 +40,17 @@ void read_counters(Bench& bench, int session, u32 values[16]) {
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
 
-// Engine frames with their FCS checked by zlib
-struct EngineFrame {
-    ParsedFrame parsed;
-    u64 start_ps = 0;
-    bool good = false, poisoned = false;
-    size_t size = 0;
-    Bytes bytes;
-};
-
-struct EngineLog {
-    std::vector<EngineFrame> frames;
-    std::function<void(const EngineFrame&)> also;
-    void attach(Bench& bench) {
-        bench.on_engine_frame = [this](const LineFrame& frame) {
-            EngineFrame entry;
-            entry.start_ps = frame.start_ps;
-            entry.size = frame.bytes.size();
-            entry.bytes = frame.bytes;
-            if (frame.bytes.size() >= 18) {
-                size_t length = frame.bytes.size() - 4;
-                u32 crc = frame_crc(frame.bytes.data(), length);
-                u32 fcs = get32le(&frame.bytes[length]);
-                entry.good = fcs == crc;
-                entry.poisoned = fcs == ~crc;
-                entry.parsed = parse_frame(Bytes(frame.bytes.begin(), frame.bytes.begin() + long(length)));
-            }
-            frames.push_back(entry);
-            if (also) also(entry);
-        };
-    }
-};
-
-// Frames that reached the engine's receive port
-struct ArrivalLog {
-    struct Entry {
-        ParsedFrame parsed;
-        u64 arrival_ps;
-        bool good;
-        Bytes bytes;
-    };
-    std::vector<Entry> frames;
-    std::function<void(const Entry&)> also;
-    void attach(Bench& bench) {
-        bench.on_engine_receive = [this](const Bytes& frame, u64 arrival_ps) {
-            Entry entry{ParsedFrame(), arrival_ps, false, frame};
-            if (frame.size() >= 18) {
-                size_t length = frame.size() - 4;
-                entry.good = frame_crc(frame.data(), length) == get32le(&frame[length]);
-                entry.parsed = parse_frame(Bytes(frame.begin(), frame.begin() + long(length)));
-            }
-            frames.push_back(entry);
-            if (also) also(frames.back());
-        };
-    }
-};
-
 bool is_tcp(const EngineFrame& frame) { return frame.good && frame.parsed.kind == ParsedFrame::kTcp; }
-
-// Frame from the line side, queued behind the peer's own frames
-void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
-    append_fcs(frame);
-    if (bad_fcs) frame[frame.size() - 1] ^= 0x5A;
-    bench.phy_tx.push(frame, 0, 12, error_character);
-    bench.receive_in_flight.push_back(frame);
-}
 
 void drain_injected(Bench& bench, double extra_ns = 4000) {
     bench.run_until([&] { return bench.phy_tx.idle(); }, 200, "the injected frames to leave the PHY model");
     bench.run_ns(extra_ns);
 }
 
-Bytes tcp_to_engine(const TcpSegment& segment) {
-    return build_tcp_frame(MacAddress::from(kEngineMac), MacAddress::from(kGatewayMac), segment);
-}
-
 void refresh_ip_checksum(Bytes& frame) {
     u8* ip = &frame[14];
     put16be(ip + 10, 0);
     put16be(ip + 10, u16(~ones_sum(ip, 20)));
-}
-
-Bytes arp_frame(u64 dest, u64 source, u16 operation, u64 sender_mac, u32 sender_ip, u64 target_mac, u32 target_ip) {
-    ArpPacket arp;
-    arp.operation = operation;
-    arp.sender_mac = MacAddress::from(sender_mac);
-    arp.sender_ip = sender_ip;
-    arp.target_mac = MacAddress::from(target_mac);
-    arp.target_ip = target_ip;
-    return build_arp_frame(MacAddress::from(dest), MacAddress::from(source), arp);
 }
 
 // Valid venue message for session 0's receive profile
@@ -143,27 +65,28 @@ Bytes venue_message(Bench& bench, u8 type) {
     return message;
 }
 
-// Segment of the peer's connection for session 0, as the peer would send it next
-TcpSegment peer_segment(Bench& bench, int session, const Bytes& payload) {
-    TcpSegment segment;
-    Peer::Connection* connection = bench.peer->current(session);
-    segment.source_ip = venue_ip(session);
-    segment.dest_ip = kEngineIp;
-    segment.source_port = u16(kRemotePortBase + session);
-    segment.dest_port = bench.session_port(session);
-    if (connection) {
-        segment.seq = connection->tcp->snd_nxt;
-        segment.ack = connection->tcp->rcv_nxt;
-        segment.window = u16(connection->tcp->advertised_window());
-    }
-    segment.flags = kTcpAck | (payload.empty() ? 0 : kTcpPsh);
-    segment.payload = payload;
-    return segment;
-}
-
 bool irq_settled(Bench& bench, bool level) {
     bench.run_ns(60);
     return bool(bench.top->irq) == level;
+}
+
+// Program a quiet peer and the users, open the sessions in turn and let the line settle
+bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session = 2,
+                const std::function<void()>& before_open = nullptr) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, int(sessions.size()), users_per_session);
+    if (before_open) before_open();
+    for (size_t session = 0; session < sessions.size(); session++)
+        if (!bench.open_session(int(session), sessions[session])) return false;
+    settle(bench, 200);
+    return true;
+}
+
+// Drop the line hooks and run the final checks
+void finish(Bench& bench) {
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
 }
 
 }  // namespace
@@ -271,18 +194,14 @@ bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100) {
 // RST for segments that match no open session (RFC 9293 section 3.10.7.1)
 static void test_rst_unmatched(Bench& bench) {
     const u8 ttl = 0x3C, tos = 0x28;
-    bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.tcp.mss = 9000;
     bench.peer->config.expected_ttl = ttl;
     bench.peer->config.expected_tos = tos;
-    setup_common(bench, 1, 2);
-    bench.write(0x0004, u32(ttl) | (u32(tos) << 8));
     SessionSettings settings;
     settings.mss = 9000;
     settings.cutoff = 20000;
     settings.partition_size = 16;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {settings}, 2, [&] { bench.write(0x0004, u32(ttl) | (u32(tos) << 8)); })) return;
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
@@ -562,11 +481,7 @@ static void test_rst_unmatched(Bench& bench) {
     TB_CHECK(resets == 1, "%u RSTs answered the repeated FIN of a closed session, expected one", resets);
     TB_CHECK(connection->tcp->state == TcpEndpoint::kClosed && connection->tcp->resets_received > 0,
              "peer still in %s after its FIN was sent again", connection->tcp->state_name().c_str());
-    log.also = nullptr;
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Next-hop ARP: retries, give-up, updates and answers
@@ -755,9 +670,7 @@ static void test_arp(Bench& bench) {
     u32 counted = error_counter(bench, kRxArp) - arp_before;
     Report::get().note("RX_ARP moved by %u, %u ARP frames reached the engine", counted, arp_frames);
     TB_CHECK(counted == arp_frames, "RX_ARP moved by %u, %u ARP frames reached the engine", counted, arp_frames);
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Keepalive probes, restarts, preemption and give-up
@@ -916,11 +829,7 @@ static void test_keepalive(Bench& bench) {
     }
     Report::get().note("%u RSTs after the unanswered probes", resets);
     TB_CHECK(resets == 1, "%u RSTs by 300 ns after the CLOSED event, expected one", resets);
-    log.also = nullptr;
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Session messages pass the throttles in order with the session's orders
@@ -1228,9 +1137,7 @@ static void test_link_resets(Bench& bench) {
     TB_CHECK(bench.monitor.rst_frames == rst_before + answers, "the core reset sent an RST");
     TB_CHECK(others == 0, "%u frames after a core reset with every session closed", others);
     TB_CHECK(bench.session_state(0) == 0, "session 0 reads state %d after the core reset", bench.session_state(0));
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Back-to-back 9,000-byte segments from the peer
@@ -1533,11 +1440,7 @@ static void test_counters(Bench& bench) {
         settle(bench, 200);
     }
 
-    log.also = nullptr;
-    arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    finish(bench);
 }
 
 // Interrupt causes, enables and write-one-to-clear
@@ -1622,11 +1525,7 @@ static void test_interrupts(Bench& bench) {
 
 // Frames with errors are counted and never seen downstream
 static void test_rx_errors(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 2);
-    SessionSettings settings;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {SessionSettings()})) return;
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) return;
     u32 before[16];
@@ -1712,11 +1611,7 @@ static void test_rx_errors(Bench& bench) {
 
 // Receive ring full while the response stream is blocked
 static void test_ring_full(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 2);
-    SessionSettings settings;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {SessionSettings()})) return;
     const u16 port = bench.session_port(0);
     unsigned arrived = 0;
     ArrivalLog arrivals;
@@ -1762,8 +1657,6 @@ static void test_ring_full(Bench& bench) {
 
 // Resend after a third duplicate ACK with a RST for a stranger granted just before it
 static void test_rst_before_retx(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 2, 2);
     SessionSettings settings;
     settings.cutoff = 0;
     settings.min_rto = 1000000;
@@ -1771,8 +1664,7 @@ static void test_rst_before_retx(Bench& bench) {
     SessionSettings busy = settings;
     busy.partition_base = 8;
     busy.cutoff = 2000;
-    if (!bench.open_session(0, settings) || !bench.open_session(1, busy)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {settings, busy})) return;
     const u16 port = bench.session_port(0);
     EngineLog log;
     log.attach(bench);
@@ -1907,17 +1799,552 @@ static void test_rst_before_retx(Bench& bench) {
     }
     settle(bench, 400);
     TB_CHECK(samples.size() == rounds, "resend measured in %zu of %d rounds", samples.size(), rounds);
+    finish(bench);
+}
+
+namespace {
+
+// Where a frame stood when a retransmission met it on the line
+enum class Meeting { kBefore, kAborted, kAfter, kUnseen };
+
+const char* meeting_text(Meeting meeting) {
+    switch (meeting) {
+    case Meeting::kBefore: return "went whole before the resend";
+    case Meeting::kAborted: return "was aborted on the line";
+    case Meeting::kAfter: return "waited behind the resend";
+    default: return "was not seen";
+    }
+}
+
+// Halve the range between an offset whose frame goes whole before the resend and one whose frame waits
+// behind it, then step across the boundary, and count the rounds that abort the frame
+unsigned sweep_for_abort(double low_ns, double high_ns, double step_ns, int half_width,
+                         const std::function<Meeting(double)>& round) {
+    unsigned aborted = 0;
+    Meeting low = round(low_ns), high = round(high_ns);
+    aborted += unsigned(low == Meeting::kAborted) + unsigned(high == Meeting::kAborted);
+    TB_CHECK(low == Meeting::kBefore && high == Meeting::kAfter,
+             "the frame at %+.1f ns %s and at %+.1f ns %s, so the sweep range does not hold the abort", low_ns,
+             meeting_text(low), high_ns, meeting_text(high));
+    double below = low_ns, above = high_ns;
+    while (above - below > step_ns) {
+        double middle = (below + above) / 2;
+        Meeting seen = round(middle);
+        if (seen == Meeting::kUnseen) break;
+        if (seen == Meeting::kAborted) {
+            aborted++;
+            below = above = middle;
+        } else if (seen == Meeting::kBefore) {
+            below = middle;
+        } else {
+            above = middle;
+        }
+    }
+    double boundary = (below + above) / 2;
+    Report::get().note("stepping across the boundary near %+.1f ns in steps of %.1f ns", boundary, step_ns);
+    for (int k = -half_width; k <= half_width; k++)
+        aborted += unsigned(round(boundary + k * step_ns) == Meeting::kAborted);
+    return aborted;
+}
+
+// First good data frame of a session at a sequence number, from a log position on
+const EngineFrame* data_frame(const EngineLog& log, size_t from, u16 port, u32 seq) {
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_data(log.frames[i], port, seq)) return &log.frames[i];
+    return nullptr;
+}
+
+}  // namespace
+
+namespace {
+
+// New-data frame of five 256-byte orders (about 430 ns on the line) that a session sends on demand
+struct LongFrame {
+    int session;
+    u16 user;
+    u16 port;
+    u64 lead_ps = 245000;
+    u64 pushed_ps = 0;
+    bool learned = false;
+
+    // Push the orders so that the frame starts near the given time
+    void place(Bench& bench, u64 start_ps) {
+        bench.run_until([&] { return bench.now_ps + lead_ps >= start_ps; }, 50, "the time to start the long frame");
+        pushed_ps = bench.now_ps;
+        for (int i = 0; i < 5; i++) bench.push_order(user, 2, 256);
+    }
+
+    // Find the frame, and learn the time from the orders to its start once
+    const EngineFrame* find(const EngineLog& log, size_t from) {
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (frame.parsed.kind != ParsedFrame::kTcp || frame.parsed.tcp.source_port != port ||
+                frame.parsed.tcp.payload.empty() || frame.start_ps < pushed_ps)
+                continue;
+            if (!learned) lead_ps = frame.start_ps - pushed_ps;
+            learned = true;
+            return &frame;
+        }
+        return nullptr;
+    }
+};
+
+// Session settings of the resending session and of the session with the long frames
+void abort_rig(double rto_ns, SessionSettings& lossy, SessionSettings& long_frames, u32 lossy_base, u32 long_base) {
+    lossy.cutoff = 0;
+    lossy.min_rto = u32(rto_ns);
+    lossy.max_rto = u32(rto_ns);
+    lossy.partition_base = lossy_base;
+    long_frames.cutoff = 200;
+    long_frames.partition_base = long_base;
+}
+
+}  // namespace
+
+// RST for a segment of no session aborted on the line by an RTO resend. The RST waits behind a long frame of
+// another session, and the end of that frame is swept across the RTO deadline, so that the RST is in turn
+// sent whole before the resend, cut while its beats go out, or held back with the long frame's abort.
+static void test_rst_retx_abort(Bench& bench) {
+    const double rto_ns = 10000;
+    SessionSettings lossy, long_frames;
+    abort_rig(rto_ns, lossy, long_frames, 0, 8);
+    if (!open_quiet(bench, {lossy, long_frames})) return;
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    bench.queue_may_fill[1] = true;
+    const u16 port = bench.session_port(0);
+    LongFrame blocker{1, 3, bench.session_port(1)};
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    u32 unmatched_before = error_counter(bench, kRxUnmatched);
+    u64 syn_lead_ps = 30000;
+    unsigned syns = 0, resent_after_abort = 0, blocker_aborts = 0;
+    double worst_ns = 0;
+    int number = 0;
+
+    // Lose one segment of session 0, start the long frame at an offset from its RTO deadline, and send a SYN
+    // for no session 80 ns into the long frame
+    auto round = [&](double offset_ns) {
+        int index = number++;
+        settle(bench, 400, 5);
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        size_t first = log.frames.size();
+        bench.to_peer.drop_next_data(0, 1);
+        bench.push_order(1, 3, 32);
+        bench.run_until([&] { return data_frame(log, first, port, lost_seq) != nullptr; }, 50, "the segment to lose");
+        const EngineFrame* original = data_frame(log, first, port, lost_seq);
+        if (!original) {
+            Report::get().fail("round %d: the segment to lose was not sent", index);
+            return Meeting::kUnseen;
+        }
+        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
+        size_t after_original = size_t(original - log.frames.data()) + 1;
+        u64 start_ps = u64(i64(deadline_ps) + i64(offset_ns * 1000));
+        blocker.place(bench, start_ps);
+        TcpSegment syn = stranger_segment(u16(6500 + index), kTcpSyn, 0x79000000u + u32(index), 0, 0, bench.random);
+        bench.run_until([&] { return bench.now_ps + syn_lead_ps >= start_ps + 80000; }, 50, "the time to send the SYN");
+        u64 pushed_ps = bench.now_ps;
+        inject(bench, tcp_to_engine(syn));
+        syns++;
+        bench.run_until(
+            [&] {
+                return data_frame(log, after_original, port, lost_seq) && !answers_to(log, after_original, syn).empty();
+            },
+            60, "the resend and the RST");
+        bench.run_ns(1000);
+        for (auto& entry : arrivals.frames)
+            if (entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.source_port == syn.source_port &&
+                entry.arrival_ps > pushed_ps && index == 0)
+                syn_lead_ps = entry.arrival_ps - pushed_ps;
+        const EngineFrame* resend = data_frame(log, after_original, port, lost_seq);
+        const EngineFrame* long_frame = blocker.find(log, after_original);
+        auto good = answers_to(log, after_original, syn);
+        auto cut = answers_to(log, after_original, syn, true);
+        if (!resend || good.empty() || !long_frame) {
+            Report::get().fail("round %d: resend %s, long frame %s, %zu whole RSTs", index, resend ? "seen" : "not seen",
+                               long_frame ? "seen" : "not seen", good.size());
+            return Meeting::kUnseen;
+        }
+
+        // Expect one whole RST, and after an abort only once the resend has started
+        Meeting meeting = !cut.empty() ? Meeting::kAborted
+                          : good[0]->start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        double latency = (double(resend->start_ps) - double(deadline_ps)) / 1000.0;
+        worst_ns = std::max(worst_ns, latency);
+        blocker_aborts += long_frame->poisoned;
+        Report::get().note("round %d: long frame of %zu bytes from %+.1f to %+.1f ns around the RTO deadline (asked to "
+                           "start at %+.1f)%s, its RST %s, resend %.2f ns after the deadline",
+                           index, long_frame->size, (double(long_frame->start_ps) - double(deadline_ps)) / 1000.0,
+                           (double(long_frame->start_ps) + double(long_frame->size + 8) * kMacPeriodPs / 8 -
+                            double(deadline_ps)) / 1000.0,
+                           offset_ns, long_frame->poisoned ? " and aborted" : "", meeting_text(meeting), latency);
+        TB_CHECK(good.size() == 1, "round %d: the SYN drew %zu whole RSTs", index, good.size());
+        check_reset("RST in the sweep", *good[0], syn, kGatewayMac, 64, 0);
+        if (meeting == Meeting::kAborted) {
+            bool again = good[0]->start_ps > resend->start_ps;
+            for (auto* frame : cut) again &= frame->start_ps < resend->start_ps;
+            resent_after_abort += again;
+            TB_CHECK(again, "round %d: the aborted RST was not sent again whole after the resend", index);
+        }
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the RTO deadline, 100 ns allowed", index, latency);
+        return meeting;
+    };
+    Report::get().note("RSTs for no session behind a long frame whose end meets the RTO deadline of session 0");
+    unsigned aborted = sweep_for_abort(-700, -100, 1.0, 12, round);
+    settle(bench, 400, 5);
+    u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
+    Report::get().note("%u of %d RSTs aborted on the line and sent again, %u long frames aborted, RX_UNMATCHED +%u over "
+                       "%u SYNs, worst resend %.2f ns after the deadline",
+                       aborted, number, blocker_aborts, unmatched, syns, worst_ns);
+    TB_CHECK(unmatched == syns, "RX_UNMATCHED moved by %u over %u segments for no session", unmatched, syns);
+    TB_CHECK(aborted >= 1, "no RST for a segment of no session was aborted on the line in %d rounds", number);
+    TB_CHECK(resent_after_abort == aborted, "%u of %u aborted RSTs were sent again whole", resent_after_abort, aborted);
+    finish(bench);
+}
+
+// Keepalive probe of session 0 aborted on the line by an RTO resend of session 1. The probe waits behind a
+// long frame of session 2, whose end is swept across the RTO deadline as for the RST above.
+static void test_keepalive_retx_abort(Bench& bench) {
+    const u32 idle_us = 12;
+    const u32 probes = 15;
+    const double rto_ns = 10000;
+    SessionSettings watched;
+    watched.keepalive = idle_us | (probes << 28);
+    watched.cutoff = 0;
+    SessionSettings lossy, long_frames;
+    abort_rig(rto_ns, lossy, long_frames, 8, 16);
+    EngineLog log;
+    u32 snd_max = 0;
+    bool started = false;
+    const u16 port = bench.session_port(0), lossy_port = bench.session_port(1);
+    struct Probe {
+        u64 start_ps;
+        u32 seq;
+        bool good;
+    };
+    std::vector<Probe> probe_list;
+    unsigned resets = 0;
+    log.also = [&](const EngineFrame& frame) {
+        if (!(frame.good || frame.poisoned) || frame.parsed.kind != ParsedFrame::kTcp ||
+            frame.parsed.tcp.source_port != port)
+            return;
+        const TcpSegment& segment = frame.parsed.tcp;
+        if (segment.flags & kTcpRst) resets++;
+        bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
+        if (started && !control && segment.payload.empty() && segment.seq == snd_max - 1)
+            probe_list.push_back({frame.start_ps, segment.seq, frame.good});
+        u32 end = segment.seq + segment.seq_length();
+        if (frame.good && (!started || seq_gt(end, snd_max))) snd_max = end;
+        started |= frame.good;
+    };
+    log.attach(bench);
+    if (!open_quiet(bench, {watched, lossy, long_frames})) return;
+    Peer::Connection* connection = bench.peer->current(1);
+    if (!connection) {
+        Report::get().fail("session 1 has no peer connection");
+        return;
+    }
+    bench.queue_may_fill[2] = true;
+    LongFrame blocker{2, 5, bench.session_port(2)};
+    size_t events_since = bench.events.size();
+
+    // Turn keepalive on only now, because the settling before needs a quiet line
+    bench.write(session_address(0, 0x00), 4);
+
+    // Learn the period of unanswered probes
+    Report::get().note("probes of session 0 every %u us, left unanswered", idle_us);
+    auto next_good = [&](size_t from, double timeout_us) {
+        bench.run_until(
+            [&] {
+                for (size_t i = from; i < probe_list.size(); i++)
+                    if (probe_list[i].good) return true;
+                return false;
+            },
+            timeout_us, "a keepalive probe");
+        for (size_t i = from; i < probe_list.size(); i++)
+            if (probe_list[i].good) return i;
+        return probe_list.size();
+    };
+    size_t first = next_good(probe_list.size(), 3 * idle_us);
+    size_t second = next_good(first + 1, 3 * idle_us);
+    if (second >= probe_list.size()) {
+        Report::get().fail("fewer than two keepalive probes seen");
+        return;
+    }
+    const u64 period_ps = probe_list[second].start_ps - probe_list[first].start_ps;
+    Report::get().note("unanswered probes follow each other by %.3f us", period_ps / 1e6);
+    size_t reference = second;
+    unsigned unanswered = 2;
+    u64 lead_ps = 45000;
+    bool lead_known = false;
+    double worst_ns = 0;
+    unsigned aborted_sent_again = 0, blocker_aborts = 0;
+    int number = 0;
+
+    // Start the long frame 200 ns before the next probe, and place the RTO deadline of a lost session 1
+    // segment so that the long frame starts at an offset from it
+    auto round = [&](double offset_ns) {
+        int index = number++;
+
+        // Answer the probes before the count runs out, and take the next probe as the reference
+        if (unanswered + 2 >= probes) {
+            bench.peer->send_unsolicited(0, 26);
+            reference = next_good(reference + 1, 3 * idle_us);
+            if (reference >= probe_list.size()) return Meeting::kUnseen;
+            unanswered = 1;
+        }
+        u64 probe_ps = probe_list[reference].start_ps + period_ps;
+        u64 start_ps = probe_ps - 200000;
+        u64 deadline_target_ps = u64(i64(start_ps) - i64(offset_ns * 1000));
+        u64 push_ps = deadline_target_ps - u64(rto_ns * 1000) - lead_ps;
+        if (push_ps <= bench.now_ps) {
+            Report::get().fail("round %d: the probe comes too soon to place the lost segment", index);
+            return Meeting::kUnseen;
+        }
+        bench.run_until([&] { return bench.now_ps >= push_ps; }, 3 * idle_us, "the time to send the lost segment");
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        size_t from = log.frames.size();
+        bench.to_peer.drop_next_data(1, 1);
+        u64 pushed_ps = bench.now_ps;
+        bench.push_order(3, 3, 32);
+        bench.run_until([&] { return data_frame(log, from, lossy_port, lost_seq) != nullptr; }, 50,
+                        "the segment to lose");
+        const EngineFrame* original = data_frame(log, from, lossy_port, lost_seq);
+        if (!original) return Meeting::kUnseen;
+        if (!lead_known) lead_ps = original->start_ps - pushed_ps;
+        lead_known = true;
+        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
+        size_t after_original = size_t(original - log.frames.data()) + 1;
+        size_t probes_before = probe_list.size();
+        blocker.place(bench, start_ps);
+        bench.run_until(
+            [&] {
+                if (!data_frame(log, after_original, lossy_port, lost_seq)) return false;
+                for (size_t i = probes_before; i < probe_list.size(); i++)
+                    if (probe_list[i].good) return true;
+                return false;
+            },
+            3 * idle_us, "the resend and the probe");
+        bench.run_ns(1000);
+        const EngineFrame* resend = data_frame(log, after_original, lossy_port, lost_seq);
+        const EngineFrame* long_frame = blocker.find(log, after_original);
+        size_t good = next_good(probes_before, 1);
+        if (!resend || !long_frame || good >= probe_list.size()) {
+            Report::get().fail("round %d: resend %s, long frame %s, probe %s", index, resend ? "seen" : "not seen",
+                               long_frame ? "seen" : "not seen", good < probe_list.size() ? "seen" : "not seen");
+            return Meeting::kUnseen;
+        }
+        bool cut = good > probes_before;
+        Meeting meeting = cut ? Meeting::kAborted
+                          : probe_list[good].start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        double latency = (double(resend->start_ps) - double(deadline_ps)) / 1000.0;
+        worst_ns = std::max(worst_ns, latency);
+        blocker_aborts += long_frame->poisoned;
+        Report::get().note("round %d: long frame of %zu bytes from %+.1f to %+.1f ns around the RTO deadline (asked to "
+                           "start at %+.1f)%s, the probe due %+.1f ns from the deadline %s, resend %.2f ns after the "
+                           "deadline",
+                           index, long_frame->size, (double(long_frame->start_ps) - double(deadline_ps)) / 1000.0,
+                           (double(long_frame->start_ps) + double(long_frame->size + 8) * kMacPeriodPs / 8 -
+                            double(deadline_ps)) / 1000.0,
+                           offset_ns, long_frame->poisoned ? " and aborted" : "",
+                           (double(probe_ps) - double(deadline_ps)) / 1000.0, meeting_text(meeting), latency);
+        for (size_t i = probes_before; i < good; i++)
+            TB_CHECK(!probe_list[i].good, "round %d: a whole probe before the one that counts", index);
+        if (cut) {
+            bool again = probe_list[good].seq == probe_list[probes_before].seq &&
+                         probe_list[good].start_ps > resend->start_ps;
+            aborted_sent_again += again;
+            TB_CHECK(again, "round %d: the aborted probe was not sent again after the resend", index);
+        }
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the RTO deadline, 100 ns allowed", index, latency);
+        reference = good;
+        unanswered++;
+        return meeting;
+    };
+    unsigned aborted = sweep_for_abort(-700, -100, 1.0, 12, round);
+    settle(bench, 400, 5);
+    unsigned changes = 0;
+    for (size_t i = events_since; i < bench.events.size(); i++) changes += bench.events[i].session == 0;
+    Report::get().note("%u of %d probes aborted on the line and sent again, %u long frames aborted, worst resend %.2f ns "
+                       "after the deadline",
+                       aborted, number, blocker_aborts, worst_ns);
+    TB_CHECK(aborted >= 1, "no keepalive probe was aborted on the line in %d rounds", number);
+    TB_CHECK(aborted_sent_again == aborted, "%u of %u aborted probes were sent again", aborted_sent_again, aborted);
+    TB_CHECK(resets == 0 && changes == 0 && bench.session_state(0) == 3,
+             "session 0 sent %u RSTs and changed state %u times, state %d", resets, changes, bench.session_state(0));
+    log.also = nullptr;
+    finish(bench);
+}
+
+// Bursts of ARP requests for the station's address from several hosts, on an idle line and while a
+// 9,000-byte frame holds the line so that the queues of replies fill
+static void test_arp_burst(Bench& bench) {
+    const u16 arp_drops = 0x0064;
+    bench.peer->config.tcp.mss = 9000;
+    SessionSettings settings;
+    settings.mss = 9000;
+    settings.cutoff = 20000;
+    settings.partition_size = 16;
+    if (!open_quiet(bench, {settings})) return;
+    bench.queue_may_fill[0] = true;
+    EngineLog log;
+    log.attach(bench);
+    u32 arp_before = error_counter(bench, kRxArp);
+    u8 response = 0;
+    u32 drops_before = bench.read(arp_drops, &response);
+    TB_CHECK(response == 0, "ARP_DROPS read answered %u", response);
+    unsigned arp_frames = 0;
+
+    // Requester i asks from IP 10.0.0.(100 + i) with a MAC that a repeat can change
+    auto requester_ip = [](int i) { return u32(0x0A000064 + i); };
+    auto requester_mac = [](int i, int version) { return 0x025600000000ull | (u64(version) << 16) | u64(i); };
+    struct Request {
+        int requester;
+        int version;
+    };
+    auto send_burst = [&](const std::vector<Request>& burst, bool with_others) {
+        for (const Request& request : burst) {
+            u64 mac = requester_mac(request.requester, request.version);
+            inject(bench, arp_frame(0xFFFFFFFFFFFFull, mac, 1, mac, requester_ip(request.requester), 0, kEngineIp));
+            arp_frames++;
+        }
+        if (!with_others) return;
+
+        // Another address and a reply take no entry and are never counted as drops
+        inject(bench, arp_frame(0xFFFFFFFFFFFFull, requester_mac(40, 0), 1, requester_mac(40, 0), requester_ip(40), 0,
+                                0x0A000077));
+        inject(bench, arp_frame(kEngineMac, requester_mac(41, 0), 2, requester_mac(41, 0), requester_ip(41), kEngineMac,
+                                kEngineIp));
+        arp_frames += 2;
+    };
+
+    // Replies from a log position on, in the order they left, each checked against its requester
+    struct Reply {
+        int requester;
+        u64 mac;
+    };
+    auto replies_from = [&](size_t from) {
+        std::vector<Reply> list;
+        for (size_t i = from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (!frame.good || frame.parsed.kind != ParsedFrame::kArp || frame.parsed.arp.operation != 2) continue;
+            const ArpPacket& arp = frame.parsed.arp;
+            int requester = int(arp.target_ip - requester_ip(0));
+            TB_CHECK(frame.parsed.dest == arp.target_mac && arp.sender_mac.value() == kEngineMac &&
+                         arp.sender_ip == kEngineIp && frame.parsed.source.value() == kEngineMac,
+                     "ARP reply to %012llx for %s is not from the station to its target",
+                     (unsigned long long)frame.parsed.dest.value(), ip_text(arp.target_ip).c_str());
+            list.push_back({requester, arp.target_mac.value()});
+        }
+        return list;
+    };
+    auto drops = [&] { return bench.read(arp_drops) - drops_before; };
+
+    // Ask from four hosts on an idle line, two of them twice with a new MAC
+    Report::get().note("six requests from four hosts on an idle line, one for another address and a reply");
+    size_t first = log.frames.size();
+    send_burst({{0, 0}, {1, 0}, {0, 1}, {2, 0}, {3, 0}, {2, 1}}, true);
+    drain_injected(bench, 5000);
+    std::vector<Reply> replies = replies_from(first);
+    std::vector<int> order;
+    for (const Reply& reply : replies) {
+        Report::get().note("reply to host %d at %012llx", reply.requester, (unsigned long long)reply.mac);
+        TB_CHECK(reply.requester >= 0 && reply.requester < 4, "reply to host %d, which asked nothing", reply.requester);
+        if (std::find(order.begin(), order.end(), reply.requester) == order.end()) order.push_back(reply.requester);
+    }
+    TB_CHECK(order == std::vector<int>({0, 1, 2, 3}), "hosts first answered in an order other than their requests");
+    for (int host = 0; host < 4; host++) {
+        std::vector<u64> macs;
+        for (const Reply& reply : replies)
+            if (reply.requester == host) macs.push_back(reply.mac);
+        bool asked_twice = host == 0 || host == 2;
+        TB_CHECK(!macs.empty() && macs.size() <= (asked_twice ? 2u : 1u), "host %d got %zu replies", host, macs.size());
+        if (!macs.empty())
+            TB_CHECK(macs.back() == requester_mac(host, asked_twice ? 1 : 0),
+                     "host %d's last reply went to %012llx, not to the MAC of its latest request", host,
+                     (unsigned long long)macs.back());
+    }
+    TB_CHECK(drops() == 0, "ARP_DROPS moved by %u with four requesters", drops());
+
+    // Ask from fourteen hosts while a 9,000-byte frame holds the line, host 11 again with a new MAC after host 12
+    Report::get().note("fourteen requesters during a 9,000-byte frame, host 11 twice");
+    for (int i = 0; i < 150; i++) bench.push_order(random_user(bench, 0, 2), 2, 256);
+    u64 long_start_ps = 0;
+    if (!in_long_frame(bench, long_start_ps)) return;
+    first = log.frames.size();
+    u64 last_arrival_ps = 0;
+    ArrivalLog arrivals;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (entry.parsed.kind == ParsedFrame::kArp) last_arrival_ps = entry.arrival_ps;
+    };
+    arrivals.attach(bench);
+    std::vector<Request> burst;
+    for (int host = 4; host < 18; host++) {
+        burst.push_back({host, 0});
+        if (host == 12) burst.push_back({11, 1});
+    }
+    send_burst(burst, true);
+    drain_injected(bench, 2000);
+    settle(bench, 400, 5);
+    const EngineFrame* long_frame = nullptr;
+    for (auto& frame : log.frames)
+        if (frame.start_ps == long_start_ps) long_frame = &frame;
+    u64 long_end_ps = long_frame ? long_start_ps + u64(long_frame->size + 8) * kMacPeriodPs / 8 : 0;
+    TB_CHECK(long_frame && last_arrival_ps < long_end_ps,
+             "the burst did not arrive while the long frame (%zu bytes) was on the line", long_frame ? long_frame->size : 0);
+    replies = replies_from(first);
+    order.clear();
+    for (const Reply& reply : replies) order.push_back(reply.requester);
+    std::string seen;
+    for (int host : order) seen += " " + std::to_string(host);
+    unsigned dropped = drops();
+    Report::get().note("replies in order to hosts%s, ARP_DROPS +%u", seen.c_str(), dropped);
     arrivals.also = nullptr;
-    bench.on_engine_frame = nullptr;
     bench.on_engine_receive = nullptr;
-    bench.final_checks();
+
+    // Expect the first k requesters answered once each in request order, host 11 at its new MAC, and the rest
+    // dropped and counted, with at least the four queue entries and four control slots taken
+    size_t answered = order.size();
+    bool prefix = answered <= 14;
+    for (size_t i = 0; i < answered && prefix; i++) prefix = order[i] == int(4 + i);
+    TB_CHECK(prefix, "replies to hosts%s, expected hosts 4 onward once each in request order", seen.c_str());
+    TB_CHECK(answered >= 8, "%zu requesters answered during the long frame, the reply queue and the control queue "
+             "hold eight", answered);
+    TB_CHECK(dropped >= 1 && dropped + answered == 14, "ARP_DROPS moved by %u with %zu of 14 requesters answered",
+             dropped, answered);
+    for (const Reply& reply : replies)
+        if (reply.requester == 11)
+            TB_CHECK(reply.mac == requester_mac(11, 1), "host 11's reply went to %012llx, not to its repeated request's "
+                     "MAC", (unsigned long long)reply.mac);
+
+    // Let the dropped requesters ask again on an idle line
+    std::vector<Request> again;
+    for (int host = 4 + int(answered); host < 18; host++) again.push_back({host, 0});
+    Report::get().note("the %zu dropped requesters ask again on an idle line", again.size());
+    u32 dropped_before_again = drops();
+    for (const Request& request : again) {
+        first = log.frames.size();
+        send_burst({request}, false);
+        drain_injected(bench, 2000);
+        auto answers = replies_from(first);
+        TB_CHECK(answers.size() == 1 && answers[0].requester == request.requester,
+                 "host %d asking again drew %zu replies", request.requester, answers.size());
+    }
+    TB_CHECK(drops() == dropped_before_again, "ARP_DROPS moved by %u on an idle line", drops() - dropped_before_again);
+    u32 counted = error_counter(bench, kRxArp) - arp_before;
+    Report::get().note("RX_ARP moved by %u over %u ARP frames", counted, arp_frames);
+    TB_CHECK(counted == arp_frames, "RX_ARP moved by %u, %u ARP frames sent", counted, arp_frames);
+    finish(bench);
 }
 
 // Line-rate traffic both ways, which at the specified clocks neither overflows nor underruns a FIFO
 static void test_mac_overflow_underrun(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.tcp.mss = 9000;
-    setup_common(bench, 2, 2);
     SessionSettings staged;
     staged.cutoff = 0;
     staged.partition_size = 16;
@@ -1926,8 +2353,7 @@ static void test_mac_overflow_underrun(Bench& bench) {
     jumbo.cutoff = 20000;
     jumbo.partition_base = 16;
     jumbo.partition_size = 16;
-    if (!bench.open_session(0, staged) || !bench.open_session(1, jumbo)) return;
-    settle(bench, 200);
+    if (!open_quiet(bench, {staged, jumbo})) return;
     EngineLog log;
     log.attach(bench);
     bench.write(kIrqStatus, 0xE);
@@ -2001,6 +2427,9 @@ const std::vector<TestEntry>& link_tests() {
         {"ring-full", test_ring_full},
         {"mac-overflow-underrun", test_mac_overflow_underrun},
         {"rst-before-retx", test_rst_before_retx},
+        {"rst-retx-abort", test_rst_retx_abort},
+        {"keepalive-retx-abort", test_keepalive_retx_abort},
+        {"arp-burst", test_arp_burst},
     };
     return tests;
 }

@@ -145,7 +145,7 @@ the order-to-wire path.
 | Order latency, speculation off | at most 45 ns | 39.71 ns worst over 24 orders, 12 in each phase of the decision cycle (22.8 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 24.39 ns worst over 24 orders (14.0 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 97.28 ns behind an aborted new-data frame (55.9 core and 38.0 MAC cycles), 81.92 ns on an idle line, 79.36 ns after an RTO, met | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 168.96 ns after the third duplicate ACK behind a staging frame of another session (97.2 core cycles), missed; over 126 samples 81.92 ns on an idle line, 97.28 ns behind a new-data frame, 72.96 ns after an RTO on an idle line and 144.64 ns after an RTO behind a staging frame | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order, met | `make measure-bucket` |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
@@ -198,18 +198,33 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   With a core clock below the stated one, an underrun ends a frame unpadded
   (a runt), and its bytes are never sent again because the frame committed
   when its last beat entered the MAC.
-- No top-level test reaches the abort of a RST for a segment of no session by
-  a retransmission. The testbench of bk_sch and bk_tx covers it.
-- A keepalive probe aborted on the line by another session's retransmission
-  is not tested at the top level.
+- `measure-retx` misses the 100 ns retransmission start behind a staging
+  frame. A retransmission does not preempt a staging frame and waits for it
+  to end, so a 256-byte order's frame granted just before the resend request
+  puts the resend 168.96 ns after the third duplicate ACK and 144.64 ns after
+  the RTO deadline (seed 1). In the same test the bound checker
+  `a_abort_busy` of bk_sch fires twice, when a resend or rewind request comes
+  just after the done of the last frame out.
+- `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
+  with a RST for no session waiting behind it, across an RTO deadline in 1 ns
+  steps, no RST ends on the line with a poisoned FCS. The RST goes whole
+  before the resend or waits behind it, and every SYN draws one RST. A
+  new-data frame whose last beat has just gone when the rewind comes is not
+  aborted, and the resend then starts 101.76 ns after the deadline as the
+  harness takes it (the original's start character plus the RTO, a few
+  nanoseconds before the timer's own deadline). `a_abort_busy` fires here as
+  in `measure-retx`.
+- `keepalive-retx-abort` fails. When a session's RTO rewind aborts an early
+  frame of another session, a keepalive probe of a third session that is due
+  at the same time is not aborted. It goes out whole ahead of the resend,
+  which starts up to 109.44 ns after the deadline as the harness takes it. No
+  round aborts a probe, and the session is never reset.
 - The user table and the user buckets are RAMs that a reset leaves as they
   were. Software must write every entry it uses before it opens a session.
 - Two deliberate test bugs are waived: a reset value that bk_sch_win shows for
   one clock after reset, when no session can be open, and the IP ID sequence,
   which the specification leaves free.
-- Gaps in the top-level tests: a peer window whose right edge moves back is
-  not tested (the tests narrow it by reading slowly), 10^7 orders/s with a
-  burst of 65,535 runs over 1.5 ms rather than 1,000 s of time base, and the
-  mix of partition sizes that fills 256 KiB uses 8 sessions, because 64
-  sessions of at least 4 KiB each can only fill it at 4 KiB each, which
-  `sessions64` and the soak run.
+- Gaps in the top-level tests: 10^7 orders/s with a burst of 65,535 runs over
+  1.5 ms rather than 1,000 s of time base, and the mix of partition sizes that
+  fills 256 KiB uses 8 sessions, because 64 sessions of at least 4 KiB each
+  can only fill it at 4 KiB each, which `sessions64` and the soak run.
