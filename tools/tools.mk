@@ -91,3 +91,4 @@ synth-inputs:
 -include $(BK_ROOT)/tools/formal_sim.mk
 -include $(BK_ROOT)/tools/sim.mk
 -include $(BK_ROOT)/tools/equiv.mk
+-include $(BK_ROOT)/tools/pnr.mk

@@ -1,0 +1,87 @@
+# Layout of each unit by the router under the stock flow, and its equivalence check
+
+LAYPNR ?= /usr/local/bin/laypnr
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := $(BK_ROOT)/syn/config.mk
+PNR_CHECK := $(BK_ROOT)/syn/pnr/check_reports.py
+PNR_CORES ?= 3
+PNR_UNITS ?= bk_mac bk_tx bk_bat bk_ing bk_con bk_vrx bk_rxp bk_csr bk_trx bk_sch bk_thr bk_rtx
+PNR_EQUIV_WALL ?= 1800
+PNR_MACRO_LIBS := $(sort $(wildcard $(EQUIV_LIB_DIR)/fakeram*.lib $(EQUIV_LIB_DIR)/fakeregfile*.lib))
+PNR_COMMIT = $(shell git -C $(BK_ROOT) rev-parse --short HEAD)$(shell git -C $(BK_ROOT) diff --quiet HEAD -- rtl syn || echo -dirty)
+
+# The unit targets are patterns, which make does not search for phony names
+.PHONY: pnr
+
+# Units one after another, since each layout takes PNR_CORES cores
+pnr:
+	@rm -f $(PNR_DIR)/rows.txt
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	echo "pnr: rows of the units that passed"; cat $(PNR_DIR)/rows.txt 2>/dev/null; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# Layout from the unit netlist of synthesis with its ports timed. The netlist and SDC are put
+# in place and passed to make by -o, because the flow otherwise redoes its synthesis step.
+pnr-layout-%: $(SYNTH_DIR)/units/%/ports/summary.txt
+	@echo "pnr: $* layout with $(PNR_CORES) cores in $(PNR_DIR)/$*"
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/results/asap7/$*/base
+	@echo $(PNR_COMMIT) > $(PNR_DIR)/$*/commit.txt
+	cp -p $(SYNTH_DIR)/units/$*/ports/$*.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
+	cp -p $(SYNTH_SDC) $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
+	cd $(PNR_DIR)/$* && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* FLOW_HOME=$(FLOW_HOME) \
+	  SYNTH_NETLIST_FILES=$(SYNTH_DIR)/units/$*/ports/$*.v OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+	  -o $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v -o $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc \
+	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@echo "pnr: $* routed"
+
+# Equivalence of the routed netlist with the RTL, macros compared at their pins. The stages
+# of the unit's synthesis guide the checker. With two clocks the control rule is off.
+pnr-equiv-%:
+	@test -f $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v || { echo "pnr: $* has no routed netlist"; exit 1; }
+	@rm -rf $(PNR_DIR)/$*/equiv && mkdir -p $(PNR_DIR)/$*/equiv/in
+	@echo "pnr: $* reference from $(BK_ROOT)/rtl"
+	$(GATESYN) ref --top $* -I $(RTL_INCLUDE) $(addprefix --lib ,$(EQUIV_LIBS) $(PNR_MACRO_LIBS)) \
+	  --findings $(PNR_DIR)/$*/equiv/findings.txt -o $(PNR_DIR)/$*/equiv/in/ref.v \
+	  $(addprefix $(BK_ROOT)/,$(shell cat $(RTL_FILELIST))) > $(PNR_DIR)/$*/equiv/ref.log 2>&1 \
+	  || { cat $(PNR_DIR)/$*/equiv/ref.log; exit 1; }
+	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/equiv/in/net.v
+	cp -r $(SYNTH_DIR)/units/$*/ports/stages $(PNR_DIR)/$*/equiv/in/stages
+	@clocks="'clk'"; resets="rst_n: 0"; control=""; \
+	 if grep -q "input mac_clk" $(SYNTH_DIR)/units/$*/ports/$*.v; then \
+	   clocks="'clk', 'mac_clk'"; resets="rst_n: 0, mac_rst_n: 0"; control="control_rule: off"; fi; \
+	 { echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$*'"; \
+	   echo "verilog_design2_top: '$*'"; \
+	   echo "liberty_files: [$(foreach lib,$(EQUIV_LIBS) $(PNR_MACRO_LIBS),'$(lib)',)]" | sed 's/,]/]/'; \
+	   echo "mode: reset"; \
+	   echo "reset: {$$resets}"; \
+	   echo "reset_cycles: 1"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: [$$clocks]"; \
+	   test -z "$$control" || echo "$$control"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+	   echo "threads: $(EQUIV_THREADS)"; \
+	   echo "report_json: 'report.json'"; } > $(PNR_DIR)/$*/equiv/job.yaml
+	@echo "pnr: $* routed netlist against the RTL"
+	cd $(PNR_DIR)/$*/equiv && $(EQCHECK) --config job.yaml > equiv.log 2>&1; status=$$?; \
+	  grep -h "Verdict" equiv.log | sed 's/^.*Verdict/pnr: verdict/'; \
+	  echo "$$status" > exit.txt; \
+	  if [ $$status -eq 0 ]; then echo "pnr: $* routed netlist equivalent"; \
+	  else echo "pnr: $* routed netlist not proved (exit $$status)"; exit 1; fi
+
+# Rows of one unit from its reports
+pnr-check-%:
+	@mkdir -p $(PNR_DIR)
+	python3 $(PNR_CHECK) --unit $* --work $(PNR_DIR)/$* --commit $$(cat $(PNR_DIR)/$*/commit.txt) --rows $(PNR_DIR)/rows.txt
+
+# One unit: layout, equivalence and the check of its reports
+pnr-%: pnr-layout-%
+	$(MAKE) --no-print-directory pnr-equiv-$*
+	$(MAKE) --no-print-directory pnr-check-$*
