@@ -26,6 +26,19 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Units have thousands of ports, so pins take every track of two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN ?= 10
+
+# Clear pins untimed before placement, and sign-off figures at each corner
+export PRE_FLOORPLAN_TCL = $(BK_ROOT)/syn/pnr/data_pins.tcl
+export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/all_pins.tcl
+export POST_FINAL_REPORT_TCL = $(BK_ROOT)/syn/pnr/corners.tcl
+
+# Settings of one unit, where it needs its own
+-include $(BK_ROOT)/syn/pnr/$(DESIGN_NAME).mk

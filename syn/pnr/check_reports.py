@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Report check of one routed unit."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+PERIODS = {"clk": 1739.0, "mac_clk": 2560.0}
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+) ends ([0-9]+)$")
+PORT_LINE = re.compile(r"^(ports [0-9]+|untimed (max|min) \S+)$")
+ROUTING_LINE = re.compile(r"^(unrouted [0-9]+|open \S+)$")
+DESIGN_LINE = re.compile(r"^(cells|macros) ([0-9]+)$")
+ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\.")
+
+
+class CheckError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise CheckError(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def sections(text, path):
+    found = {}
+    name = None
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.startswith("section "):
+            name = line.split()[1]
+            found[name] = []
+        elif line.startswith("end "):
+            if name is None or line.split()[1] != name:
+                raise CheckError(f"{path}:{number}: unmatched '{line}'")
+            name = None
+        elif name is not None:
+            found[name].append((number, line))
+        else:
+            raise CheckError(f"{path}:{number}: line outside a section: '{line}'")
+    if name is not None:
+        raise CheckError(f"{path}: section {name} is not closed")
+    return found
+
+
+def section_lines(found, name, pattern, path):
+    if name not in found:
+        raise CheckError(f"{path}: no section {name}")
+    lines = []
+    for number, line in found[name]:
+        match = pattern.match(line)
+        if not match:
+            raise CheckError(f"{path}:{number}: cannot parse '{line}'")
+        lines.append(match)
+    return lines
+
+
+def check_unit(unit, work):
+    base = Path(work)
+    reports = base / "reports" / "asap7" / unit / "base"
+    logs = base / "logs" / "asap7" / unit / "base"
+    results = base / "results" / "asap7" / unit / "base"
+    faults = []
+
+    # Read the corner report
+    corner_path = reports / "6_corners.rpt"
+    found = sections(read(corner_path), corner_path)
+
+    slack = {}
+    for match in section_lines(found, "slack", SLACK_LINE, corner_path):
+        corner, check, wns, tns, ends = match.groups()
+        slack[(corner, check)] = (float(wns), float(tns), int(ends))
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise CheckError(f"{corner_path}: no {check} slack at {corner}")
+            wns, tns, ends = slack[(corner, check)]
+            if wns < 0 or tns < 0 or ends > 0:
+                faults.append(f"{check} at {corner}: wns {wns:.1f} ps, tns {tns:.1f} ps, {ends} failing ends")
+
+    ports = section_lines(found, "ports", PORT_LINE, corner_path)
+    if not any(match.group(0).startswith("ports ") for match in ports):
+        raise CheckError(f"{corner_path}: no port count")
+    for match in ports:
+        if match.group(0).startswith("untimed"):
+            faults.append(f"port without a {match.group(2)} delay: {match.group(0).split()[2]}")
+
+    routing = section_lines(found, "routing", ROUTING_LINE, corner_path)
+    unrouted = [int(match.group(0).split()[1]) for match in routing if match.group(0).startswith("unrouted")]
+    if len(unrouted) != 1:
+        raise CheckError(f"{corner_path}: no count of unrouted nets")
+    if unrouted[0] > 0:
+        faults.append(f"{unrouted[0]} unrouted nets")
+
+    design = {match.group(1): int(match.group(2))
+              for match in section_lines(found, "design", DESIGN_LINE, corner_path)}
+    for key in ("cells", "macros"):
+        if key not in design:
+            raise CheckError(f"{corner_path}: no {key} count")
+
+    # Check the clocks of the routed design
+    sdc_path = results / "6_final.sdc"
+    clocks = dict(re.findall(r"create_clock -name (\S+) -period ([0-9.]+)", read(sdc_path)))
+    if "clk" not in clocks:
+        raise CheckError(f"{sdc_path}: no clock clk")
+    for name, period in clocks.items():
+        if name not in PERIODS:
+            raise CheckError(f"{sdc_path}: unknown clock {name}")
+        if float(period) != PERIODS[name]:
+            faults.append(f"clock {name} at {period} ps, not {PERIODS[name]:.0f} ps")
+
+    # Read the router's violation count and its last DRC report
+    route_log = logs / "5_2_route.log"
+    route_text = read(route_log)
+    if "Complete detail routing" not in route_text:
+        raise CheckError(f"{route_log}: detailed routing did not complete")
+    counts = re.findall(r"Number of violations = ([0-9]+)\.", route_text)
+    if not counts:
+        raise CheckError(f"{route_log}: no violation count")
+    drc = int(counts[-1])
+    drc_report = read(reports / "5_route_drc.rpt")
+    drc_entries = len(re.findall(r"^\s*violation type", drc_report, re.MULTILINE))
+    if drc_report.strip() and drc_entries == 0:
+        raise CheckError(f"{reports / '5_route_drc.rpt'}: cannot parse the DRC report")
+    if drc > 0 or drc_entries > 0:
+        faults.append(f"{max(drc, drc_entries)} DRC violations")
+
+    # Take the area and utilization of the final design
+    report_log = logs / "6_report.log"
+    areas = re.findall(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization\.$", read(report_log), re.MULTILINE)
+    if not areas:
+        raise CheckError(f"{report_log}: no design area")
+    area, utilization = areas[-1]
+
+    # Add up the run time of every step
+    seconds = 0.0
+    log_paths = sorted(logs.glob("[1-6]_*.log"))
+    if not log_paths:
+        raise CheckError(f"{logs}: no step logs")
+    for log_path in log_paths:
+        if log_path.name.endswith(".tmp.log"):
+            raise CheckError(f"{log_path}: step did not finish")
+        times = [ELAPSED.match(line) for line in log_path.read_text(errors="replace").splitlines()]
+        times = [match for match in times if match]
+        if not times and not log_path.name.startswith("6_1_merge"):
+            raise CheckError(f"{log_path}: no elapsed time")
+        for match in times:
+            hours, minutes, secs = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+
+    row = [unit, str(design["cells"]), str(design["macros"]), area, utilization]
+    for corner in CORNERS:
+        for check in CHECKS:
+            wns, tns, _ = slack[(corner, check)]
+            row += [f"{wns:.1f}", f"{tns:.1f}"]
+    row += [str(drc), f"{seconds / 60:.1f}"]
+    return row, faults
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--work", required=True, help="work folder of the unit's flow")
+    parser.add_argument("--commit", required=True)
+    parser.add_argument("--rows", help="file to which a passing row is added")
+    args = parser.parse_args()
+
+    print(f"check: reading the reports of {args.unit} in {args.work}")
+    try:
+        row, faults = check_unit(args.unit, args.work)
+    except CheckError as error:
+        print(f"check: {args.unit} FAILED: {error}")
+        return 1
+
+    head = ["unit", "cells", "macros", "area", "util"]
+    head += [f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("wns", "tns")]
+    head += ["drc", "minutes", "commit"]
+    row.append(args.commit)
+    print(" ".join(head))
+    print(" ".join(row))
+    for fault in faults:
+        print(f"check: {args.unit} fault: {fault}")
+    if faults:
+        print(f"check: {args.unit} FAILED")
+        return 1
+    if args.rows:
+        with open(args.rows, "a") as rows:
+            rows.write(" ".join(row) + "\n")
+    print(f"check: {args.unit} passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

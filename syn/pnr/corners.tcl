@@ -1,0 +1,97 @@
+# Sign-off figures of a routed unit
+
+# Write one section a name line opens, so a missing one is seen by the check
+proc corner_section {channel name lines} {
+  puts $channel "section $name"
+  foreach line $lines {
+    puts $channel $line
+  }
+  puts $channel "end $name"
+}
+
+set report_path $::env(REPORTS_DIR)/6_corners.rpt
+set channel [open $report_path w]
+puts "corners: writing $report_path"
+
+# Worst and total negative slack of setup and hold at each corner
+set slack_lines {}
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set worst [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1]
+    set failing [find_timing_paths -path_delay $delay -corner $corner -slack_max 0 \
+      -group_path_count 1000000 -endpoint_path_count 1]
+    set wns none
+    foreach path $worst {
+      set slack [get_property $path slack]
+      if {$wns eq "none" || $slack < $wns} {
+        set wns $slack
+      }
+    }
+    set tns 0.0
+    foreach path $failing {
+      set tns [expr {$tns + [get_property $path slack]}]
+    }
+    if {$wns ne "none" && $wns > 0} {
+      set tns 0.0
+    }
+    lappend slack_lines [format "%s %s wns %s tns %.2f ends %d" $corner $check $wns $tns [llength $failing]]
+  }
+}
+corner_section $channel slack $slack_lines
+
+# Ports that lack a minimum or a maximum delay
+set port_lines {}
+foreach {side ports} [list -from [all_inputs] -to [all_outputs]] {
+  foreach port $ports {
+    set name [get_name $port]
+    if {[regexp {^(clk|mac_clk|rst_n|mac_rst_n)$} $name]} {
+      continue
+    }
+    foreach delay {max min} {
+      set paths [find_timing_paths -path_delay $delay $side $port -group_path_count 1]
+      if {[llength $paths] == 0} {
+        lappend port_lines "untimed $delay $name"
+      }
+    }
+  }
+}
+lappend port_lines "ports [llength [concat [all_inputs] [all_outputs]]]"
+corner_section $channel ports $port_lines
+
+# Signal nets with two or more pins and no wire
+set block [ord::get_db_block]
+set open_count 0
+set open_lines {}
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr open_count
+    if {$open_count <= 20} {
+      lappend open_lines "open [$net getName]"
+    }
+  }
+}
+lappend open_lines "unrouted $open_count"
+corner_section $channel routing $open_lines
+
+# Cells, macros and area
+set cell_count 0
+set macro_count 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cell_count
+  if {[$master isBlock]} {
+    incr macro_count
+  }
+}
+set area_lines [list "cells $cell_count" "macros $macro_count"]
+corner_section $channel design $area_lines
+
+close $channel
+report_design_area
