@@ -10,8 +10,13 @@ PERIODS = {"clk": 1739.0, "mac_clk": 2560.0}
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 
-SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+) ends ([0-9]+)$")
-PORT_LINE = re.compile(r"^(ports [0-9]+|untimed (max|min) \S+)$")
+SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+) ends ([0-9]+)$"
+                        r"|^(WC|BC) register wns (-?[0-9.]+|none)$")
+PORT_LINE = re.compile(r"^ports ([0-9]+)$")
+PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[([0-9]+):([0-9]+)\]\s+)?([^;]+);", re.MULTILINE)
+PORT_DELAY = re.compile(r"^set_(input|output)_delay (-?[0-9.]+) -clock \[get_clocks \{(\w+)\}\] "
+                        r"(-min|-max) -add_delay \[get_ports \{([^}]+)\}\]$")
+UNTIMED_PORTS = {"clk", "mac_clk", "rst_n", "mac_rst_n"}
 ROUTING_LINE = re.compile(r"^(unrouted [0-9]+|open \S+)$")
 DESIGN_LINE = re.compile(r"^(cells|macros) ([0-9]+)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\.")
@@ -71,9 +76,13 @@ def check_unit(unit, work):
     found = sections(read(corner_path), corner_path)
 
     slack = {}
+    register = {}
     for match in section_lines(found, "slack", SLACK_LINE, corner_path):
-        corner, check, wns, tns, ends = match.groups()
-        slack[(corner, check)] = (float(wns), float(tns), int(ends))
+        corner, check, wns, tns, ends, register_corner, register_wns = match.groups()
+        if register_corner:
+            register[register_corner] = register_wns
+        else:
+            slack[(corner, check)] = (float(wns), float(tns), int(ends))
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slack:
@@ -83,12 +92,9 @@ def check_unit(unit, work):
                 faults.append(f"{check} at {corner}: wns {wns:.1f} ps, tns {tns:.1f} ps, {ends} failing ends")
 
     ports = section_lines(found, "ports", PORT_LINE, corner_path)
-    if not any(match.group(0).startswith("ports ") for match in ports):
+    if len(ports) != 1:
         raise CheckError(f"{corner_path}: no port count")
-    for match in ports:
-        if match.group(0).startswith("untimed"):
-            faults.append(f"port without a {match.group(2)} delay: {match.group(0).split()[2]}")
-
+    port_count = int(ports[0].group(1))
     routing = section_lines(found, "routing", ROUTING_LINE, corner_path)
     unrouted = [int(match.group(0).split()[1]) for match in routing if match.group(0).startswith("unrouted")]
     if len(unrouted) != 1:
@@ -102,9 +108,10 @@ def check_unit(unit, work):
         if key not in design:
             raise CheckError(f"{corner_path}: no {key} count")
 
-    # Check the clocks of the routed design
+    # Check the clocks of the routed design and a minimum and maximum delay on every port
     sdc_path = results / "6_final.sdc"
-    clocks = dict(re.findall(r"create_clock -name (\S+) -period ([0-9.]+)", read(sdc_path)))
+    sdc_text = read(sdc_path)
+    clocks = dict(re.findall(r"create_clock -name (\S+) -period ([0-9.]+)", sdc_text))
     if "clk" not in clocks:
         raise CheckError(f"{sdc_path}: no clock clk")
     for name, period in clocks.items():
@@ -112,6 +119,38 @@ def check_unit(unit, work):
             raise CheckError(f"{sdc_path}: unknown clock {name}")
         if float(period) != PERIODS[name]:
             faults.append(f"clock {name} at {period} ps, not {PERIODS[name]:.0f} ps")
+
+    delays = {}
+    for number, line in enumerate(sdc_text.splitlines(), 1):
+        if line.startswith(("set_input_delay", "set_output_delay")):
+            match = PORT_DELAY.match(line)
+            if not match:
+                raise CheckError(f"{sdc_path}:{number}: cannot parse '{line}'")
+            side, value, _, kind, port = match.groups()
+            delays.setdefault((side, port), {})[kind] = float(value)
+
+    netlist_path = results / "6_final.v"
+    port_bits = []
+    for side, high, low, names in PORT_DECLARATION.findall(read(netlist_path)):
+        for name in names.split(","):
+            name = name.strip()
+            if high:
+                step = 1 if int(high) >= int(low) else -1
+                port_bits += [(side, f"{name}[{bit}]") for bit in range(int(low), int(high) + step, step)]
+            else:
+                port_bits.append((side, name))
+    if len(port_bits) != port_count:
+        raise CheckError(f"{netlist_path}: {len(port_bits)} port bits, the timer counts {port_count}")
+    unbudgeted = []
+    for side, port in port_bits:
+        if port in UNTIMED_PORTS:
+            continue
+        given = delays.get((side, port), {})
+        if "-min" not in given or "-max" not in given or given["-min"] >= given["-max"]:
+            unbudgeted.append(port)
+    if unbudgeted:
+        faults.append(f"{len(unbudgeted)} ports without separate minimum and maximum delays, "
+                      f"such as {unbudgeted[0]}")
 
     # Read the router's violation count and its last DRC report
     route_log = logs / "5_2_route.log"
@@ -157,7 +196,11 @@ def check_unit(unit, work):
         for check in CHECKS:
             wns, tns, _ = slack[(corner, check)]
             row += [f"{wns:.1f}", f"{tns:.1f}"]
-    row += [str(drc), f"{seconds / 60:.1f}"]
+    # Between registers alone, where the report has it
+    wc_register = register.get("WC", "-")
+    if wc_register not in ("-", "none"):
+        wc_register = f"{float(wc_register):.1f}"
+    row += [wc_register, str(drc), f"{seconds / 60:.1f}"]
     return row, faults
 
 
@@ -178,7 +221,7 @@ def main():
 
     head = ["unit", "cells", "macros", "area", "util"]
     head += [f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("wns", "tns")]
-    head += ["drc", "minutes", "commit"]
+    head += ["WC_register_wns", "drc", "minutes", "commit"]
     row.append(args.commit)
     print(" ".join(head))
     print(" ".join(row))

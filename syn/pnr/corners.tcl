@@ -37,25 +37,26 @@ foreach corner $::env(CORNERS) {
     lappend slack_lines [format "%s %s wns %s tns %.2f ends %d" $corner $check $wns $tns [llength $failing]]
   }
 }
-corner_section $channel slack $slack_lines
 
-# Ports that lack a minimum or a maximum delay
-set port_lines {}
-foreach {side ports} [list -from [all_inputs] -to [all_outputs]] {
-  foreach port $ports {
-    set name [get_name $port]
-    if {[regexp {^(clk|mac_clk|rst_n|mac_rst_n)$} $name]} {
-      continue
-    }
-    foreach delay {max min} {
-      set paths [find_timing_paths -path_delay $delay $side $port -group_path_count 1]
-      if {[llength $paths] == 0} {
-        lappend port_lines "untimed $delay $name"
-      }
+# Worst setup slack between registers alone, which port budgets can hide
+set register_starts [all_registers -clock_pins]
+set register_ends [all_registers -data_pins]
+foreach corner $::env(CORNERS) {
+  set worst [find_timing_paths -path_delay max -corner $corner -from $register_starts \
+    -to $register_ends -sort_by_slack -group_path_count 1]
+  set wns none
+  foreach path $worst {
+    set slack [get_property $path slack]
+    if {$wns eq "none" || $slack < $wns} {
+      set wns $slack
     }
   }
+  lappend slack_lines "$corner register wns $wns"
 }
-lappend port_lines "ports [llength [concat [all_inputs] [all_outputs]]]"
+corner_section $channel slack $slack_lines
+
+# Port count, which the check compares with the netlist and the constraints
+set port_lines [list "ports [llength [concat [all_inputs] [all_outputs]]]"]
 corner_section $channel ports $port_lines
 
 # Signal nets with two or more pins and no wire
