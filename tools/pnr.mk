@@ -7,6 +7,8 @@ PNR_CHECK := $(BK_ROOT)/syn/pnr/check_reports.py
 PNR_CORES ?= 3
 PNR_UNITS ?= bk_mac bk_tx bk_bat bk_ing bk_con bk_vrx bk_rxp bk_csr bk_trx bk_sch bk_thr bk_rtx
 PNR_EQUIV_WALL ?= 1800
+# Every module file, the macro wrappers that synthesis reads included
+PNR_RTL_FILES := $(sort $(wildcard $(BK_ROOT)/rtl/bk_*.v))
 PNR_MACRO_LIBS := $(sort $(wildcard $(EQUIV_LIB_DIR)/fakeram*.lib $(EQUIV_LIB_DIR)/fakeregfile*.lib))
 PNR_COMMIT = $(shell git -C $(BK_ROOT) rev-parse --short HEAD)$(shell git -C $(BK_ROOT) diff --quiet HEAD -- rtl syn || echo -dirty)
 
@@ -45,7 +47,7 @@ pnr-equiv-%:
 	@echo "pnr: $* reference from $(BK_ROOT)/rtl"
 	$(GATESYN) ref --top $* -I $(RTL_INCLUDE) $(addprefix --lib ,$(EQUIV_LIBS) $(PNR_MACRO_LIBS)) \
 	  --findings $(PNR_DIR)/$*/equiv/findings.txt -o $(PNR_DIR)/$*/equiv/in/ref.v \
-	  $(addprefix $(BK_ROOT)/,$(shell cat $(RTL_FILELIST))) > $(PNR_DIR)/$*/equiv/ref.log 2>&1 \
+	  $(PNR_RTL_FILES) > $(PNR_DIR)/$*/equiv/ref.log 2>&1 \
 	  || { cat $(PNR_DIR)/$*/equiv/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/equiv/in/net.v
 	cp -r $(SYNTH_DIR)/units/$*/ports/stages $(PNR_DIR)/$*/equiv/in/stages
