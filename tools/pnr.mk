@@ -40,7 +40,8 @@ pnr-layout-%: $(SYNTH_DIR)/units/%/ports/summary.txt
 	@echo "pnr: $* routed"
 
 # Equivalence of the routed netlist with the RTL, macros compared at their pins. The stages
-# of the unit's synthesis guide the checker. With two clocks the control rule is off.
+# of the unit's synthesis guide the checker. With two clocks the control rule is off. Where
+# the reference's findings name an x, an undriven net or a case pragma, its x may be any value.
 pnr-equiv-%:
 	@test -f $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v || { echo "pnr: $* has no routed netlist"; exit 1; }
 	@rm -rf $(PNR_DIR)/$*/equiv && mkdir -p $(PNR_DIR)/$*/equiv/in
@@ -51,7 +52,8 @@ pnr-equiv-%:
 	  || { cat $(PNR_DIR)/$*/equiv/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/equiv/in/net.v
 	cp -r $(SYNTH_DIR)/units/$*/ports/stages $(PNR_DIR)/$*/equiv/in/stages
-	@clocks="'clk'"; resets="rst_n: 0"; control=""; \
+	@clocks="'clk'"; resets="rst_n: 0"; control=""; golden_x=free; \
+	 if grep -q -E "^(x|undriven|full_case|parallel_case) " $(PNR_DIR)/$*/equiv/findings.txt; then golden_x=dont_care; fi; \
 	 if grep -q "input mac_clk" $(SYNTH_DIR)/units/$*/ports/$*.v; then \
 	   clocks="'clk', 'mac_clk'"; resets="rst_n: 0, mac_rst_n: 0"; control="control_rule: off"; fi; \
 	 { echo "input_paths:"; \
@@ -63,7 +65,7 @@ pnr-equiv-%:
 	   echo "mode: reset"; \
 	   echo "reset: {$$resets}"; \
 	   echo "reset_cycles: 1"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $$golden_x"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: [$$clocks]"; \
 	   test -z "$$control" || echo "$$control"; \
