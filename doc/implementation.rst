@@ -536,16 +536,199 @@ bk_vrx), which a budget of 60 percent outside on each side cannot meet, and
 inputs that select among 64 sessions in the same clock (bk_rtx, bk_sch).
 
 
+Layout
+------
+
+The full design (about 860,000 cells and 318 macros) is too large for one
+layout, so each of the twelve units is laid out as a block of its own at full
+size, with its own macros. bk_mac is laid out with both of its clocks. A unit
+is taken from the netlist of its ``ports`` synthesis run and routed under the
+stock OpenROAD-flow-scripts on ASAP7 with ``syn/config.mk`` and
+``syn/bk_toe.sdc``, the same files for every unit. The routed netlist is then
+proved equal to the unit's RTL, and a report check reads the flow's reports.
+
+===================== =========================================================
+Target                What it does
+===================== =========================================================
+make pnr              lays out, proves and checks every unit of ``PNR_UNITS``,
+                      one after another, and fails if any unit fails
+make pnr-UNIT         the same for one unit (for example ``make pnr-bk_tx``)
+make pnr-layout-UNIT  the layout alone, in ``build/pnr/UNIT``
+make pnr-equiv-UNIT   the equivalence check of the routed netlist
+make pnr-check-UNIT   the report check, which prints the unit's row
+===================== =========================================================
+
+``make pnr`` runs outside the per-landing CI. Each layout uses three cores
+(``PNR_CORES``), so run one at a time. The tools that run each step are listed
+in ``tools/README.rst``.
+
+Settings
+~~~~~~~~
+
+========================== ===================================================
+Setting                    Value
+========================== ===================================================
+Corners                    ``WC`` for repair, ``WC`` and ``BC`` for sign-off
+Macros                     fakeram and fakeregfile LEF and Liberty files,
+                           read at both corners
+Macro halo                 2 um on each side
+Pins                       every track of M4 and M6 (horizontal) and of M5 and
+                           M7 (vertical)
+Core utilization           40 percent, 30 for bk_con and 20 for bk_tx
+Placement density          0.55
+Port buffers               on every port, none for bk_bat, bk_con and bk_ing
+                           from their second runs
+Hold margin                10 ps
+Clear pins                 untimed until clock tree synthesis
+========================== ===================================================
+
+The units have thousands of ports (bk_con 23,501 bits, bk_tx 13,914), far
+more than one layer on every second track of the die's edge can hold, so the
+pins take every track of two layers each way, and bk_con and bk_tx get a
+lower utilization for more perimeter. A unit that needs settings of its own
+has them in ``syn/pnr/UNIT.mk``, which ``syn/config.mk`` reads.
+
+Until the clock tree is built, the clear pins of the registers are left
+untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by
+``syn/pnr/all_pins.tcl`` before clock tree synthesis). The reset nets are not
+buffered before placement, and their recovery checks would otherwise steer the
+floorplan and placement repairs. From the clock tree on, every pin is timed.
+
+Sign-off check
+~~~~~~~~~~~~~~
+
+After the final report, ``syn/pnr/corners.tcl`` writes ``6_corners.rpt``
+beside the flow's reports: the worst and total negative setup and hold slack
+at each corner, the worst setup slack between registers, the port count, the
+signal nets that have pins but no wire, and the cell and macro counts.
+``syn/pnr/check_reports.py`` then fails the unit on any of these:
+
+* a missing report, section or figure, or a line it cannot parse,
+* a signal net left without wire,
+* a violation left by the detailed router, or any entry in its DRC report,
+* negative setup or hold slack at ``WC`` or ``BC``,
+* a clock at another period than 1,739 ps (``clk``) or 2,560 ps
+  (``mac_clk``),
+* a port of the routed netlist, other than a clock or reset, without a
+  minimum and a larger maximum delay in the routed constraints.
+
+It prints the unit's row, and ``make pnr`` collects the rows of the units that
+pass in ``build/pnr/rows.txt``. Run time is the sum of the elapsed times of
+the flow's steps, on a machine shared with other jobs.
+
+Equivalence
+~~~~~~~~~~~
+
+The equivalence check compares the routed netlist (``6_final.v``) with a
+reference written from the RTL with ``SYNTHESIS`` defined, so that the RAM
+wrappers become the same macros, which are compared at their pins. Every reset
+is held low for one clock and registers may be merged or split. Every clock of
+the unit is listed, and for bk_mac, which has two, the guard against pulses on
+clocks and clears is off, so its clock crossings are not checked by this
+step. The stages of the unit's synthesis guide the search. Only a proof
+passes. A run that ends without an answer within its budget (1,800 s) fails.
+
+Layout results
+~~~~~~~~~~~~~~
+
+All runs are on the RTL of commit ``a001370``, which the later commits of
+the table do not change. They differ in the layout settings and scripts.
+Each unit ran through the steps of ``make pnr-UNIT`` (``pnr-layout-UNIT``,
+``pnr-equiv-UNIT`` and ``pnr-check-UNIT``). Area is in um2 and includes the
+macros, run time is in minutes, and DRC is the count that the detailed router
+leaves.
+
+========= === ======= ======= ====== ======== ==== === ======= ====================
+Unit      Run Commit  Cells   Macros Area     Util DRC Minutes Equivalence
+========= === ======= ======= ====== ======== ==== === ======= ====================
+bk_mac    1   4c4559e 16,573  0      2,401    43 % 0   1.8     no answer
+bk_tx     1   a001370 33,309  0      3,702    32 % 0   5.9     proved
+bk_bat    1   dee07d2 61,324  0      8,292    46 % 0   9.1     proved
+bk_bat    2   1c70ecf 59,767  0      8,187    46 % 0   11.4    proved
+bk_ing    1   dee07d2 none    69     25,308   48 % 586 11.5    not run
+bk_ing    2   94663c6 none    69     24,501   47 % 572 11.6    not finished
+bk_con    1   3b8e696 137,771 0      17,006   47 % 0   17.5    proved
+bk_vrx    1   4c4559e 39,229  9      11,385   45 % 0   9.7     not proved
+========= === ======= ======= ====== ======== ==== === ======= ====================
+
+Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
+column is the worst setup slack between registers alone at ``WC``, which the
+first runs of bk_tx and bk_bat did not report yet.
+
+========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
+Unit      Run WC setup WC setup   WC hold WC hold BC setup BC setup BC hold BC hold WC reg
+              WNS      TNS        WNS     TNS     WNS      TNS      WNS     TNS     WNS
+========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
+bk_mac    1   278.8    0          36.7    0       464.9    0        12.5    0       397.0
+bk_tx     1   50.8     0          22.6    0       354.5    0        15.4    0       none
+bk_bat    1   -80.9    -46,887.6  21.6    0       296.3    0        12.5    0       none
+bk_bat    2   -72.3    -29,981.8  15.3    0       299.0    0        12.4    0       97.2
+bk_con    1   -35.4    -5,111.5   43.9    0       282.4    0        12.2    0       56.6
+bk_vrx    1   13.1     0          30.8    0       342.7    0        10.3    0       186.5
+========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
+
+bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
+router leaves no violation, and setup and hold are met at both corners.
+
+bk_bat and bk_con are routed cleanly and meet hold, but miss setup at ``WC``
+on paths from their inputs, which start at 60 percent of the period. Between
+registers both meet. The second run of bk_bat leaves the ports unbuffered,
+which took it from -80.9 ps to -72.3 ps. The second run of bk_con, with the
+same change (commit ``1c70ecf``), was stopped unfinished for lack of time, so
+its figures are those of the first run. These misses follow those of the
+``ports`` synthesis runs (-209.5 ps for bk_bat and -169.8 ps for bk_con, which
+synthesis times without wires). In the full design the inputs come from registers of
+other units, and whether those paths meet there is not known from a layout of
+one unit.
+
+The first run of bk_ing left 586 violations, most of them shorts and spacing
+faults on M4 at the pins of the user table macros, which the router reports as
+hemmed in by the macros' obstructions and the supply wires. The extraction of
+the final report then refused the layout (149 faults), so no sign-off timing
+was taken. After clock tree synthesis its worst setup slack was -486.1 ps, on
+the path from port to port (``rtx_ing_wr_ready`` to ``ing_bat_valid``) that
+already misses in synthesis (-445.4 ps). The second run keeps the rows 4 um
+off the macros and leaves the ports unbuffered. Its macros were placed as in
+the first run, and it left 572 violations at the same pins, so the extraction
+refused it again (148 faults). Its setup slack after clock tree synthesis was
++5.1 ps, so the port-to-port miss of the first run came from the port
+buffers. A third run would have to move the macros or their pins away from the
+supply straps.
+
+The equivalence check of bk_vrx finds a difference at a write data pin of the
+beat RAM's last register file (``wdata_in[27]`` of column 6) in the first
+clock after reset. The synthesized netlist of the unit shows the same
+difference, so it comes from synthesis, not from the layout. The write buffer
+of the one-write one-read wrapper has no reset, and synthesis makes 226 of the
+registers that the reference holds into constants. The check also fails with
+registers that no reset sets taken as chosen after reset, and with no race
+between a clock edge and the end of a reset. The cause was not found, so bk_vrx
+counts as not proved.
+
+The check of bk_mac gave no answer within its budget of 1,800 s, on an
+earlier layout of the unit and again on the one in the table. It
+found no relation between the registers of the two domains, and about 3,000
+points stay undecided, most of them inputs of registers in the CRC logic. The
+same check on the synthesized netlist of bk_mac had no answer either when it
+was stopped after about 11 minutes, so the difficulty seems to lie between the
+RTL and synthesis.
+
+bk_rxp, bk_csr, bk_trx, bk_sch, bk_thr and bk_rtx were not laid out. Their
+netlists were synthesized (``ports`` runs on ``a001370``), but there was no
+time left to lay them out. Each of them misses setup already in synthesis: bk_rxp by
+104.1 ps, bk_csr by 200.4 ps, bk_trx by 210.3 ps, bk_sch by 805.4 ps, bk_thr
+by 133.2 ps and bk_rtx by 305.1 ps, with ports timed.
+
 What was not run
 ----------------
 
-* ``make pnr`` (place and route), the fast corner and hold timing.
-* The equivalence check of a netlist of the design against its RTL. The
-  check ran only on single modules, for the deliberate test bugs that are
-  proved equivalent (``dv/mutants/proofs.tsv``).
+* ``make pnr`` on the whole list in one call. The units ran one at a time
+  through the steps of ``make pnr-UNIT``, and some did not run at all (see
+  Layout results).
+* The equivalence check of a netlist of the whole design against its RTL.
+  Routed netlists were checked unit by unit.
 * ``make synth-units`` on the whole list after the second full run. Only
   bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
   only in its ``core`` run.
 * A simulation of a synthesized netlist. It needs macro models (see PDK
   caveats).
-* ``syn/config.mk`` (layout settings) has not been run.
