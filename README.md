@@ -124,7 +124,8 @@ below. They run in every CI run and are reported, but do not fail it.
 Outside CI: `make soak SEEDS="1 2 3 ..."` runs the random soak on more seeds,
 `make model` runs the protocol models, `make synth` and `make synth-units`
 synthesize the design, `make synth-paths` groups the failing endpoints of
-`make synth` by unit, `make test-top-sim` runs the top-level harness in the
+`make synth` by unit, `make pnr` lays out each unit and proves its routed
+netlist equal to the RTL, `make test-top-sim` runs the top-level harness in the
 team's simulator and `make formal-sim` runs the proofs' properties as
 concurrent assertions in it. Which tool runs each step, and the tool
 versions, are in `tools/README.rst`.
@@ -133,7 +134,7 @@ The documents are in `doc/`: `interface.rst` specifies the ports, messages and
 registers, `microarchitecture.rst` the units, the signals between them and the
 order-to-wire cycle budget, `verification.rst` the testbenches, top-level
 tests, protocol models, proofs and deliberate test bugs, `implementation.rst`
-the synthesis results, and `design_review.rst` the reviews of the plan and of
+the synthesis and layout results, and `design_review.rst` the reviews of the plan and of
 the order-to-wire path.
 
 ## Measured results
@@ -148,6 +149,7 @@ the order-to-wire path.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx passes; bk_mac and bk_vrx meet every layout check but their equivalence is not proved (no answer, and a difference at a macro pin after reset); bk_bat (-72.3 ps) and bk_con (-35.4 ps) miss setup at WC from their inputs; bk_ing leaves 572 routing violations; six units not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
 | Line and branch coverage | at least 90% | 99.7% of lines, 98.1% of branches, no exclusions | `make coverage` |
 | Cover points, including the range ends | every one hit | 48 of 48 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
@@ -179,8 +181,16 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   lists every failing endpoint by unit. Between registers alone
   (`make synth-units`, core runs) bk_ing, bk_con (+14.2 ps), bk_tx, bk_bat
   and bk_mac meet, bk_sch meets by only 0.8 ps, and bk_rtx misses by 67.8 ps
-  and bk_rxp by 81.1 ps. `make pnr` and the equivalence check of the routed
-  netlist were not run.
+  and bk_rxp by 81.1 ps. The layout's misses are listed below.
+- Layout, unit by unit (`make pnr-UNIT`): only bk_tx passes every
+  check. bk_mac and bk_vrx meet every layout check, but the equivalence check
+  gave no answer for bk_mac within 1,800 s and finds a difference at a write
+  data pin of bk_vrx's beat RAM in the first clock after reset, which its
+  synthesized netlist shows too. bk_bat and bk_con miss setup at the slow
+  corner on paths from their inputs (-72.3 ps and -35.4 ps) and meet between
+  registers. bk_ing leaves 572 routing violations at the pins of its user
+  table macros after two runs. bk_rxp, bk_csr, bk_trx, bk_sch, bk_thr and
+  bk_rtx were not laid out for lack of time.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
