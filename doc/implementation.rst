@@ -638,18 +638,19 @@ Each unit ran through the steps of ``make pnr-UNIT`` (``pnr-layout-UNIT``,
 macros, run time is in minutes, and DRC is the count that the detailed router
 leaves.
 
-========= === ======= ======= ====== ======== ==== === ======= ====================
-Unit      Run Commit  Cells   Macros Area     Util DRC Minutes Equivalence
-========= === ======= ======= ====== ======== ==== === ======= ====================
-bk_mac    1   4c4559e 16,573  0      2,401    43 % 0   1.8     no answer
-bk_tx     1   a001370 33,309  0      3,702    32 % 0   5.9     proved
-bk_bat    1   dee07d2 61,324  0      8,292    46 % 0   9.1     proved
-bk_bat    2   1c70ecf 59,767  0      8,187    46 % 0   11.4    proved
-bk_ing    1   dee07d2 none    69     25,308   48 % 586 11.5    not run
-bk_ing    2   94663c6 none    69     24,501   47 % 572 11.6    not finished
-bk_con    1   3b8e696 137,771 0      17,006   47 % 0   17.5    proved
-bk_vrx    1   4c4559e 39,229  9      11,385   45 % 0   9.7     not proved
-========= === ======= ======= ====== ======== ==== === ======= ====================
+========= === ======= ======= ====== ====== ==== ===== ======= ============
+Unit      Run Commit  Cells   Macros Area   Util DRC   Minutes Equivalence
+========= === ======= ======= ====== ====== ==== ===== ======= ============
+bk_mac    1   4c4559e 16,573  0      2,401  43 % 0     1.8     no answer
+bk_tx     1   a001370 33,309  0      3,702  32 % 0     5.9     proved
+bk_bat    1   dee07d2 61,324  0      8,292  46 % 0     9.1     proved
+bk_bat    2   1c70ecf 59,767  0      8,187  46 % 0     11.4    proved
+bk_ing    1   dee07d2 none    69     25,308 48 % 586   11.5    not run
+bk_ing    2   94663c6 none    69     24,501 47 % 572   11.6    not finished
+bk_con    1   3b8e696 137,771 0      17,006 47 % 0     17.5    proved
+bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     not proved
+bk_rxp    1   403b341 none    32     none   none 2,547 none    not run
+========= === ======= ======= ====== ====== ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
 column is the worst setup slack between registers alone at ``WC``, which the
@@ -713,11 +714,16 @@ same check on the synthesized netlist of bk_mac had no answer either when it
 was stopped after about 11 minutes, so the difficulty seems to lie between the
 RTL and synthesis.
 
-bk_rxp, bk_csr, bk_trx, bk_sch, bk_thr and bk_rtx were not laid out. Their
+The first run of bk_rxp was stopped in detailed routing for lack of time.
+After its first passes the router still left about 2,550 violations and the
+count fell slowly. Its setup slack
+after clock tree synthesis was +29.0 ps.
+
+bk_csr, bk_trx, bk_sch, bk_thr and bk_rtx were not laid out. Their
 netlists were synthesized (``ports`` runs on ``a001370``), but there was no
-time left to lay them out. Each of them misses setup already in synthesis: bk_rxp by
-104.1 ps, bk_csr by 200.4 ps, bk_trx by 210.3 ps, bk_sch by 805.4 ps, bk_thr
-by 133.2 ps and bk_rtx by 305.1 ps, with ports timed.
+time left to lay them out. Each of them misses setup already in synthesis,
+with ports timed: bk_csr by 200.4 ps, bk_trx by 210.3 ps, bk_sch by 805.4 ps,
+bk_thr by 133.2 ps and bk_rtx by 305.1 ps.
 
 What was not run
 ----------------

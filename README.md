@@ -149,7 +149,7 @@ the order-to-wire path.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx passes; bk_mac and bk_vrx meet every layout check but their equivalence is not proved (no answer, and a difference at a macro pin after reset); bk_bat (-72.3 ps) and bk_con (-35.4 ps) miss setup at WC from their inputs; bk_ing leaves 572 routing violations; six units not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx passes; bk_mac and bk_vrx meet every layout check but their equivalence is not proved (no answer, and a difference at a macro pin after reset); bk_bat (-72.3 ps) and bk_con (-35.4 ps) miss setup at WC from their inputs; bk_ing leaves 572 routing violations; bk_rxp's routing was stopped unfinished and five units were not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
 | Line and branch coverage | at least 90% | 99.7% of lines, 98.1% of branches, no exclusions | `make coverage` |
 | Cover points, including the range ends | every one hit | 48 of 48 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
@@ -189,8 +189,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   synthesized netlist shows too. bk_bat and bk_con miss setup at the slow
   corner on paths from their inputs (-72.3 ps and -35.4 ps) and meet between
   registers. bk_ing leaves 572 routing violations at the pins of its user
-  table macros after two runs. bk_rxp, bk_csr, bk_trx, bk_sch, bk_thr and
-  bk_rtx were not laid out for lack of time.
+  table macros after two runs. The routing of bk_rxp was stopped with about
+  2,550 violations left, and bk_csr, bk_trx, bk_sch, bk_thr and bk_rtx were
+  not laid out, for lack of time.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
