@@ -92,3 +92,4 @@ synth-inputs:
 -include $(BK_ROOT)/tools/sim.mk
 -include $(BK_ROOT)/tools/equiv.mk
 -include $(BK_ROOT)/tools/gate.mk
+-include $(BK_ROOT)/tools/pnr.mk
