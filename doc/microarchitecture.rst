@@ -537,6 +537,10 @@ Step                                            Core cycles      Signal at its e
 =============================================== ================ ==========================
 bk_trx, segment taken to the resend request     6                ``trx_sch_resend_valid``
 bk_rtx, clock at the deadline to the rewind     4 to 7           ``rtx_sch_rewind_valid``
+bk_sch, resend or rewind request to the abort   1                ``sch_tx_abort``
+bk_sch, done of the aborted frame to the grant  7                ``sch_tx_valid``
+bk_sch, resend request on an idle session to    2                ``sch_tx_valid``
+the grant
 =============================================== ================ ==========================
 
 The rewind takes one cycle more than before the timer actions were
@@ -553,12 +557,31 @@ the cycles up to the abort count there, and the read of bk_rtx overlaps the
 drain. ``make measure-retx`` gives 97.28 ns after the third duplicate ACK on a
 loaded line and 81.92 ns on an idle one.
 
+bk_sch picks a session of each class in two registered levels. The first
+level picks one session in each group of eight and registers it, and the
+second picks among the eight groups, checks the session's request again and
+reads its sequence number and length into the decision register. The first
+level works one cycle ahead: it takes a session whose stale count is in its
+last cycle, and a resend request in the cycle it arrives, so a resend is
+decided in the same cycle as with a one-level pick and no cycle is added on
+this path. The done of the aborted frame is registered, the session is masked
+for ``BK_SCH_STALE`` cycles while its window catches up, and the grant follows
+in the seventh cycle after the done.
+
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
 
 ``sch_tx_valid`` rises only in a cycle where ``tx_sch_ready`` is high, so a
 grant transfers in the cycle it is offered. A closed batch on an idle session
-is granted two cycles after its notice. A control frame takes its sequence
+is granted four cycles after its notice: the notice is registered where it
+enters bk_sch, the window needs one more cycle, and the pick takes two. The
+window turns ``sch_con_drained`` and the drained terms of the FIN, staging and
+early-start checks low for the cycle after a notice of the session, because
+they lag the new closed boundary by that cycle. bk_sch registers
+``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend`` and
+``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
+bk_rtx changes it. A move of una still masks the session until its window has
+caught up. A control frame takes its sequence
 number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
 SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
 RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
@@ -575,8 +598,13 @@ the order-to-wire path, and holds its last beat until its verdict is in. The
 done event of a frame comes one cycle after its last beat and carries the ack
 field and its time stamp.
 
-A RST for a segment that matches no session is granted as a control frame of
-kind ``BK_FR_REPLY``. It ranks below a frame of bk_con that can be granted in
+bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
+a control frame, and takes no control frame in that cycle, so bk_con holds
+each frame one cycle longer than before. A control frame that uses rd is
+granted at the earliest two cycles after bk_con presents it, as before.
+
+A RST for a segment that matches no session is granted as a frame of kind
+``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
 the same cycle and below the retransmission classes (resend and go-back), and
 above the FIN sent again, pure ACKs, data and probes. It waits behind
 retransmissions because a RST for a stranger has no deadline, while a
