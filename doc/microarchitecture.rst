@@ -581,7 +581,8 @@ they lag the new closed boundary by that cycle. bk_sch registers
 ``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend`` and
 ``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
 bk_rtx changes it. A move of una still masks the session until its window has
-caught up. A control frame takes its sequence
+caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
+ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
 number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
 SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
 RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
