@@ -125,6 +125,15 @@ module bk_sch (
   localparam [3:0] CL_FIN = 4'd6;
   localparam [3:0] CL_STAGE = 4'd7;
   localparam [3:0] CL_EARLY = 4'd8;
+  localparam [3:0] CL_REPLY = 4'd9;
+
+  // Classes of the two-level pick
+  localparam [1:0] PK_RETX = 2'd0;
+  localparam [1:0] PK_ACK = 2'd1;
+  localparam [1:0] PK_DATA = 2'd2;
+  localparam [1:0] PK_PROBE = 2'd3;
+  localparam integer GROUPS = N / 8;
+  localparam integer CNT_DEPTH = 4;
 
   // Lowest set bit at or above a start index, else the lowest set bit
   function automatic [6:0] rr_pick;
@@ -143,6 +152,20 @@ module bk_sch (
       for (b = N - 1; b >= 0; b = b - 1) begin
         if (upper[b]) begin
           rr_pick = {1'b1, b[5:0]};
+        end
+      end
+    end
+  endfunction
+
+  // Lowest set bit of a group of eight
+  function automatic [2:0] low8;
+    input [7:0] request;
+    integer b;
+    begin
+      low8 = 3'd0;
+      for (b = 7; b >= 0; b = b - 1) begin
+        if (request[b]) begin
+          low8 = b[2:0];
         end
       end
     end
@@ -189,6 +212,9 @@ module bk_sch (
   reg  [N-1:0] sch_resend_q;
   reg  [N-1:0] sch_rto_one_q;
   reg  [N-1:0] sch_rto_sent_q;
+  reg  [N-1:0] sch_una_moved_q;
+  reg  [N-1:0] sch_ack_pend_q;
+  reg  [N-1:0] sch_probe_q;
 
   // Decided frame
   reg          sch_dec_valid_s5;
@@ -206,7 +232,9 @@ module bk_sch (
   reg  [ 13:0] sch_done_len_d1;
   reg  [ 31:0] sch_done_ack_d1;
   reg  [ 31:0] sch_done_stamp_d1;
-  reg  [ 31:0] sch_done_end_d1;
+  reg  [ 31:0] sch_done_sum_d1;
+  reg  [ 31:0] sch_done_inc_d1;
+  reg          sch_done_one_d1;
 
   // Window pipelines
   wire [N-1:0] sch_win_data_ok;
@@ -223,9 +251,6 @@ module bk_sch (
     for (s = 0; s < N; s = s + 1) begin : g_win
       assign sch_snd_max[32*s+:32] = sch_max_q[s];
 
-      wire sch_bypass = bat_sch_valid && (bat_sch_session == s);
-      wire [BK_SCH_SPAN_W-1:0] sch_closed_now = sch_bypass ? bat_sch_closed_seq[BK_SCH_SPAN_W-1:0] :
-          sch_closed_q[s][BK_SCH_SPAN_W-1:0];
       bk_sch_win #(
           .SPAN_W(BK_SCH_SPAN_W)
       ) u_win (
@@ -234,8 +259,9 @@ module bk_sch (
           .sch_win_init         (con_init_valid && (con_init_session == s)),
           .sch_win_rd           (sch_rd_q[s][BK_SCH_SPAN_W-1:0]),
           .sch_win_snd_max      (sch_max_q[s][BK_SCH_SPAN_W-1:0]),
-          .sch_win_closed       (sch_closed_now),
-          .sch_win_una          (trx_snd_una[32*s+:BK_SCH_SPAN_W]),
+          .sch_win_closed       (sch_closed_q[s][BK_SCH_SPAN_W-1:0]),
+          .sch_win_closing      (bat_sch_valid && (bat_sch_session == s)),
+          .sch_win_una          (sch_una_q[s][BK_SCH_SPAN_W-1:0]),
           .sch_win_snd_wnd      (trx_snd_wnd[32*s+:32]),
           .sch_win_cwnd         (trx_cwnd[32*s+:32]),
           .sch_win_cc_en        (cfg_ses_cc_en[s]),
@@ -254,9 +280,11 @@ module bk_sch (
 
   // Per-session flags for the pick
   reg [N-1:0] sch_fresh;
+  reg [N-1:0] sch_fresh_next;
   reg [N-1:0] sch_idle;
   reg [N-1:0] sch_held;
-  reg [N-1:0] sch_una_moved;
+  reg [N-1:0] sch_held_next;
+  reg [N-1:0] sch_stage_end;
   reg [N-1:0] sch_resend_empty;
   reg [N-1:0] sch_rewind_now;
   reg [N-1:0] sch_lift_now;
@@ -264,11 +292,25 @@ module bk_sch (
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
+      sch_stage_end[i] = sch_stg_done_q[i] && !seq_before(sch_closed_q[i], sch_rd_q[i]);
       sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0) && !sch_stage_q[i];
+      sch_fresh_next[i] = sch_open_q[i] && (sch_stale_q[i] <= 3'd1) &&
+          (!sch_stage_q[i] || sch_stage_end[i]);
       sch_idle[i] = (sch_frames_q[i] == 3'd0);
       sch_held[i] = (sch_hold_q[i] != 3'd0);
-      sch_una_moved[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);
+      sch_held_next[i] = (sch_hold_q[i] > 3'd1);
       sch_resend_empty[i] = (sch_win_resend_len[i] == 14'd0);
+    end
+  end
+
+  // Register the level requests of bk_trx and bk_rtx where they enter
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ack_pend_q <= {N{1'b0}};
+      sch_probe_q <= {N{1'b0}};
+    end else begin
+      sch_ack_pend_q <= trx_ack_pend;
+      sch_probe_q <= rtx_sch_probe;
     end
   end
 
@@ -280,12 +322,28 @@ module bk_sch (
   wire [N-1:0] sch_resend_req = sch_resend_q & sch_fresh & sch_idle & ~sch_resend_empty;
   wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind_q &
       ~sch_rto_sent_q;
-  wire [N-1:0] sch_ack_req = trx_ack_pend & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
+  wire [N-1:0] sch_ack_req = sch_ack_pend_q & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
   wire [N-1:0] sch_new_ok = {N{!sch_block_new}};
   wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind_q &
       ~sch_resend_q & sch_new_ok;
-  wire [N-1:0] sch_probe_req = sch_win_probe_ok & rtx_sch_probe & sch_fresh & sch_idle & ~sch_held &
+  wire [N-1:0] sch_probe_req = sch_win_probe_ok & sch_probe_q & sch_fresh & sch_idle & ~sch_held &
       sch_new_ok;
+
+  // Candidates of the next cycle, for the first level of the pick. They take a session in the
+  // last cycle of its stale count and a resend request as it arrives, and the second level
+  // checks the picked session against this cycle's candidates.
+  wire [N-1:0] sch_resend_in = ({{(N - 1) {1'b0}}, trx_sch_resend_valid} << trx_sch_resend_session) &
+      sch_open_q;
+  wire [N-1:0] sch_resend_next = (sch_resend_q | sch_resend_in) & sch_fresh_next & sch_idle &
+      ~sch_resend_empty;
+  wire [N-1:0] sch_goback_next = sch_win_data_ok & sch_win_below_max & sch_fresh_next &
+      ~sch_rewind_q & ~sch_rto_sent_q;
+  wire [N-1:0] sch_ack_next = trx_ack_pend & sch_fresh_next & sch_idle & ~sch_held_next &
+      ~sch_win_data_ok;
+  wire [N-1:0] sch_data_next = sch_win_data_ok & ~sch_win_below_max & sch_fresh_next &
+      ~sch_rewind_q & ~sch_resend_q & sch_new_ok;
+  wire [N-1:0] sch_probe_next = sch_win_probe_ok & rtx_sch_probe & sch_fresh_next & sch_idle &
+      ~sch_held_next & sch_new_ok;
 
   // Control frames: FIN waits for the session to drain, the others use rd unless bk_con sets the seq
   reg [N-1:0] sch_fin_sent_q;
@@ -319,6 +377,8 @@ module bk_sch (
   end
 
   wire sch_ctrl_closing = bat_sch_valid && (bat_sch_session == sch_ctrl_session);
+  wire sch_ctrl_taken = sch_tx_valid && (sch_dec_class_s5 == CL_CTRL);
+  reg sch_ctrl_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,12 +386,12 @@ module bk_sch (
       sch_ctrl_seq_ok_q <= 1'b0;
     end else begin
       sch_ctrl_seq_q <= sch_ctrl_seq_d;
-      sch_ctrl_seq_ok_q <= con_sch_ctrl_valid && !sch_con_ctrl_ready &&
+      sch_ctrl_seq_ok_q <= con_sch_ctrl_valid && !sch_ctrl_taken && !sch_ctrl_ready_q &&
           !sch_touched[sch_ctrl_session] && !sch_ctrl_closing;
     end
   end
 
-  wire sch_ctrl_req = con_sch_ctrl_valid && sch_run_q &&
+  wire sch_ctrl_req = con_sch_ctrl_valid && sch_run_q && !sch_ctrl_ready_q &&
       (!sch_ctrl_uses_rd || (sch_fresh[sch_ctrl_session] && sch_ctrl_seq_ok_q)) &&
       ((con_sch_ctrl_kind != BK_CTRL_FIN) || sch_ctrl_drained);
 
@@ -378,10 +438,128 @@ module bk_sch (
   reg [5:0] sch_ptr_ack_q;
   reg [5:0] sch_ptr_data_q;
   reg [5:0] sch_ptr_probe_q;
-  wire [6:0] sch_pick_retx = rr_pick(sch_resend_req | sch_goback_req, sch_ptr_retx_q);
-  wire [6:0] sch_pick_ack = rr_pick(sch_ack_req, sch_ptr_ack_q);
-  wire [6:0] sch_pick_data = rr_pick(sch_data_req, sch_ptr_data_q);
-  wire [6:0] sch_pick_probe = rr_pick(sch_probe_req, sch_ptr_probe_q);
+
+  // First level: choose the class of the next cycle and one session in each group of eight
+  wire [N-1:0] sch_retx_next = sch_resend_next | sch_goback_next;
+  reg [1:0] sch_l1_class;
+  reg [N-1:0] sch_l1_req;
+  reg [5:0] sch_l1_ptr;
+  always @(*) begin
+    if (|sch_retx_next) begin
+      sch_l1_class = PK_RETX;
+      sch_l1_req = sch_retx_next;
+      sch_l1_ptr = sch_ptr_retx_q;
+    end else if (|sch_ack_next) begin
+      sch_l1_class = PK_ACK;
+      sch_l1_req = sch_ack_next;
+      sch_l1_ptr = sch_ptr_ack_q;
+    end else if (|sch_data_next) begin
+      sch_l1_class = PK_DATA;
+      sch_l1_req = sch_data_next;
+      sch_l1_ptr = sch_ptr_data_q;
+    end else begin
+      sch_l1_class = PK_PROBE;
+      sch_l1_req = sch_probe_next;
+      sch_l1_ptr = sch_ptr_probe_q;
+    end
+  end
+
+  reg [1:0] sch_l1_class_q;
+  reg [GROUPS-1:0] sch_l1_valid_q;
+  reg [GROUPS-1:0] sch_l1_upper_q;
+  reg [2:0] sch_l1_idx_q[0:GROUPS-1];
+
+  // Bits at or above the pointer count first, as in a round robin over all sessions
+  wire [GROUPS-1:0] sch_l1_at = {{(GROUPS - 1) {1'b0}}, 1'b1} << sch_l1_ptr[5:3];
+  wire [GROUPS-1:0] sch_l1_after = ~((sch_l1_at << 1) - {{(GROUPS - 1) {1'b0}}, 1'b1});
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_l1
+      wire [7:0] sch_grp_req = sch_l1_req[8*g+:8];
+      wire [7:0] sch_grp_upper = sch_l1_after[g] ? sch_grp_req :
+          (sch_l1_at[g] ? (sch_grp_req & (8'hff << sch_l1_ptr[2:0])) : 8'd0);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sch_l1_valid_q[g] <= 1'b0;
+          sch_l1_upper_q[g] <= 1'b0;
+          sch_l1_idx_q[g] <= 3'd0;
+        end else begin
+          sch_l1_valid_q[g] <= (sch_grp_req != 8'd0);
+          sch_l1_upper_q[g] <= (sch_grp_upper != 8'd0);
+          sch_l1_idx_q[g] <= (sch_grp_upper != 8'd0) ? low8(sch_grp_upper) : low8(sch_grp_req);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_l1_class_q <= PK_RETX;
+    end else begin
+      sch_l1_class_q <= sch_l1_class;
+    end
+  end
+
+  // Second level: check each group's session against this cycle's candidates
+  reg [N-1:0] sch_l2_req;
+  always @(*) begin
+    case (sch_l1_class_q)
+      PK_RETX: sch_l2_req = sch_resend_req | sch_goback_req;
+      PK_ACK: sch_l2_req = sch_ack_req;
+      PK_DATA: sch_l2_req = sch_data_req;
+      default: sch_l2_req = sch_probe_req;
+    endcase
+  end
+
+  wire [GROUPS-1:0] sch_l2_ok;
+  wire [GROUPS-1:0] sch_l2_resend;
+  wire [31:0] sch_l2_seq[0:GROUPS-1];
+  wire [13:0] sch_l2_len[0:GROUPS-1];
+  wire [GROUPS-1:0] sch_l2_touched;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_l2
+      localparam [2:0] GROUP = g;
+      wire [5:0] sch_ses = {GROUP, sch_l1_idx_q[g]};
+      assign sch_l2_ok[g] = sch_l1_valid_q[g] && sch_l2_req[sch_ses];
+      assign sch_l2_resend[g] = sch_resend_req[sch_ses];
+      assign sch_l2_seq[g] = ((sch_l1_class_q == PK_RETX) && sch_resend_req[sch_ses]) ?
+          sch_una_q[sch_ses] : sch_rd_q[sch_ses];
+      assign sch_l2_len[g] = (sch_l1_class_q == PK_PROBE) ? 14'd1 :
+          ((sch_l1_class_q == PK_ACK) ? 14'd0 : (((sch_l1_class_q == PK_RETX) &&
+          sch_resend_req[sch_ses]) ? sch_win_resend_len[sch_ses] : sch_win_len[sch_ses]));
+      assign sch_l2_touched[g] = sch_touched[sch_ses];
+    end
+  endgenerate
+
+  // Pick the lowest group with a session at or above the pointer, else the lowest group
+  wire [GROUPS-1:0] sch_l2_upper = sch_l2_ok & sch_l1_upper_q;
+  wire [GROUPS-1:0] sch_l2_pool = (sch_l2_upper != {GROUPS{1'b0}}) ? sch_l2_upper : sch_l2_ok;
+  wire [GROUPS-1:0] sch_l2_sel = sch_l2_pool & ~(sch_l2_pool - {{(GROUPS - 1) {1'b0}}, 1'b1});
+  wire sch_l2_found = (sch_l2_ok != {GROUPS{1'b0}});
+  wire sch_l2_retx = sch_l2_found && (sch_l1_class_q == PK_RETX);
+
+  reg [5:0] sch_l2_session;
+  reg [31:0] sch_l2_pick_seq;
+  reg [13:0] sch_l2_pick_len;
+  reg sch_l2_pick_resend;
+  reg sch_l2_pick_touched;
+  always @(*) begin
+    sch_l2_session = 6'd0;
+    sch_l2_pick_seq = 32'd0;
+    sch_l2_pick_len = 14'd0;
+    sch_l2_pick_resend = 1'b0;
+    sch_l2_pick_touched = 1'b0;
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      if (sch_l2_sel[i]) begin
+        sch_l2_session = sch_l2_session | {i[2:0], sch_l1_idx_q[i]};
+        sch_l2_pick_seq = sch_l2_pick_seq | sch_l2_seq[i];
+        sch_l2_pick_len = sch_l2_pick_len | sch_l2_len[i];
+        sch_l2_pick_resend = sch_l2_pick_resend | sch_l2_resend[i];
+        sch_l2_pick_touched = sch_l2_pick_touched | sch_l2_touched[i];
+      end
+    end
+  end
 
   // Choose the class and build the frame
   reg sch_found;
@@ -390,6 +568,7 @@ module bk_sch (
   reg [2:0] sch_pick_kind;
   reg [31:0] sch_pick_seq;
   reg [13:0] sch_pick_len;
+  reg sch_pick_touched;
   always @(*) begin
     sch_found = 1'b1;
     sch_pick_class = CL_CTRL;
@@ -397,55 +576,53 @@ module bk_sch (
     sch_pick_kind = BK_FR_CTRL;
     sch_pick_seq = con_sch_ctrl_seq;
     sch_pick_len = 14'd0;
+    sch_pick_touched = sch_touched[sch_ctrl_session];
     if (sch_ctrl_req) begin
       if (sch_ctrl_uses_rd) begin
         sch_pick_seq = sch_ctrl_seq_q;
       end
-    end else if (sch_pick_retx[6]) begin
-      sch_pick_session = sch_pick_retx[5:0];
+    end else if (sch_l2_retx) begin
+      sch_pick_class = sch_l2_pick_resend ? CL_RESEND : CL_GOBACK;
+      sch_pick_session = sch_l2_session;
       sch_pick_kind = BK_FR_RETX;
-      if (sch_resend_req[sch_pick_retx[5:0]]) begin
-        sch_pick_class = CL_RESEND;
-        sch_pick_seq   = trx_snd_una[32*sch_pick_retx[5:0]+:32];
-        sch_pick_len   = sch_win_resend_len[sch_pick_retx[5:0]];
-      end else begin
-        sch_pick_class = CL_GOBACK;
-        sch_pick_seq   = sch_rd_q[sch_pick_retx[5:0]];
-        sch_pick_len   = sch_win_len[sch_pick_retx[5:0]];
-      end
+      sch_pick_seq = sch_l2_pick_seq;
+      sch_pick_len = sch_l2_pick_len;
+      sch_pick_touched = sch_l2_pick_touched;
     end else if (sch_fin_cand) begin
       sch_pick_class = CL_FIN;
       sch_pick_session = sch_fin_ses_f2;
       sch_pick_seq = sch_fin_seq_q;
-    end else if (sch_pick_ack[6]) begin
-      sch_pick_class = CL_ACK;
-      sch_pick_session = sch_pick_ack[5:0];
-      sch_pick_kind = BK_FR_ACK;
-      sch_pick_seq = sch_rd_q[sch_pick_ack[5:0]];
-    end else if (sch_pick_data[6]) begin
-      sch_pick_class = CL_DATA;
-      sch_pick_session = sch_pick_data[5:0];
-      sch_pick_kind = BK_FR_DATA;
-      sch_pick_seq = sch_rd_q[sch_pick_data[5:0]];
-      sch_pick_len = sch_win_len[sch_pick_data[5:0]];
-    end else if (sch_pick_probe[6]) begin
-      sch_pick_class = CL_PROBE;
-      sch_pick_session = sch_pick_probe[5:0];
-      sch_pick_kind = BK_FR_PROBE;
-      sch_pick_seq = sch_rd_q[sch_pick_probe[5:0]];
-      sch_pick_len = 14'd1;
+      sch_pick_touched = sch_touched[sch_fin_ses_f2];
+    end else if (sch_l2_found) begin
+      sch_pick_session = sch_l2_session;
+      sch_pick_seq = sch_l2_pick_seq;
+      sch_pick_len = sch_l2_pick_len;
+      sch_pick_touched = sch_l2_pick_touched;
+      case (sch_l1_class_q)
+        PK_ACK: begin
+          sch_pick_class = CL_ACK;
+          sch_pick_kind  = BK_FR_ACK;
+        end
+        PK_DATA: begin
+          sch_pick_class = CL_DATA;
+          sch_pick_kind  = BK_FR_DATA;
+        end
+        default: begin
+          sch_pick_class = CL_PROBE;
+          sch_pick_kind  = BK_FR_PROBE;
+        end
+      endcase
     end else begin
       sch_found = 1'b0;
     end
   end
 
   // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
-  // channel: its grant and done leave every session's frame counts alone. The stale flag is
-  // taken from the other picks as before, to keep its path short, and the grant ignores it
-  // for a reply, which reads no session state.
-  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_pick_retx[6] &&
+  // channel: its grant and done leave every session's frame counts alone. The grant ignores
+  // the stale flag for a reply, which reads no session state.
+  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_l2_retx &&
       !sch_block_new;
-  wire sch_pick_fin_again = !sch_ctrl_req && !sch_pick_retx[6] && !sch_pick_reply && sch_fin_cand;
+  wire sch_pick_fin_again = !sch_ctrl_req && !sch_l2_retx && !sch_pick_reply && sch_fin_cand;
   wire sch_done_reply = (sch_done_kind_d1 == BK_FR_REPLY);
 
   // Events that change a session's state this cycle
@@ -457,15 +634,27 @@ module bk_sch (
   wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
-      ((sch_dec_class_s5 != CL_CTRL) && sch_una_moved[sch_tx_session]) ||
+      ((sch_dec_class_s5 != CL_CTRL) && (sch_dec_class_s5 != CL_REPLY) &&
+          sch_una_moved_q[sch_tx_session]) ||
       (sch_dec_new && sch_block_new);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
-  assign sch_tx_valid = sch_dec_valid_s5 && (!sch_dec_stale_s5 || (sch_tx_kind == BK_FR_REPLY)) &&
+  assign sch_tx_valid = sch_dec_valid_s5 && (!sch_dec_stale_s5 || (sch_dec_class_s5 == CL_REPLY)) &&
       !sch_dec_hit && tx_sch_ready && sch_run_q;
   wire sch_grant = sch_tx_valid;
-  assign sch_con_ctrl_ready = sch_grant && (sch_dec_class_s5 == CL_CTRL) && (sch_tx_kind != BK_FR_REPLY);
-  assign sch_rxp_rst_ready = sch_grant && (sch_tx_kind == BK_FR_REPLY);
+  wire sch_grant_reply = sch_grant && (sch_dec_class_s5 == CL_REPLY);
+
+  // Tell bk_con from a flop in the cycle after the grant, and take no control frame meanwhile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ctrl_ready_q <= 1'b0;
+    end else begin
+      sch_ctrl_ready_q <= sch_ctrl_taken;
+    end
+  end
+
+  assign sch_con_ctrl_ready = sch_ctrl_ready_q;
+  assign sch_rxp_rst_ready = sch_grant_reply;
   assign sch_rxp_rst_done = sch_done_valid_d1 && sch_done_reply;
   assign sch_rxp_rst_commit = sch_done_commit_d1;
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == CL_STAGE);
@@ -480,7 +669,7 @@ module bk_sch (
   wire [13:0] sch_stg_cap = sch_win_cap[sch_stg_ses];
   wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
       !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
-      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_una_moved[sch_stg_ses] &&
+      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_una_moved_q[sch_stg_ses] &&
       !sch_rewind_q[sch_stg_ses] && !sch_resend_q[sch_stg_ses] && sch_win_drained[sch_stg_ses] &&
       !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) && bat_con_empty[sch_stg_ses] &&
       (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
@@ -493,7 +682,7 @@ module bk_sch (
   wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
       tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
       !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
-      !sch_una_moved[sch_erl_ses] && !sch_rewind_q[sch_erl_ses] && !sch_resend_q[sch_erl_ses] &&
+      !sch_una_moved_q[sch_erl_ses] && !sch_rewind_q[sch_erl_ses] && !sch_resend_q[sch_erl_ses] &&
       sch_win_drained[sch_erl_ses] && !(bat_sch_valid && (bat_sch_session == sch_erl_ses)) &&
       (sch_win_cap[sch_erl_ses] == sch_erl_mss) && (sch_erl_mss != 14'd0);
 
@@ -542,8 +731,8 @@ module bk_sch (
           !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
       sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
           !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
-      sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved[i] ||
-          (sch_grant && !sch_rxp_rst_ready && (sch_tx_session == i[5:0])) ||
+      sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved_q[i] ||
+          (sch_grant && !sch_grant_reply && (sch_tx_session == i[5:0])) ||
           (sch_lat_move && (sch_lat_ses_q == i[5:0])) ||
           (sch_done_ev && !sch_done_reply && (sch_done_session_d1 == i[5:0])) ||
           (sch_init_ev && (con_init_session == i[5:0])) ||
@@ -587,8 +776,8 @@ module bk_sch (
         sch_tx_len <= {BK_LEN_W{1'b0}};
       end else if (sch_pick_reply) begin
         sch_dec_valid_s5 <= !sch_grant;
-        sch_dec_stale_s5 <= sch_touched[sch_pick_session];
-        sch_dec_class_s5 <= CL_CTRL;
+        sch_dec_stale_s5 <= 1'b0;
+        sch_dec_class_s5 <= CL_REPLY;
         sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= BK_FR_REPLY;
         sch_tx_session <= {BK_SESSION_W{1'b0}};
@@ -596,7 +785,7 @@ module bk_sch (
         sch_tx_len <= {BK_LEN_W{1'b0}};
       end else begin
         sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
-        sch_dec_stale_s5 <= sch_touched[sch_pick_session];
+        sch_dec_stale_s5 <= sch_pick_touched;
         sch_dec_class_s5 <= sch_pick_class;
         sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= sch_pick_kind;
@@ -648,7 +837,9 @@ module bk_sch (
       sch_done_len_d1 <= {BK_LEN_W{1'b0}};
       sch_done_ack_d1 <= 32'd0;
       sch_done_stamp_d1 <= 32'd0;
-      sch_done_end_d1 <= 32'd0;
+      sch_done_sum_d1 <= 32'd0;
+      sch_done_inc_d1 <= 32'd0;
+      sch_done_one_d1 <= 1'b0;
     end else begin
       sch_done_valid_d1 <= tx_sch_done_valid;
       sch_done_commit_d1 <= tx_sch_done_commit;
@@ -659,10 +850,14 @@ module bk_sch (
       sch_done_len_d1 <= tx_sch_done_len;
       sch_done_ack_d1 <= tx_sch_done_ack;
       sch_done_stamp_d1 <= tx_sch_done_stamp;
-      sch_done_end_d1 <= tx_sch_done_seq + (sch_done_one ? 32'd1 : {18'd0, tx_sch_done_len});
+      sch_done_sum_d1 <= tx_sch_done_seq + {18'd0, tx_sch_done_len};
+      sch_done_inc_d1 <= tx_sch_done_seq + 32'd1;
+      sch_done_one_d1 <= sch_done_one;
     end
   end
 
+  // Both ends are summed ahead, so that the kind does not sit in front of the adder
+  wire [31:0] sch_done_end = sch_done_one_d1 ? sch_done_inc_d1 : sch_done_sum_d1;
   wire [5:0] sch_done_ses = sch_done_session_d1;
   wire sch_done_spec = (sch_done_kind_d1 == BK_FR_SPEC);
   wire sch_done_early = (sch_done_kind_d1 == BK_FR_EARLY);
@@ -675,7 +870,7 @@ module bk_sch (
       ((sch_done_ctrl_d1 == BK_CTRL_ARP_REQ) || (sch_done_ctrl_d1 == BK_CTRL_ARP_REPLY));
   wire       sch_done_no_ack = (sch_done_kind_d1 == BK_FR_CTRL) &&
       ((sch_done_ctrl_d1 == BK_CTRL_SYN) || (sch_done_ctrl_d1 == BK_CTRL_RST) || sch_done_arp);
-  wire sch_end_below_max = seq_before(sch_done_end_d1, sch_max_q[sch_done_ses]);
+  wire sch_end_below_max = seq_before(sch_done_end, sch_max_q[sch_done_ses]);
   wire sch_seq_below_max = seq_before(sch_done_seq_d1, sch_max_q[sch_done_ses]);
   wire sch_seq_below_rd = seq_before(sch_done_seq_d1, sch_rd_q[sch_done_ses]);
   wire sch_done_live = sch_done_ev && sch_open_q[sch_done_ses] && !sch_done_reply;
@@ -694,7 +889,7 @@ module bk_sch (
   genvar t;
   generate
     for (t = 0; t < N; t = t + 1) begin : g_state
-      wire sch_me_grant = sch_grant && !sch_rxp_rst_ready && (sch_tx_session == t);
+      wire sch_me_grant = sch_grant && !sch_grant_reply && (sch_tx_session == t);
       wire sch_me_done = sch_done_ev && !sch_done_reply && (sch_done_ses == t);
       wire sch_me_init = sch_init_ev && (con_init_session == t);
       wire sch_me_clear = sch_clear_ev && (con_clear_session == t);
@@ -709,6 +904,7 @@ module bk_sch (
           sch_max_q[t] <= 32'd0;
           sch_closed_q[t] <= 32'd0;
           sch_una_q[t] <= 32'd0;
+          sch_una_moved_q[t] <= 1'b0;
           sch_frames_q[t] <= 3'd0;
           sch_pframes_q[t] <= 3'd0;
           sch_stale_q[t] <= 3'd0;
@@ -725,6 +921,8 @@ module bk_sch (
           sch_erl_wait_q[t] <= 1'b0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
+          // A rewind takes una as it is in its own cycle, so a move in that cycle is spent
+          sch_una_moved_q[t] <= (trx_snd_una[32*t+:32] != sch_una_q[t]) && !sch_rewind_now[t];
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
           sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
 
@@ -737,7 +935,7 @@ module bk_sch (
           end else if (sch_me_done && (sch_done_spec || sch_done_early)) begin
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b1;
-          end else if (sch_stg_done_q[t] && !seq_before(sch_closed_q[t], sch_rd_q[t])) begin
+          end else if (sch_stage_end[t]) begin
             sch_stage_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
           end
@@ -813,7 +1011,7 @@ module bk_sch (
             end
 
             if (sch_me_done && sch_advance_max) begin
-              sch_max_q[t] <= sch_done_end_d1;
+              sch_max_q[t] <= sch_done_end;
             end
 
             // Retransmission requests
@@ -827,7 +1025,7 @@ module bk_sch (
             if (sch_rewind_now[t]) begin
               sch_rto_one_q[t] <= 1'b1;
               sch_rto_sent_q[t] <= 1'b0;
-            end else if (sch_una_moved[t]) begin
+            end else if (sch_una_moved_q[t]) begin
               sch_rto_one_q[t] <= 1'b0;
               sch_rto_sent_q[t] <= 1'b0;
             end else if (sch_me_grant && (sch_dec_class_s5 == CL_GOBACK) && sch_rto_one_q[t]) begin
@@ -880,11 +1078,42 @@ module bk_sch (
   end
 
   // Commits, carried ACKs and counters
-  reg sch_retx_cnt_q;
-  reg [5:0] sch_retx_session_q;
-  reg sch_spab_q;
-  reg [5:0] sch_spab_session_q;
   wire sch_spab_ev = sch_done_live && !sch_done_commit_d1 && sch_done_spec && sch_spec_q[sch_done_ses];
+  wire sch_retx_ev = sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;
+  wire sch_seg_cnt = sch_commit_ev && !sch_done_arp;
+
+  // Queue the counts of one, retransmissions and speculative aborts, behind the segment counts
+  reg [BK_SESSION_W-1:0] sch_cq_session_q[0:CNT_DEPTH-1];
+  reg [CNT_DEPTH-1:0] sch_cq_spab_q;
+  reg [1:0] sch_cq_wr_q;
+  reg [1:0] sch_cq_rd_q;
+  reg [2:0] sch_cq_count_q;
+  wire sch_cq_push = sch_retx_ev || sch_spab_ev;
+  wire sch_cq_pop = (sch_cq_count_q != 3'd0) && !sch_seg_cnt;
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cq_wr_q <= 2'd0;
+      sch_cq_rd_q <= 2'd0;
+      sch_cq_count_q <= 3'd0;
+      sch_cq_spab_q <= {CNT_DEPTH{1'b0}};
+      for (q = 0; q < CNT_DEPTH; q = q + 1) begin
+        sch_cq_session_q[q] <= {BK_SESSION_W{1'b0}};
+      end
+    end else begin
+      if (sch_cq_push) begin
+        sch_cq_session_q[sch_cq_wr_q] <= sch_done_ses;
+        sch_cq_spab_q[sch_cq_wr_q] <= sch_spab_ev;
+        sch_cq_wr_q <= sch_cq_wr_q + 2'd1;
+      end
+      if (sch_cq_pop) begin
+        sch_cq_rd_q <= sch_cq_rd_q + 2'd1;
+      end
+      sch_cq_count_q <= sch_cq_count_q + {2'd0, sch_cq_push} - {2'd0, sch_cq_pop};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rtx_commit_valid <= 1'b0;
@@ -901,10 +1130,6 @@ module bk_sch (
       sch_cnt_session <= {BK_SESSION_W{1'b0}};
       sch_cnt_id <= BK_CNT_TX_SEGMENTS;
       sch_cnt_amount <= {BK_CNT_AMOUNT_W{1'b0}};
-      sch_retx_cnt_q <= 1'b0;
-      sch_retx_session_q <= {BK_SESSION_W{1'b0}};
-      sch_spab_q <= 1'b0;
-      sch_spab_session_q <= {BK_SESSION_W{1'b0}};
     end else begin
       sch_rtx_commit_valid <= sch_commit_ev && (sch_done_pay || sch_done_fin);
       sch_rtx_commit_fin <= sch_done_fin;
@@ -917,34 +1142,19 @@ module bk_sch (
       sch_trx_ackd_ack <= sch_done_ack_d1;
       sch_trx_ackd_stamp <= sch_done_stamp_d1;
 
-      // Segments first, then a retransmission count in the next cycle
-      sch_retx_cnt_q <= sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;
-      sch_retx_session_q <= sch_done_ses;
-      if (sch_commit_ev && !sch_done_arp) begin
+      // Segments first, then the queued counts of one
+      if (sch_seg_cnt) begin
         sch_cnt_valid <= 1'b1;
         sch_cnt_session <= sch_done_ses;
         sch_cnt_id <= BK_CNT_TX_SEGMENTS;
         sch_cnt_amount <= sch_done_len_d1;
-      end else if (sch_retx_cnt_q) begin
+      end else if (sch_cq_pop) begin
         sch_cnt_valid <= 1'b1;
-        sch_cnt_session <= sch_retx_session_q;
-        sch_cnt_id <= BK_CNT_RETRANSMITS;
-        sch_cnt_amount <= {{(BK_CNT_AMOUNT_W - 1) {1'b0}}, 1'b1};
-      end else if (sch_spab_q) begin
-        sch_cnt_valid <= 1'b1;
-        sch_cnt_session <= sch_spab_session_q;
-        sch_cnt_id <= BK_CNT_SPEC_ABORTS;
+        sch_cnt_session <= sch_cq_session_q[sch_cq_rd_q];
+        sch_cnt_id <= sch_cq_spab_q[sch_cq_rd_q] ? BK_CNT_SPEC_ABORTS : BK_CNT_RETRANSMITS;
         sch_cnt_amount <= {{(BK_CNT_AMOUNT_W - 1) {1'b0}}, 1'b1};
       end else begin
         sch_cnt_valid <= 1'b0;
-      end
-
-      // Count a speculative abort once the port is free
-      if (sch_spab_ev) begin
-        sch_spab_q <= 1'b1;
-        sch_spab_session_q <= sch_done_ses;
-      end else if (sch_spab_q && !(sch_commit_ev && !sch_done_arp) && !sch_retx_cnt_q) begin
-        sch_spab_q <= 1'b0;
       end
     end
   end

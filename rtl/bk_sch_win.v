@@ -10,6 +10,7 @@ module bk_sch_win #(
     input  wire [SPAN_W-1:0] sch_win_rd,
     input  wire [SPAN_W-1:0] sch_win_snd_max,
     input  wire [SPAN_W-1:0] sch_win_closed,
+    input  wire              sch_win_closing,
     input  wire [SPAN_W-1:0] sch_win_una,
     input  wire [      31:0] sch_win_snd_wnd,
     input  wire [      31:0] sch_win_cwnd,
@@ -45,11 +46,28 @@ module bk_sch_win #(
     end
   endfunction
 
+  // Stage 0: register the windows of bk_trx where they enter
+  reg  [W-1:0] sch_wnd_s0;
+  reg  [W-1:0] sch_cwnd_s0;
+  reg          sch_wnd_zero_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_wnd_s0 <= ZERO;
+      sch_cwnd_s0 <= ZERO;
+      sch_wnd_zero_s0 <= 1'b0;
+    end else begin
+      sch_wnd_s0 <= clamp_span(sch_win_snd_wnd);
+      sch_cwnd_s0 <= clamp_span(sch_win_cwnd);
+      sch_wnd_zero_s0 <= (sch_win_snd_wnd == 32'd0);
+    end
+  end
+
   // Stage 1: offsets from rd, window and largest window seen
   wire [W-1:0] sch_rd_w = sch_win_rd;
   wire [W-1:0] sch_mss_w = {{(W - 14) {1'b0}}, sch_win_mss};
-  wire [W-1:0] sch_wnd_w = clamp_span(sch_win_snd_wnd);
-  wire [W-1:0] sch_cwnd_w = clamp_span(sch_win_cwnd);
+  wire [W-1:0] sch_wnd_w = sch_wnd_s0;
+  wire [W-1:0] sch_cwnd_w = sch_cwnd_s0;
   wire [W-1:0] sch_max_minus_closed = sch_win_snd_max - sch_win_closed;
   wire [W-1:0] sch_rd_minus_max = sch_rd_w - sch_win_snd_max;
   wire [W-1:0] sch_infl = sch_rd_w - sch_win_una;
@@ -89,7 +107,7 @@ module bk_sch_win #(
       sch_half_s1 <= sch_wnd_half;
       sch_mss_s1 <= sch_win_mss;
       sch_below_max_s1 <= sch_rd_minus_max[W-1];
-      sch_wnd_zero_s1 <= (sch_win_snd_wnd == 32'd0);
+      sch_wnd_zero_s1 <= sch_wnd_zero_s0;
     end
   end
 
@@ -191,7 +209,7 @@ module bk_sch_win #(
 
   assign sch_win_cap_s3 = sch_cap_s3;
 
-  // Stage 4: queued bytes against the limits (the closed boundary may be this cycle's)
+  // Stage 4: queued bytes against the registered closed boundary
   wire [W-1:0] sch_queued = sch_win_closed - sch_rd_w;
   wire [W-1:0] sch_limit_minus_closed = sch_limit_s3 - sch_win_closed;
   wire [W-1:0] sch_closed_minus_mss = sch_win_closed - sch_rd_mss_s3;
@@ -218,7 +236,8 @@ module bk_sch_win #(
       sch_win_below_una_s4 <= sch_below_una_s3;
       sch_win_probe_ok_s4 <= sch_wnd_zero_s3 && sch_queued_pos && !sch_below_una_s3;
       sch_win_resend_len_s4 <= sch_resend_len_s3;
-      sch_win_drained_s4 <= (sch_queued == ZERO);
+      // A notice in this cycle is not yet in the closed boundary, so drained waits a cycle
+      sch_win_drained_s4 <= (sch_queued == ZERO) && !sch_win_closing;
     end
   end
 

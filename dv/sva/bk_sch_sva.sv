@@ -24,6 +24,7 @@ module bk_sch_sva (
     input wire [   5:0] sch_tx_session,
     input wire [  31:0] sch_tx_seq,
     input wire [  13:0] sch_tx_len,
+    input wire [   2:0] sch_tx_ctrl,
     input wire          sch_tx_abort,
     input wire          tx_sch_done_valid,
     input wire          tx_sch_done_commit,
@@ -45,7 +46,10 @@ module bk_sch_sva (
     input wire [  31:0] sch_closed_q          [0:63],
     input wire          sch_tx_lat_valid,
     input wire          sch_tx_lat_ok,
-    input wire [  13:0] sch_tx_lat_len
+    input wire [  13:0] sch_tx_lat_len,
+    input wire [   3:0] sch_dec_class_s5,
+    input wire          sch_cq_push,
+    input wire [   2:0] sch_cq_count_q
 );
 
   `include "bk_defs.vh"
@@ -70,9 +74,24 @@ module bk_sch_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sch_tx_valid |-> tx_sch_ready);
   a_ctrl_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sch_con_ctrl_ready |-> con_sch_ctrl_valid);
+
+  // The control ready follows the grant of bk_con's frame by exactly one cycle
+  localparam [3:0] CL_CTRL = 4'd0;
+  wire ctrl_grant = sch_tx_valid && (sch_dec_class_s5 == CL_CTRL);
+  a_ctrl_ready_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_grant |=> sch_con_ctrl_ready);
+  a_ctrl_ready_only_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctrl_grant |=> !sch_con_ctrl_ready);
+  a_ctrl_granted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_con_ctrl_ready |-> !ctrl_grant);
   a_ctrl_fin_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_con_ctrl_ready && (con_sch_ctrl_kind == BK_CTRL_FIN) |-> !sch_con_busy[con_sch_ctrl_session]);
+    sch_tx_valid && (sch_tx_kind == BK_FR_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN) |->
+        !sch_con_busy[sch_tx_session]);
+
+  // The queue of counts of one never overflows
+  a_count_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cq_push |-> sch_cq_count_q < 3'd4);
 
   // Grants in order, each committed frame matching its grant
   localparam integer DEPTH = 4;
@@ -139,11 +158,11 @@ module bk_sch_sva (
   a_usable_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_valid && (sch_tx_kind == BK_FR_DATA) && ($past(
-      trx_snd_wnd, 6
+      trx_snd_wnd, 7
   ) == trx_snd_wnd) && ($past(
-      trx_cwnd, 6
+      trx_cwnd, 7
   ) == trx_cwnd) && ($past(
-      trx_snd_una, 6
+      trx_snd_una, 7
   ) == trx_snd_una) |-> used <= {1'b0, limit});
 
   // rd stays between una and the closed boundary (one more for a FIN)

@@ -1426,7 +1426,7 @@ module tb_schtx;
     add_data(27, 27000);
     cycles(120);
     t0 = reply_aborts;
-    fork
+    check(lat <= 4, "scheduler latency within 4 cycles");
       offer_reply(1'b1, waited);
       begin
         while (!sch_rxp_rst_ready) @(posedge clk);
