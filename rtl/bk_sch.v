@@ -213,6 +213,7 @@ module bk_sch (
   reg  [N-1:0] sch_rto_one_q;
   reg  [N-1:0] sch_rto_sent_q;
   reg  [N-1:0] sch_una_moved_q;
+  reg  [ 13:0] sch_mss_q           [0:N-1];
   reg  [N-1:0] sch_ack_pend_q;
   reg  [N-1:0] sch_probe_q;
 
@@ -232,8 +233,9 @@ module bk_sch (
   reg  [ 13:0] sch_done_len_d1;
   reg  [ 31:0] sch_done_ack_d1;
   reg  [ 31:0] sch_done_stamp_d1;
-  reg  [ 31:0] sch_done_sum_d1;
-  reg  [ 31:0] sch_done_inc_d1;
+  reg  [ 14:0] sch_done_low_sum_d1;
+  reg  [ 14:0] sch_done_low_inc_d1;
+  reg  [ 17:0] sch_done_high_inc_d1;
   reg          sch_done_one_d1;
 
   // Window pipelines
@@ -265,7 +267,7 @@ module bk_sch (
           .sch_win_snd_wnd      (trx_snd_wnd[32*s+:32]),
           .sch_win_cwnd         (trx_cwnd[32*s+:32]),
           .sch_win_cc_en        (cfg_ses_cc_en[s]),
-          .sch_win_mss          (con_mss[14*s+:14]),
+          .sch_win_mss          (sch_mss_q[s]),
           .sch_win_data_ok_s4   (sch_win_data_ok[s]),
           .sch_win_len_s4       (sch_win_len[s]),
           .sch_win_below_max_s4 (sch_win_below_max[s]),
@@ -330,12 +332,9 @@ module bk_sch (
       sch_new_ok;
 
   // Candidates of the next cycle, for the first level of the pick. They take a session in the
-  // last cycle of its stale count and a resend request as it arrives, and the second level
-  // checks the picked session against this cycle's candidates.
-  wire [N-1:0] sch_resend_in = ({{(N - 1) {1'b0}}, trx_sch_resend_valid} << trx_sch_resend_session) &
-      sch_open_q;
-  wire [N-1:0] sch_resend_next = (sch_resend_q | sch_resend_in) & sch_fresh_next & sch_idle &
-      ~sch_resend_empty;
+  // last cycle of its stale count, and the second level checks the picked session against this
+  // cycle's candidates.
+  wire [N-1:0] sch_resend_next = sch_resend_q & sch_fresh_next & sch_idle & ~sch_resend_empty;
   wire [N-1:0] sch_goback_next = sch_win_data_ok & sch_win_below_max & sch_fresh_next &
       ~sch_rewind_q & ~sch_rto_sent_q;
   wire [N-1:0] sch_ack_next = trx_ack_pend & sch_fresh_next & sch_idle & ~sch_held_next &
@@ -501,6 +500,22 @@ module bk_sch (
     end
   end
 
+  // Take a resend request as it arrives beside the groups, so that it is decided in the next cycle
+  wire [5:0] sch_rin_ses = trx_sch_resend_session;
+  wire sch_rin_ok = trx_sch_resend_valid && sch_open_q[sch_rin_ses] && sch_fresh_next[sch_rin_ses] &&
+      sch_idle[sch_rin_ses] && !sch_resend_empty[sch_rin_ses];
+  reg sch_rin_q;
+  reg [5:0] sch_rin_ses_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rin_q <= 1'b0;
+      sch_rin_ses_q <= 6'd0;
+    end else begin
+      sch_rin_q <= sch_rin_ok;
+      sch_rin_ses_q <= sch_rin_ses;
+    end
+  end
+
   // Second level: check each group's session against this cycle's candidates
   reg [N-1:0] sch_l2_req;
   always @(*) begin
@@ -537,7 +552,9 @@ module bk_sch (
   wire [GROUPS-1:0] sch_l2_pool = (sch_l2_upper != {GROUPS{1'b0}}) ? sch_l2_upper : sch_l2_ok;
   wire [GROUPS-1:0] sch_l2_sel = sch_l2_pool & ~(sch_l2_pool - {{(GROUPS - 1) {1'b0}}, 1'b1});
   wire sch_l2_found = (sch_l2_ok != {GROUPS{1'b0}});
-  wire sch_l2_retx = sch_l2_found && (sch_l1_class_q == PK_RETX);
+  wire sch_l2_group_retx = sch_l2_found && (sch_l1_class_q == PK_RETX);
+  wire sch_l2_rin = sch_rin_q && sch_resend_req[sch_rin_ses_q];
+  wire sch_l2_retx = sch_l2_group_retx || sch_l2_rin;
 
   reg [5:0] sch_l2_session;
   reg [31:0] sch_l2_pick_seq;
@@ -581,13 +598,20 @@ module bk_sch (
       if (sch_ctrl_uses_rd) begin
         sch_pick_seq = sch_ctrl_seq_q;
       end
-    end else if (sch_l2_retx) begin
+    end else if (sch_l2_group_retx) begin
       sch_pick_class = sch_l2_pick_resend ? CL_RESEND : CL_GOBACK;
       sch_pick_session = sch_l2_session;
       sch_pick_kind = BK_FR_RETX;
       sch_pick_seq = sch_l2_pick_seq;
       sch_pick_len = sch_l2_pick_len;
       sch_pick_touched = sch_l2_pick_touched;
+    end else if (sch_l2_rin) begin
+      sch_pick_class = CL_RESEND;
+      sch_pick_session = sch_rin_ses_q;
+      sch_pick_kind = BK_FR_RETX;
+      sch_pick_seq = sch_una_q[sch_rin_ses_q];
+      sch_pick_len = sch_win_resend_len[sch_rin_ses_q];
+      sch_pick_touched = sch_touched[sch_rin_ses_q];
     end else if (sch_fin_cand) begin
       sch_pick_class = CL_FIN;
       sch_pick_session = sch_fin_ses_f2;
@@ -678,7 +702,7 @@ module bk_sch (
   // Take an early start on the same terms with a full MSS of window. A staging frame granted in
   // the same cycle takes precedence in the decision register.
   wire [5:0] sch_erl_ses = bat_sch_erl_session;
-  wire [13:0] sch_erl_mss = con_mss[14*sch_erl_ses+:14];
+  wire [13:0] sch_erl_mss = sch_mss_q[sch_erl_ses];
   wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
       tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
       !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
@@ -699,8 +723,9 @@ module bk_sch (
   // A clear drops the batch before its latch, so end the waiting frame as a failed latch
   wire sch_lat_kill = con_clear_valid && sch_erl_wait_q[con_clear_session];
 
-  // Move rd past the batch a cycle after the latch, from a registered sum, to keep the window
-  // check and the add off the path into rd. Nothing else moves the session's rd meanwhile.
+  // Move rd past the batch a cycle after the latch, from registered rd and length, to keep the
+  // window check and the session mux off the path into rd. Nothing else moves the session's rd
+  // meanwhile.
   reg [5:0] sch_lat_ses_q;
   reg [31:0] sch_lat_rd_q;
 
@@ -716,7 +741,7 @@ module bk_sch (
       sch_tx_lat_ok <= sch_lat_fit && !sch_lat_kill;
       sch_tx_lat_len <= bat_sch_lat_len;
       sch_lat_ses_q <= sch_lat_ses;
-      sch_lat_rd_q <= sch_rd_q[sch_lat_ses] + {18'd0, bat_sch_lat_len};
+      sch_lat_rd_q <= sch_rd_q[sch_lat_ses];
     end
   end
 
@@ -837,8 +862,9 @@ module bk_sch (
       sch_done_len_d1 <= {BK_LEN_W{1'b0}};
       sch_done_ack_d1 <= 32'd0;
       sch_done_stamp_d1 <= 32'd0;
-      sch_done_sum_d1 <= 32'd0;
-      sch_done_inc_d1 <= 32'd0;
+      sch_done_low_sum_d1 <= 15'd0;
+      sch_done_low_inc_d1 <= 15'd0;
+      sch_done_high_inc_d1 <= 18'd0;
       sch_done_one_d1 <= 1'b0;
     end else begin
       sch_done_valid_d1 <= tx_sch_done_valid;
@@ -850,14 +876,18 @@ module bk_sch (
       sch_done_len_d1 <= tx_sch_done_len;
       sch_done_ack_d1 <= tx_sch_done_ack;
       sch_done_stamp_d1 <= tx_sch_done_stamp;
-      sch_done_sum_d1 <= tx_sch_done_seq + {18'd0, tx_sch_done_len};
-      sch_done_inc_d1 <= tx_sch_done_seq + 32'd1;
+      sch_done_low_sum_d1 <= {1'b0, tx_sch_done_seq[13:0]} + {1'b0, tx_sch_done_len};
+      sch_done_low_inc_d1 <= {1'b0, tx_sch_done_seq[13:0]} + 15'd1;
+      sch_done_high_inc_d1 <= tx_sch_done_seq[31:14] + 18'd1;
       sch_done_one_d1 <= sch_done_one;
     end
   end
 
-  // Both ends are summed ahead, so that the kind does not sit in front of the adder
-  wire [31:0] sch_done_end = sch_done_one_d1 ? sch_done_inc_d1 : sch_done_sum_d1;
+  // Sum the end in two parts at the port, so that neither the kind nor a 32-bit carry sits
+  // between bk_tx and the register
+  wire [14:0] sch_done_low = sch_done_one_d1 ? sch_done_low_inc_d1 : sch_done_low_sum_d1;
+  wire [31:0] sch_done_end = {sch_done_low[14] ? sch_done_high_inc_d1 : sch_done_seq_d1[31:14],
+                              sch_done_low[13:0]};
   wire [5:0] sch_done_ses = sch_done_session_d1;
   wire sch_done_spec = (sch_done_kind_d1 == BK_FR_SPEC);
   wire sch_done_early = (sch_done_kind_d1 == BK_FR_EARLY);
@@ -905,6 +935,7 @@ module bk_sch (
           sch_closed_q[t] <= 32'd0;
           sch_una_q[t] <= 32'd0;
           sch_una_moved_q[t] <= 1'b0;
+          sch_mss_q[t] <= 14'd0;
           sch_frames_q[t] <= 3'd0;
           sch_pframes_q[t] <= 3'd0;
           sch_stale_q[t] <= 3'd0;
@@ -921,6 +952,7 @@ module bk_sch (
           sch_erl_wait_q[t] <= 1'b0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
+          sch_mss_q[t] <= con_mss[14*t+:14];
           // A rewind takes una as it is in its own cycle, so a move in that cycle is spent
           sch_una_moved_q[t] <= (trx_snd_una[32*t+:32] != sch_una_q[t]) && !sch_rewind_now[t];
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
@@ -999,7 +1031,7 @@ module bk_sch (
             end else if (sch_me_done && sch_rollback_ev) begin
               sch_rd_q[t] <= sch_done_seq_d1;
             end else if (sch_lat_move && (sch_lat_ses_q == t)) begin
-              sch_rd_q[t] <= sch_lat_rd_q;
+              sch_rd_q[t] <= sch_lat_rd_q + {18'd0, sch_tx_lat_len};
             end else if (sch_me_grant && sch_grant_advance) begin
               sch_rd_q[t] <= sch_rd_q[t] + {18'd0, sch_tx_len};
             end else if (sch_me_grant && sch_grant_fin) begin
