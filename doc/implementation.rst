@@ -412,6 +412,70 @@ and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
 
+Scheduler pick and inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The groups of bk_sch in the third run are fixed in the RTL. The pick runs in
+two registered levels: the first level picks one session in each group of
+eight a cycle ahead, and the second checks it against the current candidates
+and reads its sequence number and length. The closed boundary from bk_bat,
+una, the windows, the pending ACKs and probes, and the MSS are registered
+where they enter. The end of a done is summed at the port in a 14-bit low part
+and an incremented high part, without the kind in front of the adder. The
+stale flag of the decision is taken from each source (control frame, FIN,
+group or resend) rather than through the picked session, and
+``sch_con_ctrl_ready`` comes from a flop. ``make synth-units`` on the unit
+alone gave:
+
+====== ===== =========== ====== ===== ======== ====== ======= ====== =======
+Block  Run   Commit      Cells  Flops Area um2 clk    clk reg clk in clk out
+====== ===== =========== ====== ===== ======== ====== ======= ====== =======
+bk_sch core  ``a001370`` 170227 37860 28000.2  -9.8   -9.8    none   none
+bk_sch core  ``176c446`` 177922 43010 30211.4  23.5   23.5    none   none
+bk_sch ports ``7af2739`` 179181 42123 30094.5  -598.7 -54.2   -598.7 -598.7
+bk_sch ports ``176c446`` 185238 43010 30826.9  -594.1 -105.3  -594.1 -594.1
+====== ===== =========== ====== ===== ======== ====== ======= ====== =======
+
+The first row is the unit before the change, whose worst path runs from the
+round-robin pointer of the ACK class to ``sch_dec_stale_s5``. On ``176c446``
+the worst paths between registers are the grant into rd
+(``sch_tx_session`` to ``sch_rd_q``, +23.5 ps) and the second level into
+``sch_tx_seq`` (from ``sch_l1_class_q``, +29.9 ps), short of the aim of
++30 ps.
+
+In the ``ports`` runs the worst figures are paths from port to port: an init
+or clear event of bk_con withdraws the grant in its own cycle
+(``con_init_session`` to ``sch_tx_valid`` and ``sch_rxp_rst_ready``), and
+``tx_sch_ready`` reaches the grant outputs (worst at ``sch_bat_erl_grant``,
+-550.3 ps), because a grant is offered only while bk_tx is ready and the
+staging and early grants are answered in the same cycle. Because these miss by
+far, the run aims the whole clock lower, and its register figure is not
+comparable with the ``core`` run. ``make synth-inputs SYNTH_BLOCK=bk_sch`` on
+``176c446`` gives these inputs into registers that miss at the port budget:
+
+============================ ====== ==========================================
+Input                        Slack  End
+============================ ====== ==========================================
+``ing_sch_stg_session``      -407.1 ``sch_tx_seq`` (staging check)
+``con_sch_ctrl_session``     -391.3 ``sch_tx_seq`` (control request)
+``bat_sch_erl_session``      -372.5 ``sch_tx_seq`` (early-start check)
+``bat_sch_session``          -298.4 ``sch_tx_seq`` (notice in the same cycle)
+``tx_sch_done_seq``          -256.6 ``sch_done_low_sum_d1``
+``con_sch_ctrl_kind``        -240.6 ``sch_tx_len``
+``bat_sch_lat_session``      -233.3 ``sch_erl_wait_q``
+``trx_ack_pend``             -86.3  ``sch_l1_idx_q``
+``trx_sch_resend_session``   -34.2  ``sch_rin_q``
+============================ ====== ==========================================
+
+The inputs that were registered (``trx_snd_una``, ``trx_snd_wnd``,
+``trx_cwnd``, ``bat_sch_closed_seq``, ``rtx_sch_probe``) now meet with 216 ps
+or more, and ``trx_sch_resend_valid`` and ``rtx_sch_rewind_valid`` reach
+``sch_tx_abort`` with 67.4 ps and 88.8 ps. The staging, early-start and
+control checks still select among 64 sessions with the requesting unit's
+session in the cycle of the request, which the one-cycle grant of the
+order-to-wire path needs. The full design was not synthesized with these
+changes.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 

@@ -567,6 +567,10 @@ decided in the same cycle as with a one-level pick and no cycle is added on
 this path. The done of the aborted frame is registered, the session is masked
 for ``BK_SCH_STALE`` cycles while its window catches up, and the grant follows
 in the seventh cycle after the done.
+On commit ``176c446`` ``make measure-retx`` gives 97.28 ns on a loaded line
+and 81.92 ns on an idle one, the same as before the change, and
+``make test-schrtx`` sends the first go-back segment eight cycles after the
+rewind pulse, for every offset of the ACK up to the rewind's first cycle.
 
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
@@ -790,6 +794,11 @@ on. With the MAC side of up to 5.7 MAC cycles (14.6 ns, ``make test-mac``) they
 come to 40.7 ns and 25.0 ns, against requirements of 45 ns and 32 ns.
 ``make measure-latency`` measured a worst case of 39.71 ns with speculation off
 and 24.39 ns with speculation on (24 orders each, seed 1).
+With the two-level pick and the registered inputs of bk_sch (commit
+``176c446``) it measured 40.59 ns and 24.89 ns. The staging grant still comes
+one cycle after the request (``make test-schtx``), so every step of the table
+keeps its cycle, and both worst cases stay within the 15 and 6 core cycles it
+allows.
 
 A staging frame is granted with kind ``BK_FR_SPEC``. bk_tx sends its beat 0
 from the grant itself, so the first beat reaches bk_mac one cycle after the
