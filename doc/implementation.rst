@@ -441,7 +441,12 @@ round-robin pointer of the ACK class to ``sch_dec_stale_s5``. On ``176c446``
 the worst paths between registers are the grant into rd
 (``sch_tx_session`` to ``sch_rd_q``, +23.5 ps) and the second level into
 ``sch_tx_seq`` (from ``sch_l1_class_q``, +29.9 ps), short of the aim of
-+30 ps.
++30 ps. The synthesis log of that run reports that a build for speed would
+have some 590 ps to spare and that the tool trades spare time for area, until
+its layout estimate meets the clock with about 21 ps, so the last few ps are
+set by that trade rather than by the depth of the logic. One adder on the
+decision register in place of the 64 adders of rd's advance (the grant starts
+at rd) gave -8.7 ps in the same run, and that change was not kept.
 
 In the ``ports`` runs the worst figures are paths from port to port: an init
 or clear event of bk_con withdraws the grant in its own cycle
