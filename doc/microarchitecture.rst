@@ -605,10 +605,8 @@ field and its time stamp.
 
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds
-each frame one cycle longer than before. bk_sch copies the frame into
-registers where it enters and drops the copy at the grant, so a control frame
-is granted at the earliest two cycles after bk_con presents it, and three
-cycles after when it uses rd. Control frames have no latency target.
+each frame one cycle longer than before. A control frame that uses rd is
+granted at the earliest two cycles after bk_con presents it, as before.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
