@@ -305,6 +305,15 @@ module bk_sch (
     end
   end
 
+  // A move of una in the grant cycle itself still withdraws the grant, as the registered
+  // move covers only the cycles after it
+  reg [N-1:0] sch_una_moving;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_una_moving[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);
+    end
+  end
+
   // Register the level requests of bk_trx and bk_rtx where they enter
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -659,7 +668,7 @@ module bk_sch (
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
       ((sch_dec_class_s5 != CL_CTRL) && (sch_dec_class_s5 != CL_REPLY) &&
-          sch_una_moved_q[sch_tx_session]) ||
+          (sch_una_moved_q[sch_tx_session] || sch_una_moving[sch_tx_session])) ||
       (sch_dec_new && sch_block_new);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
@@ -954,7 +963,7 @@ module bk_sch (
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_mss_q[t] <= con_mss[14*t+:14];
           // A rewind takes una as it is in its own cycle, so a move in that cycle is spent
-          sch_una_moved_q[t] <= (trx_snd_una[32*t+:32] != sch_una_q[t]) && !sch_rewind_now[t];
+          sch_una_moved_q[t] <= sch_una_moving[t] && !sch_rewind_now[t];
           sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
           sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
 

@@ -89,6 +89,15 @@ module bk_sch_sva (
     sch_tx_valid && (sch_tx_kind == BK_FR_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN) |->
         !sch_con_busy[sch_tx_session]);
 
+  // A grant that moves rd starts at rd
+  localparam [3:0] CL_GOBACK = 4'd2;
+  localparam [3:0] CL_DATA = 4'd4;
+  localparam [3:0] CL_STAGE = 4'd7;
+  a_advance_from_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && ((sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
+        (sch_dec_class_s5 == CL_STAGE)) |-> sch_tx_seq == sch_rd_q[sch_tx_session]);
+
   // The queue of counts of one never overflows
   a_count_queue :
   assert property (@(posedge clk) disable iff (!rst_n) sch_cq_push |-> sch_cq_count_q < 3'd4);
