@@ -453,7 +453,10 @@ or clear event of bk_con withdraws the grant in its own cycle
 (``con_init_session`` to ``sch_tx_valid`` and ``sch_rxp_rst_ready``), and
 ``tx_sch_ready`` reaches the grant outputs (worst at ``sch_bat_erl_grant``,
 -550.3 ps), because a grant is offered only while bk_tx is ready and the
-staging and early grants are answered in the same cycle. Because these miss by
+staging and early grants are answered in the same cycle. A move of una in the grant
+cycle withdraws the grant as well, so ``trx_snd_una`` keeps a path to
+``sch_tx_valid`` through the compare that also feeds ``sch_una_moved_q``. That
+compare was added after these runs, which therefore lack the path. Because these miss by
 far, the run aims the whole clock lower, and its register figure is not
 comparable with the ``core`` run. ``make synth-inputs SYNTH_BLOCK=bk_sch`` on
 ``176c446`` gives these inputs into registers that miss at the port budget:
@@ -478,7 +481,11 @@ or more, and ``trx_sch_resend_valid`` and ``rtx_sch_rewind_valid`` reach
 ``sch_tx_abort`` with 67.4 ps and 88.8 ps. The staging, early-start and
 control checks still select among 64 sessions with the requesting unit's
 session in the cycle of the request, which the one-cycle grant of the
-order-to-wire path needs. The full design was not synthesized with these
+order-to-wire path needs. A register that copied bk_con's control frame at the
+port took ``con_sch_ctrl_session`` and ``con_sch_ctrl_kind`` off that list (608.3
+ps in its ``ports`` run), but a reply RST that arrived in the same cycle was
+then granted ahead of bk_con's frame, against the order of the classes, and
+that change was not kept. The full design was not synthesized with these
 changes.
 
 State per session

@@ -568,7 +568,8 @@ this path. The done of the aborted frame is registered, the session is masked
 for ``BK_SCH_STALE`` cycles while its window catches up, and the grant follows
 in the seventh cycle after the done.
 On commit ``176c446`` ``make measure-retx`` gives 97.28 ns on a loaded line
-and 81.92 ns on an idle one, the same as before the change, and
+and 81.92 ns on an idle one, the same as before the change (97.28 ns again on
+``934056d``), and
 ``make test-schrtx`` sends the first go-back segment eight cycles after the
 rewind pulse, for every offset of the ACK up to the rewind's first cycle.
 
