@@ -614,6 +614,7 @@ module bk_con (
   reg wb_ctrl_q;
   reg [CON_CTRL_ENTRY_W-1:0] wb_ctrl_entry_q;
   reg wb_clear_check_q;
+  reg wb_fin_check_q;
   reg wb_tmr_q;
   reg wb_arm_q;
   reg [1:0] wb_dur_q;
@@ -646,6 +647,7 @@ module bk_con (
       wb_ctrl_q <= 1'b0;
       wb_ctrl_entry_q <= {CON_CTRL_ENTRY_W{1'b0}};
       wb_clear_check_q <= 1'b0;
+      wb_fin_check_q <= 1'b0;
       wb_tmr_q <= 1'b0;
       wb_arm_q <= 1'b0;
       wb_dur_q <= CON_DUR_SYN;
@@ -678,6 +680,7 @@ module bk_con (
         xs, nx_ctrl_kind, nx_ctrl_seq, nx_ctrl_seq_set, nx_ctrl_ack, ex_arp_mac, ex_arp_ip
       };
       wb_clear_check_q <= ex_valid_q && (ex_src_q == CON_SRC_CLEAR);
+      wb_fin_check_q <= ex_valid_q && (ex_src_q == CON_SRC_FIN);
       wb_tmr_q <= ex_valid_q && (nx_arm || nx_stop);
       wb_arm_q <= nx_arm;
       wb_dur_q <= nx_dur;
@@ -687,8 +690,11 @@ module bk_con (
   wire [5:0] ws = wb_session_q;
 
   // Check the order path once more at write-back, because a frame granted in
-  // the execute cycle must still hold the clear
-  wire wb_cancel = wb_clear_check_q && !(ing_con_idle[ws] && !sch_con_busy[ws]);
+  // the execute cycle must still hold the clear, and an order admitted in the
+  // execute cycle must still hold the FIN. A cancelled item is picked again.
+  wire wb_idle = ing_con_idle[ws];
+  wire wb_cancel = (wb_clear_check_q && !(wb_idle && !sch_con_busy[ws])) ||
+      (wb_fin_check_q && !wb_idle);
   wire wb_go = wb_valid_q && !wb_cancel;
 
   // Output queues
@@ -708,7 +714,7 @@ module bk_con (
   ) u_ctrl_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_push(wb_ctrl_q),
+      .fifo_push(wb_ctrl_q && !wb_cancel),
       .fifo_wdata(wb_ctrl_entry_q),
       .fifo_pop(ctrl_load),
       .fifo_rdata(ctrl_head),

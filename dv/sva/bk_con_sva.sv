@@ -140,6 +140,11 @@ module bk_con_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_ctrl_q && wb_kind == CTRL_FIN |-> con_state[wb_session_q*4+:4] == ST_DRAINING);
 
+  // A FIN is queued only while the order path of its session is still idle
+  a_fin_idle_wb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_ctrl_q && !wb_cancel && wb_kind == CTRL_FIN |-> ing_con_idle[wb_session_q]);
+
   // No keepalive probe while data is unacknowledged, judged on the values the
   // select stage registered two cycles before write-back
   logic [63:0] acked, acked_d1_q, acked_d2_q;

@@ -817,6 +817,32 @@ module tb_con;
     expect_quiet(28, 20000);
     giveup_reset(28, c);
 
+    $display("con: order admitted between the FIN decision and its write-back");
+    set_session(29, 60, 4, 1);
+    open_static(29, 1, 1460, 1, 4, iss_v);
+    drain_ok(29, 0);
+    cmd(29, 2);
+    expect_evt(29, DRAINING, C_COMMAND);
+    expect_quiet(29, 50);
+    drain_ok(29, 1);
+    begin
+      int n = 0;
+      // Wait for the FIN pick in execute, then drop idle in its write-back cycle
+      while (!(dut.ex_valid_q && dut.ex_src_q == 4'd7 && dut.ex_session_q == 6'd29) && n < 200) begin
+        @(negedge clk);
+        n++;
+      end
+      check(n < 200, "FIN picked with the order path idle");
+      @(posedge clk);
+      ing_con_idle[29] <= 1'b0;
+    end
+    expect_quiet(29, 200);
+    check(con_state[29*4+:4] == DRAINING, "FIN held by an order admitted at its write-back");
+    drain_ok(29, 1);
+    expect_ctrl(29, K_FIN, c);
+    expect_evt(29, FIN_WAIT_1, C_COMMAND);
+    giveup_reset(29, c);
+
     $display("con: reset in mid-traffic");
     ready_random = 1;
     set_session(30, 48, 4, 1);
