@@ -713,6 +713,12 @@ ARP and SYN give up after 1 + the configured retries. Our FIN has no timer in
 bk_con, and a give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING
 and LAST_ACK as in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
 
+A FIN and a clear are decided in the execute stage on ``ing_con_idle`` (and
+for a clear on ``sch_con_busy``), and the write-back checks the same inputs
+again, because an order can enter stage 1 of bk_ing's check between the two
+cycles. When the session is no longer idle at write-back, the state, control
+entry and event are dropped, and the session is picked again once it is idle.
+
 ARP replies wait in a four-entry queue of flops, shifted toward entry 0 as the
 head is taken, so the entries are always packed from the head. A request for
 the station's address is compared with every entry's sender IP in the cycle
