@@ -106,7 +106,7 @@ module bk_con_timer (
     end
   end
 
-  // Arm: pick the duration, then add it to the clock in two halves
+  // Arm: pick the duration, then add it to the clock over three stages
   reg arm1_valid_q;
   reg [5:0] arm1_session_q;
   reg [CON_TAG_W-1:0] arm1_tag_q;
@@ -134,6 +134,14 @@ module bk_con_timer (
   reg [1:0] arm4_carry_q;
   reg [CON_DL_HALF_W-1:0] arm4_dur_hi_q;
   reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
+  reg arm5_valid_q;
+  reg [5:0] arm5_session_q;
+  reg [CON_TAG_W-1:0] arm5_tag_q;
+  reg [CON_DL_HALF_W-1:0] arm5_lo_q;
+  reg [CON_DL_QTR_W-1:0] arm5_mid_q;
+  reg arm5_mid_carry_q;
+  reg [CON_DL_QTR_W-1:0] arm5_now_top_q;
+  reg [CON_DL_QTR_W-1:0] arm5_dur_top_q;
 
   wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
   wire [37:0] arm2_ka_sub = {
@@ -146,8 +154,10 @@ module bk_con_timer (
   wire [CON_DL_HALF_W+1:0] arm3_lo_sum = {2'b00, tmr_now_ns[CON_DL_HALF_W-1:0]} +
       {2'b00, arm3_base_q[CON_DL_HALF_W-1:0]} + {2'b00, arm3_neg_q[CON_DL_HALF_W-1:0]} +
       {{(CON_DL_HALF_W + 1) {1'b0}}, arm3_ka_q};
-  wire [CON_DL_HALF_W-1:0] arm4_hi = arm4_now_hi_q + arm4_dur_hi_q +
-      {{(CON_DL_HALF_W - 2) {1'b0}}, arm4_carry_q};
+  wire [CON_DL_QTR_W:0] arm4_mid = {1'b0, arm4_now_hi_q[CON_DL_QTR_W-1:0]} +
+      {1'b0, arm4_dur_hi_q[CON_DL_QTR_W-1:0]} + {{(CON_DL_QTR_W - 1) {1'b0}}, arm4_carry_q};
+  wire [CON_DL_QTR_W-1:0] arm5_top = arm5_now_top_q + arm5_dur_top_q +
+      {{(CON_DL_QTR_W - 1) {1'b0}}, arm5_mid_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +188,14 @@ module bk_con_timer (
       arm4_carry_q <= 2'd0;
       arm4_dur_hi_q <= {CON_DL_HALF_W{1'b0}};
       arm4_now_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm5_valid_q <= 1'b0;
+      arm5_session_q <= 6'd0;
+      arm5_tag_q <= {CON_TAG_W{1'b0}};
+      arm5_lo_q <= {CON_DL_HALF_W{1'b0}};
+      arm5_mid_q <= {CON_DL_QTR_W{1'b0}};
+      arm5_mid_carry_q <= 1'b0;
+      arm5_now_top_q <= {CON_DL_QTR_W{1'b0}};
+      arm5_dur_top_q <= {CON_DL_QTR_W{1'b0}};
     end else begin
       arm1_valid_q <= tmr_set_valid && tmr_set_arm;
       arm1_session_q <= tmr_set_session;
@@ -220,6 +238,17 @@ module bk_con_timer (
       // sum's carry of 0 to 2 then goes into the clock's high half
       arm4_dur_hi_q <= arm3_base_q[CON_DL_W-1:CON_DL_HALF_W] + arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
       arm4_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
+
+      // Sum the high half in two 12-bit pieces, so that the deadline written
+      // to all 64 sessions comes from a short add
+      arm5_valid_q <= arm4_valid_q;
+      arm5_session_q <= arm4_session_q;
+      arm5_tag_q <= arm4_tag_q;
+      arm5_lo_q <= arm4_lo_q;
+      arm5_mid_q <= arm4_mid[CON_DL_QTR_W-1:0];
+      arm5_mid_carry_q <= arm4_mid[CON_DL_QTR_W];
+      arm5_now_top_q <= arm4_now_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
+      arm5_dur_top_q <= arm4_dur_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
     end
   end
 
@@ -233,9 +262,9 @@ module bk_con_timer (
       end
       on_q <= {BK_SESSIONS{1'b0}};
     end else begin
-      if (arm4_valid_q && (tag_q[arm4_session_q] == arm4_tag_q)) begin
-        on_q[arm4_session_q] <= 1'b1;
-        deadline_q[arm4_session_q] <= {arm4_hi, arm4_lo_q};
+      if (arm5_valid_q && (tag_q[arm5_session_q] == arm5_tag_q)) begin
+        on_q[arm5_session_q] <= 1'b1;
+        deadline_q[arm5_session_q] <= {arm5_top, arm5_mid_q, arm5_lo_q};
       end
       if (tmr_set_valid) begin
         tag_q[tmr_set_session] <= set_tag_next;

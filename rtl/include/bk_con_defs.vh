@@ -37,6 +37,7 @@ localparam [1:0] CON_DUR_KEEPALIVE = 2'd3;
 // Deadlines are 48-bit ns, compared modulo 2^48
 localparam integer CON_DL_W = 48;
 localparam integer CON_DL_HALF_W = 24;
+localparam integer CON_DL_QTR_W = 12;
 localparam integer CON_TAG_W = 3;
 
 // Cause of a refused open
