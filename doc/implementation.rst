@@ -517,6 +517,33 @@ two stages at the same latency, moved the miss to the first add of the hash
 and was not kept. The hash can take two stages per add once the fault behind
 the ``range-mss`` failure is found.
 
+With the deeper receive descriptor FIFO, ``range-mss`` passes with the
+15-cycle hash, so the split hash is back (``a86a30f``). On that tree the core
+run of bk_rxp meets by 61.0 ps (estimate +11 ps), its worst path running from
+``rxp_ihl_q`` to ``rxp_pay_left_q``, and the option walker's worst end
+(``u_opt.rxp_opt_end_q``) has 64.2 ps to spare, so bk_rxp is left as it is.
+The core run of bk_con misses by 40.8 ps (``eb4f116``, estimate +3 ps). Its
+worst path is the high half of the timer's deadline add, a 24-bit ripple that
+then drives the write into all 64 deadlines. With that half summed in two
+12-bit stages and the deadline written from flops (``4433805``), the arm takes
+one cycle more and the unit misses by 26.0 ps (estimate +7 ps). The worst
+paths are then the read pointer of the bk_trx event FIFO (-26.0 ps, through
+the select stage's pick and pop), the high half of the duration sum in the
+timer (-6.0 ps) and the write-back session into the select stage (-2.4 ps).
+bk_con does not yet meet the aim of 30 ps.
+
+====== ======= ====== ===== ======== ===== ======== ================================================
+Block  RTL     Cells  Flops Area um2 clk   Estimate Worst path (start, end)
+====== ======= ====== ===== ======== ===== ======== ================================================
+bk_rxp a86a30f 19568  3285  12436.7  61.0  +11      ``rxp_ihl_q``, ``rxp_pay_left_q``
+bk_con eb4f116 70395  15983 11245.4  -40.8 +3       ``u_timer.scan1_now_hi_q``, ``u_timer.deadline_q``
+bk_con 4433805 70683  16054 11270.5  -26.0 +7       ``u_trx_fifo.rd_q``, ``u_trx_fifo.rd_q``
+====== ======= ====== ===== ======== ===== ======== ================================================
+
+The ``eb4f116`` path starts at ``u_timer.scan1_now_hi_q`` but runs through
+the arm's add, because that flop holds the same clock bits as
+``u_timer.arm4_now_hi_q`` and synthesis appears to have merged the two.
+
 Two of the six groups cross units (bk_trx into the IP ID of bk_tx, bk_rtx
 into the timer scan of bk_con) and are not timed by a core run. In the
 ``ports`` run of bk_tx, ``make synth-inputs SYNTH_BLOCK=bk_tx`` gives the
