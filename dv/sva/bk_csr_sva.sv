@@ -21,7 +21,11 @@ module bk_csr_sva (
     input logic        ing_ut_ack,
     input logic        csr_bkt_req,
     input logic        thr_bkt_ack,
-    input logic        csr_cnt_overflow
+    input logic        csr_cnt_overflow,
+    input logic [63:0] time_base_ns,
+    input logic [63:0] time_clock_ns,
+    input logic        csr_tb_load,
+    input logic [63:0] csr_tb_load_value
 );
 
   // Responses hold until taken
@@ -47,6 +51,25 @@ module bk_csr_sva (
   // Counter events are never dropped
   a_no_counter_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !csr_cnt_overflow);
+
+  // The time base reads the loaded value in the cycle after a load, and otherwise, like the
+  // clock, moves forward by less than 2^32 ns a cycle: a reader never sees the two halves of
+  // the count from different steps, also across a carry out of the low half
+  a_tb_load_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_tb_load |=> time_base_ns == $past(csr_tb_load_value));
+
+  a_tb_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$past(csr_tb_load) |-> (time_base_ns - $past(time_base_ns)) < 64'h1_0000_0000);
+
+  a_clock_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (time_clock_ns - $past(time_clock_ns)) < 64'h1_0000_0000);
+
+  c_tb_low_carry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    !$past(csr_tb_load) && time_base_ns[63:32] != $past(time_base_ns[63:32]));
 
 endmodule
 
