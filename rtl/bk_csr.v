@@ -632,9 +632,25 @@ module bk_csr (
       .cnt_ready(csr_cnt_ready)
   );
 
-  // Byte counters travel with the segment counters
+  // Byte counters travel with the segment counters. Each is kept as two
+  // 16-bit halves and a carry of the lower half that the upper half has not
+  // taken yet, so that an add is 16 bits long and the upper half takes the
+  // carry of the add before it beside it. A read adds the carry in.
   reg [31:0] csr_tx_bytes_q[0:S-1];
   reg [31:0] csr_rx_bytes_q[0:S-1];
+  reg [S-1:0] csr_tx_bytes_carry_q;
+  reg [S-1:0] csr_rx_bytes_carry_q;
+
+  // Split count: {carry, upper half, lower half}
+  function automatic [32:0] csr_bytes_add;
+    input [32:0] count;
+    input [13:0] amount;
+    reg [16:0] low;
+    begin
+      low = {1'b0, count[15:0]} + {3'd0, amount};
+      csr_bytes_add = {low[16], count[31:16] + {15'd0, count[32]}, low[15:0]};
+    end
+  endfunction
 
   // Read the old count one cycle ahead of the add, so that the select among
   // the sessions and the add are in different cycles. A count being written
@@ -644,64 +660,70 @@ module bk_csr (
   reg         csr_tx_add_q;
   reg  [ 5:0] csr_tx_add_session_q;
   reg  [13:0] csr_tx_add_amount_q;
-  reg  [31:0] csr_tx_add_old_q;
+  reg  [32:0] csr_tx_add_old_q;
   reg         csr_rx_add_q;
   reg  [ 5:0] csr_rx_add_session_q;
   reg  [13:0] csr_rx_add_amount_q;
-  reg  [31:0] csr_rx_add_old_q;
-  wire [31:0] csr_tx_add_sum = csr_tx_add_old_q + {18'd0, csr_tx_add_amount_q};
-  wire [31:0] csr_rx_add_sum = csr_rx_add_old_q + {18'd0, csr_rx_add_amount_q};
+  reg  [32:0] csr_rx_add_old_q;
+  wire [32:0] csr_tx_add_sum = csr_bytes_add(csr_tx_add_old_q, csr_tx_add_amount_q);
+  wire [32:0] csr_rx_add_sum = csr_bytes_add(csr_rx_add_old_q, csr_rx_add_amount_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_tx_add_q         <= 1'b0;
       csr_tx_add_session_q <= 6'd0;
       csr_tx_add_amount_q  <= 14'd0;
-      csr_tx_add_old_q     <= 32'd0;
+      csr_tx_add_old_q     <= 33'd0;
       csr_rx_add_q         <= 1'b0;
       csr_rx_add_session_q <= 6'd0;
       csr_rx_add_amount_q  <= 14'd0;
-      csr_rx_add_old_q     <= 32'd0;
+      csr_rx_add_old_q     <= 33'd0;
     end else begin
       csr_tx_add_q         <= csr_tx_evt;
       csr_tx_add_session_q <= csr_sch_cnt_session;
       csr_tx_add_amount_q  <= csr_sch_cnt_amount;
       if (csr_open_cmd && (csr_wr_session == csr_sch_cnt_session)) begin
-        csr_tx_add_old_q <= 32'd0;
+        csr_tx_add_old_q <= 33'd0;
       end else if (csr_tx_add_q && (csr_tx_add_session_q == csr_sch_cnt_session)) begin
         csr_tx_add_old_q <= csr_tx_add_sum;
       end else begin
-        csr_tx_add_old_q <= csr_tx_bytes_q[csr_sch_cnt_session];
+        csr_tx_add_old_q <= {csr_tx_bytes_carry_q[csr_sch_cnt_session], csr_tx_bytes_q[csr_sch_cnt_session]};
       end
       csr_rx_add_q         <= csr_rx_evt;
       csr_rx_add_session_q <= csr_trx_cnt_session;
       csr_rx_add_amount_q  <= csr_trx_cnt_amount;
       if (csr_open_cmd && (csr_wr_session == csr_trx_cnt_session)) begin
-        csr_rx_add_old_q <= 32'd0;
+        csr_rx_add_old_q <= 33'd0;
       end else if (csr_rx_add_q && (csr_rx_add_session_q == csr_trx_cnt_session)) begin
         csr_rx_add_old_q <= csr_rx_add_sum;
       end else begin
-        csr_rx_add_old_q <= csr_rx_bytes_q[csr_trx_cnt_session];
+        csr_rx_add_old_q <= {csr_rx_bytes_carry_q[csr_trx_cnt_session], csr_rx_bytes_q[csr_trx_cnt_session]};
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      csr_tx_bytes_carry_q <= {S{1'b0}};
+      csr_rx_bytes_carry_q <= {S{1'b0}};
       for (idx = 0; idx < S; idx = idx + 1) begin
         csr_tx_bytes_q[idx] <= 32'd0;
         csr_rx_bytes_q[idx] <= 32'd0;
       end
     end else begin
       if (csr_open_cmd) begin
-        csr_tx_bytes_q[csr_wr_session] <= 32'd0;
-        csr_rx_bytes_q[csr_wr_session] <= 32'd0;
+        csr_tx_bytes_q[csr_wr_session]       <= 32'd0;
+        csr_rx_bytes_q[csr_wr_session]       <= 32'd0;
+        csr_tx_bytes_carry_q[csr_wr_session] <= 1'b0;
+        csr_rx_bytes_carry_q[csr_wr_session] <= 1'b0;
       end
       if (csr_tx_add_q) begin
-        csr_tx_bytes_q[csr_tx_add_session_q] <= csr_tx_add_sum;
+        csr_tx_bytes_q[csr_tx_add_session_q]       <= csr_tx_add_sum[31:0];
+        csr_tx_bytes_carry_q[csr_tx_add_session_q] <= csr_tx_add_sum[32];
       end
       if (csr_rx_add_q) begin
-        csr_rx_bytes_q[csr_rx_add_session_q] <= csr_rx_add_sum;
+        csr_rx_bytes_q[csr_rx_add_session_q]       <= csr_rx_add_sum[31:0];
+        csr_rx_bytes_carry_q[csr_rx_add_session_q] <= csr_rx_add_sum[32];
       end
     end
   end
@@ -718,6 +740,11 @@ module bk_csr (
   assign s_axil_arready = csr_up_q && (csr_rd_state_q == RD_IDLE) && !s_axil_rvalid;
 
   wire [5:0] csr_rd_session = csr_rd_addr_q[11:6];
+
+  // A read of a byte counter takes in its carry
+  wire [32:0] csr_rd_bytes_split = (csr_rd_addr_q[5:2] == BK_CNT_TX_BYTES) ?
+      {csr_tx_bytes_carry_q[csr_rd_session], csr_tx_bytes_q[csr_rd_session]} :
+      {csr_rx_bytes_carry_q[csr_rd_session], csr_rx_bytes_q[csr_rd_session]};
   wire csr_rd_in_global = (csr_rd_addr_q[15:8] == 8'h00);
   wire csr_rd_in_tables = (csr_rd_addr_q[15:8] == 8'h01);
   wire csr_rd_in_profile = (csr_rd_addr_q[15:9] == 7'b0000_001);
@@ -829,8 +856,8 @@ module bk_csr (
           csr_rd_status_q <= {
             27'd0, con_gen[csr_rd_addr_q[7:2]], con_state[csr_rd_addr_q[7:2]*BK_STATE_W+:BK_STATE_W]
           };
-          csr_rd_bytes_q     <= (csr_rd_addr_q[5:2] == BK_CNT_TX_BYTES) ? csr_tx_bytes_q[csr_rd_session] :
-                                                                  csr_rx_bytes_q[csr_rd_session];
+          csr_rd_bytes_q     <= {csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]},
+                                 csr_rd_bytes_split[15:0]};
           csr_rd_session_q[0] <= {29'd0, csr_ses_ctrl_q[csr_rd_session]};
           csr_rd_session_q[1] <= csr_ses_remote_ip_q[csr_rd_session];
           csr_rd_session_q[2] <= csr_ses_ports_q[csr_rd_session];

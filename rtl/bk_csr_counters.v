@@ -183,41 +183,67 @@ module bk_csr_counters (
     end
   end
 
-  // Read, add and write back, forwarding the previous write
+  // Register the chosen operation ahead of the RAM, so that the read enable
+  // and address start at flops and not behind the FIFO heads and the pick
+  reg  [                1:0] cnt_op_r;
+  reg  [        INDEX_W-1:0] cnt_index_r;
+  reg  [BK_CNT_AMOUNT_W-1:0] cnt_amount_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_op_r     <= OP_NONE;
+      cnt_index_r  <= {INDEX_W{1'b0}};
+      cnt_amount_r <= {BK_CNT_AMOUNT_W{1'b0}};
+    end else begin
+      cnt_op_r     <= cnt_op_s0;
+      cnt_index_r  <= cnt_index_s0;
+      cnt_amount_r <= cnt_amount_s0;
+    end
+  end
+
+  // Read, add and write back, forwarding the previous write. A counter is
+  // kept as two 16-bit halves and a carry of the lower half that the upper
+  // half has not taken yet, so that an update adds 16 bits and increments 16
+  // bits side by side. A read adds the carry in.
+  localparam integer WORD_W = 33;
+
   reg  [                1:0] cnt_op_s1;
   reg  [        INDEX_W-1:0] cnt_index_s1;
-  reg  [BK_CNT_AMOUNT_W-1:0] cnt_amount_s1;
-  wire [               31:0] cnt_ram_rd_data;
+  reg  [               15:0] cnt_increment_s1;
+  wire [         WORD_W-1:0] cnt_ram_rd_data;
   reg  [        INDEX_W-1:0] cnt_last_wr_index_q;
-  reg  [               31:0] cnt_last_wr_data_q;
+  reg  [         WORD_W-1:0] cnt_last_wr_data_q;
   reg                        cnt_last_wr_valid_q;
-  wire [               31:0] cnt_old_s1;
-  wire [               31:0] cnt_increment_s1;
+  wire [         WORD_W-1:0] cnt_old_s1;
+  wire [               16:0] cnt_low_sum_s1;
+  wire [               15:0] cnt_high_s1;
   wire                       cnt_wr_en_s1;
-  wire [               31:0] cnt_wr_data_s1;
-  wire                       cnt_seg_counter_s1;
+  wire [         WORD_W-1:0] cnt_wr_data_s1;
+  wire                       cnt_seg_counter_r;
 
   assign cnt_old_s1 = (cnt_last_wr_valid_q && (cnt_last_wr_index_q == cnt_index_s1)) ? cnt_last_wr_data_q : cnt_ram_rd_data;
-  assign cnt_seg_counter_s1 = (cnt_index_s1[BK_CNT_W-1:0] == BK_CNT_TX_SEGMENTS) ||
-                          (cnt_index_s1[BK_CNT_W-1:0] == BK_CNT_RX_SEGMENTS);
-  assign cnt_increment_s1 = cnt_seg_counter_s1 ? 32'd1 : {{(32 - BK_CNT_AMOUNT_W) {1'b0}}, cnt_amount_s1};
+  assign cnt_seg_counter_r = (cnt_index_r[BK_CNT_W-1:0] == BK_CNT_TX_SEGMENTS) ||
+                         (cnt_index_r[BK_CNT_W-1:0] == BK_CNT_RX_SEGMENTS);
+  assign cnt_low_sum_s1 = {1'b0, cnt_old_s1[15:0]} + {1'b0, cnt_increment_s1};
+  assign cnt_high_s1 = cnt_old_s1[31:16] + {15'd0, cnt_old_s1[32]};
   assign cnt_wr_en_s1 = (cnt_op_s1 == OP_UPDATE) || (cnt_op_s1 == OP_CLEAR);
-  assign cnt_wr_data_s1 = (cnt_op_s1 == OP_CLEAR) ? 32'd0 : cnt_old_s1 + cnt_increment_s1;
+  assign cnt_wr_data_s1 = (cnt_op_s1 == OP_CLEAR) ? {WORD_W{1'b0}} :
+      {cnt_low_sum_s1[16], cnt_high_s1, cnt_low_sum_s1[15:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_op_s1           <= OP_NONE;
       cnt_index_s1        <= {INDEX_W{1'b0}};
-      cnt_amount_s1       <= {BK_CNT_AMOUNT_W{1'b0}};
+      cnt_increment_s1    <= 16'd0;
       cnt_last_wr_index_q <= {INDEX_W{1'b0}};
-      cnt_last_wr_data_q  <= 32'd0;
+      cnt_last_wr_data_q  <= {WORD_W{1'b0}};
       cnt_last_wr_valid_q <= 1'b0;
       rd_ack              <= 1'b0;
       rd_data             <= 32'd0;
     end else begin
-      cnt_op_s1           <= cnt_op_s0;
-      cnt_index_s1        <= cnt_index_s0;
-      cnt_amount_s1       <= cnt_amount_s0;
+      cnt_op_s1           <= cnt_op_r;
+      cnt_index_s1        <= cnt_index_r;
+      cnt_increment_s1    <= cnt_seg_counter_r ? 16'd1 : {{(16 - BK_CNT_AMOUNT_W) {1'b0}}, cnt_amount_r};
       cnt_last_wr_valid_q <= cnt_wr_en_s1;
       if (cnt_wr_en_s1) begin
         cnt_last_wr_index_q <= cnt_index_s1;
@@ -225,13 +251,13 @@ module bk_csr_counters (
       end
       rd_ack <= (cnt_op_s1 == OP_READ);
       if (cnt_op_s1 == OP_READ) begin
-        rd_data <= cnt_old_s1;
+        rd_data <= {cnt_high_s1, cnt_old_s1[15:0]};
       end
     end
   end
 
   bk_ram_1w1r #(
-      .WIDTH (32),
+      .WIDTH (WORD_W),
       .DEPTH (BK_SESSIONS * 16),
       .ADDR_W(INDEX_W)
   ) u_counter_ram (
@@ -239,8 +265,8 @@ module bk_csr_counters (
       .ram_wr_en  (cnt_wr_en_s1),
       .ram_wr_addr(cnt_index_s1),
       .ram_wr_data(cnt_wr_data_s1),
-      .ram_rd_en  (cnt_op_s0 != OP_NONE),
-      .ram_rd_addr(cnt_index_s0),
+      .ram_rd_en  (cnt_op_r != OP_NONE),
+      .ram_rd_addr(cnt_index_r),
       .ram_rd_data(cnt_ram_rd_data)
   );
 
