@@ -905,11 +905,14 @@ into the next batch. These are the rules of the normal close as well. A timer
 close and an MSS or count close in the same cycle are one close and one
 latch.
 
-bk_bat raises the early-start request in the cycle after the first one in
-which the deadline is more than 0 and at most ``BK_BAT_EARLY_NS`` (6 ns) ahead
-of the clock. At the default increment of 1.739 ns the request is L = 2 or 3
-cycles before D, depending on the phase of the clock, and fewer when the batch
-opens less than 6 ns before its deadline. L was chosen as the shortest
+bk_bat registers every session whose deadline is more than 0 and at most
+``BK_BAT_EARLY_NS`` plus 1 ns (7 ns) ahead of the clock, picks one of them in
+the next cycle and raises the early-start request in the cycle after the pick.
+A session that is due in the pick cycle is not requested. The window is 1 ns
+wider than ``BK_BAT_EARLY_NS`` because the registered candidates cost a cycle.
+At the default increment of 1.739 ns the request is L = 2 or 3 cycles before
+D, depending on the phase of the clock, and fewer when the batch opens less
+than 7 ns before its deadline. L was chosen as the shortest
 distance that always puts the grant and beat 0 ahead of D. A longer L gains
 nothing, because the rest of the frame waits for the payload read, which
 starts after the latch, and every cycle of L is a cycle in which bk_tx holds
