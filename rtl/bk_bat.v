@@ -44,7 +44,9 @@ module bk_bat (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer DL_W = 24;
-  localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0];
+  // Widen the early window by 1 ns, because the candidates are registered before the pick
+  localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0] + 1'b1;
+  localparam [DL_W-1:0] EARLY_SINCE = {DL_W{1'b0}} - EARLY_NS;
 
   integer i;
 
@@ -79,7 +81,8 @@ module bk_bat (
   reg bat_flush_e1;
   reg [5:0] bat_ses_e1;
   reg [8:0] bat_len_e1;
-  reg [DL_W-1:0] bat_dl_e1;
+  reg [DL_W-1:0] bat_arr_e1;
+  reg [BK_CUTOFF_W-1:0] bat_cut_e1;
   reg [BK_MSS_W-1:0] bat_mss_e1;
   reg [BK_OLIMIT_W-1:0] bat_limit_e1;
   reg [8:0] bat_rem_e1;
@@ -105,7 +108,8 @@ module bk_bat (
       bat_flush_e1 <= 1'b0;
       bat_ses_e1   <= 6'd0;
       bat_len_e1   <= 9'd0;
-      bat_dl_e1    <= {DL_W{1'b0}};
+      bat_arr_e1   <= {DL_W{1'b0}};
+      bat_cut_e1   <= {BK_CUTOFF_W{1'b0}};
       bat_mss_e1   <= {BK_MSS_W{1'b0}};
       bat_limit_e1 <= {BK_OLIMIT_W{1'b0}};
       bat_rem_e1   <= 9'd0;
@@ -115,7 +119,8 @@ module bk_bat (
       bat_flush_e1 <= ing_bat_flush;
       bat_ses_e1   <= ing_bat_session;
       bat_len_e1   <= ing_bat_len;
-      bat_dl_e1    <= ing_bat_arrival_ns[DL_W-1:0] + {4'd0, bat_cut_in};
+      bat_arr_e1   <= ing_bat_arrival_ns[DL_W-1:0];
+      bat_cut_e1   <= bat_cut_in;
       bat_mss_e1   <= bat_mss_in;
       bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
       bat_rem_e1   <= bat_rem_in;
@@ -123,9 +128,13 @@ module bk_bat (
     end
   end
 
+  // Add the cutoff after the event register, off the path from bk_ing
+  wire [       DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
+
   // Compare every deadline with the clock
   wire [       DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
   reg  [BK_SESSIONS-1:0] bat_tmr;
+  reg  [BK_SESSIONS-1:0] bat_near;
   reg  [BK_SESSIONS-1:0] bat_cmd_flush;
   reg  [       DL_W-1:0] bat_since;
 
@@ -133,6 +142,7 @@ module bk_bat (
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_since = bat_now - bat_dl_q[i];
       bat_tmr[i] = bat_open_q[i] & !bat_since[DL_W-1];
+      bat_near[i] = bat_since[DL_W-1] & (bat_since >= EARLY_SINCE);
       bat_cmd_flush[i] = csr_cmd_valid & (csr_cmd_code == BK_CMD_FLUSH) & (csr_cmd_session == i[5:0]);
     end
   end
@@ -202,14 +212,31 @@ module bk_bat (
   reg [BK_SESSIONS-1:0] bat_asked_q;
   reg bat_erl_on_q;
   reg [BK_SESSIONS-1:0] bat_erl_cand;
-  reg [DL_W-1:0] bat_ahead;
+  reg [BK_SESSIONS-1:0] bat_erl_cand_q;
+  reg [BK_SESSIONS-1:0] bat_erl_avail;
   wire bat_erl_busy = bat_erl_on_q || bat_sch_erl_valid || sch_bat_erl_grant;
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-      bat_ahead = bat_dl_q[i] - bat_now;
       bat_erl_cand[i] = bat_open_q[i] && !bat_pend_q[i] && !bat_asked_q[i] && !bat_tmr[i] &&
-          (bat_ahead <= EARLY_NS) && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          bat_near[i] && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          !(con_clear_valid && (con_clear_session == i[5:0]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bat_erl_cand_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      bat_erl_cand_q <= bat_erl_cand;
+    end
+  end
+
+  // Check the registered candidates again with everything but the clock
+  always @(*) begin
+    for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+      bat_erl_avail[i] = bat_erl_cand_q[i] && bat_open_q[i] && !bat_pend_q[i] &&
+          !bat_asked_q[i] && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
           !(con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
@@ -217,7 +244,10 @@ module bk_bat (
   wire [BK_SESSIONS-1:0] bat_erl_pick;
   wire [5:0] bat_erl_pick_ses;
 
-  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_cand);
+  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_avail);
+
+  // Drop a pick that is due in this cycle, since its batch closes now
+  wire bat_erl_req = !bat_erl_busy && (|bat_erl_avail) && !(|(bat_erl_pick & bat_tmr));
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -242,8 +272,8 @@ module bk_bat (
       bat_sch_lat_session <= 6'd0;
       bat_sch_lat_len     <= 14'd0;
     end else begin
-      bat_sch_erl_valid <= !bat_erl_busy && (|bat_erl_cand);
-      if (!bat_erl_busy && (|bat_erl_cand)) begin
+      bat_sch_erl_valid <= bat_erl_req;
+      if (bat_erl_req) begin
         bat_sch_erl_session <= bat_erl_pick_ses;
       end
       bat_erl_on_q        <= bat_erl_live && !bat_sch_erl_valid && !bat_erl_close && !bat_erl_gone;
@@ -293,7 +323,7 @@ module bk_bat (
 
       // Ask once per batch
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-        if (!bat_erl_busy && bat_erl_pick[i]) begin
+        if (!bat_erl_busy && bat_erl_pick[i] && !bat_tmr[i]) begin
           bat_asked_q[i] <= 1'b1;
         end
       end
