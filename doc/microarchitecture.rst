@@ -500,6 +500,11 @@ than the MSS is split into at most two pieces, which holds for an MSS of 86
 bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
 
+bk_bat keeps the distance of every deadline from the clock of the cycle
+before and adds the clock's step, taken from the low 8 bits of the clock, to
+find the deadlines that are due. The compare is exact while the increment
+stays below 256 ns per cycle, far above the 1.739 ns of the core clock.
+
 bk_rtx
 ~~~~~~
 
@@ -955,8 +960,9 @@ several cycles before beat 6.
 
 bk_bat requests the early start for a batch when all of these hold:
 
-* the batch is open, its deadline is ahead of the clock and at most 6 ns
-  away, and the batch has not been requested before,
+* the batch is open, its deadline was ahead of the clock and at most 7 ns
+  away in the cycle before and is still ahead, and the batch has not been
+  requested before,
 * no order or flush of the session is taken and no flush command of it
   arrives in that cycle,
 * bk_bat has no unannounced close of the session, so the batch starts at the
