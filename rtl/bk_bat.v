@@ -47,8 +47,21 @@ module bk_bat (
   // Widen the early window by 1 ns, because the candidates are registered before the pick
   localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0] + 1'b1;
   localparam [DL_W-1:0] EARLY_SINCE = {DL_W{1'b0}} - EARLY_NS;
+  localparam integer STEP_W = 8;
 
   integer i;
+
+  // Advance a registered difference by the clock's step, the top bit from a short carry
+  function automatic [DL_W-1:0] bat_advance;
+    input [DL_W-1:0] base;
+    input [STEP_W-1:0] step;
+    reg [STEP_W:0] low;
+    begin
+      low = {1'b0, base[STEP_W-1:0]} + {1'b0, step};
+      bat_advance[DL_W-2:0] = base[DL_W-2:0] + {{(DL_W - 1 - STEP_W) {1'b0}}, step};
+      bat_advance[DL_W-1] = base[DL_W-1] ^ (low[STEP_W] & (&base[DL_W-2:STEP_W]));
+    end
+  endfunction
 
   // Pick the lowest set bit of a session mask, as a one-hot mask and its index
   function automatic [BK_SESSIONS+5:0] bat_lowest;
@@ -131,8 +144,15 @@ module bk_bat (
   // Add the cutoff after the event register, off the path from bk_ing
   wire [       DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
 
-  // Compare every deadline with the clock
+  // Keep each deadline's distance from the clock of the cycle before
   wire [       DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
+  reg  [       DL_W-1:0] bat_now_q;
+  reg  [       DL_W-1:0] bat_since_q                                            [0:BK_SESSIONS-1];
+
+  // Take the clock's step from the low bits alone, which holds for an increment below 256 ns
+  wire [     STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
+
+  // Compare every deadline with the clock
   reg  [BK_SESSIONS-1:0] bat_tmr;
   reg  [BK_SESSIONS-1:0] bat_near;
   reg  [BK_SESSIONS-1:0] bat_cmd_flush;
@@ -140,7 +160,7 @@ module bk_bat (
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-      bat_since = bat_now - bat_dl_q[i];
+      bat_since = bat_advance(bat_since_q[i], bat_step);
       bat_tmr[i] = bat_open_q[i] & !bat_since[DL_W-1];
       bat_near[i] = bat_since[DL_W-1] & (bat_since >= EARLY_SINCE);
       bat_cmd_flush[i] = csr_cmd_valid & (csr_cmd_code == BK_CMD_FLUSH) & (csr_cmd_session == i[5:0]);
@@ -158,7 +178,8 @@ module bk_bat (
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
   wire [BK_SEQ_W-1:0] bat_endf_e2 = bat_end_e2 + {23'd0, bat_fullm_e1};
-  wire [DL_W-1:0] bat_since_e2 = bat_now - bat_dl_e1;
+  wire [DL_W-1:0] bat_base_e2 = bat_now_q - bat_dl_e1;
+  wire [DL_W-1:0] bat_since_e2 = bat_advance(bat_base_e2, bat_step);
   wire bat_limit1_e2 = bat_limit_e1 == {{(BK_OLIMIT_W - 1) {1'b0}}, 1'b1};
 
   // Close a joined batch that fills the MSS exactly, since no order can follow it
@@ -280,6 +301,27 @@ module bk_bat (
       bat_sch_lat_valid   <= bat_erl_latch;
       bat_sch_lat_session <= bat_erl_ses;
       bat_sch_lat_len     <= bat_erl_len;
+    end
+  end
+
+  // Track the distances, the event's new deadline forwarded
+  wire bat_newdl_e2 = bat_v_e1 && !bat_flush_e1 && !bat_join_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bat_now_q <= {DL_W{1'b0}};
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        bat_since_q[i] <= {DL_W{1'b0}};
+      end
+    end else begin
+      bat_now_q <= bat_now;
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        if (bat_newdl_e2 && (bat_ses_e1 == i[5:0])) begin
+          bat_since_q[i] <= bat_since_e2;
+        end else begin
+          bat_since_q[i] <= bat_now - bat_dl_q[i];
+        end
+      end
     end
   end
 

@@ -28,7 +28,10 @@ module bk_bat_sva (
     input logic          bat_erl_gone,
     input logic          bat_sch_lat_valid,
     input logic [   5:0] bat_sch_lat_session,
-    input logic [  13:0] bat_sch_lat_len
+    input logic [  13:0] bat_sch_lat_len,
+    input logic [  63:0] time_clock_ns,
+    input logic [  23:0] bat_dl_q          [0:63],
+    input logic [  23:0] bat_since_q       [0:63]
 );
 
   default clocking cb @(posedge clk);
@@ -86,6 +89,28 @@ module bk_bat_sva (
       erl_start + {18'd0, bat_sch_lat_len}));
   c_erl_latch :
   cover property (bat_sch_lat_valid);
+
+  // Track every deadline's distance from the clock of the cycle before
+  logic [23:0] prev_now;
+  logic prev_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_now <= '0;
+      prev_ok  <= 1'b0;
+    end else begin
+      prev_now <= time_clock_ns[23:0];
+      prev_ok  <= 1'b1;
+    end
+  end
+
+  a_clock_step :
+  assert property (prev_ok |-> (time_clock_ns[23:0] - prev_now) < 24'd256);
+
+  for (genvar s = 0; s < 64; s++) begin : g_since
+    a_since_track :
+    assert property (prev_ok |-> bat_since_q[s] == prev_now - bat_dl_q[s]);
+  end
 
 endmodule
 
