@@ -93,6 +93,7 @@ module bk_bat (
   reg bat_v_e1;
   reg bat_flush_e1;
   reg [5:0] bat_ses_e1;
+  reg [BK_SESSIONS-1:0] bat_sel_e1;
   reg [8:0] bat_len_e1;
   reg [DL_W-1:0] bat_arr_e1;
   reg [BK_CUTOFF_W-1:0] bat_cut_e1;
@@ -120,6 +121,7 @@ module bk_bat (
       bat_v_e1     <= 1'b0;
       bat_flush_e1 <= 1'b0;
       bat_ses_e1   <= 6'd0;
+      bat_sel_e1   <= {BK_SESSIONS{1'b0}};
       bat_len_e1   <= 9'd0;
       bat_arr_e1   <= {DL_W{1'b0}};
       bat_cut_e1   <= {BK_CUTOFF_W{1'b0}};
@@ -131,6 +133,7 @@ module bk_bat (
       bat_v_e1     <= ing_bat_valid;
       bat_flush_e1 <= ing_bat_flush;
       bat_ses_e1   <= ing_bat_session;
+      bat_sel_e1   <= {{(BK_SESSIONS - 1) {1'b0}}, ing_bat_valid} << ing_bat_session;
       bat_len_e1   <= ing_bat_len;
       bat_arr_e1   <= ing_bat_arrival_ns[DL_W-1:0];
       bat_cut_e1   <= bat_cut_in;
@@ -157,10 +160,12 @@ module bk_bat (
   reg  [BK_SESSIONS-1:0] bat_near;
   reg  [BK_SESSIONS-1:0] bat_cmd_flush;
   reg  [       DL_W-1:0] bat_since;
+  reg  [       DL_W-1:0] bat_adv                                                [0:BK_SESSIONS-1];
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_since = bat_advance(bat_since_q[i], bat_step);
+      bat_adv[i] = bat_since;
       bat_tmr[i] = bat_open_q[i] & !bat_since[DL_W-1];
       bat_near[i] = bat_since[DL_W-1] & (bat_since >= EARLY_SINCE);
       bat_cmd_flush[i] = csr_cmd_valid & (csr_cmd_code == BK_CMD_FLUSH) & (csr_cmd_session == i[5:0]);
@@ -257,7 +262,7 @@ module bk_bat (
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_erl_avail[i] = bat_erl_cand_q[i] && bat_open_q[i] && !bat_pend_q[i] &&
-          !bat_asked_q[i] && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          !bat_asked_q[i] && !bat_cmd_flush[i] && !bat_sel_e1[i] &&
           !(con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
@@ -304,7 +309,8 @@ module bk_bat (
     end
   end
 
-  // Track the distances, the event's new deadline forwarded
+  // Advance the distances, the event's new deadline forwarded
+  // A closed session's distance is not kept exact, because every batch opens with the forward
   wire bat_newdl_e2 = bat_v_e1 && !bat_flush_e1 && !bat_join_e2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -319,7 +325,7 @@ module bk_bat (
         if (bat_newdl_e2 && (bat_ses_e1 == i[5:0])) begin
           bat_since_q[i] <= bat_since_e2;
         end else begin
-          bat_since_q[i] <= bat_now - bat_dl_q[i];
+          bat_since_q[i] <= bat_adv[i];
         end
       end
     end

@@ -31,7 +31,9 @@ module bk_bat_sva (
     input logic [  13:0] bat_sch_lat_len,
     input logic [  63:0] time_clock_ns,
     input logic [  23:0] bat_dl_q          [0:63],
-    input logic [  23:0] bat_since_q       [0:63]
+    input logic [  23:0] bat_since_q       [0:63],
+    input logic [   5:0] bat_ses_e1,
+    input logic [  63:0] bat_sel_e1
 );
 
   default clocking cb @(posedge clk);
@@ -90,7 +92,7 @@ module bk_bat_sva (
   c_erl_latch :
   cover property (bat_sch_lat_valid);
 
-  // Track every deadline's distance from the clock of the cycle before
+  // Track every open deadline's distance from the clock of the cycle before
   logic [23:0] prev_now;
   logic prev_ok;
 
@@ -107,9 +109,13 @@ module bk_bat_sva (
   a_clock_step :
   assert property (prev_ok |-> (time_clock_ns[23:0] - prev_now) < 24'd256);
 
+  // Decode the event's session exactly when the event is taken
+  a_event_select :
+  assert property (bat_sel_e1 == (bat_v_e1 ? (64'd1 << bat_ses_e1) : 64'd0));
+
   for (genvar s = 0; s < 64; s++) begin : g_since
     a_since_track :
-    assert property (prev_ok |-> bat_since_q[s] == prev_now - bat_dl_q[s]);
+    assert property (prev_ok && bat_open_q[s] |-> bat_since_q[s] == prev_now - bat_dl_q[s]);
   end
 
 endmodule
