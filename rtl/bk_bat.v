@@ -51,32 +51,64 @@ module bk_bat (
 
   integer i;
 
-  // Advance a registered difference by the clock's step, the top bit from a short carry
+  // Advance a registered difference by the clock's step
+  // Select the incremented upper bits by the carry of the low add, to keep the step off a long carry
   function automatic [DL_W-1:0] bat_advance;
     input [DL_W-1:0] base;
     input [STEP_W-1:0] step;
     reg [STEP_W:0] low;
+    reg [DL_W-STEP_W-1:0] high_inc;
     begin
       low = {1'b0, base[STEP_W-1:0]} + {1'b0, step};
-      bat_advance[DL_W-2:0] = base[DL_W-2:0] + {{(DL_W - 1 - STEP_W) {1'b0}}, step};
-      bat_advance[DL_W-1] = base[DL_W-1] ^ (low[STEP_W] & (&base[DL_W-2:STEP_W]));
+      high_inc = base[DL_W-1:STEP_W] + 1'b1;
+      bat_advance[STEP_W-1:0] = low[STEP_W-1:0];
+      bat_advance[DL_W-1:STEP_W] = low[STEP_W] ? high_inc : base[DL_W-1:STEP_W];
+    end
+  endfunction
+
+  // Pick the lowest set bit of an 8-bit mask as a one-hot mask
+  function automatic [7:0] bat_first8;
+    input [7:0] mask;
+    integer b;
+    begin
+      for (b = 0; b < 8; b = b + 1) begin
+        bat_first8[b] = mask[b] & !(|(mask & ~(8'hff << b)));
+      end
+    end
+  endfunction
+
+  // Encode a one-hot 8-bit mask
+  function automatic [2:0] bat_enc8;
+    input [7:0] low;
+    integer b;
+    begin
+      bat_enc8 = 3'd0;
+      for (b = 0; b < 8; b = b + 1) begin
+        bat_enc8 = bat_enc8 | ({3{low[b]}} & b[2:0]);
+      end
     end
   endfunction
 
   // Pick the lowest set bit of a session mask, as a one-hot mask and its index
+  // Pick within groups of eight and among the groups, since one 64-bit chain is too slow
   function automatic [BK_SESSIONS+5:0] bat_lowest;
     input [BK_SESSIONS-1:0] mask;
     reg [BK_SESSIONS-1:0] low;
-    reg [5:0] index;
-    integer b;
+    reg [7:0] group_any;
+    reg [7:0] group_low;
+    reg [2:0] part_index;
+    integer g;
     begin
-      // Encode with an OR per index bit, which holds because low is one-hot
-      low   = mask & ~(mask - 1'b1);
-      index = 6'd0;
-      for (b = 0; b < BK_SESSIONS; b = b + 1) begin
-        index = index | ({6{low[b]}} & b[5:0]);
+      for (g = 0; g < 8; g = g + 1) begin
+        group_any[g] = |mask[8*g+:8];
       end
-      bat_lowest = {low, index};
+      group_low  = bat_first8(group_any);
+      part_index = 3'd0;
+      for (g = 0; g < 8; g = g + 1) begin
+        low[8*g+:8] = {8{group_low[g]}} & bat_first8(mask[8*g+:8]);
+        part_index  = part_index | ({3{group_low[g]}} & bat_enc8(bat_first8(mask[8*g+:8])));
+      end
+      bat_lowest = {low, bat_enc8(group_low), part_index};
     end
   endfunction
 
