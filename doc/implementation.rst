@@ -628,6 +628,67 @@ bk_bat, one cycle on the batch path, is the fix that remains. ``make synth``
 was not run on these changes, so the full-design figures of this group and of
 ``mac_clk`` are not measured.
 
+Batch assembly against the time base
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``make synth`` on the integrated design, bk_bat held four failing groups:
+the time base into bk_bat (-435.3 ps, 2,249 endpoints, ending at
+``bat_sch_erl_session`` and ``bat_closed_q``), bk_ing into bk_bat (-211.1 ps,
+ending at ``bat_dl_q`` and the split of the order by the MSS), bk_bat into
+bk_sch (-334.0 ps) and ``bat_pend_q`` to ``bat_sch_closed_seq`` (-3.8 ps). The
+clock went through 64 deadline subtracts, the 64-way early-start pick and the
+close logic in one cycle. bk_bat now works as follows:
+
+* Every session's distance from the clock of the cycle before is registered
+  (``bat_since_q``) and advanced by the clock's step, which is taken from the
+  low 8 bits of the clock. The upper bits are selected from their increment
+  by the carry of the low add. A new batch gets its distance from the event
+  stage (``6c9b6dc`` to ``c1c2317``).
+* The early-start candidates are registered before the pick, and the window
+  is 1 ns wider, so the request stays 2 or 3 cycles ahead of D
+  (``2fee6d2``).
+* The cutoff is selected by the incoming session and registered without its
+  add, which moves to the event stage (``2fee6d2``).
+* Both lowest-set picks work in groups of eight, and the event's session is
+  registered as a one-hot for the pick (``8e05e64``, ``c1c2317``).
+
+No cycle of a close, a close notice or the latch changes, and the outputs
+to bk_sch still come straight from flops. ``make synth-units`` gives:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+bk_bat core  832baa8 43145  7901  6543.5   26.4   26.4    none   none
+bk_bat core  c1c2317 41759  8073  6394.3   68.7   68.7    none   none
+bk_bat ports c1c2317 41474  8073  6546.6   -159.6 44.4    -159.6 404.5
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+
+The ``core`` run meets by 68.7 ps, and its worst path runs from the
+registered clock to ``bat_closed_q``. The flops of ``bat_dl_q`` are no
+longer read, so synthesis removes them, and the distances take their place.
+``make synth-inputs`` on ``c1c2317`` gives the worst path from these inputs
+at the port budget:
+
+===================== ====== ===================================
+Input                 Slack  End
+===================== ====== ===================================
+``time_clock_ns``     -159.6 ``bat_erl_cand_q`` (early window)
+``csr_cmd_session``   -150.6 ``bat_sch_erl_session`` (pick mask)
+``ing_bat_session``   -146.7 ``bat_rem_e1`` (split by the MSS)
+``con_clear_session`` -139.2 ``bat_sch_erl_session`` (pick mask)
+``con_mss``           7.5    ``bat_rem_e1``
+``cfg_ses_cutoff_ns`` 314.9  ``bat_cut_e1``
+===================== ====== ===================================
+
+``time_clock_ns`` was at -395.0 ps before the distances were advanced by the
+step alone. It and ``ing_bat_session`` still miss the port budget. The early
+window can be taken from the registered distance, one cycle earlier, with a
+window one step wider, and the split by the MSS can move behind the event
+register. The exact fix for the time base is a port of the clock's next value
+from bk_timebase (its ``tb_low_q``, which the clock output follows by one
+cycle), so bk_bat can register a due flag per session one cycle ahead. That
+port is a change outside bk_bat. ``make synth`` was not run on these changes.
+
 State per session
 ~~~~~~~~~~~~~~~~~
 
