@@ -500,6 +500,11 @@ than the MSS is split into at most two pieces, which holds for an MSS of 86
 bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
 
+bk_bat keeps the distance of every deadline from the clock of the cycle
+before and adds the clock's step, taken from the low 8 bits of the clock, to
+find the deadlines that are due. The compare is exact while the increment
+stays below 256 ns per cycle, far above the 1.739 ns of the core clock.
+
 bk_rtx
 ~~~~~~
 
@@ -948,11 +953,14 @@ into the next batch. These are the rules of the normal close as well. A timer
 close and an MSS or count close in the same cycle are one close and one
 latch.
 
-bk_bat raises the early-start request in the cycle after the first one in
-which the deadline is more than 0 and at most ``BK_BAT_EARLY_NS`` (6 ns) ahead
-of the clock. At the default increment of 1.739 ns the request is L = 2 or 3
-cycles before D, depending on the phase of the clock, and fewer when the batch
-opens less than 6 ns before its deadline. L was chosen as the shortest
+bk_bat registers every session whose deadline is more than 0 and at most
+``BK_BAT_EARLY_NS`` plus 1 ns (7 ns) ahead of the clock, picks one of them in
+the next cycle and raises the early-start request in the cycle after the pick.
+A session that is due in the pick cycle is not requested. The window is 1 ns
+wider than ``BK_BAT_EARLY_NS`` because the registered candidates cost a cycle.
+At the default increment of 1.739 ns the request is L = 2 or 3 cycles before
+D, depending on the phase of the clock, and fewer when the batch opens less
+than 7 ns before its deadline. L was chosen as the shortest
 distance that always puts the grant and beat 0 ahead of D. A longer L gains
 nothing, because the rest of the frame waits for the payload read, which
 starts after the latch, and every cycle of L is a cycle in which bk_tx holds
@@ -995,8 +1003,9 @@ several cycles before beat 6.
 
 bk_bat requests the early start for a batch when all of these hold:
 
-* the batch is open, its deadline is ahead of the clock and at most 6 ns
-  away, and the batch has not been requested before,
+* the batch is open, its deadline was ahead of the clock and at most 7 ns
+  away in the cycle before and is still ahead, and the batch has not been
+  requested before,
 * no order or flush of the session is taken and no flush command of it
   arrives in that cycle,
 * bk_bat has no unannounced close of the session, so the batch starts at the

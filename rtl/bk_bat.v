@@ -44,24 +44,71 @@ module bk_bat (
   // verilator lint_on UNUSEDPARAM
 
   localparam integer DL_W = 24;
-  localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0];
+  // Widen the early window by 1 ns, because the candidates are registered before the pick
+  localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0] + 1'b1;
+  localparam [DL_W-1:0] EARLY_SINCE = {DL_W{1'b0}} - EARLY_NS;
+  localparam integer STEP_W = 8;
 
   integer i;
 
+  // Advance a registered difference by the clock's step
+  // Select the incremented upper bits by the carry of the low add, to keep the step off a long carry
+  function automatic [DL_W-1:0] bat_advance;
+    input [DL_W-1:0] base;
+    input [STEP_W-1:0] step;
+    reg [STEP_W:0] low;
+    reg [DL_W-STEP_W-1:0] high_inc;
+    begin
+      low = {1'b0, base[STEP_W-1:0]} + {1'b0, step};
+      high_inc = base[DL_W-1:STEP_W] + 1'b1;
+      bat_advance[STEP_W-1:0] = low[STEP_W-1:0];
+      bat_advance[DL_W-1:STEP_W] = low[STEP_W] ? high_inc : base[DL_W-1:STEP_W];
+    end
+  endfunction
+
+  // Pick the lowest set bit of an 8-bit mask as a one-hot mask
+  function automatic [7:0] bat_first8;
+    input [7:0] mask;
+    integer b;
+    begin
+      for (b = 0; b < 8; b = b + 1) begin
+        bat_first8[b] = mask[b] & !(|(mask & ~(8'hff << b)));
+      end
+    end
+  endfunction
+
+  // Encode a one-hot 8-bit mask
+  function automatic [2:0] bat_enc8;
+    input [7:0] low;
+    integer b;
+    begin
+      bat_enc8 = 3'd0;
+      for (b = 0; b < 8; b = b + 1) begin
+        bat_enc8 = bat_enc8 | ({3{low[b]}} & b[2:0]);
+      end
+    end
+  endfunction
+
   // Pick the lowest set bit of a session mask, as a one-hot mask and its index
+  // Pick within groups of eight and among the groups, since one 64-bit chain is too slow
   function automatic [BK_SESSIONS+5:0] bat_lowest;
     input [BK_SESSIONS-1:0] mask;
     reg [BK_SESSIONS-1:0] low;
-    reg [5:0] index;
-    integer b;
+    reg [7:0] group_any;
+    reg [7:0] group_low;
+    reg [2:0] part_index;
+    integer g;
     begin
-      // Encode with an OR per index bit, which holds because low is one-hot
-      low   = mask & ~(mask - 1'b1);
-      index = 6'd0;
-      for (b = 0; b < BK_SESSIONS; b = b + 1) begin
-        index = index | ({6{low[b]}} & b[5:0]);
+      for (g = 0; g < 8; g = g + 1) begin
+        group_any[g] = |mask[8*g+:8];
       end
-      bat_lowest = {low, index};
+      group_low  = bat_first8(group_any);
+      part_index = 3'd0;
+      for (g = 0; g < 8; g = g + 1) begin
+        low[8*g+:8] = {8{group_low[g]}} & bat_first8(mask[8*g+:8]);
+        part_index  = part_index | ({3{group_low[g]}} & bat_enc8(bat_first8(mask[8*g+:8])));
+      end
+      bat_lowest = {low, bat_enc8(group_low), part_index};
     end
   endfunction
 
@@ -78,8 +125,10 @@ module bk_bat (
   reg bat_v_e1;
   reg bat_flush_e1;
   reg [5:0] bat_ses_e1;
+  reg [BK_SESSIONS-1:0] bat_sel_e1;
   reg [8:0] bat_len_e1;
-  reg [DL_W-1:0] bat_dl_e1;
+  reg [DL_W-1:0] bat_arr_e1;
+  reg [BK_CUTOFF_W-1:0] bat_cut_e1;
   reg [BK_MSS_W-1:0] bat_mss_e1;
   reg [BK_OLIMIT_W-1:0] bat_limit_e1;
   reg [8:0] bat_rem_e1;
@@ -104,8 +153,10 @@ module bk_bat (
       bat_v_e1     <= 1'b0;
       bat_flush_e1 <= 1'b0;
       bat_ses_e1   <= 6'd0;
+      bat_sel_e1   <= {BK_SESSIONS{1'b0}};
       bat_len_e1   <= 9'd0;
-      bat_dl_e1    <= {DL_W{1'b0}};
+      bat_arr_e1   <= {DL_W{1'b0}};
+      bat_cut_e1   <= {BK_CUTOFF_W{1'b0}};
       bat_mss_e1   <= {BK_MSS_W{1'b0}};
       bat_limit_e1 <= {BK_OLIMIT_W{1'b0}};
       bat_rem_e1   <= 9'd0;
@@ -114,8 +165,10 @@ module bk_bat (
       bat_v_e1     <= ing_bat_valid;
       bat_flush_e1 <= ing_bat_flush;
       bat_ses_e1   <= ing_bat_session;
+      bat_sel_e1   <= {{(BK_SESSIONS - 1) {1'b0}}, ing_bat_valid} << ing_bat_session;
       bat_len_e1   <= ing_bat_len;
-      bat_dl_e1    <= ing_bat_arrival_ns[DL_W-1:0] + {4'd0, bat_cut_in};
+      bat_arr_e1   <= ing_bat_arrival_ns[DL_W-1:0];
+      bat_cut_e1   <= bat_cut_in;
       bat_mss_e1   <= bat_mss_in;
       bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
       bat_rem_e1   <= bat_rem_in;
@@ -123,16 +176,30 @@ module bk_bat (
     end
   end
 
-  // Compare every deadline with the clock
+  // Add the cutoff after the event register, off the path from bk_ing
+  wire [       DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
+
+  // Keep each deadline's distance from the clock of the cycle before
   wire [       DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
+  reg  [       DL_W-1:0] bat_now_q;
+  reg  [       DL_W-1:0] bat_since_q                                            [0:BK_SESSIONS-1];
+
+  // Take the clock's step from the low bits alone, which holds for an increment below 256 ns
+  wire [     STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
+
+  // Compare every deadline with the clock
   reg  [BK_SESSIONS-1:0] bat_tmr;
+  reg  [BK_SESSIONS-1:0] bat_near;
   reg  [BK_SESSIONS-1:0] bat_cmd_flush;
   reg  [       DL_W-1:0] bat_since;
+  reg  [       DL_W-1:0] bat_adv                                                [0:BK_SESSIONS-1];
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-      bat_since = bat_now - bat_dl_q[i];
+      bat_since = bat_advance(bat_since_q[i], bat_step);
+      bat_adv[i] = bat_since;
       bat_tmr[i] = bat_open_q[i] & !bat_since[DL_W-1];
+      bat_near[i] = bat_since[DL_W-1] & (bat_since >= EARLY_SINCE);
       bat_cmd_flush[i] = csr_cmd_valid & (csr_cmd_code == BK_CMD_FLUSH) & (csr_cmd_session == i[5:0]);
     end
   end
@@ -148,7 +215,8 @@ module bk_bat (
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
   wire [BK_SEQ_W-1:0] bat_endf_e2 = bat_end_e2 + {23'd0, bat_fullm_e1};
-  wire [DL_W-1:0] bat_since_e2 = bat_now - bat_dl_e1;
+  wire [DL_W-1:0] bat_base_e2 = bat_now_q - bat_dl_e1;
+  wire [DL_W-1:0] bat_since_e2 = bat_advance(bat_base_e2, bat_step);
   wire bat_limit1_e2 = bat_limit_e1 == {{(BK_OLIMIT_W - 1) {1'b0}}, 1'b1};
 
   // Close a joined batch that fills the MSS exactly, since no order can follow it
@@ -202,14 +270,31 @@ module bk_bat (
   reg [BK_SESSIONS-1:0] bat_asked_q;
   reg bat_erl_on_q;
   reg [BK_SESSIONS-1:0] bat_erl_cand;
-  reg [DL_W-1:0] bat_ahead;
+  reg [BK_SESSIONS-1:0] bat_erl_cand_q;
+  reg [BK_SESSIONS-1:0] bat_erl_avail;
   wire bat_erl_busy = bat_erl_on_q || bat_sch_erl_valid || sch_bat_erl_grant;
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-      bat_ahead = bat_dl_q[i] - bat_now;
       bat_erl_cand[i] = bat_open_q[i] && !bat_pend_q[i] && !bat_asked_q[i] && !bat_tmr[i] &&
-          (bat_ahead <= EARLY_NS) && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          bat_near[i] && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          !(con_clear_valid && (con_clear_session == i[5:0]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bat_erl_cand_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      bat_erl_cand_q <= bat_erl_cand;
+    end
+  end
+
+  // Check the registered candidates again with everything but the clock
+  always @(*) begin
+    for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+      bat_erl_avail[i] = bat_erl_cand_q[i] && bat_open_q[i] && !bat_pend_q[i] &&
+          !bat_asked_q[i] && !bat_cmd_flush[i] && !bat_sel_e1[i] &&
           !(con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
@@ -217,7 +302,10 @@ module bk_bat (
   wire [BK_SESSIONS-1:0] bat_erl_pick;
   wire [5:0] bat_erl_pick_ses;
 
-  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_cand);
+  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_avail);
+
+  // Drop a pick that is due in this cycle, since its batch closes now
+  wire bat_erl_req = !bat_erl_busy && (|bat_erl_avail) && !(|(bat_erl_pick & bat_tmr));
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -242,14 +330,36 @@ module bk_bat (
       bat_sch_lat_session <= 6'd0;
       bat_sch_lat_len     <= 14'd0;
     end else begin
-      bat_sch_erl_valid <= !bat_erl_busy && (|bat_erl_cand);
-      if (!bat_erl_busy && (|bat_erl_cand)) begin
+      bat_sch_erl_valid <= bat_erl_req;
+      if (bat_erl_req) begin
         bat_sch_erl_session <= bat_erl_pick_ses;
       end
       bat_erl_on_q        <= bat_erl_live && !bat_sch_erl_valid && !bat_erl_close && !bat_erl_gone;
       bat_sch_lat_valid   <= bat_erl_latch;
       bat_sch_lat_session <= bat_erl_ses;
       bat_sch_lat_len     <= bat_erl_len;
+    end
+  end
+
+  // Advance the distances, the event's new deadline forwarded
+  // A closed session's distance is not kept exact, because every batch opens with the forward
+  wire bat_newdl_e2 = bat_v_e1 && !bat_flush_e1 && !bat_join_e2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bat_now_q <= {DL_W{1'b0}};
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        bat_since_q[i] <= {DL_W{1'b0}};
+      end
+    end else begin
+      bat_now_q <= bat_now;
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        if (bat_newdl_e2 && (bat_ses_e1 == i[5:0])) begin
+          bat_since_q[i] <= bat_since_e2;
+        end else begin
+          bat_since_q[i] <= bat_adv[i];
+        end
+      end
     end
   end
 
@@ -293,7 +403,7 @@ module bk_bat (
 
       // Ask once per batch
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-        if (!bat_erl_busy && bat_erl_pick[i]) begin
+        if (!bat_erl_busy && bat_erl_pick[i] && !bat_tmr[i]) begin
           bat_asked_q[i] <= 1'b1;
         end
       end
