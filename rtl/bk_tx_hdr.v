@@ -327,8 +327,8 @@ module bk_tx_hdr (
   wire [15:0] tx_psum_use = tx_psum_ok ? tx_psum_q : tx_hdr_psum;
   // Take the end-around carry by a select between the sum and the sum plus one
   wire [16:0] tx_final_a = {1'b0, tx_tcp_hsum} + {1'b0, tx_psum_use};
-  wire [16:0] tx_final_a1 = {1'b0, tx_tcp_hsum} + {1'b0, tx_psum_use} + 17'd1;
-  wire [15:0] tx_final_b = tx_final_a[16] ? tx_final_a1[15:0] : tx_final_a[15:0];
+  wire [15:0] tx_final_a1 = tx_tcp_hsum + tx_psum_use + 16'd1;
+  wire [15:0] tx_final_b = tx_final_a[16] ? tx_final_a1 : tx_final_a[15:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
