@@ -81,7 +81,7 @@ KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := rst-retx-abort keepalive-retx-abort arp-burst
+KNOWN_LINK     := rst-retx-abort keepalive-retx-abort
 
 KNOWN_SCALE    :=
 
