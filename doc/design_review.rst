@@ -8,10 +8,12 @@ added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
 R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
-order-to-wire budgets with top-level runs, added R-25 to R-30. Each row gives
-the failing case, its severity, the fix and the test or run that covers it. A
-row that says "not yet covered" has no test in the suite yet, and the
-known-issues list in the README names it.
+order-to-wire budgets with top-level runs, added R-25 to R-30. A review of
+the preemption of staging frames, RSTs and keepalive probes by a
+retransmission added R-31 to R-35. Each row gives the failing case, its
+severity, the fix and the test or run that covers it. A row that says "not
+yet covered" has no test in the suite yet, and the known-issues list in the
+README names it.
 
 .. list-table::
    :header-rows: 1
@@ -412,3 +414,79 @@ known-issues list in the README names it.
        and the RST's bound counts from an event that follows its hand-over
        to the MAC. The text should say so instead.
      - top-level tests ``keepalive`` and ``rto-backoff-limit``
+   * - R-31
+     - A staging frame of the session that is itself retransmitting is not
+       aborted, and its request waits for the done. Session 0 (speculation
+       on) has a lost segment, and a 256-byte order of session 0 is granted
+       as a staging frame in the cycle before its third duplicate ACK raises
+       the resend request. The frame's 39 beats leave up to 39 cycles after
+       the grant, its done comes a cycle later, the grant follows 7 cycles
+       after that, and the frame read from bk_rtx starts 11 cycles after its
+       grant. The first beat is 57 cycles (99.1 ns) after the request and
+       the start character at least 4.69 MAC cycles (12.0 ns) later, so with
+       bk_trx's 6 cycles the resend starts at least 121.5 ns after the
+       third duplicate ACK. The same holds for an RTO of session 0. Also,
+       ``sch_tx_abort`` carries no session and the count includes the
+       frame, so with a new-data frame of session 1 in bk_tx's next slot
+       bk_tx either aborts session 0's staging frame or sends session 1's
+       frame whole ahead of the resend.
+     - serious
+     - Abort the staging frame of the resending session too, as an early
+       frame of that session already is, and keep its request waiting for
+       the done (DR-13). The order then leaves from its partition after the
+       resend, in stream order.
+     - not yet covered: ``make measure-retx`` takes its staging frames from
+       another session
+   * - R-32
+     - A retransmission aborts no other retransmission. With session 1's
+       RTO rewind and session 2's resend request in consecutive cycles on
+       an idle line at MSS 1,460, session 1's 1,514-byte segment starts
+       about 73 ns after its deadline and holds the line for 492 ns with
+       its FCS, preamble and gap, so session 2's resend starts at least
+       560 ns after its trigger, and at least 116 ns after it when session
+       1's segment carries 64 bytes. The change leaves this as it was.
+     - moderate
+     - None in the design, because one line cannot start both frames
+       within 100 ns once the first is longer than a few dozen bytes, and
+       aborting a retransmission could starve one of them. The known
+       issues should name the case.
+     - not yet covered
+   * - R-33
+     - Session 0 (speculation on, cutoff 0) has a 64-byte order whose
+       staging frame is granted in cycle 6 and aborted in cycle 8 by
+       session 1's resend. The verdict admits it in cycle 13, and the peer's
+       RST for session 0 is taken in cycle 15. The clear waits only for the
+       drain (cycle 17) and for no granted frame, so it can drop the
+       partition before the close notice of cycle 19 or 20 lets the order
+       leave. The interface's "Meeting requests" says an order that was
+       admitted and whose own segment had started is sent, but this one is
+       counted as admitted, gets no reject and never reaches the line with
+       a good FCS.
+     - low
+     - The row should say that an admitted order whose segment was aborted
+       is held in its partition like any unsent byte, and is lost with the
+       session when it is reset before it leaves.
+     - not yet covered
+   * - R-34
+     - bk_sch sends an aborted keepalive probe again from a flag of its own
+       once the session is fresh and idle and no retransmission is pending,
+       and no rule drops the flag when the session leaves ESTABLISHED or is
+       cleared. When the peer's RST for session 0 is taken between the done
+       of its aborted probe and the grant of session 1's go-back segment,
+       seven cycles later, the probe is still sent after the reset, while
+       the interface has only an ESTABLISHED session probe its peer.
+     - low
+     - Clear the flag on a clear or init of the session, and offer the probe
+       only while the session is ESTABLISHED.
+     - not yet covered: ``keepalive-retx-abort`` keeps the session open
+   * - R-35
+     - A RST for a segment of no session has its first beat at the MAC when
+       ``mac_rst_n`` falls, and a resend request aborts it in the next
+       cycles while bk_tx still holds its later beats. The interface says
+       such a RST is cut by the MAC reset and not sent again, and also that
+       a RST that a retransmission aborts is sent again. bk_rxp sees only
+       the done with ``commit`` low and offers it again.
+     - low
+     - The interface should give the outcome for the two together, which
+       is that the RST is sent again once the MAC is up.
+     - not yet covered
