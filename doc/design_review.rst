@@ -10,10 +10,11 @@ R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
 order-to-wire budgets with top-level runs, added R-25 to R-30. A review of
 the preemption of staging frames, RSTs and keepalive probes by a
-retransmission added R-31 to R-35. Each row gives the failing case, its
-severity, the fix and the test or run that covers it. A row that says "not
-yet covered" has no test in the suite yet, and the known-issues list in the
-README names it.
+retransmission added R-31 to R-35, and a review of the pipelined deadline
+compares of the batch unit added R-36 and R-37. Each row gives the failing
+case, its severity, the fix and the test or run that covers it. A row that
+says "not yet covered" has no test in the suite yet, and the known-issues
+list in the README names it.
 
 .. list-table::
    :header-rows: 1
@@ -490,3 +491,31 @@ README names it.
      - The interface should give the outcome for the two together, which
        is that the RST is sent again once the MAC is up.
      - not yet covered
+   * - R-36
+     - bk_bat takes the clock's step from the difference of its low 8 bits,
+       which is exact only below 256 ns a cycle, while TIME_INC_INT has no
+       range in the interface and ``rto-min-1s`` runs the clock at 20,000 ns
+       a cycle. At that increment (fraction 0) with a cutoff of 1 ms, a
+       64-byte order's batch opens about 17 cycles (340,000 ns) after its
+       arrival, and the timer should close it 33 cycles later. The step
+       taken is 20,000 mod 256 = 32 ns, so the batch closes after about
+       20,600 cycles, 412 ms of clock time. At 256 ns a cycle the step is 0
+       and the batch never closes on its timer.
+     - moderate
+     - Take the step from the increment itself (TIME_INC_INT and the carry
+       of the fraction), or from as many low bits of the clock as
+       TIME_INC_INT has, so that the compare is exact over the register's
+       whole range.
+     - not yet covered
+   * - R-37
+     - The text compares the 7 ns window in cycle t, picks in t+1 and
+       requests in t+2, while the list of conditions asks for the deadline
+       to be within 7 ns in the cycle before the request. With a deadline
+       of 1,007 ns and the clock at 998, 1,000, 1,002, 1,004, 1,005 and
+       1,007 ns from cycle t-1 on, the text requests in t+2 (L = 2) and the
+       list in t+1 (L = 3). At 1.739 ns a cycle the text gives L = 2 or 3,
+       as stated, and the list 3 or 4.
+     - low
+     - The list should ask for the deadline to be within 7 ns two cycles
+       before the request and not yet due in the cycle before.
+     - no test needed
