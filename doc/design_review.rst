@@ -502,11 +502,12 @@ list in the README names it.
        20,600 cycles, 412 ms of clock time. At 256 ns a cycle the step is 0
        and the batch never closes on its timer.
      - moderate
-     - Take the step from the increment itself (TIME_INC_INT and the carry
-       of the fraction), or from as many low bits of the clock as
-       TIME_INC_INT has, so that the compare is exact over the register's
-       whole range.
-     - not yet covered
+     - The step is taken from the low 16 bits of the clock, and the
+       interface bounds TIME_INC_INT below 65,536 ns a cycle, which the
+       checker ``a_clock_step`` of bk_bat asserts. A batch timer at a large
+       increment is not tested.
+     - top-level test ``rto-min-1s`` (20,000 ns a cycle, checker on); the
+       batch timer at that increment is not yet covered
    * - R-37
      - The text compares the 7 ns window in cycle t, picks in t+1 and
        requests in t+2, while the list of conditions asks for the deadline
@@ -516,6 +517,7 @@ list in the README names it.
        list in t+1 (L = 3). At 1.739 ns a cycle the text gives L = 2 or 3,
        as stated, and the list 3 or 4.
      - low
-     - The list should ask for the deadline to be within 7 ns two cycles
-       before the request and not yet due in the cycle before.
-     - no test needed
+     - The list now asks for the deadline to be within 7 ns two cycles
+       before the request and not yet due in the cycle before, as the text
+       and the RTL do.
+     - the early-emit tests, whose requests come 2 or 3 cycles before D

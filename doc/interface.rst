@@ -431,8 +431,8 @@ Offset  Name             Type Reset       Fields
 The time base and the clock count nanoseconds and advance each core cycle by
 TIME_INC_INT + TIME_INC_FRAC / 2^32. Only the throttle reads the time base. The
 clock drives every protocol timer and cannot be written. TIME_INC_INT must
-stay below 256, because the batch timers advance by the clock's step and
-compare it exactly only up to 255 ns a cycle.
+stay below 65,536, because the batch timers take the clock's step from its
+low 16 bits.
 
 Global error counters (32 bits, wrapping):
 

@@ -501,9 +501,10 @@ bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
 
 bk_bat keeps the distance of every deadline from the clock of the cycle
-before and adds the clock's step, taken from the low 8 bits of the clock, to
+before and adds the clock's step, taken from the low 16 bits of the clock, to
 find the deadlines that are due. The compare is exact while the increment
-stays below 256 ns per cycle, far above the 1.739 ns of the core clock.
+stays below 65,536 ns per cycle, which covers the 1.739 ns of the core clock
+and the 20,000 ns a cycle at which ``rto-min-1s`` runs the clock.
 
 bk_rtx
 ~~~~~~
@@ -1004,8 +1005,8 @@ several cycles before beat 6.
 bk_bat requests the early start for a batch when all of these hold:
 
 * the batch is open, its deadline was ahead of the clock and at most 7 ns
-  away in the cycle before and is still ahead, and the batch has not been
-  requested before,
+  away two cycles before the request and was not yet due in the cycle
+  before, and the batch has not been requested before,
 * no order or flush of the session is taken and no flush command of it
   arrives in that cycle,
 * bk_bat has no unannounced close of the session, so the batch starts at the

@@ -47,7 +47,7 @@ module bk_bat (
   // Widen the early window by 1 ns, because the candidates are registered before the pick
   localparam [DL_W-1:0] EARLY_NS = BK_BAT_EARLY_NS[DL_W-1:0] + 1'b1;
   localparam [DL_W-1:0] EARLY_SINCE = {DL_W{1'b0}} - EARLY_NS;
-  localparam integer STEP_W = 8;
+  localparam integer STEP_W = 16;
 
   integer i;
 
@@ -184,7 +184,7 @@ module bk_bat (
   reg  [       DL_W-1:0] bat_now_q;
   reg  [       DL_W-1:0] bat_since_q                                            [0:BK_SESSIONS-1];
 
-  // Take the clock's step from the low bits alone, which holds for an increment below 256 ns
+  // Take the clock's step from the low bits alone, which holds for an increment below 65,536 ns
   wire [     STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
 
   // Compare every deadline with the clock

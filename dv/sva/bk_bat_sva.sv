@@ -107,7 +107,7 @@ module bk_bat_sva (
   end
 
   a_clock_step :
-  assert property (prev_ok |-> (time_clock_ns[23:0] - prev_now) < 24'd256);
+  assert property (prev_ok |-> (time_clock_ns[23:0] - prev_now) < 24'd65536);
 
   // Decode the event's session exactly when the event is taken
   a_event_select :
