@@ -176,7 +176,13 @@ Before the re-timing     824686 191889 302    384964.1 -802.2 -802.2  -421.0 204
 After the re-timing      829785 193124 302    385971.6 -814.8 -814.8  -487.1 252.7   96.9    96.9        -789
 Second run               844520 194968 302    387925.7 -661.2 -572.3  -661.2 239.0   96.9    96.9        -661
 Third run                860108 196166 318    394464.5 -383.1 -383.1  -223.1 255.0   -80.1   -80.1       -383
+Fourth run (a001370)     860838 196407 318    394741.6 -458.8 -458.8  -422.4 280.8   -36.3   -36.3       -459
+Fifth run (4346637)      865791 197911 318    395570.2 -518.9 -518.9  -139.1 259.4   388.7   388.7       -438
+Sixth run (313999a)      876711 202849 321    398884.9 -153.7 -153.7  -107.3 313.4   455.6   455.6       -22
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
+
+The last three rows are the closing runs, described under "Closing runs"
+below.
 
 The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
 bk_rxp, bk_trx and bk_vrx and the top-level test split (commit ``e1a5d53``),
@@ -211,6 +217,57 @@ lower: at about 1,976 ps in the first run after the re-timing, 2,144 ps in
 the second and 2,122 ps in the third, instead of 1,739 ps. Paths that miss by less than the difference
 may therefore meet once the worst paths are fixed, while those that miss by
 more are too long in the RTL.
+
+Closing runs
+~~~~~~~~~~~~
+
+The fourth run is ``make synth`` on commit ``a001370``, the design as it was
+before the closing changes. It misses by 458.8 ps, and its latest path is the
+venue bucket's time difference in bk_thr (``thr_now_p`` to ``thr_vdt_s6``).
+``mac_clk`` misses by 36.3 ps at the 25GMII output of bk_mac.
+
+The fifth run (commit ``4346637``) adds the splits of bk_thr, bk_trx, bk_rxp,
+bk_con and bk_tx_hdr, the register slice at the ingress port, the flop-driven
+output select of bk_vrx and the receive CRC of bk_mac. ``mac_clk`` now meets
+with 388.7 ps to spare, and the worst input path improves from -422.4 ps to
+-139.1 ps. The whole clock still misses by 518.9 ps, because the time base
+into the deadline compares of bk_bat (-435.3 ps) and the RTTVAR update of
+bk_rtx (-518.9 ps) were not changed yet and synthesis aims every path at what
+those reach.
+
+The sixth run (commit ``313999a``) adds the two-level pick and registered
+inputs of bk_sch, the registered deadline distances of bk_bat, the time base
+in 16-bit pieces with registered carries, the pipelined counter RAM of bk_csr,
+the split ISS hash and the ARP reply queue of bk_con. It misses by 153.7 ps,
+with 661 failing endpoints against 11,669 in the third run, and its estimate
+misses by 22 ps (1.3 percent). ``mac_clk`` meets with 455.6 ps to spare.
+``make synth-paths`` on it gives these groups:
+
+======= ==== ======== ======== ========= ====== ============================================================
+Clock   Kind Start    End      Endpoints Slack  Worst path (start, end)
+======= ==== ======== ======== ========= ====== ============================================================
+clk     reg  bk_rtx   bk_rtx   132       -153.7 ``u_tmr.rtx_act_ses_t4[2]``, ``u_tmr.rtx_probe_q[28]``
+clk     in   port     bk_vrx   195       -107.3 ``m_rsp_tready``, ``m_rsp_tdata[32]``
+clk     reg  bk_ing   bk_bat   285       -95.5  ``u_drain.ing_cnt_session[1]``, ``bat_sch_lat_len[9]``
+clk     reg  bk_con   bk_con   7         -60.9  ``u_cmd_fifo.rd_q[0]``, ``u_trx_fifo.rd_q[2]``
+clk     reg  bk_rxp   bk_rxp   4         -50.8  ``rxp_valid_s1``, ``u_opt.rxp_opt_past_at_q[1]``
+clk     reg  bk_sch   bk_sch   18        -50.2  ``sch_closed_q[31][0]``, ``sch_l1_idx_q[1][0]``
+clk     reg  bk_con   bk_sch   7         -38.6  ``ctrl_out_q[150]``, ``sch_tx_seq[15]``
+clk     reg  bk_trx   bk_trx   4         -31.4  ``u_seg.trx_cw_s4[0]``, ``u_seg.trx_cw_deflate_mss_s5[27]``
+clk     reg  bk_bat   bk_sch   5         -22.3  ``bat_sch_erl_session[3]``, ``sch_tx_seq[23]``
+clk     reg  bk_csr   bk_csr   3         -9.6   counter RAM ``read_row_q[1]``, ``u_counters.cnt_last_wr_data_q[15]``
+clk     reg  bk_ing   bk_sch   1         -6.2   ``ing_sch_stg_session[3]``, ``sch_tx_seq[16]``
+======= ==== ======== ======== ========= ====== ============================================================
+
+The worst group is the timer action of bk_rtx, which selects a session's
+state by the acting session and writes the probe and retry state in the same
+cycle. The change of bk_rtx that writes the timer state from flops a cycle
+after the action, and splits its long adds and compares, was not in this run.
+The input path from ``m_rsp_tready`` now ends at the output register's load
+of bk_vrx, and the bk_ing to bk_bat group at the latched length of an early
+frame. The batch timers' clock step was widened from 8 to 16 bits after this
+run (commit ``14cbffa``), which was timed only in the unit test, not by
+synthesis.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
