@@ -261,8 +261,9 @@ clk     reg  bk_ing   bk_sch   1         -6.2   ``ing_sch_stg_session[3]``, ``sc
 
 The worst group is the timer action of bk_rtx, which selects a session's
 state by the acting session and writes the probe and retry state in the same
-cycle. The change of bk_rtx that writes the timer state from flops a cycle
-after the action, and splits its long adds and compares, was not in this run.
+cycle. Writing that state from flops a cycle after the action would cut it,
+at one cycle more of the RTO expiry path, which the retransmission-start
+budget has to pay back.
 The input path from ``m_rsp_tready`` now ends at the output register's load
 of bk_vrx, and the bk_ing to bk_bat group at the latched length of an early
 frame. The batch timers' clock step was widened from 8 to 16 bits after this
