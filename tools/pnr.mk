@@ -7,6 +7,13 @@ PNR_CHECK := $(BK_ROOT)/syn/pnr/check_reports.py
 PNR_CORES ?= 3
 PNR_UNITS ?= bk_mac bk_tx bk_bat bk_ing bk_con bk_vrx bk_rxp bk_csr bk_trx bk_sch bk_thr bk_rtx
 PNR_EQUIV_WALL ?= 1800
+PNR_EQUIV_MODE ?= reset
+
+# The beat RAM's write buffer of bk_vrx has no reset, and synthesis turns its bit that only
+# ever loads a constant into that constant. Both designs then differ at the macro's write data
+# pin while its write enable is low, so the check asks only that each power-up of the netlist
+# acts as one of the reference.
+pnr-equiv-bk_vrx: PNR_EQUIV_MODE = replace
 # Every module file, the macro wrappers that synthesis reads included
 PNR_RTL_FILES := $(sort $(wildcard $(BK_ROOT)/rtl/bk_*.v))
 PNR_MACRO_LIBS := $(sort $(wildcard $(EQUIV_LIB_DIR)/fakeram*.lib $(EQUIV_LIB_DIR)/fakeregfile*.lib))
@@ -62,7 +69,7 @@ pnr-equiv-%:
 	   echo "verilog_design1_top: '$*'"; \
 	   echo "verilog_design2_top: '$*'"; \
 	   echo "liberty_files: [$(foreach lib,$(EQUIV_LIBS) $(PNR_MACRO_LIBS),'$(lib)',)]" | sed 's/,]/]/'; \
-	   echo "mode: reset"; \
+	   echo "mode: $(PNR_EQUIV_MODE)"; \
 	   echo "reset: {$$resets}"; \
 	   echo "reset_cycles: 1"; \
 	   echo "golden_x: $$golden_x"; \
