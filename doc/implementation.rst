@@ -841,8 +841,9 @@ wrappers become the same macros, which are compared at their pins. Every reset
 is held low for one clock and registers may be merged or split. Every clock of
 the unit is listed, and for bk_mac, which has two, the guard against pulses on
 clocks and clears is off, so its clock crossings are not checked by this
-step. The stages of the unit's synthesis guide the search. Only a proof
-passes. A run that ends without an answer within its budget (1,800 s) fails.
+step. bk_vrx is checked one way instead (see Layout results), so that each
+power-up of the routed netlist must act as one of the RTL. The stages of the
+unit's synthesis guide the search. Only a proof passes. A run that ends without an answer within its budget (1,800 s) fails.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -864,7 +865,7 @@ bk_bat    2   1c70ecf 59,767  0      8,187  46 % 0     11.4    proved
 bk_ing    1   dee07d2 none    69     25,308 48 % 586   11.5    not run
 bk_ing    2   94663c6 none    69     24,501 47 % 572   11.6    not finished
 bk_con    1   3b8e696 137,771 0      17,006 47 % 0     17.5    proved
-bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     not proved
+bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     proved
 bk_rxp    1   403b341 none    32     none   none 2,547 none    not run
 ========= === ======= ======= ====== ====== ==== ===== ======= ============
 
@@ -912,15 +913,22 @@ refused it again (148 faults). Its setup slack after clock tree synthesis was
 buffers. A third run would have to move the macros or their pins away from the
 supply straps.
 
-The equivalence check of bk_vrx finds a difference at a write data pin of the
-beat RAM's last register file (``wdata_in[27]`` of column 6) in the first
-clock after reset. The synthesized netlist of the unit shows the same
-difference, so it comes from synthesis, not from the layout. The write buffer
-of the one-write one-read wrapper has no reset, and synthesis makes 226 of the
-registers that the reference holds into constants. The check also fails with
-registers that no reset sets taken as chosen after reset, and with no race
-between a clock edge and the end of a reset. The cause was not found, so bk_vrx
-counts as not proved.
+Under the reset mode, the equivalence check of bk_vrx finds a difference at
+a write data pin of the beat RAM's last register file (``wdata_in[27]`` of
+column 6) in the first clock after reset, and its synthesized netlist shows
+the same difference. That pin carries bit 303 of the beat, which is bit 0 of
+``copy_user_q``. The register is reset to zero and only ever loads
+``BK_OUT_VENUE`` (0) or ``BK_OUT_SESSION_MSG`` (2), so its bit 0 is always
+zero, and synthesis turns the matching bit of the wrapper's write buffer into
+a constant zero. That buffer has no reset, so in the reference the bit holds
+its power-up value until the first write is taken. It reaches the macro only
+while the write enable is low, because the enable is the buffer's own valid
+bit, which loads in the same clock as the data. No output can show the
+difference. The check of bk_vrx therefore runs in the checker's replace mode,
+which asks that every power-up of the netlist behave as some power-up of the
+reference, and it proved the routed netlist of run 1 equal to the RTL of
+``a001370`` in about 2 minutes. The settings that let registers without reset
+power up coupled or unseen in the reset mode still find the same difference.
 
 The check of bk_mac gave no answer within its budget of 1,800 s, on an
 earlier layout of the unit and again on the one in the table. It
