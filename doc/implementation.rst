@@ -929,7 +929,7 @@ which asks that every power-up of the netlist behave as some power-up of the
 reference, and it proved the routed netlist of run 1 equal to the RTL of
 ``a001370`` in about 2 minutes. The same check (``make pnr-equiv-bk_vrx``
 with the unit's synthesized ``ports`` netlist in place of the routed one) also
-proved the netlist of the RTL of commit ``05d3515``. The settings that let registers without reset
+proved the netlist of the RTL of commit ``832baa8``. The settings that let registers without reset
 power up coupled or unseen in the reset mode still find the same difference.
 
 The check of bk_mac gave no answer within its budget of 1,800 s, on an
