@@ -164,30 +164,37 @@ RTL before the last change to the harness's bucket check. The unit testbenches p
 example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 (`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
 
+## Release status
+
+Release 1.0 is not declared. The core clock misses 575 MHz in synthesis by
+153.7 ps, the layout has not passed for every unit, the retransmission start
+misses 100 ns behind a staging frame, and two top-level tests of aborts by a
+retransmission fail. The release runs (`.ci/run`, `make soak` on seeds 1 to
+16, `make model`, `make synth` and `make pnr` on one commit) have not been
+made together. Each miss is in the known issues below.
+
 ## Known issues
 
 Each line is a test that fails, a target that is missed, a feature that is
 not built or a weakness found by a test or a review. The failing top-level
 tests are in the `KNOWN_*` lists of `dv/top.mk`.
 
-- Synthesis at 575 MHz misses by 383.1 ps on the full design after three
-  attempts (`make synth`, taken on the design before the last merges; the
-  earlier retransmission abort, the bk_con, bk_mac and early-emission timing
-  changes were timed only in unit runs). The worst groups are bk_rtx's
-  free-space compare (-383.1 ps), the time-base add and its increment from
-  bk_csr, bk_sch's 64-session pick into the grant sequence number, the user
-  bucket's time difference in bk_thr, bk_trx's cwnd update, bk_con's ISS
-  hash, bk_csr's counter RAM read, the ingress valid into bk_ing's ready
-  (-223.1 ps) and bk_rxp's option walker. The MAC clock misses by 80.1 ps in
-  bk_mac's receive CRC (lane 4 into the first CRC stage). `make synth-paths`
-  lists every failing endpoint by unit. Between registers alone
-  (`make synth-units`, core runs) bk_ing, bk_tx, bk_bat and bk_mac meet,
-  bk_sch meets by only 0.8 ps, and bk_rtx misses by 67.8 ps. bk_rxp misses by
-  55.2 ps in its option walker, with the 128-entry descriptor FIFO in three
-  register files. bk_con met by 14.2 ps before the ARP reply queue and misses
-  by 18.3 ps after it, in the ISS hash's second and third stages, and by
-  0.9 ps in the keepalive timer, neither of which the queue touches. Outside
-  the hash and the timers its worst path has 12.7 ps to spare.
+- Synthesis at 575 MHz misses by 153.7 ps on the full design (`make synth`,
+  sixth run, commit `313999a`), after two closing runs in which it missed by
+  518.9 ps and then 153.7 ps (458.8 ps before them). 661 endpoints fail, in
+  these groups: the timer action of bk_rtx into its probe and retry state
+  (-153.7 ps), `m_rsp_tready` into the output register of bk_vrx (-107.3 ps),
+  bk_ing into the latched length of bk_bat's early frame (-95.5 ps), bk_con's
+  command and event FIFO pointers (-60.9 ps), bk_rxp's option walker start
+  (-50.8 ps), bk_sch's first pick level (-50.2 ps), bk_con, bk_bat and bk_ing
+  into the grant sequence number of bk_sch (-38.6, -22.3 and -6.2 ps),
+  bk_trx's deflated cwnd (-31.4 ps) and bk_csr's counter RAM read (-9.6 ps).
+  `make synth-paths` lists every endpoint. The MAC clock meets with 455.6 ps
+  to spare. Between registers alone (`make synth-units`, core runs, each on
+  the RTL its designer changed last) bk_thr, bk_trx, bk_rxp, bk_tx, bk_bat,
+  bk_vrx, bk_sch and bk_ing meet (by 12.8 to 104.1 ps), bk_con misses by
+  26.0 ps in its event FIFO read pointer, and bk_rtx and bk_csr were not
+  timed alone on their final RTL.
 - Layout, unit by unit (`make pnr-UNIT`): only bk_tx passes every
   check. bk_mac and bk_vrx meet every layout check, but the equivalence check
   gave no answer for bk_mac within 1,800 s and finds a difference at a write
@@ -206,9 +213,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   stated clocks, and a receive FIFO overflow happens only at a MAC reset. A
   bound checker asserts both in every top-level test, and
   `mac-overflow-underrun` saturates both directions, but neither is proved.
-  With a core clock below the stated one, an underrun ends a frame unpadded
-  (a runt), and its bytes are never sent again because the frame committed
-  when its last beat entered the MAC.
+  An underrun below the stated clock ends its frame as an abort does (padded,
+  poisoned FCS, terminate), which `make test-mac` checks with the core side
+  starved. The frame has already committed, so its bytes go again only by
+  the peer's duplicate ACKs or the RTO.
 - `measure-retx` misses the 100 ns retransmission start behind a staging
   frame. A retransmission does not preempt a staging frame and waits for it
   to end, so a 256-byte order's frame granted just before the resend request
@@ -230,11 +238,30 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   at the same time is not aborted. It goes out whole ahead of the resend,
   which starts up to 109.44 ns after the deadline as the harness takes it. No
   round aborts a probe, and the session is never reset.
+- Findings R-31 to R-35 of the review of retransmission preemption are not
+  fixed, because that preemption is not built: a staging frame of the
+  resending session itself is not aborted (R-31), a retransmission never
+  aborts another one (R-32), and three wording cases of aborted frames around
+  resets (R-33 to R-35).
+- Once the engine has dropped a segment while it sends data, its ACKs ride on
+  that data, so the peer sees no pure duplicate ACKs and recovers by its RTO.
+- The 128 receive descriptors cover the minimum-size frames that arrive while
+  one 9,000-byte segment is copied. With the response stream held back
+  longer, segments can still be dropped, and RX_RING_FULL counts them
+  (`ring-full`).
+- When bk_con cancels a clear at write-back, the timer stop that the clear
+  asked for still goes through.
+- bk_sch.v has about 1,190 lines, past the split that the RTL rules ask for
+  at about 600 lines of logic.
+- Synthesis turns 239 register bits into constants (for example unused read
+  data bits of a RAM wrapper), taking a power-up value for those that no
+  reset sets. A simulation of the netlist from unknown values does not show
+  such a bit (`make gate-reset` checks only the control outputs).
 - The user table and the user buckets are RAMs that a reset leaves as they
   were. Software must write every entry it uses before it opens a session.
-- Two deliberate test bugs are waived: a reset value that bk_sch_win shows for
-  one clock after reset, when no session can be open, and the IP ID sequence,
-  which the specification leaves free.
+- One deliberate test bug is waived: a reset value that bk_sch_win shows for
+  one clock after reset, when no session can be open. The waived row of the
+  IP ID count left the table when its line was rewritten.
 - Gaps in the top-level tests: 10^7 orders/s with a burst of 65,535 runs over
   1.5 ms rather than 1,000 s of time base, and the mix of partition sizes that
   fills 256 KiB uses 8 sessions, because 64 sessions of at least 4 KiB each
