@@ -49,17 +49,29 @@ module bk_csr_counters_formal (
       .cnt_ready    (cnt_ready)
   );
 
+  // Value of a stored counter word: two 16-bit halves and the carry of the
+  // lower half that the upper half has not taken yet
+  function automatic [31:0] value_of(input [32:0] word);
+    value_of = word[31:0] + {15'd0, word[32], 16'd0};
+  endfunction
+
   // Count the chosen counter's events as they are applied
   wire [ 9:0] chosen = u_dut.u_counter_ram.chosen_addr;
   wire [ 1:0] op_s1 = u_dut.cnt_op_s1;
   wire        hit_s1 = (u_dut.cnt_index_s1 == chosen);
   wire        segments = (chosen[3:0] == 4'd0) || (chosen[3:0] == 4'd12);
-  wire [31:0] step_s1 = segments ? 32'd1 : {18'd0, u_dut.cnt_amount_s1};
+  reg  [13:0] amount_s1;
+  wire [31:0] step_s1 = segments ? 32'd1 : {18'd0, amount_s1};
   reg  [31:0] expect_q;
   reg         known_q;
 
   initial begin
     known_q = 1'b0;
+  end
+
+  // Follow the amount from the operation register into stage 1
+  always @(posedge clk) begin
+    amount_s1 <= u_dut.cnt_amount_r;
   end
 
   always @(posedge clk) begin
@@ -71,13 +83,14 @@ module bk_csr_counters_formal (
     end
   end
 
-  wire [31:0] old_s1 = u_dut.cnt_old_s1;
-  wire [31:0] write_s1 = u_dut.cnt_wr_data_s1;
+  wire [32:0] write_word_s1 = u_dut.cnt_wr_data_s1;
+  wire [31:0] old_s1 = value_of(u_dut.cnt_old_s1);
+  wire [31:0] write_s1 = value_of(write_word_s1);
   wire        write_en_s1 = u_dut.cnt_wr_en_s1;
-  wire [31:0] stored = u_dut.u_counter_ram.chosen_word;
-  wire [31:0] ram_read = u_dut.cnt_ram_rd_data;
+  wire [31:0] stored = value_of(u_dut.u_counter_ram.chosen_word);
+  wire [31:0] ram_read = value_of(u_dut.cnt_ram_rd_data);
   wire        last_hit = u_dut.cnt_last_wr_valid_q && (u_dut.cnt_last_wr_index_q == chosen);
-  wire [31:0] last_data = u_dut.cnt_last_wr_data_q;
+  wire [31:0] last_data = value_of(u_dut.cnt_last_wr_data_q);
 
 `ifdef FORMAL
   // Read the chosen counter through the forwarding path and write it back
@@ -86,7 +99,7 @@ module bk_csr_counters_formal (
                      old_s1 == expect_q);
     assert property (!(rst_n && known_q && hit_s1 && op_s1 == OP_UPDATE) ||
                      (write_en_s1 && write_s1 == expect_q + step_s1));
-    assert property (!(rst_n && hit_s1 && op_s1 == OP_CLEAR) || (write_en_s1 && write_s1 == 32'd0));
+    assert property (!(rst_n && hit_s1 && op_s1 == OP_CLEAR) || (write_en_s1 && write_word_s1 == 33'd0));
   end
 
   // Hold the stored word, the forwarded word and the read word to the count
