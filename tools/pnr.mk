@@ -14,6 +14,11 @@ PNR_EQUIV_MODE ?= reset
 # pin while its write enable is low, so the check asks only that each power-up of the netlist
 # acts as one of the reference.
 pnr-equiv-bk_vrx: PNR_EQUIV_MODE = replace
+
+# bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
+# synthesis ties that output to one. It differs from the reference's power-up only while
+# trx_cnt_valid, which is reset, is low.
+pnr-equiv-bk_trx: PNR_EQUIV_MODE = replace
 # Every module file, the macro wrappers that synthesis reads included
 PNR_RTL_FILES := $(sort $(wildcard $(BK_ROOT)/rtl/bk_*.v))
 PNR_MACRO_LIBS := $(sort $(wildcard $(EQUIV_LIB_DIR)/fakeram*.lib $(EQUIV_LIB_DIR)/fakeregfile*.lib))
