@@ -841,15 +841,17 @@ wrappers become the same macros, which are compared at their pins. Every reset
 is held low for one clock and registers may be merged or split. Every clock of
 the unit is listed, and for bk_mac, which has two, the guard against pulses on
 clocks and clears is off, so its clock crossings are not checked by this
-step. bk_vrx is checked one way instead (see Layout results), so that each
-power-up of the routed netlist must act as one of the RTL. The stages of the
+step. bk_vrx and bk_trx are checked one way instead (see Layout results),
+so that each power-up of the routed netlist must act as one of the RTL. The stages of the
 unit's synthesis guide the search. Only a proof passes. A run that ends without an answer within its budget (1,800 s) fails.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-All runs are on the RTL of commit ``a001370``, which the later commits of
-the table do not change. They differ in the layout settings and scripts.
+The runs of bk_trx and bk_csr are on the RTL of commit ``832baa8``, each
+from a ``ports`` netlist synthesized again on that commit. The other runs are
+on the RTL of commit ``a001370``, which their later commits do not change,
+and differ in the layout settings and scripts.
 Each unit ran through the steps of ``make pnr-UNIT`` (``pnr-layout-UNIT``,
 ``pnr-equiv-UNIT`` and ``pnr-check-UNIT``). Area is in um2 and includes the
 macros, run time is in minutes, and DRC is the count that the detailed router
@@ -867,6 +869,8 @@ bk_ing    2   94663c6 none    69     24,501 47 % 572   11.6    not finished
 bk_con    1   3b8e696 137,771 0      17,006 47 % 0     17.5    proved
 bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     proved
 bk_rxp    1   403b341 none    32     none   none 2,547 none    not run
+bk_trx    1   832baa8 142,517 0      20,250 47 % 0     31.0    proved
+bk_csr    1   832baa8 none    8      27,483 47 % 686   31.8    not finished
 ========= === ======= ======= ====== ====== ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -883,6 +887,7 @@ bk_bat    1   -80.9    -46,887.6  21.6    0       296.3    0        12.5    0   
 bk_bat    2   -72.3    -29,981.8  15.3    0       299.0    0        12.4    0       97.2
 bk_con    1   -35.4    -5,111.5   43.9    0       282.4    0        12.2    0       56.6
 bk_vrx    1   13.1     0          30.8    0       342.7    0        10.3    0       186.5
+bk_trx    1   -16.6    -97.0      38.7    0       318.2    0        12.0    0       61.2
 ========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
 
 bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
@@ -945,11 +950,36 @@ After its first passes the router still left about 2,550 violations and the
 count fell slowly. Its setup slack
 after clock tree synthesis was +29.0 ps.
 
-bk_csr, bk_trx, bk_sch, bk_thr and bk_rtx were not laid out. Their
-netlists were synthesized (``ports`` runs on ``a001370``), but there was no
-time left to lay them out. Each of them misses setup already in synthesis,
-with ports timed: bk_csr by 200.4 ps, bk_trx by 210.3 ps, bk_sch by 805.4 ps,
-bk_thr by 133.2 ps and bk_rtx by 305.1 ps.
+bk_trx is routed cleanly and meets hold at both corners, but misses setup
+at ``WC`` by 16.6 ps on 37 endpoints, on paths from its inputs (the worst
+from ``time_clock_ns``). Between registers it meets by 61.2 ps. Its ``ports``
+synthesis run missed by 189.9 ps. Its counter event code (``trx_cnt_id``) has no reset,
+and bit 2 is set in every code it loads, so synthesis ties that output to
+one. Under the reset mode the check finds the difference at that port in the
+third clock after reset, while ``trx_cnt_valid`` is still low, so bk_trx is
+checked in the replace mode like bk_vrx, and its routed netlist was proved
+in about 3 minutes.
+
+The first run of bk_csr left 686 violations after detailed routing, 584 of
+them on M4, most of them spacing faults between port pins at the die's edge
+and between signal wires and the supply straps. The extraction of the final
+report then refused the layout (17 faults), so no sign-off timing was taken.
+After global routing its setup slack was -9.5 ps. Its ``ports`` synthesis
+run missed by 228.5 ps. The equivalence check of its routed netlist, which the
+extraction does not need, had not finished when the work was stopped.
+
+The layouts of bk_trx and bk_csr ran at the same time, each on three cores,
+for about half an hour, so their run times are longer than those of a layout
+run alone.
+
+The second run of bk_con (unbuffered ports, from a ``ports`` netlist
+synthesized on ``832baa8``) was started after bk_csr and was stopped
+unfinished, in global routing, when the time ran out.
+
+bk_sch, bk_thr and bk_rtx were not laid out, for lack of time. Their
+netlists were synthesized (``ports`` runs on ``a001370``), and each of them
+misses setup already there, with ports timed: bk_sch by 805.4 ps, bk_thr by
+133.2 ps and bk_rtx by 305.1 ps.
 
 What was not run
 ----------------
