@@ -992,6 +992,8 @@ What was not run
 * ``make synth-units`` on the whole list after the second full run. Only
   bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
   only in its ``core`` run.
+* The equivalence check of bk_mac with a larger budget (3,600 s), for lack
+  of time.
 * ``syn/config.mk`` (layout settings) has not been run.
 
 * A simulation of a synthesized netlist. It needs macro models (see PDK
