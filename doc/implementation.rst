@@ -871,6 +871,7 @@ bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     proved
 bk_rxp    1   403b341 none    32     none   none 2,547 none    not run
 bk_trx    1   832baa8 142,517 0      20,250 47 % 0     31.0    proved
 bk_csr    1   832baa8 none    8      27,483 47 % 686   31.8    not finished
+bk_con    2   83ca05e none    0      15,011 41 % 1     19.4    not run
 ========= === ======= ======= ====== ====== ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -897,8 +898,8 @@ bk_bat and bk_con are routed cleanly and meet hold, but miss setup at ``WC``
 on paths from their inputs, which start at 60 percent of the period. Between
 registers both meet. The second run of bk_bat leaves the ports unbuffered,
 which took it from -80.9 ps to -72.3 ps. The second run of bk_con, with the
-same change (commit ``1c70ecf``), was stopped unfinished for lack of time, so
-its figures are those of the first run. These misses follow those of the
+same change, is described below, and its sign-off figures are those of the
+first run. These misses follow those of the
 ``ports`` synthesis runs (-209.5 ps for bk_bat and -169.8 ps for bk_con, which
 synthesis times without wires). In the full design the inputs come from registers of
 other units, and whether those paths meet there is not known from a layout of
@@ -972,9 +973,14 @@ The layouts of bk_trx and bk_csr ran at the same time, each on three cores,
 for about half an hour, so their run times are longer than those of a layout
 run alone.
 
-The second run of bk_con (unbuffered ports, from a ``ports`` netlist
-synthesized on ``832baa8``) was started after bk_csr and was stopped
-unfinished, in global routing, when the time ran out.
+The second run of bk_con leaves the ports unbuffered and starts from a
+``ports`` netlist synthesized again on ``832baa8`` (69,628 cells, against
+137,771 in the layout of run 1). The detailed router left one violation, a
+short on M6 between two port wires at the die's edge
+(``cfg_ses_nexthop_mac`` and ``trx_rcv_nxt``), and the extraction of the
+final report refused the layout (2 faults), so no sign-off timing was taken
+and its equivalence was not checked. After global routing its setup slack
+was -9.1 ps.
 
 bk_sch, bk_thr and bk_rtx were not laid out, for lack of time. Their
 netlists were synthesized (``ports`` runs on ``a001370``), and each of them

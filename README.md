@@ -151,7 +151,7 @@ the order-to-wire path.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx and bk_vrx pass; bk_mac meets every layout check but its equivalence gave no answer; bk_bat (-72.3 ps), bk_con (-35.4 ps) and bk_trx (-16.6 ps) miss setup at WC from their inputs; bk_ing and bk_csr leave 572 and 686 routing violations; bk_rxp's routing and bk_con's second run were stopped unfinished and three units were not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx and bk_vrx pass; bk_mac meets every layout check but its equivalence gave no answer; bk_bat (-72.3 ps), bk_con (-35.4 ps) and bk_trx (-16.6 ps) miss setup at WC from their inputs; bk_ing and bk_csr leave 572 and 686 routing violations; bk_rxp's routing was stopped unfinished, bk_con's second run left one short, and three units were not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
 | Line and branch coverage | at least 90% | 99.7% of lines, 98.1% of branches, no exclusions | `make coverage` |
 | Cover points, including the range ends | every one hit | 48 of 48 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
@@ -197,8 +197,8 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   (-72.3 ps, -35.4 ps and -16.6 ps) and meet between registers. bk_ing leaves
   572 routing violations at the pins of its user table macros after two runs,
   and bk_csr leaves 686, mostly at its port pins on M4. The routing of bk_rxp
-  was stopped with about 2,550 violations left, the second run of bk_con was
-  stopped unfinished, and bk_sch, bk_thr and bk_rtx were not laid out, for
+  was stopped with about 2,550 violations left, the second run of bk_con
+  left one short between port wires, and bk_sch, bk_thr and bk_rtx were not laid out, for
   lack of time.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
