@@ -870,7 +870,7 @@ bk_con    1   3b8e696 137,771 0      17,006 47 % 0     17.5    proved
 bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     proved
 bk_rxp    1   403b341 none    32     none   none 2,547 none    not run
 bk_trx    1   832baa8 142,517 0      20,250 47 % 0     31.0    proved
-bk_csr    1   832baa8 none    8      27,483 47 % 686   31.8    not finished
+bk_csr    1   832baa8 none    8      27,483 47 % 686   31.8    no answer
 bk_con    2   83ca05e none    0      15,011 41 % 1     19.4    not run
 ========= === ======= ======= ====== ====== ==== ===== ======= ============
 
@@ -967,7 +967,8 @@ and between signal wires and the supply straps. The extraction of the final
 report then refused the layout (17 faults), so no sign-off timing was taken.
 After global routing its setup slack was -9.5 ps. Its ``ports`` synthesis
 run missed by 228.5 ps. The equivalence check of its routed netlist, which the
-extraction does not need, had not finished when the work was stopped.
+extraction does not need, gave no answer within its budget and found no
+relation between the registers.
 
 The layouts of bk_trx and bk_csr ran at the same time, each on three cores,
 for about half an hour, so their run times are longer than those of a layout
