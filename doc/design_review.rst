@@ -8,9 +8,9 @@ added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
 R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
-order-to-wire budgets with top-level runs, added R-25 to R-30. A review of
-the preemption of staging frames, RSTs and keepalive probes by a
-retransmission added R-31 to R-35, and a review of the pipelined deadline
+order-to-wire budgets with top-level runs, added R-25 to R-30. A review of a
+proposed preemption of staging frames, RSTs and keepalive probes by a
+retransmission, which is not built yet, added R-31 to R-35, and a review of the pipelined deadline
 compares of the batch unit added R-36 and R-37. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
