@@ -127,7 +127,9 @@ Outside CI: `make soak SEEDS="1 2 3 ..."` runs the random soak on more seeds,
 `make model` runs the protocol models, `make synth` and `make synth-units`
 synthesize the design, `make synth-paths` groups the failing endpoints of
 `make synth` by unit, `make pnr` lays out each unit and proves its routed
-netlist equal to the RTL, `make test-top-sim` runs the top-level harness in the
+netlist equal to the RTL, `make gate-reset` and `make gate-test` run the
+synthesized netlist from unknown values and in a top-level test,
+`make test-top-sim` runs the top-level harness in the
 team's simulator and `make formal-sim` runs the proofs' properties as
 concurrent assertions in it. Which tool runs each step, and the tool
 versions, are in `tools/README.rst`.
@@ -148,10 +150,12 @@ the order-to-wire path.
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
 | Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 168.96 ns after the third duplicate ACK behind a staging frame of another session (97.2 core cycles), missed; over 126 samples 81.92 ns on an idle line, 97.28 ns behind a new-data frame, 72.96 ns after an RTO on an idle line and 144.64 ns after an RTO behind a staging frame | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order, met | `make measure-bucket` |
-| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -383.1 ps on the full design (-383.1 ps between registers, -223.1 ps from the inputs), missed; -661.2 ps and -814.8 ps at the earlier attempts | `make synth` |
-| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -80.1 ps in the receive CRC of bk_mac, missed (+96.9 ps at the earlier attempts) | `make synth` |
+| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -153.7 ps on the full design at commit `313999a` (-153.7 ps between registers, -107.3 ps from the inputs, 661 failing endpoints), missed; -518.9 ps and -458.8 ps at the two runs before it | `make synth` |
+| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +455.6 ps at commit `313999a`, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
 | Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx and bk_vrx pass; bk_mac meets every layout check but its equivalence gave no answer; bk_bat (-72.3 ps), bk_con (-35.4 ps) and bk_trx (-16.6 ps) miss setup at WC from their inputs; bk_ing and bk_csr leave 572 and 686 routing violations; bk_rxp's routing was stopped unfinished, bk_con's second run left one short, and three units were not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
+| Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `a001370` | `make gate-reset` |
+| Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (24.39 ns, as on the RTL) and `resets` pass on the netlist of commit `a001370` with the project's macro models | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.7% of lines, 98.1% of branches, no exclusions | `make coverage` |
 | Cover points, including the range ends | every one hit | 48 of 48 | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
