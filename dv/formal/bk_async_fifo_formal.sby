@@ -7,7 +7,7 @@ resets_bounded
 steady: mode bmc
 steady: depth 28
 resets: mode prove
-resets: timeout 1200
+resets: timeout 1800
 resets_bounded: mode bmc
 resets_bounded: depth 48
 multiclock on

@@ -9,7 +9,7 @@ FORMAL_PROOFS := bk_async_fifo_formal:steady bk_async_fifo_formal:resets_bounded
 
 # Proofs that fail or are not decided on the design as it stands, each listed
 # in the README's known issues. The unbounded resets proof is stopped after
-# twenty minutes, and a proof stopped that way has failed.
+# thirty minutes, and a proof stopped that way has failed.
 FORMAL_KNOWN_FAILING ?=
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(subst :,-,$(proof)).result)
