@@ -547,7 +547,9 @@ bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
 Row 28, the waived count of the IP identification in bk_tx_hdr, left the
 table when that count moved a cycle after the frame that takes it, because its
-line is gone.
+line is gone. Row 7's line lies in the pick of FIN frames since the
+scheduler picks its other classes in two registered levels, so it runs
+against ``test-schrtx``, whose FIN cases catch it.
 Each row's line number must point at its text. The runner follows a line that
 has moved if its text occurs once in the file, but the text of rows 7, 9, 14
 and 36 occurs more than once, so those rows apply their fault only at their
