@@ -230,6 +230,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   the RTO deadline (seed 1). In the same test the bound checker
   `a_abort_busy` of bk_sch fires twice, when a resend or rewind request comes
   just after the done of the last frame out.
+- `early-cutoff-1ns` fails since the two-level pick of bk_sch was merged (it
+  passed before). With a cutoff of 1 ns, in 2 of 16 rounds an order that
+  arrives after its batch's deadline leaves in the same segment as that
+  batch. Every byte still reaches the peer once and in order. The cause was
+  not found. A likely one is that a closed batch on an idle session is now
+  granted 4 cycles after its close notice instead of 2, so a second batch
+  that closes meanwhile goes out with it.
 - `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
   with a RST for no session waiting behind it, across an RTO deadline in 1 ns
   steps, no RST ends on the line with a poisoned FCS. The RST goes whole
