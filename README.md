@@ -149,7 +149,7 @@ the order-to-wire path.
 | Order latency, speculation on | at most 32 ns | 24.39 ns worst over 24 orders (14.0 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
 | Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 168.96 ns after the third duplicate ACK behind a staging frame of another session (97.2 core cycles), missed; over 126 samples 81.92 ns on an idle line, 97.28 ns behind a new-data frame, 72.96 ns after an RTO on an idle line and 144.64 ns after an RTO behind a staging frame | `make measure-retx` |
-| Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order, met | `make measure-bucket` |
+| Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.09 orders at 10^7 orders/s with a burst of 65,535, missed (`measure-bucket-range`); 1.00 order over the original cases (`measure-bucket`) | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -153.7 ps on the full design at commit `313999a` (-153.7 ps between registers, -107.3 ps from the inputs, 661 failing endpoints), missed; -518.9 ps and -458.8 ps at the two runs before it | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +455.6 ps at commit `313999a`, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
@@ -172,10 +172,10 @@ example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 
 Release 1.0 is not declared. The core clock misses 575 MHz in synthesis by
 153.7 ps, the layout has not passed for every unit, the retransmission start
-misses 100 ns behind a staging frame, and two top-level tests of aborts by a
-retransmission fail. The release runs (`.ci/run`, `make soak` on seeds 1 to
-16, `make model`, `make synth` and `make pnr` on one commit) have not been
-made together. Each miss is in the known issues below.
+misses 100 ns behind a staging frame, the bucket bound misses by 0.09 order
+at one range corner, and three other top-level tests fail. The release
+runs (`.ci/run`, `make soak` on seeds 1 to 16, `make model`, `make synth`
+and `make pnr` on one commit) have not been made together. Each miss is in the known issues below.
 
 ## Known issues
 
@@ -237,6 +237,12 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   not found. A likely one is that a closed batch on an idle session is now
   granted 4 cycles after its close notice instead of 2, so a second batch
   that closes meanwhile goes out with it.
+- `measure-bucket-range` fails: at 10^7 orders/s with a burst of 65,535 the
+  shortfall is 1.09 orders against at most one. It was 0.74 before the last
+  merges (the scheduler's two-level pick, the batch unit's deadline
+  distances and the time base in 16-bit pieces). The engine admits the same
+  80,536 orders as before, while the measured window is about 35 ns longer.
+  The cause was not found.
 - `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
   with a RST for no session waiting behind it, across an RTO deadline in 1 ns
   steps, no RST ends on the line with a poisoned FCS. The RST goes whole
