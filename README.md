@@ -37,6 +37,8 @@ Verilog-2005, written for a 575 MHz core clock and a 390.625 MHz MAC clock.
 Each feature below passes its unit testbench and its top-level tests, except
 where the known issues say otherwise.
 
+- A register slice at the order port, whose ready comes from a flop, and a
+  response port whose ready only holds its output register.
 - Ingress checks of every message against the user table and the venue
   profiles, local rejects with reason codes, per-session bounded queues that
   never hold up other sessions, and a 4 KiB staging buffer.
@@ -98,9 +100,10 @@ where the known issues say otherwise.
 - A 25G MAC with the shared-register CRC and async FIFOs. The flush handshake
   between the clock domains (bk_mac_flush) restarts in both domains on a reset
   of either, and a frame cut by either reset is padded to 60 bytes and ends
-  with a poisoned FCS and its terminate. After a MAC reset a frame whose start
-  character arrives from the third MAC cycle on is received, and one that
-  started earlier is dropped and counted once in MAC_RX_OVERFLOW.
+  with a poisoned FCS and its terminate, as does a transmit underrun. After
+  a MAC reset a frame whose start character arrives from the third MAC cycle
+  on is received, and one that started earlier is dropped and counted once in
+  MAC_RX_OVERFLOW.
 - A register block with counters, interrupts and indirect table access, and a
   C header in `sw/bk_toe_regs.h`.
 
