@@ -243,9 +243,11 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - `measure-bucket-range` fails: at 10^7 orders/s with a burst of 65,535 the
   shortfall is 1.09 orders against at most one. It was 0.74 before the last
   merges (the scheduler's two-level pick, the batch unit's deadline
-  distances and the time base in 16-bit pieces). The engine admits the same
-  80,536 orders as before, while the measured window is about 35 ns longer.
-  The cause was not found.
+  distances, the connection unit's timing and the time base in 16-bit
+  pieces), and stays 1.09 with the time base change taken out. The engine
+  admits the same 80,536 orders as before, while fewer orders meet a full
+  queue (30 against 60) and the bound the harness computes is 0.35 order
+  higher. The cause was not found.
 - `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
   with a RST for no session waiting behind it, across an RTO deadline in 1 ns
   steps, no RST ends on the line with a poisoned FCS. The RST goes whole
