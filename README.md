@@ -148,10 +148,10 @@ the order-to-wire path.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Order latency, speculation off | at most 45 ns | 39.71 ns worst over 24 orders, 12 in each phase of the decision cycle (22.8 core cycles), met | `make measure-latency` |
-| Order latency, speculation on | at most 32 ns | 24.39 ns worst over 24 orders (14.0 core cycles), met | `make measure-latency` |
+| Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
+| Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 168.96 ns after the third duplicate ACK behind a staging frame of another session (97.2 core cycles), missed; over 126 samples 81.92 ns on an idle line, 97.28 ns behind a new-data frame, 72.96 ns after an RTO on an idle line and 144.64 ns after an RTO behind a staging frame | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 162.56 ns after an RTO behind a staging frame of another session and 161.28 ns after the third duplicate ACK behind one, missed; over the 126 samples 97.28 ns behind a new-data frame, 85.76 ns behind a control frame, 81.92 ns on an idle line and 75.52 ns after an RTO on an idle line | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.09 orders at 10^7 orders/s with a burst of 65,535, missed (`measure-bucket-range`); 1.00 order over the original cases (`measure-bucket`) | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -153.7 ps on the full design at commit `313999a` (-153.7 ps between registers, -107.3 ps from the inputs, 661 failing endpoints), missed; -518.9 ps and -458.8 ps at the two runs before it | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +455.6 ps at commit `313999a`, met | `make synth` |
@@ -159,17 +159,18 @@ the order-to-wire path.
 | Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx and bk_vrx pass; bk_mac meets every layout check but its equivalence gave no answer; bk_bat (-72.3 ps), bk_con (-35.4 ps) and bk_trx (-16.6 ps) miss setup at WC from their inputs; bk_ing and bk_csr leave 572 and 686 routing violations; bk_rxp's routing was stopped unfinished, bk_con's second run left one short, and three units were not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `a001370` | `make gate-reset` |
 | Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (24.39 ns, as on the RTL) and `resets` pass on the netlist of commit `a001370` with the project's macro models | `make gate-test` |
-| Line and branch coverage | at least 90% | 99.7% of lines, 98.1% of branches, no exclusions | `make coverage` |
-| Cover points, including the range ends | every one hit | 48 of 48 | `make coverage` |
+| Line and branch coverage | at least 90% | 99.5% of lines, 98.2% of branches, no exclusions | `make coverage` |
+| Cover points, including the range ends | every one hit | 48 of 49, missed: the carry out of the time base's low word (`c_tb_low_carry`) is not hit by the coverage run's tests | `make coverage` |
 | Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
-| Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 3 pass in CI, seeds 1 to 8 pass | `make test-top`, `make soak` |
+| Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 3 pass in CI; seeds 4 to 8 passed on the RTL before the closing timing changes and were not run again, and seeds 9 to 16 were not run | `make test-top`, `make soak` |
 
-Each figure was measured on seed 1 on the design as it is committed, except
-the synthesis figures, which `doc/implementation.rst` ties to the RTL they
-were taken on, and `make soak` on seeds 4 to 8, which ran on the committed
-RTL before the last change to the harness's bucket check. The unit testbenches print their own figures, for
-example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
-(`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
+Each figure was measured on seed 1 by `.ci/run` on commit `46cda9f`, except
+the synthesis figures, which name their commit, the layout figures, which
+`doc/implementation.rst` ties to the RTL they were taken on, the netlist
+simulation, taken on the netlist of commit `a001370`, and the soak seeds
+outside CI. The unit testbenches print their own figures, for example the
+MAC's transmit latency of 4.70 to 5.66 MAC cycles (`make test-mac`) and 7.76
+bytes a cycle through `bk_vrx` (`make test-vrx`).
 
 ## Release status
 
@@ -229,10 +230,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - `measure-retx` misses the 100 ns retransmission start behind a staging
   frame. A retransmission does not preempt a staging frame and waits for it
   to end, so a 256-byte order's frame granted just before the resend request
-  puts the resend 168.96 ns after the third duplicate ACK and 144.64 ns after
+  puts the resend 161.28 ns after the third duplicate ACK and 162.56 ns after
   the RTO deadline (seed 1). In the same test the bound checker
-  `a_abort_busy` of bk_sch fires twice, when a resend or rewind request comes
-  just after the done of the last frame out.
+  `a_abort_busy` of bk_sch fires when a resend or rewind request comes just
+  after the done of the last frame out.
 - `early-cutoff-1ns` fails since the two-level pick of bk_sch was merged (it
   passed before). With a cutoff of 1 ns, in 2 of 16 rounds an order that
   arrives after its batch's deadline leaves in the same segment as that
@@ -281,6 +282,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   data bits of a RAM wrapper), taking a power-up value for those that no
   reset sets. A simulation of the netlist from unknown values does not show
   such a bit (`make gate-reset` checks only the control outputs).
+- The cover point `c_tb_low_carry` (the carry out of the time base's low
+  32 bits, outside a load) is not hit by the tests of `make coverage`, whose
+  list does not include `range-timebase`.
 - The user table and the user buckets are RAMs that a reset leaves as they
   were. Software must write every entry it uses before it opens a session.
 - One deliberate test bug is waived: a reset value that bk_sch_win shows for
