@@ -121,6 +121,9 @@ packages it needs. It runs:
 | `make formal` | proofs of the async FIFO, with and without resets (unbounded with resets on two entries, bounded at 48 steps on four), and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
+On 8 cores `.ci/run` took 31.5 minutes on commit `46cda9f`, with the four
+formal proofs running side by side.
+
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
 recovery, link and connections, scale and range ends). Tests that fail on the
 design as it stands are in the `KNOWN_*` lists there and in the known issues
@@ -161,7 +164,7 @@ the order-to-wire path.
 | Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (24.39 ns, as on the RTL) and `resets` pass on the netlist of commit `a001370` with the project's macro models | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.5% of lines, 98.2% of branches, no exclusions | `make coverage` |
 | Cover points, including the range ends | every one hit | 48 of 49, missed: the carry out of the time base's low word (`c_tb_low_carry`) is not hit by the coverage run's tests | `make coverage` |
-| Deliberate test bugs | every one caught, at most two waived | 27 of 33 caught, 4 proved equivalent, 2 waived | `make mutants` |
+| Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 3 pass in CI; seeds 4 to 8 passed on the RTL before the closing timing changes and were not run again, and seeds 9 to 16 were not run | `make test-top`, `make soak` |
 
 Each figure was measured on seed 1 by `.ci/run` on commit `46cda9f`, except
