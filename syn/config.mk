@@ -18,7 +18,11 @@ export SDC_FILE = $(BK_ROOT)/syn/bk_toe.sdc
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+
+# Keep 6 um clear beside each macro, because the macro placer packs macros as
+# close as the halo and the router cannot reach M4 pins that face a neighbour
+# 2 um away
+export MACRO_PLACE_HALO = 6 6
 
 # Slow corner for synthesis and repair, fast corner for hold
 export CORNER = WC
