@@ -8,12 +8,18 @@ PNR_CORES ?= 3
 PNR_UNITS ?= bk_mac bk_tx bk_bat bk_ing bk_con bk_vrx bk_rxp bk_csr bk_trx bk_sch bk_thr bk_rtx
 PNR_EQUIV_WALL ?= 1800
 PNR_EQUIV_MODE ?= reset
+PNR_EQUIV_RESET_CYCLES ?= 1
 
 # The beat RAM's write buffer of bk_vrx has no reset, and synthesis turns its bit that only
 # ever loads a constant into that constant. Both designs then differ at the macro's write data
 # pin while its write enable is low, so the check asks only that each power-up of the netlist
 # acts as one of the reference.
 pnr-equiv-bk_vrx: PNR_EQUIV_MODE = replace
+
+# bk_mac resets its transmit engine from the last of 12 flops that delay mac_rst_n and have no
+# reset of their own. Held for one clock, the reset leaves that engine unset (269 registers set
+# against 579), so the reset is held for 16 clocks.
+pnr-equiv-bk_mac: PNR_EQUIV_RESET_CYCLES = 16
 
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
 # synthesis ties that output to one. It differs from the reference's power-up only while
@@ -76,7 +82,7 @@ pnr-equiv-%:
 	   echo "liberty_files: [$(foreach lib,$(EQUIV_LIBS) $(PNR_MACRO_LIBS),'$(lib)',)]" | sed 's/,]/]/'; \
 	   echo "mode: $(PNR_EQUIV_MODE)"; \
 	   echo "reset: {$$resets}"; \
-	   echo "reset_cycles: 1"; \
+	   echo "reset_cycles: $(PNR_EQUIV_RESET_CYCLES)"; \
 	   echo "golden_x: $$golden_x"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: [$$clocks]"; \
