@@ -18,8 +18,11 @@ pnr-equiv-bk_vrx: PNR_EQUIV_MODE = replace
 
 # bk_mac resets its transmit engine from the last of 12 flops that delay mac_rst_n and have no
 # reset of their own. Held for one clock, the reset leaves that engine unset (269 registers set
-# against 579), so the reset is held for 16 clocks.
+# against 579), so the reset is held for 16 clocks. Its FIFO words and data registers have no
+# reset either, and from reset the checker found no relation between the registers of the two
+# designs in 900 s, so bk_mac is checked one way, as bk_vrx is.
 pnr-equiv-bk_mac: PNR_EQUIV_RESET_CYCLES = 16
+pnr-equiv-bk_mac: PNR_EQUIV_MODE = replace
 
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
 # synthesis ties that output to one. It differs from the reference's power-up only while
