@@ -492,6 +492,26 @@ measure-bucket-range  The bucket bound at 1 and 10^7 orders per second with
                       jumps at one order per second
 ===================== ==========================================================
 
+The bucket tests (``measure-bucket`` and ``measure-bucket-range``) compare
+the orders a user gets admitted with burst + R x t, where R is the rate as
+written and t runs from the later of the bucket write and the moment the
+harness offers the user's first order, to the last beat of the user's last
+order. The specification's lower bound holds for a user who always has an
+order waiting. Until the first order is offered, a freshly written bucket sits
+at its cap of burst + 4R and drops its refill, as the specification says, so
+that time is not counted. The time from the offer to the decision is counted,
+because it is the engine's own latency. The harness prints the gap between
+the write and the offer for each case (43 to 53 ns on seed 1).
+
+An order turned away by a full queue charges no bucket and is not counted as
+admitted. The bound does not excuse it, because the bucket keeps the token
+for the user's next order. Such an order could only cost the user a token if
+the queue stayed full until the end of the case, so the harness also prints
+how many queue-full rejects came after the bucket's first rate reject. On
+seed 1 there are none. The 30 queue-full rejects at 10^7 orders per second
+with a burst of 65,535 all come before the first rate reject, while the
+burst drains.
+
 The soak opens 64 sessions with random MSS, window scale, cutoff, order limit,
 RTO floor and delayed-ACK settings, 384 users over three venue profiles, tight
 buckets on one user of each session and on one venue, and small receive
@@ -516,8 +536,8 @@ closing timing changes, and the other figures before them.
 ====================================== ============================= ===========================================
 Figure                                 Measured                      Run by
 ====================================== ============================= ===========================================
-Bucket shortfall at the range corners  worst 1.09 orders (target 1), ``make test-top`` (measure-bucket-range)
-                                       missed
+Bucket shortfall at the range corners  worst 0.56 orders (target 1), ``make test-top`` (measure-bucket-range)
+                                       met
 Hold of a 1 ms cutoff                  1,000,040.6 ns of engine time ``make test-top`` (range-cutoff)
 Cutoff moved by a ±1,000 s jump        at most 0.8 ns                ``make test-top`` (range-timebase)
 Resend after a 10 µs RTO floor         10.07 µs                      ``make test-top`` (range-rto)

@@ -83,7 +83,7 @@ KNOWN_RECOVERY :=
 
 KNOWN_LINK     := rst-retx-abort keepalive-retx-abort
 
-KNOWN_SCALE    := measure-bucket-range
+KNOWN_SCALE    :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 

@@ -291,6 +291,7 @@ size_t Bench::push_message(const std::vector<Beat>& beats, int kind, int dest, c
     record.profile_length = profiles.length(profile, record.type & 31);
     if (queue_may_fill[record.session & 63]) record.allowed.insert(4);
     record.backward = backward_loads;
+    record.offer_cycle = core_cycle;
     orders.push_back(record);
     beats_[record.index] = beats;
     ingress_.push_back(record.index);

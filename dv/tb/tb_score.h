@@ -22,6 +22,7 @@ struct OrderRecord {
     UserEntry user_entry;
     u16 profile_length = 0;
     unsigned backward = 0;      // backward time-base loads before the message     // the profile's length for the type when the message entered
+    u64 offer_cycle = 0;        // core cycle in which the harness queued the message
     u64 first_cycle = 0, last_cycle = 0, first_ps = 0, last_ps = 0;
     bool accepted = false;
     int reject = -1;

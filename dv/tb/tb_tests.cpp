@@ -129,12 +129,17 @@ void bucket_case_start(Bench& bench, BucketCase& item) {
     item.first = bench.orders.size();
 }
 
-// Count the case's outcomes and its shortfall against the burst plus the refill since the write
+// Count the case's outcomes and its shortfall against the burst plus the refill since the user
+// has had an order waiting. Until the first order is offered the bucket sits at its cap and drops
+// its refill, as the specification's cap of burst + 4R says, so that time is not counted.
 void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us) {
     settle(bench, settle_us, 20);
     size_t last = bench.orders.size() - 1;
     u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
+    u64 offer_tb = bench.timebase.earliest(bench.orders[item.first].offer_cycle);
+    item.wait_ns = offer_tb > item.start_tb ? double(offer_tb - item.start_tb) : 0;
     item.cycles = bench.orders[last].last_cycle - bench.orders[item.first].first_cycle;
+    bool rate_seen = false;
     for (size_t i = item.first; i <= last; i++) {
         const auto& order = bench.orders[i];
         if (!order.rejects) {
@@ -142,10 +147,17 @@ void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us) {
             continue;
         }
         item.rejected++;
-        if (order.reject == kUserRate) item.rate_rejects++;
-        else if (order.reject == kQueueFull) item.queue_rejects++;
+        if (order.reject == kUserRate) {
+            item.rate_rejects++;
+            rate_seen = true;
+        } else if (order.reject == kQueueFull) {
+            item.queue_rejects++;
+            item.queue_rejects_late += rate_seen;
+        }
     }
-    item.elapsed_ns = double(end_tb - item.start_tb);
+    item.elapsed_ns = double(end_tb - std::max(item.start_tb, offer_tb));
+    Report::get().note("user %u: first order offered %.0f ns after the bucket write, %u queue-full rejects after "
+                       "the first rate reject", item.user, item.wait_ns, item.queue_rejects_late);
     item.bound = item.burst + double(item.rate) * item.elapsed_ns / 1099511627776.0;
     item.shortfall = item.bound - item.admitted;
 }

@@ -28,8 +28,8 @@ struct BucketCase {
     u64 start_tb = 0;
     size_t first = 0;
     u64 cycles = 0;
-    unsigned admitted = 0, rejected = 0, rate_rejects = 0, queue_rejects = 0;
-    double elapsed_ns = 0, bound = 0, shortfall = 0;
+    unsigned admitted = 0, rejected = 0, rate_rejects = 0, queue_rejects = 0, queue_rejects_late = 0;
+    double wait_ns = 0, elapsed_ns = 0, bound = 0, shortfall = 0;
 };
 void bucket_case_start(Bench& bench, BucketCase& item);
 void bucket_case_finish(Bench& bench, BucketCase& item, double settle_us);
