@@ -24,6 +24,11 @@ pnr-equiv-bk_vrx: PNR_EQUIV_MODE = replace
 pnr-equiv-bk_mac: PNR_EQUIV_RESET_CYCLES = 16
 pnr-equiv-bk_mac: PNR_EQUIV_MODE = replace
 
+# bk_thr holds 4,499 registers without reset, 3,970 of which a port can show within 32 clocks,
+# and from reset the checker found no relation between the registers in 1,800 s, also with
+# those registers chosen after the reset. It is checked one way, as bk_vrx is.
+pnr-equiv-bk_thr: PNR_EQUIV_MODE = replace
+
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
 # synthesis ties that output to one. It differs from the reference's power-up only while
 # trx_cnt_valid, which is reset, is low.
