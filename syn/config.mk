@@ -14,8 +14,12 @@ export VERILOG_FILES = $(sort $(wildcard $(BK_ROOT)/rtl/bk_*.v))
 export VERILOG_INCLUDE_DIRS = $(BK_ROOT)/rtl/include
 export SDC_FILE = $(BK_ROOT)/syn/bk_toe.sdc
 
-# Memory macros behind the RAM wrappers, at both corners
-export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PLATFORM_DIR)/lef/fakeregfile*.lef))
+# Memory macros behind the RAM wrappers, at both corners. The register files
+# take views written into the work folder with their M4 obstruction widened
+# over the pin strip (syn/pnr/macro_lef.py).
+BK_MACRO_LEF_DIR := $(abspath $(or $(WORK_HOME),.))/macro_lef
+BK_MACRO_LEF_LOG := $(shell python3 $(BK_ROOT)/syn/pnr/macro_lef.py $(FLOW_HOME)/platforms/asap7/lef $(BK_MACRO_LEF_DIR))
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef)) $(sort $(wildcard $(BK_MACRO_LEF_DIR)/fakeregfile*.lef))
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
 
