@@ -80,7 +80,9 @@ csr_cmd_code              3          open, close, abort or flush
 Settings that define a connection (remote address, ports, next hop, MSS cap,
 window, profile, partition) are locked while the session is not CLOSED, so
 units may sample them at any time. The others apply from the cycle after the
-register write.
+register write. bk_csr registers a closed flag per session where
+``con_state`` enters, and the lock check of a write reads that flag, so it
+sees the state of the cycle before.
 
 Time
 ----
@@ -99,7 +101,10 @@ counter ``id`` of the session, except that ``TX_SEGMENTS`` and ``RX_SEGMENTS``
 add one to the segment counter and the amount to the matching byte counter.
 Global errors are one-cycle pulses ``<u>_err_<name>`` counted by bk_csr.
 bk_csr registers each event port where it enters, one cycle ahead of its
-counter FIFOs and byte counters.
+counter FIFOs and byte counters. The counter pipeline registers the word read
+from the counter RAM before the add and forwards the two writes ahead of it.
+An update is written three cycles after it is picked, and a counter read over
+the register port has its word four cycles after it is picked.
 
 Order path
 ----------
@@ -139,6 +144,10 @@ thr_vrd_user        14    user tag
 Bucket table (bk_thr, indirect access from bk_csr). A write sets rate and
 burst, fills the bucket to its burst and sets last to the current time base. It
 takes the next decision slot.
+
+bk_csr registers the acknowledge and the read results where they enter, and
+BKT_CMD reads busy until the results are in the rate, burst and token
+registers, one cycle after the acknowledge.
 
 =================== ===== ====================================================
 csr_bkt_req         1     request pending, held until the acknowledge
@@ -677,7 +686,12 @@ bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
 
 The option walker reads eight bytes of TCP options per cycle and finishes in
-at most five cycles, before the next minimum frame's options arrive. Frames
+at most five cycles, before the next minimum frame's options arrive. It starts
+on the pending flag and the beat number, without the valid flag of s1,
+because the beat of the last option byte always follows the header beat that
+sets the flag. It sees the beat in s1 in its slot whether or not the beat is
+valid, which changes only bytes past the options. The station MAC address is
+compared as a beat enters s1. Frames
 with a bad MAC status, for another MAC address, or broadcast frames that are
 not ARP are dropped without a count. Every well-formed ARP frame goes to
 bk_con. bk_trx takes one segment at a time, in at most eight cycles, and
@@ -690,8 +704,7 @@ payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
 
 bk_rxp holds the RSTs for up to two segments that match no session in a
-two-entry reply queue. It takes a segment in its verdict cycle when all of
-these hold:
+reply queue. It takes a segment in its verdict cycle when all of these hold:
 
 * the frame passed every check up to the match (station MAC and IP, IP and TCP
   checksums, no fragment, a well-formed TCP header) and matched no session
@@ -704,14 +717,18 @@ these hold:
 
 A segment that finds the queue full is only counted. The head is offered to
 bk_sch and stays until its done event with ``commit`` high, so a RST that a
-retransmission aborts is offered again. Two segments back to back are both
+retransmission aborts is offered again. The queue is built of three entries
+with read and write pointers. A new RST goes to the entry at the write
+pointer, which is free even when the head leaves in the same cycle, so the
+done event reaches only the pointers and the count. Two segments back to back are both
 answered, because the second is taken while the first is on the line. The
 source MAC and source IP are copied
 into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
-verdict, while its TCP fields cannot. SEG.SEQ + SEG.LEN is added in the cycle
-before the verdict, from TCP fields that have settled at least five cycles
-earlier, so that the 32-bit add is not behind the verdict's checks.
+verdict, while its TCP fields cannot. SEG.LEN is summed from the payload
+length and the SYN and FIN flags, and SEG.SEQ + SEG.LEN is added in the next
+cycle, both from TCP fields that have settled at least five cycles before the
+verdict, so that neither add is behind the verdict's checks.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
@@ -780,9 +797,30 @@ registered in the select stage, and sends no probe while they differ.
 
 bk_vrx keeps each session's partial message in a 512 x 256 one-port RAM,
 loaded and written back when the session changes, which costs up to 16 cycles
-per switch. Its response output has a skid register behind the output
-register, so the arbiter never waits for ``m_rsp_tready``. Without
-backpressure a beat leaves in the same cycle as before.
+per switch.
+
+bk_vrx takes a segment from bk_trx into a descriptor register, and its
+segment control starts from that register one cycle after the handshake. The
+ring read starts from the port in the handshake cycle as before, so the first
+ring word reaches the aligner in the same cycle and a segment of the buffered
+session leaves no later. The register adds one cycle to these cases:
+
+* a segment of another session starts its writeback or reload one cycle
+  later,
+* an empty segment, or one of a session marked bad, frees its ring space two
+  cycles after the handshake instead of one. Its ring read, already started,
+  is cancelled before its first word is tagged.
+
+A clear of the segment's session in the handshake cycle acts as a clear
+before the segment, and one in the next cycle drops the segment, as a clear
+while it runs does. The ready to bk_trx comes from flops and bk_vrx still
+takes one segment at a time.
+
+The response output is a two-entry buffer. The arbiter writes the entry that
+is free at the start of the cycle, and the port shows the entry at a
+registered read pointer, so ``m_rsp_tready`` reaches only the two valid flags
+and the read pointer. A beat reaches the port in the cycle after the arbiter
+picks it, as before, and one beat leaves every cycle.
 
 bk_mac
 ~~~~~~
