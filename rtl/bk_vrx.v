@@ -39,13 +39,13 @@ module bk_vrx (
     input  wire [3071:0] cfg_profile_len,
     input  wire [ 255:0] cfg_ses_profile,
     // response stream
-    output reg  [ 255:0] m_rsp_tdata,
-    output reg  [  31:0] m_rsp_tkeep,
-    output reg           m_rsp_tlast,
-    output reg           m_rsp_tvalid,
+    output wire [ 255:0] m_rsp_tdata,
+    output wire [  31:0] m_rsp_tkeep,
+    output wire          m_rsp_tlast,
+    output wire          m_rsp_tvalid,
     input  wire          m_rsp_tready,
-    output reg  [   1:0] m_rsp_tuser,
-    output reg  [  13:0] m_rsp_tdest,
+    output wire [   1:0] m_rsp_tuser,
+    output wire [  13:0] m_rsp_tdest,
     // counters and errors
     output reg           vrx_cnt_valid,
     output reg  [   5:0] vrx_cnt_session,
@@ -78,7 +78,6 @@ module bk_vrx (
   reg [5:0] seg_session_q;
   reg [14:0] seg_end_q;
   reg seg_drop_q;
-  reg [VRX_PROF_ROW_W-1:0] seg_prof_row_q;
 
   // Per-session partial fill and bad flag
   reg [7:0] ses_fill_q[0:BK_SESSIONS-1];
@@ -107,16 +106,70 @@ module bk_vrx (
   // Copy engine state, used by the control to hold off a reload
   reg copy_active_q;
 
-  // Descriptor accept
-  wire seg_accept = vrx_run_q && ctl_idle && trx_vrx_valid;
-  assign vrx_trx_ready = vrx_run_q && ctl_idle;
+  // Descriptor register. The port reaches only flops, and the control takes
+  // the descriptor in the next cycle, with the session lookups behind the
+  // register. The ring read starts from the port as before and is cancelled
+  // if the descriptor turns out to be skipped. While the port is ready, the
+  // registers follow it, so that the valid flag reaches only two flops.
+  reg desc_valid_q;
+  reg [5:0] desc_session_q;
+  reg [14:0] desc_end_q;
+  reg desc_empty_q;
+  reg [BK_SESSIONS-1:0] ses_bad_d1_q;
 
-  wire [3:0] desc_profile = cfg_ses_profile[trx_vrx_session*BK_PROFILE_W+:BK_PROFILE_W];
-  wire desc_skip = (trx_vrx_len == 14'd0) || ses_bad_q[trx_vrx_session];
-  // A clear in the accept cycle empties the buffer, so the segment starts from fill 0
-  wire clear_desc = con_clear_valid && (con_clear_session == trx_vrx_session);
+  assign vrx_trx_ready = vrx_run_q && ctl_idle && !desc_valid_q;
+  wire desc_load = trx_vrx_valid && vrx_trx_ready;
+  wire load_empty = (trx_vrx_len == 14'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_q <= 1'b0;
+      desc_session_q <= 6'd0;
+      desc_end_q <= 15'd0;
+      desc_empty_q <= 1'b0;
+      ses_bad_d1_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      desc_valid_q <= desc_load;
+      if (vrx_trx_ready) begin
+        desc_session_q <= trx_vrx_session;
+        desc_end_q <= trx_vrx_end;
+        desc_empty_q <= load_empty;
+      end
+      ses_bad_d1_q <= ses_bad_q;
+    end
+  end
+
+  // Descriptor accept. The bad flags are taken as they stood in the load
+  // cycle, so that a clear in that cycle does not revive the segment.
+  wire seg_accept = desc_valid_q && ctl_idle;
+  wire desc_skip = desc_empty_q || ses_bad_d1_q[desc_session_q];
+  wire rd_cancel = seg_accept && desc_skip;
+
+  // A clear in the accept cycle rules out the buffered context
+  wire clear_desc = con_clear_valid && (con_clear_session == desc_session_q);
   wire clear_buf = con_clear_valid && (con_clear_session == buf_session_q);
-  wire desc_hit = buf_valid_q && (buf_session_q == trx_vrx_session) && !clear_desc;
+  wire desc_hit = buf_valid_q && (buf_session_q == desc_session_q) && !clear_desc;
+
+  // Profile of the segment, and its row of type lengths a cycle later
+  reg [BK_PROFILE_W-1:0] seg_profile_q;
+  reg [VRX_PROF_ROW_W-1:0] seg_prof_row_q;
+  reg prof_load_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_profile_q <= {BK_PROFILE_W{1'b0}};
+      prof_load_q <= 1'b0;
+      seg_prof_row_q <= {VRX_PROF_ROW_W{1'b0}};
+    end else begin
+      prof_load_q <= seg_accept;
+      if (seg_accept) begin
+        seg_profile_q <= cfg_ses_profile[desc_session_q*BK_PROFILE_W+:BK_PROFILE_W];
+      end
+      if (prof_load_q) begin
+        seg_prof_row_q <= cfg_profile_len[seg_profile_q*VRX_PROF_ROW_W+:VRX_PROF_ROW_W];
+      end
+    end
+  end
 
   // Fill of the new session, and the rows that hold it
   wire [7:0] new_fill = ses_fill_q[seg_session_q];
@@ -180,7 +233,6 @@ module bk_vrx (
       seg_session_q <= 6'd0;
       seg_end_q <= 15'd0;
       seg_drop_q <= 1'b0;
-      seg_prof_row_q <= {VRX_PROF_ROW_W{1'b0}};
       buf_valid_q <= 1'b0;
       buf_session_q <= 6'd0;
       xfer_row_q <= 3'd0;
@@ -198,14 +250,13 @@ module bk_vrx (
       case (ctl_state_q)
         VRX_CTL_IDLE: begin
           if (seg_accept) begin
-            seg_session_q <= trx_vrx_session;
-            seg_end_q <= trx_vrx_end;
+            seg_session_q <= desc_session_q;
+            seg_end_q <= desc_end_q;
             seg_drop_q <= 1'b0;
-            seg_prof_row_q <= cfg_profile_len[desc_profile*VRX_PROF_ROW_W+:VRX_PROF_ROW_W];
             if (desc_skip) begin
               // Free at once: empty segment, or a session that waits for its clear
               vrx_rxp_free_valid <= 1'b1;
-              vrx_rxp_free_ptr   <= trx_vrx_end;
+              vrx_rxp_free_ptr   <= desc_end_q;
             end else if (desc_hit) begin
               ctl_state_q <= VRX_CTL_RUN;
             end else if (buf_valid_q && !clear_buf && (buf_fill != 8'd0) &&
@@ -264,9 +315,14 @@ module bk_vrx (
         default: ctl_state_q <= VRX_CTL_IDLE;
       endcase
 
-      // Drop the session's partial message on a clear
+      // Drop the session's partial message on a clear. The ring read of a
+      // descriptor in the register has started, so a clear of its session
+      // drops it as it would a segment under way.
       if (con_clear_valid) begin
         if (!ctl_idle && (con_clear_session == seg_session_q)) begin
+          seg_drop_q <= 1'b1;
+        end
+        if (seg_accept && clear_desc) begin
           seg_drop_q <= 1'b1;
         end
         if (clear_buf && (ctl_state_q != VRX_CTL_SWITCH)) begin
@@ -328,9 +384,11 @@ module bk_vrx (
       tag1_last_q <= 1'b0;
       tag2_last_q <= 1'b0;
     end else begin
-      // Start a segment
-      if (seg_accept && !desc_skip) begin
-        rd_active_q <= 1'b1;
+      // Start a segment, or stop the read of one that is skipped
+      if (rd_cancel) begin
+        rd_active_q <= 1'b0;
+      end else if (vrx_trx_ready) begin
+        rd_active_q <= desc_load && !load_empty;
         rd_first_q <= 1'b1;
         rd_word_q <= trx_vrx_ptr[14:3];
         rd_lo_q <= trx_vrx_ptr[2:0];
@@ -350,7 +408,7 @@ module bk_vrx (
       if (rd_issue) begin
         vrx_rxp_rd_addr <= rd_word_q;
       end
-      tag0_valid_q <= rd_issue;
+      tag0_valid_q <= rd_issue && !rd_cancel;
       tag0_lo_q <= rd_lo_q;
       tag0_n_q <= rd_n;
       tag0_last_q <= rd_last;
@@ -781,10 +839,11 @@ module bk_vrx (
 
   reg in_venue_q;
   reg [1:0] arb_next_q;
-  reg rsp_skid_valid_q;
-  // The arbiter fills the output register, or the skid register while the
-  // output is held, so that m_rsp_tready drives only the output load select.
-  wire out_load = !rsp_skid_valid_q;
+  reg [1:0] out_valid_q;
+  reg out_rd_q;
+  reg out_wr_q;
+  // The arbiter fills the output entry that is free at the start of the cycle
+  wire out_load = !out_valid_q[out_wr_q];
   wire venue_ok = head_valid_q && (in_venue_q || (msgs_ready_q != 0));
 
   // Round robin from arb_next_q over venue, reject, event
@@ -865,57 +924,46 @@ module bk_vrx (
     end
   end
 
-  // Output and skid registers. The output loads the skid entry when it holds
-  // one and the arbiter's beat otherwise, and the skid entry follows the
-  // arbiter while it is empty, so that m_rsp_tready drives only the output
-  // hold select.
-  reg [BK_STREAM_W-1:0] rsp_skid_tdata_q;
-  reg [BK_STREAM_KEEP_W-1:0] rsp_skid_tkeep_q;
-  reg rsp_skid_tlast_q;
-  reg [1:0] rsp_skid_tuser_q;
-  reg [13:0] rsp_skid_tdest_q;
-  wire rsp_move = !m_rsp_tvalid || m_rsp_tready;
+  // Two-entry output buffer. The arbiter writes the entry at out_wr_q and the
+  // port shows the entry at out_rd_q, so m_rsp_tready reaches only the valid
+  // flags and the read select, and one beat still leaves every cycle.
+  reg [VRX_BEAT_ENTRY_W-1:0] out_entry_q[0:1];
+  wire [VRX_BEAT_ENTRY_W-1:0] arb_entry = {arb_tuser, arb_tdest, arb_tlast, arb_tkeep, arb_tdata};
+  wire out_take = m_rsp_tvalid && m_rsp_tready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_rsp_tvalid     <= 1'b0;
-      rsp_skid_valid_q <= 1'b0;
-    end else if (rsp_move) begin
-      m_rsp_tvalid     <= rsp_skid_valid_q || out_fire;
-      rsp_skid_valid_q <= 1'b0;
-    end else if (out_fire) begin
-      rsp_skid_valid_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m_rsp_tdata      <= {BK_STREAM_W{1'b0}};
-      m_rsp_tkeep      <= {BK_STREAM_KEEP_W{1'b0}};
-      m_rsp_tlast      <= 1'b0;
-      m_rsp_tuser      <= 2'd0;
-      m_rsp_tdest      <= 14'd0;
-      rsp_skid_tdata_q <= {BK_STREAM_W{1'b0}};
-      rsp_skid_tkeep_q <= {BK_STREAM_KEEP_W{1'b0}};
-      rsp_skid_tlast_q <= 1'b0;
-      rsp_skid_tuser_q <= 2'd0;
-      rsp_skid_tdest_q <= 14'd0;
+      out_valid_q <= 2'b00;
+      out_rd_q <= 1'b0;
+      out_wr_q <= 1'b0;
     end else begin
-      if (rsp_move) begin
-        m_rsp_tdata <= rsp_skid_valid_q ? rsp_skid_tdata_q : arb_tdata;
-        m_rsp_tkeep <= rsp_skid_valid_q ? rsp_skid_tkeep_q : arb_tkeep;
-        m_rsp_tlast <= rsp_skid_valid_q ? rsp_skid_tlast_q : arb_tlast;
-        m_rsp_tuser <= rsp_skid_valid_q ? rsp_skid_tuser_q : arb_tuser;
-        m_rsp_tdest <= rsp_skid_valid_q ? rsp_skid_tdest_q : arb_tdest;
+      if (out_fire) begin
+        out_valid_q[out_wr_q] <= 1'b1;
+        out_wr_q <= !out_wr_q;
       end
-      if (!rsp_skid_valid_q) begin
-        rsp_skid_tdata_q <= arb_tdata;
-        rsp_skid_tkeep_q <= arb_tkeep;
-        rsp_skid_tlast_q <= arb_tlast;
-        rsp_skid_tuser_q <= arb_tuser;
-        rsp_skid_tdest_q <= arb_tdest;
+      if (out_take) begin
+        out_valid_q[out_rd_q] <= 1'b0;
+        out_rd_q <= !out_rd_q;
       end
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_entry_q[0] <= {VRX_BEAT_ENTRY_W{1'b0}};
+      out_entry_q[1] <= {VRX_BEAT_ENTRY_W{1'b0}};
+    end else if (out_load) begin
+      out_entry_q[out_wr_q] <= arb_entry;
+    end
+  end
+
+  wire [VRX_BEAT_ENTRY_W-1:0] out_head = out_entry_q[out_rd_q];
+
+  assign m_rsp_tvalid = out_valid_q[out_rd_q];
+  assign m_rsp_tdata  = out_head[VRX_BEAT_DATA_LSB+:BK_STREAM_W];
+  assign m_rsp_tkeep  = out_head[VRX_BEAT_KEEP_LSB+:BK_STREAM_KEEP_W];
+  assign m_rsp_tlast  = out_head[VRX_BEAT_LAST_BIT];
+  assign m_rsp_tuser  = out_head[VRX_BEAT_USER_LSB+:2];
+  assign m_rsp_tdest  = out_head[VRX_BEAT_DEST_LSB+:14];
 
 endmodule

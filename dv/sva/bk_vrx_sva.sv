@@ -23,7 +23,8 @@ module bk_vrx_sva (
     input logic [  3:0] skid_rd_q,
     input logic [  4:0] beat_wr_q,
     input logic [  4:0] beat_rd_q,
-    input logic         copy_active_q
+    input logic         copy_active_q,
+    input logic         rd_active_q
 );
 
   // Stream handshake
@@ -137,6 +138,10 @@ module bk_vrx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) 4'(skid_wr_q - skid_rd_q) <= 4'd8);
   a_beat_depth :
   assert property (@(posedge clk) disable iff (!rst_n) 5'(beat_wr_q - beat_rd_q) <= 5'd16);
+
+  // The ring reader is idle whenever a descriptor can be taken, because it loads from the port
+  a_reader_idle_at_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) vrx_trx_ready |-> !rd_active_q);
 
   // Nothing accepted in reset
   a_ready_in_reset :
