@@ -115,6 +115,7 @@ module bk_rxp (
   reg [      63:0] rxp_prev_s1;
   reg [       3:0] rxp_bytes_s1;
   reg [       3:0] rxp_status_s1;
+  reg              rxp_mac_hit_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,10 +139,11 @@ module bk_rxp (
 
   always @(posedge clk) begin
     if (mac_rx_valid) begin
-      rxp_data_s1   <= mac_rx_data;
-      rxp_prev_s1   <= rxp_data_s1;
-      rxp_bytes_s1  <= mac_rx_bytes;
+      rxp_data_s1 <= mac_rx_data;
+      rxp_prev_s1 <= rxp_data_s1;
+      rxp_bytes_s1 <= mac_rx_bytes;
       rxp_status_s1 <= mac_rx_status;
+      rxp_mac_hit_s1 <= mac_rx_data[47:0] == cfg_mac_addr;
     end
   end
 
@@ -186,7 +188,7 @@ module bk_rxp (
 
   always @(posedge clk) begin
     if (rxp_beat0_s1) begin
-      rxp_mac_ours_q  <= rxp_data_s1[47:0] == cfg_mac_addr;
+      rxp_mac_ours_q <= rxp_mac_hit_s1;
       rxp_mac_bcast_q <= rxp_data_s1[47:0] == MAC_BROADCAST;
       rxp_src_mac_q[15:0] <= rxp_data_s1[63:48];
     end
@@ -330,9 +332,10 @@ module bk_rxp (
     end
   end
 
-  // Frame flags, cleared on the first beat
-  wire rxp_opt_start_s1 = rxp_valid_s1 && rxp_opt_pending_q &&
-                          rxp_beat_s1 == {6'd0, rxp_opt_end_beat_q};
+  // Frame flags, cleared on the first beat. The beat of the last option byte always follows
+  // the beat that sets the pending flag, so the flag meets it only when that beat is in s1,
+  // and the walk starts without the valid flag.
+  wire rxp_opt_start_s1 = rxp_opt_pending_q && rxp_beat_s1 == {6'd0, rxp_opt_end_beat_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,6 +368,7 @@ module bk_rxp (
   wire                    rxp_opt_wscale_ok;
 
   reg  [OPT_SLOTS*64-1:0] rxp_opt_raw_d;
+  reg  [OPT_SLOTS*64-1:0] rxp_opt_raw_next;
 
   // Mark the slot of the next beat in a one-hot register, so that the
   // capture and the option walk behind it need no beat arithmetic
@@ -393,6 +397,17 @@ module bk_rxp (
     end
   end
 
+  // Show the walker the beat in s1 in its slot whether or not it is valid. They differ only
+  // in the slot of a beat yet to come, which holds no option byte once the walk has started.
+  always @* begin
+    rxp_opt_raw_next = rxp_opt_raw_q;
+    for (slot = 0; slot < OPT_SLOTS; slot = slot + 1) begin
+      if (rxp_opt_slot_q[slot]) begin
+        rxp_opt_raw_next[slot*64+:64] = rxp_data_s1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     rxp_opt_raw_q <= rxp_opt_raw_d;
   end
@@ -404,7 +419,7 @@ module bk_rxp (
       .rxp_opt_start    (rxp_opt_start_s1),
       .rxp_opt_shift6   (rxp_tcp_shift6_q),
       .rxp_opt_len      (rxp_opt_len_q),
-      .rxp_opt_raw      (rxp_opt_raw_d),
+      .rxp_opt_raw      (rxp_opt_raw_next),
       .rxp_opt_mss      (rxp_opt_mss),
       .rxp_opt_mss_ok   (rxp_opt_mss_ok),
       .rxp_opt_wscale   (rxp_opt_wscale),
@@ -628,7 +643,7 @@ module bk_rxp (
   wire [14:0] rxp_frame_len_s1 = {1'b0, rxp_beat_s1, 3'b000} + {11'd0, rxp_bytes_s1};
 
   // A one-beat frame is checked against its own destination, not the last frame's
-  wire rxp_eth_ours_s1 = (rxp_beat_s1 == 0) ? rxp_data_s1[47:0] == cfg_mac_addr : rxp_mac_ours_q;
+  wire rxp_eth_ours_s1 = (rxp_beat_s1 == 0) ? rxp_mac_hit_s1 : rxp_mac_ours_q;
   wire rxp_is_ipv4_s1 = rxp_beat_s1 >= 1 && rxp_ethertype_q == BK_ETH_IPV4;
   wire rxp_is_arp_s1 = rxp_beat_s1 >= 1 && rxp_ethertype_q == BK_ETH_ARP;
   wire        rxp_arp_good_s1 = rxp_beat_s1 >= 5 && rxp_frame_len_s1 >= 15'd42 &&
@@ -753,12 +768,14 @@ module bk_rxp (
   wire rxp_seg_ack_v = (rxp_flags_q & BK_TCP_ACK) != 8'd0;
   reg [31:0] rxp_seg_end_q;
 
-  // Add SEG.SEQ and SEG.LEN a cycle ahead, off the verdict's path. The TCP fields settle at
-  // least five cycles before the verdict, and the next frame's land after it.
+  reg [14:0] rxp_seg_len_q;
+
+  // Add SEG.SEQ and SEG.LEN two cycles ahead, off the verdict's path. The TCP fields settle
+  // at least five cycles before the verdict, and the next frame's land after it.
   always @(posedge clk) begin
-    rxp_seg_end_q <= rxp_seq_q + {18'd0, rxp_pay_len_q} +
-                     {31'd0, (rxp_flags_q & BK_TCP_SYN) != 8'd0} +
-                     {31'd0, (rxp_flags_q & BK_TCP_FIN) != 8'd0};
+    rxp_seg_len_q <= {1'b0, rxp_pay_len_q} + {14'd0, (rxp_flags_q & BK_TCP_SYN) != 8'd0} +
+                     {14'd0, (rxp_flags_q & BK_TCP_FIN) != 8'd0};
+    rxp_seg_end_q <= rxp_seq_q + {17'd0, rxp_seg_len_q};
   end
   wire [REPLY_W-1:0] rxp_reply_new_v = {
     rxp_reply_mac_q,
@@ -771,20 +788,32 @@ module bk_rxp (
   };
 
   // Keep two replies, the head until bk_tx has sent it whole. An aborted head is offered again.
-  reg [REPLY_W-1:0] rxp_reply_head_q;
-  reg [REPLY_W-1:0] rxp_reply_next_q;
-  reg [        1:0] rxp_reply_count_q;
-  reg               rxp_reply_granted_q;
+  // The queue has three entries and the new reply goes to the one at the write pointer,
+  // which is always free, so that the done event reaches only the pointers and the count.
+  reg [REPLY_W-1:0] rxp_reply_q[0:2];
+  reg [1:0] rxp_reply_rd_q;
+  reg [1:0] rxp_reply_wr_q;
+  reg [1:0] rxp_reply_count_q;
+  reg rxp_reply_granted_q;
 
   wire rxp_reply_pop = sch_rxp_rst_done && sch_rxp_rst_commit;
-  wire rxp_reply_take_v = rxp_bad_unmatched_v && (rxp_flags_q & BK_TCP_RST) == 8'd0 &&
-                          rxp_reply_src_ok_q && (rxp_reply_count_q != 2'd2 || rxp_reply_pop);
+  wire rxp_reply_cand_v = rxp_bad_unmatched_v && (rxp_flags_q & BK_TCP_RST) == 8'd0 &&
+                          rxp_reply_src_ok_q;
+  wire rxp_reply_take_v = rxp_reply_cand_v && (rxp_reply_count_q != 2'd2 || rxp_reply_pop);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rxp_reply_rd_q <= 2'd0;
+      rxp_reply_wr_q <= 2'd0;
       rxp_reply_count_q <= 2'd0;
       rxp_reply_granted_q <= 1'b0;
     end else begin
+      if (rxp_reply_pop) begin
+        rxp_reply_rd_q <= (rxp_reply_rd_q == 2'd2) ? 2'd0 : rxp_reply_rd_q + 2'd1;
+      end
+      if (rxp_reply_take_v) begin
+        rxp_reply_wr_q <= (rxp_reply_wr_q == 2'd2) ? 2'd0 : rxp_reply_wr_q + 2'd1;
+      end
       rxp_reply_count_q <= rxp_reply_count_q + {1'b0, rxp_reply_take_v} - {1'b0, rxp_reply_pop};
       if (sch_rxp_rst_ready) begin
         rxp_reply_granted_q <= 1'b1;
@@ -795,20 +824,14 @@ module bk_rxp (
   end
 
   always @(posedge clk) begin
-    if (rxp_reply_pop) begin
-      rxp_reply_head_q <= (rxp_reply_count_q == 2'd2) ? rxp_reply_next_q : rxp_reply_new_v;
-    end else if (rxp_reply_take_v && rxp_reply_count_q == 2'd0) begin
-      rxp_reply_head_q <= rxp_reply_new_v;
-    end
-
-    if (rxp_reply_take_v && (rxp_reply_count_q == (rxp_reply_pop ? 2'd2 : 2'd1))) begin
-      rxp_reply_next_q <= rxp_reply_new_v;
+    if (rxp_reply_cand_v) begin
+      rxp_reply_q[rxp_reply_wr_q] <= rxp_reply_new_v;
     end
   end
 
   assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q;
   assign {rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port, rxp_tx_rst_remote_port,
-          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head_q;
+          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_q[rxp_reply_rd_q];
 
   // Ring pointers; a frame never writes in its own verdict cycle
   wire [RING_PTR_W-1:0] rxp_ring_rd_next = {

@@ -44,7 +44,9 @@ module bk_rxp_sva (
     input wire        rxp_desc_full_v,
     input wire        rxp_reply_take_v,
     input wire [ 1:0] rxp_reply_count_q,
-    input wire        rxp_reply_granted_q
+    input wire        rxp_reply_granted_q,
+    input wire        rxp_valid_s1,
+    input wire        rxp_opt_start_s1
 );
 
   `include "bk_defs.vh"
@@ -152,9 +154,14 @@ module bk_rxp_sva (
       !rxp_tx_rst_mac[0] && rxp_tx_rst_ip[31:28] != 4'hE && rxp_tx_rst_ip != 32'hFFFF_FFFF &&
       rxp_tx_rst_ip != 32'd0);
 
+  // The option walk starts without the valid flag, so its beat must be in s1
+  a_opt_start_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_opt_start_s1 |-> rxp_valid_s1);
+
   c_reply_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      rxp_err_unmatched && $past(rxp_reply_count_q == 2'd2 && !rxp_reply_take_v));
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_err_unmatched && $past(
+      rxp_reply_count_q == 2'd2 && !rxp_reply_take_v
+  ));
   c_reply_take_at_done :
   cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v && rxp_reply_count_q == 2'd2);
   c_reply_second :
