@@ -153,53 +153,53 @@ module bk_csr (
   end
 
   // Global registers
-  reg [31:0] csr_ip_config_q;
-  reg [31:0] csr_mac_lo_q;
-  reg [15:0] csr_mac_hi_q;
-  reg [31:0] csr_ip_addr_q;
-  reg [31:0] csr_time_inc_frac_q;
-  reg [31:0] csr_time_inc_int_q;
-  reg [31:0] csr_timebase_stage_q;
-  reg [31:0] csr_timebase_hi_latch_q;
-  reg [31:0] csr_clock_hi_latch_q;
+  reg [           31:0] csr_ip_config_q;
+  reg [           31:0] csr_mac_lo_q;
+  reg [           15:0] csr_mac_hi_q;
+  reg [           31:0] csr_ip_addr_q;
+  reg [           31:0] csr_time_inc_frac_q;
+  reg [           31:0] csr_time_inc_int_q;
+  reg [           31:0] csr_timebase_stage_q;
+  reg [           31:0] csr_timebase_hi_latch_q;
+  reg [           31:0] csr_clock_hi_latch_q;
   reg [BK_IRQ_BITS-1:1] csr_irq_status_q;
   reg [BK_IRQ_BITS-1:0] csr_irq_enable_q;
-  reg [63:0] csr_session_evt_q;
-  reg [31:0] csr_iss_key_q[0:3];
-  reg [31:0] csr_syn_rto_q;
-  reg [31:0] csr_retries_q;
-  reg [31:0] csr_time_wait_q;
-  reg [31:0] csr_arp_timeout_q;
-  reg        csr_arp_drop_q;
-  reg [31:0] csr_arp_drops_q;
-  reg [31:0] csr_err_count_q[0:BK_ERR_COUNT-1];
-  reg [13:0] csr_user_index_q;
-  reg [16:0] csr_user_data_q;
-  reg [16:0] csr_bkt_index_q;
-  reg [33:0] csr_bkt_rate_q;
-  reg [15:0] csr_bkt_burst_q;
-  reg [15:0] csr_bkt_tokens_q;
-  reg [5:0] csr_profile_len_q[0:BK_PROFILES*BK_MSG_TYPES-1];
+  reg [           63:0] csr_session_evt_q;
+  reg [           31:0] csr_iss_key_q           [                         0:3];
+  reg [           31:0] csr_syn_rto_q;
+  reg [           31:0] csr_retries_q;
+  reg [           31:0] csr_time_wait_q;
+  reg [           31:0] csr_arp_timeout_q;
+  reg                   csr_arp_drop_q;
+  reg [           31:0] csr_arp_drops_q;
+  reg [           31:0] csr_err_count_q         [            0:BK_ERR_COUNT-1];
+  reg [           13:0] csr_user_index_q;
+  reg [           16:0] csr_user_data_q;
+  reg [           16:0] csr_bkt_index_q;
+  reg [           33:0] csr_bkt_rate_q;
+  reg [           15:0] csr_bkt_burst_q;
+  reg [           15:0] csr_bkt_tokens_q;
+  reg [            5:0] csr_profile_len_q       [0:BK_PROFILES*BK_MSG_TYPES-1];
 
   // Session settings
-  reg [2:0] csr_ses_ctrl_q[0:S-1];
-  reg [31:0] csr_ses_remote_ip_q[0:S-1];
-  reg [31:0] csr_ses_ports_q[0:S-1];
-  reg [31:0] csr_ses_nexthop_lo_q[0:S-1];
-  reg [16:0] csr_ses_nexthop_hi_q[0:S-1];
-  reg [13:0] csr_ses_mss_cap_q[0:S-1];
-  reg [3:0] csr_ses_rcv_wscale_q[0:S-1];
-  reg [3:0] csr_ses_profile_q[0:S-1];
-  reg [31:0] csr_ses_rcv_wnd_q[0:S-1];
-  reg [19:0] csr_ses_cutoff_q[0:S-1];
-  reg [15:0] csr_ses_order_limit_q[0:S-1];
-  reg [18:0] csr_ses_queue_limit_q[0:S-1];
-  reg [5:0] csr_ses_part_base_q[0:S-1];
-  reg [6:0] csr_ses_part_size_q[0:S-1];
-  reg [31:0] csr_ses_min_rto_q[0:S-1];
-  reg [31:0] csr_ses_max_rto_q[0:S-1];
-  reg [23:0] csr_ses_delack_q[0:S-1];
-  reg [31:0] csr_ses_keepalive_q[0:S-1];
+  reg [            2:0] csr_ses_ctrl_q          [                       0:S-1];
+  reg [           31:0] csr_ses_remote_ip_q     [                       0:S-1];
+  reg [           31:0] csr_ses_ports_q         [                       0:S-1];
+  reg [           31:0] csr_ses_nexthop_lo_q    [                       0:S-1];
+  reg [           16:0] csr_ses_nexthop_hi_q    [                       0:S-1];
+  reg [           13:0] csr_ses_mss_cap_q       [                       0:S-1];
+  reg [            3:0] csr_ses_rcv_wscale_q    [                       0:S-1];
+  reg [            3:0] csr_ses_profile_q       [                       0:S-1];
+  reg [           31:0] csr_ses_rcv_wnd_q       [                       0:S-1];
+  reg [           19:0] csr_ses_cutoff_q        [                       0:S-1];
+  reg [           15:0] csr_ses_order_limit_q   [                       0:S-1];
+  reg [           18:0] csr_ses_queue_limit_q   [                       0:S-1];
+  reg [            5:0] csr_ses_part_base_q     [                       0:S-1];
+  reg [            6:0] csr_ses_part_size_q     [                       0:S-1];
+  reg [           31:0] csr_ses_min_rto_q       [                       0:S-1];
+  reg [           31:0] csr_ses_max_rto_q       [                       0:S-1];
+  reg [           23:0] csr_ses_delack_q        [                       0:S-1];
+  reg [           31:0] csr_ses_keepalive_q     [                       0:S-1];
 
   // Publish settings as flat vectors
   assign cfg_mac_addr = {csr_mac_hi_q, csr_mac_lo_q};
@@ -260,12 +260,50 @@ module bk_csr (
   assign csr_bkt_rate  = csr_bkt_rate_q;
   assign csr_bkt_burst = csr_bkt_burst_q;
 
+  // Closed flags of the sessions, registered where con_state enters, for the lock check of
+  // the session registers
+  reg [S-1:0] csr_closed_q;
+  integer closed_ses;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_closed_q <= {S{1'b1}};
+    end else begin
+      for (closed_ses = 0; closed_ses < S; closed_ses = closed_ses + 1) begin
+        csr_closed_q[closed_ses] <= (con_state[closed_ses*BK_STATE_W+:BK_STATE_W] == BK_ST_CLOSED);
+      end
+    end
+  end
+
+  // Bucket read results, registered where they enter
+  reg        csr_bkt_done_q;
+  reg [33:0] csr_bkt_rate_in_q;
+  reg [15:0] csr_bkt_burst_in_q;
+  reg [15:0] csr_bkt_tokens_in_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_bkt_done_q <= 1'b0;
+      csr_bkt_rate_in_q <= 34'd0;
+      csr_bkt_burst_in_q <= 16'd0;
+      csr_bkt_tokens_in_q <= 16'd0;
+    end else begin
+      csr_bkt_done_q <= thr_bkt_ack && csr_bkt_req && !csr_bkt_we;
+      csr_bkt_rate_in_q <= thr_bkt_rate;
+      csr_bkt_burst_in_q <= thr_bkt_burst;
+      csr_bkt_tokens_in_q <= thr_bkt_tokens;
+    end
+  end
+
+  // A command stays busy until its read results have landed
+  wire        csr_bkt_busy = csr_bkt_req || csr_bkt_done_q;
+
   // Write channel capture
-  reg        csr_aw_held_q;
-  reg [15:0] csr_aw_addr_q;
-  reg        csr_w_held_q;
-  reg [31:0] csr_w_data_q;
-  reg [ 3:0] csr_w_strb_q;
+  reg         csr_aw_held_q;
+  reg  [15:0] csr_aw_addr_q;
+  reg         csr_w_held_q;
+  reg  [31:0] csr_w_data_q;
+  reg  [ 3:0] csr_w_strb_q;
 
   assign s_axil_awready = csr_up_q && !csr_aw_held_q;
   assign s_axil_wready  = csr_up_q && !csr_w_held_q;
@@ -280,7 +318,7 @@ module bk_csr (
   wire csr_wr_in_tables = (csr_wr_addr[15:8] == 8'h01);
   wire csr_wr_in_profile = (csr_wr_addr[15:9] == 7'b0000_001);
   wire csr_wr_in_session = (csr_wr_addr[15:12] == 4'h1);
-  wire csr_wr_session_closed = (con_state[csr_wr_session*BK_STATE_W+:BK_STATE_W] == BK_ST_CLOSED);
+  wire csr_wr_session_closed = csr_closed_q[csr_wr_session];
   wire csr_wr_ses_locked = (csr_wr_ses_reg == BK_SES_REMOTE_IP) || (csr_wr_ses_reg == BK_SES_PORTS) ||
                        (csr_wr_ses_reg == BK_SES_NEXTHOP_LO) || (csr_wr_ses_reg == BK_SES_NEXTHOP_HI) ||
                        (csr_wr_ses_reg == BK_SES_TCP) || (csr_wr_ses_reg == BK_SES_RCV_WND) ||
@@ -308,7 +346,7 @@ module bk_csr (
         BK_REG_BKT_RATE_HI, BK_REG_BKT_BURST:
         csr_wr_ok = 1'b1;
         BK_REG_USER_CMD: csr_wr_ok = !csr_ut_req;
-        BK_REG_BKT_CMD: csr_wr_ok = !csr_bkt_req;
+        BK_REG_BKT_CMD: csr_wr_ok = !csr_bkt_busy;
         default: csr_wr_ok = 1'b0;
       endcase
     end else if (csr_wr_in_profile) begin
@@ -320,7 +358,7 @@ module bk_csr (
   end
 
   wire csr_wr_do = csr_wr_fire && csr_wr_ok;
-  wire csr_bkt_read_done = thr_bkt_ack && csr_bkt_req && !csr_bkt_we;
+  wire csr_bkt_read_done = csr_bkt_done_q;
   wire [31:0] csr_wd = csr_w_data_q;
 
   // Apply writes
@@ -441,8 +479,8 @@ module bk_csr (
 
       // Bucket read data lands in the rate and burst registers
       if (csr_bkt_read_done) begin
-        csr_bkt_rate_q  <= thr_bkt_rate;
-        csr_bkt_burst_q <= thr_bkt_burst;
+        csr_bkt_rate_q  <= csr_bkt_rate_in_q;
+        csr_bkt_burst_q <= csr_bkt_burst_in_q;
       end
 
       // Profiles: four type lengths per register
@@ -520,8 +558,8 @@ module bk_csr (
       end else if (thr_bkt_ack) begin
         csr_bkt_req <= 1'b0;
       end
-      if (thr_bkt_ack && csr_bkt_req && !csr_bkt_we) begin
-        csr_bkt_tokens_q <= thr_bkt_tokens;
+      if (csr_bkt_read_done) begin
+        csr_bkt_tokens_q <= csr_bkt_tokens_in_q;
       end
     end
   end
@@ -603,7 +641,7 @@ module bk_csr (
 
   // Register the counter events where they enter, so that the wires from
   // the other units end at a flop and not at the session select below.
-  reg [ 4:0] csr_cnt_valid_q;
+  reg [4:0] csr_cnt_valid_q;
   reg [29:0] csr_cnt_session_q;
   reg [19:0] csr_cnt_id_q;
   reg [69:0] csr_cnt_amount_q;
@@ -615,10 +653,16 @@ module bk_csr (
       csr_cnt_id_q      <= 20'd0;
       csr_cnt_amount_q  <= 70'd0;
     end else begin
-      csr_cnt_valid_q   <= {vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid};
-      csr_cnt_session_q <= {vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session};
-      csr_cnt_id_q      <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
-      csr_cnt_amount_q  <= {vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount};
+      csr_cnt_valid_q <= {
+        vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid
+      };
+      csr_cnt_session_q <= {
+        vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session
+      };
+      csr_cnt_id_q <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
+      csr_cnt_amount_q <= {
+        vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount
+      };
     end
   end
 
@@ -703,7 +747,9 @@ module bk_csr (
       end else if (csr_tx_add_q && (csr_tx_add_session_q == csr_sch_cnt_session)) begin
         csr_tx_add_old_q <= csr_tx_add_sum;
       end else begin
-        csr_tx_add_old_q <= {csr_tx_bytes_carry_q[csr_sch_cnt_session], csr_tx_bytes_q[csr_sch_cnt_session]};
+        csr_tx_add_old_q <= {
+          csr_tx_bytes_carry_q[csr_sch_cnt_session], csr_tx_bytes_q[csr_sch_cnt_session]
+        };
       end
       csr_rx_add_q         <= csr_rx_evt;
       csr_rx_add_session_q <= csr_trx_cnt_session;
@@ -713,7 +759,9 @@ module bk_csr (
       end else if (csr_rx_add_q && (csr_rx_add_session_q == csr_trx_cnt_session)) begin
         csr_rx_add_old_q <= csr_rx_add_sum;
       end else begin
-        csr_rx_add_old_q <= {csr_rx_bytes_carry_q[csr_trx_cnt_session], csr_rx_bytes_q[csr_trx_cnt_session]};
+        csr_rx_add_old_q <= {
+          csr_rx_bytes_carry_q[csr_trx_cnt_session], csr_rx_bytes_q[csr_trx_cnt_session]
+        };
       end
     end
   end
@@ -818,7 +866,7 @@ module bk_csr (
         BK_REG_BKT_RATE_HI: csr_global_value = {30'd0, csr_bkt_rate_q[33:32]};
         BK_REG_BKT_BURST: csr_global_value = {16'd0, csr_bkt_burst_q};
         BK_REG_BKT_TOKENS: csr_global_value = {16'd0, csr_bkt_tokens_q};
-        BK_REG_BKT_CMD: csr_global_value = {csr_bkt_req, 31'd0};
+        BK_REG_BKT_CMD: csr_global_value = {csr_bkt_busy, 31'd0};
         default: begin
           if (csr_rd_in_profile) begin
             csr_global_value = {
@@ -873,8 +921,9 @@ module bk_csr (
           csr_rd_status_q <= {
             27'd0, con_gen[csr_rd_addr_q[7:2]], con_state[csr_rd_addr_q[7:2]*BK_STATE_W+:BK_STATE_W]
           };
-          csr_rd_bytes_q     <= {csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]},
-                                 csr_rd_bytes_split[15:0]};
+          csr_rd_bytes_q <= {
+            csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]}, csr_rd_bytes_split[15:0]
+          };
           csr_rd_session_q[0] <= {29'd0, csr_ses_ctrl_q[csr_rd_session]};
           csr_rd_session_q[1] <= csr_ses_remote_ip_q[csr_rd_session];
           csr_rd_session_q[2] <= csr_ses_ports_q[csr_rd_session];

@@ -106,8 +106,8 @@ module bk_csr_counters (
   end
 
   // Clear sequencer for a newly opened session
-  reg                        cnt_clear_busy_q;
-  reg                        cnt_clear_all_q;
+  reg cnt_clear_busy_q;
+  reg cnt_clear_all_q;
 
   assign cnt_ready = !cnt_clear_all_q;
   reg  [   BK_SESSION_W-1:0] cnt_clear_session_q;
@@ -185,9 +185,9 @@ module bk_csr_counters (
 
   // Register the chosen operation ahead of the RAM, so that the read enable
   // and address start at flops and not behind the FIFO heads and the pick
-  reg  [                1:0] cnt_op_r;
-  reg  [        INDEX_W-1:0] cnt_index_r;
-  reg  [BK_CNT_AMOUNT_W-1:0] cnt_amount_r;
+  reg [                1:0] cnt_op_r;
+  reg [        INDEX_W-1:0] cnt_index_r;
+  reg [BK_CNT_AMOUNT_W-1:0] cnt_amount_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,57 +201,88 @@ module bk_csr_counters (
     end
   end
 
-  // Read, add and write back, forwarding the previous write. A counter is
-  // kept as two 16-bit halves and a carry of the lower half that the upper
-  // half has not taken yet, so that an update adds 16 bits and increments 16
-  // bits side by side. A read adds the carry in.
+  // Read, register the word, then add and write back, forwarding the two
+  // previous writes. A counter is kept as two 16-bit halves and a carry of
+  // the lower half that the upper half has not taken yet, so that an update
+  // adds 16 bits and increments 16 bits side by side. A read adds the carry in.
   localparam integer WORD_W = 33;
 
-  reg  [                1:0] cnt_op_s1;
-  reg  [        INDEX_W-1:0] cnt_index_s1;
-  reg  [               15:0] cnt_increment_s1;
-  wire [         WORD_W-1:0] cnt_ram_rd_data;
-  reg  [        INDEX_W-1:0] cnt_last_wr_index_q;
-  reg  [         WORD_W-1:0] cnt_last_wr_data_q;
-  reg                        cnt_last_wr_valid_q;
-  wire [         WORD_W-1:0] cnt_old_s1;
-  wire [               16:0] cnt_low_sum_s1;
-  wire [               15:0] cnt_high_s1;
-  wire                       cnt_wr_en_s1;
-  wire [         WORD_W-1:0] cnt_wr_data_s1;
-  wire                       cnt_seg_counter_r;
+  reg  [        1:0] cnt_op_s1;
+  reg  [INDEX_W-1:0] cnt_index_s1;
+  reg  [       15:0] cnt_increment_s1;
+  wire [ WORD_W-1:0] cnt_ram_rd_data;
+  wire               cnt_seg_counter_r;
 
-  assign cnt_old_s1 = (cnt_last_wr_valid_q && (cnt_last_wr_index_q == cnt_index_s1)) ? cnt_last_wr_data_q : cnt_ram_rd_data;
   assign cnt_seg_counter_r = (cnt_index_r[BK_CNT_W-1:0] == BK_CNT_TX_SEGMENTS) ||
                          (cnt_index_r[BK_CNT_W-1:0] == BK_CNT_RX_SEGMENTS);
-  assign cnt_low_sum_s1 = {1'b0, cnt_old_s1[15:0]} + {1'b0, cnt_increment_s1};
-  assign cnt_high_s1 = cnt_old_s1[31:16] + {15'd0, cnt_old_s1[32]};
-  assign cnt_wr_en_s1 = (cnt_op_s1 == OP_UPDATE) || (cnt_op_s1 == OP_CLEAR);
-  assign cnt_wr_data_s1 = (cnt_op_s1 == OP_CLEAR) ? {WORD_W{1'b0}} :
-      {cnt_low_sum_s1[16], cnt_high_s1, cnt_low_sum_s1[15:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_op_s1           <= OP_NONE;
-      cnt_index_s1        <= {INDEX_W{1'b0}};
-      cnt_increment_s1    <= 16'd0;
-      cnt_last_wr_index_q <= {INDEX_W{1'b0}};
-      cnt_last_wr_data_q  <= {WORD_W{1'b0}};
-      cnt_last_wr_valid_q <= 1'b0;
-      rd_ack              <= 1'b0;
-      rd_data             <= 32'd0;
+      cnt_op_s1        <= OP_NONE;
+      cnt_index_s1     <= {INDEX_W{1'b0}};
+      cnt_increment_s1 <= 16'd0;
     end else begin
-      cnt_op_s1           <= cnt_op_r;
-      cnt_index_s1        <= cnt_index_r;
-      cnt_increment_s1    <= cnt_seg_counter_r ? 16'd1 : {{(16 - BK_CNT_AMOUNT_W) {1'b0}}, cnt_amount_r};
-      cnt_last_wr_valid_q <= cnt_wr_en_s1;
-      if (cnt_wr_en_s1) begin
-        cnt_last_wr_index_q <= cnt_index_s1;
-        cnt_last_wr_data_q  <= cnt_wr_data_s1;
-      end
-      rd_ack <= (cnt_op_s1 == OP_READ);
-      if (cnt_op_s1 == OP_READ) begin
-        rd_data <= {cnt_high_s1, cnt_old_s1[15:0]};
+      cnt_op_s1 <= cnt_op_r;
+      cnt_index_s1 <= cnt_index_r;
+      cnt_increment_s1 <= cnt_seg_counter_r ? 16'd1 : {{(16 - BK_CNT_AMOUNT_W) {1'b0}}, cnt_amount_r};
+    end
+  end
+
+  // Word register, and the forward selects worked out a cycle ahead
+  reg  [        1:0] cnt_op_s2;
+  reg  [INDEX_W-1:0] cnt_index_s2;
+  reg  [       15:0] cnt_increment_s2;
+  reg  [ WORD_W-1:0] cnt_ram_word_s2;
+  reg                cnt_fwd1_s2;
+  reg                cnt_fwd2_s2;
+  reg                cnt_wr1_valid_q;
+  reg  [INDEX_W-1:0] cnt_wr1_index_q;
+  reg  [ WORD_W-1:0] cnt_wr1_data_q;
+  reg  [ WORD_W-1:0] cnt_wr2_data_q;
+  wire [ WORD_W-1:0] cnt_old_s2;
+  wire [       16:0] cnt_low_sum_s2;
+  wire [       15:0] cnt_high_s2;
+  wire               cnt_wr_en_s2;
+  wire [ WORD_W-1:0] cnt_wr_data_s2;
+
+  assign cnt_old_s2 = cnt_fwd1_s2 ? cnt_wr1_data_q : cnt_fwd2_s2 ? cnt_wr2_data_q : cnt_ram_word_s2;
+  assign cnt_low_sum_s2 = {1'b0, cnt_old_s2[15:0]} + {1'b0, cnt_increment_s2};
+  assign cnt_high_s2 = cnt_old_s2[31:16] + {15'd0, cnt_old_s2[32]};
+  assign cnt_wr_en_s2 = (cnt_op_s2 == OP_UPDATE) || (cnt_op_s2 == OP_CLEAR);
+  assign cnt_wr_data_s2 = (cnt_op_s2 == OP_CLEAR) ? {WORD_W{1'b0}} :
+      {cnt_low_sum_s2[16], cnt_high_s2, cnt_low_sum_s2[15:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_op_s2        <= OP_NONE;
+      cnt_index_s2     <= {INDEX_W{1'b0}};
+      cnt_increment_s2 <= 16'd0;
+      cnt_ram_word_s2  <= {WORD_W{1'b0}};
+      cnt_fwd1_s2      <= 1'b0;
+      cnt_fwd2_s2      <= 1'b0;
+      cnt_wr1_valid_q  <= 1'b0;
+      cnt_wr1_index_q  <= {INDEX_W{1'b0}};
+      cnt_wr1_data_q   <= {WORD_W{1'b0}};
+      cnt_wr2_data_q   <= {WORD_W{1'b0}};
+      rd_ack           <= 1'b0;
+      rd_data          <= 32'd0;
+    end else begin
+      cnt_op_s2        <= cnt_op_s1;
+      cnt_index_s2     <= cnt_index_s1;
+      cnt_increment_s2 <= cnt_increment_s1;
+      cnt_ram_word_s2  <= cnt_ram_rd_data;
+      // The word read one cycle behind a write misses it, and so does the
+      // word read in the same cycle as a write, which the RAM answers with
+      // the old value
+      cnt_fwd1_s2      <= cnt_wr_en_s2 && (cnt_index_s2 == cnt_index_s1);
+      cnt_fwd2_s2      <= cnt_wr1_valid_q && (cnt_wr1_index_q == cnt_index_s1);
+      cnt_wr1_valid_q  <= cnt_wr_en_s2;
+      cnt_wr1_index_q  <= cnt_index_s2;
+      cnt_wr1_data_q   <= cnt_wr_data_s2;
+      cnt_wr2_data_q   <= cnt_wr1_data_q;
+      rd_ack           <= (cnt_op_s2 == OP_READ);
+      if (cnt_op_s2 == OP_READ) begin
+        rd_data <= {cnt_high_s2, cnt_old_s2[15:0]};
       end
     end
   end
@@ -262,9 +293,9 @@ module bk_csr_counters (
       .ADDR_W(INDEX_W)
   ) u_counter_ram (
       .clk        (clk),
-      .ram_wr_en  (cnt_wr_en_s1),
-      .ram_wr_addr(cnt_index_s1),
-      .ram_wr_data(cnt_wr_data_s1),
+      .ram_wr_en  (cnt_wr_en_s2),
+      .ram_wr_addr(cnt_index_s2),
+      .ram_wr_data(cnt_wr_data_s2),
       .ram_rd_en  (cnt_op_r != OP_NONE),
       .ram_rd_addr(cnt_index_r),
       .ram_rd_data(cnt_ram_rd_data)
