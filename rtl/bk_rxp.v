@@ -790,9 +790,10 @@ module bk_rxp (
   // Keep two replies, the head until bk_tx has sent it whole. An aborted head is offered again.
   // The queue has three entries and the new reply goes to the one at the write pointer,
   // which is always free, so that the done event reaches only the pointers and the count.
+  // Both pointers are one-hot.
   reg [REPLY_W-1:0] rxp_reply_q[0:2];
-  reg [1:0] rxp_reply_rd_q;
-  reg [1:0] rxp_reply_wr_q;
+  reg [2:0] rxp_reply_rd_q;
+  reg [2:0] rxp_reply_wr_q;
   reg [1:0] rxp_reply_count_q;
   reg rxp_reply_granted_q;
 
@@ -803,16 +804,16 @@ module bk_rxp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxp_reply_rd_q <= 2'd0;
-      rxp_reply_wr_q <= 2'd0;
+      rxp_reply_rd_q <= 3'b001;
+      rxp_reply_wr_q <= 3'b001;
       rxp_reply_count_q <= 2'd0;
       rxp_reply_granted_q <= 1'b0;
     end else begin
       if (rxp_reply_pop) begin
-        rxp_reply_rd_q <= (rxp_reply_rd_q == 2'd2) ? 2'd0 : rxp_reply_rd_q + 2'd1;
+        rxp_reply_rd_q <= {rxp_reply_rd_q[1:0], rxp_reply_rd_q[2]};
       end
       if (rxp_reply_take_v) begin
-        rxp_reply_wr_q <= (rxp_reply_wr_q == 2'd2) ? 2'd0 : rxp_reply_wr_q + 2'd1;
+        rxp_reply_wr_q <= {rxp_reply_wr_q[1:0], rxp_reply_wr_q[2]};
       end
       rxp_reply_count_q <= rxp_reply_count_q + {1'b0, rxp_reply_take_v} - {1'b0, rxp_reply_pop};
       if (sch_rxp_rst_ready) begin
@@ -823,15 +824,27 @@ module bk_rxp (
     end
   end
 
+  integer entry;
+  reg [REPLY_W-1:0] rxp_reply_head;
+
   always @(posedge clk) begin
-    if (rxp_reply_cand_v) begin
-      rxp_reply_q[rxp_reply_wr_q] <= rxp_reply_new_v;
+    for (entry = 0; entry < 3; entry = entry + 1) begin
+      if (rxp_reply_cand_v && rxp_reply_wr_q[entry]) begin
+        rxp_reply_q[entry] <= rxp_reply_new_v;
+      end
+    end
+  end
+
+  always @* begin
+    rxp_reply_head = {REPLY_W{1'b0}};
+    for (entry = 0; entry < 3; entry = entry + 1) begin
+      rxp_reply_head = rxp_reply_head | ({REPLY_W{rxp_reply_rd_q[entry]}} & rxp_reply_q[entry]);
     end
   end
 
   assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q;
   assign {rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port, rxp_tx_rst_remote_port,
-          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_q[rxp_reply_rd_q];
+          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head;
 
   // Ring pointers; a frame never writes in its own verdict cycle
   wire [RING_PTR_W-1:0] rxp_ring_rd_next = {
