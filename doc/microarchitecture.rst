@@ -686,12 +686,13 @@ bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
 
 The option walker reads eight bytes of TCP options per cycle and finishes in
-at most five cycles, before the next minimum frame's options arrive. It starts
-on the pending flag and the beat number, without the valid flag of s1,
-because the beat of the last option byte always follows the header beat that
-sets the flag. It sees the beat in s1 in its slot whether or not the beat is
-valid, which changes only bytes past the options. The station MAC address is
-compared as a beat enters s1. Frames
+at most five cycles, before the next minimum frame's options arrive. Its
+start flag is registered a cycle ahead, when the beat entering s1 is the beat
+of the last option byte and the walk is pending. That beat always follows the
+header beat that sets the pending flag, so the start falls on the same beat as
+a start decoded in s1. The walker sees the beat in s1 in its slot whether or
+not the beat is valid, which changes only bytes past the options. The station
+MAC address is compared as a beat enters s1. Frames
 with a bad MAC status, for another MAC address, or broadcast frames that are
 not ARP are dropped without a count. Every well-formed ARP frame goes to
 bk_con. bk_trx takes one segment at a time, in at most eight cycles, and
