@@ -332,10 +332,26 @@ module bk_rxp (
     end
   end
 
-  // Frame flags, cleared on the first beat. The beat of the last option byte always follows
-  // the beat that sets the pending flag, so the flag meets it only when that beat is in s1,
-  // and the walk starts without the valid flag.
-  wire rxp_opt_start_s1 = rxp_opt_pending_q && rxp_beat_s1 == {6'd0, rxp_opt_end_beat_q};
+  // Frame flags, cleared on the first beat
+  reg rxp_opt_start_q;
+  wire rxp_opt_start_s1 = rxp_opt_start_q;
+
+  // Register the walker start a cycle ahead: the next beat is the beat of the last option
+  // byte while the walk is pending. That beat always follows the beat that sets the pending
+  // flag, so a start is always on a valid beat.
+  wire [BEAT_W-1:0] rxp_beat_inc_s1 = rxp_beat_s1 + 1'b1;
+  wire rxp_opt_due_hdr_s1 = rxp_do_s1 > 4'd5 && rxp_beat_inc_s1 == {6'd0, rxp_opt_last_s1[7:3]};
+  wire rxp_opt_due_wait_s1 = !rxp_beat0_s1 && rxp_opt_pending_q && !rxp_opt_start_s1 &&
+                             rxp_beat_inc_s1 == {6'd0, rxp_opt_end_beat_q};
+  wire rxp_opt_due_s1 = rxp_tcp_hdr1_s1 ? rxp_opt_due_hdr_s1 : rxp_opt_due_wait_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_opt_start_q <= 1'b0;
+    end else begin
+      rxp_opt_start_q <= mac_rx_valid && rxp_in_frame_q && rxp_opt_due_s1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

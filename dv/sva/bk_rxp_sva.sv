@@ -46,7 +46,10 @@ module bk_rxp_sva (
     input wire [ 1:0] rxp_reply_count_q,
     input wire        rxp_reply_granted_q,
     input wire        rxp_valid_s1,
-    input wire        rxp_opt_start_s1
+    input wire        rxp_opt_start_s1,
+    input wire        rxp_opt_pending_q,
+    input wire [10:0] rxp_beat_s1,
+    input wire [ 4:0] rxp_opt_end_beat_q
 );
 
   `include "bk_defs.vh"
@@ -154,9 +157,13 @@ module bk_rxp_sva (
       !rxp_tx_rst_mac[0] && rxp_tx_rst_ip[31:28] != 4'hE && rxp_tx_rst_ip != 32'hFFFF_FFFF &&
       rxp_tx_rst_ip != 32'd0);
 
-  // The option walk starts without the valid flag, so its beat must be in s1
+  // The option walk starts from a flag registered a cycle ahead, exactly on the valid beat of
+  // the last option byte while the walk is pending
   a_opt_start_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rxp_opt_start_s1 |-> rxp_valid_s1);
+  a_opt_start_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_opt_start_s1 == (rxp_opt_pending_q && rxp_beat_s1 == {6'd0, rxp_opt_end_beat_q}));
 
   c_reply_full :
   cover property (@(posedge clk) disable iff (!rst_n) rxp_err_unmatched && $past(
