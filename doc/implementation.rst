@@ -873,10 +873,10 @@ its fan-out is buffered. The units were changed as follows:
   (``1bbaa4a``).
 * bk_rxp keeps its RSTs in three entries with one-hot pointers, so the done
   event reaches only the pointers and the count. The station MAC is compared as
-  a beat enters s1, SEG.LEN is summed a cycle ahead of SEG.SEQ + SEG.LEN, and
-  the option walker starts from the pending flag and the beat number without
-  ``rxp_valid_s1``, which also no longer selects the beats that the walker
-  decodes (``26c7d4a``, ``5e143fd``).
+  a beat enters s1, and SEG.LEN is summed a cycle ahead of SEG.SEQ + SEG.LEN.
+  The start of the option walker is a flag registered a cycle ahead, and
+  ``rxp_valid_s1`` no longer selects the beats that the walker decodes
+  (``26c7d4a``, ``5e143fd``, ``ce9e098``).
 * bk_csr registers a closed flag per session where ``con_state`` enters, and
   the bucket acknowledge and read results. The word read from the counter RAM
   is registered before the add, and the two writes ahead of it are forwarded
@@ -885,51 +885,53 @@ its fan-out is buffered. The units were changed as follows:
 The cycles these add are listed in the microarchitecture, under bk_con and
 bk_vrx, bk_rxp and bk_trx, and Counters and errors. ``make test-vrx`` still
 gives 7.76 bytes a cycle. The first row of each unit is ``726ae09``, the RTL
-before the changes, and the second is ``5e143fd``:
+before the changes, and the second is ``ce9e098``:
 
 ====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
 Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
 ====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
 bk_vrx core  726ae09 24942  5797  9819.1   61.8   61.8    none   none    +2
-bk_vrx core  5e143fd 25900  5892  9921.2   129.0  129.0   none   none    +9
+bk_vrx core  ce9e098 25900  5892  9921.2   129.0  129.0   none   none    +9
 bk_vrx ports 726ae09 25359  5797  9851.5   -184.0 45.7    -184.0 342.5   +0
-bk_vrx ports 5e143fd 25966  5892  9930.1   27.6   54.6    27.6   267.3   +10
+bk_vrx ports ce9e098 25966  5892  9930.1   27.6   54.6    27.6   267.3   +10
 bk_rxp core  726ae09 19568  3285  12436.7  61.0   61.0    none   none    +11
-bk_rxp core  5e143fd 20649  3484  12588.8  74.9   74.9    none   none    +73
+bk_rxp core  ce9e098 20611  3485  12590.1  26.7   26.7    none   none    +50
 bk_rxp ports 726ae09 19465  3285  12437.0  -98.7  -38.3   -98.7  222.1   +2
-bk_rxp ports 5e143fd 20592  3484  12597.4  37.4   37.4    173.4  234.8   +9
+bk_rxp ports ce9e098 20500  3485  12595.7  52.5   52.5    167.4  245.1   +18
 bk_csr core  726ae09 128422 33573 23380.1  56.8   56.8    none   none    +12
-bk_csr core  5e143fd 129090 33798 23515.9  78.6   78.6    none   none    +10
+bk_csr core  ce9e098 129090 33798 23515.9  78.6   78.6    none   none    +10
 bk_csr ports 726ae09 129148 33573 23450.6  -236.8 85.5    -236.8 286.6   +3
-bk_csr ports 5e143fd 129318 33798 23519.2  64.2   64.2    175.1  309.8   +11
+bk_csr ports ce9e098 129318 33798 23519.2  64.2   64.2    175.1  309.8   +11
 ====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
 
 Every run of the three units now meets. The worst paths of the ``core`` runs
-are the aligner of bk_vrx (``ctx_hc_q`` to ``msg_buf_q``), the option decode
-of bk_rxp behind the realignment select (``rxp_ihl_q``, which synthesis merges
-with ``rxp_tcp_shift6_q``, to ``u_opt.rxp_opt_end_q``) and the counter pick of
-bk_csr (``cnt_fifo_rd_q`` to ``cnt_amount_r``). The counter RAM read now ends
-at the word register with 744.0 ps to spare, and ``rxp_valid_s1`` no longer
-reaches the option walker. In the ``ports`` run of bk_rxp the worst path runs
-from ``rxp_beat_s1`` through the walker start into ``u_opt.rxp_opt_next_q``
-(+37.4 ps). ``make synth-inputs`` gives the worst path from these inputs:
+are the aligner of bk_vrx (``ctx_hc_q`` to ``msg_buf_q``), the TCP header
+checks of bk_rxp behind the realignment select (``rxp_ihl_q``, which synthesis
+merges with ``rxp_tcp_shift6_q``, to ``rxp_pay_neg_q``) and the counter pick
+of bk_csr (``cnt_fifo_rd_q`` to ``cnt_amount_r``). The core run of bk_rxp gave
++74.9 ps on ``5e143fd``, before the registered walker start, whose compare on
+the header beat also reads the data offset. The counter RAM read now ends at
+the word register with 744.0 ps to spare, the walker start leaves its flop
+with 333.7 ps to spare, and ``rxp_valid_s1`` no longer reaches the option
+walker. ``make synth-inputs`` gives the worst path from
+these inputs:
 
 =================== ======= ====== ============================================
 Input               RTL     Slack  End
 =================== ======= ====== ============================================
 m_rsp_tready        726ae09 97.1   ``m_rsp_tkeep``
-m_rsp_tready        5e143fd 494.9  ``out_valid_q``
+m_rsp_tready        ce9e098 494.9  ``out_valid_q``
 trx_vrx_session     726ae09 -184.0 ``xfer_row_q``
-trx_vrx_session     5e143fd 568.2  ``desc_session_q``
-con_clear_session   5e143fd 27.6   ``xfer_row_q``, the worst input of bk_vrx
+trx_vrx_session     ce9e098 568.2  ``desc_session_q``
+con_clear_session   ce9e098 27.6   ``xfer_row_q``, the worst input of bk_vrx
 sch_rxp_rst_done    726ae09 -98.7  ``rxp_reply_next_q``
-sch_rxp_rst_done    5e143fd 285.5  ``rxp_reply_count_q``
+sch_rxp_rst_done    ce9e098 285.3  ``rxp_reply_count_q``
 cfg_mac_addr        726ae09 -29.2  ``rxp_con_arp_sha``
-cfg_mac_addr        5e143fd 309.8  ``rxp_mac_hit_s1``
+cfg_mac_addr        ce9e098 317.5  ``rxp_mac_hit_s1``
 con_state           726ae09 -236.8 ``csr_timebase_stage_q`` (write enables)
-con_state           5e143fd 307.0  ``csr_rd_status_q``
+con_state           ce9e098 307.0  ``csr_rd_status_q``
 thr_bkt_ack         726ae09 -66.5  ``csr_bkt_rate_q``
-thr_bkt_ack         5e143fd 561.8  ``csr_bkt_done_q``
+thr_bkt_ack         ce9e098 561.8  ``csr_bkt_done_q``
 =================== ======= ====== ============================================
 
 ``make synth`` was not run on these changes, so the three groups of the full
