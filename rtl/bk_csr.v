@@ -153,53 +153,53 @@ module bk_csr (
   end
 
   // Global registers
-  reg [           31:0] csr_ip_config_q;
-  reg [           31:0] csr_mac_lo_q;
-  reg [           15:0] csr_mac_hi_q;
-  reg [           31:0] csr_ip_addr_q;
-  reg [           31:0] csr_time_inc_frac_q;
-  reg [           31:0] csr_time_inc_int_q;
-  reg [           31:0] csr_timebase_stage_q;
-  reg [           31:0] csr_timebase_hi_latch_q;
-  reg [           31:0] csr_clock_hi_latch_q;
+  reg [31:0] csr_ip_config_q;
+  reg [31:0] csr_mac_lo_q;
+  reg [15:0] csr_mac_hi_q;
+  reg [31:0] csr_ip_addr_q;
+  reg [31:0] csr_time_inc_frac_q;
+  reg [31:0] csr_time_inc_int_q;
+  reg [31:0] csr_timebase_stage_q;
+  reg [31:0] csr_timebase_hi_latch_q;
+  reg [31:0] csr_clock_hi_latch_q;
   reg [BK_IRQ_BITS-1:1] csr_irq_status_q;
   reg [BK_IRQ_BITS-1:0] csr_irq_enable_q;
-  reg [           63:0] csr_session_evt_q;
-  reg [           31:0] csr_iss_key_q           [                         0:3];
-  reg [           31:0] csr_syn_rto_q;
-  reg [           31:0] csr_retries_q;
-  reg [           31:0] csr_time_wait_q;
-  reg [           31:0] csr_arp_timeout_q;
-  reg                   csr_arp_drop_q;
-  reg [           31:0] csr_arp_drops_q;
-  reg [           31:0] csr_err_count_q         [            0:BK_ERR_COUNT-1];
-  reg [           13:0] csr_user_index_q;
-  reg [           16:0] csr_user_data_q;
-  reg [           16:0] csr_bkt_index_q;
-  reg [           33:0] csr_bkt_rate_q;
-  reg [           15:0] csr_bkt_burst_q;
-  reg [           15:0] csr_bkt_tokens_q;
-  reg [            5:0] csr_profile_len_q       [0:BK_PROFILES*BK_MSG_TYPES-1];
+  reg [63:0] csr_session_evt_q;
+  reg [31:0] csr_iss_key_q[0:3];
+  reg [31:0] csr_syn_rto_q;
+  reg [31:0] csr_retries_q;
+  reg [31:0] csr_time_wait_q;
+  reg [31:0] csr_arp_timeout_q;
+  reg        csr_arp_drop_q;
+  reg [31:0] csr_arp_drops_q;
+  reg [31:0] csr_err_count_q[0:BK_ERR_COUNT-1];
+  reg [13:0] csr_user_index_q;
+  reg [16:0] csr_user_data_q;
+  reg [16:0] csr_bkt_index_q;
+  reg [33:0] csr_bkt_rate_q;
+  reg [15:0] csr_bkt_burst_q;
+  reg [15:0] csr_bkt_tokens_q;
+  reg [5:0] csr_profile_len_q[0:BK_PROFILES*BK_MSG_TYPES-1];
 
   // Session settings
-  reg [            2:0] csr_ses_ctrl_q          [                       0:S-1];
-  reg [           31:0] csr_ses_remote_ip_q     [                       0:S-1];
-  reg [           31:0] csr_ses_ports_q         [                       0:S-1];
-  reg [           31:0] csr_ses_nexthop_lo_q    [                       0:S-1];
-  reg [           16:0] csr_ses_nexthop_hi_q    [                       0:S-1];
-  reg [           13:0] csr_ses_mss_cap_q       [                       0:S-1];
-  reg [            3:0] csr_ses_rcv_wscale_q    [                       0:S-1];
-  reg [            3:0] csr_ses_profile_q       [                       0:S-1];
-  reg [           31:0] csr_ses_rcv_wnd_q       [                       0:S-1];
-  reg [           19:0] csr_ses_cutoff_q        [                       0:S-1];
-  reg [           15:0] csr_ses_order_limit_q   [                       0:S-1];
-  reg [           18:0] csr_ses_queue_limit_q   [                       0:S-1];
-  reg [            5:0] csr_ses_part_base_q     [                       0:S-1];
-  reg [            6:0] csr_ses_part_size_q     [                       0:S-1];
-  reg [           31:0] csr_ses_min_rto_q       [                       0:S-1];
-  reg [           31:0] csr_ses_max_rto_q       [                       0:S-1];
-  reg [           23:0] csr_ses_delack_q        [                       0:S-1];
-  reg [           31:0] csr_ses_keepalive_q     [                       0:S-1];
+  reg [2:0] csr_ses_ctrl_q[0:S-1];
+  reg [31:0] csr_ses_remote_ip_q[0:S-1];
+  reg [31:0] csr_ses_ports_q[0:S-1];
+  reg [31:0] csr_ses_nexthop_lo_q[0:S-1];
+  reg [16:0] csr_ses_nexthop_hi_q[0:S-1];
+  reg [13:0] csr_ses_mss_cap_q[0:S-1];
+  reg [3:0] csr_ses_rcv_wscale_q[0:S-1];
+  reg [3:0] csr_ses_profile_q[0:S-1];
+  reg [31:0] csr_ses_rcv_wnd_q[0:S-1];
+  reg [19:0] csr_ses_cutoff_q[0:S-1];
+  reg [15:0] csr_ses_order_limit_q[0:S-1];
+  reg [18:0] csr_ses_queue_limit_q[0:S-1];
+  reg [5:0] csr_ses_part_base_q[0:S-1];
+  reg [6:0] csr_ses_part_size_q[0:S-1];
+  reg [31:0] csr_ses_min_rto_q[0:S-1];
+  reg [31:0] csr_ses_max_rto_q[0:S-1];
+  reg [23:0] csr_ses_delack_q[0:S-1];
+  reg [31:0] csr_ses_keepalive_q[0:S-1];
 
   // Publish settings as flat vectors
   assign cfg_mac_addr = {csr_mac_hi_q, csr_mac_lo_q};
@@ -296,14 +296,14 @@ module bk_csr (
   end
 
   // A command stays busy until its read results have landed
-  wire        csr_bkt_busy = csr_bkt_req || csr_bkt_done_q;
+  wire csr_bkt_busy = csr_bkt_req || csr_bkt_done_q;
 
   // Write channel capture
-  reg         csr_aw_held_q;
-  reg  [15:0] csr_aw_addr_q;
-  reg         csr_w_held_q;
-  reg  [31:0] csr_w_data_q;
-  reg  [ 3:0] csr_w_strb_q;
+  reg        csr_aw_held_q;
+  reg [15:0] csr_aw_addr_q;
+  reg        csr_w_held_q;
+  reg [31:0] csr_w_data_q;
+  reg [ 3:0] csr_w_strb_q;
 
   assign s_axil_awready = csr_up_q && !csr_aw_held_q;
   assign s_axil_wready  = csr_up_q && !csr_w_held_q;
@@ -641,7 +641,7 @@ module bk_csr (
 
   // Register the counter events where they enter, so that the wires from
   // the other units end at a flop and not at the session select below.
-  reg [4:0] csr_cnt_valid_q;
+  reg [ 4:0] csr_cnt_valid_q;
   reg [29:0] csr_cnt_session_q;
   reg [19:0] csr_cnt_id_q;
   reg [69:0] csr_cnt_amount_q;
@@ -653,16 +653,10 @@ module bk_csr (
       csr_cnt_id_q      <= 20'd0;
       csr_cnt_amount_q  <= 70'd0;
     end else begin
-      csr_cnt_valid_q <= {
-        vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid
-      };
-      csr_cnt_session_q <= {
-        vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session
-      };
-      csr_cnt_id_q <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
-      csr_cnt_amount_q <= {
-        vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount
-      };
+      csr_cnt_valid_q   <= {vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid};
+      csr_cnt_session_q <= {vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session};
+      csr_cnt_id_q      <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
+      csr_cnt_amount_q  <= {vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount};
     end
   end
 
@@ -747,9 +741,7 @@ module bk_csr (
       end else if (csr_tx_add_q && (csr_tx_add_session_q == csr_sch_cnt_session)) begin
         csr_tx_add_old_q <= csr_tx_add_sum;
       end else begin
-        csr_tx_add_old_q <= {
-          csr_tx_bytes_carry_q[csr_sch_cnt_session], csr_tx_bytes_q[csr_sch_cnt_session]
-        };
+        csr_tx_add_old_q <= {csr_tx_bytes_carry_q[csr_sch_cnt_session], csr_tx_bytes_q[csr_sch_cnt_session]};
       end
       csr_rx_add_q         <= csr_rx_evt;
       csr_rx_add_session_q <= csr_trx_cnt_session;
@@ -759,9 +751,7 @@ module bk_csr (
       end else if (csr_rx_add_q && (csr_rx_add_session_q == csr_trx_cnt_session)) begin
         csr_rx_add_old_q <= csr_rx_add_sum;
       end else begin
-        csr_rx_add_old_q <= {
-          csr_rx_bytes_carry_q[csr_trx_cnt_session], csr_rx_bytes_q[csr_trx_cnt_session]
-        };
+        csr_rx_add_old_q <= {csr_rx_bytes_carry_q[csr_trx_cnt_session], csr_rx_bytes_q[csr_trx_cnt_session]};
       end
     end
   end
@@ -921,9 +911,8 @@ module bk_csr (
           csr_rd_status_q <= {
             27'd0, con_gen[csr_rd_addr_q[7:2]], con_state[csr_rd_addr_q[7:2]*BK_STATE_W+:BK_STATE_W]
           };
-          csr_rd_bytes_q <= {
-            csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]}, csr_rd_bytes_split[15:0]
-          };
+          csr_rd_bytes_q     <= {csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]},
+                                 csr_rd_bytes_split[15:0]};
           csr_rd_session_q[0] <= {29'd0, csr_ses_ctrl_q[csr_rd_session]};
           csr_rd_session_q[1] <= csr_ses_remote_ip_q[csr_rd_session];
           csr_rd_session_q[2] <= csr_ses_ports_q[csr_rd_session];

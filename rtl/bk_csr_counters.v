@@ -106,8 +106,8 @@ module bk_csr_counters (
   end
 
   // Clear sequencer for a newly opened session
-  reg cnt_clear_busy_q;
-  reg cnt_clear_all_q;
+  reg                        cnt_clear_busy_q;
+  reg                        cnt_clear_all_q;
 
   assign cnt_ready = !cnt_clear_all_q;
   reg  [   BK_SESSION_W-1:0] cnt_clear_session_q;
@@ -185,9 +185,9 @@ module bk_csr_counters (
 
   // Register the chosen operation ahead of the RAM, so that the read enable
   // and address start at flops and not behind the FIFO heads and the pick
-  reg [                1:0] cnt_op_r;
-  reg [        INDEX_W-1:0] cnt_index_r;
-  reg [BK_CNT_AMOUNT_W-1:0] cnt_amount_r;
+  reg  [                1:0] cnt_op_r;
+  reg  [        INDEX_W-1:0] cnt_index_r;
+  reg  [BK_CNT_AMOUNT_W-1:0] cnt_amount_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -139,9 +139,9 @@ module bk_rxp (
 
   always @(posedge clk) begin
     if (mac_rx_valid) begin
-      rxp_data_s1 <= mac_rx_data;
-      rxp_prev_s1 <= rxp_data_s1;
-      rxp_bytes_s1 <= mac_rx_bytes;
+      rxp_data_s1   <= mac_rx_data;
+      rxp_prev_s1   <= rxp_data_s1;
+      rxp_bytes_s1  <= mac_rx_bytes;
       rxp_status_s1 <= mac_rx_status;
       rxp_mac_hit_s1 <= mac_rx_data[47:0] == cfg_mac_addr;
     end
@@ -188,7 +188,7 @@ module bk_rxp (
 
   always @(posedge clk) begin
     if (rxp_beat0_s1) begin
-      rxp_mac_ours_q <= rxp_mac_hit_s1;
+      rxp_mac_ours_q  <= rxp_mac_hit_s1;
       rxp_mac_bcast_q <= rxp_data_s1[47:0] == MAC_BROADCAST;
       rxp_src_mac_q[15:0] <= rxp_data_s1[63:48];
     end
@@ -808,10 +808,10 @@ module bk_rxp (
   // which is always free, so that the done event reaches only the pointers and the count.
   // Both pointers are one-hot.
   reg [REPLY_W-1:0] rxp_reply_q[0:2];
-  reg [2:0] rxp_reply_rd_q;
-  reg [2:0] rxp_reply_wr_q;
-  reg [1:0] rxp_reply_count_q;
-  reg rxp_reply_granted_q;
+  reg [        2:0] rxp_reply_rd_q;
+  reg [        2:0] rxp_reply_wr_q;
+  reg [        1:0] rxp_reply_count_q;
+  reg               rxp_reply_granted_q;
 
   wire rxp_reply_pop = sch_rxp_rst_done && sch_rxp_rst_commit;
   wire rxp_reply_cand_v = rxp_bad_unmatched_v && (rxp_flags_q & BK_TCP_RST) == 8'd0 &&

@@ -166,9 +166,8 @@ module bk_rxp_sva (
       rxp_opt_start_s1 == (rxp_opt_pending_q && rxp_beat_s1 == {6'd0, rxp_opt_end_beat_q}));
 
   c_reply_full :
-  cover property (@(posedge clk) disable iff (!rst_n) rxp_err_unmatched && $past(
-      rxp_reply_count_q == 2'd2 && !rxp_reply_take_v
-  ));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rxp_err_unmatched && $past(rxp_reply_count_q == 2'd2 && !rxp_reply_take_v));
   c_reply_take_at_done :
   cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v && rxp_reply_count_q == 2'd2);
   c_reply_second :
