@@ -260,6 +260,44 @@ module bk_csr (
   assign csr_bkt_rate  = csr_bkt_rate_q;
   assign csr_bkt_burst = csr_bkt_burst_q;
 
+  // Closed flags of the sessions, registered where con_state enters, for the lock check of
+  // the session registers
+  reg [S-1:0] csr_closed_q;
+  integer closed_ses;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_closed_q <= {S{1'b1}};
+    end else begin
+      for (closed_ses = 0; closed_ses < S; closed_ses = closed_ses + 1) begin
+        csr_closed_q[closed_ses] <= (con_state[closed_ses*BK_STATE_W+:BK_STATE_W] == BK_ST_CLOSED);
+      end
+    end
+  end
+
+  // Bucket read results, registered where they enter
+  reg        csr_bkt_done_q;
+  reg [33:0] csr_bkt_rate_in_q;
+  reg [15:0] csr_bkt_burst_in_q;
+  reg [15:0] csr_bkt_tokens_in_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_bkt_done_q <= 1'b0;
+      csr_bkt_rate_in_q <= 34'd0;
+      csr_bkt_burst_in_q <= 16'd0;
+      csr_bkt_tokens_in_q <= 16'd0;
+    end else begin
+      csr_bkt_done_q <= thr_bkt_ack && csr_bkt_req && !csr_bkt_we;
+      csr_bkt_rate_in_q <= thr_bkt_rate;
+      csr_bkt_burst_in_q <= thr_bkt_burst;
+      csr_bkt_tokens_in_q <= thr_bkt_tokens;
+    end
+  end
+
+  // A command stays busy until its read results have landed
+  wire csr_bkt_busy = csr_bkt_req || csr_bkt_done_q;
+
   // Write channel capture
   reg        csr_aw_held_q;
   reg [15:0] csr_aw_addr_q;
@@ -280,7 +318,7 @@ module bk_csr (
   wire csr_wr_in_tables = (csr_wr_addr[15:8] == 8'h01);
   wire csr_wr_in_profile = (csr_wr_addr[15:9] == 7'b0000_001);
   wire csr_wr_in_session = (csr_wr_addr[15:12] == 4'h1);
-  wire csr_wr_session_closed = (con_state[csr_wr_session*BK_STATE_W+:BK_STATE_W] == BK_ST_CLOSED);
+  wire csr_wr_session_closed = csr_closed_q[csr_wr_session];
   wire csr_wr_ses_locked = (csr_wr_ses_reg == BK_SES_REMOTE_IP) || (csr_wr_ses_reg == BK_SES_PORTS) ||
                        (csr_wr_ses_reg == BK_SES_NEXTHOP_LO) || (csr_wr_ses_reg == BK_SES_NEXTHOP_HI) ||
                        (csr_wr_ses_reg == BK_SES_TCP) || (csr_wr_ses_reg == BK_SES_RCV_WND) ||
@@ -308,7 +346,7 @@ module bk_csr (
         BK_REG_BKT_RATE_HI, BK_REG_BKT_BURST:
         csr_wr_ok = 1'b1;
         BK_REG_USER_CMD: csr_wr_ok = !csr_ut_req;
-        BK_REG_BKT_CMD: csr_wr_ok = !csr_bkt_req;
+        BK_REG_BKT_CMD: csr_wr_ok = !csr_bkt_busy;
         default: csr_wr_ok = 1'b0;
       endcase
     end else if (csr_wr_in_profile) begin
@@ -320,7 +358,7 @@ module bk_csr (
   end
 
   wire csr_wr_do = csr_wr_fire && csr_wr_ok;
-  wire csr_bkt_read_done = thr_bkt_ack && csr_bkt_req && !csr_bkt_we;
+  wire csr_bkt_read_done = csr_bkt_done_q;
   wire [31:0] csr_wd = csr_w_data_q;
 
   // Apply writes
@@ -441,8 +479,8 @@ module bk_csr (
 
       // Bucket read data lands in the rate and burst registers
       if (csr_bkt_read_done) begin
-        csr_bkt_rate_q  <= thr_bkt_rate;
-        csr_bkt_burst_q <= thr_bkt_burst;
+        csr_bkt_rate_q  <= csr_bkt_rate_in_q;
+        csr_bkt_burst_q <= csr_bkt_burst_in_q;
       end
 
       // Profiles: four type lengths per register
@@ -520,8 +558,8 @@ module bk_csr (
       end else if (thr_bkt_ack) begin
         csr_bkt_req <= 1'b0;
       end
-      if (thr_bkt_ack && csr_bkt_req && !csr_bkt_we) begin
-        csr_bkt_tokens_q <= thr_bkt_tokens;
+      if (csr_bkt_read_done) begin
+        csr_bkt_tokens_q <= csr_bkt_tokens_in_q;
       end
     end
   end
@@ -818,7 +856,7 @@ module bk_csr (
         BK_REG_BKT_RATE_HI: csr_global_value = {30'd0, csr_bkt_rate_q[33:32]};
         BK_REG_BKT_BURST: csr_global_value = {16'd0, csr_bkt_burst_q};
         BK_REG_BKT_TOKENS: csr_global_value = {16'd0, csr_bkt_tokens_q};
-        BK_REG_BKT_CMD: csr_global_value = {csr_bkt_req, 31'd0};
+        BK_REG_BKT_CMD: csr_global_value = {csr_bkt_busy, 31'd0};
         default: begin
           if (csr_rd_in_profile) begin
             csr_global_value = {
