@@ -1096,10 +1096,11 @@ Setting                    Value
 Corners                    ``WC`` for repair, ``WC`` and ``BC`` for sign-off
 Macros                     fakeram and fakeregfile LEF and Liberty files,
                            read at both corners
-Macro halo                 2 um on each side
+Macro halo                 6 um on each side, 10 um for bk_ing
 Pins                       every track of M4 and M6 (horizontal) and of M5 and
                            M7 (vertical)
-Core utilization           40 percent, 30 for bk_con and 20 for bk_tx
+Core utilization           40 percent, 30 for bk_con and bk_ing and 20 for
+                           bk_tx
 Placement density          0.55
 Port buffers               on every port, none for bk_bat, bk_con and bk_ing
                            from their second runs
@@ -1112,6 +1113,28 @@ more than one layer on every second track of the die's edge can hold, so the
 pins take every track of two layers each way, and bk_con and bk_tx get a
 lower utilization for more perimeter. A unit that needs settings of its own
 has them in ``syn/pnr/UNIT.mk``, which ``syn/config.mk`` reads.
+
+The macro placer packs macros as close together as the halo allows, and every
+fakeram and fakeregfile macro has its signal pins on M4 along one edge, under
+an M4 obstruction that covers the whole macro. Such a pin can only be reached
+by an M4 wire from outside that edge. With a 2 um halo, 23 of the 40 macros of
+bk_thr had their pin edge 2.1 um from the next macro on the floorplan, and the
+router's faults in bk_ing lay at these pins. With 6 um, no pin edge of bk_thr
+is closer than 4 um to another macro, and bk_thr routes without a fault. Every
+pin of a placed macro lies on an M4 track in both floorplans, so the track
+grid is not the cause. bk_ing takes 10 um and a larger die (see Layout
+results).
+
+The fakeregfile views of the platform leave a strip of 0.1 um along the pin
+edge open in their M4 obstruction, unlike the fakeram views, and their pins
+lie on every third M4 track (210 on the 33.6 um edge of fakeregfile_128x64).
+The router puts jogs into that strip and leaves spacing faults against the
+obstruction and the macro's own supply straps beside them, which were nearly
+all the faults of bk_rxp, bk_csr and the fourth run of bk_ing.
+``syn/pnr/macro_lef.py`` therefore writes copies of the register file views
+into the unit's work folder with the M4 obstruction widened over the whole
+macro, and ``syn/config.mk`` hands these to the flow. The copies only block
+more, so a layout that is clean against them is clean against the originals.
 
 Until the clock tree is built, the clear pins of the registers are left
 untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by
@@ -1147,12 +1170,14 @@ Equivalence
 The equivalence check compares the routed netlist (``6_final.v``) with a
 reference written from the RTL with ``SYNTHESIS`` defined, so that the RAM
 wrappers become the same macros, which are compared at their pins. Every reset
-is held low for one clock and registers may be merged or split. Every clock of
-the unit is listed, and for bk_mac, which has two, the guard against pulses on
-clocks and clears is off, so its clock crossings are not checked by this
-step. bk_vrx and bk_trx are checked one way instead (see Layout results),
-so that each power-up of the routed netlist must act as one of the RTL. The stages of the
-unit's synthesis guide the search. Only a proof passes. A run that ends without an answer within its budget (1,800 s) fails.
+is held low for one clock (16 for bk_mac) and registers may be merged or
+split. Every clock of the unit is listed, and for bk_mac, which has two, the
+guard against pulses on clocks and clears is off, so its clock crossings are
+not checked by this step. bk_vrx, bk_trx and bk_mac are checked one way
+instead (see Layout results), so that each power-up of the routed netlist must
+act as one of the RTL. The stages of the unit's synthesis guide the search.
+Only a proof passes. A run that ends without an answer within its budget
+(1,800 s) fails.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1166,39 +1191,48 @@ Each unit ran through the steps of ``make pnr-UNIT`` (``pnr-layout-UNIT``,
 macros, run time is in minutes, and DRC is the count that the detailed router
 leaves.
 
-========= === ======= ======= ====== ====== ==== ===== ======= ============
-Unit      Run Commit  Cells   Macros Area   Util DRC   Minutes Equivalence
-========= === ======= ======= ====== ====== ==== ===== ======= ============
-bk_mac    1   4c4559e 16,573  0      2,401  43 % 0     1.8     no answer
-bk_tx     1   a001370 33,309  0      3,702  32 % 0     5.9     proved
-bk_bat    1   dee07d2 61,324  0      8,292  46 % 0     9.1     proved
-bk_bat    2   1c70ecf 59,767  0      8,187  46 % 0     11.4    proved
-bk_ing    1   dee07d2 none    69     25,308 48 % 586   11.5    not run
-bk_ing    2   94663c6 none    69     24,501 47 % 572   11.6    not finished
-bk_con    1   3b8e696 137,771 0      17,006 47 % 0     17.5    proved
-bk_vrx    1   4c4559e 39,229  9      11,385 45 % 0     9.7     proved
-bk_rxp    1   403b341 none    32     none   none 2,547 none    not run
-bk_trx    1   832baa8 142,517 0      20,250 47 % 0     31.0    proved
-bk_csr    1   832baa8 none    8      27,483 47 % 686   31.8    no answer
-bk_con    2   83ca05e none    0      15,011 41 % 1     19.4    not run
-========= === ======= ======= ====== ====== ==== ===== ======= ============
+====== === ======= ======= ====== ======= ==== ===== ======= ============
+Unit   Run Commit  Cells   Macros Area    Util DRC   Minutes Equivalence
+====== === ======= ======= ====== ======= ==== ===== ======= ============
+bk_mac 1   4c4559e 16,573  0      2,401   43 % 0     1.8     no answer
+bk_tx  1   a001370 33,309  0      3,702   32 % 0     5.9     proved
+bk_bat 1   dee07d2 61,324  0      8,292   46 % 0     9.1     proved
+bk_bat 2   1c70ecf 59,767  0      8,187   46 % 0     11.4    proved
+bk_ing 1   dee07d2 none    69     25,308  48 % 586   11.5    not run
+bk_ing 2   94663c6 none    69     24,501  47 % 572   11.6    not finished
+bk_con 1   3b8e696 137,771 0      17,006  47 % 0     17.5    proved
+bk_vrx 1   4c4559e 39,229  9      11,385  45 % 0     9.7     proved
+bk_rxp 1   403b341 none    32     none    none 2,547 none    not run
+bk_trx 1   832baa8 142,517 0      20,250  47 % 0     31.0    proved
+bk_csr 1   832baa8 none    8      27,483  47 % 686   31.8    no answer
+bk_con 2   83ca05e none    0      15,011  41 % 1     19.4    not run
+bk_mac 2   726ae09 19,767  0      2,796   43 % 0     1.1     proved
+bk_thr 1   726ae09 81,842  40     148,920 41 % 0     6.6     proved
+bk_ing 3   726ae09 none    69     23,267  43 % none  10.5    not run
+bk_ing 4   726ae09 102,324 69     26,427  37 % 318   18.9    not run
+bk_csr 2   726ae09 none    8      27,921  30 % 355   39.8    not run
+bk_rxp 2   726ae09 none    35     14,117  34 % 2,850 35      not run
+====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
 column is the worst setup slack between registers alone at ``WC``, which the
 first runs of bk_tx and bk_bat did not report yet.
 
-========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
-Unit      Run WC setup WC setup   WC hold WC hold BC setup BC setup BC hold BC hold WC reg
-              WNS      TNS        WNS     TNS     WNS      TNS      WNS     TNS     WNS
-========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
-bk_mac    1   278.8    0          36.7    0       464.9    0        12.5    0       397.0
-bk_tx     1   50.8     0          22.6    0       354.5    0        15.4    0       none
-bk_bat    1   -80.9    -46,887.6  21.6    0       296.3    0        12.5    0       none
-bk_bat    2   -72.3    -29,981.8  15.3    0       299.0    0        12.4    0       97.2
-bk_con    1   -35.4    -5,111.5   43.9    0       282.4    0        12.2    0       56.6
-bk_vrx    1   13.1     0          30.8    0       342.7    0        10.3    0       186.5
-bk_trx    1   -16.6    -97.0      38.7    0       318.2    0        12.0    0       61.2
-========= === ======== ========== ======= ======= ======== ======== ======= ======= ========
+====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
+Unit   Run WC setup WC setup   WC hold WC hold    BC setup BC setup BC hold BC hold    WC reg
+           WNS      TNS        WNS     TNS        WNS      TNS      WNS     TNS        WNS
+====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
+bk_mac 1   278.8    0          36.7    0          464.9    0        12.5    0          397.0
+bk_tx  1   50.8     0          22.6    0          354.5    0        15.4    0          none
+bk_bat 1   -80.9    -46,887.6  21.6    0          296.3    0        12.5    0          none
+bk_bat 2   -72.3    -29,981.8  15.3    0          299.0    0        12.4    0          97.2
+bk_con 1   -35.4    -5,111.5   43.9    0          282.4    0        12.2    0          56.6
+bk_vrx 1   13.1     0          30.8    0          342.7    0        10.3    0          186.5
+bk_trx 1   -16.6    -97.0      38.7    0          318.2    0        12.0    0          61.2
+bk_mac 2   199.2    0          38.7    0          446.5    0        11.5    0          546.1
+bk_thr 1   -178.8   -34,859.9  39.9    0          170.4    0        12.2    0          127.3
+bk_ing 4   -443.2   -122,670.1 -174.7  -140,837.0 -418.8   -836.8   -112.4  -151,462.3 -186.8
+====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
 bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
 router leaves no violation, and setup and hold are met at both corners.
@@ -1247,13 +1281,19 @@ with the unit's synthesized ``ports`` netlist in place of the routed one) also
 proved the netlist of the RTL of commit ``832baa8``. The settings that let registers without reset
 power up coupled or unseen in the reset mode still find the same difference.
 
-The check of bk_mac gave no answer within its budget of 1,800 s, on an
-earlier layout of the unit and again on the one in the table. It
-found no relation between the registers of the two domains, and about 3,000
-points stay undecided, most of them inputs of registers in the CRC logic. The
-same check on the synthesized netlist of bk_mac had no answer either when it
-was stopped after about 11 minutes, so the difficulty seems to lie between the
-RTL and synthesis.
+The check of bk_mac gave no answer within its budget of 1,800 s in run 1,
+and no relation between the registers was found. Two things stood in the way.
+The transmit engine is reset by the last of 12 flops that delay ``mac_rst_n``
+(``tx_rst_delay_q``), which have no reset of their own. A reset held for one
+clock therefore left the engine unset: the checker counts 269 registers set by
+the reset after one clock and 579 after 16, the rest being FIFO words and data
+registers without reset. The check now holds the reset for 16 clocks, which
+the RTL asks for anyway (``mac_clk`` has to run for 12 clocks after
+``mac_rst_n`` falls). From reset, with 16 clocks, the check still found no
+relation between the registers within 900 s, nor did it with free registers
+paired across the clock crossings. Checked one way, as bk_vrx and bk_trx are,
+the routed netlist of run 2 was proved equal to the RTL of ``726ae09`` in
+under a minute.
 
 The first run of bk_rxp was stopped in detailed routing for lack of time.
 After its first passes the router still left about 2,550 violations and the
@@ -1292,10 +1332,51 @@ final report refused the layout (2 faults), so no sign-off timing was taken
 and its equivalence was not checked. After global routing its setup slack
 was -9.1 ps.
 
-bk_sch, bk_thr and bk_rtx were not laid out, for lack of time. Their
-netlists were synthesized (``ports`` runs on ``a001370``), and each of them
-misses setup already there, with ports timed: bk_sch by 805.4 ps, bk_thr by
-133.2 ps and bk_rtx by 305.1 ps.
+Run 2 of bk_mac, run 1 of bk_thr, runs 3 and 4 of bk_ing, run 2 of bk_csr and
+run 2 of bk_rxp are on the RTL of commit ``726ae09``, each from a ``ports``
+netlist synthesized on that commit, with the 6 um macro halo. They ran on one
+or two cores each, beside other layouts and checks.
+
+bk_mac meets every layout check and its routed netlist is proved equal to the
+RTL, so it passes.
+
+bk_thr routes without a fault with its 40 macros and meets hold at both
+corners, but misses setup at ``WC`` by 178.8 ps on 580 endpoints. Between
+registers it meets by 127.3 ps. The worst paths run from registers to output
+ports (``thr_bkt_rate``), which met by 428.8 ps in synthesis. The output delay
+of 60 percent of the period counts from the ideal clock edge, while the
+launching register's clock comes through a tree of 372 to 639 ps on a die of
+604 um square, which the 40 macros of the bucket RAM set. The routed netlist
+has 4,499 registers without reset, 3,970 of which a port can show within 32
+clocks. From reset the check found no relation between the registers within
+1,800 s, also with those registers chosen after the reset, so bk_thr is
+checked one way like bk_vrx, and its routed netlist was proved equal to the RTL
+in about 2 minutes.
+
+Run 3 of bk_ing, with the 6 um halo, stopped in global routing. About 1,000
+nets had to pass a strip 9 um wide between a user table macro, whose pins
+faced the die's right edge, and the ports on that edge. Run 4 takes a 10 um
+halo and 30 percent utilization. It routes with 318 violations, all on M4 at
+the pins of one register file of ``u_stage_data``, whose pin edge faces the
+die's right edge 10 um away. They are spacing faults between the wires into
+its pins and the ends of the macro's own M4 supply straps, which stop 48 nm
+inside that edge. The pins of the user table are clean. The timing of run 4
+is far off. Every input that reaches a register misses hold by about the
+clock tree's latency (275 to 545 ps) less the port's 50 ps, and hold repair
+stopped at its limit after 16,826 buffers, leaving -174.7 ps at ``WC`` and
+-112.4 ps at ``BC``. The buffers also cost setup (-443.2 ps at ``WC``, and
+-186.8 ps between registers). bk_ing is recorded as a miss after these two
+runs, and its equivalence was not checked.
+
+The constraints time every port against the ideal edge of its clock, while
+from clock tree synthesis on the registers see the tree's latency. On a unit
+laid out alone, an output therefore loses the whole latency from its setup
+budget, and an input that reaches a register needs about that much hold
+delay. On the larger dies the trees take 275 to 640 ps, a sixth to a third of
+the period, which sets the worst slack of bk_thr and the hold repair of bk_ing
+and bk_csr. In the full design both ends of such a path lie under trees of
+similar latency. The layout settings cannot take this out, and the
+constraints are not eased here.
 
 What was not run
 ----------------
