@@ -522,10 +522,25 @@ when data is queued, and stays high until a commit of the session or until the
 window opens. An ACK beyond snd_max is clamped to it.
 
 A timer action is decided from a scan in four registered steps (compare,
-decide, pick, act). An action is dropped when an ACK, a commit, a sample or a
-session event touches its session in the three cycles before it or in its own
-cycle, and the session is scanned again four cycles later, so an ACK that
-arrives in the cycle of an expiry is always applied first.
+decide, pick, act). The start times of a group are read one cycle before its
+compare, and the other timer state in the compare cycle. An action is dropped
+when an ACK, a commit, a sample or a session event touches its session in the
+four cycles before it or in its own cycle, and the session is scanned again
+four cycles later, so an ACK that arrives in the cycle of an expiry is always
+applied first.
+
+The rewind, the give-up and the expiry count leave from the act step. The
+session's own timer state (mode, RTO, retry count, probe flag, give-up flag and
+start time) is written one cycle after it, from registers, with the time of
+the act step as the new start. That write counts as a touch of the session, so
+the scan that reads the state in the cycle of the write is dropped. An event of
+the session in the cycle of the write is applied after the action, as it was
+when the action wrote in its own cycle, and a commit in that cycle sees the
+mode the action writes. ``rtx_sch_probe`` therefore rises and falls one cycle
+later than the act step, and no other outcome moves.
+
+An RTT sample takes eight registered stages from the ACK to the estimate
+write, so that every stage holds at most one 16-bit carry chain.
 
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
