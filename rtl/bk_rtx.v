@@ -78,6 +78,10 @@ module bk_rtx (
   localparam integer LaneW = 64;
   localparam integer SumW = 16;
   localparam integer WordSumW = 18;
+  localparam integer PartLowW = 18;
+  localparam integer PartHighW = 4;
+  localparam integer PartW = PartLowW + PartHighW;
+  localparam integer HalfW = BK_SEQ_W / 2;
 
   // Session pointers. Each partition is the TX buffer of the HyperTransport 3 Core paper
   // (section 4.3) with una as its unacknowledged read pointer, while the read pointer itself
@@ -121,17 +125,33 @@ module bk_rtx (
     end
   endfunction
 
-  function automatic [BK_RTX_RAW_W-1:0] rtx_write_part;
+  // Sum the taken words' lower 16 bits and their carries apart, so that no carry chain crosses
+  // bit 17. The two are joined in the fold of the next stage.
+  function automatic [PartW-1:0] rtx_write_part;
     input [WordSumW*BK_RTX_LANES-1:0] sums;
-    input [2:0] words;
+    input [BK_RTX_LANES-1:0] take;
+    reg [PartLowW-1:0] low;
+    reg [PartHighW-1:0] high;
     integer k;
     begin
-      rtx_write_part = {BK_RTX_RAW_W{1'b0}};
+      low  = {PartLowW{1'b0}};
+      high = {PartHighW{1'b0}};
       for (k = 0; k < BK_RTX_LANES; k = k + 1) begin
-        if (k < words) begin
-          rtx_write_part = rtx_write_part + {{(BK_RTX_RAW_W - WordSumW) {1'b0}}, sums[WordSumW*k+:WordSumW]};
+        if (take[k]) begin
+          low  = low + {2'd0, sums[WordSumW*k+:SumW]};
+          high = high + {2'd0, sums[WordSumW*k+SumW+:2]};
         end
       end
+      rtx_write_part = {high, low};
+    end
+  endfunction
+
+  function automatic [SumW-1:0] rtx_write_fold;
+    input [PartW-1:0] part;
+    reg [PartHighW-1:0] upper;
+    begin
+      upper = part[PartW-1:PartLowW] + {2'd0, part[PartLowW-1:SumW]};
+      rtx_write_fold = rtx_eac(part[SumW-1:0], {{(SumW - PartHighW) {1'b0}}, upper});
     end
   endfunction
 
@@ -160,8 +180,8 @@ module bk_rtx (
   reg  [WordSumW*BK_RTX_LANES-1:0] rtx_wr_word_sum_w1;
   reg                     rtx_wr_v_w2;
   reg  [BK_SESSION_W-1:0] rtx_wr_ses_w2;
-  reg  [BK_RTX_RAW_W-1:0] rtx_wr_pre_w2;
-  reg  [BK_RTX_RAW_W-1:0] rtx_wr_all_w2;
+  reg  [       PartW-1:0] rtx_wr_pre_w2;
+  reg  [       PartW-1:0] rtx_wr_all_w2;
   reg                     rtx_wr_side_w2;
   reg  [BK_RTX_ROW_W-1:0] rtx_wr_side_row_w2;
   reg  [             2:0] rtx_wr_words_w2;
@@ -199,13 +219,21 @@ module bk_rtx (
     end
   end
 
-  // Sum each word's halves as the write is taken, so the sums of w2 add four values, not sixteen
+  // Sum each word's halves as the write is taken, so the sums of w2 add four values, not sixteen.
+  // Which words count toward the whole write and toward the part ahead of lane 0 is decided here
+  // too, so the adds of w2 start at flops.
+  reg [BK_RTX_LANES-1:0] rtx_wr_take_all_w1;
+  reg [BK_RTX_LANES-1:0] rtx_wr_take_pre_w1;
+  wire [1:0] rtx_wr_zero_word = 2'd0 - ing_rtx_wr_lane;
   integer word;
   always @(posedge clk) begin
     if (rtx_wr_accept) begin
       for (word = 0; word < BK_RTX_LANES; word = word + 1) begin
-        rtx_wr_word_sum_w1[WordSumW*word+:WordSumW] <=
-            bk_group_sum(ing_rtx_wr_data[LaneW*word+:LaneW], 8'hFF);
+        rtx_wr_word_sum_w1[WordSumW*word+:WordSumW] <= bk_group_sum(
+            ing_rtx_wr_data[LaneW*word+:LaneW], 8'hFF
+        );
+        rtx_wr_take_all_w1[word] <= word < ing_rtx_wr_words;
+        rtx_wr_take_pre_w1[word] <= word < rtx_wr_zero_word;
       end
     end
   end
@@ -232,8 +260,8 @@ module bk_rtx (
 
   always @(posedge clk) begin
     rtx_wr_ses_w2      <= rtx_wr_ses_w1;
-    rtx_wr_pre_w2      <= rtx_write_part(rtx_wr_word_sum_w1, {1'b0, rtx_wr_zero_word_w1});
-    rtx_wr_all_w2      <= rtx_write_part(rtx_wr_word_sum_w1, rtx_wr_words_w1);
+    rtx_wr_pre_w2      <= rtx_write_part(rtx_wr_word_sum_w1, rtx_wr_take_pre_w1);
+    rtx_wr_all_w2      <= rtx_write_part(rtx_wr_word_sum_w1, rtx_wr_take_all_w1);
     rtx_wr_side_w2     <= rtx_wr_side_w1;
     rtx_wr_side_row_w2 <= (rtx_wr_lane_w1 == 2'd0) ? rtx_wr_row_w1 : rtx_wr_next_w1;
     rtx_wr_words_w2    <= rtx_wr_words_w1;
@@ -241,14 +269,30 @@ module bk_rtx (
 
   always @(posedge clk) begin
     rtx_wr_ses_w3 <= rtx_wr_ses_w2;
-    rtx_wr_pre_w3 <= rtx_eac(rtx_wr_pre_w2[SumW-1:0], {12'd0, rtx_wr_pre_w2[BK_RTX_RAW_W-1:SumW]});
-    rtx_wr_all_w3 <= rtx_eac(rtx_wr_all_w2[SumW-1:0], {12'd0, rtx_wr_all_w2[BK_RTX_RAW_W-1:SumW]});
+    rtx_wr_pre_w3 <= rtx_write_fold(rtx_wr_pre_w2);
+    rtx_wr_all_w3 <= rtx_write_fold(rtx_wr_all_w2);
     rtx_wr_side_w3 <= rtx_wr_side_w2;
     rtx_wr_side_row_w3 <= rtx_wr_side_row_w2;
     rtx_wr_words_w3 <= rtx_wr_words_w2;
   end
 
-  wire [SumW-1:0] rtx_side_wdata_w3 = rtx_eac(rtx_run_q[rtx_wr_ses_w3], rtx_wr_pre_w3);
+  // Read the running sum a stage ahead, taking the write of w3 and a session open or clear of
+  // that cycle, so the sums of w3 start at flops
+  reg  [SumW-1:0] rtx_wr_run_w3;
+  wire [SumW-1:0] rtx_run_next_w3 = rtx_eac(rtx_wr_run_w3, rtx_wr_all_w3);
+
+  always @(posedge clk) begin
+    if ((con_init_valid && con_init_session == rtx_wr_ses_w2) ||
+        (con_clear_valid && con_clear_session == rtx_wr_ses_w2)) begin
+      rtx_wr_run_w3 <= {SumW{1'b0}};
+    end else if (rtx_wr_v_w3 && rtx_wr_ses_w3 == rtx_wr_ses_w2) begin
+      rtx_wr_run_w3 <= rtx_run_next_w3;
+    end else begin
+      rtx_wr_run_w3 <= rtx_run_q[rtx_wr_ses_w2];
+    end
+  end
+
+  wire [SumW-1:0] rtx_side_wdata_w3 = rtx_eac(rtx_wr_run_w3, rtx_wr_pre_w3);
   wire rtx_side_we_w3 = rtx_wr_v_w3 && rtx_wr_side_w3;
 
   // Data lanes
@@ -414,6 +458,8 @@ module bk_rtx (
   reg rtx_cmt_v_m2;
   reg [BK_SESSION_W-1:0] rtx_cmt_ses_m2;
   reg [BK_SEQ_W-1:0] rtx_cmt_end_m2;
+  reg [BK_SEQ_W-1:0] rtx_cmt_una_m2;
+  reg [BK_SEQ_W-1:0] rtx_cmt_max_m2;
   reg rtx_cmt_retx_m2;
   reg rtx_cmt_fin_m2;
   reg rtx_cmt_valid_e;
@@ -448,16 +494,33 @@ module bk_rtx (
     rtx_cmt_fin_m2  <= rtx_cmt_fin_m1;
   end
 
-  wire [BK_SEQ_W-1:0] rtx_cmt_over_m2 = rtx_cmt_end_m2 - rtx_max_q[rtx_cmt_ses_m2];
+  wire [BK_SEQ_W-1:0] rtx_cmt_over_m2 = rtx_cmt_end_m2 - rtx_cmt_max_m2;
   wire rtx_cmt_ext_m2 = !rtx_cmt_over_m2[BK_SEQ_W-1] && (rtx_cmt_over_m2 != 0);
 
   // A commit whose bytes, or whose FIN, are all acknowledged already must not start the timer
-  wire [BK_SEQ_W-1:0] rtx_cmt_past_una_m2 = rtx_cmt_end_m2 - rtx_una_q[rtx_cmt_ses_m2];
+  wire [BK_SEQ_W-1:0] rtx_cmt_past_una_m2 = rtx_cmt_end_m2 - rtx_cmt_una_m2;
   wire rtx_cmt_live_m2 = rtx_cmt_fin_m2 ? !rtx_fin_acked_q[rtx_cmt_ses_m2] :
       (!rtx_cmt_past_una_m2[BK_SEQ_W-1] && (rtx_cmt_past_una_m2 != 0));
   wire rtx_cmt_take_m2 = rtx_cmt_v_m2 && rtx_active_q[rtx_cmt_ses_m2] &&
       !(con_clear_valid && con_clear_session == rtx_cmt_ses_m2) &&
       !(con_init_valid && con_init_session == rtx_cmt_ses_m2);
+
+  // Read una and snd_max of the session a stage ahead, taking the writes of that cycle in the
+  // order the pointer state takes them, so the compares of m2 start at flops
+  always @(posedge clk) begin
+    if (con_init_valid && con_init_session == rtx_cmt_ses_m1) begin
+      rtx_cmt_una_m2 <= con_init_iss1;
+      rtx_cmt_max_m2 <= con_init_iss1;
+    end else if (con_clear_valid && con_clear_session == rtx_cmt_ses_m1) begin
+      rtx_cmt_una_m2 <= {BK_SEQ_W{1'b0}};
+      rtx_cmt_max_m2 <= {BK_SEQ_W{1'b0}};
+    end else begin
+      rtx_cmt_una_m2 <= (rtx_ack_adv_k1 && rtx_ack_ses_k1 == rtx_cmt_ses_m1) ? rtx_ack_una_k1 :
+          rtx_una_q[rtx_cmt_ses_m1];
+      rtx_cmt_max_m2 <= (rtx_cmt_take_m2 && rtx_cmt_ext_m2 && rtx_cmt_ses_m2 == rtx_cmt_ses_m1) ?
+          rtx_cmt_end_m2 : rtx_max_q[rtx_cmt_ses_m1];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -496,7 +559,7 @@ module bk_rtx (
       end
     end else begin
       if (rtx_wr_v_w3) begin
-        rtx_run_q[rtx_wr_ses_w3] <= rtx_eac(rtx_run_q[rtx_wr_ses_w3], rtx_wr_all_w3);
+        rtx_run_q[rtx_wr_ses_w3] <= rtx_run_next_w3;
         rtx_wr_q[rtx_wr_ses_w3]  <= rtx_wr_q[rtx_wr_ses_w3] + {{(BK_SEQ_W - 6) {1'b0}}, rtx_wr_words_w3, 3'd0};
       end
       if (rtx_ack_adv_k1) begin
@@ -547,9 +610,14 @@ module bk_rtx (
   reg     [BK_SESSION_W-1:0] rtx_free_ses_f3;
   reg     [    BK_SEQ_W-1:0] rtx_free_una_f3;
   reg     [             4:0] rtx_free_iss1_f3;
-  reg     [             2:0] rtx_free_below_f3;
+  reg     [             2:0] rtx_free_open_f3;
+  reg     [             2:0] rtx_free_borrow_f3;
+  reg     [             2:0] rtx_free_neg0_f3;
+  reg     [             2:0] rtx_free_neg1_f3;
+  reg     [             2:0] rtx_free_order_borrow_f3;
+  reg     [             2:0] rtx_free_order_neg0_f3;
+  reg     [             2:0] rtx_free_order_neg1_f3;
   reg     [  3*BK_SEQ_W-1:0] rtx_free_start_f3;
-  reg     [  3*BK_SEQ_W-1:0] rtx_free_gap_f3;
   reg                        rtx_free_v_f4;
   reg     [BK_SESSION_W-1:0] rtx_free_ses_f4;
   reg     [    BK_SEQ_W-1:0] rtx_free_pos_f4;
@@ -608,16 +676,32 @@ module bk_rtx (
     rtx_rd_slot_valid[1] && rtx_rd_slot_session[2*BK_SESSION_W-1:BK_SESSION_W] == rtx_free_ses_f2,
     rtx_rd_slot_valid[0] && rtx_rd_slot_session[BK_SESSION_W-1:0] == rtx_free_ses_f2
   };
-  reg [3*BK_SEQ_W-1:0] rtx_free_gap_f2;
-  reg [2:0] rtx_free_below_f2;
-  integer read;
-  always @(*) begin
-    for (read = 0; read < 3; read = read + 1) begin
-      rtx_free_gap_f2[BK_SEQ_W*read+:BK_SEQ_W] = rtx_free_start_f2[BK_SEQ_W*read+:BK_SEQ_W] -
-          rtx_free_una_f2;
-      rtx_free_below_f2[read] = rtx_free_open_f2[read] && rtx_free_gap_f2[BK_SEQ_W*(read+1)-1];
-    end
+  // Take the sign of each difference in 16-bit halves: the lower half's borrow, and the upper
+  // half's sign for either borrow. Of two starts below una the one with the lower gap is the
+  // one the other lies ahead of, so their order needs no una.
+  function automatic [2:0] rtx_free_sign;
+    input [BK_SEQ_W-1:0] left;
+    input [BK_SEQ_W-1:0] right;
+    reg [  HalfW:0] low;
+    reg [HalfW-1:0] high0;
+    reg [HalfW-1:0] high1;
+    begin
+      low = {1'b0, left[HalfW-1:0]} - {1'b0, right[HalfW-1:0]};
+      high0 = left[BK_SEQ_W-1:HalfW] - right[BK_SEQ_W-1:HalfW];
+      high1 = left[BK_SEQ_W-1:HalfW] + ~right[BK_SEQ_W-1:HalfW];
+      rtx_free_sign = {low[HalfW], high0[HalfW-1], high1[HalfW-1]};
   end
+  endfunction
+
+  wire [BK_SEQ_W-1:0] rtx_free_start0_f2 = rtx_free_start_f2[BK_SEQ_W-1:0];
+  wire [BK_SEQ_W-1:0] rtx_free_start1_f2 = rtx_free_start_f2[2*BK_SEQ_W-1:BK_SEQ_W];
+  wire [BK_SEQ_W-1:0] rtx_free_start2_f2 = rtx_free_start_f2[3*BK_SEQ_W-1:2*BK_SEQ_W];
+  wire [2:0] rtx_free_gap0_f2 = rtx_free_sign(rtx_free_start0_f2, rtx_free_una_f2);
+  wire [2:0] rtx_free_gap1_f2 = rtx_free_sign(rtx_free_start1_f2, rtx_free_una_f2);
+  wire [2:0] rtx_free_gap2_f2 = rtx_free_sign(rtx_free_start2_f2, rtx_free_una_f2);
+  wire [2:0] rtx_free_order01_f2 = rtx_free_sign(rtx_free_start1_f2, rtx_free_start0_f2);
+  wire [2:0] rtx_free_order02_f2 = rtx_free_sign(rtx_free_start2_f2, rtx_free_start0_f2);
+  wire [2:0] rtx_free_order12_f2 = rtx_free_sign(rtx_free_start2_f2, rtx_free_start1_f2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -633,20 +717,31 @@ module bk_rtx (
     rtx_free_ses_f3   <= rtx_free_ses_f2;
     rtx_free_una_f3   <= rtx_free_una_f2;
     rtx_free_iss1_f3  <= rtx_iss1_low_q[rtx_free_ses_f2];
-    rtx_free_below_f3 <= rtx_free_below_f2;
+    rtx_free_open_f3 <= rtx_free_open_f2;
+    rtx_free_borrow_f3 <= {rtx_free_gap2_f2[2], rtx_free_gap1_f2[2], rtx_free_gap0_f2[2]};
+    rtx_free_neg0_f3 <= {rtx_free_gap2_f2[1], rtx_free_gap1_f2[1], rtx_free_gap0_f2[1]};
+    rtx_free_neg1_f3 <= {rtx_free_gap2_f2[0], rtx_free_gap1_f2[0], rtx_free_gap0_f2[0]};
+    rtx_free_order_borrow_f3 <= {
+      rtx_free_order12_f2[2], rtx_free_order02_f2[2], rtx_free_order01_f2[2]
+    };
+    rtx_free_order_neg0_f3 <= {
+      rtx_free_order12_f2[1], rtx_free_order02_f2[1], rtx_free_order01_f2[1]
+    };
+    rtx_free_order_neg1_f3 <= {
+      rtx_free_order12_f2[0], rtx_free_order02_f2[0], rtx_free_order01_f2[0]
+    };
     rtx_free_start_f3 <= rtx_free_start_f2;
-    rtx_free_gap_f3   <= rtx_free_gap_f2;
   end
 
-  // Take the lowest start below una. Gaps below una are all negative, so they order as unsigned.
-  wire [BK_SEQ_W-1:0] rtx_free_gap0_f3 = rtx_free_gap_f3[BK_SEQ_W-1:0];
-  wire [BK_SEQ_W-1:0] rtx_free_gap1_f3 = rtx_free_gap_f3[2*BK_SEQ_W-1:BK_SEQ_W];
-  wire [BK_SEQ_W-1:0] rtx_free_gap2_f3 = rtx_free_gap_f3[3*BK_SEQ_W-1:2*BK_SEQ_W];
-  wire rtx_free_take0_f3 = rtx_free_below_f3[0] &&
-      (!rtx_free_below_f3[1] || rtx_free_gap0_f3 <= rtx_free_gap1_f3) &&
-      (!rtx_free_below_f3[2] || rtx_free_gap0_f3 <= rtx_free_gap2_f3);
-  wire rtx_free_take1_f3 = rtx_free_below_f3[1] &&
-      (!rtx_free_below_f3[2] || rtx_free_gap1_f3 <= rtx_free_gap2_f3);
+  // Take the lowest start below una. Gaps below una are all negative, so of two such starts the
+  // lower one has the other at or ahead of it.
+  wire [2:0] rtx_free_below_f3 = rtx_free_open_f3 &
+      ((rtx_free_borrow_f3 & rtx_free_neg1_f3) | (~rtx_free_borrow_f3 & rtx_free_neg0_f3));
+  wire [2:0] rtx_free_ahead_f3 = (rtx_free_order_borrow_f3 & ~rtx_free_order_neg1_f3) |
+      (~rtx_free_order_borrow_f3 & ~rtx_free_order_neg0_f3);
+  wire rtx_free_take0_f3 = rtx_free_below_f3[0] && (!rtx_free_below_f3[1] || rtx_free_ahead_f3[0]) &&
+      (!rtx_free_below_f3[2] || rtx_free_ahead_f3[1]);
+  wire rtx_free_take1_f3 = rtx_free_below_f3[1] && (!rtx_free_below_f3[2] || rtx_free_ahead_f3[2]);
   wire [BK_SEQ_W-1:0] rtx_free_low_f3 =
       rtx_free_take0_f3 ? rtx_free_start_f3[BK_SEQ_W-1:0] :
       rtx_free_take1_f3 ? rtx_free_start_f3[2*BK_SEQ_W-1:BK_SEQ_W] :

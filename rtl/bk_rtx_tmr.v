@@ -107,42 +107,65 @@ module bk_rtx_tmr (
   reg rtx_smp_v_p4;
   reg rtx_smp_v_p5;
   reg rtx_smp_v_p6;
+  reg rtx_smp_v_p7;
+  reg rtx_smp_v_p8;
   reg [BK_SESSION_W-1:0] rtx_smp_ses_p1;
   reg [BK_SESSION_W-1:0] rtx_smp_ses_p2;
   reg [BK_SESSION_W-1:0] rtx_smp_ses_p3;
   reg [BK_SESSION_W-1:0] rtx_smp_ses_p4;
   reg [BK_SESSION_W-1:0] rtx_smp_ses_p5;
   reg [BK_SESSION_W-1:0] rtx_smp_ses_p6;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p7;
+  reg [BK_SESSION_W-1:0] rtx_smp_ses_p8;
   reg [BK_TIME_W-1:0] rtx_smp_at_p1;
-  reg [BK_RTO_W:0] rtx_smp_low_p2;
-  reg [BK_RTO_W-1:0] rtx_smp_high_p2;
+  reg [HalfW:0] rtx_smp_low_lo_p2;
+  reg [HalfW-1:0] rtx_smp_low_hi0_p2;
+  reg [HalfW-1:0] rtx_smp_low_hi1_p2;
+  reg rtx_smp_small_p2;
   reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p3;
   // Its lower half reaches p4 through the differences taken with the read
   /* verilator lint_off UNUSEDSIGNAL */
   reg [BK_RTO_W-1:0] rtx_smp_srtt_p3;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [BK_RTO_W-1:0] rtx_smp_var_p3;
+  reg [HalfW-1:0] rtx_smp_var_hi_p3;
   reg rtx_smp_first_p3;
   reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p4;
-  reg [BK_RTO_W-1:0] rtx_smp_var_p4;
+  reg [BK_RTO_W-1:0] rtx_smp_var_keep_p4;
   reg [BK_RTO_W:0] rtx_smp_above_p4;
   reg [BK_RTO_W-1:0] rtx_smp_below_p4;
   reg [BK_RTO_W-1:0] rtx_smp_keep_p4;
   reg rtx_smp_first_p4;
-  reg [BK_RTO_W-1:0] rtx_smp_srtt_p5;
-  reg [BK_RTO_W-1:0] rtx_smp_var_p5;
+  reg [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p5;
+  reg rtx_smp_first_p5;
+  reg [HalfW:0] rtx_smp_var_lo_p5;
+  reg [HalfW-1:0] rtx_smp_var_keep_hi_p5;
+  reg [HalfW-1:0] rtx_smp_quarter_hi_p5;
+  reg [HalfW:0] rtx_smp_srtt_lo_p5;
+  reg [HalfW-1:0] rtx_smp_keep_hi_p5;
+  reg [HalfW-1:0] rtx_smp_eighth_hi_p5;
   reg [BK_RTO_W-1:0] rtx_smp_srtt_p6;
   reg [BK_RTO_W-1:0] rtx_smp_var_p6;
-  reg [BK_RTO_W+2:0] rtx_smp_raw_p6;
-  reg [BK_RTO_W-1:0] rtx_smp_floor_p6;
-  reg [BK_RTO_W-1:0] rtx_smp_ceiling_p6;
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_p7;
+  reg [BK_RTO_W-1:0] rtx_smp_var_p7;
+  reg [HalfW:0] rtx_smp_raw_lo_p7;
+  reg [HalfW+1:0] rtx_smp_spread_hi_p7;
+  reg [BK_RTO_W-1:0] rtx_smp_srtt_p8;
+  reg [BK_RTO_W-1:0] rtx_smp_var_p8;
+  reg [BK_RTO_W+2:0] rtx_smp_raw_p8;
+  reg [BK_RTO_W-1:0] rtx_smp_floor_p8;
+  reg [BK_RTO_W-1:0] rtx_smp_ceiling_p8;
 
   // Scanner
   reg [GroupW-1:0] rtx_group_q;
+  reg [ScanW*BK_TIME_W-1:0] rtx_scan_start_t1;
+  reg rtx_scan_v_t1;
   reg rtx_scan_v_t2;
   reg [GroupW-1:0] rtx_group_t2;
-  reg [ScanW*(BK_RTO_W+1)-1:0] rtx_low_t2;
-  reg [ScanW*BK_RTO_W-1:0] rtx_high_t2;
+  reg [ScanW*(HalfW+1)-1:0] rtx_low_lo_t2;
+  reg [ScanW*(HalfW+1)-1:0] rtx_low_hi0_t2;
+  reg [ScanW*(HalfW+1)-1:0] rtx_low_hi1_t2;
+  reg [ScanW-1:0] rtx_high_eq0_t2;
+  reg [ScanW-1:0] rtx_high_eq1_t2;
   reg [ScanW*BK_RTO_W-1:0] rtx_rto_t2;
   reg [ScanW*BK_RTO_W-1:0] rtx_ceiling_t2;
   reg [ScanW*BK_RTO_W-1:0] rtx_floor_t2;
@@ -159,19 +182,25 @@ module bk_rtx_tmr (
 
   // Sessions touched by an event, kept for the scan window
   reg [BK_SESSIONS-1:0] rtx_touch_d1;
+  reg [BK_SESSIONS-1:0] rtx_touch_d2;
+  reg rtx_act_v_t5;
+  reg [BK_SESSION_W-1:0] rtx_act_ses_t5;
+  reg rtx_act_stop_t5;
   reg [ScanW-1:0] rtx_excl_t2;
   reg [ScanW-1:0] rtx_excl_t3;
   wire [BK_SESSIONS-1:0] rtx_touch_now;
 
-  wire rtx_smp_kill_p6 = (con_init_valid && con_init_session == rtx_smp_ses_p6) ||
-      (con_clear_valid && con_clear_session == rtx_smp_ses_p6);
-  wire rtx_smp_write = rtx_smp_v_p6 && !rtx_smp_kill_p6;
+  wire rtx_smp_kill_p8 = (con_init_valid && con_init_session == rtx_smp_ses_p8) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p8);
+  wire rtx_smp_write = rtx_smp_v_p8 && !rtx_smp_kill_p8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_touch_d1 <= {BK_SESSIONS{1'b0}};
+      rtx_touch_d2 <= {BK_SESSIONS{1'b0}};
     end else begin
       rtx_touch_d1 <= rtx_touch_now;
+      rtx_touch_d2 <= rtx_touch_d1;
     end
   end
 
@@ -197,37 +226,48 @@ module bk_rtx_tmr (
   wire rtx_ack_covers = rtx_ack_valid_e && rtx_timed_q[rtx_ack_session_e] && !rtx_ack_past[BK_SEQ_W-1];
   wire rtx_ack_same = rtx_ack_valid_e && rtx_cmt_valid_e && rtx_ack_session_e == rtx_cmt_session_e;
 
-  // Decide the commit restart for every session at once, from its own mode. Selecting the
+  // Decide the commit restart and the start of timing for every session at once, from its own
+  // state and from the mode the action of the last cycle is writing. Selecting the
   // committed session's mode first put a 64:1 select ahead of the timer write enables.
   reg [BK_SESSIONS-1:0] rtx_cmt_restart_set;
   reg [BK_SESSIONS-1:0] rtx_cmt_touch_set;
+  reg [BK_SESSIONS-1:0] rtx_timed_start_set;
   reg cmt_running;
   reg cmt_restart;
   integer cmt_ses;
   always @(*) begin
     for (cmt_ses = 0; cmt_ses < BK_SESSIONS; cmt_ses = cmt_ses + 1) begin
-      cmt_running = rtx_ack_same ? !rtx_ack_all_e : rtx_mode_q[cmt_ses] == BK_RTX_MODE_RTO;
+      cmt_running = rtx_ack_same ? !rtx_ack_all_e : (rtx_mode_q[cmt_ses] == BK_RTX_MODE_RTO) &&
+          !(rtx_act_v_t5 && rtx_act_stop_t5 && rtx_act_ses_t5 == cmt_ses[BK_SESSION_W-1:0]);
       cmt_restart = (rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running)) && rtx_cmt_live_e &&
           !(rtx_ack_same && rtx_ack_all_e);
       rtx_cmt_restart_set[cmt_ses] = rtx_cmt_valid_e &&
           rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] && cmt_restart;
+      rtx_timed_start_set[cmt_ses] = rtx_cmt_valid_e && rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] &&
+          rtx_cmt_ext_e && !rtx_cmt_retx_e && !rtx_cmt_fin_e && !rtx_timed_q[cmt_ses];
       rtx_cmt_touch_set[cmt_ses] = rtx_cmt_valid_e &&
           rtx_cmt_session_e == cmt_ses[BK_SESSION_W-1:0] && (cmt_restart || rtx_probe_q[cmt_ses]);
     end
   end
 
-  // An arriving ACK holds off the session's expiry until it is applied, so it always acts first
+  // An arriving ACK holds off the session's expiry until it is applied, so it always acts first.
+  // The action's own state write a cycle after it counts as an event too, so the scan of the
+  // session in that cycle, which still reads the old state, is dropped.
   assign rtx_touch_now = ({{(BK_SESSIONS - 1) {1'b0}}, trx_rtx_ack_valid} << trx_rtx_ack_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e} << rtx_ack_session_e) |
       rtx_cmt_touch_set |
       ({{(BK_SESSIONS - 1) {1'b0}}, con_init_valid} << con_init_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, con_clear_valid} << con_clear_session) |
-      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_smp_write} << rtx_smp_ses_p6);
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_smp_write} << rtx_smp_ses_p8) |
+      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_act_v_t5} << rtx_act_ses_t5);
 
   // Scan a quarter of the sessions each cycle, so every timer is compared at least once in four
   // cycles and an expiry is acted on within seven
-  reg [ScanW*(BK_RTO_W+1)-1:0] rtx_low_t1;
-  reg [ScanW*BK_RTO_W-1:0] rtx_high_t1;
+  reg [ScanW*(HalfW+1)-1:0] rtx_low_lo_t1;
+  reg [ScanW*(HalfW+1)-1:0] rtx_low_hi0_t1;
+  reg [ScanW*(HalfW+1)-1:0] rtx_low_hi1_t1;
+  reg [ScanW-1:0] rtx_high_eq0_t1;
+  reg [ScanW-1:0] rtx_high_eq1_t1;
   reg [ScanW*BK_RTO_W-1:0] rtx_rto_t1;
   reg [ScanW*BK_RTO_W-1:0] rtx_ceiling_t1;
   reg [ScanW*BK_RTO_W-1:0] rtx_floor_t1;
@@ -243,13 +283,25 @@ module bk_rtx_tmr (
   reg [BK_SESSION_W-1:0] scan_ses;
   reg [BK_SEQ_W-1:0] scan_queued;
   reg [BK_RTX_RETRY_W:0] scan_tries;
+  reg [BK_TIME_W-1:0] scan_start;
+  wire [BK_TIME_W-BK_RTO_W-1:0] rtx_time_high_less1 = time_clock_ns[BK_TIME_W-1:BK_RTO_W] -
+      {{(BK_TIME_W - BK_RTO_W - 1) {1'b0}}, 1'b1};
   always @(*) begin
     for (scan_slot = 0; scan_slot < ScanW; scan_slot = scan_slot + 1) begin
       scan_ses = {rtx_group_q, scan_slot[SlotW-1:0]};
-      rtx_low_t1[(BK_RTO_W+1)*scan_slot+:(BK_RTO_W+1)] = {1'b0, time_clock_ns[BK_RTO_W-1:0]} -
-          {1'b0, rtx_start_q[scan_ses][BK_RTO_W-1:0]};
-      rtx_high_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = time_clock_ns[BK_TIME_W-1:BK_RTO_W] -
-          rtx_start_q[scan_ses][BK_TIME_W-1:BK_RTO_W];
+
+      // Subtract the lower word's halves, the upper half for either borrow, and register them
+      // apart. Of the upper word only a difference of zero or one counts.
+      scan_start = rtx_scan_start_t1[BK_TIME_W*scan_slot+:BK_TIME_W];
+      rtx_low_lo_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, time_clock_ns[HalfW-1:0]} -
+          {1'b0, scan_start[HalfW-1:0]};
+      rtx_low_hi0_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} -
+          {1'b0, scan_start[BK_RTO_W-1:HalfW]};
+      rtx_low_hi1_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} +
+          {1'b1, ~scan_start[BK_RTO_W-1:HalfW]};
+      rtx_high_eq0_t1[scan_slot] = time_clock_ns[BK_TIME_W-1:BK_RTO_W] == scan_start[BK_TIME_W-1:BK_RTO_W];
+      rtx_high_eq1_t1[scan_slot] = rtx_time_high_less1 == scan_start[BK_TIME_W-1:BK_RTO_W];
+
       rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = rtx_rto_q[scan_ses];
       rtx_ceiling_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_max_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
       rtx_floor_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_min_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
@@ -269,19 +321,24 @@ module bk_rtx_tmr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_group_q   <= {GroupW{1'b0}};
+      rtx_scan_v_t1 <= 1'b0;
       rtx_scan_v_t2 <= 1'b0;
       rtx_scan_v_t3 <= 1'b0;
     end else begin
       rtx_group_q   <= rtx_group_q + {{(GroupW - 1) {1'b0}}, 1'b1};
-      rtx_scan_v_t2 <= 1'b1;
+      rtx_scan_v_t1 <= 1'b1;
+      rtx_scan_v_t2 <= rtx_scan_v_t1;
       rtx_scan_v_t3 <= rtx_scan_v_t2;
     end
   end
 
   always @(posedge clk) begin
     rtx_group_t2      <= rtx_group_q;
-    rtx_low_t2        <= rtx_low_t1;
-    rtx_high_t2       <= rtx_high_t1;
+    rtx_low_lo_t2     <= rtx_low_lo_t1;
+    rtx_low_hi0_t2    <= rtx_low_hi0_t1;
+    rtx_low_hi1_t2    <= rtx_low_hi1_t1;
+    rtx_high_eq0_t2   <= rtx_high_eq0_t1;
+    rtx_high_eq1_t2   <= rtx_high_eq1_t1;
     rtx_rto_t2        <= rtx_rto_t1;
     rtx_ceiling_t2    <= rtx_ceiling_t1;
     rtx_floor_t2      <= rtx_floor_t1;
@@ -296,16 +353,30 @@ module bk_rtx_tmr (
   reg [ScanW*BK_RTX_ACT_W-1:0] rtx_act_t2;
   reg [ScanW*BK_RTO_W-1:0] rtx_backoff_t2;
   reg scan_due;
-  reg [BK_RTO_W:0] scan_low;
-  reg [BK_RTO_W-1:0] scan_high;
+  reg [HalfW:0] scan_low_lo;
+  reg [HalfW:0] scan_low_hi0;
+  reg [HalfW:0] scan_low_hi1;
+  reg [BK_RTO_W-1:0] scan_rto;
+  reg scan_small0;
+  reg scan_small1;
+  reg scan_reach0;
+  reg scan_reach1;
   reg [BK_RTX_MODE_W-1:0] scan_mode;
   always @(*) begin
     for (decide_slot = 0; decide_slot < ScanW; decide_slot = decide_slot + 1) begin
-      scan_low = rtx_low_t2[(BK_RTO_W+1)*decide_slot+:(BK_RTO_W+1)];
-      scan_high = rtx_high_t2[BK_RTO_W*decide_slot+:BK_RTO_W];
+      scan_low_lo = rtx_low_lo_t2[(HalfW+1)*decide_slot+:(HalfW+1)];
+      scan_low_hi0 = rtx_low_hi0_t2[(HalfW+1)*decide_slot+:(HalfW+1)];
+      scan_low_hi1 = rtx_low_hi1_t2[(HalfW+1)*decide_slot+:(HalfW+1)];
+      scan_rto = rtx_rto_t2[BK_RTO_W*decide_slot+:BK_RTO_W];
       scan_mode = rtx_mode_t2[BK_RTX_MODE_W*decide_slot+:BK_RTX_MODE_W];
-      scan_due = !((scan_high == 0 && !scan_low[BK_RTO_W]) || (scan_high == 1 && scan_low[BK_RTO_W])) ||
-          (scan_low[BK_RTO_W-1:0] >= rtx_rto_t2[BK_RTO_W*decide_slot+:BK_RTO_W]);
+      // Decide for either borrow of the lower half and pick by it at the end
+      scan_small0 = (rtx_high_eq0_t2[decide_slot] && !scan_low_hi0[HalfW]) ||
+          (rtx_high_eq1_t2[decide_slot] && scan_low_hi0[HalfW]);
+      scan_small1 = (rtx_high_eq0_t2[decide_slot] && !scan_low_hi1[HalfW]) ||
+          (rtx_high_eq1_t2[decide_slot] && scan_low_hi1[HalfW]);
+      scan_reach0 = {scan_low_hi0[HalfW-1:0], scan_low_lo[HalfW-1:0]} >= scan_rto;
+      scan_reach1 = {scan_low_hi1[HalfW-1:0], scan_low_lo[HalfW-1:0]} >= scan_rto;
+      scan_due = scan_low_lo[HalfW] ? (!scan_small1 || scan_reach1) : (!scan_small0 || scan_reach0);
       rtx_backoff_t2[BK_RTO_W*decide_slot+:BK_RTO_W] = rtx_clamp(
         {
           2'd0, rtx_rto_t2[BK_RTO_W*decide_slot+:BK_RTO_W], 1'b0
@@ -337,13 +408,13 @@ module bk_rtx_tmr (
     rtx_last_try_t3 <= rtx_last_try_t2;
   end
 
-  // Pick one action, expiries first, from sessions no event touched two or three cycles ago.
+  // Pick one action, expiries first, from sessions that no event touched since their state was read.
   // The touches of the scanned group are gathered a cycle ahead, so the pick starts at flops.
   integer excl_slot;
   always @(*) begin
     for (excl_slot = 0; excl_slot < ScanW; excl_slot = excl_slot + 1) begin
       rtx_excl_t2[excl_slot] = rtx_touch_now[{rtx_group_t2, excl_slot[SlotW-1:0]}] ||
-          rtx_touch_d1[{rtx_group_t2, excl_slot[SlotW-1:0]}];
+          rtx_touch_d1[{rtx_group_t2, excl_slot[SlotW-1:0]}] || rtx_touch_d2[{rtx_group_t2, excl_slot[SlotW-1:0]}];
     end
   end
 
@@ -398,10 +469,38 @@ module bk_rtx_tmr (
       (rtx_cmt_valid_e && rtx_cmt_session_e == rtx_act_ses_t4) ||
       (con_init_valid && con_init_session == rtx_act_ses_t4) ||
       (con_clear_valid && con_clear_session == rtx_act_ses_t4) ||
-      (rtx_smp_v_p6 && rtx_smp_ses_p6 == rtx_act_ses_t4);
+      (rtx_smp_v_p8 && rtx_smp_ses_p8 == rtx_act_ses_t4);
   wire [BK_RTX_ACT_W-1:0] rtx_act_code_t4 = (rtx_act_v_t4 && !rtx_touch_hit_t4) ? rtx_act_raw_t4 :
       BK_RTX_ACT_NONE;
   wire rtx_expire_t4 = rtx_act_code_t4 == BK_RTX_ACT_RTO;
+
+  // Register the checked action for the state writes. The rewind and give-up leave from t4;
+  // only the session's own timer state is written a cycle later, with the time of t4.
+  reg [BK_RTX_ACT_W-1:0] rtx_act_code_t5;
+  reg [BK_RTO_W-1:0] rtx_act_backoff_t5;
+  reg [BK_RTX_RETRY_W-1:0] rtx_act_retry_t5;
+  reg rtx_act_giveup_t5;
+  reg rtx_act_start_t5;
+  reg [BK_TIME_W-1:0] rtx_act_at_t5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_act_v_t5 <= 1'b0;
+    end else begin
+      rtx_act_v_t5 <= rtx_act_code_t4 != BK_RTX_ACT_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_act_ses_t5 <= rtx_act_ses_t4;
+    rtx_act_code_t5 <= rtx_act_code_t4;
+    rtx_act_backoff_t5 <= rtx_act_backoff_t4;
+    rtx_act_retry_t5 <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
+    rtx_act_giveup_t5 <= rtx_act_giveup_t4;
+    rtx_act_start_t5 <= rtx_act_code_t4 == BK_RTX_ACT_RTO || rtx_act_code_t4 == BK_RTX_ACT_ARM;
+    rtx_act_stop_t5    <= (rtx_expire_t4 && rtx_act_giveup_t4) || rtx_act_code_t4 == BK_RTX_ACT_PERSIST;
+    rtx_act_at_t5 <= time_clock_ns;
+  end
 
   // Pulse rewind, give-up and the expiry count
   always @(posedge clk or negedge rst_n) begin
@@ -444,30 +543,31 @@ module bk_rtx_tmr (
         rtx_timed_at_q[s]  <= {BK_TIME_W{1'b0}};
       end
     end else begin
-      // Scanner action
-      if (rtx_act_v_t4) begin
-        case (rtx_act_code_t4)
+      // Scanner action, written a cycle late. Events of this cycle come below and win, as they
+      // would have over an action written a cycle earlier.
+      if (rtx_act_v_t5) begin
+        case (rtx_act_code_t5)
           BK_RTX_ACT_RTO: begin
-            rtx_rto_q[rtx_act_ses_t4] <= rtx_act_backoff_t4;
-            rtx_retry_q[rtx_act_ses_t4] <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
-            if (rtx_act_giveup_t4) begin
-              rtx_mode_q[rtx_act_ses_t4]   <= BK_RTX_MODE_IDLE;
-              rtx_giveup_q[rtx_act_ses_t4] <= 1'b1;
+            rtx_rto_q[rtx_act_ses_t5]   <= rtx_act_backoff_t5;
+            rtx_retry_q[rtx_act_ses_t5] <= rtx_act_retry_t5;
+            if (rtx_act_giveup_t5) begin
+              rtx_mode_q[rtx_act_ses_t5]   <= BK_RTX_MODE_IDLE;
+              rtx_giveup_q[rtx_act_ses_t5] <= 1'b1;
             end
           end
           BK_RTX_ACT_PERSIST: begin
-            rtx_rto_q[rtx_act_ses_t4]   <= rtx_act_backoff_t4;
-            rtx_mode_q[rtx_act_ses_t4]  <= BK_RTX_MODE_IDLE;
-            rtx_probe_q[rtx_act_ses_t4] <= 1'b1;
+            rtx_rto_q[rtx_act_ses_t5]   <= rtx_act_backoff_t5;
+            rtx_mode_q[rtx_act_ses_t5]  <= BK_RTX_MODE_IDLE;
+            rtx_probe_q[rtx_act_ses_t5] <= 1'b1;
           end
           BK_RTX_ACT_ARM: begin
-            rtx_mode_q[rtx_act_ses_t4] <= BK_RTX_MODE_PERSIST;
+            rtx_mode_q[rtx_act_ses_t5] <= BK_RTX_MODE_PERSIST;
           end
           BK_RTX_ACT_DISARM: begin
-            rtx_mode_q[rtx_act_ses_t4] <= BK_RTX_MODE_IDLE;
+            rtx_mode_q[rtx_act_ses_t5] <= BK_RTX_MODE_IDLE;
           end
           BK_RTX_ACT_UNPROBE: begin
-            rtx_probe_q[rtx_act_ses_t4] <= 1'b0;
+            rtx_probe_q[rtx_act_ses_t5] <= 1'b0;
           end
           default: begin
           end
@@ -490,10 +590,12 @@ module bk_rtx_tmr (
       // Commit: start timing new data, drop it on a resend (Karn), start or restart the RTO
       if (rtx_cmt_valid_e) begin
         rtx_probe_q[rtx_cmt_session_e] <= 1'b0;
-        if (rtx_timed_start) begin
-          rtx_timed_q[rtx_cmt_session_e]     <= 1'b1;
-          rtx_timed_seq_q[rtx_cmt_session_e] <= rtx_cmt_end_e;
-          rtx_timed_at_q[rtx_cmt_session_e]  <= time_clock_ns;
+        for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+          if (rtx_timed_start_set[s]) begin
+            rtx_timed_q[s]     <= 1'b1;
+            rtx_timed_seq_q[s] <= rtx_cmt_end_e;
+            rtx_timed_at_q[s]  <= time_clock_ns;
+          end
         end
         if (rtx_cmt_retx_e) begin
           rtx_timed_q[rtx_cmt_session_e] <= 1'b0;
@@ -507,12 +609,12 @@ module bk_rtx_tmr (
 
       // New estimate from a sample
       if (rtx_smp_write) begin
-        rtx_srtt_q[rtx_smp_ses_p6] <= rtx_smp_srtt_p6;
-        rtx_rttvar_q[rtx_smp_ses_p6] <= rtx_smp_var_p6;
-        rtx_rto_q[rtx_smp_ses_p6] <= rtx_clamp(
-            rtx_smp_raw_p6, rtx_smp_floor_p6, rtx_smp_ceiling_p6
+        rtx_srtt_q[rtx_smp_ses_p8] <= rtx_smp_srtt_p8;
+        rtx_rttvar_q[rtx_smp_ses_p8] <= rtx_smp_var_p8;
+        rtx_rto_q[rtx_smp_ses_p8] <= rtx_clamp(
+            rtx_smp_raw_p8, rtx_smp_floor_p8, rtx_smp_ceiling_p8
         );
-        rtx_measured_q[rtx_smp_ses_p6] <= 1'b1;
+        rtx_measured_q[rtx_smp_ses_p8] <= 1'b1;
       end
 
       // Session open and clear
@@ -541,12 +643,15 @@ module bk_rtx_tmr (
     end
   end
 
-  // Restart timers; every writer stores the current time
-  wire rtx_scan_start_t4 = (rtx_act_code_t4 == BK_RTX_ACT_RTO || rtx_act_code_t4 == BK_RTX_ACT_ARM);
+  // Restart timers. Events store the current time and win over the action, which stores the
+  // time of its t4. The action's session picks its value from flops, and only the one value it
+  // takes depends on the events, so the late event decode drives write enables alone.
   wire [BK_SESSIONS-1:0] rtx_start_set =
-      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_scan_start_t4} << rtx_act_ses_t4) |
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e && !rtx_ack_all_e} << rtx_ack_session_e) |
       rtx_cmt_restart_set;
+  wire [BK_SESSIONS-1:0] rtx_start_act = {{(BK_SESSIONS - 1) {1'b0}}, rtx_act_v_t5 && rtx_act_start_t5} <<
+      rtx_act_ses_t5;
+  wire [BK_TIME_W-1:0] rtx_start_act_value = rtx_start_set[rtx_act_ses_t5] ? time_clock_ns : rtx_act_at_t5;
 
   integer start_ses;
   always @(posedge clk or negedge rst_n) begin
@@ -556,10 +661,22 @@ module bk_rtx_tmr (
       end
     end else begin
       for (start_ses = 0; start_ses < BK_SESSIONS; start_ses = start_ses + 1) begin
-        if (rtx_start_set[start_ses]) begin
-          rtx_start_q[start_ses] <= time_clock_ns;
+        if (rtx_start_set[start_ses] || rtx_start_act[start_ses]) begin
+          rtx_start_q[start_ses] <= rtx_start_act[start_ses] ? rtx_start_act_value : time_clock_ns;
         end
       end
+    end
+  end
+
+  // Read the next group's start times a cycle ahead, so that the scan subtract starts at flops.
+  // Every writer of a start time touches its session, and a touch in the cycle of this read
+  // drops the scan, so a start written meanwhile is never compared.
+  integer ahead_slot;
+  always @(posedge clk) begin
+    for (ahead_slot = 0; ahead_slot < ScanW; ahead_slot = ahead_slot + 1) begin
+      rtx_scan_start_t1[BK_TIME_W*ahead_slot+:BK_TIME_W] <= rtx_start_q[{
+        rtx_group_q+{{(GroupW-1) {1'b0}}, 1'b1}, ahead_slot[SlotW-1:0]
+      }];
     end
   end
 
@@ -574,6 +691,10 @@ module bk_rtx_tmr (
       (con_clear_valid && con_clear_session == rtx_smp_ses_p4);
   wire rtx_smp_kill_p5 = (con_init_valid && con_init_session == rtx_smp_ses_p5) ||
       (con_clear_valid && con_clear_session == rtx_smp_ses_p5);
+  wire rtx_smp_kill_p6 = (con_init_valid && con_init_session == rtx_smp_ses_p6) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p6);
+  wire rtx_smp_kill_p7 = (con_init_valid && con_init_session == rtx_smp_ses_p7) ||
+      (con_clear_valid && con_clear_session == rtx_smp_ses_p7);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -583,6 +704,8 @@ module bk_rtx_tmr (
       rtx_smp_v_p4 <= 1'b0;
       rtx_smp_v_p5 <= 1'b0;
       rtx_smp_v_p6 <= 1'b0;
+      rtx_smp_v_p7 <= 1'b0;
+      rtx_smp_v_p8 <= 1'b0;
     end else begin
       rtx_smp_v_p1 <= rtx_ack_covers && !(con_init_valid && con_init_session == rtx_ack_session_e) &&
           !(con_clear_valid && con_clear_session == rtx_ack_session_e);
@@ -591,84 +714,123 @@ module bk_rtx_tmr (
       rtx_smp_v_p4 <= rtx_smp_v_p3 && !rtx_smp_kill_p3;
       rtx_smp_v_p5 <= rtx_smp_v_p4 && !rtx_smp_kill_p4;
       rtx_smp_v_p6 <= rtx_smp_v_p5 && !rtx_smp_kill_p5;
+      rtx_smp_v_p7 <= rtx_smp_v_p6 && !rtx_smp_kill_p6;
+      rtx_smp_v_p8 <= rtx_smp_v_p7 && !rtx_smp_kill_p7;
     end
   end
 
-  // Subtract in 16-bit halves, upper half for either borrow, to keep the carry chain short
-  wire [HalfW:0] rtx_smp_low_lo_p1 = {1'b0, time_clock_ns[HalfW-1:0]} -
-      {1'b0, rtx_smp_at_p1[HalfW-1:0]};
-  wire [HalfW:0] rtx_smp_low_hi0_p1 = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} -
-      {1'b0, rtx_smp_at_p1[BK_RTO_W-1:HalfW]};
-  wire [HalfW:0] rtx_smp_low_hi1_p1 = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} +
-      {1'b1, ~rtx_smp_at_p1[BK_RTO_W-1:HalfW]};
-  wire [HalfW:0] rtx_smp_high_lo_p1 = {1'b0, time_clock_ns[BK_RTO_W+HalfW-1:BK_RTO_W]} -
-      {1'b0, rtx_smp_at_p1[BK_RTO_W+HalfW-1:BK_RTO_W]};
-  wire [HalfW-1:0] rtx_smp_high_hi0_p1 = time_clock_ns[BK_TIME_W-1:BK_RTO_W+HalfW] -
-      rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W+HalfW];
-  wire [HalfW-1:0] rtx_smp_high_hi1_p1 = time_clock_ns[BK_TIME_W-1:BK_RTO_W+HalfW] +
-      ~rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W+HalfW];
+  // Subtract the lower word in 16-bit halves, the upper half for either borrow, registered apart.
+  // Of the upper word only a difference of zero or one counts.
+  wire [HalfW:0] rtx_smp_low_lo_p1 = {1'b0, time_clock_ns[HalfW-1:0]} - {1'b0, rtx_smp_at_p1[HalfW-1:0]};
+  wire [HalfW-1:0] rtx_smp_low_hi0_p1 = time_clock_ns[BK_RTO_W-1:HalfW] - rtx_smp_at_p1[BK_RTO_W-1:HalfW];
+  wire [HalfW-1:0] rtx_smp_low_hi1_p1 = time_clock_ns[BK_RTO_W-1:HalfW] + ~rtx_smp_at_p1[BK_RTO_W-1:HalfW];
 
-  wire rtx_smp_small_p2 = (rtx_smp_high_p2 == 0 && !rtx_smp_low_p2[BK_RTO_W]) ||
-      (rtx_smp_high_p2 == 1 && rtx_smp_low_p2[BK_RTO_W]);
-  wire [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p2 = rtx_smp_small_p2 ? rtx_smp_low_p2[BK_RTO_W-1:0] :
+  // Decide the saturation in p1 from a compare of the lower words, so that the lower half of the
+  // sample leaves p2 through one gate
+  wire rtx_smp_borrow_p1 = time_clock_ns[BK_RTO_W-1:0] < rtx_smp_at_p1[BK_RTO_W-1:0];
+  wire rtx_smp_small_p1 =
+      (time_clock_ns[BK_TIME_W-1:BK_RTO_W] == rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W] && !rtx_smp_borrow_p1) ||
+      (rtx_time_high_less1 == rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W] && rtx_smp_borrow_p1);
+  wire [HalfW-1:0] rtx_smp_low_hi_p2 = rtx_smp_low_lo_p2[HalfW] ? rtx_smp_low_hi1_p2 : rtx_smp_low_hi0_p2;
+  wire [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p2 = rtx_smp_small_p2 ? {rtx_smp_low_hi_p2, rtx_smp_low_lo_p2[HalfW-1:0]} :
       {BK_RTX_SAMPLE_W{1'b1}};
 
-  // Estimate: SRTT += (R - SRTT) / 8, RTTVAR += (|SRTT - R| - RTTVAR) / 4, by shifts
+  // Estimate: SRTT += (R - SRTT) / 8, RTTVAR += (|SRTT - R| - RTTVAR) / 4, by shifts. Each sum
+  // takes its lower half in p4 and its upper half with the registered carry in p5.
   wire [BK_RTO_W-1:0] rtx_smp_delta_p4 = rtx_smp_above_p4[BK_RTO_W] ? rtx_smp_below_p4 :
       rtx_smp_above_p4[BK_RTO_W-1:0];
-  wire [BK_RTO_W-1:0] rtx_smp_var_next_p4 = rtx_smp_var_p4 - {2'd0, rtx_smp_var_p4[BK_RTO_W-1:2]} +
-      (rtx_smp_delta_p4 >> 2);
-  wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p4 = rtx_smp_keep_p4 + {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:3]};
-  // Take the lower halves of the estimate's differences in p2, from SRTT read a stage earlier,
-  // so that each stage holds one 16-bit carry chain. Two samples of one session are an RTT
-  // apart, far more than the six stages, so the early read sees the last estimate.
+  wire [BK_RTO_W-1:0] rtx_smp_quarter_p4 = rtx_smp_delta_p4 >> 2;
+  wire [BK_RTO_W-1:0] rtx_smp_var_next_p5 = {
+    rtx_smp_var_keep_hi_p5 + rtx_smp_quarter_hi_p5 + {{(HalfW - 1) {1'b0}}, rtx_smp_var_lo_p5[HalfW]},
+    rtx_smp_var_lo_p5[HalfW-1:0]
+  };
+  wire [BK_RTO_W-1:0] rtx_smp_srtt_next_p5 = {
+    rtx_smp_keep_hi_p5 + rtx_smp_eighth_hi_p5 + {{(HalfW - 1) {1'b0}}, rtx_smp_srtt_lo_p5[HalfW]},
+    rtx_smp_srtt_lo_p5[HalfW-1:0]
+  };
+  // Take the lower halves of the estimate's differences in p2, from SRTT and RTTVAR read a
+  // stage earlier, so that each stage holds one 16-bit carry chain. Two samples of one session
+  // are an RTT apart, far more than the eight stages, so the early read sees the last estimate.
   reg [BK_RTO_W-1:0] rtx_smp_srtt_sel_p2;
+  reg [BK_RTO_W-1:0] rtx_smp_var_sel_p2;
   reg [HalfW:0] rtx_smp_above_lo_p3;
   reg [HalfW:0] rtx_smp_below_lo_p3;
   reg [HalfW:0] rtx_smp_keep_lo_p3;
-  wire [BK_RTO_W+1:0] rtx_smp_spread_p5 = (rtx_smp_var_p5 == 0) ? {2'd0, BK_RTX_CLOCK_G_NS} :
-      {rtx_smp_var_p5, 2'b00};
+  reg [HalfW:0] rtx_smp_var_keep_lo_p3;
+
+  // Add the spread to SRTT in the same way, lower half in p6 and upper half in p7
+  wire [BK_RTO_W+1:0] rtx_smp_spread_p6 = (rtx_smp_var_p6 == 0) ? {2'd0, BK_RTX_CLOCK_G_NS} :
+      {rtx_smp_var_p6, 2'b00};
 
   always @(posedge clk) begin
     rtx_smp_ses_p1 <= rtx_ack_session_e;
     rtx_smp_at_p1 <= rtx_timed_at_q[rtx_ack_session_e];
     rtx_smp_ses_p2 <= rtx_smp_ses_p1;
     rtx_smp_srtt_sel_p2 <= rtx_srtt_q[rtx_smp_ses_p1];
-    rtx_smp_low_p2 <= {
-      (rtx_smp_low_lo_p1[HalfW] ? rtx_smp_low_hi1_p1 : rtx_smp_low_hi0_p1),
-      rtx_smp_low_lo_p1[HalfW-1:0]
-    };
-    rtx_smp_high_p2 <= {
-      (rtx_smp_high_lo_p1[HalfW] ? rtx_smp_high_hi1_p1 : rtx_smp_high_hi0_p1),
-      rtx_smp_high_lo_p1[HalfW-1:0]
-    };
+    rtx_smp_var_sel_p2 <= rtx_rttvar_q[rtx_smp_ses_p1];
+    rtx_smp_low_lo_p2 <= rtx_smp_low_lo_p1;
+    rtx_smp_low_hi0_p2 <= rtx_smp_low_hi0_p1;
+    rtx_smp_low_hi1_p2 <= rtx_smp_low_hi1_p1;
+    rtx_smp_small_p2 <= rtx_smp_small_p1;
     rtx_smp_ses_p3 <= rtx_smp_ses_p2;
     rtx_smp_rtt_p3 <= rtx_smp_rtt_p2;
     rtx_smp_srtt_p3 <= rtx_smp_srtt_sel_p2;
     rtx_smp_above_lo_p3 <= {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_rtt_p2[HalfW-1:0]};
     rtx_smp_below_lo_p3 <= {1'b0, rtx_smp_rtt_p2[HalfW-1:0]} - {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]};
     rtx_smp_keep_lo_p3 <= {1'b0, rtx_smp_srtt_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_srtt_sel_p2[HalfW+2:3]};
-    rtx_smp_var_p3 <= rtx_rttvar_q[rtx_smp_ses_p2];
+    rtx_smp_var_hi_p3 <= rtx_smp_var_sel_p2[BK_RTO_W-1:HalfW];
+    rtx_smp_var_keep_lo_p3 <= {1'b0, rtx_smp_var_sel_p2[HalfW-1:0]} - {1'b0, rtx_smp_var_sel_p2[HalfW+1:2]};
     rtx_smp_first_p3 <= !rtx_measured_q[rtx_smp_ses_p2];
     rtx_smp_ses_p4 <= rtx_smp_ses_p3;
     rtx_smp_rtt_p4 <= rtx_smp_rtt_p3;
-    rtx_smp_var_p4 <= rtx_smp_var_p3;
-    rtx_smp_above_p4 <= {{1'b0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW]} - {1'b0, rtx_smp_rtt_p3[BK_RTO_W-1:HalfW]} -
-        {{HalfW{1'b0}}, rtx_smp_above_lo_p3[HalfW]}, rtx_smp_above_lo_p3[HalfW-1:0]};
-    rtx_smp_below_p4 <= {rtx_smp_rtt_p3[BK_RTO_W-1:HalfW] - rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] -
-        {{(HalfW - 1){1'b0}}, rtx_smp_below_lo_p3[HalfW]}, rtx_smp_below_lo_p3[HalfW-1:0]};
-    rtx_smp_keep_p4 <= {rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] - {3'd0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW+3]} -
-        {{(HalfW - 1){1'b0}}, rtx_smp_keep_lo_p3[HalfW]}, rtx_smp_keep_lo_p3[HalfW-1:0]};
+    rtx_smp_var_keep_p4 <= {
+      rtx_smp_var_hi_p3 - {2'd0, rtx_smp_var_hi_p3[HalfW-1:2]} -
+        {{(HalfW - 1){1'b0}}, rtx_smp_var_keep_lo_p3[HalfW]},
+      rtx_smp_var_keep_lo_p3[HalfW-1:0]
+    };
+    rtx_smp_above_p4 <= {
+      {1'b0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW]} - {1'b0, rtx_smp_rtt_p3[BK_RTO_W-1:HalfW]} -
+        {{HalfW{1'b0}}, rtx_smp_above_lo_p3[HalfW]},
+      rtx_smp_above_lo_p3[HalfW-1:0]
+    };
+    rtx_smp_below_p4 <= {
+      rtx_smp_rtt_p3[BK_RTO_W-1:HalfW] - rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] -
+        {{(HalfW - 1){1'b0}}, rtx_smp_below_lo_p3[HalfW]},
+      rtx_smp_below_lo_p3[HalfW-1:0]
+    };
+    rtx_smp_keep_p4 <= {
+      rtx_smp_srtt_p3[BK_RTO_W-1:HalfW] - {3'd0, rtx_smp_srtt_p3[BK_RTO_W-1:HalfW+3]} -
+        {{(HalfW - 1){1'b0}}, rtx_smp_keep_lo_p3[HalfW]},
+      rtx_smp_keep_lo_p3[HalfW-1:0]
+    };
     rtx_smp_first_p4 <= rtx_smp_first_p3;
     rtx_smp_ses_p5 <= rtx_smp_ses_p4;
-    rtx_smp_srtt_p5 <= rtx_smp_first_p4 ? rtx_smp_rtt_p4 : rtx_smp_srtt_next_p4;
-    rtx_smp_var_p5 <= rtx_smp_first_p4 ? {1'b0, rtx_smp_rtt_p4[BK_RTO_W-1:1]} : rtx_smp_var_next_p4;
+    rtx_smp_rtt_p5 <= rtx_smp_rtt_p4;
+    rtx_smp_first_p5 <= rtx_smp_first_p4;
+    rtx_smp_var_lo_p5 <= {1'b0, rtx_smp_var_keep_p4[HalfW-1:0]} + {1'b0, rtx_smp_quarter_p4[HalfW-1:0]};
+    rtx_smp_var_keep_hi_p5 <= rtx_smp_var_keep_p4[BK_RTO_W-1:HalfW];
+    rtx_smp_quarter_hi_p5 <= rtx_smp_quarter_p4[BK_RTO_W-1:HalfW];
+    rtx_smp_srtt_lo_p5 <= {1'b0, rtx_smp_keep_p4[HalfW-1:0]} + {1'b0, rtx_smp_rtt_p4[HalfW+2:3]};
+    rtx_smp_keep_hi_p5 <= rtx_smp_keep_p4[BK_RTO_W-1:HalfW];
+    rtx_smp_eighth_hi_p5 <= {3'd0, rtx_smp_rtt_p4[BK_RTO_W-1:HalfW+3]};
     rtx_smp_ses_p6 <= rtx_smp_ses_p5;
-    rtx_smp_srtt_p6 <= rtx_smp_srtt_p5;
-    rtx_smp_var_p6 <= rtx_smp_var_p5;
-    rtx_smp_raw_p6 <= {3'd0, rtx_smp_srtt_p5} + {1'b0, rtx_smp_spread_p5};
-    rtx_smp_floor_p6 <= cfg_ses_min_rto_ns[BK_RTO_W*rtx_smp_ses_p5+:BK_RTO_W];
-    rtx_smp_ceiling_p6 <= cfg_ses_max_rto_ns[BK_RTO_W*rtx_smp_ses_p5+:BK_RTO_W];
+    rtx_smp_srtt_p6 <= rtx_smp_first_p5 ? rtx_smp_rtt_p5 : rtx_smp_srtt_next_p5;
+    rtx_smp_var_p6 <= rtx_smp_first_p5 ? {1'b0, rtx_smp_rtt_p5[BK_RTO_W-1:1]} : rtx_smp_var_next_p5;
+    rtx_smp_ses_p7 <= rtx_smp_ses_p6;
+    rtx_smp_srtt_p7 <= rtx_smp_srtt_p6;
+    rtx_smp_var_p7 <= rtx_smp_var_p6;
+    rtx_smp_raw_lo_p7 <= {1'b0, rtx_smp_srtt_p6[HalfW-1:0]} + {1'b0, rtx_smp_spread_p6[HalfW-1:0]};
+    rtx_smp_spread_hi_p7 <= rtx_smp_spread_p6[BK_RTO_W+1:HalfW];
+    rtx_smp_ses_p8 <= rtx_smp_ses_p7;
+    rtx_smp_srtt_p8 <= rtx_smp_srtt_p7;
+    rtx_smp_var_p8 <= rtx_smp_var_p7;
+    rtx_smp_raw_p8 <= {
+      {3'd0, rtx_smp_srtt_p7[BK_RTO_W-1:HalfW]} + {1'b0, rtx_smp_spread_hi_p7} +
+          {{(HalfW + 2) {1'b0}}, rtx_smp_raw_lo_p7[HalfW]},
+      rtx_smp_raw_lo_p7[HalfW-1:0]
+    };
+    rtx_smp_floor_p8 <= cfg_ses_min_rto_ns[BK_RTO_W*rtx_smp_ses_p7+:BK_RTO_W];
+    rtx_smp_ceiling_p8 <= cfg_ses_max_rto_ns[BK_RTO_W*rtx_smp_ses_p7+:BK_RTO_W];
   end
 
 endmodule
