@@ -183,7 +183,8 @@ module bk_rtx_tmr (
   // Sessions touched by an event, kept for the scan window
   reg [BK_SESSIONS-1:0] rtx_touch_d1;
   reg [BK_SESSIONS-1:0] rtx_touch_d2;
-  reg rtx_act_v_t5;
+  reg [BK_SESSIONS-1:0] rtx_act_sel_t5;
+  reg [BK_SESSIONS-1:0] rtx_act_restart_t5;
   reg [BK_SESSION_W-1:0] rtx_act_ses_t5;
   reg rtx_act_stop_t5;
   reg [ScanW-1:0] rtx_excl_t2;
@@ -238,7 +239,7 @@ module bk_rtx_tmr (
   always @(*) begin
     for (cmt_ses = 0; cmt_ses < BK_SESSIONS; cmt_ses = cmt_ses + 1) begin
       cmt_running = rtx_ack_same ? !rtx_ack_all_e : (rtx_mode_q[cmt_ses] == BK_RTX_MODE_RTO) &&
-          !(rtx_act_v_t5 && rtx_act_stop_t5 && rtx_act_ses_t5 == cmt_ses[BK_SESSION_W-1:0]);
+          !(rtx_act_sel_t5[cmt_ses] && rtx_act_stop_t5);
       cmt_restart = (rtx_cmt_retx_e || (rtx_cmt_ext_e && !cmt_running)) && rtx_cmt_live_e &&
           !(rtx_ack_same && rtx_ack_all_e);
       rtx_cmt_restart_set[cmt_ses] = rtx_cmt_valid_e &&
@@ -259,7 +260,7 @@ module bk_rtx_tmr (
       ({{(BK_SESSIONS - 1) {1'b0}}, con_init_valid} << con_init_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, con_clear_valid} << con_clear_session) |
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_smp_write} << rtx_smp_ses_p8) |
-      ({{(BK_SESSIONS - 1) {1'b0}}, rtx_act_v_t5} << rtx_act_ses_t5);
+      rtx_act_sel_t5;
 
   // Scan a quarter of the sessions each cycle, so every timer is compared at least once in four
   // cycles and an expiry is acted on within seven
@@ -474,20 +475,24 @@ module bk_rtx_tmr (
       BK_RTX_ACT_NONE;
   wire rtx_expire_t4 = rtx_act_code_t4 == BK_RTX_ACT_RTO;
 
-  // Register the checked action for the state writes. The rewind and give-up leave from t4;
-  // only the session's own timer state is written a cycle later, with the time of t4.
+  // Register the checked action for the state writes, with its session decoded. The rewind and
+  // give-up leave from t4; only the session's own timer state is written a cycle later, with
+  // the time of t4.
   reg [BK_RTX_ACT_W-1:0] rtx_act_code_t5;
   reg [BK_RTO_W-1:0] rtx_act_backoff_t5;
   reg [BK_RTX_RETRY_W-1:0] rtx_act_retry_t5;
   reg rtx_act_giveup_t5;
-  reg rtx_act_start_t5;
   reg [BK_TIME_W-1:0] rtx_act_at_t5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rtx_act_v_t5 <= 1'b0;
+      rtx_act_sel_t5     <= {BK_SESSIONS{1'b0}};
+      rtx_act_restart_t5 <= {BK_SESSIONS{1'b0}};
     end else begin
-      rtx_act_v_t5 <= rtx_act_code_t4 != BK_RTX_ACT_NONE;
+      rtx_act_sel_t5 <= {{(BK_SESSIONS - 1) {1'b0}}, rtx_act_code_t4 != BK_RTX_ACT_NONE} << rtx_act_ses_t4;
+      rtx_act_restart_t5 <= {
+        {(BK_SESSIONS - 1) {1'b0}}, rtx_act_code_t4 == BK_RTX_ACT_RTO || rtx_act_code_t4 == BK_RTX_ACT_ARM
+      } << rtx_act_ses_t4;
     end
   end
 
@@ -497,7 +502,6 @@ module bk_rtx_tmr (
     rtx_act_backoff_t5 <= rtx_act_backoff_t4;
     rtx_act_retry_t5 <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
     rtx_act_giveup_t5 <= rtx_act_giveup_t4;
-    rtx_act_start_t5 <= rtx_act_code_t4 == BK_RTX_ACT_RTO || rtx_act_code_t4 == BK_RTX_ACT_ARM;
     rtx_act_stop_t5    <= (rtx_expire_t4 && rtx_act_giveup_t4) || rtx_act_code_t4 == BK_RTX_ACT_PERSIST;
     rtx_act_at_t5 <= time_clock_ns;
   end
@@ -545,33 +549,35 @@ module bk_rtx_tmr (
     end else begin
       // Scanner action, written a cycle late. Events of this cycle come below and win, as they
       // would have over an action written a cycle earlier.
-      if (rtx_act_v_t5) begin
-        case (rtx_act_code_t5)
-          BK_RTX_ACT_RTO: begin
-            rtx_rto_q[rtx_act_ses_t5]   <= rtx_act_backoff_t5;
-            rtx_retry_q[rtx_act_ses_t5] <= rtx_act_retry_t5;
-            if (rtx_act_giveup_t5) begin
-              rtx_mode_q[rtx_act_ses_t5]   <= BK_RTX_MODE_IDLE;
-              rtx_giveup_q[rtx_act_ses_t5] <= 1'b1;
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        if (rtx_act_sel_t5[s]) begin
+          case (rtx_act_code_t5)
+            BK_RTX_ACT_RTO: begin
+              rtx_rto_q[s]   <= rtx_act_backoff_t5;
+              rtx_retry_q[s] <= rtx_act_retry_t5;
+              if (rtx_act_giveup_t5) begin
+                rtx_mode_q[s]   <= BK_RTX_MODE_IDLE;
+                rtx_giveup_q[s] <= 1'b1;
+              end
             end
-          end
-          BK_RTX_ACT_PERSIST: begin
-            rtx_rto_q[rtx_act_ses_t5]   <= rtx_act_backoff_t5;
-            rtx_mode_q[rtx_act_ses_t5]  <= BK_RTX_MODE_IDLE;
-            rtx_probe_q[rtx_act_ses_t5] <= 1'b1;
-          end
-          BK_RTX_ACT_ARM: begin
-            rtx_mode_q[rtx_act_ses_t5] <= BK_RTX_MODE_PERSIST;
-          end
-          BK_RTX_ACT_DISARM: begin
-            rtx_mode_q[rtx_act_ses_t5] <= BK_RTX_MODE_IDLE;
-          end
-          BK_RTX_ACT_UNPROBE: begin
-            rtx_probe_q[rtx_act_ses_t5] <= 1'b0;
-          end
-          default: begin
-          end
-        endcase
+            BK_RTX_ACT_PERSIST: begin
+              rtx_rto_q[s]   <= rtx_act_backoff_t5;
+              rtx_mode_q[s]  <= BK_RTX_MODE_IDLE;
+              rtx_probe_q[s] <= 1'b1;
+            end
+            BK_RTX_ACT_ARM: begin
+              rtx_mode_q[s] <= BK_RTX_MODE_PERSIST;
+            end
+            BK_RTX_ACT_DISARM: begin
+              rtx_mode_q[s] <= BK_RTX_MODE_IDLE;
+            end
+            BK_RTX_ACT_UNPROBE: begin
+              rtx_probe_q[s] <= 1'b0;
+            end
+            default: begin
+            end
+          endcase
+        end
       end
 
       // New ACK: stop or restart, clear the retry count, end the timed segment
@@ -649,8 +655,7 @@ module bk_rtx_tmr (
   wire [BK_SESSIONS-1:0] rtx_start_set =
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e && !rtx_ack_all_e} << rtx_ack_session_e) |
       rtx_cmt_restart_set;
-  wire [BK_SESSIONS-1:0] rtx_start_act = {{(BK_SESSIONS - 1) {1'b0}}, rtx_act_v_t5 && rtx_act_start_t5} <<
-      rtx_act_ses_t5;
+  wire [BK_SESSIONS-1:0] rtx_start_act = rtx_act_restart_t5;
   wire [BK_TIME_W-1:0] rtx_start_act_value = rtx_start_set[rtx_act_ses_t5] ? time_clock_ns : rtx_act_at_t5;
 
   integer start_ses;
