@@ -261,14 +261,86 @@ clk     reg  bk_ing   bk_sch   1         -6.2   ``ing_sch_stg_session[3]``, ``sc
 
 The worst group is the timer action of bk_rtx, which selects a session's
 state by the acting session and writes the probe and retry state in the same
-cycle. Writing that state from flops a cycle after the action would cut it,
-at one cycle more of the RTO expiry path, which the retransmission-start
-budget has to pay back.
+cycle. That state is now written from flops a cycle after the action, while
+the rewind still leaves in the action's cycle (see "Timer action and long adds
+of bk_rtx" below).
 The input path from ``m_rsp_tready`` now ends at the output register's load
 of bk_vrx, and the bk_ing to bk_bat group at the latched length of an early
 frame. The batch timers' clock step was widened from 8 to 16 bits after this
 run (commit ``14cbffa``), which was timed only in the unit test, not by
 synthesis.
+
+Timer action and long adds of bk_rtx
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timer action of bk_rtx registers its checked code, its session decoded
+to one flop per session, the backoff, the next retry count and the time of the
+act step, and writes the session's timer state from those flops a cycle
+later. The rewind, the give-up and the expiry count still leave from the act
+step, so the deadline-to-rewind step keeps its 4 to 7 cycles. The hazards
+were checked as follows:
+
+* A second deadline of the same session cannot act in the cycle of the write,
+  because the write counts as a touch and drops the scan that read the old
+  state. The session is scanned again four cycles later.
+* An ACK, commit, sample, open or clear of the session in the cycle of the
+  write is applied after the action, as it was when the action wrote a cycle
+  earlier. A commit in that cycle sees the mode that the action writes, and a
+  start time written by an event wins over the action's.
+* ``rtx_sch_probe`` rises and falls one cycle later. ``make test-rtx`` allows
+  the probe eight cycles after its deadline, and ``keepalive`` and
+  ``zero-window`` pass unchanged.
+
+The long adds of bk_rtx are taken apart so that no carry chain longer than
+16 bits is left in a cycle:
+
+* The timer scan reads the start times one cycle ahead, registers the lower
+  word's difference as a lower half and two upper halves (one for each
+  borrow), and keeps only whether the upper word differs by zero or one. The
+  session touches that the earlier read needs are kept one cycle longer.
+* The RTT sample decides its saturation from a 32-bit compare in its first
+  stage, reads RTTVAR a stage early and takes its quarter off in halves, and
+  adds the upper halves of the SRTT, RTTVAR and RTO sums a stage after the
+  lower ones. The estimate is written eight cycles after the ACK instead of
+  six.
+* The free-space compare keeps the borrow of each lower half and the signs of
+  both upper halves, and orders two reads below una by their own difference.
+* The commit reads una and snd_max, and the write path the running sum, a
+  stage ahead with the writes of that cycle forwarded. The write sums take
+  their words' carries above bit 15 apart and join them in the fold.
+
+``make synth-units`` runs of bk_rtx before (``726ae09``) and after:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+bk_rtx core  726ae09 164456 34253 119130.2 -67.8  -67.8   none   none    +15
+bk_rtx ports 726ae09 165813 34253 119402.5 -305.1 -234.9  -305.1 281.1   -68
+bk_rtx core  69d26e2 169527 35613 119935.7 -18.5  -18.5   none   none    +44
+bk_rtx ports 69d26e2 171486 35613 120246.1 -302.6 -176.1  -302.6 247.9   -75
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+
+Between registers bk_rtx misses by 18.5 ps at three endpoints, all of them
+the una select of the free-space event (``rtx_ack_ses_k1`` to
+``rtx_free_una_f2``, -18.5 ps), which the changes above did not touch. None of
+the ten worst paths is in the timer any more. Taking the ACK's una for that
+select from the ACK's own registers cut that path, but the run then missed by
+64.2 ps in the read sums of ``bk_rtx_rd`` (``u_side`` read data to
+``rtx_wide_s7``). With the sample's session decoded a stage ahead as well it
+missed by 80.9 ps, in the row sum ``rtx_part_a_s5``. Neither change was
+kept. These read sums follow the RAM read in the same cycle, their slack
+moves by about 80 ps from run to run with unrelated changes, and the estimate
+of the synthesis tool rates them as met.
+
+With its ports timed, the worst paths of bk_rtx are inputs at the budget of a
+top-level port: the write data into the word sums (``ing_rtx_wr_data`` to
+``rtx_wr_word_sum_w1``, -302.6 ps), the time into the scan subtract
+(``time_clock_ns`` to ``rtx_low_lo_t2``) and ``con_init_session`` into the
+initial RTO. In the full design these come from registers of bk_ing, the time
+base and bk_con. Between registers the ``ports`` run misses by 176.1 ps, at
+the running-sum write (``rtx_wr_run_w3`` to ``rtx_run_q``), under the aim
+that the input paths lower. The full design was not synthesized with these
+changes.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
