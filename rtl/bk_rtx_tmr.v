@@ -497,13 +497,13 @@ module bk_rtx_tmr (
   end
 
   always @(posedge clk) begin
-    rtx_act_ses_t5 <= rtx_act_ses_t4;
-    rtx_act_code_t5 <= rtx_act_code_t4;
+    rtx_act_ses_t5     <= rtx_act_ses_t4;
+    rtx_act_code_t5    <= rtx_act_code_t4;
     rtx_act_backoff_t5 <= rtx_act_backoff_t4;
-    rtx_act_retry_t5 <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
-    rtx_act_giveup_t5 <= rtx_act_giveup_t4;
+    rtx_act_retry_t5   <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
+    rtx_act_giveup_t5  <= rtx_act_giveup_t4;
     rtx_act_stop_t5    <= (rtx_expire_t4 && rtx_act_giveup_t4) || rtx_act_code_t4 == BK_RTX_ACT_PERSIST;
-    rtx_act_at_t5 <= time_clock_ns;
+    rtx_act_at_t5      <= time_clock_ns;
   end
 
   // Pulse rewind, give-up and the expiry count
