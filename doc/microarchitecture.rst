@@ -759,6 +759,42 @@ again, because an order can enter stage 1 of bk_ing's check between the two
 cycles. When the session is no longer idle at write-back, the state, control
 entry and event are dropped, and the session is picked again once it is idle.
 
+The select stage picks from registered copies of ``ing_con_idle``,
+``sch_con_busy``, ``bat_con_empty``, ``sch_con_drained`` and the session
+settings it reads (keepalive enable and count, static next hop, partition,
+whether a remote address is set), so a FIN or a clear is picked one cycle
+after its session's order path is empty, and a setting written by software
+reaches bk_con one cycle later. Execute and write-back check the live
+inputs as before, so a stale pick only costs a pass through the pipeline. The
+write-back selects the session's status bits by a one-hot mask registered in
+execute. A dropped control entry or event is still written into its queue,
+past the tail, and only the tail pointer stays. Each input queue keeps its
+head entry in a register, so the select stage reads the head session from a
+flop. The sender IP of an ARP frame is compared with every session's remote
+address as the frame is registered. The timers compare and arm with the clock
+registered at their input,
+which is the same clock for both, so no deadline moves. The clock and the
+duration's low half are summed one stage ahead of the keepalive term.
+
+A clear changes only the state and sends ``con_clear_valid``. The session's
+timer has been stopped since it entered CLEARING, because every way in (an
+abort, a peer reset, a keepalive, give-up or bad-length reset) stops it, and
+no work item arms a timer in CLEARING. A clear that the write-back drops
+therefore leaves the timer as it was. At the ports this case is reached when
+a session is in CLEARING (an abort command while ``sch_con_busy`` of the
+session is high), ``sch_con_busy`` falls with ``ing_con_idle`` high and no
+control frame waiting in bk_con, and ``sch_con_busy`` rises again, or
+``ing_con_idle`` falls, exactly three cycles later, in the write-back cycle of
+the clear. With nothing else to do, bk_con picks the clear in the cycle after
+``sch_con_busy`` falls and executes it in the cycle after that. The session
+then stays in CLEARING with no clear and no event, and is cleared once the
+order path is empty again. Before this change the clear also stopped the
+timer, and that stop went through at a dropped clear. It bumped the timer's
+tag of a session whose timer was already stopped, so no session was left
+waiting on a stopped timer. A bound assertion checks that every session in
+CLEARING has its timer stopped and that the write-back never drops an item
+that stops or arms a timer.
+
 ARP replies wait in a four-entry queue of flops, shifted toward entry 0 as the
 head is taken, so the entries are always packed from the head. A request for
 the station's address is compared with every entry's sender IP in the cycle

@@ -102,6 +102,10 @@ module bk_con (
 
   `include "bk_defs.vh"
   `include "bk_con_defs.vh"
+  // verilator lint_off UNUSEDSIGNAL
+  // bk_first_set keeps the one-hot part of its pick unused
+  `include "bk_pick.vh"
+  // verilator lint_on UNUSEDSIGNAL
 
   integer s;
 
@@ -113,6 +117,57 @@ module bk_con (
       con_run_q <= 1'b0;
     end else begin
       con_run_q <= 1'b1;
+    end
+  end
+
+  // Register the status bits and settings that feed the picks and the
+  // execute decisions. Every pick is checked again in execute and at
+  // write-back against the live status, so a stale bit only costs a pass.
+  // Software writes the settings before it opens a session.
+  reg [BK_SESSIONS-1:0] idle_q;
+  reg [BK_SESSIONS-1:0] busy_q;
+  reg [BK_SESSIONS-1:0] empty_q;
+  reg [BK_SESSIONS-1:0] drained_q;
+  reg [BK_SESSIONS-1:0] ka_en_q;
+  reg [BK_SESSIONS-1:0] static_q;
+  reg [BK_SESSIONS-1:0] remote_ok_q;
+  reg [3:0] ka_count_q[0:BK_SESSIONS-1];
+  reg [5:0] part_base_q[0:BK_SESSIONS-1];
+  reg [6:0] part_end_q[0:BK_SESSIONS-1];
+  reg [6:0] part_size_q[0:BK_SESSIONS-1];
+  reg [31:0] ip_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= {BK_SESSIONS{1'b0}};
+      busy_q <= {BK_SESSIONS{1'b1}};
+      empty_q <= {BK_SESSIONS{1'b0}};
+      drained_q <= {BK_SESSIONS{1'b0}};
+      ka_en_q <= {BK_SESSIONS{1'b0}};
+      static_q <= {BK_SESSIONS{1'b0}};
+      remote_ok_q <= {BK_SESSIONS{1'b0}};
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        ka_count_q[s]  <= 4'd0;
+        part_base_q[s] <= 6'd0;
+        part_end_q[s]  <= 7'd0;
+        part_size_q[s] <= 7'd0;
+      end
+      ip_addr_q <= 32'd0;
+    end else begin
+      idle_q <= ing_con_idle;
+      busy_q <= sch_con_busy;
+      empty_q <= bat_con_empty;
+      drained_q <= sch_con_drained;
+      ka_en_q <= cfg_ses_ka_en;
+      static_q <= cfg_ses_nexthop_static;
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        remote_ok_q[s] <= (cfg_ses_remote_ip[s*32+:32] != 32'd0);
+        ka_count_q[s]  <= cfg_ses_ka_count[s*4+:4];
+        part_base_q[s] <= cfg_ses_part_base[s*6+:6];
+        part_end_q[s]  <= {1'b0, cfg_ses_part_base[s*6+:6]} + cfg_ses_part_size[s*7+:7];
+        part_size_q[s] <= cfg_ses_part_size[s*7+:7];
+      end
+      ip_addr_q <= cfg_ip_addr;
     end
   end
 
@@ -177,6 +232,7 @@ module bk_con (
       .clk       (clk),
       .rst_n     (rst_n),
       .fifo_push (csr_cmd_valid),
+      .fifo_drop (1'b0),
       .fifo_wdata({csr_cmd_session, csr_cmd_code}),
       .fifo_pop  (cmd_pop),
       .fifo_rdata(cmd_head),
@@ -202,6 +258,7 @@ module bk_con (
       .clk(clk),
       .rst_n(rst_n),
       .fifo_push(trx_con_evt_valid),
+      .fifo_drop(1'b0),
       .fifo_wdata({
         trx_con_evt_session,
         trx_con_evt_code,
@@ -230,6 +287,7 @@ module bk_con (
   reg [47:0] arp_sha_q;
   reg [31:0] arp_spa_q;
   reg [31:0] arp_tpa_q;
+  reg [BK_SESSIONS-1:0] arp_ses_match_q;
 
   // ARP reply queue, head in entry 0
   reg [CON_ARPQ_DEPTH-1:0] arpq_valid_q;
@@ -244,16 +302,20 @@ module bk_con (
       arp_sha_q <= 48'd0;
       arp_spa_q <= 32'd0;
       arp_tpa_q <= 32'd0;
+      arp_ses_match_q <= {BK_SESSIONS{1'b0}};
     end else begin
       arp_valid_q <= rxp_con_arp_valid;
       arp_op_q <= rxp_con_arp_op;
       arp_sha_q <= rxp_con_arp_sha;
       arp_spa_q <= rxp_con_arp_spa;
       arp_tpa_q <= rxp_con_arp_tpa;
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        arp_ses_match_q[s] <= (cfg_ses_remote_ip[s*32+:32] == rxp_con_arp_spa);
+      end
     end
   end
 
-  wire arp_request_hit = arp_valid_q && (arp_op_q == CON_ARP_REQUEST) && (arp_tpa_q == cfg_ip_addr);
+  wire arp_request_hit = arp_valid_q && (arp_op_q == CON_ARP_REQUEST) && (arp_tpa_q == ip_addr_q);
   wire arp_reply_seen = arp_valid_q && (arp_op_q == CON_ARP_REPLY);
 
   // Match the requester against the queue before the head leaves, then shift
@@ -366,31 +428,23 @@ module bk_con (
   wire [BK_SESSIONS-1:0] resolved_cand = resolved_pend_q & ex_mask;
   wire [BK_SESSIONS-1:0] clear_cand = clear_ready & ex_mask;
   wire [BK_SESSIONS-1:0] fin_cand = fin_ready & ex_mask;
-  wire [BK_SESSIONS-1:0] restart_cand = activity_q & cfg_ses_ka_en & con_ing_accept & ex_mask;
+  wire [BK_SESSIONS-1:0] restart_cand = activity_q & ka_en_q & con_ing_accept & ex_mask;
 
-  function [6:0] first_set;
-    input [BK_SESSIONS-1:0] vector;
-    integer k;
-    begin
-      first_set = 7'd0;
-      for (k = BK_SESSIONS - 1; k >= 0; k = k - 1) begin
-        if (vector[k]) begin
-          first_set = {1'b1, k[5:0]};
-        end
-      end
-    end
-  endfunction
+  wire [6:0] giveup_pick = bk_first_set(giveup_cand);
+  wire [6:0] bad_pick = bk_first_set(bad_cand);
+  wire [6:0] resolved_pick = bk_first_set(resolved_cand);
+  wire [6:0] clear_pick = bk_first_set(clear_cand);
+  wire [6:0] fin_pick = bk_first_set(fin_cand);
+  wire [6:0] restart_pick = bk_first_set(restart_cand);
 
-  wire [6:0] giveup_pick = first_set(giveup_cand);
-  wire [6:0] bad_pick = first_set(bad_cand);
-  wire [6:0] resolved_pick = first_set(resolved_cand);
-  wire [6:0] clear_pick = first_set(clear_cand);
-  wire [6:0] fin_pick = first_set(fin_cand);
-  wire [6:0] restart_pick = first_set(restart_cand);
-
-  wire cmd_ok = !cmd_empty && !open_busy_q && ex_mask[cmd_head_session];
-  wire trx_ok = !trx_empty && ex_mask[trx_head_session];
-  wire tm_ok = tm_valid_q && ex_mask[tm_session_q];
+  // Compare the queue heads with the two busy sessions instead of indexing
+  // the mask, to keep the head out of a 64:1 select
+  wire cmd_ok = !cmd_empty && !open_busy_q && !(ex_valid_q && (ex_session_q == cmd_head_session)) &&
+      !(wb_valid_q && (wb_session_q == cmd_head_session));
+  wire trx_ok = !trx_empty && !(ex_valid_q && (ex_session_q == trx_head_session)) &&
+      !(wb_valid_q && (wb_session_q == trx_head_session));
+  wire tm_ok = tm_valid_q && !(ex_valid_q && (ex_session_q == tm_session_q)) &&
+      !(wb_valid_q && (wb_session_q == tm_session_q));
 
   // Unacknowledged data of the session whose timer expired
   wire tm_outstanding = trx_snd_una[tm_session_q*32+:32] != sch_snd_max[tm_session_q*32+:32];
@@ -486,26 +540,22 @@ module bk_con (
   wire [3:0] ex_state = state_q[xs];
   wire [3:0] ex_retry = retry_q[xs];
   wire [31:0] ex_iss = iss_q[xs];
-  wire [13:0] ex_mss_cap = cfg_ses_mss_cap[xs*14+:14];
   wire [31:0] ex_rcv_nxt = trx_rcv_nxt[xs*32+:32];
-  wire ex_static = cfg_ses_nexthop_static[xs];
-  wire [5:0] ex_part_base = cfg_ses_part_base[xs*6+:6];
-  wire [6:0] ex_part_size = cfg_ses_part_size[xs*7+:7];
-  wire [6:0] ex_part_end = {1'b0, ex_part_base} + ex_part_size;
-  wire ex_remote_ok = (cfg_ses_remote_ip[xs*32+:32] != 32'd0);
+  wire ex_static = static_q[xs];
+  wire [5:0] ex_part_base = part_base_q[xs];
+  wire [6:0] ex_part_size = part_size_q[xs];
+  wire [6:0] ex_part_end = part_end_q[xs];
+  wire ex_remote_ok = remote_ok_q[xs];
   wire ex_timer_live = timer_on[xs] && (timer_tag[xs*CON_TAG_W+:CON_TAG_W] == ex_tag_q);
 
   // Partition overlap against every open session
   always @(*) begin
     for (s = 0; s < BK_SESSIONS; s = s + 1) begin
       part_active[s] = (state_q[s] != BK_ST_CLOSED) && (s[5:0] != xs);
-      part_overlap[s] = part_active[s] &&
-          ({1'b0, ex_part_base} < ({1'b0, cfg_ses_part_base[s*6+:6]} + cfg_ses_part_size[s*7+:7])) &&
-          ({1'b0, cfg_ses_part_base[s*6+:6]} < ex_part_end);
-      fin_ready[s] = (state_q[s] == BK_ST_DRAINING) && ing_con_idle[s] && bat_con_empty[s] &&
-          sch_con_drained[s];
-      clear_ready[s] = (state_q[s] == BK_ST_CLEARING) && ing_con_idle[s] && !sch_con_busy[s] &&
-          ctrl_quiet_q;
+      part_overlap[s] = part_active[s] && ({1'b0, ex_part_base} < part_end_q[s]) &&
+          ({1'b0, part_base_q[s]} < ex_part_end);
+      fin_ready[s] = (state_q[s] == BK_ST_DRAINING) && idle_q[s] && empty_q[s] && drained_q[s];
+      clear_ready[s] = (state_q[s] == BK_ST_CLEARING) && idle_q[s] && !busy_q[s] && ctrl_quiet_q;
     end
   end
 
@@ -513,7 +563,6 @@ module bk_con (
 
   // Negotiated values from the SYN-ACK
   wire [15:0] ex_peer_mss = ex_mss_ok_q ? ex_mss_q : CON_DEFAULT_MSS;
-  wire [13:0] ex_mss_new = ({2'd0, ex_mss_cap} < ex_peer_mss) ? ex_mss_cap : ex_peer_mss[13:0];
   wire [3:0] ex_peer_wscale = (ex_wscale_q > CON_MAX_WSCALE) ? CON_MAX_WSCALE : ex_wscale_q;
 
 
@@ -546,8 +595,8 @@ module bk_con (
       .ex_peer_fin(peer_fin_q[xs]),
       .ex_activity(activity_q[xs]),
       .ex_outstanding(ex_outstanding_q),
-      .ex_ka_en(cfg_ses_ka_en[xs]),
-      .ex_ka_count(cfg_ses_ka_count[xs*4+:4]),
+      .ex_ka_en(ka_en_q[xs]),
+      .ex_ka_count(ka_count_q[xs]),
       .cfg_arp_retries(cfg_arp_retries),
       .cfg_syn_retries(cfg_syn_retries),
       .ex_ack_q(ex_ack_q),
@@ -597,7 +646,8 @@ module bk_con (
   reg wb_gen_flip_q;
   reg wb_activity_clear_q;
   reg wb_init_q;
-  reg [13:0] wb_mss_q;
+  reg [13:0] wb_mss_cap_q;
+  reg [15:0] wb_peer_mss_q;
   reg [3:0] wb_snd_wscale_q;
   reg [3:0] wb_rcv_wscale_q;
   reg [31:0] wb_iss1_q;
@@ -613,8 +663,8 @@ module bk_con (
   reg [3:0] wb_ev_cause_q;
   reg wb_ctrl_q;
   reg [CON_CTRL_ENTRY_W-1:0] wb_ctrl_entry_q;
-  reg wb_clear_check_q;
-  reg wb_fin_check_q;
+  reg [BK_SESSIONS-1:0] wb_clear_sel_q;
+  reg [BK_SESSIONS-1:0] wb_fin_sel_q;
   reg wb_tmr_q;
   reg wb_arm_q;
   reg [1:0] wb_dur_q;
@@ -630,7 +680,8 @@ module bk_con (
       wb_gen_flip_q <= 1'b0;
       wb_activity_clear_q <= 1'b0;
       wb_init_q <= 1'b0;
-      wb_mss_q <= 14'd0;
+      wb_mss_cap_q <= 14'd0;
+      wb_peer_mss_q <= 16'd0;
       wb_snd_wscale_q <= 4'd0;
       wb_rcv_wscale_q <= 4'd0;
       wb_iss1_q <= 32'd0;
@@ -646,8 +697,8 @@ module bk_con (
       wb_ev_cause_q <= BK_CAUSE_COMMAND;
       wb_ctrl_q <= 1'b0;
       wb_ctrl_entry_q <= {CON_CTRL_ENTRY_W{1'b0}};
-      wb_clear_check_q <= 1'b0;
-      wb_fin_check_q <= 1'b0;
+      wb_clear_sel_q <= {BK_SESSIONS{1'b0}};
+      wb_fin_sel_q <= {BK_SESSIONS{1'b0}};
       wb_tmr_q <= 1'b0;
       wb_arm_q <= 1'b0;
       wb_dur_q <= CON_DUR_SYN;
@@ -661,7 +712,8 @@ module bk_con (
       wb_gen_flip_q <= (ex_state == BK_ST_ESTABLISHED) && (nx_state != BK_ST_ESTABLISHED);
       wb_activity_clear_q <= nx_activity_clear;
       wb_init_q <= ex_valid_q && nx_init;
-      wb_mss_q <= ex_mss_new;
+      wb_mss_cap_q <= cfg_ses_mss_cap[xs*14+:14];
+      wb_peer_mss_q <= ex_peer_mss;
       wb_snd_wscale_q <= ex_wscale_ok_q ? ex_peer_wscale : 4'd0;
       wb_rcv_wscale_q <= ex_wscale_ok_q ? cfg_ses_rcv_wscale[xs*4+:4] : 4'd0;
       wb_iss1_q <= ex_ack_q;
@@ -679,8 +731,8 @@ module bk_con (
       wb_ctrl_entry_q <= {
         xs, nx_ctrl_kind, nx_ctrl_seq, nx_ctrl_seq_set, nx_ctrl_ack, ex_arp_mac, ex_arp_ip
       };
-      wb_clear_check_q <= ex_valid_q && (ex_src_q == CON_SRC_CLEAR);
-      wb_fin_check_q <= ex_valid_q && (ex_src_q == CON_SRC_FIN);
+      wb_clear_sel_q <= {{(BK_SESSIONS - 1) {1'b0}}, ex_valid_q && (ex_src_q == CON_SRC_CLEAR)} << xs;
+      wb_fin_sel_q <= {{(BK_SESSIONS - 1) {1'b0}}, ex_valid_q && (ex_src_q == CON_SRC_FIN)} << xs;
       wb_tmr_q <= ex_valid_q && (nx_arm || nx_stop);
       wb_arm_q <= nx_arm;
       wb_dur_q <= nx_dur;
@@ -689,12 +741,16 @@ module bk_con (
 
   wire [5:0] ws = wb_session_q;
 
+  // Take the smaller of the MSS cap and the peer's MSS
+  wire [13:0] wb_mss = ({2'd0, wb_mss_cap_q} < wb_peer_mss_q) ? wb_mss_cap_q : wb_peer_mss_q[13:0];
+
   // Check the order path once more at write-back, because a frame granted in
   // the execute cycle must still hold the clear, and an order admitted in the
   // execute cycle must still hold the FIN. A cancelled item is picked again.
-  wire wb_idle = ing_con_idle[ws];
-  wire wb_cancel = (wb_clear_check_q && !(wb_idle && !sch_con_busy[ws])) ||
-      (wb_fin_check_q && !wb_idle);
+  // The session is selected by a one-hot mask registered in execute, so the
+  // order path status reaches the cancel through an AND-OR only.
+  wire wb_cancel = (|(wb_clear_sel_q & (~ing_con_idle | sch_con_busy))) ||
+      (|(wb_fin_sel_q & ~ing_con_idle));
   wire wb_go = wb_valid_q && !wb_cancel;
 
   // Output queues
@@ -714,7 +770,8 @@ module bk_con (
   ) u_ctrl_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .fifo_push(wb_ctrl_q && !wb_cancel),
+      .fifo_push(wb_ctrl_q),
+      .fifo_drop(wb_cancel),
       .fifo_wdata(wb_ctrl_entry_q),
       .fifo_pop(ctrl_load),
       .fifo_rdata(ctrl_head),
@@ -775,7 +832,8 @@ module bk_con (
   ) u_evq_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (wb_event_q && !wb_cancel),
+      .fifo_push (wb_event_q),
+      .fifo_drop (wb_cancel),
       .fifo_wdata({ws, wb_ev_state_q, wb_ev_cause_q}),
       .fifo_pop  (con_vrx_evt_valid && vrx_con_evt_ready),
       .fifo_rdata(evq_head),
@@ -903,7 +961,7 @@ module bk_con (
         end
       end
       if (wb_init_q) begin
-        mss_q[ws] <= wb_mss_q;
+        mss_q[ws] <= wb_mss;
         snd_wscale_q[ws] <= wb_snd_wscale_q;
         rcv_wscale_q[ws] <= wb_rcv_wscale_q;
         con_init_valid <= 1'b1;
@@ -948,7 +1006,7 @@ module bk_con (
       // Follow the next hop to a new MAC, also from a gratuitous request
       if (arp_valid_q) begin
         for (s = 0; s < BK_SESSIONS; s = s + 1) begin
-          if ((cfg_ses_remote_ip[s*32+:32] == arp_spa_q) && !cfg_ses_nexthop_static[s]) begin
+          if (arp_ses_match_q[s] && !static_q[s]) begin
             if (state_q[s] == BK_ST_ARP_WAIT) begin
               if (arp_reply_seen) begin
                 resolved_pend_q[s] <= 1'b1;

@@ -8,6 +8,7 @@ module bk_con_fifo #(
     input  wire             clk,
     input  wire             rst_n,
     input  wire             fifo_push,
+    input  wire             fifo_drop,
     input  wire [WIDTH-1:0] fifo_wdata,
     input  wire             fifo_pop,
     output wire [WIDTH-1:0] fifo_rdata,
@@ -16,19 +17,31 @@ module bk_con_fifo #(
     output wire [  PTR_W:0] fifo_count
 );
 
-  reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+  reg [WIDTH-1:0] mem_q  [0:DEPTH-1];
+  reg [WIDTH-1:0] head_q;
   reg [  PTR_W:0] wr_q;
   reg [  PTR_W:0] rd_q;
 
   assign fifo_count = wr_q - rd_q;
   assign fifo_empty = (wr_q == rd_q);
   assign fifo_full  = (fifo_count == DEPTH[PTR_W:0]);
-  assign fifo_rdata = mem_q[rd_q[PTR_W-1:0]];
+  assign fifo_rdata = head_q;
+
+  // A dropped push writes its word past the tail and leaves the tail where it
+  // is, so a late drop reaches the write pointer only.
+
+  // Keep the head word in a register of its own, so that a pop that depends
+  // on the head only selects the next head. Both candidates come from flops
+  // and the write port.
+  wire [  PTR_W:0] rd_next = rd_q + 1'b1;
+  wire [WIDTH-1:0] head_after_pop = (wr_q == rd_next) ? fifo_wdata : mem_q[rd_next[PTR_W-1:0]];
+  wire [WIDTH-1:0] head_kept = fifo_empty ? fifo_wdata : head_q;
 
   always @(posedge clk) begin
     if (fifo_push && !fifo_full) begin
       mem_q[wr_q[PTR_W-1:0]] <= fifo_wdata;
     end
+    head_q <= (fifo_pop && !fifo_empty) ? head_after_pop : head_kept;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -36,7 +49,7 @@ module bk_con_fifo #(
       wr_q <= {(PTR_W + 1) {1'b0}};
       rd_q <= {(PTR_W + 1) {1'b0}};
     end else begin
-      if (fifo_push && !fifo_full) begin
+      if (fifo_push && !fifo_drop && !fifo_full) begin
         wr_q <= wr_q + 1'b1;
       end
       if (fifo_pop && !fifo_empty) begin

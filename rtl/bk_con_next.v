@@ -263,9 +263,12 @@ module bk_con_next (
       end
 
       CON_SRC_CLEAR: begin
-        // Check again here, so that a frame granted meanwhile holds the clear
+        // Check again here, so that a frame granted meanwhile holds the clear.
+        // Leave the timer alone: every way into CLEARING stopped it, and a
+        // clear that write-back cancels must change nothing.
         if ((ex_state == BK_ST_CLEARING) && ex_idle && !ex_busy) begin
-          close_now(ex_cause);
+          nx_state = BK_ST_CLOSED;
+          nx_clear = 1'b1;
         end
       end
 

@@ -29,7 +29,19 @@ module bk_con_timer (
   integer s;
 
   reg [CON_DL_W-1:0] deadline_q[0:BK_SESSIONS-1];
-  reg [CON_TAG_W-1:0] tag_q[0:BK_SESSIONS-1];
+
+  // Time every deadline by the clock of the cycle before, which keeps the
+  // clock input off the adds. Arm and scan both use it, so no timer moves.
+  reg [CON_DL_W-1:0] now_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= {CON_DL_W{1'b0}};
+    end else begin
+      now_q <= tmr_now_ns;
+    end
+  end
+  reg [  CON_TAG_W-1:0] tag_q[0:BK_SESSIONS-1];
   reg [BK_SESSIONS-1:0] on_q;
 
   genvar g;
@@ -56,7 +68,7 @@ module bk_con_timer (
   reg [CON_DL_HALF_W-1:0] scan1_now_hi_q;
   reg scan1_borrow_q;
 
-  wire [CON_DL_HALF_W:0] scan_lo_diff = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} -
+  wire [CON_DL_HALF_W:0] scan_lo_diff = {1'b0, now_q[CON_DL_HALF_W-1:0]} -
       {1'b0, scan0_dl_q[CON_DL_HALF_W-1:0]};
   wire [CON_DL_HALF_W-1:0] scan_hi_diff = scan1_now_hi_q - scan1_dl_hi_q -
       {{(CON_DL_HALF_W - 1) {1'b0}}, scan1_borrow_q};
@@ -88,7 +100,7 @@ module bk_con_timer (
       scan1_idx_q <= scan0_idx_q;
       scan1_tag_q <= scan0_tag_q;
       scan1_dl_hi_q <= scan0_dl_q[CON_DL_W-1:CON_DL_HALF_W];
-      scan1_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
+      scan1_now_hi_q <= now_q[CON_DL_W-1:CON_DL_HALF_W];
       scan1_borrow_q <= scan_lo_diff[CON_DL_HALF_W];
 
       // An expiry found while one waits is found again on the next lap. A take
@@ -124,7 +136,8 @@ module bk_con_timer (
   reg arm3_valid_q;
   reg [5:0] arm3_session_q;
   reg [CON_TAG_W-1:0] arm3_tag_q;
-  reg [CON_DL_W-1:0] arm3_base_q;
+  reg [CON_DL_HALF_W-1:0] arm3_base_hi_q;
+  reg [CON_DL_HALF_W:0] arm3_pre_lo_q;
   reg [CON_DL_W-1:0] arm3_neg_q;
   reg arm3_ka_q;
   reg arm4_valid_q;
@@ -150,10 +163,13 @@ module bk_con_timer (
   wire [27:0] set_ka_us = cfg_ses_ka_idle_us[tmr_set_session*28+:28];
   wire [27:0] set_ka_floor = (set_ka_us == 28'd0) ? 28'd1 : set_ka_us;
   // Subtract the keepalive term inside the deadline add, as the complement
-  // plus a carry in, so that no 47-bit subtract sits in front of it
-  wire [CON_DL_HALF_W+1:0] arm3_lo_sum = {2'b00, tmr_now_ns[CON_DL_HALF_W-1:0]} +
-      {2'b00, arm3_base_q[CON_DL_HALF_W-1:0]} + {2'b00, arm3_neg_q[CON_DL_HALF_W-1:0]} +
-      {{(CON_DL_HALF_W + 1) {1'b0}}, arm3_ka_q};
+  // plus a carry in, so that no 47-bit subtract sits in front of it. The
+  // clock and the base are summed a stage ahead, where the live clock is the
+  // registered clock of stage 3.
+  wire [CON_DL_HALF_W:0] arm2_pre_lo = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} +
+      {1'b0, arm2_base_q[CON_DL_HALF_W-1:0]};
+  wire [CON_DL_HALF_W:0] arm3_lo_sum = {1'b0, arm3_pre_lo_q[CON_DL_HALF_W-1:0]} +
+      {1'b0, arm3_neg_q[CON_DL_HALF_W-1:0]} + {{CON_DL_HALF_W{1'b0}}, arm3_ka_q};
   wire [CON_DL_QTR_W:0] arm4_mid = {1'b0, arm4_now_hi_q[CON_DL_QTR_W-1:0]} +
       {1'b0, arm4_dur_hi_q[CON_DL_QTR_W-1:0]} + {{(CON_DL_QTR_W - 1) {1'b0}}, arm4_carry_q};
   wire [CON_DL_QTR_W-1:0] arm5_top = arm5_now_top_q + arm5_dur_top_q +
@@ -178,7 +194,8 @@ module bk_con_timer (
       arm3_valid_q <= 1'b0;
       arm3_session_q <= 6'd0;
       arm3_tag_q <= {CON_TAG_W{1'b0}};
-      arm3_base_q <= {CON_DL_W{1'b0}};
+      arm3_base_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm3_pre_lo_q <= {(CON_DL_HALF_W + 1) {1'b0}};
       arm3_neg_q <= {CON_DL_W{1'b0}};
       arm3_ka_q <= 1'b0;
       arm4_valid_q <= 1'b0;
@@ -225,7 +242,8 @@ module bk_con_timer (
       arm3_valid_q <= arm2_valid_q;
       arm3_session_q <= arm2_session_q;
       arm3_tag_q <= arm2_tag_q;
-      arm3_base_q <= {1'b0, arm2_base_q};
+      arm3_base_hi_q <= {1'b0, arm2_base_q[CON_DL_W-2:CON_DL_HALF_W]};
+      arm3_pre_lo_q <= arm2_pre_lo;
       arm3_neg_q <= arm2_ka_q ? ~{10'd0, arm2_ka_sub} : {CON_DL_W{1'b0}};
       arm3_ka_q <= arm2_ka_q;
 
@@ -233,11 +251,11 @@ module bk_con_timer (
       arm4_session_q <= arm3_session_q;
       arm4_tag_q <= arm3_tag_q;
       arm4_lo_q <= arm3_lo_sum[CON_DL_HALF_W-1:0];
-      arm4_carry_q <= arm3_lo_sum[CON_DL_HALF_W+1:CON_DL_HALF_W];
+      arm4_carry_q <= {1'b0, arm3_lo_sum[CON_DL_HALF_W]} + {1'b0, arm3_pre_lo_q[CON_DL_HALF_W]};
       // Add the high halves of the two terms beside the low sum; the low
       // sum's carry of 0 to 2 then goes into the clock's high half
-      arm4_dur_hi_q <= arm3_base_q[CON_DL_W-1:CON_DL_HALF_W] + arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
-      arm4_now_hi_q <= tmr_now_ns[CON_DL_W-1:CON_DL_HALF_W];
+      arm4_dur_hi_q <= arm3_base_hi_q + arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
+      arm4_now_hi_q <= now_q[CON_DL_W-1:CON_DL_HALF_W];
 
       // Sum the high half in two 12-bit pieces, so that the deadline written
       // to all 64 sessions comes from a short add

@@ -38,6 +38,8 @@ module bk_con_sva (
     input logic [2047:0] sch_snd_max,
     input logic         wb_event_q,
     input logic         wb_cancel,
+    input logic         wb_tmr_q,
+    input logic [ 63:0] timer_on,
     input logic [  3:0] arpq_valid_q,
     input logic [  3:0] arpq_hit,
     input logic [  3:0] arpq_match,
@@ -131,6 +133,19 @@ module bk_con_sva (
           con_state[s*4+:4]
       ) == ST_CLEARING && con_state[s*4+:4] != ST_CLEARING |-> con_state[s*4+:4] == ST_CLOSED &&
           con_clear_valid && con_clear_session == 6'(s));
+    end
+  endgenerate
+
+  // Write-back cancels only items that leave the timer alone, and a session
+  // in CLEARING has no timer running
+  a_tmr_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_tmr_q |-> !wb_cancel);
+
+  generate
+    for (genvar s = 0; s < 64; s++) begin : g_clearing
+      a_clearing_timer_off :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          con_state[s*4+:4] == ST_CLEARING |-> !timer_on[s]);
     end
   endgenerate
 

@@ -843,6 +843,43 @@ module tb_con;
     expect_evt(29, FIN_WAIT_1, C_COMMAND);
     giveup_reset(29, c);
 
+    $display("con: frame granted between the clear decision and its write-back");
+    set_session(32, 60, 4, 1);
+    open_static(32, 1, 1460, 1, 4, iss_v);
+    @(negedge clk);
+    sch_con_busy[32] = 1'b1;
+    cmd(32, 3);
+    expect_ctrl(32, K_RST, c);
+    expect_evt(32, CLEARING, C_COMMAND);
+    check(!dut.u_timer.on_q[32], "no timer runs in CLEARING");
+    begin
+      int n;
+      logic [2:0] tag_before;
+      n = 0;
+      tag_before = dut.u_timer.tag_q[32];
+      @(negedge clk);
+      sch_con_busy[32] = 1'b0;
+      // Wait for the clear in execute, then grant a frame in its write-back cycle
+      while (!(dut.ex_valid_q && dut.ex_src_q == 4'd6 && dut.ex_session_q == 6'd32) && n < 200) begin
+        @(negedge clk);
+        n++;
+      end
+      check(n < 200, "clear picked with the order path empty");
+      @(posedge clk);
+      sch_con_busy[32] <= 1'b1;
+      repeat (50) @(negedge clk);
+      check(clear_log.size() == 0 && con_state[32*4+:4] == CLEARING,
+            "clear held by a frame granted at its write-back");
+      check(dut.u_timer.tag_q[32] == tag_before && !dut.u_timer.on_q[32],
+            "cancelled clear leaves the timer alone");
+    end
+    expect_quiet(32, 50);
+    sch_con_busy[32] = 1'b0;
+    expect_evt(32, CLOSED, C_COMMAND);
+    expect_clear(32);
+    open_static(32, 1, 1460, 1, 4, iss_v);
+    giveup_reset(32, c);
+
     $display("con: reset in mid-traffic");
     ready_random = 1;
     set_session(30, 48, 4, 1);
