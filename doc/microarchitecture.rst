@@ -1043,11 +1043,20 @@ bk_bat requests the early start for a batch when all of these hold:
 * the batch is open, its deadline was ahead of the clock and at most 7 ns
   away two cycles before the request and was not yet due in the cycle
   before, and the batch has not been requested before,
-* no order or flush of the session is taken and no flush command of it
-  arrives in that cycle,
+* no order or flush of the session is taken and no flush command or clear
+  of it arrives in that cycle,
 * bk_bat has no unannounced close of the session, so the batch starts at the
   closed boundary,
 * no other early frame is requested or open.
+
+The lowest session that meets the other conditions is picked first, and the
+flush command, the clear and the deadline of that cycle are checked on the
+picked session only, which keeps ``csr_cmd_*`` and ``con_clear_*`` off the
+pick. When one of them hits the picked session, nothing is requested in that
+cycle and the next candidate is picked in the next one. The latched length
+and the close that ends the wait are taken from the batch of
+``bat_sch_erl_session``, and the session of an order in that cycle enters
+them through one compare with it.
 
 bk_sch grants the request in the next cycle or not at all, when all of these
 hold in the cycle of the request:

@@ -42,6 +42,10 @@ module bk_bat (
   // Shared include files hold more names than one unit uses
   `include "bk_defs.vh"
   // verilator lint_on UNUSEDPARAM
+  // verilator lint_off UNUSEDSIGNAL
+  // bk_first_set keeps the one-hot part of its pick unused
+  `include "bk_pick.vh"
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam integer DL_W = 24;
   // Widen the early window by 1 ns, because the candidates are registered before the pick
@@ -63,52 +67,6 @@ module bk_bat (
       high_inc = base[DL_W-1:STEP_W] + 1'b1;
       bat_advance[STEP_W-1:0] = low[STEP_W-1:0];
       bat_advance[DL_W-1:STEP_W] = low[STEP_W] ? high_inc : base[DL_W-1:STEP_W];
-    end
-  endfunction
-
-  // Pick the lowest set bit of an 8-bit mask as a one-hot mask
-  function automatic [7:0] bat_first8;
-    input [7:0] mask;
-    integer b;
-    begin
-      for (b = 0; b < 8; b = b + 1) begin
-        bat_first8[b] = mask[b] & !(|(mask & ~(8'hff << b)));
-      end
-    end
-  endfunction
-
-  // Encode a one-hot 8-bit mask
-  function automatic [2:0] bat_enc8;
-    input [7:0] low;
-    integer b;
-    begin
-      bat_enc8 = 3'd0;
-      for (b = 0; b < 8; b = b + 1) begin
-        bat_enc8 = bat_enc8 | ({3{low[b]}} & b[2:0]);
-      end
-    end
-  endfunction
-
-  // Pick the lowest set bit of a session mask, as a one-hot mask and its index
-  // Pick within groups of eight and among the groups, since one 64-bit chain is too slow
-  function automatic [BK_SESSIONS+5:0] bat_lowest;
-    input [BK_SESSIONS-1:0] mask;
-    reg [BK_SESSIONS-1:0] low;
-    reg [7:0] group_any;
-    reg [7:0] group_low;
-    reg [2:0] part_index;
-    integer g;
-    begin
-      for (g = 0; g < 8; g = g + 1) begin
-        group_any[g] = |mask[8*g+:8];
-      end
-      group_low  = bat_first8(group_any);
-      part_index = 3'd0;
-      for (g = 0; g < 8; g = g + 1) begin
-        low[8*g+:8] = {8{group_low[g]}} & bat_first8(mask[8*g+:8]);
-        part_index  = part_index | ({3{group_low[g]}} & bat_enc8(bat_first8(mask[8*g+:8])));
-      end
-      bat_lowest = {low, bat_enc8(group_low), part_index};
     end
   endfunction
 
@@ -272,12 +230,13 @@ module bk_bat (
   reg [BK_SESSIONS-1:0] bat_erl_cand;
   reg [BK_SESSIONS-1:0] bat_erl_cand_q;
   reg [BK_SESSIONS-1:0] bat_erl_avail;
+  reg [BK_SESSIONS-1:0] bat_erl_drop;
   wire bat_erl_busy = bat_erl_on_q || bat_sch_erl_valid || sch_bat_erl_grant;
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_erl_cand[i] = bat_open_q[i] && !bat_pend_q[i] && !bat_asked_q[i] && !bat_tmr[i] &&
-          bat_near[i] && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          bat_near[i] && !bat_cmd_flush[i] && !bat_sel_e1[i] &&
           !(con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
@@ -294,18 +253,21 @@ module bk_bat (
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_erl_avail[i] = bat_erl_cand_q[i] && bat_open_q[i] && !bat_pend_q[i] &&
-          !bat_asked_q[i] && !bat_cmd_flush[i] && !bat_sel_e1[i] &&
-          !(con_clear_valid && (con_clear_session == i[5:0]));
+          !bat_asked_q[i] && !bat_sel_e1[i];
+      bat_erl_drop[i] = bat_tmr[i] || bat_cmd_flush[i] ||
+          (con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
 
   wire [BK_SESSIONS-1:0] bat_erl_pick;
   wire [5:0] bat_erl_pick_ses;
 
-  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_avail);
+  assign {bat_erl_pick, bat_erl_pick_ses} = bk_lowest(bat_erl_avail);
 
-  // Drop a pick that is due in this cycle, since its batch closes now
-  wire bat_erl_req = !bat_erl_busy && (|bat_erl_avail) && !(|(bat_erl_pick & bat_tmr));
+  // Drop a pick whose batch closes or is cleared in this cycle. A flush
+  // command and a clear are checked after the pick, to keep these ports off
+  // it, so another candidate waits for the next cycle.
+  wire bat_erl_req = !bat_erl_busy && (|bat_erl_avail) && !(|(bat_erl_pick & bat_erl_drop));
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -313,12 +275,22 @@ module bk_bat (
   wire bat_erl_ev = bat_v_e1 && (bat_ses_e1 == bat_erl_ses);
   wire bat_erl_gone = (con_clear_valid && (con_clear_session == bat_erl_ses)) ||
       (con_init_valid && (con_init_session == bat_erl_ses));
-  wire bat_erl_close_ev = bat_open_e2 && (bat_flush_e1 || !bat_join_e2 || bat_jclose_e2);
-  wire bat_erl_close_tmr = bat_open_q[bat_erl_ses] &&
-      (bat_tmr[bat_erl_ses] || bat_cmd_flush[bat_erl_ses]);
+
+  // Place the event again from the requested session's own batch, so that
+  // the event's session enters the latch through one compare only
+  wire bat_erl_open = bat_open_q[bat_erl_ses];
+  wire [BK_MSS_W-1:0] bat_erl_bytes = bat_bytes_q[bat_erl_ses];
+  wire [BK_MSS_W:0] bat_erl_sum = {1'b0, bat_erl_bytes} + {6'd0, bat_len_e1};
+  wire bat_erl_join = bat_erl_open & (bat_erl_sum <= {1'b0, bat_mss_e1});
+  wire bat_erl_stop = bat_tmr[bat_erl_ses] | bat_cmd_flush[bat_erl_ses];
+  wire [BK_OLIMIT_W-1:0] bat_erl_orders1 = bat_orders_q[bat_erl_ses] + 1'b1;
+  wire bat_erl_jclose = (bat_erl_sum == {1'b0, bat_mss_e1}) |
+      ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_erl_orders1 == bat_limit_e1)) | bat_erl_stop;
+  wire bat_erl_close_ev = bat_erl_open && (bat_flush_e1 || !bat_erl_join || bat_erl_jclose);
+  wire bat_erl_close_tmr = bat_erl_open && bat_erl_stop;
   wire bat_erl_close = bat_erl_ev ? bat_erl_close_ev : bat_erl_close_tmr;
-  wire [BK_MSS_W-1:0] bat_erl_len = !bat_erl_ev ? bat_bytes_q[bat_erl_ses] :
-      ((bat_join_e2 && !bat_flush_e1) ? bat_sum_e2[BK_MSS_W-1:0] : bat_bytes_e2);
+  wire [BK_MSS_W-1:0] bat_erl_len = (bat_erl_ev && bat_erl_join && !bat_flush_e1) ?
+      bat_erl_sum[BK_MSS_W-1:0] : bat_erl_bytes;
   wire bat_erl_latch = bat_erl_live && bat_erl_close && !bat_erl_gone;
 
   always @(posedge clk or negedge rst_n) begin
@@ -367,7 +339,7 @@ module bk_bat (
   wire [BK_SESSIONS-1:0] bat_pick;
   wire [5:0] bat_pick_ses;
 
-  assign {bat_pick, bat_pick_ses} = bat_lowest(bat_pend_q);
+  assign {bat_pick, bat_pick_ses} = bk_lowest(bat_pend_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,10 +374,8 @@ module bk_bat (
       end
 
       // Ask once per batch
-      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-        if (!bat_erl_busy && bat_erl_pick[i] && !bat_tmr[i]) begin
-          bat_asked_q[i] <= 1'b1;
-        end
+      if (bat_erl_req) begin
+        bat_asked_q[bat_erl_pick_ses] <= 1'b1;
       end
 
       // Let the event's session override
