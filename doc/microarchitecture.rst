@@ -463,7 +463,10 @@ accepts it, 2.76 on average under load in the unit testbench), so a paused
 multi-beat order is never admitted before it has arrived. The user
 table is read with beat 0's user tag. Its check result reaches bk_thr
 exactly ``BK_THR_CHK_DELAY`` cycles after the start. Reservations are taken
-at the check and returned when a verdict rejects. The generation bit is
+at the check and returned when a verdict rejects. Stage 3 adds a message's
+length to its session's reservation as read in stage 2, with the
+reservation, return, clear or init that lands on that session at the end of
+stage 2 forwarded, so the 64-session select is a cycle ahead of the add. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
 ``ing_bat_valid`` rises in the cycle of the message's last write handshake,

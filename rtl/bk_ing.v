@@ -644,11 +644,40 @@ module bk_ing (
       .ram_rd_data(ing_drn_meta)
   );
 
-  // Update reservations, combining a return and a reservation of one session
+  // Update reservations, combining a return and a reservation of one session.
+  // Stage 3 adds to its session's reservation read a cycle ahead, with this
+  // cycle's writes to that session forwarded in the order in which they land.
+  reg [BK_ING_RESV_W-1:0] ing_resv_rd_s3;
   wire ing_same_s3 = ing_ret_sv & (ing_ses_s[V] == ing_ses_s[3]);
-  wire [BK_ING_RESV_W-1:0] ing_resv_add_s3 = ing_resv_q[ing_ses_s[3]] + {11'd0, ing_len_s[3]} -
+  wire [BK_ING_RESV_W-1:0] ing_resv_add_s3 = ing_resv_rd_s3 + {11'd0, ing_len_s[3]} -
       (ing_same_s3 ? {11'd0, ing_len_s[V]} : {BK_ING_RESV_W{1'b0}});
   wire [BK_ING_RESV_W-1:0] ing_resv_sub_sv = ing_resv_q[ing_ses_s[V]] - {11'd0, ing_len_s[V]};
+  wire [5:0] ing_ses_s2 = ing_ses_s[2];
+  reg [BK_ING_RESV_W-1:0] ing_resv_rd_s2;
+
+  always @(*) begin
+    ing_resv_rd_s2 = ing_resv_q[ing_ses_s2];
+    if (ing_ret_sv && (ing_ses_s[V] == ing_ses_s2)) begin
+      ing_resv_rd_s2 = ing_resv_sub_sv;
+    end
+    if (ing_res_s3 && (ing_ses_s[3] == ing_ses_s2)) begin
+      ing_resv_rd_s2 = ing_resv_add_s3;
+    end
+    if (con_clear_valid && (con_clear_session == ing_ses_s2)) begin
+      ing_resv_rd_s2 = ing_free_q[ing_ses_s2];
+    end
+    if (con_init_valid && (con_init_session == ing_ses_s2)) begin
+      ing_resv_rd_s2 = con_init_iss1[BK_ING_RESV_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_resv_rd_s3 <= {BK_ING_RESV_W{1'b0}};
+    end else begin
+      ing_resv_rd_s3 <= ing_resv_rd_s2;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -44,7 +44,9 @@ module bk_ing_sva (
     input logic         ing_pipe_v_q,
     input logic         ing_skid_v_q,
     input logic [360:0] ing_pipe_q,
-    input logic [360:0] ing_skid_q
+    input logic [360:0] ing_skid_q,
+    input logic [ 19:0] ing_resv_rd_s3,
+    input logic [ 19:0] ing_resv_s3_now
 );
 
   `include "bk_defs.vh"
@@ -151,6 +153,10 @@ module bk_ing_sva (
       {s_ord_tdest, s_ord_tuser, s_ord_tlast, s_ord_tkeep, s_ord_tdata}
   ));
 
+  // Stage 3 holds its session's reservation as it stands
+  a_resv_ahead :
+  assert property (ing_resv_rd_s3 == ing_resv_s3_now);
+
   // Refuse transfers in reset
   a_reset_ready :
   assert property (@(posedge clk) !rst_n |-> !s_ord_tready);
@@ -162,5 +168,6 @@ bind bk_ing bk_ing_sva u_bk_ing_sva (
     .ing_vrd_v(ing_v_s[V]),
     .ing_vrd_start(ing_start_s[V]),
     .ing_held_neg_s2(ing_held_s2[19]),
+    .ing_resv_s3_now(ing_resv_q[ing_ses_s[3]]),
     .*
 );
