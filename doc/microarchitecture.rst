@@ -771,13 +771,16 @@ reaches bk_con one cycle later. Execute and write-back check the live
 inputs as before, so a stale pick only costs a pass through the pipeline. The
 write-back selects the session's status bits by a one-hot mask registered in
 execute. A dropped control entry or event is still written into its queue,
-past the tail, and only the tail pointer stays. Each input queue keeps its
+past the tail, and only the tail pointer stays. The peer FIN, the generation
+and the activity mark are written without the cancel, because a FIN or a
+clear leaves them as they are. Each input queue keeps its
 head entry in a register, so the select stage reads the head session from a
 flop. The sender IP of an ARP frame is compared with every session's remote
-address as the frame is registered. The timers compare and arm with the clock
-registered at their input,
-which is the same clock for both, so no deadline moves. The clock and the
-duration's low half are summed one stage ahead of the keepalive term.
+address in the cycle after the frame is registered, and the next hops follow
+it one cycle later than before. The timers compare and arm with the clock of
+two cycles before, which is the same clock for both, so no deadline moves.
+The clock and the duration's low half are summed one stage ahead of the
+keepalive term.
 
 A clear changes only the state and sends ``con_clear_valid``. The session's
 timer has been stopped since it entered CLEARING, because every way in (an

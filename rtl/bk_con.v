@@ -287,7 +287,10 @@ module bk_con (
   reg [47:0] arp_sha_q;
   reg [31:0] arp_spa_q;
   reg [31:0] arp_tpa_q;
-  reg [BK_SESSIONS-1:0] arp_ses_match_q;
+  reg fol_valid_q;
+  reg fol_reply_q;
+  reg [47:0] fol_sha_q;
+  reg [BK_SESSIONS-1:0] fol_match_q;
 
   // ARP reply queue, head in entry 0
   reg [CON_ARPQ_DEPTH-1:0] arpq_valid_q;
@@ -302,21 +305,35 @@ module bk_con (
       arp_sha_q <= 48'd0;
       arp_spa_q <= 32'd0;
       arp_tpa_q <= 32'd0;
-      arp_ses_match_q <= {BK_SESSIONS{1'b0}};
     end else begin
       arp_valid_q <= rxp_con_arp_valid;
       arp_op_q <= rxp_con_arp_op;
       arp_sha_q <= rxp_con_arp_sha;
       arp_spa_q <= rxp_con_arp_spa;
       arp_tpa_q <= rxp_con_arp_tpa;
-      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
-        arp_ses_match_q[s] <= (cfg_ses_remote_ip[s*32+:32] == rxp_con_arp_spa);
-      end
     end
   end
 
   wire arp_request_hit = arp_valid_q && (arp_op_q == CON_ARP_REQUEST) && (arp_tpa_q == ip_addr_q);
   wire arp_reply_seen = arp_valid_q && (arp_op_q == CON_ARP_REPLY);
+
+  // Compare the sender with every session's remote address a cycle ahead of
+  // the next-hop update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fol_valid_q <= 1'b0;
+      fol_reply_q <= 1'b0;
+      fol_sha_q   <= 48'd0;
+      fol_match_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      fol_valid_q <= arp_valid_q;
+      fol_reply_q <= arp_reply_seen;
+      fol_sha_q   <= arp_sha_q;
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        fol_match_q[s] <= (cfg_ses_remote_ip[s*32+:32] == arp_spa_q);
+      end
+    end
+  end
 
   // Match the requester against the queue before the head leaves, then shift
   // the match with the queue
@@ -943,21 +960,25 @@ module bk_con (
         endcase
       end
 
-      // Write back
+      // Write back. A FIN or a clear, the only items that can be cancelled,
+      // leaves the peer FIN, the generation and the activity mark as they
+      // were, so those skip the late cancel.
       if (wb_go) begin
         state_q[ws] <= wb_state_q;
         cause_q[ws] <= wb_cause_q;
         retry_q[ws] <= wb_retry_q;
+        if (wb_event_q) begin
+          con_irq_valid   <= 1'b1;
+          con_irq_session <= ws;
+        end
+      end
+      if (wb_valid_q) begin
         peer_fin_q[ws] <= wb_peer_fin_q;
         if (wb_gen_flip_q) begin
           gen_q[ws] <= ~gen_q[ws];
         end
         if (wb_activity_clear_q) begin
           activity_q[ws] <= 1'b0;
-        end
-        if (wb_event_q) begin
-          con_irq_valid   <= 1'b1;
-          con_irq_session <= ws;
         end
       end
       if (wb_init_q) begin
@@ -1004,16 +1025,16 @@ module bk_con (
       end
 
       // Follow the next hop to a new MAC, also from a gratuitous request
-      if (arp_valid_q) begin
+      if (fol_valid_q) begin
         for (s = 0; s < BK_SESSIONS; s = s + 1) begin
-          if (arp_ses_match_q[s] && !static_q[s]) begin
+          if (fol_match_q[s] && !static_q[s]) begin
             if (state_q[s] == BK_ST_ARP_WAIT) begin
-              if (arp_reply_seen) begin
+              if (fol_reply_q) begin
                 resolved_pend_q[s] <= 1'b1;
-                nexthop_q[s] <= arp_sha_q;
+                nexthop_q[s] <= fol_sha_q;
               end
             end else if (state_q[s] != BK_ST_CLOSED) begin
-              nexthop_q[s] <= arp_sha_q;
+              nexthop_q[s] <= fol_sha_q;
             end
           end
         end

@@ -30,15 +30,18 @@ module bk_con_timer (
 
   reg [CON_DL_W-1:0] deadline_q[0:BK_SESSIONS-1];
 
-  // Time every deadline by the clock of the cycle before, which keeps the
+  // Time every deadline by the clock of two cycles before, which keeps the
   // clock input off the adds. Arm and scan both use it, so no timer moves.
+  reg [CON_DL_W-1:0] now1_q;
   reg [CON_DL_W-1:0] now_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q <= {CON_DL_W{1'b0}};
+      now1_q <= {CON_DL_W{1'b0}};
+      now_q  <= {CON_DL_W{1'b0}};
     end else begin
-      now_q <= tmr_now_ns;
+      now1_q <= tmr_now_ns;
+      now_q  <= now1_q;
     end
   end
   reg [  CON_TAG_W-1:0] tag_q[0:BK_SESSIONS-1];
@@ -164,9 +167,9 @@ module bk_con_timer (
   wire [27:0] set_ka_floor = (set_ka_us == 28'd0) ? 28'd1 : set_ka_us;
   // Subtract the keepalive term inside the deadline add, as the complement
   // plus a carry in, so that no 47-bit subtract sits in front of it. The
-  // clock and the base are summed a stage ahead, where the live clock is the
-  // registered clock of stage 3.
-  wire [CON_DL_HALF_W:0] arm2_pre_lo = {1'b0, tmr_now_ns[CON_DL_HALF_W-1:0]} +
+  // clock and the base are summed a stage ahead, from the clock that stage 3
+  // sees a cycle later.
+  wire [CON_DL_HALF_W:0] arm2_pre_lo = {1'b0, now1_q[CON_DL_HALF_W-1:0]} +
       {1'b0, arm2_base_q[CON_DL_HALF_W-1:0]};
   wire [CON_DL_HALF_W:0] arm3_lo_sum = {1'b0, arm3_pre_lo_q[CON_DL_HALF_W-1:0]} +
       {1'b0, arm3_neg_q[CON_DL_HALF_W-1:0]} + {{CON_DL_HALF_W{1'b0}}, arm3_ka_q};
