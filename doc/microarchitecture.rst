@@ -503,6 +503,11 @@ than the MSS is split into at most two pieces, which holds for an MSS of 86
 bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
 
+bk_bat registers an order's MSS compares with the order and takes the whole
+part and the remainder from them after the register. It decides whether an
+order joins its batch by comparing the batch's bytes with the room the order
+leaves below the MSS, beside the sum rather than after it.
+
 bk_bat keeps the distance of every deadline from the clock of the cycle
 before and adds the clock's step, taken from the low 16 bits of the clock, to
 find the deadlines that are due. The compare is exact while the increment

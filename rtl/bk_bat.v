@@ -89,8 +89,8 @@ module bk_bat (
   reg [BK_CUTOFF_W-1:0] bat_cut_e1;
   reg [BK_MSS_W-1:0] bat_mss_e1;
   reg [BK_OLIMIT_W-1:0] bat_limit_e1;
-  reg [8:0] bat_rem_e1;
-  reg [8:0] bat_fullm_e1;
+  reg bat_one_e1;
+  reg bat_two_e1;
 
   // Split an order at whole multiples of the MSS
   wire [BK_MSS_W-1:0] bat_mss_in = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
@@ -100,10 +100,6 @@ module bk_bat (
   wire bat_one = bat_len_x < bat_mss1_x;
   wire bat_two = bat_len_x < bat_mss2_x;
 
-  // Take the whole part from the compares alone, so the remainder is not on its path
-  wire [8:0] bat_fullm_in = bat_one ? 9'd0 : bat_two ? bat_mss1_x[8:0] : bat_mss2_x[8:0];
-  wire [8:0] bat_rem_in = bat_one ? ing_bat_len :
-      bat_two ? ing_bat_len - bat_mss1_x[8:0] : ing_bat_len - bat_mss2_x[8:0];
   wire [BK_CUTOFF_W-1:0] bat_cut_in = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -117,8 +113,8 @@ module bk_bat (
       bat_cut_e1   <= {BK_CUTOFF_W{1'b0}};
       bat_mss_e1   <= {BK_MSS_W{1'b0}};
       bat_limit_e1 <= {BK_OLIMIT_W{1'b0}};
-      bat_rem_e1   <= 9'd0;
-      bat_fullm_e1 <= 9'd0;
+      bat_one_e1   <= 1'b0;
+      bat_two_e1   <= 1'b0;
     end else begin
       bat_v_e1     <= ing_bat_valid;
       bat_flush_e1 <= ing_bat_flush;
@@ -129,28 +125,36 @@ module bk_bat (
       bat_cut_e1   <= bat_cut_in;
       bat_mss_e1   <= bat_mss_in;
       bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
-      bat_rem_e1   <= bat_rem_in;
-      bat_fullm_e1 <= bat_fullm_in;
+      bat_one_e1   <= bat_one;
+      bat_two_e1   <= bat_two;
     end
   end
 
+  // Take the whole part and the remainder after the event register, from the
+  // registered compares, so that only the compares follow the MSS select
+  wire [8:0] bat_mss1_e1 = bat_mss_e1[8:0];
+  wire [8:0] bat_mss2_e1 = {bat_mss_e1[7:0], 1'b0};
+  wire [8:0] bat_fullm_e1 = bat_one_e1 ? 9'd0 : bat_two_e1 ? bat_mss1_e1 : bat_mss2_e1;
+  wire [8:0] bat_rem_e1 = bat_one_e1 ? bat_len_e1 :
+      bat_two_e1 ? bat_len_e1 - bat_mss1_e1 : bat_len_e1 - bat_mss2_e1;
+
   // Add the cutoff after the event register, off the path from bk_ing
-  wire [       DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
+  wire [DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
 
   // Keep each deadline's distance from the clock of the cycle before
-  wire [       DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
-  reg  [       DL_W-1:0] bat_now_q;
-  reg  [       DL_W-1:0] bat_since_q                                            [0:BK_SESSIONS-1];
+  wire [DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
+  reg [DL_W-1:0] bat_now_q;
+  reg [DL_W-1:0] bat_since_q[0:BK_SESSIONS-1];
 
   // Take the clock's step from the low bits alone, which holds for an increment below 65,536 ns
-  wire [     STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
+  wire [STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
 
   // Compare every deadline with the clock
-  reg  [BK_SESSIONS-1:0] bat_tmr;
-  reg  [BK_SESSIONS-1:0] bat_near;
-  reg  [BK_SESSIONS-1:0] bat_cmd_flush;
-  reg  [       DL_W-1:0] bat_since;
-  reg  [       DL_W-1:0] bat_adv                                                [0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] bat_tmr;
+  reg [BK_SESSIONS-1:0] bat_near;
+  reg [BK_SESSIONS-1:0] bat_cmd_flush;
+  reg [DL_W-1:0] bat_since;
+  reg [DL_W-1:0] bat_adv[0:BK_SESSIONS-1];
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
@@ -168,8 +172,14 @@ module bk_bat (
   wire [BK_OLIMIT_W-1:0] bat_orders_e2 = bat_orders_q[bat_ses_e1];
   wire [BK_SEQ_W-1:0] bat_end_e2 = bat_end_q[bat_ses_e1];
   wire bat_stop_e2 = bat_tmr[bat_ses_e1] | bat_cmd_flush[bat_ses_e1];
-  wire [BK_MSS_W:0] bat_sum_e2 = {1'b0, bat_bytes_e2} + {6'd0, bat_len_e1};
-  wire bat_join_e2 = bat_open_e2 & (bat_sum_e2 <= {1'b0, bat_mss_e1});
+  wire [BK_MSS_W-1:0] bat_sum_e2 = bat_bytes_e2 + {5'd0, bat_len_e1};
+
+  // Compare the batch with the room the order leaves, beside the sum, rather
+  // than the sum with the MSS. A negative room fits no batch.
+  wire [BK_MSS_W:0] bat_room_e1 = {1'b0, bat_mss_e1} - {6'd0, bat_len_e1};
+  wire bat_fits_e2 = !bat_room_e1[BK_MSS_W] & (bat_bytes_e2 <= bat_room_e1[BK_MSS_W-1:0]);
+  wire bat_fills_e2 = !bat_room_e1[BK_MSS_W] & (bat_bytes_e2 == bat_room_e1[BK_MSS_W-1:0]);
+  wire bat_join_e2 = bat_open_e2 & bat_fits_e2;
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
   wire [BK_SEQ_W-1:0] bat_endf_e2 = bat_end_e2 + {23'd0, bat_fullm_e1};
@@ -179,7 +189,7 @@ module bk_bat (
 
   // Close a joined batch that fills the MSS exactly, since no order can follow it
   // into that segment, or on the order limit, the deadline or a command
-  wire bat_jclose_e2 = (bat_sum_e2 == {1'b0, bat_mss_e1}) |
+  wire bat_jclose_e2 = bat_fills_e2 |
       ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_orders1_e2 == bat_limit_e1)) | bat_stop_e2;
   // A new batch holds the remainder, closed at once by its own deadline or the limit
   wire bat_nopen_e2 = bat_rem_e1 != 9'd0;
@@ -206,7 +216,7 @@ module bk_bat (
       bat_close_e2    = bat_jclose_e2;
       bat_bound_e2    = bat_endl_e2;
       bat_nxopen_e2   = !bat_jclose_e2;
-      bat_nxbytes_e2  = bat_sum_e2[BK_MSS_W-1:0];
+      bat_nxbytes_e2  = bat_sum_e2;
       bat_nxorders_e2 = bat_orders1_e2;
     end else begin
       bat_nxbytes_e2  = {5'd0, bat_rem_e1};
@@ -280,17 +290,18 @@ module bk_bat (
   // the event's session enters the latch through one compare only
   wire bat_erl_open = bat_open_q[bat_erl_ses];
   wire [BK_MSS_W-1:0] bat_erl_bytes = bat_bytes_q[bat_erl_ses];
-  wire [BK_MSS_W:0] bat_erl_sum = {1'b0, bat_erl_bytes} + {6'd0, bat_len_e1};
-  wire bat_erl_join = bat_erl_open & (bat_erl_sum <= {1'b0, bat_mss_e1});
+  wire [BK_MSS_W-1:0] bat_erl_sum = bat_erl_bytes + {5'd0, bat_len_e1};
+  wire bat_erl_join = bat_erl_open & !bat_room_e1[BK_MSS_W] &
+      (bat_erl_bytes <= bat_room_e1[BK_MSS_W-1:0]);
   wire bat_erl_stop = bat_tmr[bat_erl_ses] | bat_cmd_flush[bat_erl_ses];
   wire [BK_OLIMIT_W-1:0] bat_erl_orders1 = bat_orders_q[bat_erl_ses] + 1'b1;
-  wire bat_erl_jclose = (bat_erl_sum == {1'b0, bat_mss_e1}) |
+  wire bat_erl_jclose = (!bat_room_e1[BK_MSS_W] & (bat_erl_bytes == bat_room_e1[BK_MSS_W-1:0])) |
       ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_erl_orders1 == bat_limit_e1)) | bat_erl_stop;
   wire bat_erl_close_ev = bat_erl_open && (bat_flush_e1 || !bat_erl_join || bat_erl_jclose);
   wire bat_erl_close_tmr = bat_erl_open && bat_erl_stop;
   wire bat_erl_close = bat_erl_ev ? bat_erl_close_ev : bat_erl_close_tmr;
   wire [BK_MSS_W-1:0] bat_erl_len = (bat_erl_ev && bat_erl_join && !bat_flush_e1) ?
-      bat_erl_sum[BK_MSS_W-1:0] : bat_erl_bytes;
+      bat_erl_sum : bat_erl_bytes;
   wire bat_erl_latch = bat_erl_live && bat_erl_close && !bat_erl_gone;
 
   always @(posedge clk or negedge rst_n) begin
