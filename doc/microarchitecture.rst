@@ -785,7 +785,8 @@ address in the cycle after the frame is registered, and the next hops follow
 it one cycle later than before. The timers compare and arm with the clock of
 two cycles before, which is the same clock for both, so no deadline moves.
 The clock and the duration's low half are summed one stage ahead of the
-keepalive term.
+keepalive term, and every later sum of the arm is taken in 12-bit pieces, so
+an arm writes its deadline six cycles after the write-back that asked for it.
 
 A clear changes only the state and sends ``con_clear_valid``. The session's
 timer has been stopped since it entered CLEARING, because every way in (an

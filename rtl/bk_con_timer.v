@@ -121,7 +121,7 @@ module bk_con_timer (
     end
   end
 
-  // Arm: pick the duration, then add it to the clock over three stages
+  // Arm: pick the duration, then add it to the clock over four stages
   reg arm1_valid_q;
   reg [5:0] arm1_session_q;
   reg [CON_TAG_W-1:0] arm1_tag_q;
@@ -146,18 +146,31 @@ module bk_con_timer (
   reg arm4_valid_q;
   reg [5:0] arm4_session_q;
   reg [CON_TAG_W-1:0] arm4_tag_q;
-  reg [CON_DL_HALF_W-1:0] arm4_lo_q;
-  reg [1:0] arm4_carry_q;
-  reg [CON_DL_HALF_W-1:0] arm4_dur_hi_q;
+  reg [CON_DL_QTR_W-1:0] arm4_lo_lo_q;
+  reg arm4_lo_carry_q;
+  reg [CON_DL_QTR_W-1:0] arm4_pre_hi_q;
+  reg arm4_pre_carry_q;
+  reg [CON_DL_QTR_W-1:0] arm4_neg_mid_q;
+  reg [CON_DL_QTR_W-1:0] arm4_dur_lo_q;
+  reg arm4_dur_carry_q;
+  reg [CON_DL_QTR_W-1:0] arm4_base_top_q;
+  reg [CON_DL_QTR_W-1:0] arm4_neg_top_q;
   reg [CON_DL_HALF_W-1:0] arm4_now_hi_q;
   reg arm5_valid_q;
   reg [5:0] arm5_session_q;
   reg [CON_TAG_W-1:0] arm5_tag_q;
   reg [CON_DL_HALF_W-1:0] arm5_lo_q;
-  reg [CON_DL_QTR_W-1:0] arm5_mid_q;
-  reg arm5_mid_carry_q;
-  reg [CON_DL_QTR_W-1:0] arm5_now_top_q;
-  reg [CON_DL_QTR_W-1:0] arm5_dur_top_q;
+  reg [1:0] arm5_carry_q;
+  reg [CON_DL_HALF_W-1:0] arm5_dur_hi_q;
+  reg [CON_DL_HALF_W-1:0] arm5_now_hi_q;
+  reg arm6_valid_q;
+  reg [5:0] arm6_session_q;
+  reg [CON_TAG_W-1:0] arm6_tag_q;
+  reg [CON_DL_HALF_W-1:0] arm6_lo_q;
+  reg [CON_DL_QTR_W-1:0] arm6_mid_q;
+  reg arm6_mid_carry_q;
+  reg [CON_DL_QTR_W-1:0] arm6_now_top_q;
+  reg [CON_DL_QTR_W-1:0] arm6_dur_top_q;
 
   wire [CON_TAG_W-1:0] set_tag_next = tag_q[tmr_set_session] + 1'b1;
   wire [37:0] arm2_ka_sub = {
@@ -171,12 +184,18 @@ module bk_con_timer (
   // sees a cycle later.
   wire [CON_DL_HALF_W:0] arm2_pre_lo = {1'b0, now1_q[CON_DL_HALF_W-1:0]} +
       {1'b0, arm2_base_q[CON_DL_HALF_W-1:0]};
-  wire [CON_DL_HALF_W:0] arm3_lo_sum = {1'b0, arm3_pre_lo_q[CON_DL_HALF_W-1:0]} +
-      {1'b0, arm3_neg_q[CON_DL_HALF_W-1:0]} + {{CON_DL_HALF_W{1'b0}}, arm3_ka_q};
-  wire [CON_DL_QTR_W:0] arm4_mid = {1'b0, arm4_now_hi_q[CON_DL_QTR_W-1:0]} +
-      {1'b0, arm4_dur_hi_q[CON_DL_QTR_W-1:0]} + {{(CON_DL_QTR_W - 1) {1'b0}}, arm4_carry_q};
-  wire [CON_DL_QTR_W-1:0] arm5_top = arm5_now_top_q + arm5_dur_top_q +
-      {{(CON_DL_QTR_W - 1) {1'b0}}, arm5_mid_carry_q};
+  wire [CON_DL_QTR_W:0] arm3_lo_sum = {1'b0, arm3_pre_lo_q[CON_DL_QTR_W-1:0]} +
+      {1'b0, arm3_neg_q[CON_DL_QTR_W-1:0]} + {{CON_DL_QTR_W{1'b0}}, arm3_ka_q};
+  wire [CON_DL_QTR_W:0] arm3_dur_sum = {1'b0, arm3_base_hi_q[CON_DL_QTR_W-1:0]} +
+      {1'b0, arm3_neg_q[CON_DL_HALF_W+CON_DL_QTR_W-1:CON_DL_HALF_W]};
+  wire [CON_DL_QTR_W:0] arm4_lo_sum = {1'b0, arm4_pre_hi_q} + {1'b0, arm4_neg_mid_q} +
+      {{CON_DL_QTR_W{1'b0}}, arm4_lo_carry_q};
+  wire [CON_DL_QTR_W-1:0] arm4_dur_sum = arm4_base_top_q + arm4_neg_top_q +
+      {{(CON_DL_QTR_W - 1) {1'b0}}, arm4_dur_carry_q};
+  wire [CON_DL_QTR_W:0] arm5_mid = {1'b0, arm5_now_hi_q[CON_DL_QTR_W-1:0]} +
+      {1'b0, arm5_dur_hi_q[CON_DL_QTR_W-1:0]} + {{(CON_DL_QTR_W - 1) {1'b0}}, arm5_carry_q};
+  wire [CON_DL_QTR_W-1:0] arm6_top = arm6_now_top_q + arm6_dur_top_q +
+      {{(CON_DL_QTR_W - 1) {1'b0}}, arm6_mid_carry_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,18 +223,31 @@ module bk_con_timer (
       arm4_valid_q <= 1'b0;
       arm4_session_q <= 6'd0;
       arm4_tag_q <= {CON_TAG_W{1'b0}};
-      arm4_lo_q <= {CON_DL_HALF_W{1'b0}};
-      arm4_carry_q <= 2'd0;
-      arm4_dur_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm4_lo_lo_q <= {CON_DL_QTR_W{1'b0}};
+      arm4_lo_carry_q <= 1'b0;
+      arm4_pre_hi_q <= {CON_DL_QTR_W{1'b0}};
+      arm4_pre_carry_q <= 1'b0;
+      arm4_neg_mid_q <= {CON_DL_QTR_W{1'b0}};
+      arm4_dur_lo_q <= {CON_DL_QTR_W{1'b0}};
+      arm4_dur_carry_q <= 1'b0;
+      arm4_base_top_q <= {CON_DL_QTR_W{1'b0}};
+      arm4_neg_top_q <= {CON_DL_QTR_W{1'b0}};
       arm4_now_hi_q <= {CON_DL_HALF_W{1'b0}};
       arm5_valid_q <= 1'b0;
       arm5_session_q <= 6'd0;
       arm5_tag_q <= {CON_TAG_W{1'b0}};
       arm5_lo_q <= {CON_DL_HALF_W{1'b0}};
-      arm5_mid_q <= {CON_DL_QTR_W{1'b0}};
-      arm5_mid_carry_q <= 1'b0;
-      arm5_now_top_q <= {CON_DL_QTR_W{1'b0}};
-      arm5_dur_top_q <= {CON_DL_QTR_W{1'b0}};
+      arm5_carry_q <= 2'd0;
+      arm5_dur_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm5_now_hi_q <= {CON_DL_HALF_W{1'b0}};
+      arm6_valid_q <= 1'b0;
+      arm6_session_q <= 6'd0;
+      arm6_tag_q <= {CON_TAG_W{1'b0}};
+      arm6_lo_q <= {CON_DL_HALF_W{1'b0}};
+      arm6_mid_q <= {CON_DL_QTR_W{1'b0}};
+      arm6_mid_carry_q <= 1'b0;
+      arm6_now_top_q <= {CON_DL_QTR_W{1'b0}};
+      arm6_dur_top_q <= {CON_DL_QTR_W{1'b0}};
     end else begin
       arm1_valid_q <= tmr_set_valid && tmr_set_arm;
       arm1_session_q <= tmr_set_session;
@@ -250,26 +282,41 @@ module bk_con_timer (
       arm3_neg_q <= arm2_ka_q ? ~{10'd0, arm2_ka_sub} : {CON_DL_W{1'b0}};
       arm3_ka_q <= arm2_ka_q;
 
+      // Take the low sum and the duration's high half in 12-bit pieces over
+      // two stages, since a 24-bit add between these flops is too slow
       arm4_valid_q <= arm3_valid_q;
       arm4_session_q <= arm3_session_q;
       arm4_tag_q <= arm3_tag_q;
-      arm4_lo_q <= arm3_lo_sum[CON_DL_HALF_W-1:0];
-      arm4_carry_q <= {1'b0, arm3_lo_sum[CON_DL_HALF_W]} + {1'b0, arm3_pre_lo_q[CON_DL_HALF_W]};
-      // Add the high halves of the two terms beside the low sum; the low
-      // sum's carry of 0 to 2 then goes into the clock's high half
-      arm4_dur_hi_q <= arm3_base_hi_q + arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W];
+      arm4_lo_lo_q <= arm3_lo_sum[CON_DL_QTR_W-1:0];
+      arm4_lo_carry_q <= arm3_lo_sum[CON_DL_QTR_W];
+      arm4_pre_hi_q <= arm3_pre_lo_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
+      arm4_pre_carry_q <= arm3_pre_lo_q[CON_DL_HALF_W];
+      arm4_neg_mid_q <= arm3_neg_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
+      arm4_dur_lo_q <= arm3_dur_sum[CON_DL_QTR_W-1:0];
+      arm4_dur_carry_q <= arm3_dur_sum[CON_DL_QTR_W];
+      arm4_base_top_q <= arm3_base_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
+      arm4_neg_top_q <= arm3_neg_q[CON_DL_W-1:CON_DL_HALF_W+CON_DL_QTR_W];
       arm4_now_hi_q <= now_q[CON_DL_W-1:CON_DL_HALF_W];
 
-      // Sum the high half in two 12-bit pieces, so that the deadline written
-      // to all 64 sessions comes from a short add
       arm5_valid_q <= arm4_valid_q;
       arm5_session_q <= arm4_session_q;
       arm5_tag_q <= arm4_tag_q;
-      arm5_lo_q <= arm4_lo_q;
-      arm5_mid_q <= arm4_mid[CON_DL_QTR_W-1:0];
-      arm5_mid_carry_q <= arm4_mid[CON_DL_QTR_W];
-      arm5_now_top_q <= arm4_now_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
-      arm5_dur_top_q <= arm4_dur_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
+      arm5_lo_q <= {arm4_lo_sum[CON_DL_QTR_W-1:0], arm4_lo_lo_q};
+      // The low sum's carry of 0 to 2 goes into the clock's high half
+      arm5_carry_q <= {1'b0, arm4_lo_sum[CON_DL_QTR_W]} + {1'b0, arm4_pre_carry_q};
+      arm5_dur_hi_q <= {arm4_dur_sum, arm4_dur_lo_q};
+      arm5_now_hi_q <= arm4_now_hi_q;
+
+      // Sum the high half in two 12-bit pieces, so that the deadline written
+      // to all 64 sessions comes from a short add
+      arm6_valid_q <= arm5_valid_q;
+      arm6_session_q <= arm5_session_q;
+      arm6_tag_q <= arm5_tag_q;
+      arm6_lo_q <= arm5_lo_q;
+      arm6_mid_q <= arm5_mid[CON_DL_QTR_W-1:0];
+      arm6_mid_carry_q <= arm5_mid[CON_DL_QTR_W];
+      arm6_now_top_q <= arm5_now_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
+      arm6_dur_top_q <= arm5_dur_hi_q[CON_DL_HALF_W-1:CON_DL_QTR_W];
     end
   end
 
@@ -283,9 +330,9 @@ module bk_con_timer (
       end
       on_q <= {BK_SESSIONS{1'b0}};
     end else begin
-      if (arm5_valid_q && (tag_q[arm5_session_q] == arm5_tag_q)) begin
-        on_q[arm5_session_q] <= 1'b1;
-        deadline_q[arm5_session_q] <= {arm5_top, arm5_mid_q, arm5_lo_q};
+      if (arm6_valid_q && (tag_q[arm6_session_q] == arm6_tag_q)) begin
+        on_q[arm6_session_q] <= 1'b1;
+        deadline_q[arm6_session_q] <= {arm6_top, arm6_mid_q, arm6_lo_q};
       end
       if (tmr_set_valid) begin
         tag_q[tmr_set_session] <= set_tag_next;
