@@ -904,6 +904,112 @@ bk_trx ``trx_cwnd_q``, ``trx_snd_*_q``        One session per segment inside bk_
 
 These costs are read from the RTL. None of the moves was made or synthesized.
 
+Early latch, connection picks and ingress reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two groups of the sixth run are fixed in the RTL of bk_bat and bk_con, and
+the unit runs of bk_ing led to a third change. No step of the order-to-wire
+table or of the early header emission table moves, and the IP length is
+still latched in the deadline cycle.
+
+* The group from bk_ing into ``bat_sch_lat_len`` starts at
+  ``u_drain.ing_cnt_session``, a flop that synthesis merged with
+  ``bat_ses_e1`` because both load ``ing_rtx_wr_session``. The latch now
+  reads the batch of ``bat_sch_erl_session``, and the event session reaches
+  it through one 6-bit compare. The join test compares the batch's bytes with
+  the room the order leaves below the MSS instead of comparing the sum, and
+  the split of an order at the MSS keeps only its two compares ahead of the
+  event register. The flush command and the clear are checked on the early
+  pick's session after the pick.
+* The queue pointer group of bk_con ran from the read pointer through the
+  8-entry head select, a 64:1 select of the busy-session mask and the
+  priority of the select stage back into the pointer. Each bk_con queue now
+  keeps its head in a register, the head session is compared with the two
+  sessions in execute and write-back, and the picks read registered copies
+  of the order path status and of the session settings. The timer arm takes
+  its sums in 12-bit pieces and one more stage, from the clock of two cycles
+  before, which the scan uses too.
+* bk_ing reads the stage-3 reservation one cycle ahead, with the writes of
+  that cycle to its session forwarded.
+
+``make synth-units`` runs of the three units, on main (``726ae09``) and on the
+changed RTL (bk_ing has 69 macros in both):
+
+====== ===== ======= ===== ===== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ===== ===== ======== ====== ======= ====== ======= ========
+bk_bat core  726ae09 42941 8073  6543.4   15.0   15.0    none   none    0
+bk_bat ports 726ae09 43796 8073  6880.2   -188.0 28.4    -188.0 425.2   0
+bk_bat core  1c7b3ad 43030 8057  6583.4   14.0   14.0    none   none    0
+bk_bat ports 1c7b3ad 44969 8057  6989.2   -314.1 -63.3   -314.1 431.4   -147
+bk_con core  726ae09 70683 16054 11270.5  -26.0  -26.0   none   none    +7
+bk_con ports 726ae09 71196 16054 11363.6  -158.1 -22.1   -158.1 274.9   +13
+bk_con core  6fb7d83 75645 18808 12477.4  38.8   38.8    none   none    +6
+bk_con ports 6fb7d83 75897 18808 12505.5  -48.7  12.5    -48.7  317.1   +8
+bk_ing core  726ae09 56147 13014 21158.8  -46.8  -46.8   none   none    +2
+bk_ing ports 726ae09 56900 13014 21174.7  -446.1 88.4    -446.1 -446.1  -442
+bk_ing core  a38a189 56658 13034 21240.3  64.8   64.8    none   none    +6
+bk_ing ports a38a189 57148 13034 21283.1  -445.5 38.7    -445.5 -445.5  -441
+====== ===== ======= ===== ===== ======== ====== ======= ====== ======= ========
+
+Between registers all three units now meet, bk_con and bk_ing by more than
+the aim of 30 ps. The worst path of bk_bat (+14.0 ps) runs from
+``bat_now_q`` through the clock step, the due test and the early request
+into ``bat_asked_q``, and the latched length has left its ten worst paths.
+bk_con's worst path is the write of the trx queue's head (+38.8 ps), and its
+queue pointers no longer appear. The old worst path of bk_ing, from
+``ing_ses_s[3]`` into ``ing_resv_q``, is gone, and its worst path is now the
+beat sums (+64.8 ps).
+
+None of the three meets with its ports timed. ``make synth-inputs`` on the
+changed RTL gives these inputs below zero:
+
+====== ========================== ======= ====================================
+Block  Input                      Slack   End
+====== ========================== ======= ====================================
+bk_bat ``time_clock_ns``          -314.1  ``bat_asked_q``, ``bat_erl_cand_q``
+bk_bat ``csr_cmd_*``              -221.5  ``bat_asked_q``, batch closes
+bk_bat ``ing_bat_session``        -218.7  ``bat_one_e1``
+bk_bat ``con_clear_*``            -114.2  ``bat_sch_erl_session``
+bk_bat ``con_init_*``             -113.8  ``bat_closed_q``
+bk_con ``sch_con_busy``           -48.7   ``cause_q``, ``state_q``
+bk_con ``ing_con_idle``           -42.5   ``cause_q``, ``state_q``
+bk_con ``sch_con_ctrl_ready``     -37.9   ``u_ctrl_fifo.head_q``
+bk_con ``sch_con_drained``        -11.5   ``wb_event_q``
+bk_ing ``rtx_ing_wr_ready``       -445.5  ``ing_bat_valid`` (port to port)
+bk_ing ``thr_ing_slot``           -438.6  ``ing_thr_start`` (port to port)
+bk_ing ``con_gen``                -177.3  ``ing_hold_q``
+bk_ing ``cfg_ses_part_base``      -155.5  ``u_drain.ing_rtx_wr_next_row``
+bk_ing ``cfg_ses_part_size``      -135.4  ``u_drain.ing_woff_q``
+bk_ing ``cfg_ses_profile``        -129.0  ``ing_prow_s2``
+bk_ing ``con_clear_*``            -121.4  ``ing_resv_q``
+bk_ing ``con_init_*``             -102.4  ``ing_resv_rd_s3``
+bk_ing ``thr_vrd_*``              -99.3   ``ing_hold_q``
+bk_ing ``cfg_ses_queue_limit``    -98.8   ``ing_efflim_s2``
+bk_ing ``cfg_ses_spec_en``        -34.8   ``ing_hold_q``
+====== ========================== ======= ====================================
+
+Every bk_bat port path above got worse than on main, although the same
+logic got shorter, because the time base path sets the aim of that run. The
+time base reaches the deadline test of all 64 sessions through the 16-bit
+step, and the test must see the clock of its own cycle, or the latch would
+move off the deadline cycle. The two bk_ing ports feed an output in the
+same cycle by design (``ing_bat_valid`` follows ``rtx_ing_wr_ready``), which
+no budget of 60 percent on each side can meet. In bk_con, the live status
+selects the write-back's cancel, which then gates the state write of the
+session. Registering an init at the input of bk_bat took ``con_init_*`` off
+the boundary registers, but ``make test-ingbat`` checks the batch state of
+every session in every cycle against a model that applies the init at once,
+so that change was not kept.
+
+The slack of a path that none of these changes touched moves by tens of ps
+from run to run of bk_con. Writing the cause and the retry count without the
+cancel moved the ``ports`` worst input to ``sch_con_drained`` (-51.2 ps), and
+the ``core`` run then missed by 60.1 ps in the ARP queue, from ``arp_spa_q``
+into ``arpq_mac_q``, which met by 36.0 ps in an earlier run of the same
+logic. That change was not kept. The full design has not been synthesized
+with any of these changes.
+
 Units alone
 ~~~~~~~~~~~
 

@@ -114,7 +114,9 @@ test-con       bk_con               open with ARP and static next hop, SYN retri
                                     give-up after our FIN, ARP replies to five hosts
                                     in a burst, and with the control port held a
                                     full reply queue, a repeated requester's new MAC
-                                    and the drops that con_arp_drop counts
+                                    and the drops that con_arp_drop counts, an order
+                                    or a frame in the write-back cycle of a FIN or a
+                                    clear, with the timer left as it was
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
                                     lengths, rejects and events under backpressure
 ============== ==================== ===============================================
