@@ -472,7 +472,10 @@ accepts it, 2.76 on average under load in the unit testbench), so a paused
 multi-beat order is never admitted before it has arrived. The user
 table is read with beat 0's user tag. Its check result reaches bk_thr
 exactly ``BK_THR_CHK_DELAY`` cycles after the start. Reservations are taken
-at the check and returned when a verdict rejects. The generation bit is
+at the check and returned when a verdict rejects. Stage 3 adds a message's
+length to its session's reservation as read in stage 2, with the
+reservation, return, clear or init that lands on that session at the end of
+stage 2 forwarded, so the 64-session select is a cycle ahead of the add. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
 ``ing_bat_valid`` rises in the cycle of the message's last write handshake,
@@ -508,6 +511,11 @@ boundary. A batch that fills the MSS exactly closes at once. An order longer
 than the MSS is split into at most two pieces, which holds for an MSS of 86
 bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
+
+bk_bat registers an order's MSS compares with the order and takes the whole
+part and the remainder from them after the register. It decides whether an
+order joins its batch by comparing the batch's bytes with the room the order
+leaves below the MSS, beside the sum rather than after it.
 
 bk_bat keeps the distance of every deadline from the clock of the cycle
 before and adds the clock's step, taken from the low 16 bits of the clock, to
@@ -792,6 +800,46 @@ again, because an order can enter stage 1 of bk_ing's check between the two
 cycles. When the session is no longer idle at write-back, the state, control
 entry and event are dropped, and the session is picked again once it is idle.
 
+The select stage picks from registered copies of ``ing_con_idle``,
+``sch_con_busy``, ``bat_con_empty``, ``sch_con_drained`` and the session
+settings it reads (keepalive enable and count, static next hop, partition,
+whether a remote address is set), so a FIN or a clear is picked one cycle
+after its session's order path is empty, and a setting written by software
+reaches bk_con one cycle later. Execute and write-back check the live
+inputs as before, so a stale pick only costs a pass through the pipeline. The
+write-back selects the session's status bits by a one-hot mask registered in
+execute. A dropped control entry or event is still written into its queue,
+past the tail, and only the tail pointer stays. The peer FIN, the generation
+and the activity mark are written without the cancel, because a FIN or a
+clear leaves them as they are. Each input queue keeps its
+head entry in a register, so the select stage reads the head session from a
+flop. The sender IP of an ARP frame is compared with every session's remote
+address in the cycle after the frame is registered, and the next hops follow
+it one cycle later than before. The timers compare and arm with the clock of
+two cycles before, which is the same clock for both, so no deadline moves.
+The clock and the duration's low half are summed one stage ahead of the
+keepalive term, and every later sum of the arm is taken in 12-bit pieces, so
+an arm writes its deadline six cycles after the write-back that asked for it.
+
+A clear changes only the state and sends ``con_clear_valid``. The session's
+timer has been stopped since it entered CLEARING, because every way in (an
+abort, a peer reset, a keepalive, give-up or bad-length reset) stops it, and
+no work item arms a timer in CLEARING. A clear that the write-back drops
+therefore leaves the timer as it was. At the ports this case is reached when
+a session is in CLEARING (an abort command while ``sch_con_busy`` of the
+session is high), ``sch_con_busy`` falls with ``ing_con_idle`` high and no
+control frame waiting in bk_con, and ``sch_con_busy`` rises again, or
+``ing_con_idle`` falls, exactly three cycles later, in the write-back cycle of
+the clear. With nothing else to do, bk_con picks the clear in the cycle after
+``sch_con_busy`` falls and executes it in the cycle after that. The session
+then stays in CLEARING with no clear and no event, and is cleared once the
+order path is empty again. Before this change the clear also stopped the
+timer, and that stop went through at a dropped clear. It bumped the timer's
+tag of a session whose timer was already stopped, so no session was left
+waiting on a stopped timer. A bound assertion checks that every session in
+CLEARING has its timer stopped and that the write-back never drops an item
+that stops or arms a timer.
+
 ARP replies wait in a four-entry queue of flops, shifted toward entry 0 as the
 head is taken, so the entries are always packed from the head. A request for
 the station's address is compared with every entry's sender IP in the cycle
@@ -1061,11 +1109,20 @@ bk_bat requests the early start for a batch when all of these hold:
 * the batch is open, its deadline was ahead of the clock and at most 7 ns
   away two cycles before the request and was not yet due in the cycle
   before, and the batch has not been requested before,
-* no order or flush of the session is taken and no flush command of it
-  arrives in that cycle,
+* no order or flush of the session is taken and no flush command or clear
+  of it arrives in that cycle,
 * bk_bat has no unannounced close of the session, so the batch starts at the
   closed boundary,
 * no other early frame is requested or open.
+
+The lowest session that meets the other conditions is picked first, and the
+flush command, the clear and the deadline of that cycle are checked on the
+picked session only, which keeps ``csr_cmd_*`` and ``con_clear_*`` off the
+pick. When one of them hits the picked session, nothing is requested in that
+cycle and the next candidate is picked in the next one. The latched length
+and the close that ends the wait are taken from the batch of
+``bat_sch_erl_session``, and the session of an order in that cycle enters
+them through one compare with it.
 
 bk_sch grants the request in the next cycle or not at all, when all of these
 hold in the cycle of the request:
