@@ -261,14 +261,86 @@ clk     reg  bk_ing   bk_sch   1         -6.2   ``ing_sch_stg_session[3]``, ``sc
 
 The worst group is the timer action of bk_rtx, which selects a session's
 state by the acting session and writes the probe and retry state in the same
-cycle. Writing that state from flops a cycle after the action would cut it,
-at one cycle more of the RTO expiry path, which the retransmission-start
-budget has to pay back.
+cycle. That state is now written from flops a cycle after the action, while
+the rewind still leaves in the action's cycle (see "Timer action and long adds
+of bk_rtx" below).
 The input path from ``m_rsp_tready`` now ends at the output register's load
 of bk_vrx, and the bk_ing to bk_bat group at the latched length of an early
 frame. The batch timers' clock step was widened from 8 to 16 bits after this
 run (commit ``14cbffa``), which was timed only in the unit test, not by
 synthesis.
+
+Timer action and long adds of bk_rtx
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timer action of bk_rtx registers its checked code, its session decoded
+to one flop per session, the backoff, the next retry count and the time of the
+act step, and writes the session's timer state from those flops a cycle
+later. The rewind, the give-up and the expiry count still leave from the act
+step, so the deadline-to-rewind step keeps its 4 to 7 cycles. The hazards
+were checked as follows:
+
+* A second deadline of the same session cannot act in the cycle of the write,
+  because the write counts as a touch and drops the scan that read the old
+  state. The session is scanned again four cycles later.
+* An ACK, commit, sample, open or clear of the session in the cycle of the
+  write is applied after the action, as it was when the action wrote a cycle
+  earlier. A commit in that cycle sees the mode that the action writes, and a
+  start time written by an event wins over the action's.
+* ``rtx_sch_probe`` rises and falls one cycle later. ``make test-rtx`` allows
+  the probe eight cycles after its deadline, and ``keepalive`` and
+  ``zero-window`` pass unchanged.
+
+The long adds of bk_rtx are taken apart so that no carry chain longer than
+16 bits is left in a cycle:
+
+* The timer scan reads the start times one cycle ahead, registers the lower
+  word's difference as a lower half and two upper halves (one for each
+  borrow), and keeps only whether the upper word differs by zero or one. The
+  session touches that the earlier read needs are kept one cycle longer.
+* The RTT sample decides its saturation from a 32-bit compare in its first
+  stage, reads RTTVAR a stage early and takes its quarter off in halves, and
+  adds the upper halves of the SRTT, RTTVAR and RTO sums a stage after the
+  lower ones. The estimate is written eight cycles after the ACK instead of
+  six.
+* The free-space compare keeps the borrow of each lower half and the signs of
+  both upper halves, and orders two reads below una by their own difference.
+* The commit reads una and snd_max, and the write path the running sum, a
+  stage ahead with the writes of that cycle forwarded. The write sums take
+  their words' carries above bit 15 apart and join them in the fold.
+
+``make synth-units`` runs of bk_rtx before (``726ae09``) and after:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+bk_rtx core  726ae09 164456 34253 119130.2 -67.8  -67.8   none   none    +15
+bk_rtx ports 726ae09 165813 34253 119402.5 -305.1 -234.9  -305.1 281.1   -68
+bk_rtx core  69d26e2 169527 35613 119935.7 -18.5  -18.5   none   none    +44
+bk_rtx ports 69d26e2 171486 35613 120246.1 -302.6 -176.1  -302.6 247.9   -75
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+
+Between registers bk_rtx misses by 18.5 ps at three endpoints, all of them
+the una select of the free-space event (``rtx_ack_ses_k1`` to
+``rtx_free_una_f2``, -18.5 ps), which the changes above did not touch. None of
+the ten worst paths is in the timer any more. Taking the ACK's una for that
+select from the ACK's own registers cut that path, but the run then missed by
+64.2 ps in the read sums of ``bk_rtx_rd`` (``u_side`` read data to
+``rtx_wide_s7``). With the sample's session decoded a stage ahead as well it
+missed by 80.9 ps, in the row sum ``rtx_part_a_s5``. Neither change was
+kept. These read sums follow the RAM read in the same cycle, their slack
+moves by about 80 ps from run to run with unrelated changes, and the estimate
+of the synthesis tool rates them as met.
+
+With its ports timed, the worst paths of bk_rtx are inputs at the budget of a
+top-level port: the write data into the word sums (``ing_rtx_wr_data`` to
+``rtx_wr_word_sum_w1``, -302.6 ps), the time into the scan subtract
+(``time_clock_ns`` to ``rtx_low_lo_t2``) and ``con_init_session`` into the
+initial RTO. In the full design these come from registers of bk_ing, the time
+base and bk_con. Between registers the ``ports`` run misses by 176.1 ps, at
+the running-sum write (``rtx_wr_run_w3`` to ``rtx_run_q``), under the aim
+that the input paths lower. The full design was not synthesized with these
+changes.
 
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
@@ -990,6 +1062,112 @@ bk_trx ``trx_cwnd_q``, ``trx_snd_*_q``        One session per segment inside bk_
 ====== ====================================== ===================================================
 
 These costs are read from the RTL. None of the moves was made or synthesized.
+
+Early latch, connection picks and ingress reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two groups of the sixth run are fixed in the RTL of bk_bat and bk_con, and
+the unit runs of bk_ing led to a third change. No step of the order-to-wire
+table or of the early header emission table moves, and the IP length is
+still latched in the deadline cycle.
+
+* The group from bk_ing into ``bat_sch_lat_len`` starts at
+  ``u_drain.ing_cnt_session``, a flop that synthesis merged with
+  ``bat_ses_e1`` because both load ``ing_rtx_wr_session``. The latch now
+  reads the batch of ``bat_sch_erl_session``, and the event session reaches
+  it through one 6-bit compare. The join test compares the batch's bytes with
+  the room the order leaves below the MSS instead of comparing the sum, and
+  the split of an order at the MSS keeps only its two compares ahead of the
+  event register. The flush command and the clear are checked on the early
+  pick's session after the pick.
+* The queue pointer group of bk_con ran from the read pointer through the
+  8-entry head select, a 64:1 select of the busy-session mask and the
+  priority of the select stage back into the pointer. Each bk_con queue now
+  keeps its head in a register, the head session is compared with the two
+  sessions in execute and write-back, and the picks read registered copies
+  of the order path status and of the session settings. The timer arm takes
+  its sums in 12-bit pieces and one more stage, from the clock of two cycles
+  before, which the scan uses too.
+* bk_ing reads the stage-3 reservation one cycle ahead, with the writes of
+  that cycle to its session forwarded.
+
+``make synth-units`` runs of the three units, on main (``726ae09``) and on the
+changed RTL (bk_ing has 69 macros in both):
+
+====== ===== ======= ===== ===== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ===== ===== ======== ====== ======= ====== ======= ========
+bk_bat core  726ae09 42941 8073  6543.4   15.0   15.0    none   none    0
+bk_bat ports 726ae09 43796 8073  6880.2   -188.0 28.4    -188.0 425.2   0
+bk_bat core  1c7b3ad 43030 8057  6583.4   14.0   14.0    none   none    0
+bk_bat ports 1c7b3ad 44969 8057  6989.2   -314.1 -63.3   -314.1 431.4   -147
+bk_con core  726ae09 70683 16054 11270.5  -26.0  -26.0   none   none    +7
+bk_con ports 726ae09 71196 16054 11363.6  -158.1 -22.1   -158.1 274.9   +13
+bk_con core  6fb7d83 75645 18808 12477.4  38.8   38.8    none   none    +6
+bk_con ports 6fb7d83 75897 18808 12505.5  -48.7  12.5    -48.7  317.1   +8
+bk_ing core  726ae09 56147 13014 21158.8  -46.8  -46.8   none   none    +2
+bk_ing ports 726ae09 56900 13014 21174.7  -446.1 88.4    -446.1 -446.1  -442
+bk_ing core  a38a189 56658 13034 21240.3  64.8   64.8    none   none    +6
+bk_ing ports a38a189 57148 13034 21283.1  -445.5 38.7    -445.5 -445.5  -441
+====== ===== ======= ===== ===== ======== ====== ======= ====== ======= ========
+
+Between registers all three units now meet, bk_con and bk_ing by more than
+the aim of 30 ps. The worst path of bk_bat (+14.0 ps) runs from
+``bat_now_q`` through the clock step, the due test and the early request
+into ``bat_asked_q``, and the latched length has left its ten worst paths.
+bk_con's worst path is the write of the trx queue's head (+38.8 ps), and its
+queue pointers no longer appear. The old worst path of bk_ing, from
+``ing_ses_s[3]`` into ``ing_resv_q``, is gone, and its worst path is now the
+beat sums (+64.8 ps).
+
+None of the three meets with its ports timed. ``make synth-inputs`` on the
+changed RTL gives these inputs below zero:
+
+====== ========================== ======= ====================================
+Block  Input                      Slack   End
+====== ========================== ======= ====================================
+bk_bat ``time_clock_ns``          -314.1  ``bat_asked_q``, ``bat_erl_cand_q``
+bk_bat ``csr_cmd_*``              -221.5  ``bat_asked_q``, batch closes
+bk_bat ``ing_bat_session``        -218.7  ``bat_one_e1``
+bk_bat ``con_clear_*``            -114.2  ``bat_sch_erl_session``
+bk_bat ``con_init_*``             -113.8  ``bat_closed_q``
+bk_con ``sch_con_busy``           -48.7   ``cause_q``, ``state_q``
+bk_con ``ing_con_idle``           -42.5   ``cause_q``, ``state_q``
+bk_con ``sch_con_ctrl_ready``     -37.9   ``u_ctrl_fifo.head_q``
+bk_con ``sch_con_drained``        -11.5   ``wb_event_q``
+bk_ing ``rtx_ing_wr_ready``       -445.5  ``ing_bat_valid`` (port to port)
+bk_ing ``thr_ing_slot``           -438.6  ``ing_thr_start`` (port to port)
+bk_ing ``con_gen``                -177.3  ``ing_hold_q``
+bk_ing ``cfg_ses_part_base``      -155.5  ``u_drain.ing_rtx_wr_next_row``
+bk_ing ``cfg_ses_part_size``      -135.4  ``u_drain.ing_woff_q``
+bk_ing ``cfg_ses_profile``        -129.0  ``ing_prow_s2``
+bk_ing ``con_clear_*``            -121.4  ``ing_resv_q``
+bk_ing ``con_init_*``             -102.4  ``ing_resv_rd_s3``
+bk_ing ``thr_vrd_*``              -99.3   ``ing_hold_q``
+bk_ing ``cfg_ses_queue_limit``    -98.8   ``ing_efflim_s2``
+bk_ing ``cfg_ses_spec_en``        -34.8   ``ing_hold_q``
+====== ========================== ======= ====================================
+
+Every bk_bat port path above got worse than on main, although the same
+logic got shorter, because the time base path sets the aim of that run. The
+time base reaches the deadline test of all 64 sessions through the 16-bit
+step, and the test must see the clock of its own cycle, or the latch would
+move off the deadline cycle. The two bk_ing ports feed an output in the
+same cycle by design (``ing_bat_valid`` follows ``rtx_ing_wr_ready``), which
+no budget of 60 percent on each side can meet. In bk_con, the live status
+selects the write-back's cancel, which then gates the state write of the
+session. Registering an init at the input of bk_bat took ``con_init_*`` off
+the boundary registers, but ``make test-ingbat`` checks the batch state of
+every session in every cycle against a model that applies the init at once,
+so that change was not kept.
+
+The slack of a path that none of these changes touched moves by tens of ps
+from run to run of bk_con. Writing the cause and the retry count without the
+cancel moved the ``ports`` worst input to ``sch_con_drained`` (-51.2 ps), and
+the ``core`` run then missed by 60.1 ps in the ARP queue, from ``arp_spa_q``
+into ``arpq_mac_q``, which met by 36.0 ps in an earlier run of the same
+logic. That change was not kept. The full design has not been synthesized
+with any of these changes.
 
 Units alone
 ~~~~~~~~~~~

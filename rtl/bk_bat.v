@@ -42,6 +42,10 @@ module bk_bat (
   // Shared include files hold more names than one unit uses
   `include "bk_defs.vh"
   // verilator lint_on UNUSEDPARAM
+  // verilator lint_off UNUSEDSIGNAL
+  // bk_first_set keeps the one-hot part of its pick unused
+  `include "bk_pick.vh"
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam integer DL_W = 24;
   // Widen the early window by 1 ns, because the candidates are registered before the pick
@@ -66,52 +70,6 @@ module bk_bat (
     end
   endfunction
 
-  // Pick the lowest set bit of an 8-bit mask as a one-hot mask
-  function automatic [7:0] bat_first8;
-    input [7:0] mask;
-    integer b;
-    begin
-      for (b = 0; b < 8; b = b + 1) begin
-        bat_first8[b] = mask[b] & !(|(mask & ~(8'hff << b)));
-      end
-    end
-  endfunction
-
-  // Encode a one-hot 8-bit mask
-  function automatic [2:0] bat_enc8;
-    input [7:0] low;
-    integer b;
-    begin
-      bat_enc8 = 3'd0;
-      for (b = 0; b < 8; b = b + 1) begin
-        bat_enc8 = bat_enc8 | ({3{low[b]}} & b[2:0]);
-      end
-    end
-  endfunction
-
-  // Pick the lowest set bit of a session mask, as a one-hot mask and its index
-  // Pick within groups of eight and among the groups, since one 64-bit chain is too slow
-  function automatic [BK_SESSIONS+5:0] bat_lowest;
-    input [BK_SESSIONS-1:0] mask;
-    reg [BK_SESSIONS-1:0] low;
-    reg [7:0] group_any;
-    reg [7:0] group_low;
-    reg [2:0] part_index;
-    integer g;
-    begin
-      for (g = 0; g < 8; g = g + 1) begin
-        group_any[g] = |mask[8*g+:8];
-      end
-      group_low  = bat_first8(group_any);
-      part_index = 3'd0;
-      for (g = 0; g < 8; g = g + 1) begin
-        low[8*g+:8] = {8{group_low[g]}} & bat_first8(mask[8*g+:8]);
-        part_index  = part_index | ({3{group_low[g]}} & bat_enc8(bat_first8(mask[8*g+:8])));
-      end
-      bat_lowest = {low, bat_enc8(group_low), part_index};
-    end
-  endfunction
-
   // Keep the open batch of each session
   reg bat_open_q[0:BK_SESSIONS-1];
   reg [BK_MSS_W-1:0] bat_bytes_q[0:BK_SESSIONS-1];
@@ -131,8 +89,8 @@ module bk_bat (
   reg [BK_CUTOFF_W-1:0] bat_cut_e1;
   reg [BK_MSS_W-1:0] bat_mss_e1;
   reg [BK_OLIMIT_W-1:0] bat_limit_e1;
-  reg [8:0] bat_rem_e1;
-  reg [8:0] bat_fullm_e1;
+  reg bat_one_e1;
+  reg bat_two_e1;
 
   // Split an order at whole multiples of the MSS
   wire [BK_MSS_W-1:0] bat_mss_in = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
@@ -142,10 +100,6 @@ module bk_bat (
   wire bat_one = bat_len_x < bat_mss1_x;
   wire bat_two = bat_len_x < bat_mss2_x;
 
-  // Take the whole part from the compares alone, so the remainder is not on its path
-  wire [8:0] bat_fullm_in = bat_one ? 9'd0 : bat_two ? bat_mss1_x[8:0] : bat_mss2_x[8:0];
-  wire [8:0] bat_rem_in = bat_one ? ing_bat_len :
-      bat_two ? ing_bat_len - bat_mss1_x[8:0] : ing_bat_len - bat_mss2_x[8:0];
   wire [BK_CUTOFF_W-1:0] bat_cut_in = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -159,8 +113,8 @@ module bk_bat (
       bat_cut_e1   <= {BK_CUTOFF_W{1'b0}};
       bat_mss_e1   <= {BK_MSS_W{1'b0}};
       bat_limit_e1 <= {BK_OLIMIT_W{1'b0}};
-      bat_rem_e1   <= 9'd0;
-      bat_fullm_e1 <= 9'd0;
+      bat_one_e1   <= 1'b0;
+      bat_two_e1   <= 1'b0;
     end else begin
       bat_v_e1     <= ing_bat_valid;
       bat_flush_e1 <= ing_bat_flush;
@@ -171,28 +125,36 @@ module bk_bat (
       bat_cut_e1   <= bat_cut_in;
       bat_mss_e1   <= bat_mss_in;
       bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
-      bat_rem_e1   <= bat_rem_in;
-      bat_fullm_e1 <= bat_fullm_in;
+      bat_one_e1   <= bat_one;
+      bat_two_e1   <= bat_two;
     end
   end
 
+  // Take the whole part and the remainder after the event register, from the
+  // registered compares, so that only the compares follow the MSS select
+  wire [8:0] bat_mss1_e1 = bat_mss_e1[8:0];
+  wire [8:0] bat_mss2_e1 = {bat_mss_e1[7:0], 1'b0};
+  wire [8:0] bat_fullm_e1 = bat_one_e1 ? 9'd0 : bat_two_e1 ? bat_mss1_e1 : bat_mss2_e1;
+  wire [8:0] bat_rem_e1 = bat_one_e1 ? bat_len_e1 :
+      bat_two_e1 ? bat_len_e1 - bat_mss1_e1 : bat_len_e1 - bat_mss2_e1;
+
   // Add the cutoff after the event register, off the path from bk_ing
-  wire [       DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
+  wire [DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
 
   // Keep each deadline's distance from the clock of the cycle before
-  wire [       DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
-  reg  [       DL_W-1:0] bat_now_q;
-  reg  [       DL_W-1:0] bat_since_q                                            [0:BK_SESSIONS-1];
+  wire [DL_W-1:0] bat_now = time_clock_ns[DL_W-1:0];
+  reg [DL_W-1:0] bat_now_q;
+  reg [DL_W-1:0] bat_since_q[0:BK_SESSIONS-1];
 
   // Take the clock's step from the low bits alone, which holds for an increment below 65,536 ns
-  wire [     STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
+  wire [STEP_W-1:0] bat_step = bat_now[STEP_W-1:0] - bat_now_q[STEP_W-1:0];
 
   // Compare every deadline with the clock
-  reg  [BK_SESSIONS-1:0] bat_tmr;
-  reg  [BK_SESSIONS-1:0] bat_near;
-  reg  [BK_SESSIONS-1:0] bat_cmd_flush;
-  reg  [       DL_W-1:0] bat_since;
-  reg  [       DL_W-1:0] bat_adv                                                [0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] bat_tmr;
+  reg [BK_SESSIONS-1:0] bat_near;
+  reg [BK_SESSIONS-1:0] bat_cmd_flush;
+  reg [DL_W-1:0] bat_since;
+  reg [DL_W-1:0] bat_adv[0:BK_SESSIONS-1];
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
@@ -210,8 +172,14 @@ module bk_bat (
   wire [BK_OLIMIT_W-1:0] bat_orders_e2 = bat_orders_q[bat_ses_e1];
   wire [BK_SEQ_W-1:0] bat_end_e2 = bat_end_q[bat_ses_e1];
   wire bat_stop_e2 = bat_tmr[bat_ses_e1] | bat_cmd_flush[bat_ses_e1];
-  wire [BK_MSS_W:0] bat_sum_e2 = {1'b0, bat_bytes_e2} + {6'd0, bat_len_e1};
-  wire bat_join_e2 = bat_open_e2 & (bat_sum_e2 <= {1'b0, bat_mss_e1});
+  wire [BK_MSS_W-1:0] bat_sum_e2 = bat_bytes_e2 + {5'd0, bat_len_e1};
+
+  // Compare the batch with the room the order leaves, beside the sum, rather
+  // than the sum with the MSS. A negative room fits no batch.
+  wire [BK_MSS_W:0] bat_room_e1 = {1'b0, bat_mss_e1} - {6'd0, bat_len_e1};
+  wire bat_fits_e2 = !bat_room_e1[BK_MSS_W] & (bat_bytes_e2 <= bat_room_e1[BK_MSS_W-1:0]);
+  wire bat_fills_e2 = !bat_room_e1[BK_MSS_W] & (bat_bytes_e2 == bat_room_e1[BK_MSS_W-1:0]);
+  wire bat_join_e2 = bat_open_e2 & bat_fits_e2;
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
   wire [BK_SEQ_W-1:0] bat_endf_e2 = bat_end_e2 + {23'd0, bat_fullm_e1};
@@ -221,7 +189,7 @@ module bk_bat (
 
   // Close a joined batch that fills the MSS exactly, since no order can follow it
   // into that segment, or on the order limit, the deadline or a command
-  wire bat_jclose_e2 = (bat_sum_e2 == {1'b0, bat_mss_e1}) |
+  wire bat_jclose_e2 = bat_fills_e2 |
       ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_orders1_e2 == bat_limit_e1)) | bat_stop_e2;
   // A new batch holds the remainder, closed at once by its own deadline or the limit
   wire bat_nopen_e2 = bat_rem_e1 != 9'd0;
@@ -248,7 +216,7 @@ module bk_bat (
       bat_close_e2    = bat_jclose_e2;
       bat_bound_e2    = bat_endl_e2;
       bat_nxopen_e2   = !bat_jclose_e2;
-      bat_nxbytes_e2  = bat_sum_e2[BK_MSS_W-1:0];
+      bat_nxbytes_e2  = bat_sum_e2;
       bat_nxorders_e2 = bat_orders1_e2;
     end else begin
       bat_nxbytes_e2  = {5'd0, bat_rem_e1};
@@ -272,12 +240,13 @@ module bk_bat (
   reg [BK_SESSIONS-1:0] bat_erl_cand;
   reg [BK_SESSIONS-1:0] bat_erl_cand_q;
   reg [BK_SESSIONS-1:0] bat_erl_avail;
+  reg [BK_SESSIONS-1:0] bat_erl_drop;
   wire bat_erl_busy = bat_erl_on_q || bat_sch_erl_valid || sch_bat_erl_grant;
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_erl_cand[i] = bat_open_q[i] && !bat_pend_q[i] && !bat_asked_q[i] && !bat_tmr[i] &&
-          bat_near[i] && !bat_cmd_flush[i] && !(bat_v_e1 && (bat_ses_e1 == i[5:0])) &&
+          bat_near[i] && !bat_cmd_flush[i] && !bat_sel_e1[i] &&
           !(con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
@@ -294,18 +263,21 @@ module bk_bat (
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
       bat_erl_avail[i] = bat_erl_cand_q[i] && bat_open_q[i] && !bat_pend_q[i] &&
-          !bat_asked_q[i] && !bat_cmd_flush[i] && !bat_sel_e1[i] &&
-          !(con_clear_valid && (con_clear_session == i[5:0]));
+          !bat_asked_q[i] && !bat_sel_e1[i];
+      bat_erl_drop[i] = bat_tmr[i] || bat_cmd_flush[i] ||
+          (con_clear_valid && (con_clear_session == i[5:0]));
     end
   end
 
   wire [BK_SESSIONS-1:0] bat_erl_pick;
   wire [5:0] bat_erl_pick_ses;
 
-  assign {bat_erl_pick, bat_erl_pick_ses} = bat_lowest(bat_erl_avail);
+  assign {bat_erl_pick, bat_erl_pick_ses} = bk_lowest(bat_erl_avail);
 
-  // Drop a pick that is due in this cycle, since its batch closes now
-  wire bat_erl_req = !bat_erl_busy && (|bat_erl_avail) && !(|(bat_erl_pick & bat_tmr));
+  // Drop a pick whose batch closes or is cleared in this cycle. A flush
+  // command and a clear are checked after the pick, to keep these ports off
+  // it, so another candidate waits for the next cycle.
+  wire bat_erl_req = !bat_erl_busy && (|bat_erl_avail) && !(|(bat_erl_pick & bat_erl_drop));
 
   // Latch the requested batch at its first close, whatever closes it
   wire [5:0] bat_erl_ses = bat_sch_erl_session;
@@ -313,12 +285,23 @@ module bk_bat (
   wire bat_erl_ev = bat_v_e1 && (bat_ses_e1 == bat_erl_ses);
   wire bat_erl_gone = (con_clear_valid && (con_clear_session == bat_erl_ses)) ||
       (con_init_valid && (con_init_session == bat_erl_ses));
-  wire bat_erl_close_ev = bat_open_e2 && (bat_flush_e1 || !bat_join_e2 || bat_jclose_e2);
-  wire bat_erl_close_tmr = bat_open_q[bat_erl_ses] &&
-      (bat_tmr[bat_erl_ses] || bat_cmd_flush[bat_erl_ses]);
+
+  // Place the event again from the requested session's own batch, so that
+  // the event's session enters the latch through one compare only
+  wire bat_erl_open = bat_open_q[bat_erl_ses];
+  wire [BK_MSS_W-1:0] bat_erl_bytes = bat_bytes_q[bat_erl_ses];
+  wire [BK_MSS_W-1:0] bat_erl_sum = bat_erl_bytes + {5'd0, bat_len_e1};
+  wire bat_erl_join = bat_erl_open & !bat_room_e1[BK_MSS_W] &
+      (bat_erl_bytes <= bat_room_e1[BK_MSS_W-1:0]);
+  wire bat_erl_stop = bat_tmr[bat_erl_ses] | bat_cmd_flush[bat_erl_ses];
+  wire [BK_OLIMIT_W-1:0] bat_erl_orders1 = bat_orders_q[bat_erl_ses] + 1'b1;
+  wire bat_erl_jclose = (!bat_room_e1[BK_MSS_W] & (bat_erl_bytes == bat_room_e1[BK_MSS_W-1:0])) |
+      ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_erl_orders1 == bat_limit_e1)) | bat_erl_stop;
+  wire bat_erl_close_ev = bat_erl_open && (bat_flush_e1 || !bat_erl_join || bat_erl_jclose);
+  wire bat_erl_close_tmr = bat_erl_open && bat_erl_stop;
   wire bat_erl_close = bat_erl_ev ? bat_erl_close_ev : bat_erl_close_tmr;
-  wire [BK_MSS_W-1:0] bat_erl_len = !bat_erl_ev ? bat_bytes_q[bat_erl_ses] :
-      ((bat_join_e2 && !bat_flush_e1) ? bat_sum_e2[BK_MSS_W-1:0] : bat_bytes_e2);
+  wire [BK_MSS_W-1:0] bat_erl_len = (bat_erl_ev && bat_erl_join && !bat_flush_e1) ?
+      bat_erl_sum : bat_erl_bytes;
   wire bat_erl_latch = bat_erl_live && bat_erl_close && !bat_erl_gone;
 
   always @(posedge clk or negedge rst_n) begin
@@ -367,7 +350,7 @@ module bk_bat (
   wire [BK_SESSIONS-1:0] bat_pick;
   wire [5:0] bat_pick_ses;
 
-  assign {bat_pick, bat_pick_ses} = bat_lowest(bat_pend_q);
+  assign {bat_pick, bat_pick_ses} = bk_lowest(bat_pend_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,10 +385,8 @@ module bk_bat (
       end
 
       // Ask once per batch
-      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-        if (!bat_erl_busy && bat_erl_pick[i] && !bat_tmr[i]) begin
-          bat_asked_q[i] <= 1'b1;
-        end
+      if (bat_erl_req) begin
+        bat_asked_q[bat_erl_pick_ses] <= 1'b1;
       end
 
       // Let the event's session override
