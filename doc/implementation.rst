@@ -1390,6 +1390,8 @@ bk_ing 3   726ae09 none    69     23,267  43 % none  10.5    not run
 bk_ing 4   726ae09 102,324 69     26,427  37 % 318   18.9    not run
 bk_csr 2   726ae09 none    8      27,921  30 % 355   39.8    not run
 bk_rxp 2   726ae09 none    35     14,117  34 % 2,850 35      not run
+bk_rxp 3   726ae09 33,293  35     14,090  34 % 0     2.9     not run
+bk_vrx 2   4f30869 36,313  9      11,090  44 % 0     4.6     proved
 ====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -1410,6 +1412,8 @@ bk_trx 1   -16.6    -97.0      38.7    0          318.2    0        12.0    0   
 bk_mac 2   199.2    0          38.7    0          446.5    0        11.5    0          546.1
 bk_thr 1   -178.8   -34,859.9  39.9    0          170.4    0        12.2    0          127.3
 bk_ing 4   -443.2   -122,670.1 -174.7  -140,837.0 -418.8   -836.8   -112.4  -151,462.3 -186.8
+bk_rxp 3   -157.8   -22,562.7  36.6    0          151.3    0        10.8    0          16.2
+bk_vrx 2   85.1     0          53.1    0          369.1    0        16.5    0          154.6
 ====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
 bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
@@ -1545,6 +1549,24 @@ stopped at its limit after 16,826 buffers, leaving -174.7 ps at ``WC`` and
 -112.4 ps at ``BC``. The buffers also cost setup (-443.2 ps at ``WC``, and
 -186.8 ps between registers). bk_ing is recorded as a miss after these two
 runs, and its equivalence was not checked.
+
+Run 2 of bk_csr, at 25 percent utilization, left 355 violations, 328 of them
+on M4 at the pin edge of one counter RAM register file, and the extraction of
+the final report refused two shorts, so no sign-off timing was taken. Run 2
+of bk_rxp, at 30 percent, still had about 2,850 violations after 15 minutes
+of detailed routing, nearly all of them spacing faults on M4 against the
+obstruction at the pin edges of its register files, and it was stopped. With
+the widened register file views, run 3 of bk_rxp routes without a violation
+in 2.9 minutes. It meets hold at both corners and meets by 16.2 ps between
+registers, but misses setup at ``WC`` by 157.8 ps on 200 endpoints, the worst
+from the descriptor RAM's commit address to the output ``rxp_trx_mss``. Its
+tree takes 204 to 420 ps. The equivalence of run 3 was not checked, because
+the RTL of bk_rxp changed on main while it ran.
+
+Run 2 of bk_vrx is on the RTL of ``4f30869``, which adds the output buffer
+of the response stream. It meets every layout check, with 85.1 ps of setup
+slack at ``WC``, and its routed netlist is proved equal to the RTL, so it
+passes.
 
 The constraints time every port against the ideal edge of its clock, while
 from clock tree synthesis on the registers see the tree's latency. On a unit
