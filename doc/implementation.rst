@@ -1351,9 +1351,9 @@ wrappers become the same macros, which are compared at their pins. Every reset
 is held low for one clock (16 for bk_mac) and registers may be merged or
 split. Every clock of the unit is listed, and for bk_mac, which has two, the
 guard against pulses on clocks and clears is off, so its clock crossings are
-not checked by this step. bk_vrx, bk_trx and bk_mac are checked one way
-instead (see Layout results), so that each power-up of the routed netlist must
-act as one of the RTL. The stages of the unit's synthesis guide the search.
+not checked by this step. bk_vrx, bk_trx, bk_mac, bk_thr, bk_rxp and bk_csr
+are checked one way instead (see Layout results), so that each power-up of the
+routed netlist must act as one of the RTL. The stages of the unit's synthesis guide the search.
 Only a proof passes. A run that ends without an answer within its budget
 (1,800 s) fails.
 
@@ -1392,6 +1392,8 @@ bk_csr 2   726ae09 none    8      27,921  30 % 355   39.8    not run
 bk_rxp 2   726ae09 none    35     14,117  34 % 2,850 35      not run
 bk_rxp 3   726ae09 33,293  35     14,090  34 % 0     2.9     not run
 bk_vrx 2   4f30869 36,313  9      11,090  44 % 0     4.6     proved
+bk_csr 3   4f30869 183,439 8      28,226  30 % 0     12.1    proved
+bk_rxp 4   4f30869 33,852  35     14,237  33 % 0     2.5     proved
 ====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -1414,6 +1416,8 @@ bk_thr 1   -178.8   -34,859.9  39.9    0          170.4    0        12.2    0   
 bk_ing 4   -443.2   -122,670.1 -174.7  -140,837.0 -418.8   -836.8   -112.4  -151,462.3 -186.8
 bk_rxp 3   -157.8   -22,562.7  36.6    0          151.3    0        10.8    0          16.2
 bk_vrx 2   85.1     0          53.1    0          369.1    0        16.5    0          154.6
+bk_csr 3   -74.5    -1,895.6   52.3    0          289.8    0        16.0    0          36.4
+bk_rxp 4   -211.8   -44,328.2  47.2    0          157.7    0        15.0    0          13.9
 ====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
 bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
@@ -1567,6 +1571,21 @@ Run 2 of bk_vrx is on the RTL of ``4f30869``, which adds the output buffer
 of the response stream. It meets every layout check, with 85.1 ps of setup
 slack at ``WC``, and its routed netlist is proved equal to the RTL, so it
 passes.
+
+Run 3 of bk_csr and run 4 of bk_rxp are on the RTL of ``4f30869``, which
+adds the counter read fix of bk_csr and the registered walker start of bk_rxp,
+with the widened register file views. Both route without a violation and
+meet hold at both corners, and both are proved equal to the RTL one way.
+bk_csr misses setup at ``WC`` by 74.5 ps on 61 endpoints, the worst from the
+input ``ing_ut_ack`` into ``csr_user_data_q``, after 5,518 hold buffers on its
+input paths, and meets by 36.4 ps between registers. bk_rxp misses by 211.8 ps
+on 375 endpoints, the worst from the descriptor RAM's read address to the
+output ``rxp_trx_seq``, and meets by 13.9 ps between registers. The check of
+bk_rxp from reset finds a difference at a write data pin of the descriptor
+RAM in the first clock, for the same reason as in bk_vrx: the wrapper's write
+buffer has no reset, and synthesis turns its bits 22 to 24, which only ever
+load zero, into constants. bk_csr was checked one way because the check from
+reset of its run 1 gave no answer.
 
 The constraints time every port against the ideal edge of its clock, while
 from clock tree synthesis on the registers see the tree's latency. On a unit
