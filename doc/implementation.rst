@@ -1394,6 +1394,7 @@ bk_rxp 3   726ae09 33,293  35     14,090  34 % 0     2.9     not run
 bk_vrx 2   4f30869 36,313  9      11,090  44 % 0     4.6     proved
 bk_csr 3   4f30869 183,439 8      28,226  30 % 0     12.1    proved
 bk_rxp 4   4f30869 33,852  35     14,237  33 % 0     2.5     proved
+bk_bat 3   6eccf11 56,020  0      8,023   46 % 0     7.9     proved
 ====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -1418,6 +1419,7 @@ bk_rxp 3   -157.8   -22,562.7  36.6    0          151.3    0        10.8    0   
 bk_vrx 2   85.1     0          53.1    0          369.1    0        16.5    0          154.6
 bk_csr 3   -74.5    -1,895.6   52.3    0          289.8    0        16.0    0          36.4
 bk_rxp 4   -211.8   -44,328.2  47.2    0          157.7    0        15.0    0          13.9
+bk_bat 3   -143.3   -257,485.1 34.1    0          256.6    0        16.8    0          -6.8
 ====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
 bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
@@ -1587,6 +1589,14 @@ buffer has no reset, and synthesis turns its bits 22 to 24, which only ever
 load zero, into constants. bk_csr was checked one way because the check from
 reset of its run 1 gave no answer.
 
+Run 3 of bk_bat is on the RTL of ``6eccf11``, which adds its early latch
+change. It routes without a violation, meets hold at both corners and is
+proved equal to the RTL from reset, but misses setup at ``WC`` by 143.3 ps on
+2,372 endpoints, the worst from the input ``time_clock_ns`` into
+``bat_closed_q``, and by 6.8 ps between registers. Its ``ports`` synthesis
+run on that commit already missed by 314.1 ps from the inputs and by 63.3 ps
+between registers.
+
 The constraints time every port against the ideal edge of its clock, while
 from clock tree synthesis on the registers see the tree's latency. On a unit
 laid out alone, an output therefore loses the whole latency from its setup
@@ -1608,9 +1618,12 @@ What was not run
 * ``make synth-units`` on the whole list after the second full run. Only
   bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
   only in its ``core`` run.
-* The equivalence check of bk_mac with a larger budget (3,600 s), for lack
-  of time.
-* ``syn/config.mk`` (layout settings) has not been run.
+* Layouts of bk_sch and bk_rtx, for lack of time. Their RTL changed on main
+  during the last runs.
+* Layouts of bk_con, bk_ing, bk_trx and bk_tx on the RTL of their latest
+  commits. bk_ing was not laid out with the widened register file views.
+* The check from reset of bk_csr run 3, which had not ended when this was
+  written, and of bk_thr, bk_rxp and bk_mac with a budget above 1,800 s.
 
 * A simulation of a synthesized netlist. It needs macro models (see PDK
   caveats).
