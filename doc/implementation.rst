@@ -1386,6 +1386,7 @@ bk_csr 1   832baa8 none    8      27,483  47 % 686   31.8    no answer
 bk_con 2   83ca05e none    0      15,011  41 % 1     19.4    not run
 bk_mac 2   726ae09 19,767  0      2,796   43 % 0     1.1     proved
 bk_thr 1   726ae09 81,842  40     148,920 41 % 0     6.6     proved
+bk_thr 2   726ae09 81,842  40     148,920 41 % 0     9.4     not run
 bk_ing 3   726ae09 none    69     23,267  43 % none  10.5    not run
 bk_ing 4   726ae09 102,324 69     26,427  37 % 318   18.9    not run
 bk_csr 2   726ae09 none    8      27,921  30 % 355   39.8    not run
@@ -1539,7 +1540,9 @@ has 4,499 registers without reset, 3,970 of which a port can show within 32
 clocks. From reset the check found no relation between the registers within
 1,800 s, also with those registers chosen after the reset, so bk_thr is
 checked one way like bk_vrx, and its routed netlist was proved equal to the RTL
-in about 2 minutes.
+in about 2 minutes. Run 2 let clock tree synthesis spend up to 200 ps of
+useful skew (``CTS_ARGS``). It built the same tree and gave the same figures,
+so that setting was not kept, and its equivalence was not checked.
 
 Run 3 of bk_ing, with the 6 um halo, stopped in global routing. About 1,000
 nets had to pass a strip 9 um wide between a user table macro, whose pins
