@@ -1415,6 +1415,7 @@ bk_vrx 1   13.1     0          30.8    0          342.7    0        10.3    0   
 bk_trx 1   -16.6    -97.0      38.7    0          318.2    0        12.0    0          61.2
 bk_mac 2   199.2    0          38.7    0          446.5    0        11.5    0          546.1
 bk_thr 1   -178.8   -34,859.9  39.9    0          170.4    0        12.2    0          127.3
+bk_thr 2   -178.8   -34,859.9  39.9    0          170.4    0        12.2    0          127.3
 bk_ing 4   -443.2   -122,670.1 -174.7  -140,837.0 -418.8   -836.8   -112.4  -151,462.3 -186.8
 bk_rxp 3   -157.8   -22,562.7  36.6    0          151.3    0        10.8    0          16.2
 bk_vrx 2   85.1     0          53.1    0          369.1    0        16.5    0          154.6
@@ -1521,7 +1522,7 @@ final report refused the layout (2 faults), so no sign-off timing was taken
 and its equivalence was not checked. After global routing its setup slack
 was -9.1 ps.
 
-Run 2 of bk_mac, run 1 of bk_thr, runs 3 and 4 of bk_ing, run 2 of bk_csr and
+Run 2 of bk_mac, runs 1 and 2 of bk_thr, runs 3 and 4 of bk_ing, run 2 of bk_csr and
 run 2 of bk_rxp are on the RTL of commit ``726ae09``, each from a ``ports``
 netlist synthesized on that commit, with the 6 um macro halo. They ran on one
 or two cores each, beside other layouts and checks.
