@@ -42,10 +42,7 @@ module bk_bat (
   // Shared include files hold more names than one unit uses
   `include "bk_defs.vh"
   // verilator lint_on UNUSEDPARAM
-  // verilator lint_off UNUSEDSIGNAL
-  // bk_first_set keeps the one-hot part of its pick unused
   `include "bk_pick.vh"
-  // verilator lint_on UNUSEDSIGNAL
 
   localparam integer DL_W = 24;
   // Widen the early window by 1 ns, because the candidates are registered before the pick

@@ -102,10 +102,7 @@ module bk_con (
 
   `include "bk_defs.vh"
   `include "bk_con_defs.vh"
-  // verilator lint_off UNUSEDSIGNAL
-  // bk_first_set keeps the one-hot part of its pick unused
   `include "bk_pick.vh"
-  // verilator lint_on UNUSEDSIGNAL
 
   integer s;
 
@@ -348,6 +345,8 @@ module bk_con (
   always @(*) begin
     for (q = 0; q < CON_ARPQ_DEPTH; q = q + 1) begin
       arpq_hit[q] = arpq_valid_q[q] && (arpq_ip_q[q] == arp_spa_q);
+    end
+    for (q = 0; q < CON_ARPQ_DEPTH; q = q + 1) begin
       if (arpq_pop) begin
         arpq_match[q] = (q < CON_ARPQ_DEPTH - 1) ? arpq_hit[(q+1)%CON_ARPQ_DEPTH] : 1'b0;
         arpq_left[q] = (q < CON_ARPQ_DEPTH - 1) ? arpq_valid_q[(q+1)%CON_ARPQ_DEPTH] : 1'b0;

@@ -59,9 +59,19 @@ endfunction
 // Lowest set bit of a session mask as a valid bit and its index
 function automatic [6:0] bk_first_set;
   input [BK_SESSIONS-1:0] mask;
-  reg [BK_SESSIONS+5:0] pick;
+  reg [7:0] group_any;
+  reg [7:0] group_low;
+  reg [2:0] part_index;
+  integer g;
   begin
-    pick         = bk_lowest(mask);
-    bk_first_set = {|mask, pick[5:0]};
+    for (g = 0; g < 8; g = g + 1) begin
+      group_any[g] = |mask[8*g+:8];
+    end
+    group_low  = bk_first8(group_any);
+    part_index = 3'd0;
+    for (g = 0; g < 8; g = g + 1) begin
+      part_index = part_index | ({3{group_low[g]}} & bk_low8(mask[8*g+:8]));
+    end
+    bk_first_set = {|group_any, bk_enc8(group_low), part_index};
   end
 endfunction
