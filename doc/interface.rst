@@ -309,6 +309,53 @@ snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
 LAST_ACK, and the retry limit applies as for data. A FIN sent again counts as a
 retransmission (RETRANSMITS).
 
+Out-of-order segments
+~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps no segment that arrives out of order. A segment is out of
+order when it is acceptable (RFC 9293 section 3.10.7.4), has the ACK flag,
+carries data or a FIN and starts beyond rcv_nxt, while the session is in
+ESTABLISHED, DRAINING, FIN_WAIT_1 or FIN_WAIT_2. Such a segment is dropped and
+counted in RX_DROPPED, and its ACK and window are still taken. For every one
+of them the engine sends one duplicate ACK without data (RFC 5681 section 4.2),
+whatever data the session has waiting, so that the peer can count it
+(RFC 5681 section 2) and retransmit fast.
+
+On the 25GMII each of these ACKs is a segment of its own with these fields:
+
+======================= ====================================================
+Field                   Value
+======================= ====================================================
+Frame                   64 bytes with the FCS, IP length 40, no payload
+TCP flags               ACK only, no options
+Sequence                snd_nxt, the next new byte of the session
+Ack                     rcv_nxt, the first byte of the gap
+Window                  RCV_WND scaled, as in every segment of the session
+======================= ====================================================
+
+The segments that carry the session's data carry the same ack, but they are
+not duplicates for the peer, because they carry data. The ACK is sent ahead
+of new data and probes of every session, so no order of the session is
+granted between the drop and its ACK. It waits for a frame of the session
+already on the line, for control frames, retransmissions and RSTs for
+segments of no session, and for a staging or early frame that was granted
+before it. With nothing else to send, it is granted three cycles after the
+segment's state is written back.
+
+Each ACK without data that the session sends with rcv_nxt as its ack pays off
+one owed ACK, also a delayed ACK. A segment counts as out of order once, so
+the peer sees exactly one ACK without data per dropped segment. Two
+exceptions apply. When rcv_nxt moves before the owed ACKs have gone (the gap
+is filled), the rest are not sent, because they would no longer be
+duplicates. A session owes at most 127 ACKs, and an out-of-order segment that
+arrives while 127 are owed sends none. That number covers the minimum-size
+segments that arrive while the session's own 9,054-byte frame is on the line.
+
+When the engine's last ACK of in-order data has not gone yet, the first ACK
+after the gap acknowledges that data, so the peer sees it as a new ACK rather
+than a duplicate. In that case the peer counts its third duplicate ACK at the
+fourth out-of-order segment.
+
 Keepalive
 ~~~~~~~~~
 

@@ -247,9 +247,11 @@ bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
 ``sch_rtx_commit_seq``, ``sch_rtx_commit_len``, ``sch_rtx_commit_retx`` (the
 segment starts below snd_max) and ``sch_rtx_commit_fin`` (our FIN, with length
 0 and the sequence number of the FIN). bk_sch to bk_trx, carried ACKs:
-``sch_trx_ackd_valid``, ``sch_trx_ackd_session``, ``sch_trx_ackd_ack``.
+``sch_trx_ackd_valid``, ``sch_trx_ackd_session``, ``sch_trx_ackd_ack`` and
+``sch_trx_ackd_pure`` (the frame was a pure ACK, ``BK_FR_ACK``).
 bk_trx clears the session's pending ACK only when that value equals rcv_nxt and
-no ACK was requested after the frame's header was built.
+no ACK was requested after the frame's header was built. A pure ACK whose ack
+equals rcv_nxt also pays off one owed duplicate ACK, whatever its age.
 
 bk_sch to bk_con: ``sch_con_busy`` (64), a granted or uncommitted frame, and
 ``sch_con_drained`` (64), rd at the closed boundary and nothing in flight.
@@ -402,8 +404,11 @@ trx_vrx_end          15    ring pointer after the segment's payload
 ==================== ===== ===================================================
 
 bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
-``trx_snd_wnd`` (scaled), ``trx_cwnd``, ``trx_rcv_nxt`` (each 64x32) and
-``trx_ack_pend`` (64). bk_sch publishes ``sch_snd_max`` (64x32) for
+``trx_snd_wnd`` (scaled), ``trx_cwnd``, ``trx_rcv_nxt`` (each 64x32),
+``trx_ack_pend`` (64) and ``trx_dupack_pend`` (64, a duplicate ACK is owed
+for a dropped out-of-order segment). bk_sch sends a pure ACK for
+``trx_ack_pend`` only while the session has no data to carry it, and for
+``trx_dupack_pend`` in every case, ahead of new data. bk_sch publishes ``sch_snd_max`` (64x32) for
 bk_trx's duplicate-ACK rule. ``trx_sch_resend_valid`` with ``trx_sch_resend_session``
 asks for one segment from una (third duplicate ACK or partial ACK).
 
@@ -593,8 +598,8 @@ enters bk_sch, the window needs one more cycle, and the pick takes two. The
 window turns ``sch_con_drained`` and the drained terms of the FIN, staging and
 early-start checks low for the cycle after a notice of the session, because
 they lag the new closed boundary by that cycle. bk_sch registers
-``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend`` and
-``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
+``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend``,
+``trx_dupack_pend`` and ``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
 bk_rtx changes it. A move of una still masks the session until its window has
 caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
 ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
@@ -688,6 +693,16 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 ``trx_vrx_end`` is the segment's end rounded up to eight bytes, the next
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
+
+bk_trx counts the duplicate ACKs that each session owes, up to
+``BK_DUPACK_MAX`` (127). The write-back of a dropped out-of-order segment adds
+one, a carried ACK with ``sch_trx_ackd_pure`` and the current rcv_nxt takes
+one off, and a write-back that moves rcv_nxt, an init or a clear sets the
+count to 0. ``trx_dupack_pend`` is a flop set when the new count is not 0, so
+it follows the carried ACK as ``trx_ack_pend`` does and the scheduler's
+``BK_SCH_HOLD`` covers both. The segment also raises ``trx_ack_pend`` as
+before, and a pure ACK that pays off the count clears it under the usual
+rule, so one dropped segment gives one ACK.
 
 bk_rxp holds the RSTs for up to two segments that match no session in a
 two-entry reply queue. It takes a segment in its verdict cycle when all of
