@@ -117,6 +117,36 @@ module bk_trx #(
   reg [63:0] trx_ack_pend_q;
   reg [63:0] trx_armed_q;
   reg [63:0] trx_full_q;
+  reg [31:0] trx_snd_max_q  [0:BK_SESSIONS-1];
+
+  // Copy snd_max a cycle late, so that the session read finds it in a register. A commit
+  // needs far longer than this cycle to draw the ACK that covers it.
+  integer m;
+  always @(posedge clk) begin
+    for (m = 0; m < BK_SESSIONS; m = m + 1) begin
+      trx_snd_max_q[m] <= sch_snd_max[m*32+:32];
+    end
+  end
+
+  // Clear the session state a cycle after the clear, to keep bk_con's ports off the state
+  // registers. rcv_nxt shows 0 from the cycle after the clear and the pending ACK drops at
+  // once, as before. A pass that starts in the clear's cycle is killed and no delayed ACK
+  // fires in between, so nothing uses the old state.
+  reg        trx_clear_d1;
+  reg [ 5:0] trx_clear_session_d1;
+  reg [63:0] trx_clear_mask_d1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_clear_d1 <= 1'b0;
+      trx_clear_session_d1 <= 6'd0;
+      trx_clear_mask_d1 <= 64'd0;
+    end else begin
+      trx_clear_d1 <= con_clear_valid;
+      trx_clear_session_d1 <= con_clear_session;
+      trx_clear_mask_d1 <= {63'd0, con_clear_valid} << con_clear_session;
+    end
+  end
 
   genvar g;
   generate
@@ -124,12 +154,23 @@ module bk_trx #(
       assign trx_snd_una[g*32+:32] = trx_snd_una_q[g];
       assign trx_snd_wnd[g*32+:32] = trx_snd_wnd_q[g];
       assign trx_cwnd[g*32+:32] = trx_cwnd_q[g];
-      assign trx_rcv_nxt[g*32+:32] = trx_rcv_nxt_q[g];
+      assign trx_rcv_nxt[g*32+:32] = trx_clear_mask_d1[g] ? 32'd0 : trx_rcv_nxt_q[g];
     end
   endgenerate
   assign trx_ack_pend = trx_ack_pend_q;
 
   wire [31:0] trx_now = time_clock_ns[31:0];
+
+  // Copy the MSS of every session, so that the initial window is formed from registers.
+  // bk_con writes the MSS in the cycle of its init event, so the copy holds it a cycle later.
+  reg  [13:0] trx_mss_d1[0:BK_SESSIONS-1];
+  integer n;
+
+  always @(posedge clk) begin
+    for (n = 0; n < BK_SESSIONS; n = n + 1) begin
+      trx_mss_d1[n] <= con_mss[n*BK_MSS_W+:BK_MSS_W];
+    end
+  end
 
   // Session init, one cycle to form the initial window
   reg         trx_init_s1;
@@ -137,6 +178,7 @@ module bk_trx #(
   reg  [31:0] trx_init_iss1_s1;
   reg  [31:0] trx_init_irs1_s1;
   reg  [15:0] trx_init_wnd_s1;
+  reg         trx_init_cc_s1;
   reg         trx_init_s2;
   reg  [ 5:0] trx_init_session_s2;
   reg  [31:0] trx_init_iss1_s2;
@@ -145,7 +187,7 @@ module bk_trx #(
   reg  [31:0] trx_init_wl1_s2;
   reg  [31:0] trx_init_recover_s2;
   reg  [31:0] trx_init_cwnd_s2;
-  wire [13:0] trx_init_mss_s1 = con_mss[trx_init_session_s1*BK_MSS_W+:BK_MSS_W];
+  wire [13:0] trx_init_mss_s1 = trx_mss_d1[trx_init_session_s1];
   wire [15:0] trx_init_mss2_s1 = {1'b0, trx_init_mss_s1, 1'b0};
   wire [15:0] trx_init_mss3_s1 = trx_init_mss2_s1 + {2'b00, trx_init_mss_s1};
   wire [15:0] trx_init_mss4_s1 = {trx_init_mss_s1, 2'b00};
@@ -178,6 +220,7 @@ module bk_trx #(
       trx_init_iss1_s1 <= con_init_iss1;
       trx_init_irs1_s1 <= con_init_irs1;
       trx_init_wnd_s1 <= con_init_snd_wnd;
+      trx_init_cc_s1 <= cfg_ses_cc_en[con_init_session];
     end
     if (trx_init_s1) begin
       trx_init_session_s2 <= trx_init_session_s1;
@@ -186,7 +229,7 @@ module bk_trx #(
       trx_init_wnd_s2 <= trx_init_wnd_s1;
       trx_init_wl1_s2 <= trx_init_irs1_s1 - 32'd1;
       trx_init_recover_s2 <= trx_init_iss1_s1 - 32'd1;
-      trx_init_cwnd_s2 <= cfg_ses_cc_en[trx_init_session_s1] ? {16'd0, trx_init_iw_s1} : BK_WND_MAX;
+      trx_init_cwnd_s2 <= trx_init_cc_s1 ? {16'd0, trx_init_iw_s1} : BK_WND_MAX;
     end
   end
 
@@ -223,17 +266,23 @@ module bk_trx #(
   // Note each timeout, and drop it when its session opens or closes
   wire [63:0] trx_rto_set = {63'd0, rtx_sch_rewind_valid} << rtx_sch_rewind_session;
   wire [63:0] trx_rto_take = {63'd0, trx_rto_start} << trx_rto_pick;
+  // The drop is registered to keep bk_con's ports off the pending flags. A pass that starts
+  // meanwhile for a reopened session is killed by the init, and one for a cleared session
+  // only writes timeout values that the next init overwrites.
+  reg  [63:0] trx_rto_drop_q;
   wire [63:0] trx_rto_drop = ({63'd0, con_init_valid} << con_init_session) |
       ({63'd0, con_clear_valid} << con_clear_session);
-  wire [63:0] trx_rto_next = ((trx_rto_pend_q & ~trx_rto_take) | trx_rto_set) & ~trx_rto_drop;
+  wire [63:0] trx_rto_next = ((trx_rto_pend_q & ~trx_rto_take) | trx_rto_set) & ~trx_rto_drop_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trx_rto_pend_q <= 64'd0;
       trx_rto_any_q  <= 1'b0;
+      trx_rto_drop_q <= 64'd0;
     end else begin
       trx_rto_pend_q <= trx_rto_next;
       trx_rto_any_q  <= |trx_rto_next;
+      trx_rto_drop_q <= trx_rto_drop;
     end
   end
 
@@ -259,7 +308,6 @@ module bk_trx #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [15:0] trx_seg_wnd_q;
   reg  [13:0] trx_seg_len_q;
-  reg  [15:0] trx_seg_span_q;
   reg  [RING_PTR_W-1:0] trx_seg_ptr_q;
   reg  [15:0] trx_seg_mss_q;
   reg         trx_seg_mss_ok_q;
@@ -271,6 +319,11 @@ module bk_trx #(
   wire        trx_seg_fin = trx_seg_flags_q[0];
   wire        trx_seg_rst = trx_seg_flags_q[2];
   wire        trx_seg_ackf = trx_seg_flags_q[4];
+
+  // Length plus SYN plus FIN less one, so the last sequence number is a two-operand add.
+  // It is summed from the held fields rather than at the accept, to keep it off the ports.
+  wire [15:0] trx_seg_span = {2'b00, trx_seg_len_q} + {15'd0, trx_seg_syn} + {15'd0, trx_seg_fin} -
+      16'd1;
 
   // A session reset or reopened under the pipeline loses its write-back
   wire        trx_init_hit = trx_init_s2 && trx_init_session_s2 == trx_sid;
@@ -285,6 +338,9 @@ module bk_trx #(
       if (trx_accept || trx_rto_start) begin
         trx_kill_q <= 1'b0;
       end else if (|trx_stage_q && (trx_init_hit || trx_clear_hit)) begin
+        trx_kill_q <= 1'b1;
+      end else if (trx_stage_q[1] && trx_clear_mask_d1[trx_sid]) begin
+        // A clear in the cycle the pass started, whose state it reads before the clear lands
         trx_kill_q <= 1'b1;
       end
     end
@@ -304,7 +360,6 @@ module bk_trx #(
       trx_seg_session_q <= trx_rto_pick;
       trx_seg_flags_q <= 8'd0;
       trx_seg_len_q <= 14'd0;
-      trx_seg_span_q <= 16'hFFFF;
     end else if (trx_accept) begin
       trx_seg_session_q <= rxp_trx_session;
       trx_seg_seq_q <= rxp_trx_seq;
@@ -312,8 +367,6 @@ module bk_trx #(
       trx_seg_flags_q <= rxp_trx_flags;
       trx_seg_wnd_q <= rxp_trx_wnd;
       trx_seg_len_q <= rxp_trx_len;
-      // Length plus SYN plus FIN less one, so the last sequence number is a two-operand add
-      trx_seg_span_q <= {2'b00, rxp_trx_len} + {15'd0, rxp_trx_flags[1]} + {15'd0, rxp_trx_flags[0]} - 16'd1;
       trx_seg_ptr_q <= rxp_trx_ptr;
       trx_seg_mss_q <= rxp_trx_mss;
       trx_seg_mss_ok_q <= rxp_trx_mss_ok;
@@ -341,10 +394,11 @@ module bk_trx #(
   reg [31:0] trx_rwnd_s2;
   reg        trx_probe_s2;
   reg        trx_cc_s2;
-  reg [16:0] trx_ack_una_lo_s2;
-  reg [16:0] trx_max_una_lo_s2;
-  reg [16:0] trx_seq_wl1_lo_s2;
-  reg [16:0] trx_seq_rn_lo_s2;
+  reg [12:0] trx_ack_una_lo_s2;
+  reg [12:0] trx_max_una_lo_s2;
+  reg [12:0] trx_seq_wl1_lo_s2;
+  reg [12:0] trx_seq_rn_lo_s2;
+  reg [BK_DELACK_W-1:0] trx_delack_s2;
 
   always @(posedge clk) begin
     trx_rn_s2 <= trx_rcv_nxt_q[trx_sid];
@@ -352,7 +406,7 @@ module bk_trx #(
     trx_wnd_s2 <= trx_snd_wnd_q[trx_sid];
     trx_wl1_s2 <= trx_wl1_q[trx_sid];
     trx_wl2_s2 <= trx_wl2_q[trx_sid];
-    trx_max_s2 <= sch_snd_max[trx_sid*32+:32];
+    trx_max_s2 <= trx_snd_max_q[trx_sid];
     trx_cw_s2 <= trx_cwnd_q[trx_sid];
     trx_ssth_s2 <= trx_ssthresh_q[trx_sid];
     trx_rec_s2 <= trx_recover_q[trx_sid];
@@ -365,12 +419,13 @@ module bk_trx #(
     trx_rwnd_s2 <= cfg_ses_rcv_wnd[trx_sid*32+:32];
     trx_probe_s2 <= rtx_sch_probe[trx_sid];
     trx_cc_s2 <= cfg_ses_cc_en[trx_sid];
+    trx_delack_s2 <= cfg_ses_delack_ns[trx_sid*BK_DELACK_W+:BK_DELACK_W];
 
-    // Take the lower halves of four differences with the read, to split their carry chains
-    trx_ack_una_lo_s2 <= {1'b0, trx_seg_ack_q[15:0]} - {1'b0, trx_snd_una_q[trx_sid][15:0]};
-    trx_max_una_lo_s2 <= {1'b0, sch_snd_max[trx_sid*32+:16]} - {1'b0, trx_snd_una_q[trx_sid][15:0]};
-    trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} - {1'b0, trx_wl1_q[trx_sid][15:0]};
-    trx_seq_rn_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} - {1'b0, trx_rcv_nxt_q[trx_sid][15:0]};
+    // Take the low 12 bits of four differences with the read, to split their carry chains
+    trx_ack_una_lo_s2 <= {1'b0, trx_seg_ack_q[11:0]} - {1'b0, trx_snd_una_q[trx_sid][11:0]};
+    trx_max_una_lo_s2 <= {1'b0, trx_snd_max_q[trx_sid][11:0]} - {1'b0, trx_snd_una_q[trx_sid][11:0]};
+    trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[11:0]} - {1'b0, trx_wl1_q[trx_sid][11:0]};
+    trx_seq_rn_lo_s2 <= {1'b0, trx_seg_seq_q[11:0]} - {1'b0, trx_rcv_nxt_q[trx_sid][11:0]};
   end
 
   // Stages 2 to 5: compare, decide and compute
@@ -429,7 +484,7 @@ module bk_trx #(
       .trx_seg_ptr_q(trx_seg_ptr_q),
       .trx_seg_rst(trx_seg_rst),
       .trx_seg_seq_q(trx_seg_seq_q),
-      .trx_seg_span_q(trx_seg_span_q),
+      .trx_seg_span_q(trx_seg_span),
       .trx_seg_syn(trx_seg_syn),
       .trx_seg_wnd_q(trx_seg_wnd_q),
       .trx_ssth_s2(trx_ssth_s2),
@@ -467,11 +522,16 @@ module bk_trx #(
       .trx_wnd_upd_s6(trx_wnd_upd_s6)
   );
 
-  // Stage 6: write back
-  wire trx_wb_any = trx_stage_q[6] && !trx_kill_q && !trx_init_hit && !trx_clear_hit;
+  // Stage 6: write back. The session state is written without regard to a clear in the same
+  // cycle, which comes later in the state block and overrides what matters, so that bk_con's
+  // ports do not reach every state register through the write enable. The events still drop.
+  wire trx_wb_state = trx_stage_q[6] && !trx_kill_q && !trx_init_hit;
+  wire trx_wb_any = trx_wb_state && !trx_clear_hit;
   wire trx_wb = trx_wb_any && !trx_seg_rto_q;
-  wire trx_wb_rto = trx_wb_any && trx_seg_rto_q;
   wire trx_wb_ack_path = trx_wb && trx_sync_s6;
+  wire trx_wb_seg = trx_wb_state && !trx_seg_rto_q;
+  wire trx_wb_rto = trx_wb_state && trx_seg_rto_q;
+  wire trx_wb_ack_state = trx_wb_seg && trx_sync_s6;
 
   // Ask for the resend from the write-back stage itself, a cycle ahead of the other outputs,
   // because the retransmission start has no cycle to spare. A clear of the session in this
@@ -483,31 +543,59 @@ module bk_trx #(
   wire trx_delivered = trx_deliver_len_s6 != 14'd0 || trx_fin_in_s6;
   wire trx_second_full = trx_full_seg_s6 && trx_full_q[trx_sid];
   wire trx_ack_now = trx_imm_ack_s6 || trx_second_full;
-  wire [31:0] trx_deadline_new = trx_now + {8'd0, cfg_ses_delack_ns[trx_sid*BK_DELACK_W+:BK_DELACK_W]};
 
-  // Carried ACKs: clear only an ACK request older than the frame's header
-  reg trx_ackd_s1;
-  reg [5:0] trx_ackd_session_s1;
-  reg [31:0] trx_ackd_ack_s1;
-  reg [31:0] trx_ackd_stamp_s1;
-  wire [31:0] trx_ackd_age = trx_ackd_stamp_s1 - trx_stamp_q[trx_ackd_session_s1];
-  wire trx_ackd_clear = trx_ackd_s1 && trx_ackd_ack_s1 == trx_rcv_nxt_q[trx_ackd_session_s1] &&
-                        !trx_ackd_age[31] && trx_ackd_age != 32'd0;
+  // Only the sign of the lateness is needed. The deadline is at most 2^24 ns ahead and is
+  // checked every eight cycles, so 26 bits of the difference hold its sign.
+  localparam integer DelackW = 26;
+
+  // The delayed-ACK deadline and its compare both take the time two cycles late, to keep the
+  // time port and the add off the deadline writes, so the ACK is due when it was before
+  reg  [31:0] trx_now_d1;
+  reg  [DelackW-1:0] trx_now_d2;
+  reg  [31:0] trx_deadline_new;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trx_ackd_s1 <= 1'b0;
+      trx_now_d1 <= 32'd0;
+      trx_now_d2 <= {DelackW{1'b0}};
+      trx_deadline_new <= 32'd0;
     end else begin
-      trx_ackd_s1 <= sch_trx_ackd_valid;
+      trx_now_d1 <= trx_now;
+      trx_now_d2 <= trx_now_d1[DelackW-1:0];
+      trx_deadline_new <= trx_now_d1 + {8'd0, trx_delack_s2};
+    end
+  end
+
+  // Carried ACKs: clear only an ACK request older than the frame's header. The compares take
+  // a cycle of their own and act in the next, unless a write-back of the session came between.
+  reg trx_ackd_q;
+  reg [5:0] trx_ackd_session_q;
+  reg [31:0] trx_ackd_ack_q;
+  reg [31:0] trx_ackd_stamp_q;
+  wire [31:0] trx_ackd_age = trx_ackd_stamp_q - trx_stamp_q[trx_ackd_session_q];
+  wire trx_ackd_current = trx_ackd_q && trx_ackd_ack_q == trx_rcv_nxt_q[trx_ackd_session_q] &&
+      !(trx_wb_seg && trx_ackd_session_q == trx_sid);
+  reg trx_ackd_clear_s1;
+  reg [5:0] trx_ackd_session_s1;
+  wire trx_ackd_clear = trx_ackd_clear_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_ackd_q <= 1'b0;
+      trx_ackd_clear_s1 <= 1'b0;
+    end else begin
+      trx_ackd_q <= sch_trx_ackd_valid;
+      trx_ackd_clear_s1 <= trx_ackd_current && !trx_ackd_age[31] && trx_ackd_age != 32'd0;
     end
   end
 
   always @(posedge clk) begin
     if (sch_trx_ackd_valid) begin
-      trx_ackd_session_s1 <= sch_trx_ackd_session;
-      trx_ackd_ack_s1 <= sch_trx_ackd_ack;
-      trx_ackd_stamp_s1 <= sch_trx_ackd_stamp;
+      trx_ackd_session_q <= sch_trx_ackd_session;
+      trx_ackd_ack_q <= sch_trx_ackd_ack;
+      trx_ackd_stamp_q <= sch_trx_ackd_stamp;
     end
+    trx_ackd_session_s1 <= trx_ackd_session_q;
   end
 
   // Delayed-ACK timers, one group of sessions per cycle. The deadlines are compared
@@ -518,10 +606,6 @@ module bk_trx #(
   reg [BK_DELACK_GROUP-1:0] trx_due_d1;
   reg [63:0] trx_fire;
   /* verilator lint_off UNUSEDSIGNAL */
-
-  // Only the sign of the lateness is needed. The deadline is at most 2^24 ns ahead and is
-  // checked every eight cycles, so 26 bits of the difference hold its sign.
-  localparam integer DelackW = 26;
   reg [DelackW-1:0] trx_late;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [BK_DELACK_GROUP-1:0] trx_due;
@@ -530,7 +614,7 @@ module bk_trx #(
   always @* begin
     trx_late = {DelackW{1'b0}};
     for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
-      trx_late = trx_now[DelackW-1:0] - trx_deadline_q[{trx_group_q, t[2:0]}][DelackW-1:0];
+      trx_late = trx_now_d2 - trx_deadline_q[{trx_group_q, t[2:0]}][DelackW-1:0];
       trx_due[t] = trx_armed_q[{trx_group_q, t[2:0]}] && !trx_late[DelackW-1];
     end
   end
@@ -538,7 +622,8 @@ module bk_trx #(
   always @* begin
     trx_fire = 64'd0;
     for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
-      trx_fire[{trx_group_d1, t[2:0]}] = trx_armed_q[{trx_group_d1, t[2:0]}] && trx_due_d1[t];
+      trx_fire[{trx_group_d1, t[2:0]}] = trx_armed_q[{trx_group_d1, t[2:0]}] && trx_due_d1[t] &&
+          !trx_clear_mask_d1[{trx_group_d1, t[2:0]}];
     end
   end
 
@@ -581,13 +666,13 @@ module bk_trx #(
       // Timer expiry and carried ACKs first, so the pipeline and con win
       trx_ack_pend_q <= trx_ack_pend_q | trx_fire;
       trx_armed_q <= trx_armed_q & ~trx_fire;
-      if (trx_ackd_clear && !(trx_wb && trx_ackd_session_s1 == trx_sid)) begin
+      if (trx_ackd_clear && !(trx_wb_seg && trx_ackd_session_s1 == trx_sid)) begin
         trx_ack_pend_q[trx_ackd_session_s1] <= 1'b0;
         trx_armed_q[trx_ackd_session_s1] <= 1'b0;
         trx_full_q[trx_ackd_session_s1] <= 1'b0;
       end
 
-      if (trx_wb) begin
+      if (trx_wb_seg) begin
         if (trx_ack_now) begin
           trx_ack_pend_q[trx_sid] <= 1'b1;
           trx_armed_q[trx_sid] <= 1'b0;
@@ -607,10 +692,10 @@ module bk_trx #(
         trx_rcv_nxt_q[trx_sid] <= trx_rn_new_s6;
       end
 
-      if (trx_wb_ack_path && trx_new_ack_s6) begin
+      if (trx_wb_ack_state && trx_new_ack_s6) begin
         trx_snd_una_q[trx_sid] <= trx_seg_ack_q;
       end
-      if (trx_wb_ack_path && trx_wnd_upd_s6) begin
+      if (trx_wb_ack_state && trx_wnd_upd_s6) begin
         trx_snd_wnd_q[trx_sid] <= trx_wnd_scaled_s6;
         trx_wl1_q[trx_sid] <= trx_seg_seq_q;
         trx_wl2_q[trx_sid] <= trx_seg_ack_q;
@@ -622,7 +707,7 @@ module bk_trx #(
         trx_acked_q[trx_sid] <= 32'd0;
         trx_recovery_q[trx_sid] <= 1'b0;
         trx_recover_q[trx_sid] <= trx_rec_new_s6;
-      end else if (trx_wb_ack_path && (trx_new_ack_s6 || trx_dup_s6)) begin
+      end else if (trx_wb_ack_state && (trx_new_ack_s6 || trx_dup_s6)) begin
         trx_dup_q[trx_sid] <= trx_dup_count_s6;
         trx_cwnd_q[trx_sid] <= trx_cw_new_s6;
         trx_ssthresh_q[trx_sid] <= trx_ssth_new_s6;
@@ -652,15 +737,17 @@ module bk_trx #(
         trx_full_q[trx_init_session_s2] <= 1'b0;
       end
       if (con_clear_valid) begin
-        trx_rcv_nxt_q[con_clear_session] <= 32'd0;
-        trx_snd_una_q[con_clear_session] <= 32'd0;
-        trx_snd_wnd_q[con_clear_session] <= 32'd0;
-        trx_cwnd_q[con_clear_session] <= 32'd0;
-        trx_dup_q[con_clear_session] <= 2'd0;
-        trx_recovery_q[con_clear_session] <= 1'b0;
         trx_ack_pend_q[con_clear_session] <= 1'b0;
-        trx_armed_q[con_clear_session] <= 1'b0;
-        trx_full_q[con_clear_session] <= 1'b0;
+      end
+      if (trx_clear_d1) begin
+        trx_armed_q[trx_clear_session_d1] <= 1'b0;
+        trx_full_q[trx_clear_session_d1] <= 1'b0;
+        trx_rcv_nxt_q[trx_clear_session_d1] <= 32'd0;
+        trx_snd_una_q[trx_clear_session_d1] <= 32'd0;
+        trx_snd_wnd_q[trx_clear_session_d1] <= 32'd0;
+        trx_cwnd_q[trx_clear_session_d1] <= 32'd0;
+        trx_dup_q[trx_clear_session_d1] <= 2'd0;
+        trx_recovery_q[trx_clear_session_d1] <= 1'b0;
       end
     end
   end

@@ -5,10 +5,10 @@ module bk_trx_seg #(
 ) (
     input  wire        clk,
     input  wire [31:0] trx_bacc_s2,
-    input  wire [16:0] trx_ack_una_lo_s2,
-    input  wire [16:0] trx_max_una_lo_s2,
-    input  wire [16:0] trx_seq_wl1_lo_s2,
-    input  wire [16:0] trx_seq_rn_lo_s2,
+    input  wire [12:0] trx_ack_una_lo_s2,
+    input  wire [12:0] trx_max_una_lo_s2,
+    input  wire [12:0] trx_seq_wl1_lo_s2,
+    input  wire [12:0] trx_seq_rn_lo_s2,
     input  wire        trx_cc_s2,
     input  wire [31:0] trx_cw_s2,
     input  wire [ 1:0] trx_dup_count_s2,
@@ -33,7 +33,7 @@ module bk_trx_seg #(
     input  wire [31:0] trx_ssth_s2,
     input  wire [ 3:0] trx_state_s2,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Their lower halves come in as differences from the read stage
+    // Their low bits come in as differences from the read stage
     input  wire [31:0] trx_una_s2,
     input  wire [31:0] trx_wl1_s2,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -80,10 +80,13 @@ module bk_trx_seg #(
   // write-back. The span (length, SYN and FIN less one) is summed at the
   // accept, and the upper half goes into the offset's upper half next stage.
   reg  [16:0] trx_seg_end_lo_s2;
-  wire [15:0] trx_span_hi = {16{trx_seg_span_q[15]}};
+  reg         trx_span_neg_s2;
+  wire [15:0] trx_span_hi = {16{trx_span_neg_s2}};
 
+  // The span is negative only for an empty segment, so its sign needs no add
   always @(posedge clk) begin
     trx_seg_end_lo_s2 <= {1'b0, trx_seg_seq_q[15:0]} + {1'b0, trx_seg_span_q};
+    trx_span_neg_s2 <= trx_seg_len_q == 14'd0 && !trx_seg_syn && !trx_seg_fin;
   end
 
   // Stage 2: differences against the session
@@ -109,23 +112,29 @@ module bk_trx_seg #(
   reg        trx_data_ok_s3;
   reg        trx_fin_wait_s3;
   reg        trx_syn_sent_s3;
+  reg [12:0] trx_bsum_lo_s3;
+  reg [12:0] trx_csum_lo_s3;
 
   always @(posedge clk) begin
-    trx_seq_off_s3 <= {trx_seg_seq_q[31:16] - trx_rn_s2[31:16] - {15'd0, trx_seq_rn_lo_s2[16]},
-                       trx_seq_rn_lo_s2[15:0]};
+    // Add the acked bytes' low bits to the byte count and to cwnd as they arrive
+    trx_bsum_lo_s3 <= {1'b0, trx_bacc_s2[11:0]} + {1'b0, trx_ack_una_lo_s2[11:0]};
+    trx_csum_lo_s3 <= {1'b0, trx_cw_s2[11:0]} + {1'b0, trx_ack_una_lo_s2[11:0]};
+
+    trx_seq_off_s3 <= {trx_seg_seq_q[31:12] - trx_rn_s2[31:12] - {19'd0, trx_seq_rn_lo_s2[12]},
+                       trx_seq_rn_lo_s2[11:0]};
 
     // Split the segment end offset at the half; the borrow is taken next stage
     trx_end_low_s3 <= {1'b0, trx_seg_end_lo_s2[15:0]} - {1'b0, trx_rn_s2[15:0]};
     trx_end_high_s3 <= trx_seg_seq_q[31:16] + trx_span_hi + {15'd0, trx_seg_end_lo_s2[16]} -
         trx_rn_s2[31:16];
 
-    // Finish the upper halves of the differences whose lower halves came with the read
-    trx_ack_una_s3 <= {trx_seg_ack_q[31:16] - trx_una_s2[31:16] - {15'd0, trx_ack_una_lo_s2[16]},
-                       trx_ack_una_lo_s2[15:0]};
-    trx_max_una_s3 <= {trx_max_s2[31:16] - trx_una_s2[31:16] - {15'd0, trx_max_una_lo_s2[16]},
-                       trx_max_una_lo_s2[15:0]};
-    trx_seq_wl1_s3 <= {trx_seg_seq_q[31:16] - trx_wl1_s2[31:16] - {15'd0, trx_seq_wl1_lo_s2[16]},
-                       trx_seq_wl1_lo_s2[15:0]};
+    // Finish the upper bits of the differences whose low bits came with the read
+    trx_ack_una_s3 <= {trx_seg_ack_q[31:12] - trx_una_s2[31:12] - {19'd0, trx_ack_una_lo_s2[12]},
+                       trx_ack_una_lo_s2[11:0]};
+    trx_max_una_s3 <= {trx_max_s2[31:12] - trx_una_s2[31:12] - {19'd0, trx_max_una_lo_s2[12]},
+                       trx_max_una_lo_s2[11:0]};
+    trx_seq_wl1_s3 <= {trx_seg_seq_q[31:12] - trx_wl1_s2[31:12] - {19'd0, trx_seq_wl1_lo_s2[12]},
+                       trx_seq_wl1_lo_s2[11:0]};
     trx_ack_wl2_neg_s3 <= trx_seg_ack_q - trx_wl2_s2 > 32'h7FFF_FFFF;
     trx_ack_rec_s3 <= trx_seg_ack_q - trx_rec_s2;
     trx_wnd_scaled_s3 <= {16'd0, trx_seg_wnd_q} << trx_scale_s2;
@@ -149,7 +158,7 @@ module bk_trx_seg #(
   reg [31:0] trx_rn_s3;
   reg [31:0] trx_cw_s3;
   reg [31:0] trx_ssth_s3;
-  reg [31:0] trx_bacc_s3;
+  reg [19:0] trx_bacc_hi_s3;
   reg [ 1:0] trx_dup_count_s3;
   reg        trx_inrec_s3;
   reg [13:0] trx_mss_s3;
@@ -163,7 +172,7 @@ module bk_trx_seg #(
     trx_rn_s3 <= trx_rn_s2;
     trx_cw_s3 <= trx_cw_s2;
     trx_ssth_s3 <= trx_ssth_s2;
-    trx_bacc_s3 <= trx_bacc_s2;
+    trx_bacc_hi_s3 <= trx_bacc_s2[31:12];
     trx_dup_count_s3 <= trx_dup_count_s2;
     trx_inrec_s3 <= trx_inrec_s2;
     trx_mss_s3 <= trx_mss_s2;
@@ -212,7 +221,8 @@ module bk_trx_seg #(
     trx_full_ack_s4 <= !trx_ack_rec_s3[31];
     trx_ssth_new_s4 <= (trx_flight_half_s3 > trx_ssth_floor_s3) ? trx_flight_half_s3 : trx_ssth_floor_s3;
     trx_acked_ge_mss_s4 <= trx_ack_una_s3 >= {18'd0, trx_mss_s3};
-    trx_bacc_sum_s4 <= trx_bacc_s3 + trx_ack_una_s3;
+    trx_bacc_sum_s4 <= {trx_bacc_hi_s3 + trx_ack_una_s3[31:12] + {19'd0, trx_bsum_lo_s3[12]},
+                        trx_bsum_lo_s3[11:0]};
     trx_mss3_s4 <= trx_mss2_s3 + {2'd0, trx_mss_s3};
     trx_outstanding_s4 <= trx_max_una_s3 != 32'd0;
   end
@@ -222,7 +232,8 @@ module bk_trx_seg #(
   reg [16:0] trx_cwa_low_s4;
   reg [16:0] trx_cwa_high_s4;
   reg [31:0] trx_ssth_s4;
-  reg [31:0] trx_ack_una_s4;
+  reg [31:0] trx_cw_acked_s4;
+  reg [12:0] trx_bleft_lo_s4;
   reg [ 1:0] trx_dup_count_s4;
   reg        trx_inrec_s4;
   reg [13:0] trx_mss_s4;
@@ -241,6 +252,9 @@ module bk_trx_seg #(
   reg [31:0] trx_wnd_scaled_s4;
   reg [31:0] trx_max_s4;
 
+  reg [16:0] trx_cwd_low_s4;
+  reg [15:0] trx_cwd_high_s4;
+
   always @(posedge clk) begin
     trx_rn_s4 <= trx_rn_s3;
     trx_cw_s4 <= trx_cw_s3;
@@ -249,8 +263,14 @@ module bk_trx_seg #(
     trx_cwa_low_s4 <= {1'b0, trx_cw_s3[15:0]} - {1'b0, trx_ack_una_s3[15:0]};
     trx_cwa_high_s4 <= {1'b0, trx_cw_s3[31:16]} - {1'b0, trx_ack_una_s3[31:16]};
 
+    // Deflate cwnd plus one MSS by the acked bytes, split at the half as above
+    trx_cwd_low_s4 <= {1'b0, trx_cw_plus_mss_s3[15:0]} - {1'b0, trx_ack_una_s3[15:0]};
+    trx_cwd_high_s4 <= trx_cw_plus_mss_s3[31:16] - trx_ack_una_s3[31:16];
+
     trx_ssth_s4 <= trx_ssth_s3;
-    trx_ack_una_s4 <= trx_ack_una_s3;
+    trx_cw_acked_s4 <= {trx_cw_s3[31:12] + trx_ack_una_s3[31:12] + {19'd0, trx_csum_lo_s3[12]},
+                        trx_csum_lo_s3[11:0]};
+    trx_bleft_lo_s4 <= {1'b0, trx_bsum_lo_s3[11:0]} - {1'b0, trx_cw_s3[11:0]};
     trx_dup_count_s4 <= trx_dup_count_s3;
     trx_inrec_s4 <= trx_inrec_s3;
     trx_mss_s4 <= trx_mss_s3;
@@ -435,10 +455,13 @@ module bk_trx_seg #(
     trx_partial_s5 <= trx_new_ack_s4 && trx_inrec_s4 && !trx_full_ack_s4;
     trx_exit_rec_s5 <= trx_new_ack_s4 && trx_inrec_s4 && trx_full_ack_s4;
     // Slow start adds the MSS or the acked bytes, whichever is less; cwnd plus MSS is ready
-    trx_cw_slow_s5 <= trx_acked_ge_mss_s4 ? trx_cw_plus_mss_s4 : trx_cw_s4 + trx_ack_una_s4;
+    trx_cw_slow_s5 <= trx_acked_ge_mss_s4 ? trx_cw_plus_mss_s4 : trx_cw_acked_s4;
     trx_cw_enter_s5 <= trx_ssth_new_s4 + {16'd0, trx_mss3_s4};
-    // Take the step and what it leaves from one subtract, so stage 5 only selects
-    {trx_bacc_short_s5, trx_bacc_left_s5} <= {1'b0, trx_bacc_sum_s4} - {1'b0, trx_cw_s4};
+    // Take the step and what it leaves from one subtract, so stage 5 only selects. Its low
+    // bits come from stage 3.
+    {trx_bacc_short_s5, trx_bacc_left_s5[31:12]} <= {1'b0, trx_bacc_sum_s4[31:12]} -
+        {1'b0, trx_cw_s4[31:12]} - {20'd0, trx_bleft_lo_s4[12]};
+    trx_bacc_left_s5[11:0] <= trx_bleft_lo_s4[11:0];
     trx_rn_s5 <= trx_rn_s4;
     trx_cw_s5 <= trx_cw_s4;
     trx_ssth_s5 <= trx_ssth_s4;
@@ -448,7 +471,7 @@ module bk_trx_seg #(
         {16'd0, trx_cwa_low_s4[16]};
     trx_cw_minus_acked_s5[15:0] <= trx_cwa_low_s4[15:0];
     // Deflated window plus one MSS, so that stage 5 only selects
-    trx_cw_deflate_mss_s5 <= trx_cw_s4 - trx_ack_una_s4 + {18'd0, trx_mss_s4};
+    trx_cw_deflate_mss_s5 <= {trx_cwd_high_s4 - {15'd0, trx_cwd_low_s4[16]}, trx_cwd_low_s4[15:0]};
     trx_acked_ge_mss_s5 <= trx_acked_ge_mss_s4;
     trx_bacc_sum_s5 <= trx_bacc_sum_s4;
     trx_mss_s5 <= trx_mss_s4;
