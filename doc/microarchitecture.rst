@@ -586,6 +586,23 @@ rewind pulse, for every offset of the ACK up to the rewind's first cycle.
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
 
+bk_sch is built from the modules below, which pass per-session state to each
+other as flat vectors.
+
+================ ==============================================================
+Module           Contents
+================ ==============================================================
+bk_sch           decision register and grant, staging and early-start grants,
+                 early-frame latch, abort, status toward bk_con
+bk_sch_pick      registered level requests, candidates, the two-level pick and
+                 the choice of class, round-robin pointers
+bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again
+bk_sch_state     per-session state (rd, snd_max, closed boundary, counts and
+                 flags) and the flags the pick reads
+bk_sch_done      registered done event, commits, carried ACKs and counters
+bk_sch_win       send window of one session, one instance per session
+================ ==============================================================
+
 ``sch_tx_valid`` rises only in a cycle where ``tx_sch_ready`` is high, so a
 grant transfers in the cycle it is offered. A closed batch on an idle session
 is granted four cycles after its notice: the notice is registered where it

@@ -549,12 +549,13 @@ bk_rtx was split, and row 36 was drawn in its place across all units with
 seed 35. It survived ``test-schtx`` at first, which now checks the count.
 Row 28, the waived count of the IP identification in bk_tx_hdr, left the
 table when that count moved a cycle after the frame that takes it, because its
-line is gone. Row 7's line lies in the pick of FIN frames since the
-scheduler picks its other classes in two registered levels, so it runs
-against ``test-schrtx``, whose FIN cases catch it.
+line is gone. Row 7 clears the valid bit of the pick of FIN frames. It runs against
+``test-schrtx``, whose FIN cases catch it. When the scheduler's own pick
+function gave way to the shared lowest-set-bit include, the row moved to the
+register that takes the pick's valid bit, which has the same effect.
 Each row's line number must point at its text. The runner follows a line that
-has moved if its text occurs once in the file, but the text of rows 7, 9, 14
-and 36 occurs more than once, so those rows apply their fault only at their
+has moved if its text occurs once in the file, but the text of rows 9, 14 and
+36 occurs more than once, so those rows apply their fault only at their
 own line. A change that adds or removes lines above a row updates its line
 number in the same commit.
 ``python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --check-lines``

@@ -8,6 +8,8 @@ dv/sva/bk_mac_rate_sva.sv
 dv/sva/bk_rtx_sva.sv
 dv/sva/bk_rxp_sva.sv
 dv/sva/bk_sch_sva.sv
+dv/sva/bk_sch_done_sva.sv
+dv/sva/bk_sch_state_sva.sv
 dv/sva/bk_thr_sva.sv
 dv/sva/bk_trx_sva.sv
 dv/sva/bk_tx_sva.sv

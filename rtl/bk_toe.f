@@ -22,6 +22,10 @@ rtl/bk_thr_fin.v
 rtl/bk_bat.v
 rtl/bk_sch.v
 rtl/bk_sch_win.v
+rtl/bk_sch_state.v
+rtl/bk_sch_pick.v
+rtl/bk_sch_ctrl.v
+rtl/bk_sch_done.v
 rtl/bk_tx.v
 rtl/bk_tx_hdr.v
 rtl/bk_rtx.v

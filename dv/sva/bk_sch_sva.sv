@@ -40,16 +40,12 @@ module bk_sch_sva (
     input wire          sch_rtx_commit_retx,
     input wire [  63:0] sch_con_busy,
     input wire [  63:0] sch_con_drained,
-    input wire [  63:0] sch_open_q,
-    input wire [  63:0] sch_stage_q,
-    input wire [  31:0] sch_rd_q              [0:63],
-    input wire [  31:0] sch_closed_q          [0:63],
+    input wire [2047:0] sch_rd,
+    input wire [2047:0] sch_closed,
     input wire          sch_tx_lat_valid,
     input wire          sch_tx_lat_ok,
     input wire [  13:0] sch_tx_lat_len,
-    input wire [   3:0] sch_dec_class_s5,
-    input wire          sch_cq_push,
-    input wire [   2:0] sch_cq_count_q
+    input wire [   3:0] sch_dec_class_s5
 );
 
   `include "bk_defs.vh"
@@ -96,11 +92,7 @@ module bk_sch_sva (
   a_advance_from_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_valid && ((sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
-        (sch_dec_class_s5 == CL_STAGE)) |-> sch_tx_seq == sch_rd_q[sch_tx_session]);
-
-  // The queue of counts of one never overflows
-  a_count_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_cq_push |-> sch_cq_count_q < 3'd4);
+        (sch_dec_class_s5 == CL_STAGE)) |-> sch_tx_seq == sch_rd[32*sch_tx_session+:32]);
 
   // Grants in order, each committed frame matching its grant
   localparam integer DEPTH = 4;
@@ -152,7 +144,7 @@ module bk_sch_sva (
   wire grant_data = sch_tx_valid && ((sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_RETX));
   a_data_closed :
   assert property (@(posedge clk) disable iff (!rst_n) grant_data |-> !seq_lt(
-      sch_closed_q[gs], sch_tx_seq +{18'd0, sch_tx_len}
+      sch_closed[32*gs+:32], sch_tx_seq +{18'd0, sch_tx_len}
   ));
   a_data_mss :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,17 +165,6 @@ module bk_sch_sva (
   ) == trx_cwnd) && ($past(
       trx_snd_una, 7
   ) == trx_snd_una) |-> used <= {1'b0, limit});
-
-  // rd stays between una and the closed boundary (one more for a FIN)
-  genvar s;
-  generate
-    for (s = 0; s < 64; s = s + 1) begin : g_rd
-      a_rd_closed :
-      assert property (@(posedge clk) disable iff (!rst_n) sch_open_q[s] && !sch_stage_q[s] |-> !seq_lt(
-          sch_closed_q[s] + 32'd1, sch_rd_q[s]
-      ));
-    end
-  endgenerate
 
   // An abort only while a frame is out, and a drained session is idle
   a_abort_busy :

@@ -59,7 +59,10 @@ endfunction
 // Lowest set bit of a session mask as a valid bit and its index
 function automatic [6:0] bk_first_set;
   input [BK_SESSIONS-1:0] mask;
+  // Only the index of the pick is used
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [BK_SESSIONS+5:0] pick;
+  /* verilator lint_on UNUSEDSIGNAL */
   begin
     pick         = bk_lowest(mask);
     bk_first_set = {|mask, pick[5:0]};

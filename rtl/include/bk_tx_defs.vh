@@ -33,4 +33,17 @@ localparam integer BK_TX_ID_W = 2;
 localparam integer BK_SCH_SPAN_W = 21;
 localparam integer BK_SCH_STALE = 4;  // cycles a session is masked after a change
 localparam integer BK_SCH_HOLD = 6;  // cycles a level request is ignored after a commit
+
+// Scheduler classes of the decided frame
+localparam integer BK_SCH_CL_W = 4;
+localparam [3:0] BK_SCH_CL_CTRL = 4'd0;
+localparam [3:0] BK_SCH_CL_RESEND = 4'd1;
+localparam [3:0] BK_SCH_CL_GOBACK = 4'd2;
+localparam [3:0] BK_SCH_CL_ACK = 4'd3;
+localparam [3:0] BK_SCH_CL_DATA = 4'd4;
+localparam [3:0] BK_SCH_CL_PROBE = 4'd5;
+localparam [3:0] BK_SCH_CL_FIN = 4'd6;
+localparam [3:0] BK_SCH_CL_STAGE = 4'd7;
+localparam [3:0] BK_SCH_CL_EARLY = 4'd8;
+localparam [3:0] BK_SCH_CL_REPLY = 4'd9;
 /* verilator lint_on UNUSEDPARAM */

@@ -207,10 +207,10 @@ module tb_schrtx;
     if (rst_n) begin
       for (int s = 0; s < 4; s++) begin
         logic [31:0] gap;
-        gap = dut.sch_rd_q[s] - una[s];
-        below_for[s] = (dut.sch_open_q[s] && gap[31]) ? below_for[s] + 1 : 0;
+        gap = dut.u_state.sch_rd_q[s] - una[s];
+        below_for[s] = (dut.u_state.sch_open_q[s] && gap[31]) ? below_for[s] + 1 : 0;
         if (below_for[s] == 12) begin
-          check(1'b0, $sformatf("session %0d: rd %08x below una %08x for 12 cycles", s, dut.sch_rd_q[s], una[s]));
+          check(1'b0, $sformatf("session %0d: rd %08x below una %08x for 12 cycles", s, dut.u_state.sch_rd_q[s], una[s]));
         end
       end
     end
@@ -362,7 +362,7 @@ module tb_schrtx;
     una[2] = closed + 32'd1;
     wait_cycles(10);
     settle();
-    check(granted.size() == 0 && dut.sch_rd_q[2] == closed + 32'd1, "nothing more once the FIN is acknowledged");
+    check(granted.size() == 0 && dut.u_state.sch_rd_q[2] == closed + 32'd1, "nothing more once the FIN is acknowledged");
     close_session(2);
     granted.delete();
     commits.delete();

@@ -1,0 +1,141 @@
+// Scheduler control frames
+
+module bk_sch_ctrl (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          sch_run_q,
+    // control frames from bk_con
+    input  wire          con_sch_ctrl_valid,
+    output wire          sch_con_ctrl_ready,
+    input  wire [   5:0] con_sch_ctrl_session,
+    input  wire [   2:0] con_sch_ctrl_kind,
+    input  wire          con_sch_ctrl_seq_set,
+    input  wire          bat_sch_valid,
+    input  wire [   5:0] bat_sch_session,
+    input  wire [2047:0] trx_rcv_nxt,
+    // session state
+    input  wire [2047:0] sch_rd,
+    input  wire [2047:0] sch_closed,
+    input  wire [  63:0] sch_fin_sent,
+    input  wire [  63:0] sch_rewind,
+    input  wire [  63:0] sch_resend,
+    input  wire [  63:0] sch_fresh,
+    input  wire [  63:0] sch_idle,
+    input  wire [  63:0] sch_held,
+    input  wire [  63:0] sch_touched,
+    input  wire [  63:0] sch_win_drained,
+    input  wire [  63:0] sch_win_below_una,
+    // grant of the control frame
+    input  wire          sch_ctrl_taken,
+    // bk_con's frame
+    output wire          sch_ctrl_req,
+    output wire          sch_ctrl_uses_rd,
+    output reg  [  31:0] sch_ctrl_seq_q,
+    // FIN sent again
+    output wire          sch_fin_cand,
+    output reg  [   5:0] sch_fin_ses_f2,
+    output reg  [  31:0] sch_fin_seq_q,
+    output reg  [  31:0] sch_fin_ack_q
+);
+
+  `include "bk_defs.vh"
+  `include "bk_pick.vh"
+
+  localparam integer N = BK_SESSIONS;
+
+  // Control frames: FIN waits for the session to drain, the others use rd unless bk_con sets the seq
+  wire [5:0] sch_ctrl_session = con_sch_ctrl_session;
+  // ARP frames carry no sequence number and go out before the session opens
+  wire sch_ctrl_arp = (con_sch_ctrl_kind == BK_CTRL_ARP_REQ) ||
+      (con_sch_ctrl_kind == BK_CTRL_ARP_REPLY);
+  assign sch_ctrl_uses_rd = !con_sch_ctrl_seq_set && !sch_ctrl_arp;
+  wire [31:0] sch_ctrl_rd = sch_rd[32*sch_ctrl_session+:32];
+  wire [31:0] sch_ctrl_closed = sch_closed[32*sch_ctrl_session+:32];
+  wire sch_ctrl_fin_again = sch_fin_sent[sch_ctrl_session] &&
+      (sch_ctrl_rd == sch_ctrl_closed + 32'd1);
+  wire sch_ctrl_drained = (sch_win_drained[sch_ctrl_session] || sch_ctrl_fin_again) &&
+      sch_idle[sch_ctrl_session];
+
+  // Pick the sequence number of a control frame a cycle ahead. The candidate
+  // is used only if the request was held and the session's rd and closed were
+  // left alone since, so a request that uses rd waits one more cycle.
+  reg sch_ctrl_seq_ok_q;
+  reg [31:0] sch_ctrl_seq_d;
+  reg sch_ctrl_ready_q;
+
+  // A FIN always sits at the end of the data, also when it is sent again
+  always @(*) begin
+    if (con_sch_ctrl_kind == BK_CTRL_FIN) begin
+      sch_ctrl_seq_d = sch_ctrl_closed;
+    end else if (con_sch_ctrl_kind == BK_CTRL_KEEPALIVE) begin
+      sch_ctrl_seq_d = sch_ctrl_rd - 32'd1;
+    end else begin
+      sch_ctrl_seq_d = sch_ctrl_rd;
+    end
+  end
+
+  wire sch_ctrl_closing = bat_sch_valid && (bat_sch_session == sch_ctrl_session);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ctrl_seq_q <= 32'd0;
+      sch_ctrl_seq_ok_q <= 1'b0;
+    end else begin
+      sch_ctrl_seq_q <= sch_ctrl_seq_d;
+      sch_ctrl_seq_ok_q <= con_sch_ctrl_valid && !sch_ctrl_taken && !sch_ctrl_ready_q &&
+          !sch_touched[sch_ctrl_session] && !sch_ctrl_closing;
+    end
+  end
+
+  assign sch_ctrl_req = con_sch_ctrl_valid && sch_run_q && !sch_ctrl_ready_q &&
+      (!sch_ctrl_uses_rd || (sch_fresh[sch_ctrl_session] && sch_ctrl_seq_ok_q)) &&
+      ((con_sch_ctrl_kind != BK_CTRL_FIN) || sch_ctrl_drained);
+
+  // Tell bk_con from a flop in the cycle after the grant, and take no control frame meanwhile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ctrl_ready_q <= 1'b0;
+    end else begin
+      sch_ctrl_ready_q <= sch_ctrl_taken;
+    end
+  end
+
+  assign sch_con_ctrl_ready = sch_ctrl_ready_q;
+
+  // Send the FIN again once rd is back at the end of the data, after a rewind or a rollback
+  reg [N-1:0] sch_fin_req;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_fin_req[i] = sch_fin_sent[i] && sch_fresh[i] && sch_idle[i] && !sch_held[i] &&
+          sch_win_drained[i] && !sch_win_below_una[i] && !sch_rewind[i] && !sch_resend[i];
+    end
+  end
+
+  // Look up the FIN's sequence number and ack a cycle ahead of the pick
+  wire [6:0] sch_pick_fin = bk_first_set(sch_fin_req);
+  reg sch_fin_v_q;
+  reg [5:0] sch_fin_ses_q;
+  reg sch_fin_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_fin_v_q <= 1'b0;
+      sch_fin_ses_q <= 6'd0;
+      sch_fin_ok_q <= 1'b0;
+      sch_fin_ses_f2 <= 6'd0;
+      sch_fin_seq_q <= 32'd0;
+      sch_fin_ack_q <= 32'd0;
+    end else begin
+      sch_fin_v_q <= sch_pick_fin[6];
+      sch_fin_ses_q <= sch_pick_fin[5:0];
+      sch_fin_ok_q <= sch_fin_v_q && !sch_touched[sch_fin_ses_q];
+      sch_fin_ses_f2 <= sch_fin_ses_q;
+      sch_fin_seq_q <= sch_closed[32*sch_fin_ses_q+:32];
+      sch_fin_ack_q <= trx_rcv_nxt[32*sch_fin_ses_q+:32];
+    end
+  end
+
+  assign sch_fin_cand = sch_fin_ok_q && sch_fin_req[sch_fin_ses_f2];
+
+endmodule

@@ -1,0 +1,332 @@
+// Scheduler two-level pick
+
+module bk_sch_pick (
+    input  wire          clk,
+    input  wire          rst_n,
+    // level requests and resends
+    input  wire [  63:0] trx_ack_pend,
+    input  wire [  63:0] rtx_sch_probe,
+    input  wire          trx_sch_resend_valid,
+    input  wire [   5:0] trx_sch_resend_session,
+    // session state
+    input  wire [2047:0] sch_rd,
+    input  wire [2047:0] sch_una,
+    input  wire [  63:0] sch_open,
+    input  wire [  63:0] sch_rewind,
+    input  wire [  63:0] sch_resend,
+    input  wire [  63:0] sch_rto_sent,
+    input  wire [  63:0] sch_fresh,
+    input  wire [  63:0] sch_fresh_next,
+    input  wire [  63:0] sch_idle,
+    input  wire [  63:0] sch_held,
+    input  wire [  63:0] sch_held_next,
+    input  wire [  63:0] sch_resend_empty,
+    input  wire [  63:0] sch_touched,
+    input  wire          sch_block_new,
+    // window pipelines
+    input  wire [  63:0] sch_win_data_ok,
+    input  wire [  63:0] sch_win_below_max,
+    input  wire [  63:0] sch_win_probe_ok,
+    input  wire [ 895:0] sch_win_len,
+    input  wire [ 895:0] sch_win_resend_len,
+    // bk_con's frame and the FIN sent again, ahead of the pick
+    input  wire          sch_ctrl_req,
+    input  wire          sch_ctrl_uses_rd,
+    input  wire [   5:0] con_sch_ctrl_session,
+    input  wire [  31:0] con_sch_ctrl_seq,
+    input  wire [  31:0] sch_ctrl_seq_q,
+    input  wire          sch_fin_cand,
+    input  wire [   5:0] sch_fin_ses_f2,
+    input  wire [  31:0] sch_fin_seq_q,
+    // grant
+    input  wire          sch_grant,
+    input  wire [   3:0] sch_dec_class_s5,
+    input  wire [   5:0] sch_tx_session,
+    // picked frame
+    output reg           sch_found,
+    output reg  [   3:0] sch_pick_class,
+    output reg  [   5:0] sch_pick_session,
+    output reg  [   2:0] sch_pick_kind,
+    output reg  [  31:0] sch_pick_seq,
+    output reg  [  13:0] sch_pick_len,
+    output reg           sch_pick_touched,
+    output wire          sch_l2_retx
+);
+
+  `include "bk_defs.vh"
+  `include "bk_pick.vh"
+  `include "bk_tx_defs.vh"
+
+  localparam integer N = BK_SESSIONS;
+  localparam integer GROUPS = N / 8;
+
+  // Classes of the two-level pick
+  localparam [1:0] PK_RETX = 2'd0;
+  localparam [1:0] PK_ACK = 2'd1;
+  localparam [1:0] PK_DATA = 2'd2;
+  localparam [1:0] PK_PROBE = 2'd3;
+
+  // Register the level requests of bk_trx and bk_rtx where they enter
+  reg [N-1:0] sch_ack_pend_q;
+  reg [N-1:0] sch_probe_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ack_pend_q <= {N{1'b0}};
+      sch_probe_q <= {N{1'b0}};
+    end else begin
+      sch_ack_pend_q <= trx_ack_pend;
+      sch_probe_q <= rtx_sch_probe;
+    end
+  end
+
+  // Candidates of each class
+  wire [N-1:0] sch_resend_req = sch_resend & sch_fresh & sch_idle & ~sch_resend_empty;
+  wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind &
+      ~sch_rto_sent;
+  wire [N-1:0] sch_ack_req = sch_ack_pend_q & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
+  wire [N-1:0] sch_new_ok = {N{!sch_block_new}};
+  wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind &
+      ~sch_resend & sch_new_ok;
+  wire [N-1:0] sch_probe_req = sch_win_probe_ok & sch_probe_q & sch_fresh & sch_idle & ~sch_held &
+      sch_new_ok;
+
+  // Candidates of the next cycle, for the first level of the pick. They take a session in the
+  // last cycle of its stale count, and the second level checks the picked session against this
+  // cycle's candidates.
+  wire [N-1:0] sch_resend_next = sch_resend & sch_fresh_next & sch_idle & ~sch_resend_empty;
+  wire [N-1:0] sch_goback_next = sch_win_data_ok & sch_win_below_max & sch_fresh_next &
+      ~sch_rewind & ~sch_rto_sent;
+  wire [N-1:0] sch_ack_next = trx_ack_pend & sch_fresh_next & sch_idle & ~sch_held_next &
+      ~sch_win_data_ok;
+  wire [N-1:0] sch_data_next = sch_win_data_ok & ~sch_win_below_max & sch_fresh_next &
+      ~sch_rewind & ~sch_resend & sch_new_ok;
+  wire [N-1:0] sch_probe_next = sch_win_probe_ok & rtx_sch_probe & sch_fresh_next & sch_idle &
+      ~sch_held_next & sch_new_ok;
+
+  // Round-robin pointers, one per class
+  reg [5:0] sch_ptr_retx_q;
+  reg [5:0] sch_ptr_ack_q;
+  reg [5:0] sch_ptr_data_q;
+  reg [5:0] sch_ptr_probe_q;
+
+  // First level: choose the class of the next cycle and one session in each group of eight
+  wire [N-1:0] sch_retx_next = sch_resend_next | sch_goback_next;
+  reg [1:0] sch_l1_class;
+  reg [N-1:0] sch_l1_req;
+  reg [5:0] sch_l1_ptr;
+  always @(*) begin
+    if (|sch_retx_next) begin
+      sch_l1_class = PK_RETX;
+      sch_l1_req   = sch_retx_next;
+      sch_l1_ptr   = sch_ptr_retx_q;
+    end else if (|sch_ack_next) begin
+      sch_l1_class = PK_ACK;
+      sch_l1_req   = sch_ack_next;
+      sch_l1_ptr   = sch_ptr_ack_q;
+    end else if (|sch_data_next) begin
+      sch_l1_class = PK_DATA;
+      sch_l1_req   = sch_data_next;
+      sch_l1_ptr   = sch_ptr_data_q;
+    end else begin
+      sch_l1_class = PK_PROBE;
+      sch_l1_req   = sch_probe_next;
+      sch_l1_ptr   = sch_ptr_probe_q;
+    end
+  end
+
+  reg [1:0] sch_l1_class_q;
+  reg [GROUPS-1:0] sch_l1_valid_q;
+  reg [GROUPS-1:0] sch_l1_upper_q;
+  reg [2:0] sch_l1_idx_q[0:GROUPS-1];
+
+  // Bits at or above the pointer count first, as in a round robin over all sessions
+  wire [GROUPS-1:0] sch_l1_at = {{(GROUPS - 1) {1'b0}}, 1'b1} << sch_l1_ptr[5:3];
+  wire [GROUPS-1:0] sch_l1_after = ~((sch_l1_at << 1) -{{(GROUPS - 1) {1'b0}}, 1'b1});
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_l1
+      wire [7:0] sch_grp_req = sch_l1_req[8*g+:8];
+      wire [7:0] sch_grp_upper = sch_l1_after[g] ? sch_grp_req :
+          (sch_l1_at[g] ? (sch_grp_req & (8'hff << sch_l1_ptr[2:0])) : 8'd0);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sch_l1_valid_q[g] <= 1'b0;
+          sch_l1_upper_q[g] <= 1'b0;
+          sch_l1_idx_q[g]   <= 3'd0;
+        end else begin
+          sch_l1_valid_q[g] <= (sch_grp_req != 8'd0);
+          sch_l1_upper_q[g] <= (sch_grp_upper != 8'd0);
+          sch_l1_idx_q[g] <= (sch_grp_upper != 8'd0) ? bk_low8(
+              sch_grp_upper
+          ) : bk_low8(
+              sch_grp_req
+          );
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_l1_class_q <= PK_RETX;
+    end else begin
+      sch_l1_class_q <= sch_l1_class;
+    end
+  end
+
+  // Take a resend request as it arrives beside the groups, so that it is decided in the next cycle
+  wire [5:0] sch_rin_ses = trx_sch_resend_session;
+  wire sch_rin_ok = trx_sch_resend_valid && sch_open[sch_rin_ses] && sch_fresh_next[sch_rin_ses] &&
+      sch_idle[sch_rin_ses] && !sch_resend_empty[sch_rin_ses];
+  reg sch_rin_q;
+  reg [5:0] sch_rin_ses_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rin_q <= 1'b0;
+      sch_rin_ses_q <= 6'd0;
+    end else begin
+      sch_rin_q <= sch_rin_ok;
+      sch_rin_ses_q <= sch_rin_ses;
+    end
+  end
+
+  // Second level: check each group's session against this cycle's candidates
+  reg [N-1:0] sch_l2_req;
+  always @(*) begin
+    case (sch_l1_class_q)
+      PK_RETX: sch_l2_req = sch_resend_req | sch_goback_req;
+      PK_ACK:  sch_l2_req = sch_ack_req;
+      PK_DATA: sch_l2_req = sch_data_req;
+      default: sch_l2_req = sch_probe_req;
+    endcase
+  end
+
+  wire [GROUPS-1:0] sch_l2_ok;
+  wire [GROUPS-1:0] sch_l2_resend;
+  wire [31:0] sch_l2_seq[0:GROUPS-1];
+  wire [13:0] sch_l2_len[0:GROUPS-1];
+  wire [GROUPS-1:0] sch_l2_touched;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_l2
+      localparam [2:0] GROUP = g;
+      wire [5:0] sch_ses = {GROUP, sch_l1_idx_q[g]};
+      assign sch_l2_ok[g] = sch_l1_valid_q[g] && sch_l2_req[sch_ses];
+      assign sch_l2_resend[g] = sch_resend_req[sch_ses];
+      assign sch_l2_seq[g] = ((sch_l1_class_q == PK_RETX) && sch_resend_req[sch_ses]) ?
+          sch_una[32*sch_ses+:32] : sch_rd[32*sch_ses+:32];
+      assign sch_l2_len[g] = (sch_l1_class_q == PK_PROBE) ? 14'd1 :
+          ((sch_l1_class_q == PK_ACK) ? 14'd0 : (((sch_l1_class_q == PK_RETX) &&
+          sch_resend_req[sch_ses]) ? sch_win_resend_len[14*sch_ses+:14] :
+          sch_win_len[14*sch_ses+:14]));
+      assign sch_l2_touched[g] = sch_touched[sch_ses];
+    end
+  endgenerate
+
+  // Pick the lowest group with a session at or above the pointer, else the lowest group
+  wire [GROUPS-1:0] sch_l2_upper = sch_l2_ok & sch_l1_upper_q;
+  wire [GROUPS-1:0] sch_l2_pool = (sch_l2_upper != {GROUPS{1'b0}}) ? sch_l2_upper : sch_l2_ok;
+  wire [GROUPS-1:0] sch_l2_sel = sch_l2_pool & ~(sch_l2_pool -{{(GROUPS - 1) {1'b0}}, 1'b1});
+  wire sch_l2_found = (sch_l2_ok != {GROUPS{1'b0}});
+  wire sch_l2_group_retx = sch_l2_found && (sch_l1_class_q == PK_RETX);
+  wire sch_l2_rin = sch_rin_q && sch_resend_req[sch_rin_ses_q];
+  assign sch_l2_retx = sch_l2_group_retx || sch_l2_rin;
+
+  reg [5:0] sch_l2_session;
+  reg [31:0] sch_l2_pick_seq;
+  reg [13:0] sch_l2_pick_len;
+  reg sch_l2_pick_resend;
+  reg sch_l2_pick_touched;
+  integer i;
+  always @(*) begin
+    sch_l2_session = 6'd0;
+    sch_l2_pick_seq = 32'd0;
+    sch_l2_pick_len = 14'd0;
+    sch_l2_pick_resend = 1'b0;
+    sch_l2_pick_touched = 1'b0;
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      if (sch_l2_sel[i]) begin
+        sch_l2_session = sch_l2_session | {i[2:0], sch_l1_idx_q[i]};
+        sch_l2_pick_seq = sch_l2_pick_seq | sch_l2_seq[i];
+        sch_l2_pick_len = sch_l2_pick_len | sch_l2_len[i];
+        sch_l2_pick_resend = sch_l2_pick_resend | sch_l2_resend[i];
+        sch_l2_pick_touched = sch_l2_pick_touched | sch_l2_touched[i];
+      end
+    end
+  end
+
+  // Choose the class and build the frame
+  always @(*) begin
+    sch_found = 1'b1;
+    sch_pick_class = BK_SCH_CL_CTRL;
+    sch_pick_session = con_sch_ctrl_session;
+    sch_pick_kind = BK_FR_CTRL;
+    sch_pick_seq = con_sch_ctrl_seq;
+    sch_pick_len = 14'd0;
+    sch_pick_touched = sch_touched[con_sch_ctrl_session];
+    if (sch_ctrl_req) begin
+      if (sch_ctrl_uses_rd) begin
+        sch_pick_seq = sch_ctrl_seq_q;
+      end
+    end else if (sch_l2_group_retx) begin
+      sch_pick_class = sch_l2_pick_resend ? BK_SCH_CL_RESEND : BK_SCH_CL_GOBACK;
+      sch_pick_session = sch_l2_session;
+      sch_pick_kind = BK_FR_RETX;
+      sch_pick_seq = sch_l2_pick_seq;
+      sch_pick_len = sch_l2_pick_len;
+      sch_pick_touched = sch_l2_pick_touched;
+    end else if (sch_l2_rin) begin
+      sch_pick_class = BK_SCH_CL_RESEND;
+      sch_pick_session = sch_rin_ses_q;
+      sch_pick_kind = BK_FR_RETX;
+      sch_pick_seq = sch_una[32*sch_rin_ses_q+:32];
+      sch_pick_len = sch_win_resend_len[14*sch_rin_ses_q+:14];
+      sch_pick_touched = sch_touched[sch_rin_ses_q];
+    end else if (sch_fin_cand) begin
+      sch_pick_class = BK_SCH_CL_FIN;
+      sch_pick_session = sch_fin_ses_f2;
+      sch_pick_seq = sch_fin_seq_q;
+      sch_pick_touched = sch_touched[sch_fin_ses_f2];
+    end else if (sch_l2_found) begin
+      sch_pick_session = sch_l2_session;
+      sch_pick_seq = sch_l2_pick_seq;
+      sch_pick_len = sch_l2_pick_len;
+      sch_pick_touched = sch_l2_pick_touched;
+      case (sch_l1_class_q)
+        PK_ACK: begin
+          sch_pick_class = BK_SCH_CL_ACK;
+          sch_pick_kind  = BK_FR_ACK;
+        end
+        PK_DATA: begin
+          sch_pick_class = BK_SCH_CL_DATA;
+          sch_pick_kind  = BK_FR_DATA;
+        end
+        default: begin
+          sch_pick_class = BK_SCH_CL_PROBE;
+          sch_pick_kind  = BK_FR_PROBE;
+        end
+      endcase
+    end else begin
+      sch_found = 1'b0;
+    end
+  end
+
+  // Round-robin pointers move past the granted session
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ptr_retx_q  <= 6'd0;
+      sch_ptr_ack_q   <= 6'd0;
+      sch_ptr_data_q  <= 6'd0;
+      sch_ptr_probe_q <= 6'd0;
+    end else if (sch_grant) begin
+      case (sch_dec_class_s5)
+        BK_SCH_CL_RESEND, BK_SCH_CL_GOBACK: sch_ptr_retx_q <= sch_tx_session + 6'd1;
+        BK_SCH_CL_ACK: sch_ptr_ack_q <= sch_tx_session + 6'd1;
+        BK_SCH_CL_DATA: sch_ptr_data_q <= sch_tx_session + 6'd1;
+        BK_SCH_CL_PROBE: sch_ptr_probe_q <= sch_tx_session + 6'd1;
+        default: ;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,364 @@
+// Scheduler per-session state
+
+module bk_sch_state (
+    input  wire          clk,
+    input  wire          rst_n,
+    // closed batches
+    input  wire          bat_sch_valid,
+    input  wire [   5:0] bat_sch_session,
+    input  wire [  31:0] bat_sch_closed_seq,
+    // session events from bk_con
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire [  31:0] con_init_iss1,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    input  wire [ 895:0] con_mss,
+    // receive state and retransmission requests
+    input  wire [2047:0] trx_snd_una,
+    input  wire          trx_sch_resend_valid,
+    input  wire [   5:0] trx_sch_resend_session,
+    input  wire          rtx_sch_rewind_valid,
+    input  wire [   5:0] rtx_sch_rewind_session,
+    // window pipelines
+    input  wire [  63:0] sch_win_below_una,
+    input  wire [ 895:0] sch_win_resend_len,
+    // decided frame and its grant
+    input  wire          sch_dec_valid_s5,
+    input  wire [   3:0] sch_dec_class_s5,
+    input  wire          sch_dec_spec_s5,
+    input  wire [   5:0] sch_tx_session,
+    input  wire [  13:0] sch_tx_len,
+    input  wire          sch_grant,
+    input  wire          sch_grant_reply,
+    input  wire          sch_grant_advance,
+    input  wire          sch_grant_fin,
+    input  wire          sch_grant_pre,
+    // registered done
+    input  wire          sch_done_valid_d1,
+    input  wire          sch_done_commit_d1,
+    input  wire [   5:0] sch_done_session_d1,
+    input  wire [  31:0] sch_done_seq_d1,
+    input  wire [  31:0] sch_done_end,
+    input  wire          sch_done_reply,
+    input  wire          sch_done_spec,
+    input  wire          sch_done_early,
+    input  wire          sch_done_pre,
+    input  wire          sch_rollback_ev,
+    input  wire          sch_advance_max,
+    // early frame latch
+    input  wire          sch_lat_hit,
+    input  wire [   5:0] sch_lat_ses,
+    input  wire          sch_lat_move,
+    input  wire [   5:0] sch_lat_ses_q,
+    input  wire [  31:0] sch_lat_rd_q,
+    input  wire [  13:0] sch_tx_lat_len,
+    // session state
+    output wire [2047:0] sch_rd,
+    output wire [2047:0] sch_max,
+    output wire [2047:0] sch_closed,
+    output wire [2047:0] sch_una,
+    output wire [ 895:0] sch_mss,
+    output wire [ 191:0] sch_frames,
+    output wire [ 191:0] sch_pframes,
+    output wire [ 191:0] sch_stale,
+    output wire [  63:0] sch_open,
+    output wire [  63:0] sch_rewind,
+    output wire [  63:0] sch_resend,
+    output wire [  63:0] sch_fin_sent,
+    output wire [  63:0] sch_rto_sent,
+    output wire [  63:0] sch_spec,
+    output wire [  63:0] sch_erl_wait,
+    output wire [  63:0] sch_una_moved,
+    // flags for the pick
+    output reg  [  63:0] sch_fresh,
+    output reg  [  63:0] sch_fresh_next,
+    output reg  [  63:0] sch_idle,
+    output reg  [  63:0] sch_held,
+    output reg  [  63:0] sch_held_next,
+    output reg  [  63:0] sch_resend_empty,
+    output reg  [  63:0] sch_una_moving,
+    output reg  [  63:0] sch_touched
+);
+
+  `include "bk_defs.vh"
+  `include "bk_tx_defs.vh"
+
+  localparam integer N = BK_SESSIONS;
+  localparam [2:0] STALE = BK_SCH_STALE[2:0];
+  localparam [2:0] HOLD = BK_SCH_HOLD[2:0];
+
+  // Sequence order modulo 2^32
+  function automatic seq_before;
+    input [31:0] a;
+    input [31:0] b;
+    // Only the sign of the difference is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [31:0] diff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      diff = a - b;
+      seq_before = diff[31];
+    end
+  endfunction
+
+  // Session state
+  reg [N-1:0] sch_stage_q;
+  reg [N-1:0] sch_spec_q;
+  reg [N-1:0] sch_stg_done_q;
+  reg [ 31:0] sch_rd_q        [0:N-1];
+  reg [ 31:0] sch_max_q       [0:N-1];
+  reg [ 31:0] sch_closed_q    [0:N-1];
+  reg [ 31:0] sch_una_q       [0:N-1];
+  reg [  2:0] sch_frames_q    [0:N-1];
+  reg [  2:0] sch_pframes_q   [0:N-1];
+  reg [  2:0] sch_stale_q     [0:N-1];
+  reg [  2:0] sch_hold_q      [0:N-1];
+  reg [N-1:0] sch_open_q;
+  reg [N-1:0] sch_rewind_q;
+  reg [N-1:0] sch_resend_q;
+  reg [N-1:0] sch_fin_sent_q;
+  reg [N-1:0] sch_rto_one_q;
+  reg [N-1:0] sch_rto_sent_q;
+  reg [N-1:0] sch_una_moved_q;
+  reg [ 13:0] sch_mss_q       [0:N-1];
+  reg [N-1:0] sch_erl_wait_q;
+
+  // Publish the state
+  genvar s;
+  generate
+    for (s = 0; s < N; s = s + 1) begin : g_out
+      assign sch_rd[32*s+:32] = sch_rd_q[s];
+      assign sch_max[32*s+:32] = sch_max_q[s];
+      assign sch_closed[32*s+:32] = sch_closed_q[s];
+      assign sch_una[32*s+:32] = sch_una_q[s];
+      assign sch_mss[14*s+:14] = sch_mss_q[s];
+      assign sch_frames[3*s+:3] = sch_frames_q[s];
+      assign sch_pframes[3*s+:3] = sch_pframes_q[s];
+      assign sch_stale[3*s+:3] = sch_stale_q[s];
+    end
+  endgenerate
+
+  assign sch_open = sch_open_q;
+  assign sch_rewind = sch_rewind_q;
+  assign sch_resend = sch_resend_q;
+  assign sch_fin_sent = sch_fin_sent_q;
+  assign sch_rto_sent = sch_rto_sent_q;
+  assign sch_spec = sch_spec_q;
+  assign sch_erl_wait = sch_erl_wait_q;
+  assign sch_una_moved = sch_una_moved_q;
+
+  // Per-session flags for the pick
+  reg [N-1:0] sch_stage_end;
+  reg [N-1:0] sch_rewind_now;
+  reg [N-1:0] sch_lift_now;
+  integer i;
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_stage_end[i] = sch_stg_done_q[i] && !seq_before(sch_closed_q[i], sch_rd_q[i]);
+      sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0) && !sch_stage_q[i];
+      sch_fresh_next[i] = sch_open_q[i] && (sch_stale_q[i] <= 3'd1) &&
+          (!sch_stage_q[i] || sch_stage_end[i]);
+      sch_idle[i] = (sch_frames_q[i] == 3'd0);
+      sch_held[i] = (sch_hold_q[i] != 3'd0);
+      sch_held_next[i] = (sch_hold_q[i] > 3'd1);
+      sch_resend_empty[i] = (sch_win_resend_len[14*i+:14] == 14'd0);
+    end
+  end
+
+  // A move of una in the grant cycle itself still withdraws the grant, as the registered
+  // move covers only the cycles after it
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_una_moving[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);
+    end
+  end
+
+  // Events that change a session's state this cycle
+  wire sch_done_ev = sch_done_valid_d1;
+  wire [5:0] sch_done_ses = sch_done_session_d1;
+  wire sch_init_ev = con_init_valid;
+  wire sch_clear_ev = con_clear_valid;
+
+  // Rewind once nothing of the session is in flight, and lift rd back to una after late ACKs
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      sch_rewind_now[i] = sch_rewind_q[i] && sch_open_q[i] && sch_idle[i] &&
+          !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
+      sch_lift_now[i] = !sch_rewind_now[i] && sch_fresh[i] && sch_idle[i] && sch_win_below_una[i] &&
+          !(sch_dec_valid_s5 && (sch_tx_session == i[5:0]));
+      sch_touched[i] = sch_rewind_now[i] || sch_lift_now[i] || sch_una_moved_q[i] ||
+          (sch_grant && !sch_grant_reply && (sch_tx_session == i[5:0])) ||
+          (sch_lat_move && (sch_lat_ses_q == i[5:0])) ||
+          (sch_done_ev && !sch_done_reply && (sch_done_session_d1 == i[5:0])) ||
+          (sch_init_ev && (con_init_session == i[5:0])) ||
+          (sch_clear_ev && (con_clear_session == i[5:0]));
+    end
+  end
+
+  // Per-session state updates
+  genvar t;
+  generate
+    for (t = 0; t < N; t = t + 1) begin : g_state
+      wire sch_me_grant = sch_grant && !sch_grant_reply && (sch_tx_session == t);
+      wire sch_me_done = sch_done_ev && !sch_done_reply && (sch_done_ses == t);
+      wire sch_me_init = sch_init_ev && (con_init_session == t);
+      wire sch_me_clear = sch_clear_ev && (con_clear_session == t);
+      wire [2:0] sch_frames_up = {2'b00, sch_me_grant};
+      wire [2:0] sch_frames_down = {2'b00, sch_me_done};
+      wire [2:0] sch_pframes_up = {2'b00, sch_me_grant && sch_grant_pre};
+      wire [2:0] sch_pframes_down = {2'b00, sch_me_done && sch_done_pre};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sch_rd_q[t] <= 32'd0;
+          sch_max_q[t] <= 32'd0;
+          sch_closed_q[t] <= 32'd0;
+          sch_una_q[t] <= 32'd0;
+          sch_una_moved_q[t] <= 1'b0;
+          sch_mss_q[t] <= 14'd0;
+          sch_frames_q[t] <= 3'd0;
+          sch_pframes_q[t] <= 3'd0;
+          sch_stale_q[t] <= 3'd0;
+          sch_hold_q[t] <= 3'd0;
+          sch_open_q[t] <= 1'b0;
+          sch_rewind_q[t] <= 1'b0;
+          sch_resend_q[t] <= 1'b0;
+          sch_fin_sent_q[t] <= 1'b0;
+          sch_rto_one_q[t] <= 1'b0;
+          sch_rto_sent_q[t] <= 1'b0;
+          sch_stage_q[t] <= 1'b0;
+          sch_spec_q[t] <= 1'b0;
+          sch_stg_done_q[t] <= 1'b0;
+          sch_erl_wait_q[t] <= 1'b0;
+        end else begin
+          sch_una_q[t] <= trx_snd_una[32*t+:32];
+          sch_mss_q[t] <= con_mss[14*t+:14];
+          // A rewind takes una as it is in its own cycle, so a move in that cycle is spent
+          sch_una_moved_q[t] <= sch_una_moving[t] && !sch_rewind_now[t];
+          sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
+          sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
+
+          // Track the session's staging frame until its done, and after an admit until the
+          // order's close notice has brought the closed boundary up to rd
+          if (sch_me_grant && ((sch_dec_class_s5 == BK_SCH_CL_STAGE) ||
+                               (sch_dec_class_s5 == BK_SCH_CL_EARLY))) begin
+            sch_stage_q[t] <= 1'b1;
+            sch_spec_q[t] <= sch_dec_spec_s5;
+            sch_stg_done_q[t] <= 1'b0;
+          end else if (sch_me_done && (sch_done_spec || sch_done_early)) begin
+            sch_spec_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b1;
+          end else if (sch_stage_end[t]) begin
+            sch_stage_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b0;
+          end
+
+          // Wait for the latch of an early frame until it comes or the frame is done
+          if (sch_me_done && sch_done_early) begin
+            sch_erl_wait_q[t] <= 1'b0;
+          end else if (sch_lat_hit && (sch_lat_ses == t)) begin
+            sch_erl_wait_q[t] <= 1'b0;
+          end else if (sch_me_grant && (sch_dec_class_s5 == BK_SCH_CL_EARLY)) begin
+            sch_erl_wait_q[t] <= 1'b1;
+          end
+
+          // Mask the session while its window pipeline catches up
+          if (sch_touched[t]) begin
+            sch_stale_q[t] <= STALE;
+          end else if (sch_stale_q[t] != 3'd0) begin
+            sch_stale_q[t] <= sch_stale_q[t] - 3'd1;
+          end
+
+          // Hold level requests until bk_trx and bk_rtx have seen the commit
+          if (sch_me_done && sch_done_commit_d1) begin
+            sch_hold_q[t] <= HOLD;
+          end else if (sch_hold_q[t] != 3'd0) begin
+            sch_hold_q[t] <= sch_hold_q[t] - 3'd1;
+          end
+
+          if (bat_sch_valid && (bat_sch_session == t)) begin
+            sch_closed_q[t] <= bat_sch_closed_seq;
+          end
+
+          if (sch_me_init) begin
+            sch_open_q[t] <= 1'b1;
+            sch_rd_q[t] <= con_init_iss1;
+            sch_max_q[t] <= con_init_iss1;
+            sch_closed_q[t] <= con_init_iss1;
+            sch_rewind_q[t] <= 1'b0;
+            sch_resend_q[t] <= 1'b0;
+            sch_fin_sent_q[t] <= 1'b0;
+            sch_rto_one_q[t] <= 1'b0;
+            sch_rto_sent_q[t] <= 1'b0;
+            sch_stage_q[t] <= 1'b0;
+            sch_spec_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b0;
+            sch_erl_wait_q[t] <= 1'b0;
+          end else if (sch_me_clear) begin
+            sch_erl_wait_q[t] <= 1'b0;
+            sch_stage_q[t] <= 1'b0;
+            sch_spec_q[t] <= 1'b0;
+            sch_stg_done_q[t] <= 1'b0;
+            sch_fin_sent_q[t] <= 1'b0;
+            sch_open_q[t] <= 1'b0;
+            sch_rewind_q[t] <= 1'b0;
+            sch_resend_q[t] <= 1'b0;
+            sch_rto_one_q[t] <= 1'b0;
+            sch_rto_sent_q[t] <= 1'b0;
+          end else begin
+            // Move rd: rewind, lift, rollback or advance at the grant
+            if (sch_rewind_now[t] || sch_lift_now[t]) begin
+              sch_rd_q[t] <= trx_snd_una[32*t+:32];
+            end else if (sch_me_done && sch_rollback_ev) begin
+              sch_rd_q[t] <= sch_done_seq_d1;
+            end else if (sch_lat_move && (sch_lat_ses_q == t)) begin
+              sch_rd_q[t] <= sch_lat_rd_q + {18'd0, sch_tx_lat_len};
+            end else if (sch_me_grant && sch_grant_advance) begin
+              sch_rd_q[t] <= sch_rd_q[t] + {18'd0, sch_tx_len};
+            end else if (sch_me_grant && sch_grant_fin) begin
+              sch_rd_q[t] <= sch_closed_q[t] + 32'd1;
+            end
+
+            if (sch_me_grant && sch_grant_fin) begin
+              sch_fin_sent_q[t] <= 1'b1;
+            end
+
+            if (sch_me_done && sch_advance_max) begin
+              sch_max_q[t] <= sch_done_end;
+            end
+
+            // Retransmission requests
+            if (rtx_sch_rewind_valid && (rtx_sch_rewind_session == t) && sch_open_q[t]) begin
+              sch_rewind_q[t] <= 1'b1;
+            end else if (sch_rewind_now[t]) begin
+              sch_rewind_q[t] <= 1'b0;
+            end
+
+            // After a rewind, send one go-back segment and wait for una to move
+            if (sch_rewind_now[t]) begin
+              sch_rto_one_q[t]  <= 1'b1;
+              sch_rto_sent_q[t] <= 1'b0;
+            end else if (sch_una_moved_q[t]) begin
+              sch_rto_one_q[t]  <= 1'b0;
+              sch_rto_sent_q[t] <= 1'b0;
+            end else if (sch_me_grant && (sch_dec_class_s5 == BK_SCH_CL_GOBACK) &&
+                         sch_rto_one_q[t]) begin
+              sch_rto_sent_q[t] <= 1'b1;
+            end
+
+            if (trx_sch_resend_valid && (trx_sch_resend_session == t) && sch_open_q[t]) begin
+              sch_resend_q[t] <= 1'b1;
+            end else if (sch_rewind_now[t] || (sch_me_grant &&
+                         (sch_dec_class_s5 == BK_SCH_CL_RESEND)) ||
+                         (sch_resend_q[t] && sch_fresh[t] && sch_idle[t]
+                             && sch_resend_empty[t])) begin
+              sch_resend_q[t] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
