@@ -273,16 +273,28 @@ module bk_trx #(
   wire [63:0] trx_rto_drop = ({63'd0, con_init_valid} << con_init_session) |
       ({63'd0, con_clear_valid} << con_clear_session);
   wire [63:0] trx_rto_next = ((trx_rto_pend_q & ~trx_rto_take) | trx_rto_set) & ~trx_rto_drop_q;
+  reg         trx_init_d1;
+  reg  [ 5:0] trx_init_session_d1;
+
+  // Form the any flag from the held flags and the new timeout apart, to keep the port short
+  wire        trx_rto_set_kept = rtx_sch_rewind_valid &&
+      !(trx_init_d1 && trx_init_session_d1 == rtx_sch_rewind_session) &&
+      !(trx_clear_d1 && trx_clear_session_d1 == rtx_sch_rewind_session);
+  wire        trx_rto_held = |(trx_rto_pend_q & ~trx_rto_take & ~trx_rto_drop_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trx_rto_pend_q <= 64'd0;
       trx_rto_any_q  <= 1'b0;
       trx_rto_drop_q <= 64'd0;
+      trx_init_d1 <= 1'b0;
+      trx_init_session_d1 <= 6'd0;
     end else begin
       trx_rto_pend_q <= trx_rto_next;
-      trx_rto_any_q  <= |trx_rto_next;
+      trx_rto_any_q  <= trx_rto_held || trx_rto_set_kept;
       trx_rto_drop_q <= trx_rto_drop;
+      trx_init_d1 <= con_init_valid;
+      trx_init_session_d1 <= con_init_session;
     end
   end
 
@@ -537,8 +549,19 @@ module bk_trx #(
   // because the retransmission start has no cycle to spare. A clear of the session in this
   // cycle is left to bk_sch, which drops the request, so that con_clear_valid does not reach
   // this output.
-  assign trx_sch_resend_valid = trx_stage_q[6] && !trx_kill_q && !trx_init_hit && !trx_seg_rto_q &&
-      trx_sync_s6 && trx_resend_s6;
+  // The request starts at a flop of its own rather than at the widely loaded stage flag.
+  reg trx_resend_arm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_resend_arm_q <= 1'b0;
+    end else begin
+      trx_resend_arm_q <= trx_stage_q[5] && !trx_seg_rto_q;
+    end
+  end
+
+  assign trx_sch_resend_valid = trx_resend_arm_q && !trx_kill_q && !trx_init_hit && trx_sync_s6 &&
+      trx_resend_s6;
   assign trx_sch_resend_session = trx_sid;
   wire trx_delivered = trx_deliver_len_s6 != 14'd0 || trx_fin_in_s6;
   wire trx_second_full = trx_full_seg_s6 && trx_full_q[trx_sid];
