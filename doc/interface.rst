@@ -334,13 +334,13 @@ Window                  RCV_WND scaled, as in every segment of the session
 ======================= ====================================================
 
 The segments that carry the session's data carry the same ack, but they are
-not duplicates for the peer, because they carry data. The ACK is sent ahead
-of new data and probes of every session, so no order of the session is
-granted between the drop and its ACK. It waits for a frame of the session
-already on the line, for control frames, retransmissions and RSTs for
-segments of no session, and for a staging or early frame that was granted
-before it. With nothing else to send, it is granted three cycles after the
-segment's state is written back.
+not duplicates for the peer, because they carry data. While the session owes
+such an ACK, none of its new data is granted (no data segment, probe, staging
+frame or early start), and the ACK goes ahead of the new data and probes of
+every other session. It waits only for the session's frames granted before
+the drop, for control frames, retransmissions and RSTs for segments of no
+session, and for the owed ACKs of other sessions in turn. The session's data
+follows once every owed ACK has gone.
 
 Each ACK without data that the session sends with rcv_nxt as its ack pays off
 one owed ACK, also a delayed ACK. A segment counts as out of order once, so

@@ -408,7 +408,11 @@ bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
 ``trx_ack_pend`` (64) and ``trx_dupack_pend`` (64, a duplicate ACK is owed
 for a dropped out-of-order segment). bk_sch sends a pure ACK for
 ``trx_ack_pend`` only while the session has no data to carry it, and for
-``trx_dupack_pend`` in every case, ahead of new data. bk_sch publishes ``sch_snd_max`` (64x32) for
+``trx_dupack_pend`` in every case. While ``trx_dupack_pend`` is set, bk_sch
+grants the session no data, probe, staging or early frame, so the pure ACK is
+taken as soon as the session's frames in flight are done. With nothing else
+to send it is granted in the third cycle after bk_trx's write-back.
+bk_sch publishes ``sch_snd_max`` (64x32) for
 bk_trx's duplicate-ACK rule. ``trx_sch_resend_valid`` with ``trx_sch_resend_session``
 asks for one segment from una (third duplicate ACK or partial ACK).
 
@@ -716,8 +720,11 @@ bk_trx counts the duplicate ACKs that each session owes, up to
 one, a carried ACK with ``sch_trx_ackd_pure`` and the current rcv_nxt takes
 one off, and a write-back that moves rcv_nxt, an init or a clear sets the
 count to 0. ``trx_dupack_pend`` is a flop set when the new count is not 0, so
-it follows the carried ACK as ``trx_ack_pend`` does and the scheduler's
-``BK_SCH_HOLD`` covers both. The segment also raises ``trx_ack_pend`` as
+it follows the carried ACK as ``trx_ack_pend`` does. bk_trx registers the
+carried ACK, compares it with rcv_nxt and takes the lower half of its age in
+one cycle and the upper half in the next, so both flags change four cycles
+after ``sch_trx_ackd_valid``, two later than before and still inside
+``BK_SCH_HOLD``. The segment also raises ``trx_ack_pend`` as
 before, and a pure ACK that pays off the count clears it under the usual
 rule, so one dropped segment gives one ACK.
 
@@ -764,6 +771,14 @@ minimum-size frames in that time. With 16 entries a segment inside the
 advertised window was dropped as RX_RING_FULL after a 3,168-byte segment,
 because the pure ACKs and small segments of two other sessions arrived during
 its copy.
+
+bk_trx copies ``sch_snd_max`` and ``con_mss`` into registers a cycle late, so
+a segment is judged against snd_max as it was a cycle before its session is
+read, long before any ACK of a new commit can arrive. A clear resets the
+session's state a cycle after ``con_clear_valid``, while ``trx_rcv_nxt``
+already reads 0 and ``trx_ack_pend`` drops in the cycle after the clear, as
+before. The delayed-ACK deadline and its compare both take the time two cycles
+late, so the timer fires as before.
 
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment

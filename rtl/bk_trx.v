@@ -51,6 +51,7 @@ module bk_trx #(
     input wire [      5:0] sch_trx_ackd_session,
     input wire [     31:0] sch_trx_ackd_ack,
     input wire [     31:0] sch_trx_ackd_stamp,
+    input wire             sch_trx_ackd_pure,
 
     // Published per-session state
     output wire [64*32-1:0] trx_snd_una,
@@ -58,6 +59,7 @@ module bk_trx #(
     output wire [64*32-1:0] trx_cwnd,
     output wire [64*32-1:0] trx_rcv_nxt,
     output wire [     63:0] trx_ack_pend,
+    output wire [     63:0] trx_dupack_pend,
 
     // Events
     output wire       trx_sch_resend_valid,
@@ -117,6 +119,8 @@ module bk_trx #(
   reg [63:0] trx_ack_pend_q;
   reg [63:0] trx_armed_q;
   reg [63:0] trx_full_q;
+  reg [BK_DUPACK_W-1:0] trx_dupack_q[0:BK_SESSIONS-1];
+  reg [63:0] trx_dupack_pend_q;
   reg [31:0] trx_snd_max_q  [0:BK_SESSIONS-1];
 
   // Copy snd_max a cycle late, so that the session read finds it in a register. A commit
@@ -158,6 +162,7 @@ module bk_trx #(
     end
   endgenerate
   assign trx_ack_pend = trx_ack_pend_q;
+  assign trx_dupack_pend = trx_dupack_pend_q;
 
   wire [31:0] trx_now = time_clock_ns[31:0];
 
@@ -406,10 +411,10 @@ module bk_trx #(
   reg [31:0] trx_rwnd_s2;
   reg        trx_probe_s2;
   reg        trx_cc_s2;
-  reg [12:0] trx_ack_una_lo_s2;
-  reg [12:0] trx_max_una_lo_s2;
-  reg [12:0] trx_seq_wl1_lo_s2;
-  reg [12:0] trx_seq_rn_lo_s2;
+  reg [10:0] trx_ack_una_lo_s2;
+  reg [10:0] trx_max_una_lo_s2;
+  reg [10:0] trx_seq_wl1_lo_s2;
+  reg [10:0] trx_seq_rn_lo_s2;
   reg [BK_DELACK_W-1:0] trx_delack_s2;
 
   always @(posedge clk) begin
@@ -433,11 +438,11 @@ module bk_trx #(
     trx_cc_s2 <= cfg_ses_cc_en[trx_sid];
     trx_delack_s2 <= cfg_ses_delack_ns[trx_sid*BK_DELACK_W+:BK_DELACK_W];
 
-    // Take the low 12 bits of four differences with the read, to split their carry chains
-    trx_ack_una_lo_s2 <= {1'b0, trx_seg_ack_q[11:0]} - {1'b0, trx_snd_una_q[trx_sid][11:0]};
-    trx_max_una_lo_s2 <= {1'b0, trx_snd_max_q[trx_sid][11:0]} - {1'b0, trx_snd_una_q[trx_sid][11:0]};
-    trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[11:0]} - {1'b0, trx_wl1_q[trx_sid][11:0]};
-    trx_seq_rn_lo_s2 <= {1'b0, trx_seg_seq_q[11:0]} - {1'b0, trx_rcv_nxt_q[trx_sid][11:0]};
+    // Take the low 10 bits of four differences with the read, to split their carry chains
+    trx_ack_una_lo_s2 <= {1'b0, trx_seg_ack_q[9:0]} - {1'b0, trx_snd_una_q[trx_sid][9:0]};
+    trx_max_una_lo_s2 <= {1'b0, trx_snd_max_q[trx_sid][9:0]} - {1'b0, trx_snd_una_q[trx_sid][9:0]};
+    trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[9:0]} - {1'b0, trx_wl1_q[trx_sid][9:0]};
+    trx_seq_rn_lo_s2 <= {1'b0, trx_seg_seq_q[9:0]} - {1'b0, trx_rcv_nxt_q[trx_sid][9:0]};
   end
 
   // Stages 2 to 5: compare, decide and compute
@@ -459,6 +464,7 @@ module bk_trx #(
   wire        trx_imm_ack_s6;
   wire        trx_inrec_new_s6;
   wire        trx_new_ack_s6;
+  wire        trx_ooo_s6;
   wire [31:0] trx_rec_new_s6;
   wire        trx_rec_write_s6;
   wire        trx_resend_s6;
@@ -523,6 +529,7 @@ module bk_trx #(
       .trx_imm_ack_s6(trx_imm_ack_s6),
       .trx_inrec_new_s6(trx_inrec_new_s6),
       .trx_new_ack_s6(trx_new_ack_s6),
+      .trx_ooo_s6(trx_ooo_s6),
       .trx_rec_new_s6(trx_rec_new_s6),
       .trx_rec_write_s6(trx_rec_write_s6),
       .trx_resend_s6(trx_resend_s6),
@@ -589,27 +596,54 @@ module bk_trx #(
     end
   end
 
-  // Carried ACKs: clear only an ACK request older than the frame's header. The compares take
-  // a cycle of their own and act in the next, unless a write-back of the session came between.
+  // Carried ACKs: clear only an ACK request older than the frame's header. The lower half of
+  // the age is taken with the session read and the upper half in the next cycle, and the result
+  // acts in the cycle after, unless a write-back of the session came in any of these cycles.
   reg trx_ackd_q;
   reg [5:0] trx_ackd_session_q;
   reg [31:0] trx_ackd_ack_q;
   reg [31:0] trx_ackd_stamp_q;
-  wire [31:0] trx_ackd_age = trx_ackd_stamp_q - trx_stamp_q[trx_ackd_session_q];
-  wire trx_ackd_current = trx_ackd_q && trx_ackd_ack_q == trx_rcv_nxt_q[trx_ackd_session_q] &&
-      !(trx_wb_seg && trx_ackd_session_q == trx_sid);
+  reg trx_ackd_pure_q;
+  wire [31:0] trx_ackd_held = trx_stamp_q[trx_ackd_session_q];
+  wire trx_ackd_wb_q = trx_wb_seg && trx_ackd_session_q == trx_sid;
+  reg trx_ackd_d1;
+  reg [5:0] trx_ackd_session_d1;
+  reg trx_ackd_pure_d1;
+  reg [16:0] trx_ackd_age_lo_d1;
+  reg [15:0] trx_ackd_frame_hi_d1;
+  reg [15:0] trx_ackd_held_hi_d1;
+  wire [15:0] trx_ackd_age_hi = trx_ackd_frame_hi_d1 - trx_ackd_held_hi_d1 -
+      {15'd0, trx_ackd_age_lo_d1[16]};
+  wire trx_ackd_older = !trx_ackd_age_hi[15] &&
+      (trx_ackd_age_hi != 16'd0 || trx_ackd_age_lo_d1[15:0] != 16'd0);
+  wire trx_ackd_current = trx_ackd_d1 && !(trx_wb_seg && trx_ackd_session_d1 == trx_sid);
   reg trx_ackd_clear_s1;
+  reg trx_ackd_paid_s1;
   reg [5:0] trx_ackd_session_s1;
   wire trx_ackd_clear = trx_ackd_clear_s1;
+  wire trx_ackd_paid = trx_ackd_paid_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trx_ackd_q <= 1'b0;
+      trx_ackd_d1 <= 1'b0;
       trx_ackd_clear_s1 <= 1'b0;
+      trx_ackd_paid_s1 <= 1'b0;
     end else begin
       trx_ackd_q <= sch_trx_ackd_valid;
-      trx_ackd_clear_s1 <= trx_ackd_current && !trx_ackd_age[31] && trx_ackd_age != 32'd0;
+      trx_ackd_d1 <= trx_ackd_q && trx_ackd_ack_q == trx_rcv_nxt_q[trx_ackd_session_q] &&
+          !trx_ackd_wb_q;
+      trx_ackd_clear_s1 <= trx_ackd_current && trx_ackd_older;
+      trx_ackd_paid_s1 <= trx_ackd_current && trx_ackd_pure_d1;
     end
+  end
+
+  always @(posedge clk) begin
+    trx_ackd_session_d1 <= trx_ackd_session_q;
+    trx_ackd_pure_d1 <= trx_ackd_pure_q;
+    trx_ackd_age_lo_d1 <= {1'b0, trx_ackd_stamp_q[15:0]} - {1'b0, trx_ackd_held[15:0]};
+    trx_ackd_frame_hi_d1 <= trx_ackd_stamp_q[31:16];
+    trx_ackd_held_hi_d1 <= trx_ackd_held[31:16];
   end
 
   always @(posedge clk) begin
@@ -617,8 +651,9 @@ module bk_trx #(
       trx_ackd_session_q <= sch_trx_ackd_session;
       trx_ackd_ack_q <= sch_trx_ackd_ack;
       trx_ackd_stamp_q <= sch_trx_ackd_stamp;
+      trx_ackd_pure_q <= sch_trx_ackd_pure;
     end
-    trx_ackd_session_s1 <= trx_ackd_session_q;
+    trx_ackd_session_s1 <= trx_ackd_session_d1;
   end
 
   // Delayed-ACK timers, one group of sessions per cycle. The deadlines are compared
@@ -634,11 +669,34 @@ module bk_trx #(
   reg [BK_DELACK_GROUP-1:0] trx_due;
   integer t;
 
+  // Select the next group's deadlines a cycle ahead, so that the compare starts at flops. A
+  // timer armed in that cycle has a new deadline that the copy lacks, so it must also have been
+  // armed when the copy was taken.
+  reg [DelackW-1:0] trx_deadline_sel[0:BK_DELACK_GROUP-1];
+  reg [BK_DELACK_GROUP-1:0] trx_armed_sel;
+  wire [2:0] trx_group_next = trx_group_q + 3'd1;
+
+  always @(posedge clk) begin
+    for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
+      trx_deadline_sel[t] <= trx_deadline_q[{trx_group_next, t[2:0]}][DelackW-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_armed_sel <= {BK_DELACK_GROUP{1'b0}};
+    end else begin
+      for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
+        trx_armed_sel[t] <= trx_armed_q[{trx_group_next, t[2:0]}];
+      end
+    end
+  end
+
   always @* begin
     trx_late = {DelackW{1'b0}};
     for (t = 0; t < BK_DELACK_GROUP; t = t + 1) begin
-      trx_late = trx_now_d2 - trx_deadline_q[{trx_group_q, t[2:0]}][DelackW-1:0];
-      trx_due[t] = trx_armed_q[{trx_group_q, t[2:0]}] && !trx_late[DelackW-1];
+      trx_late = trx_now_d2 - trx_deadline_sel[t];
+      trx_due[t] = trx_armed_sel[t] && trx_armed_q[{trx_group_q, t[2:0]}] && !trx_late[DelackW-1];
     end
   end
 
@@ -774,6 +832,31 @@ module bk_trx #(
       end
     end
   end
+
+  // Duplicate ACKs owed: one more per dropped out-of-order segment, one less per pure ACK
+  // with the current rcv_nxt, none once rcv_nxt moves
+  generate
+    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_dupack
+      wire trx_me_wb = trx_wb_seg && trx_sid == g;
+      wire trx_me_more = trx_me_wb && trx_ooo_s6 && trx_dupack_q[g] != BK_DUPACK_MAX;
+      wire trx_me_paid = trx_ackd_paid && trx_ackd_session_s1 == g && trx_dupack_q[g] != 0;
+      wire trx_me_zero = (trx_me_wb && trx_delivered) ||
+          (trx_init_s2 && trx_init_session_s2 == g) || trx_clear_mask_d1[g];
+      wire [BK_DUPACK_W-1:0] trx_me_next = trx_me_zero ? {BK_DUPACK_W{1'b0}} :
+          trx_dupack_q[g] + {{(BK_DUPACK_W - 1) {1'b0}}, trx_me_more} -
+          {{(BK_DUPACK_W - 1) {1'b0}}, trx_me_paid};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trx_dupack_q[g] <= {BK_DUPACK_W{1'b0}};
+          trx_dupack_pend_q[g] <= 1'b0;
+        end else begin
+          trx_dupack_q[g] <= trx_me_next;
+          trx_dupack_pend_q[g] <= trx_me_next != {BK_DUPACK_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
 
   // Outputs of the write-back stage
   reg        trx_cnt_dup_q;

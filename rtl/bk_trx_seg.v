@@ -5,10 +5,10 @@ module bk_trx_seg #(
 ) (
     input  wire        clk,
     input  wire [31:0] trx_bacc_s2,
-    input  wire [12:0] trx_ack_una_lo_s2,
-    input  wire [12:0] trx_max_una_lo_s2,
-    input  wire [12:0] trx_seq_wl1_lo_s2,
-    input  wire [12:0] trx_seq_rn_lo_s2,
+    input  wire [10:0] trx_ack_una_lo_s2,
+    input  wire [10:0] trx_max_una_lo_s2,
+    input  wire [10:0] trx_seq_wl1_lo_s2,
+    input  wire [10:0] trx_seq_rn_lo_s2,
     input  wire        trx_cc_s2,
     input  wire [31:0] trx_cw_s2,
     input  wire [ 1:0] trx_dup_count_s2,
@@ -57,6 +57,7 @@ module bk_trx_seg #(
     output reg         trx_imm_ack_s6,
     output reg         trx_inrec_new_s6,
     output reg         trx_new_ack_s6,
+    output reg         trx_ooo_s6,
     output reg  [31:0] trx_rec_new_s6,
     output reg         trx_rec_write_s6,
     output reg         trx_resend_s6,
@@ -112,16 +113,16 @@ module bk_trx_seg #(
   reg        trx_data_ok_s3;
   reg        trx_fin_wait_s3;
   reg        trx_syn_sent_s3;
-  reg [12:0] trx_bsum_lo_s3;
-  reg [12:0] trx_csum_lo_s3;
+  reg [10:0] trx_bsum_lo_s3;
+  reg [10:0] trx_csum_lo_s3;
 
   always @(posedge clk) begin
     // Add the acked bytes' low bits to the byte count and to cwnd as they arrive
-    trx_bsum_lo_s3 <= {1'b0, trx_bacc_s2[11:0]} + {1'b0, trx_ack_una_lo_s2[11:0]};
-    trx_csum_lo_s3 <= {1'b0, trx_cw_s2[11:0]} + {1'b0, trx_ack_una_lo_s2[11:0]};
+    trx_bsum_lo_s3 <= {1'b0, trx_bacc_s2[9:0]} + {1'b0, trx_ack_una_lo_s2[9:0]};
+    trx_csum_lo_s3 <= {1'b0, trx_cw_s2[9:0]} + {1'b0, trx_ack_una_lo_s2[9:0]};
 
-    trx_seq_off_s3 <= {trx_seg_seq_q[31:12] - trx_rn_s2[31:12] - {19'd0, trx_seq_rn_lo_s2[12]},
-                       trx_seq_rn_lo_s2[11:0]};
+    trx_seq_off_s3 <= {trx_seg_seq_q[31:10] - trx_rn_s2[31:10] - {21'd0, trx_seq_rn_lo_s2[10]},
+                       trx_seq_rn_lo_s2[9:0]};
 
     // Split the segment end offset at the half; the borrow is taken next stage
     trx_end_low_s3 <= {1'b0, trx_seg_end_lo_s2[15:0]} - {1'b0, trx_rn_s2[15:0]};
@@ -129,12 +130,12 @@ module bk_trx_seg #(
         trx_rn_s2[31:16];
 
     // Finish the upper bits of the differences whose low bits came with the read
-    trx_ack_una_s3 <= {trx_seg_ack_q[31:12] - trx_una_s2[31:12] - {19'd0, trx_ack_una_lo_s2[12]},
-                       trx_ack_una_lo_s2[11:0]};
-    trx_max_una_s3 <= {trx_max_s2[31:12] - trx_una_s2[31:12] - {19'd0, trx_max_una_lo_s2[12]},
-                       trx_max_una_lo_s2[11:0]};
-    trx_seq_wl1_s3 <= {trx_seg_seq_q[31:12] - trx_wl1_s2[31:12] - {19'd0, trx_seq_wl1_lo_s2[12]},
-                       trx_seq_wl1_lo_s2[11:0]};
+    trx_ack_una_s3 <= {trx_seg_ack_q[31:10] - trx_una_s2[31:10] - {21'd0, trx_ack_una_lo_s2[10]},
+                       trx_ack_una_lo_s2[9:0]};
+    trx_max_una_s3 <= {trx_max_s2[31:10] - trx_una_s2[31:10] - {21'd0, trx_max_una_lo_s2[10]},
+                       trx_max_una_lo_s2[9:0]};
+    trx_seq_wl1_s3 <= {trx_seg_seq_q[31:10] - trx_wl1_s2[31:10] - {21'd0, trx_seq_wl1_lo_s2[10]},
+                       trx_seq_wl1_lo_s2[9:0]};
     trx_ack_wl2_neg_s3 <= trx_seg_ack_q - trx_wl2_s2 > 32'h7FFF_FFFF;
     trx_ack_rec_s3 <= trx_seg_ack_q - trx_rec_s2;
     trx_wnd_scaled_s3 <= {16'd0, trx_seg_wnd_q} << trx_scale_s2;
@@ -158,7 +159,7 @@ module bk_trx_seg #(
   reg [31:0] trx_rn_s3;
   reg [31:0] trx_cw_s3;
   reg [31:0] trx_ssth_s3;
-  reg [19:0] trx_bacc_hi_s3;
+  reg [21:0] trx_bacc_hi_s3;
   reg [ 1:0] trx_dup_count_s3;
   reg        trx_inrec_s3;
   reg [13:0] trx_mss_s3;
@@ -172,7 +173,7 @@ module bk_trx_seg #(
     trx_rn_s3 <= trx_rn_s2;
     trx_cw_s3 <= trx_cw_s2;
     trx_ssth_s3 <= trx_ssth_s2;
-    trx_bacc_hi_s3 <= trx_bacc_s2[31:12];
+    trx_bacc_hi_s3 <= trx_bacc_s2[31:10];
     trx_dup_count_s3 <= trx_dup_count_s2;
     trx_inrec_s3 <= trx_inrec_s2;
     trx_mss_s3 <= trx_mss_s2;
@@ -221,8 +222,8 @@ module bk_trx_seg #(
     trx_full_ack_s4 <= !trx_ack_rec_s3[31];
     trx_ssth_new_s4 <= (trx_flight_half_s3 > trx_ssth_floor_s3) ? trx_flight_half_s3 : trx_ssth_floor_s3;
     trx_acked_ge_mss_s4 <= trx_ack_una_s3 >= {18'd0, trx_mss_s3};
-    trx_bacc_sum_s4 <= {trx_bacc_hi_s3 + trx_ack_una_s3[31:12] + {19'd0, trx_bsum_lo_s3[12]},
-                        trx_bsum_lo_s3[11:0]};
+    trx_bacc_sum_s4 <= {trx_bacc_hi_s3 + trx_ack_una_s3[31:10] + {21'd0, trx_bsum_lo_s3[10]},
+                        trx_bsum_lo_s3[9:0]};
     trx_mss3_s4 <= trx_mss2_s3 + {2'd0, trx_mss_s3};
     trx_outstanding_s4 <= trx_max_una_s3 != 32'd0;
   end
@@ -233,7 +234,7 @@ module bk_trx_seg #(
   reg [16:0] trx_cwa_high_s4;
   reg [31:0] trx_ssth_s4;
   reg [31:0] trx_cw_acked_s4;
-  reg [12:0] trx_bleft_lo_s4;
+  reg [10:0] trx_bleft_lo_s4;
   reg [ 1:0] trx_dup_count_s4;
   reg        trx_inrec_s4;
   reg [13:0] trx_mss_s4;
@@ -268,9 +269,9 @@ module bk_trx_seg #(
     trx_cwd_high_s4 <= trx_cw_plus_mss_s3[31:16] - trx_ack_una_s3[31:16];
 
     trx_ssth_s4 <= trx_ssth_s3;
-    trx_cw_acked_s4 <= {trx_cw_s3[31:12] + trx_ack_una_s3[31:12] + {19'd0, trx_csum_lo_s3[12]},
-                        trx_csum_lo_s3[11:0]};
-    trx_bleft_lo_s4 <= {1'b0, trx_bsum_lo_s3[11:0]} - {1'b0, trx_cw_s3[11:0]};
+    trx_cw_acked_s4 <= {trx_cw_s3[31:10] + trx_ack_una_s3[31:10] + {21'd0, trx_csum_lo_s3[10]},
+                        trx_csum_lo_s3[9:0]};
+    trx_bleft_lo_s4 <= {1'b0, trx_bsum_lo_s3[9:0]} - {1'b0, trx_cw_s3[9:0]};
     trx_dup_count_s4 <= trx_dup_count_s3;
     trx_inrec_s4 <= trx_inrec_s3;
     trx_mss_s4 <= trx_mss_s3;
@@ -308,6 +309,7 @@ module bk_trx_seg #(
   reg trx_deliver_s4;
   reg trx_fin_in_s4;
   reg trx_fin_acked_s4;
+  reg trx_ooo_s4;
 
   always @* begin
     trx_synced_s4 = 1'b0;
@@ -321,6 +323,7 @@ module bk_trx_seg #(
     trx_deliver_s4 = 1'b0;
     trx_fin_in_s4 = 1'b0;
     trx_fin_acked_s4 = 1'b0;
+    trx_ooo_s4 = 1'b0;
     if (trx_syn_sent_s4) begin
       trx_evt_s4 = 1'b1;
       if (trx_seg_syn && trx_seg_ackf) begin
@@ -367,6 +370,8 @@ module bk_trx_seg #(
         end else if (trx_data_ok_s4) begin
           trx_imm_ack_s4 = 1'b1;
           trx_drop_s4 = 1'b1;
+          // Owe a pure duplicate ACK only for data or a FIN
+          trx_ooo_s4 = !trx_seglen_zero_s4;
         end else begin
           trx_drop_s4 = trx_seg_len_q != 14'd0;
         end
@@ -400,6 +405,7 @@ module bk_trx_seg #(
   reg        trx_evt_s5;
   reg [ 2:0] trx_evt_code_s5;
   reg        trx_new_ack_s5;
+  reg        trx_ooo_s5;
   reg        trx_dup_s5;
   reg        trx_wnd_upd_s5;
   reg        trx_fin_in_s5;
@@ -441,6 +447,7 @@ module bk_trx_seg #(
     trx_evt_s5 <= trx_evt_s4;
     trx_evt_code_s5 <= trx_evt_code_s4;
     trx_new_ack_s5 <= trx_new_ack_s4;
+    trx_ooo_s5 <= trx_ooo_s4;
     trx_dup_s5 <= trx_dup_s4;
     trx_wnd_upd_s5 <= trx_wnd_upd_s4;
     trx_fin_in_s5 <= trx_fin_in_s4;
@@ -459,9 +466,9 @@ module bk_trx_seg #(
     trx_cw_enter_s5 <= trx_ssth_new_s4 + {16'd0, trx_mss3_s4};
     // Take the step and what it leaves from one subtract, so stage 5 only selects. Its low
     // bits come from stage 3.
-    {trx_bacc_short_s5, trx_bacc_left_s5[31:12]} <= {1'b0, trx_bacc_sum_s4[31:12]} -
-        {1'b0, trx_cw_s4[31:12]} - {20'd0, trx_bleft_lo_s4[12]};
-    trx_bacc_left_s5[11:0] <= trx_bleft_lo_s4[11:0];
+    {trx_bacc_short_s5, trx_bacc_left_s5[31:10]} <= {1'b0, trx_bacc_sum_s4[31:10]} -
+        {1'b0, trx_cw_s4[31:10]} - {22'd0, trx_bleft_lo_s4[10]};
+    trx_bacc_left_s5[9:0] <= trx_bleft_lo_s4[9:0];
     trx_rn_s5 <= trx_rn_s4;
     trx_cw_s5 <= trx_cw_s4;
     trx_ssth_s5 <= trx_ssth_s4;
@@ -542,6 +549,7 @@ module bk_trx_seg #(
     trx_evt_s6 <= trx_evt_s5;
     trx_evt_code_s6 <= trx_evt_code_s5;
     trx_new_ack_s6 <= trx_new_ack_s5;
+    trx_ooo_s6 <= trx_ooo_s5;
     trx_dup_s6 <= trx_dup_s5;
     trx_fast_retx_s6 <= trx_dup_s5 && trx_enter_rec_s5;
     trx_wnd_upd_s6 <= trx_wnd_upd_s5;

@@ -16,3 +16,7 @@ localparam integer BK_IW_MSS_3      = 1095;  // above this, three; otherwise fou
 
 // Delayed-ACK timers checked per cycle
 localparam integer BK_DELACK_GROUP  = 8;
+
+// Duplicate ACKs owed per session for dropped out-of-order segments
+localparam integer BK_DUPACK_W      = 7;
+localparam [6:0] BK_DUPACK_MAX      = 7'd127;

@@ -112,11 +112,13 @@ module tb_rxptrx;
   logic [      5:0] sch_trx_ackd_session = 6'd0;
   logic [     31:0] sch_trx_ackd_ack = 32'd0;
   logic [     31:0] sch_trx_ackd_stamp = 32'd0;
+  logic             sch_trx_ackd_pure = 1'b0;
   wire  [64*32-1:0] trx_snd_una;
   wire  [64*32-1:0] trx_snd_wnd;
   wire  [64*32-1:0] trx_cwnd;
   wire  [64*32-1:0] trx_rcv_nxt;
   wire  [     63:0] trx_ack_pend;
+  wire  [     63:0] trx_dupack_pend;
   wire              trx_sch_resend_valid;
   wire  [      5:0] trx_sch_resend_session;
   wire              trx_rtx_ack_valid;
@@ -240,11 +242,13 @@ module tb_rxptrx;
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),
       .sch_trx_ackd_stamp    (sch_trx_ackd_stamp),
+      .sch_trx_ackd_pure     (sch_trx_ackd_pure),
       .trx_snd_una           (trx_snd_una),
       .trx_snd_wnd           (trx_snd_wnd),
       .trx_cwnd              (trx_cwnd),
       .trx_rcv_nxt           (trx_rcv_nxt),
       .trx_ack_pend          (trx_ack_pend),
+      .trx_dupack_pend       (trx_dupack_pend),
       .trx_sch_resend_valid  (trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
       .trx_rtx_ack_valid     (trx_rtx_ack_valid),
@@ -999,14 +1003,16 @@ module tb_rxptrx;
     repeat (3) @(negedge clk);
   endtask
 
-  task automatic ackd(int s, logic [31:0] ack, logic [31:0] stamp);
+  task automatic ackd(int s, logic [31:0] ack, logic [31:0] stamp, bit pure_ack = 0);
     @(negedge clk);
     sch_trx_ackd_valid = 1;
     sch_trx_ackd_session = 6'(s);
     sch_trx_ackd_ack = ack;
     sch_trx_ackd_stamp = stamp;
+    sch_trx_ackd_pure = pure_ack;
     @(negedge clk);
     sch_trx_ackd_valid = 0;
+    sch_trx_ackd_pure = 0;
     repeat (3) @(negedge clk);
   endtask
 
@@ -2067,6 +2073,73 @@ module tb_rxptrx;
       check(!rxp_sch_rst_valid && exp_reply.size() == 0, "no reply after the reset");
       $display("rxptrx: phase 6 done, %0d replies", act_reply);
     end
+
+    // -----------------------------------------------------------------------
+    $display("rxptrx: phase 7, one pure duplicate ACK owed per dropped segment");
+    check_pend = 1;
+    ses_state[0] = BK_ST_ESTABLISHED;
+    peer_seq[0] = 32'h4000_0000;
+    init_session(0, our_iss1[0], peer_seq[0], 16'd8192);
+    begin
+      automatic seg_c o;
+      ackd(0, m_rn[0], time_clock_ns[31:0] + 32'd1000);
+      check(!trx_dupack_pend[0], "nothing owed before the first drop");
+      o = new(0);
+      o.seq = peer_seq[0] + 32'd500;
+      o.ack = m_una[0];
+      o.len = 100;
+      send_good(o);
+      wait_idle();
+      check(trx_dupack_pend[0] && u_trx.trx_dupack_q[0] == 7'd1, "the dropped segment owes an ACK");
+      for (int i = 0; i < 2; i++) begin
+        o = new(0);
+        o.seq = peer_seq[0] + 32'd700 + 32'(i * 100);
+        o.ack = m_una[0];
+        o.len = 60;
+        send_good(o);
+        wait_idle();
+      end
+      o = new(0);
+      o.seq = peer_seq[0] + 32'd900;
+      o.ack = m_una[0];
+      o.len = 0;
+      send_good(o);
+      wait_idle();
+      check(u_trx.trx_dupack_q[0] == 7'd3, $sformatf(
+            "three owed, none for an empty segment (%0d)", u_trx.trx_dupack_q[0]));
+      ackd(0, m_rn[0], time_clock_ns[31:0]);
+      check(u_trx.trx_dupack_q[0] == 7'd3, "a frame with data pays none off");
+      ackd(0, m_rn[0] - 32'd1, time_clock_ns[31:0], 1);
+      check(u_trx.trx_dupack_q[0] == 7'd3, "a pure ACK with an old ack pays none off");
+      ackd(0, m_rn[0], time_clock_ns[31:0] - 32'd400, 1);
+      ackd(0, m_rn[0], time_clock_ns[31:0], 1);
+      check(trx_dupack_pend[0] && u_trx.trx_dupack_q[0] == 7'd1, $sformatf(
+            "each pure ACK pays one off, whatever its age (%0d)", u_trx.trx_dupack_q[0]));
+      ackd(0, m_rn[0], time_clock_ns[31:0], 1);
+      check(!trx_dupack_pend[0] && u_trx.trx_dupack_q[0] == 7'd0, "the last one paid");
+      ackd(0, m_rn[0], time_clock_ns[31:0], 1);
+      check(!trx_dupack_pend[0] && u_trx.trx_dupack_q[0] == 7'd0, "nothing owed stays nothing");
+
+      // Owe at most 127, and owe none once rcv_nxt moves
+      for (int i = 0; i < 130; i++) begin
+        o = new(0);
+        o.seq = peer_seq[0] + 32'd2000 + 32'(i * 8);
+        o.ack = m_una[0];
+        o.len = 8;
+        send_good(o, 2);
+      end
+      wait_idle();
+      check(trx_dupack_pend[0] && u_trx.trx_dupack_q[0] == 7'd127, $sformatf(
+            "at most 127 owed (%0d)", u_trx.trx_dupack_q[0]));
+      ackd(0, m_rn[0], time_clock_ns[31:0], 1);
+      check(u_trx.trx_dupack_q[0] == 7'd126, "one paid off the full count");
+      send_data(0, 100);
+      wait_idle();
+      check(!trx_dupack_pend[0] && u_trx.trx_dupack_q[0] == 7'd0, "in-order data drops the rest");
+      ackd(0, m_rn[0], time_clock_ns[31:0] + 32'd1000);
+    end
+
+    compare_counts("phase 7");
 
     $display("rxptrx: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rxptrx: failures");
