@@ -95,14 +95,16 @@ test-schtx     bk_sch, bk_tx        every header field and both checksums, paylo
                                     bytes, window and silly-window rules, rewinds,
                                     resends, probes, preemption, control frames,
                                     RSTs for segments of no session against bk_con's
-                                    frames, new data and a resend that aborts them
+                                    frames, new data and a resend that aborts them,
+                                    owed duplicate ACKs as pure ACKs ahead of data
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
                                     an RTO in recovery with the pipeline idle and
                                     busy, delayed ACKs, RST and SYN handling, the
                                     RSTs for segments of no session (every flag
                                     mix, source filters, two held, a refill at a
-                                    done, aborts, back-to-back frames, reset)
+                                    done, aborts, back-to-back frames, reset),
+                                    the owed duplicate ACKs and their bound
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,

@@ -40,6 +40,7 @@ module bk_sch (
     input  wire [2047:0] trx_cwnd,
     input  wire [2047:0] trx_rcv_nxt,
     input  wire [  63:0] trx_ack_pend,
+    input  wire [  63:0] trx_dupack_pend,
     input  wire          trx_sch_resend_valid,
     input  wire [   5:0] trx_sch_resend_session,
     input  wire          rtx_sch_rewind_valid,
@@ -98,6 +99,7 @@ module bk_sch (
     output wire [   5:0] sch_trx_ackd_session,
     output wire [  31:0] sch_trx_ackd_ack,
     output wire [  31:0] sch_trx_ackd_stamp,
+    output wire          sch_trx_ackd_pure,
     // counters
     output wire          sch_cnt_valid,
     output wire [   5:0] sch_cnt_session,
@@ -272,6 +274,7 @@ module bk_sch (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .trx_ack_pend          (trx_ack_pend),
+      .trx_dupack_pend       (trx_dupack_pend),
       .rtx_sch_probe         (rtx_sch_probe),
       .trx_sch_resend_valid  (trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
@@ -351,12 +354,23 @@ module bk_sch (
   // Every term comes from registers or the window pipeline, so that the choice does not sit
   // behind the round-robin picks. rd at the closed boundary is the window's drained flag, which
   // lags a close notice by a cycle, so a notice of the session in this cycle also refuses.
+  // A session that owes a duplicate ACK takes no staging frame or early start until it has gone
+  reg [N-1:0] sch_dupack_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_dupack_q <= {N{1'b0}};
+    end else begin
+      sch_dupack_q <= trx_dupack_pend;
+    end
+  end
+
   wire [5:0] sch_stg_ses = ing_sch_stg_session;
   wire [31:0] sch_stg_rd = sch_rd[32*sch_stg_ses+:32];
   wire [13:0] sch_stg_cap = sch_win_cap[14*sch_stg_ses+:14];
   wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
       !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
       sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_una_moved[sch_stg_ses] &&
+      !sch_dupack_q[sch_stg_ses] &&
       !sch_rewind[sch_stg_ses] && !sch_resend[sch_stg_ses] && sch_win_drained[sch_stg_ses] &&
       !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) && bat_con_empty[sch_stg_ses] &&
       (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
@@ -370,6 +384,7 @@ module bk_sch (
       tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
       !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
       !sch_una_moved[sch_erl_ses] && !sch_rewind[sch_erl_ses] && !sch_resend[sch_erl_ses] &&
+      !sch_dupack_q[sch_erl_ses] &&
       sch_win_drained[sch_erl_ses] && !(bat_sch_valid && (bat_sch_session == sch_erl_ses)) &&
       (sch_win_cap[14*sch_erl_ses+:14] == sch_erl_mss) && (sch_erl_mss != 14'd0);
 
@@ -596,6 +611,7 @@ module bk_sch (
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),
       .sch_trx_ackd_stamp    (sch_trx_ackd_stamp),
+      .sch_trx_ackd_pure     (sch_trx_ackd_pure),
       .sch_cnt_valid         (sch_cnt_valid),
       .sch_cnt_session       (sch_cnt_session),
       .sch_cnt_id            (sch_cnt_id),

@@ -44,6 +44,7 @@ module bk_sch_done (
     output reg  [   5:0] sch_trx_ackd_session,
     output reg  [  31:0] sch_trx_ackd_ack,
     output reg  [  31:0] sch_trx_ackd_stamp,
+    output reg           sch_trx_ackd_pure,
     // counters
     output reg           sch_cnt_valid,
     output reg  [   5:0] sch_cnt_session,
@@ -194,6 +195,7 @@ module bk_sch_done (
       sch_trx_ackd_session <= {BK_SESSION_W{1'b0}};
       sch_trx_ackd_ack <= 32'd0;
       sch_trx_ackd_stamp <= 32'd0;
+      sch_trx_ackd_pure <= 1'b0;
       sch_cnt_valid <= 1'b0;
       sch_cnt_session <= {BK_SESSION_W{1'b0}};
       sch_cnt_id <= BK_CNT_TX_SEGMENTS;
@@ -209,6 +211,7 @@ module bk_sch_done (
       sch_trx_ackd_session <= sch_done_ses;
       sch_trx_ackd_ack <= sch_done_ack_d1;
       sch_trx_ackd_stamp <= sch_done_stamp_d1;
+      sch_trx_ackd_pure <= sch_done_kind_d1 == BK_FR_ACK;
 
       // Segments first, then the queued counts of one
       if (sch_seg_cnt) begin

@@ -5,6 +5,7 @@ module bk_sch_pick (
     input  wire          rst_n,
     // level requests and resends
     input  wire [  63:0] trx_ack_pend,
+    input  wire [  63:0] trx_dupack_pend,
     input  wire [  63:0] rtx_sch_probe,
     input  wire          trx_sch_resend_valid,
     input  wire [   5:0] trx_sch_resend_session,
@@ -68,23 +69,31 @@ module bk_sch_pick (
 
   // Register the level requests of bk_trx and bk_rtx where they enter
   reg [N-1:0] sch_ack_pend_q;
+  reg [N-1:0] sch_dupack_pend_q;
   reg [N-1:0] sch_probe_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_ack_pend_q <= {N{1'b0}};
+      sch_dupack_pend_q <= {N{1'b0}};
       sch_probe_q <= {N{1'b0}};
     end else begin
       sch_ack_pend_q <= trx_ack_pend;
+      sch_dupack_pend_q <= trx_dupack_pend;
       sch_probe_q <= rtx_sch_probe;
     end
   end
+
+  // A pending ACK rides on data when the session has some. An owed duplicate ACK never does, and
+  // holds back the session's new data until it has gone.
+  wire [N-1:0] sch_ack_want = (sch_ack_pend_q & ~sch_win_data_ok) | sch_dupack_pend_q;
+  wire [N-1:0] sch_ack_want_next = (trx_ack_pend & ~sch_win_data_ok) | trx_dupack_pend;
 
   // Candidates of each class
   wire [N-1:0] sch_resend_req = sch_resend & sch_fresh & sch_idle & ~sch_resend_empty;
   wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_rto_sent;
-  wire [N-1:0] sch_ack_req = sch_ack_pend_q & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
-  wire [N-1:0] sch_new_ok = {N{!sch_block_new}};
+  wire [N-1:0] sch_ack_req = sch_ack_want & sch_fresh & sch_idle & ~sch_held;
+  wire [N-1:0] sch_new_ok = {N{!sch_block_new}} & ~sch_dupack_pend_q;
   wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_resend & sch_new_ok;
   wire [N-1:0] sch_probe_req = sch_win_probe_ok & sch_probe_q & sch_fresh & sch_idle & ~sch_held &
@@ -96,12 +105,12 @@ module bk_sch_pick (
   wire [N-1:0] sch_resend_next = sch_resend & sch_fresh_next & sch_idle & ~sch_resend_empty;
   wire [N-1:0] sch_goback_next = sch_win_data_ok & sch_win_below_max & sch_fresh_next &
       ~sch_rewind & ~sch_rto_sent;
-  wire [N-1:0] sch_ack_next = trx_ack_pend & sch_fresh_next & sch_idle & ~sch_held_next &
-      ~sch_win_data_ok;
+  wire [N-1:0] sch_ack_next = sch_ack_want_next & sch_fresh_next & sch_idle & ~sch_held_next;
+  wire [N-1:0] sch_new_ok_next = {N{!sch_block_new}} & ~trx_dupack_pend;
   wire [N-1:0] sch_data_next = sch_win_data_ok & ~sch_win_below_max & sch_fresh_next &
-      ~sch_rewind & ~sch_resend & sch_new_ok;
+      ~sch_rewind & ~sch_resend & sch_new_ok_next;
   wire [N-1:0] sch_probe_next = sch_win_probe_ok & rtx_sch_probe & sch_fresh_next & sch_idle &
-      ~sch_held_next & sch_new_ok;
+      ~sch_held_next & sch_new_ok_next;
 
   // Round-robin pointers, one per class
   reg [5:0] sch_ptr_retx_q;

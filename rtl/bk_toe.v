@@ -296,6 +296,7 @@ module bk_toe (
   wire [            31:0] sch_trx_ackd_ack;
   wire [             5:0] sch_trx_ackd_session;
   wire [            31:0] sch_trx_ackd_stamp;
+  wire                    sch_trx_ackd_pure;
   wire                    sch_trx_ackd_valid;
   wire                    sch_tx_abort;
   wire                    bat_sch_erl_valid;
@@ -328,6 +329,7 @@ module bk_toe (
   wire                    thr_vrd_valid;
   wire                    thr_vrd_venue_ok;
   wire [            63:0] trx_ack_pend;
+  wire [            63:0] trx_dupack_pend;
   wire [            13:0] trx_cnt_amount;
   wire [             3:0] trx_cnt_id;
   wire [             5:0] trx_cnt_session;
@@ -818,6 +820,7 @@ module bk_toe (
       .trx_cwnd(trx_cwnd),
       .trx_rcv_nxt(trx_rcv_nxt),
       .trx_ack_pend(trx_ack_pend),
+      .trx_dupack_pend(trx_dupack_pend),
       .trx_sch_resend_valid(trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
       .rtx_sch_rewind_valid(rtx_sch_rewind_valid),
@@ -871,6 +874,7 @@ module bk_toe (
       .sch_trx_ackd_session(sch_trx_ackd_session),
       .sch_trx_ackd_ack(sch_trx_ackd_ack),
       .sch_trx_ackd_stamp(sch_trx_ackd_stamp),
+      .sch_trx_ackd_pure(sch_trx_ackd_pure),
       .sch_cnt_valid(sch_cnt_valid),
       .sch_cnt_session(sch_cnt_session),
       .sch_cnt_id(sch_cnt_id),
@@ -1052,11 +1056,13 @@ module bk_toe (
       .sch_trx_ackd_session(sch_trx_ackd_session),
       .sch_trx_ackd_ack(sch_trx_ackd_ack),
       .sch_trx_ackd_stamp(sch_trx_ackd_stamp),
+      .sch_trx_ackd_pure(sch_trx_ackd_pure),
       .trx_snd_una(trx_snd_una),
       .trx_snd_wnd(trx_snd_wnd),
       .trx_cwnd(trx_cwnd),
       .trx_rcv_nxt(trx_rcv_nxt),
       .trx_ack_pend(trx_ack_pend),
+      .trx_dupack_pend(trx_dupack_pend),
       .trx_sch_resend_valid(trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
       .trx_rtx_ack_valid(trx_rtx_ack_valid),

@@ -123,6 +123,7 @@ module tb_schrtx;
     con_clear_valid = 1'b0;
     con_clear_session = '0;
     trx_ack_pend = '0;
+    trx_dupack_pend = '0;
     trx_sch_resend_valid = 1'b0;
     trx_sch_resend_session = '0;
     rtx_sch_rewind_valid = 1'b0;

@@ -42,6 +42,7 @@
   logic [2047:0] trx_cwnd;
   logic [2047:0] trx_rcv_nxt;
   logic [  63:0] trx_ack_pend;
+  logic [  63:0] trx_dupack_pend;
   logic          trx_sch_resend_valid;
   logic [   5:0] trx_sch_resend_session;
   logic          rtx_sch_rewind_valid;
@@ -101,6 +102,7 @@
   logic [   5:0] sch_trx_ackd_session;
   logic [  31:0] sch_trx_ackd_ack;
   logic [  31:0] sch_trx_ackd_stamp;
+  logic          sch_trx_ackd_pure;
   logic          sch_cnt_valid;
   logic [   5:0] sch_cnt_session;
   logic [   3:0] sch_cnt_id;

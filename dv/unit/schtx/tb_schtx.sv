@@ -101,6 +101,7 @@ module tb_schtx;
       .trx_cwnd              (trx_cwnd),
       .trx_rcv_nxt           (trx_rcv_nxt),
       .trx_ack_pend          (trx_ack_pend),
+      .trx_dupack_pend       (trx_dupack_pend),
       .trx_sch_resend_valid  (trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
       .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
@@ -154,6 +155,7 @@ module tb_schtx;
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),
       .sch_trx_ackd_stamp    (sch_trx_ackd_stamp),
+      .sch_trx_ackd_pure     (sch_trx_ackd_pure),
       .sch_cnt_valid         (sch_cnt_valid),
       .sch_cnt_session       (sch_cnt_session),
       .sch_cnt_id            (sch_cnt_id),
@@ -818,6 +820,44 @@ module tb_schtx;
     end
   end
 
+  // Owed duplicate ACKs as bk_trx keeps them: a pure ACK with the current rcv_nxt pays one
+  // off, seen on the request three cycles after the carried-ACK event, as in bk_trx
+  int dup_owed[N];
+  int dup_paid_at[$];
+  int dup_paid_s[$];
+  int dup_data_grants = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dup_paid_at.delete();
+      dup_paid_s.delete();
+    end else begin
+      if (sch_trx_ackd_valid && sch_trx_ackd_pure &&
+          sch_trx_ackd_ack == rcv_nxt[sch_trx_ackd_session]) begin
+        dup_paid_at.push_back(cycle + 2);
+        dup_paid_s.push_back(sch_trx_ackd_session);
+      end
+      if (dup_paid_at.size() != 0 && dup_paid_at[0] <= cycle) begin
+        void'(dup_paid_at.pop_front());
+        if (dup_owed[dup_paid_s[0]] != 0) dup_owed[dup_paid_s[0]]--;
+        void'(dup_paid_s.pop_front());
+      end
+      if (sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_DATA && sch_sched_dup(sch_tx_session))
+        dup_data_grants++;
+    end
+  end
+  always @(negedge clk) begin
+    for (int s = 0; s < N; s++) trx_dupack_pend[s] = (dup_owed[s] != 0);
+  end
+
+  // Data granted while the scheduler has seen an owed ACK for longer than its pick takes
+  bit [2:0] dup_seen_q[N];
+  always @(posedge clk) begin
+    for (int s = 0; s < N; s++) dup_seen_q[s] <= {dup_seen_q[s][1:0], trx_dupack_pend[s]};
+  end
+  function automatic bit sch_sched_dup(input int s);
+    return &dup_seen_q[s];
+  endfunction
+
   // Commit and counter consistency
   int cnt_segments = 0;
   int cnt_retx = 0;
@@ -1150,6 +1190,7 @@ module tb_schtx;
       opened[s] = 0;
       rtx_sch_probe[s] = 1'b0;
       trx_ack_pend[s] = 1'b0;
+      dup_owed[s] = 0;
     end
   endtask
 
@@ -1364,6 +1405,7 @@ module tb_schtx;
     rtx_sch_rewind_valid = 0;
     rtx_sch_probe = 0;
     trx_ack_pend = 0;
+    trx_dupack_pend = 0;
     cfg_ses_cc_en = 0;
     cfg_ses_cutoff_ns = '0;
     bat_con_empty = '1;
@@ -1615,6 +1657,45 @@ module tb_schtx;
     cycles(200);
     check(!sch_con_drained[0], "FIN moved rd past the closed boundary");
     check(grant_q.size() == 0, "control frames done");
+
+    // Owed duplicate ACKs go as pure ACKs ahead of the session's data
+    $display("schtx: phase 9, duplicate ACKs ahead of new data");
+    set_session(30, 14'd1460, 4'd0, 32'd1000000);
+    open_session(30, 32'h3000_0000, 14'd1460, 32'd1000000);
+    rcv_nxt[30] = 32'h7000_0000;
+    for (int b = 0; b < 40; b++) add_data(30, 1460);
+    while (data_frames[30] < 3) @(posedge clk);
+    t0 = ack_frames[30];
+    @(negedge clk);
+    dup_owed[30] = 3;
+    t1 = cycle;
+    while (dup_owed[30] != 0 && cycle - t1 < 5000) @(posedge clk);
+    cycles(20);
+    check(ack_frames[30] - t0 == 3, $sformatf("three owed ACKs sent as pure ACKs (%0d)",
+                                              ack_frames[30] - t0));
+    // Owe one more ACK at a time while the data flows, faster than the frames go
+    for (int r = 0; r < 6; r++) begin
+      @(negedge clk);
+      dup_owed[30]++;
+      cycles(5 + ($urandom % 40));
+    end
+    t1 = cycle;
+    while (dup_owed[30] != 0 && cycle - t1 < 5000) @(posedge clk);
+    cycles(20);
+    check(ack_frames[30] - t0 == 9, $sformatf("one pure ACK per owed ACK (%0d of 9)",
+                                              ack_frames[30] - t0));
+    check(dup_data_grants == 0, $sformatf(
+          "no data granted while an owed ACK waits (%0d)", dup_data_grants));
+    check(data_frames[30] < 40, "data was still waiting behind the ACKs");
+    // A pending ACK alone still rides on the data
+    t0 = ack_frames[30];
+    @(negedge clk);
+    trx_ack_pend[30] = 1'b1;
+    wait_quiet(40000);
+    wait_acked(30, 20000);
+    check(ack_frames[30] == t0 && !trx_ack_pend[30], "a pending ACK rides on the data");
+    $display("schtx: %0d data frames and %0d pure ACKs on session 30", data_frames[30],
+             ack_frames[30]);
 
     // Random traffic with loss, window changes and backpressure
     $display("schtx: phase 10, random traffic with loss on sixteen sessions");
