@@ -270,6 +270,55 @@ frame. The batch timers' clock step was widened from 8 to 16 bits after this
 run (commit ``14cbffa``), which was timed only in the unit test, not by
 synthesis.
 
+Receive state alone
+~~~~~~~~~~~~~~~~~~~
+
+The sixth run misses in bk_trx only at the deflated cwnd of a partial ACK,
+cwnd - acked + MSS summed in one cycle. Timed alone on commit ``726ae09``,
+bk_trx meets between registers but misses with its ports timed, by 19.0 ps
+at the same sum and by up to 189.9 ps from its inputs: ``con_mss`` into the
+initial window, ``cfg_ses_delack_ns`` and ``time_clock_ns`` into the
+delayed-ACK deadlines and their compare, ``sch_snd_max`` into the difference
+taken with the session read, ``con_clear_valid`` and ``con_clear_session``
+into the session state, and the segment's flags and length into its span.
+These changes close it, and no cycle is added on the resend request:
+
+* The deflated window is the split difference of cwnd + MSS, which is ready a
+  stage earlier. The acked bytes' sums into the slow-start cwnd and the byte
+  count, and the congestion-avoidance subtract, are split in the same way.
+  The differences taken with the session read split at bit 10 instead of 16.
+* ``sch_snd_max`` and ``con_mss`` are copied into registers a cycle late. The
+  span is summed from the held segment fields, and its sign is a flag.
+* The delayed-ACK deadline and its compare both take the time two cycles
+  late, and the next group's deadlines are selected a cycle ahead.
+* A clear resets the session state a cycle later, the timeout drop is
+  registered, and the resend request and the timeout flag start at short
+  paths.
+* The carried-ACK compare takes the age in two halves over two cycles.
+
+``make synth-units`` runs of bk_trx (slack in ps), before and after, the
+later ones with the count of owed duplicate ACKs:
+
+====== ======= ===== ====== ===== ======== ====== ======= ====== ======= ========
+Block  RTL     Run   Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ======= ===== ====== ===== ======== ====== ======= ====== ======= ========
+bk_trx 726ae09 core  103982 25390 16997.3  60.9   60.9    none   none    +25
+bk_trx 726ae09 ports 105129 25390 17100.0  -189.9 -19.0   -189.9 303.1   +1
+bk_trx f27fba8 core  112831 29404 18672.5  34.0   34.0    none   none    +4
+bk_trx f27fba8 ports 113131 29404 18697.8  37.8   37.8    139.9  291.5   +4
+====== ======= ===== ====== ===== ======== ====== ======= ====== ======= ========
+
+After the change the worst path between registers is the upper part of
+SEG.SEQ - SND.WL1 in the core run (``trx_seg_seq_q`` to
+``u_seg.trx_seq_wl1_s3``, +34.0 ps) and the recovery window in the ports run
+(``u_seg.trx_mss_s4`` to ``u_seg.trx_cw_enter_s5``, +37.8 ps). The worst
+input is ``con_init_valid`` into the registered timeout drop (+139.9 ps). The
+4,014
+flops more are mostly the copies of snd_max and the MSS (2,944) and the owed
+counts (512). Runs between these, with other splits, moved single paths by
+20 to 40 ps, so the margin of about 35 ps is that of one run. The full design
+was not synthesized with these changes.
+
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
