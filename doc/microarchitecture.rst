@@ -634,7 +634,11 @@ field and its time stamp.
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds
 each frame one cycle longer than before. A control frame that uses rd is
-granted at the earliest two cycles after bk_con presents it, as before.
+granted at the earliest two cycles after bk_con presents it, as before. Its
+sequence number, the settled state of its session and, for a FIN, the drained
+check are taken in the cycle before, so the frame of bk_con reaches the
+decision register through its kind and valid only. A FIN whose session
+receives a close notice is therefore granted a cycle later than before.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
@@ -944,7 +948,9 @@ never has bytes sent behind it. After an admitted frame is done, rd lies past
 the closed boundary until the order is written and its close notice arrives,
 which can take tens of cycles while reads hold the partition's write port.
 bk_sch keeps holding the session's other grants until the closed boundary has
-reached rd.
+reached rd. It compares the two a cycle ahead, so the hold ends one cycle after
+the notice that brings the boundary up to rd, and after a frame done it ends
+within the stale count that the done starts.
 
 Early header emission
 ~~~~~~~~~~~~~~~~~~~~~

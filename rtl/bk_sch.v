@@ -242,6 +242,7 @@ module bk_sch (
       .sch_rewind          (sch_rewind),
       .sch_resend          (sch_resend),
       .sch_fresh           (sch_fresh),
+      .sch_fresh_next      (sch_fresh_next),
       .sch_idle            (sch_idle),
       .sch_held            (sch_held),
       .sch_touched         (sch_touched),
@@ -351,27 +352,40 @@ module bk_sch (
   // Every term comes from registers or the window pipeline, so that the choice does not sit
   // behind the round-robin picks. rd at the closed boundary is the window's drained flag, which
   // lags a close notice by a cycle, so a notice of the session in this cycle also refuses.
+  // Combine the session terms of both checks before the session select, so that the requests
+  // of bk_ing and bk_bat pass one select each rather than a select and a compare.
+  wire [N-1:0] sch_quiet = sch_fresh & sch_idle & ~sch_una_moved & ~sch_rewind & ~sch_resend &
+      sch_win_drained;
+  reg [N-1:0] sch_stg_able;
+  reg [N-1:0] sch_stg_roomy;
+  reg [N-1:0] sch_erl_able;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < N; k = k + 1) begin
+      sch_stg_able[k] = sch_quiet[k] && bat_con_empty[k] &&
+          (cfg_ses_cutoff_ns[BK_CUTOFF_W*k+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}});
+      sch_stg_roomy[k] = (sch_win_cap[14*k+9+:5] != 5'd0);
+      sch_erl_able[k] = sch_quiet[k] && (sch_win_cap[14*k+:14] == sch_mss[14*k+:14]) &&
+          (sch_mss[14*k+:14] != 14'd0);
+    end
+  end
+
   wire [5:0] sch_stg_ses = ing_sch_stg_session;
   wire [31:0] sch_stg_rd = sch_rd[32*sch_stg_ses+:32];
-  wire [13:0] sch_stg_cap = sch_win_cap[14*sch_stg_ses+:14];
+  wire [8:0] sch_stg_cap_low = sch_win_cap[14*sch_stg_ses+:9];
   wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
       !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
-      sch_fresh[sch_stg_ses] && sch_idle[sch_stg_ses] && !sch_una_moved[sch_stg_ses] &&
-      !sch_rewind[sch_stg_ses] && !sch_resend[sch_stg_ses] && sch_win_drained[sch_stg_ses] &&
-      !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) && bat_con_empty[sch_stg_ses] &&
-      (cfg_ses_cutoff_ns[BK_CUTOFF_W*sch_stg_ses+:BK_CUTOFF_W] == {BK_CUTOFF_W{1'b0}}) &&
-      ({5'd0, ing_sch_stg_len} <= sch_stg_cap) && (ing_sch_stg_len != 9'd0);
+      sch_stg_able[sch_stg_ses] && !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) &&
+      (sch_stg_roomy[sch_stg_ses] || (ing_sch_stg_len <= sch_stg_cap_low)) &&
+      (ing_sch_stg_len != 9'd0);
 
   // Take an early start on the same terms with a full MSS of window. A staging frame granted in
   // the same cycle takes precedence in the decision register.
   wire [5:0] sch_erl_ses = bat_sch_erl_session;
-  wire [13:0] sch_erl_mss = sch_mss[14*sch_erl_ses+:14];
   wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
       tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
-      !con_clear_valid && sch_fresh[sch_erl_ses] && sch_idle[sch_erl_ses] &&
-      !sch_una_moved[sch_erl_ses] && !sch_rewind[sch_erl_ses] && !sch_resend[sch_erl_ses] &&
-      sch_win_drained[sch_erl_ses] && !(bat_sch_valid && (bat_sch_session == sch_erl_ses)) &&
-      (sch_win_cap[14*sch_erl_ses+:14] == sch_erl_mss) && (sch_erl_mss != 14'd0);
+      !con_clear_valid && sch_erl_able[sch_erl_ses] &&
+      !(bat_sch_valid && (bat_sch_session == sch_erl_ses));
 
   // Latch the early frame of a session, also in the cycle of its grant
   wire [5:0] sch_lat_ses = bat_sch_lat_session;

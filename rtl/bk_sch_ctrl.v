@@ -20,6 +20,7 @@ module bk_sch_ctrl (
     input  wire [  63:0] sch_rewind,
     input  wire [  63:0] sch_resend,
     input  wire [  63:0] sch_fresh,
+    input  wire [  63:0] sch_fresh_next,
     input  wire [  63:0] sch_idle,
     input  wire [  63:0] sch_held,
     input  wire [  63:0] sch_touched,
@@ -56,10 +57,13 @@ module bk_sch_ctrl (
   wire sch_ctrl_drained = (sch_win_drained[sch_ctrl_session] || sch_ctrl_fin_again) &&
       sch_idle[sch_ctrl_session];
 
-  // Pick the sequence number of a control frame a cycle ahead. The candidate
-  // is used only if the request was held and the session's rd and closed were
-  // left alone since, so a request that uses rd waits one more cycle.
+  // Pick the sequence number, the settled session and the drained check of a control frame a
+  // cycle ahead, off the path from bk_con to the decision register. They are used only if the
+  // request was held and the session's rd and closed were left alone since, so a request that
+  // uses rd waits one more cycle. A session settled in the next cycle is settled now, because it
+  // was not touched.
   reg sch_ctrl_seq_ok_q;
+  reg sch_ctrl_drained_q;
   reg [31:0] sch_ctrl_seq_d;
   reg sch_ctrl_ready_q;
 
@@ -80,16 +84,18 @@ module bk_sch_ctrl (
     if (!rst_n) begin
       sch_ctrl_seq_q <= 32'd0;
       sch_ctrl_seq_ok_q <= 1'b0;
+      sch_ctrl_drained_q <= 1'b0;
     end else begin
       sch_ctrl_seq_q <= sch_ctrl_seq_d;
       sch_ctrl_seq_ok_q <= con_sch_ctrl_valid && !sch_ctrl_taken && !sch_ctrl_ready_q &&
-          !sch_touched[sch_ctrl_session] && !sch_ctrl_closing;
+          !sch_touched[sch_ctrl_session] && !sch_ctrl_closing && sch_fresh_next[sch_ctrl_session];
+      sch_ctrl_drained_q <= sch_ctrl_drained;
     end
   end
 
   assign sch_ctrl_req = con_sch_ctrl_valid && sch_run_q && !sch_ctrl_ready_q &&
-      (!sch_ctrl_uses_rd || (sch_fresh[sch_ctrl_session] && sch_ctrl_seq_ok_q)) &&
-      ((con_sch_ctrl_kind != BK_CTRL_FIN) || sch_ctrl_drained);
+      (!sch_ctrl_uses_rd || sch_ctrl_seq_ok_q) &&
+      ((con_sch_ctrl_kind != BK_CTRL_FIN) || (sch_ctrl_drained_q && sch_ctrl_seq_ok_q));
 
   // Tell bk_con from a flop in the cycle after the grant, and take no control frame meanwhile
   always @(posedge clk or negedge rst_n) begin

@@ -106,14 +106,14 @@ module bk_sch_state (
   reg [N-1:0] sch_stage_q;
   reg [N-1:0] sch_spec_q;
   reg [N-1:0] sch_stg_done_q;
-  reg [ 31:0] sch_rd_q        [0:N-1];
-  reg [ 31:0] sch_max_q       [0:N-1];
-  reg [ 31:0] sch_closed_q    [0:N-1];
-  reg [ 31:0] sch_una_q       [0:N-1];
-  reg [  2:0] sch_frames_q    [0:N-1];
-  reg [  2:0] sch_pframes_q   [0:N-1];
-  reg [  2:0] sch_stale_q     [0:N-1];
-  reg [  2:0] sch_hold_q      [0:N-1];
+  reg [ 31:0] sch_rd_q             [0:N-1];
+  reg [ 31:0] sch_max_q            [0:N-1];
+  reg [ 31:0] sch_closed_q         [0:N-1];
+  reg [ 31:0] sch_una_q            [0:N-1];
+  reg [  2:0] sch_frames_q         [0:N-1];
+  reg [  2:0] sch_pframes_q        [0:N-1];
+  reg [  2:0] sch_stale_q          [0:N-1];
+  reg [  2:0] sch_hold_q           [0:N-1];
   reg [N-1:0] sch_open_q;
   reg [N-1:0] sch_rewind_q;
   reg [N-1:0] sch_resend_q;
@@ -121,8 +121,9 @@ module bk_sch_state (
   reg [N-1:0] sch_rto_one_q;
   reg [N-1:0] sch_rto_sent_q;
   reg [N-1:0] sch_una_moved_q;
-  reg [ 13:0] sch_mss_q       [0:N-1];
+  reg [ 13:0] sch_mss_q            [0:N-1];
   reg [N-1:0] sch_erl_wait_q;
+  reg [N-1:0] sch_closed_reached_q;
 
   // Publish the state
   genvar s;
@@ -155,7 +156,7 @@ module bk_sch_state (
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      sch_stage_end[i] = sch_stg_done_q[i] && !seq_before(sch_closed_q[i], sch_rd_q[i]);
+      sch_stage_end[i] = sch_stg_done_q[i] && sch_closed_reached_q[i];
       sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0) && !sch_stage_q[i];
       sch_fresh_next[i] = sch_open_q[i] && (sch_stale_q[i] <= 3'd1) &&
           (!sch_stage_q[i] || sch_stage_end[i]);
@@ -231,6 +232,7 @@ module bk_sch_state (
           sch_spec_q[t] <= 1'b0;
           sch_stg_done_q[t] <= 1'b0;
           sch_erl_wait_q[t] <= 1'b0;
+          sch_closed_reached_q[t] <= 1'b0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_mss_q[t] <= con_mss[14*t+:14];
@@ -262,6 +264,11 @@ module bk_sch_state (
           end else if (sch_me_grant && (sch_dec_class_s5 == BK_SCH_CL_EARLY)) begin
             sch_erl_wait_q[t] <= 1'b1;
           end
+
+          // Compare the closed boundary with rd a cycle ahead of the stage end, to keep the
+          // 32-bit compare off the pick. A session touched in this cycle may move rd, so it
+          // waits a cycle for the compare of its new rd.
+          sch_closed_reached_q[t] <= !seq_before(sch_closed_q[t], sch_rd_q[t]) && !sch_touched[t];
 
           // Mask the session while its window pipeline catches up
           if (sch_touched[t]) begin
