@@ -501,6 +501,51 @@ and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
 
+Scheduler pick and inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sixth run fails in the first pick level of bk_sch and from bk_con, bk_bat
+and bk_ing into the grant's sequence number. bk_sch now takes these off the
+paths, and no step of the cycle tables moves:
+
+* The compare of the closed boundary with rd that ends a staging frame's hold
+  is registered, so the 32-bit compare no longer feeds the first pick level.
+* The settled state of the session of a control frame and the drained check of
+  a FIN are taken in the cycle before, like its sequence number, so the frame of
+  bk_con no longer selects rd and the closed boundary ahead of the decision
+  register.
+* The session terms of the staging and early-start checks, including the MSS
+  compare of the early start, are combined for every session before the
+  session select, and a staging frame's length is compared with the low nine
+  bits of the window only.
+
+``make synth-units`` on bk_sch alone gives these figures on commit
+``abb6798``, before the changes, and on commit ``869243a``, with them:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+bk_sch core  abb6798 179700 43010 30240.5  -34.2  -34.2   none   none
+bk_sch ports abb6798 180989 43010 30489.0  -785.1 -257.3  -785.1 -785.1
+bk_sch core  869243a 179119 43075 30131.6  -64.4  -64.4   none   none
+bk_sch ports 869243a 178686 43075 30236.4  -790.3 -104.0  -790.3 -790.3
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+
+In the core run the first pick level has left the ten worst paths. The worst
+are now the second level into ``sch_tx_seq`` (-64.4 ps) and the rd of a FIN's
+grant from the closed boundary (-58.5 ps). Both ran unchanged in the run
+before, where they were not among the ten worst, so the netlist's shift with
+the changed logic accounts for most of the difference. In the ports run,
+``make synth-inputs SYNTH_BLOCK=bk_sch`` gives -389.2 ps from
+``ing_sch_stg_session`` (-478.7 ps before), -302.3 ps from
+``bat_sch_erl_session`` (-431.2 ps) and -380.1 ps from
+``con_sch_ctrl_session``, which now ends in the register of the control
+frame's sequence number (-435.5 ps into ``sch_tx_seq`` before). The worst
+figure of the ports run is a path from port to port (``trx_snd_una`` to
+``sch_tx_valid``), which the grant's dependence on ``tx_sch_ready`` and on a
+move of una in the grant cycle keeps. bk_sch does not meet alone, and the full
+design has not been synthesized with these changes.
+
 Long single-cycle paths
 ~~~~~~~~~~~~~~~~~~~~~~~
 
