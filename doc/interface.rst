@@ -587,6 +587,11 @@ several frame times. ARP replies
 and requests for another address never take an entry and are never counted in
 ARP_DROPS, but RX_ARP counts every ARP frame, dropped requests included.
 
+A batch that closes while its session has no unsent data and no segment in
+flight is sent as a segment of its own, also when the session's next batch
+closes before it has left. Other closed batches of a session can leave
+together in one segment, up to the MSS.
+
 With a cutoff of 0, an order or session message that finds its session idle
 (nothing unsent, no open batch, no frame in flight, a usable window and an MSS
 that hold it) and the line free is sent as a segment of its own as soon as it

@@ -609,7 +609,12 @@ is granted four cycles after its notice: the notice is registered where it
 enters bk_sch, the window needs one more cycle, and the pick takes two. The
 window turns ``sch_con_drained`` and the drained terms of the FIN, staging and
 early-start checks low for the cycle after a notice of the session, because
-they lag the new closed boundary by that cycle. bk_sch registers
+they lag the new closed boundary by that cycle. A notice that finds its
+session drained and idle marks the batch to be sent alone. Until the session's
+next grant, rewind or lift, later notices of the session are held in a
+boundary register of their own, where they merge, and the closed boundary
+moves to that register's value at that event. A batch that closes before the
+first one is granted therefore does not join it. bk_sch registers
 ``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend`` and
 ``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
 bk_rtx changes it. A move of una still masks the session until its window has

@@ -77,7 +77,7 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     := measure-retx
 
-KNOWN_FAST     := early-cutoff-1ns
+KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 

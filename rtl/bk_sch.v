@@ -517,6 +517,7 @@ module bk_sch (
       .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
       .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .sch_win_below_una     (sch_win_below_una),
+      .sch_win_drained       (sch_win_drained),
       .sch_win_resend_len    (sch_win_resend_len),
       .sch_dec_valid_s5      (sch_dec_valid_s5),
       .sch_dec_class_s5      (sch_dec_class_s5),

@@ -22,6 +22,7 @@ module bk_sch_state (
     input  wire [   5:0] rtx_sch_rewind_session,
     // window pipelines
     input  wire [  63:0] sch_win_below_una,
+    input  wire [  63:0] sch_win_drained,
     input  wire [ 895:0] sch_win_resend_len,
     // decided frame and its grant
     input  wire          sch_dec_valid_s5,
@@ -124,6 +125,9 @@ module bk_sch_state (
   reg [ 13:0] sch_mss_q            [0:N-1];
   reg [N-1:0] sch_erl_wait_q;
   reg [N-1:0] sch_closed_reached_q;
+  reg [N-1:0] sch_alone_q;
+  reg [N-1:0] sch_later_q;
+  reg [ 31:0] sch_later_closed_q   [0:N-1];
 
   // Publish the state
   genvar s;
@@ -209,6 +213,8 @@ module bk_sch_state (
       wire [2:0] sch_frames_down = {2'b00, sch_me_done};
       wire [2:0] sch_pframes_up = {2'b00, sch_me_grant && sch_grant_pre};
       wire [2:0] sch_pframes_down = {2'b00, sch_me_done && sch_done_pre};
+      wire sch_me_closing = bat_sch_valid && (bat_sch_session == t);
+      wire sch_alone_end = sch_me_grant || sch_rewind_now[t] || sch_lift_now[t];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -233,6 +239,9 @@ module bk_sch_state (
           sch_stg_done_q[t] <= 1'b0;
           sch_erl_wait_q[t] <= 1'b0;
           sch_closed_reached_q[t] <= 1'b0;
+          sch_alone_q[t] <= 1'b0;
+          sch_later_q[t] <= 1'b0;
+          sch_later_closed_q[t] <= 32'd0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_mss_q[t] <= con_mss[14*t+:14];
@@ -284,8 +293,26 @@ module bk_sch_state (
             sch_hold_q[t] <= sch_hold_q[t] - 3'd1;
           end
 
-          if (bat_sch_valid && (bat_sch_session == t)) begin
+          // Send a batch that closes on a drained, idle session as a segment of its own. Hold
+          // the session's later notices apart until its next grant, rewind or lift, where
+          // they move the closed boundary together.
+          if (sch_me_grant || sch_rewind_now[t] || sch_lift_now[t]) begin
+            sch_alone_q[t] <= 1'b0;
+          end else if (sch_me_closing && sch_open_q[t] && sch_win_drained[t] && sch_idle[t]) begin
+            sch_alone_q[t] <= 1'b1;
+          end
+
+          if (sch_me_closing && sch_alone_q[t] && !sch_alone_end) begin
+            sch_later_q[t] <= 1'b1;
+            sch_later_closed_q[t] <= bat_sch_closed_seq;
+          end else if (sch_alone_end) begin
+            sch_later_q[t] <= 1'b0;
+          end
+
+          if (sch_me_closing && (!sch_alone_q[t] || sch_alone_end)) begin
             sch_closed_q[t] <= bat_sch_closed_seq;
+          end else if (sch_alone_end && sch_later_q[t]) begin
+            sch_closed_q[t] <= sch_later_closed_q[t];
           end
 
           if (sch_me_init) begin
@@ -302,7 +329,11 @@ module bk_sch_state (
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
             sch_erl_wait_q[t] <= 1'b0;
+            sch_alone_q[t] <= 1'b0;
+            sch_later_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
+            sch_alone_q[t] <= 1'b0;
+            sch_later_q[t] <= 1'b0;
             sch_erl_wait_q[t] <= 1'b0;
             sch_stage_q[t] <= 1'b0;
             sch_spec_q[t] <= 1'b0;
