@@ -501,8 +501,8 @@ and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
 
-Scheduler pick and inputs
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Scheduler paths of the sixth run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The sixth run fails in the first pick level of bk_sch and from bk_con, bk_bat
 and bk_ing into the grant's sequence number. bk_sch now takes these off the
@@ -529,9 +529,15 @@ bk_sch core  abb6798 179700 43010 30240.5  -34.2  -34.2   none   none
 bk_sch ports abb6798 180989 43010 30489.0  -785.1 -257.3  -785.1 -785.1
 bk_sch core  869243a 179119 43075 30131.6  -64.4  -64.4   none   none
 bk_sch ports 869243a 178686 43075 30236.4  -790.3 -104.0  -790.3 -790.3
+bk_sch core  2f53b68 188124 45251 31540.2  -49.4  -49.4   none   none
+bk_sch ports 2f53b68 188145 45251 31636.0  -776.2 -115.4  -776.2 -776.2
 ====== ===== ======= ====== ===== ======== ====== ======= ====== =======
 
-In the core run the first pick level has left the ten worst paths. The worst
+Commit ``2f53b68`` adds the held boundary of a batch sent alone (2,176
+flops). In its core run all ten worst paths end in rd, from the closed
+boundary of the same session through the FIN's and the data grant's new rd
+(-49.4 ps), and the second pick level is not among them. On ``869243a`` the
+first pick level has left the ten worst paths. The worst
 are now the second level into ``sch_tx_seq`` (-64.4 ps) and the rd of a FIN's
 grant from the closed boundary (-58.5 ps). Both ran unchanged in the run
 before, where they were not among the ten worst, so the netlist's shift with
