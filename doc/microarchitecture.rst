@@ -650,9 +650,15 @@ is granted four cycles after its notice: the notice is registered where it
 enters bk_sch, the window needs one more cycle, and the pick takes two. The
 window turns ``sch_con_drained`` and the drained terms of the FIN, staging and
 early-start checks low for the cycle after a notice of the session, because
-they lag the new closed boundary by that cycle. bk_sch registers
+they lag the new closed boundary by that cycle. A notice that finds its
+session drained and idle marks the batch to be sent alone. Until the session's
+next grant, rewind or lift, later notices of the session are held in a
+boundary register of their own, where they merge, and the closed boundary
+moves to that register's value at that event. A batch that closes before the
+first one is granted therefore does not join it. bk_sch registers
 ``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend``,
-``trx_dupack_pend`` and ``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
+``trx_dupack_pend`` and ``rtx_sch_probe`` where they enter, so each acts one
+cycle after bk_trx or
 bk_rtx changes it. A move of una still masks the session until its window has
 caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
 ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
@@ -675,7 +681,11 @@ field and its time stamp.
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds
 each frame one cycle longer than before. A control frame that uses rd is
-granted at the earliest two cycles after bk_con presents it, as before.
+granted at the earliest two cycles after bk_con presents it, as before. Its
+sequence number, the settled state of its session and, for a FIN, the drained
+check are taken in the cycle before, so the frame of bk_con reaches the
+decision register through its kind and valid only. A FIN whose session
+receives a close notice is therefore granted a cycle later than before.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
@@ -1076,7 +1086,9 @@ never has bytes sent behind it. After an admitted frame is done, rd lies past
 the closed boundary until the order is written and its close notice arrives,
 which can take tens of cycles while reads hold the partition's write port.
 bk_sch keeps holding the session's other grants until the closed boundary has
-reached rd.
+reached rd. It compares the two a cycle ahead, so the hold ends one cycle after
+the notice that brings the boundary up to rd, and after a frame done it ends
+within the stale count that the done starts.
 
 Early header emission
 ~~~~~~~~~~~~~~~~~~~~~

@@ -22,6 +22,7 @@ module bk_sch_state (
     input  wire [   5:0] rtx_sch_rewind_session,
     // window pipelines
     input  wire [  63:0] sch_win_below_una,
+    input  wire [  63:0] sch_win_drained,
     input  wire [ 895:0] sch_win_resend_len,
     // decided frame and its grant
     input  wire          sch_dec_valid_s5,
@@ -106,14 +107,14 @@ module bk_sch_state (
   reg [N-1:0] sch_stage_q;
   reg [N-1:0] sch_spec_q;
   reg [N-1:0] sch_stg_done_q;
-  reg [ 31:0] sch_rd_q        [0:N-1];
-  reg [ 31:0] sch_max_q       [0:N-1];
-  reg [ 31:0] sch_closed_q    [0:N-1];
-  reg [ 31:0] sch_una_q       [0:N-1];
-  reg [  2:0] sch_frames_q    [0:N-1];
-  reg [  2:0] sch_pframes_q   [0:N-1];
-  reg [  2:0] sch_stale_q     [0:N-1];
-  reg [  2:0] sch_hold_q      [0:N-1];
+  reg [ 31:0] sch_rd_q             [0:N-1];
+  reg [ 31:0] sch_max_q            [0:N-1];
+  reg [ 31:0] sch_closed_q         [0:N-1];
+  reg [ 31:0] sch_una_q            [0:N-1];
+  reg [  2:0] sch_frames_q         [0:N-1];
+  reg [  2:0] sch_pframes_q        [0:N-1];
+  reg [  2:0] sch_stale_q          [0:N-1];
+  reg [  2:0] sch_hold_q           [0:N-1];
   reg [N-1:0] sch_open_q;
   reg [N-1:0] sch_rewind_q;
   reg [N-1:0] sch_resend_q;
@@ -121,8 +122,12 @@ module bk_sch_state (
   reg [N-1:0] sch_rto_one_q;
   reg [N-1:0] sch_rto_sent_q;
   reg [N-1:0] sch_una_moved_q;
-  reg [ 13:0] sch_mss_q       [0:N-1];
+  reg [ 13:0] sch_mss_q            [0:N-1];
   reg [N-1:0] sch_erl_wait_q;
+  reg [N-1:0] sch_closed_reached_q;
+  reg [N-1:0] sch_alone_q;
+  reg [N-1:0] sch_later_q;
+  reg [ 31:0] sch_later_closed_q   [0:N-1];
 
   // Publish the state
   genvar s;
@@ -155,7 +160,7 @@ module bk_sch_state (
   integer i;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      sch_stage_end[i] = sch_stg_done_q[i] && !seq_before(sch_closed_q[i], sch_rd_q[i]);
+      sch_stage_end[i] = sch_stg_done_q[i] && sch_closed_reached_q[i];
       sch_fresh[i] = sch_open_q[i] && (sch_stale_q[i] == 3'd0) && !sch_stage_q[i];
       sch_fresh_next[i] = sch_open_q[i] && (sch_stale_q[i] <= 3'd1) &&
           (!sch_stage_q[i] || sch_stage_end[i]);
@@ -208,6 +213,8 @@ module bk_sch_state (
       wire [2:0] sch_frames_down = {2'b00, sch_me_done};
       wire [2:0] sch_pframes_up = {2'b00, sch_me_grant && sch_grant_pre};
       wire [2:0] sch_pframes_down = {2'b00, sch_me_done && sch_done_pre};
+      wire sch_me_closing = bat_sch_valid && (bat_sch_session == t);
+      wire sch_alone_end = sch_me_grant || sch_rewind_now[t] || sch_lift_now[t];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -231,6 +238,10 @@ module bk_sch_state (
           sch_spec_q[t] <= 1'b0;
           sch_stg_done_q[t] <= 1'b0;
           sch_erl_wait_q[t] <= 1'b0;
+          sch_closed_reached_q[t] <= 1'b0;
+          sch_alone_q[t] <= 1'b0;
+          sch_later_q[t] <= 1'b0;
+          sch_later_closed_q[t] <= 32'd0;
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_mss_q[t] <= con_mss[14*t+:14];
@@ -263,6 +274,11 @@ module bk_sch_state (
             sch_erl_wait_q[t] <= 1'b1;
           end
 
+          // Compare the closed boundary with rd a cycle ahead of the stage end, to keep the
+          // 32-bit compare off the pick. A session touched in this cycle may move rd, so it
+          // waits a cycle for the compare of its new rd.
+          sch_closed_reached_q[t] <= !seq_before(sch_closed_q[t], sch_rd_q[t]) && !sch_touched[t];
+
           // Mask the session while its window pipeline catches up
           if (sch_touched[t]) begin
             sch_stale_q[t] <= STALE;
@@ -277,8 +293,26 @@ module bk_sch_state (
             sch_hold_q[t] <= sch_hold_q[t] - 3'd1;
           end
 
-          if (bat_sch_valid && (bat_sch_session == t)) begin
+          // Send a batch that closes on a drained, idle session as a segment of its own. Hold
+          // the session's later notices apart until its next grant, rewind or lift, where
+          // they move the closed boundary together.
+          if (sch_me_grant || sch_rewind_now[t] || sch_lift_now[t]) begin
+            sch_alone_q[t] <= 1'b0;
+          end else if (sch_me_closing && sch_open_q[t] && sch_win_drained[t] && sch_idle[t]) begin
+            sch_alone_q[t] <= 1'b1;
+          end
+
+          if (sch_me_closing && sch_alone_q[t] && !sch_alone_end) begin
+            sch_later_q[t] <= 1'b1;
+            sch_later_closed_q[t] <= bat_sch_closed_seq;
+          end else if (sch_alone_end) begin
+            sch_later_q[t] <= 1'b0;
+          end
+
+          if (sch_me_closing && (!sch_alone_q[t] || sch_alone_end)) begin
             sch_closed_q[t] <= bat_sch_closed_seq;
+          end else if (sch_alone_end && sch_later_q[t]) begin
+            sch_closed_q[t] <= sch_later_closed_q[t];
           end
 
           if (sch_me_init) begin
@@ -295,7 +329,11 @@ module bk_sch_state (
             sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
             sch_erl_wait_q[t] <= 1'b0;
+            sch_alone_q[t] <= 1'b0;
+            sch_later_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
+            sch_alone_q[t] <= 1'b0;
+            sch_later_q[t] <= 1'b0;
             sch_erl_wait_q[t] <= 1'b0;
             sch_stage_q[t] <= 1'b0;
             sch_spec_q[t] <= 1'b0;
