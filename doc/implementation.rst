@@ -342,6 +342,55 @@ the running-sum write (``rtx_wr_run_w3`` to ``rtx_run_q``), under the aim
 that the input paths lower. The full design was not synthesized with these
 changes.
 
+Receive state alone
+~~~~~~~~~~~~~~~~~~~
+
+The sixth run misses in bk_trx only at the deflated cwnd of a partial ACK,
+cwnd - acked + MSS summed in one cycle. Timed alone on commit ``726ae09``,
+bk_trx meets between registers but misses with its ports timed, by 19.0 ps
+at the same sum and by up to 189.9 ps from its inputs: ``con_mss`` into the
+initial window, ``cfg_ses_delack_ns`` and ``time_clock_ns`` into the
+delayed-ACK deadlines and their compare, ``sch_snd_max`` into the difference
+taken with the session read, ``con_clear_valid`` and ``con_clear_session``
+into the session state, and the segment's flags and length into its span.
+These changes close it, and no cycle is added on the resend request:
+
+* The deflated window is the split difference of cwnd + MSS, which is ready a
+  stage earlier. The acked bytes' sums into the slow-start cwnd and the byte
+  count, and the congestion-avoidance subtract, are split in the same way.
+  The differences taken with the session read split at bit 10 instead of 16.
+* ``sch_snd_max`` and ``con_mss`` are copied into registers a cycle late. The
+  span is summed from the held segment fields, and its sign is a flag.
+* The delayed-ACK deadline and its compare both take the time two cycles
+  late, and the next group's deadlines are selected a cycle ahead.
+* A clear resets the session state a cycle later, the timeout drop is
+  registered, and the resend request and the timeout flag start at short
+  paths.
+* The carried-ACK compare takes the age in two halves over two cycles.
+
+``make synth-units`` runs of bk_trx (slack in ps), before and after, the
+later ones with the count of owed duplicate ACKs:
+
+====== ======= ===== ====== ===== ======== ====== ======= ====== ======= ========
+Block  RTL     Run   Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ======= ===== ====== ===== ======== ====== ======= ====== ======= ========
+bk_trx 726ae09 core  103982 25390 16997.3  60.9   60.9    none   none    +25
+bk_trx 726ae09 ports 105129 25390 17100.0  -189.9 -19.0   -189.9 303.1   +1
+bk_trx f27fba8 core  112831 29404 18672.5  34.0   34.0    none   none    +4
+bk_trx f27fba8 ports 113131 29404 18697.8  37.8   37.8    139.9  291.5   +4
+====== ======= ===== ====== ===== ======== ====== ======= ====== ======= ========
+
+After the change the worst path between registers is the upper part of
+SEG.SEQ - SND.WL1 in the core run (``trx_seg_seq_q`` to
+``u_seg.trx_seq_wl1_s3``, +34.0 ps) and the recovery window in the ports run
+(``u_seg.trx_mss_s4`` to ``u_seg.trx_cw_enter_s5``, +37.8 ps). The worst
+input is ``con_init_valid`` into the registered timeout drop (+139.9 ps). The
+4,014
+flops more are mostly the copies of snd_max and the MSS (2,944) and the owed
+counts (512). Runs between these, with other splits, moved single paths by
+20 to 40 ps, so the margin of about 35 ps is that of one run. The full design
+was not synthesized with these changes.
+
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 
@@ -572,6 +621,57 @@ through bk_sch (``trx_snd_una`` to ``sch_con_ctrl_ready``), and ``con_mss``
 and ``cfg_ses_delack_ns`` into registers of bk_trx. Neither unit was run in
 its ``core`` mode after the change, and the full design has not been
 synthesized with it.
+
+Scheduler paths of the sixth run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sixth run fails in the first pick level of bk_sch and from bk_con, bk_bat
+and bk_ing into the grant's sequence number. bk_sch now takes these off the
+paths, and no step of the cycle tables moves:
+
+* The compare of the closed boundary with rd that ends a staging frame's hold
+  is registered, so the 32-bit compare no longer feeds the first pick level.
+* The settled state of the session of a control frame and the drained check of
+  a FIN are taken in the cycle before, like its sequence number, so the frame of
+  bk_con no longer selects rd and the closed boundary ahead of the decision
+  register.
+* The session terms of the staging and early-start checks, including the MSS
+  compare of the early start, are combined for every session before the
+  session select, and a staging frame's length is compared with the low nine
+  bits of the window only.
+
+``make synth-units`` on bk_sch alone gives these figures on commit
+``abb6798``, before the changes, and on commit ``869243a``, with them:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+bk_sch core  abb6798 179700 43010 30240.5  -34.2  -34.2   none   none
+bk_sch ports abb6798 180989 43010 30489.0  -785.1 -257.3  -785.1 -785.1
+bk_sch core  869243a 179119 43075 30131.6  -64.4  -64.4   none   none
+bk_sch ports 869243a 178686 43075 30236.4  -790.3 -104.0  -790.3 -790.3
+bk_sch core  2f53b68 188124 45251 31540.2  -49.4  -49.4   none   none
+bk_sch ports 2f53b68 188145 45251 31636.0  -776.2 -115.4  -776.2 -776.2
+====== ===== ======= ====== ===== ======== ====== ======= ====== =======
+
+Commit ``2f53b68`` adds the held boundary of a batch sent alone (2,176
+flops). In its core run all ten worst paths end in rd, from the closed
+boundary of the same session through the FIN's and the data grant's new rd
+(-49.4 ps), and the second pick level is not among them. On ``869243a`` the
+first pick level has left the ten worst paths. The worst
+are now the second level into ``sch_tx_seq`` (-64.4 ps) and the rd of a FIN's
+grant from the closed boundary (-58.5 ps). Both ran unchanged in the run
+before, where they were not among the ten worst, so the netlist's shift with
+the changed logic accounts for most of the difference. In the ports run,
+``make synth-inputs SYNTH_BLOCK=bk_sch`` gives -389.2 ps from
+``ing_sch_stg_session`` (-478.7 ps before), -302.3 ps from
+``bat_sch_erl_session`` (-431.2 ps) and -380.1 ps from
+``con_sch_ctrl_session``, which now ends in the register of the control
+frame's sequence number (-435.5 ps into ``sch_tx_seq`` before). The worst
+figure of the ports run is a path from port to port (``trx_snd_una`` to
+``sch_tx_valid``), which the grant's dependence on ``tx_sch_ready`` and on a
+move of una in the grant cycle keeps. bk_sch does not meet alone, and the full
+design has not been synthesized with these changes.
 
 Long single-cycle paths
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -256,9 +256,11 @@ bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
 ``sch_rtx_commit_seq``, ``sch_rtx_commit_len``, ``sch_rtx_commit_retx`` (the
 segment starts below snd_max) and ``sch_rtx_commit_fin`` (our FIN, with length
 0 and the sequence number of the FIN). bk_sch to bk_trx, carried ACKs:
-``sch_trx_ackd_valid``, ``sch_trx_ackd_session``, ``sch_trx_ackd_ack``.
+``sch_trx_ackd_valid``, ``sch_trx_ackd_session``, ``sch_trx_ackd_ack`` and
+``sch_trx_ackd_pure`` (the frame was a pure ACK, ``BK_FR_ACK``).
 bk_trx clears the session's pending ACK only when that value equals rcv_nxt and
-no ACK was requested after the frame's header was built.
+no ACK was requested after the frame's header was built. A pure ACK whose ack
+equals rcv_nxt also pays off one owed duplicate ACK, whatever its age.
 
 bk_sch to bk_con: ``sch_con_busy`` (64), a granted or uncommitted frame, and
 ``sch_con_drained`` (64), rd at the closed boundary and nothing in flight.
@@ -411,8 +413,15 @@ trx_vrx_end          15    ring pointer after the segment's payload
 ==================== ===== ===================================================
 
 bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
-``trx_snd_wnd`` (scaled), ``trx_cwnd``, ``trx_rcv_nxt`` (each 64x32) and
-``trx_ack_pend`` (64). bk_sch publishes ``sch_snd_max`` (64x32) for
+``trx_snd_wnd`` (scaled), ``trx_cwnd``, ``trx_rcv_nxt`` (each 64x32),
+``trx_ack_pend`` (64) and ``trx_dupack_pend`` (64, a duplicate ACK is owed
+for a dropped out-of-order segment). bk_sch sends a pure ACK for
+``trx_ack_pend`` only while the session has no data to carry it, and for
+``trx_dupack_pend`` in every case. While ``trx_dupack_pend`` is set, bk_sch
+grants the session no data, probe, staging or early frame, so the pure ACK is
+taken as soon as the session's frames in flight are done. With nothing else
+to send it is granted in the third cycle after bk_trx's write-back.
+bk_sch publishes ``sch_snd_max`` (64x32) for
 bk_trx's duplicate-ACK rule. ``trx_sch_resend_valid`` with ``trx_sch_resend_session``
 asks for one segment from una (third duplicate ACK or partial ACK).
 
@@ -618,15 +627,38 @@ rewind pulse, for every offset of the ACK up to the rewind's first cycle.
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
 
+bk_sch is built from the modules below, which pass per-session state to each
+other as flat vectors.
+
+================ ==============================================================
+Module           Contents
+================ ==============================================================
+bk_sch           decision register and grant, staging and early-start grants,
+                 early-frame latch, abort, status toward bk_con
+bk_sch_pick      registered level requests, candidates, the two-level pick and
+                 the choice of class, round-robin pointers
+bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again
+bk_sch_state     per-session state (rd, snd_max, closed boundary, counts and
+                 flags) and the flags the pick reads
+bk_sch_done      registered done event, commits, carried ACKs and counters
+bk_sch_win       send window of one session, one instance per session
+================ ==============================================================
+
 ``sch_tx_valid`` rises only in a cycle where ``tx_sch_ready`` is high, so a
 grant transfers in the cycle it is offered. A closed batch on an idle session
 is granted four cycles after its notice: the notice is registered where it
 enters bk_sch, the window needs one more cycle, and the pick takes two. The
 window turns ``sch_con_drained`` and the drained terms of the FIN, staging and
 early-start checks low for the cycle after a notice of the session, because
-they lag the new closed boundary by that cycle. bk_sch registers
-``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend`` and
-``rtx_sch_probe`` where they enter, so each acts one cycle after bk_trx or
+they lag the new closed boundary by that cycle. A notice that finds its
+session drained and idle marks the batch to be sent alone. Until the session's
+next grant, rewind or lift, later notices of the session are held in a
+boundary register of their own, where they merge, and the closed boundary
+moves to that register's value at that event. A batch that closes before the
+first one is granted therefore does not join it. bk_sch registers
+``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend``,
+``trx_dupack_pend`` and ``rtx_sch_probe`` where they enter, so each acts one
+cycle after bk_trx or
 bk_rtx changes it. A move of una still masks the session until its window has
 caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
 ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
@@ -649,7 +681,11 @@ field and its time stamp.
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds
 each frame one cycle longer than before. A control frame that uses rd is
-granted at the earliest two cycles after bk_con presents it, as before.
+granted at the earliest two cycles after bk_con presents it, as before. Its
+sequence number, the settled state of its session and, for a FIN, the drained
+check are taken in the cycle before, so the frame of bk_con reaches the
+decision register through its kind and valid only. A FIN whose session
+receives a close notice is therefore granted a cycle later than before.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
@@ -727,6 +763,19 @@ send window is the SYN-ACK's window field unscaled (RFC 7323 section 2.2).
 payload's pointer. The delayed-ACK timers of eight sessions are checked per
 cycle.
 
+bk_trx counts the duplicate ACKs that each session owes, up to
+``BK_DUPACK_MAX`` (127). The write-back of a dropped out-of-order segment adds
+one, a carried ACK with ``sch_trx_ackd_pure`` and the current rcv_nxt takes
+one off, and a write-back that moves rcv_nxt, an init or a clear sets the
+count to 0. ``trx_dupack_pend`` is a flop set when the new count is not 0, so
+it follows the carried ACK as ``trx_ack_pend`` does. bk_trx registers the
+carried ACK, compares it with rcv_nxt and takes the lower half of its age in
+one cycle and the upper half in the next, so both flags change four cycles
+after ``sch_trx_ackd_valid``, two later than before and still inside
+``BK_SCH_HOLD``. The segment also raises ``trx_ack_pend`` as
+before, and a pure ACK that pays off the count clears it under the usual
+rule, so one dropped segment gives one ACK.
+
 bk_rxp holds the RSTs for up to two segments that match no session in a
 reply queue. It takes a segment in its verdict cycle when all of these hold:
 
@@ -773,6 +822,14 @@ minimum-size frames in that time. With 16 entries a segment inside the
 advertised window was dropped as RX_RING_FULL after a 3,168-byte segment,
 because the pure ACKs and small segments of two other sessions arrived during
 its copy.
+
+bk_trx copies ``sch_snd_max`` and ``con_mss`` into registers a cycle late, so
+a segment is judged against snd_max as it was a cycle before its session is
+read, long before any ACK of a new commit can arrive. A clear resets the
+session's state a cycle after ``con_clear_valid``, while ``trx_rcv_nxt``
+already reads 0 and ``trx_ack_pend`` drops in the cycle after the clear, as
+before. The delayed-ACK deadline and its compare both take the time two cycles
+late, so the timer fires as before.
 
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment
@@ -1029,7 +1086,9 @@ never has bytes sent behind it. After an admitted frame is done, rd lies past
 the closed boundary until the order is written and its close notice arrives,
 which can take tens of cycles while reads hold the partition's write port.
 bk_sch keeps holding the session's other grants until the closed boundary has
-reached rd.
+reached rd. It compares the two a cycle ahead, so the hold ends one cycle after
+the notice that brings the boundary up to rd, and after a frame done it ends
+within the stale count that the done starts.
 
 Early header emission
 ~~~~~~~~~~~~~~~~~~~~~
