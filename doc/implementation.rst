@@ -1373,12 +1373,13 @@ Setting                    Value
 ========================== ===================================================
 Corners                    ``WC`` for repair, ``WC`` and ``BC`` for sign-off
 Macros                     fakeram and fakeregfile LEF and Liberty files,
-                           read at both corners
+                           read at both corners, the fakeregfile LEF files
+                           with a widened M4 obstruction
 Macro halo                 6 um on each side, 10 um for bk_ing
 Pins                       every track of M4 and M6 (horizontal) and of M5 and
                            M7 (vertical)
-Core utilization           40 percent, 30 for bk_con and bk_ing and 20 for
-                           bk_tx
+Core utilization           40 percent, 30 for bk_con, bk_ing and bk_rxp, 25
+                           for bk_csr and 20 for bk_tx
 Placement density          0.55
 Port buffers               on every port, none for bk_bat, bk_con and bk_ing
                            from their second runs
@@ -1389,12 +1390,14 @@ Clear pins                 untimed until clock tree synthesis
 The units have thousands of ports (bk_con 23,501 bits, bk_tx 13,914), far
 more than one layer on every second track of the die's edge can hold, so the
 pins take every track of two layers each way, and bk_con and bk_tx get a
-lower utilization for more perimeter. A unit that needs settings of its own
-has them in ``syn/pnr/UNIT.mk``, which ``syn/config.mk`` reads.
+lower utilization for more perimeter, as does bk_csr (27,348 bits). bk_rxp
+gets a lower utilization to hold the halos of its 35 register files. A unit
+that needs settings of its own has them in ``syn/pnr/UNIT.mk``, which
+``syn/config.mk`` reads.
 
 The macro placer packs macros as close together as the halo allows, and every
-fakeram and fakeregfile macro has its signal pins on M4 along one edge, under
-an M4 obstruction that covers the whole macro. Such a pin can only be reached
+fakeram and fakeregfile macro has its signal pins on M4 along one edge, beside
+an M4 obstruction over the rest of the macro. Such a pin can only be reached
 by an M4 wire from outside that edge. With a 2 um halo, 23 of the 40 macros of
 bk_thr had their pin edge 2.1 um from the next macro on the floorplan, and the
 router's faults in bk_ing lay at these pins. With 6 um, no pin edge of bk_thr
@@ -1460,10 +1463,13 @@ Only a proof passes. A run that ends without an answer within its budget
 Layout results
 ~~~~~~~~~~~~~~
 
-The runs of bk_trx and bk_csr are on the RTL of commit ``832baa8``, each
-from a ``ports`` netlist synthesized again on that commit. The other runs are
-on the RTL of commit ``a001370``, which their later commits do not change,
-and differ in the layout settings and scripts.
+The first runs of bk_trx and bk_csr are on the RTL of commit ``832baa8``,
+each from a ``ports`` netlist synthesized again on that commit. The other
+runs up to the second of bk_con are on the RTL of commit ``a001370``, which
+their later commits do not change, and differ in the layout settings and
+scripts. From the second run of bk_mac on, the Commit column names the RTL
+from which the run's ``ports`` netlist was synthesized, and the runs use the
+6 um macro halo.
 Each unit ran through the steps of ``make pnr-UNIT`` (``pnr-layout-UNIT``,
 ``pnr-equiv-UNIT`` and ``pnr-check-UNIT``). Area is in um2 and includes the
 macros, run time is in minutes, and DRC is the count that the detailed router
