@@ -1463,11 +1463,11 @@ Only a proof passes. A run that ends without an answer within its budget
 Layout results
 ~~~~~~~~~~~~~~
 
-The first runs of bk_trx and bk_csr are on the RTL of commit ``832baa8``,
-each from a ``ports`` netlist synthesized again on that commit. The other
-runs up to the second of bk_con are on the RTL of commit ``a001370``, which
-their later commits do not change, and differ in the layout settings and
-scripts. From the second run of bk_mac on, the Commit column names the RTL
+The first runs of bk_trx and bk_csr and the second of bk_con are on the RTL
+of commit ``832baa8``, each from a ``ports`` netlist synthesized again on that
+commit. The other runs before the second of bk_mac are on the RTL of commit
+``a001370``, which their later commits do not change, and differ in the
+layout settings and scripts. From the second run of bk_mac on, the Commit column names the RTL
 from which the run's ``ports`` netlist was synthesized, and the runs use the
 6 um macro halo.
 Each unit ran through the steps of ``make pnr-UNIT`` (``pnr-layout-UNIT``,
