@@ -1694,9 +1694,9 @@ input paths, and meets by 36.4 ps between registers. bk_rxp misses by 211.8 ps
 on 375 endpoints, the worst from the descriptor RAM's read address to the
 output ``rxp_trx_seq``, and meets by 13.9 ps between registers. The check of
 bk_rxp from reset finds a difference at a write data pin of the descriptor
-RAM in the first clock, for the same reason as in bk_vrx: the wrapper's write
-buffer has no reset, and synthesis turns its bits 22 to 24, which only ever
-load zero, into constants. bk_csr was checked one way because the check from
+RAM in the first clock, for the same reason as in bk_vrx. The wrapper's
+write buffer has no reset, and synthesis turns its bits 22 to 24, which only
+ever load zero, into constants. bk_csr was checked one way because the check from
 reset of its run 1 gave no answer.
 
 Run 3 of bk_bat is on the RTL of ``6eccf11``, which adds its early latch
