@@ -34,8 +34,8 @@ pnr-equiv-bk_thr: PNR_EQUIV_MODE = replace
 # difference at the macro's write data pin in the first clock, while the write enable is low.
 pnr-equiv-bk_rxp: PNR_EQUIV_MODE = replace
 
-# bk_csr is checked one way too, because from reset the check of its first routed netlist
-# found no relation between the registers in 1,800 s.
+# bk_csr is checked one way too, because from reset the check found no relation between the
+# registers, in 1,800 s on its first routed netlist and in 1,200 s on its third.
 pnr-equiv-bk_csr: PNR_EQUIV_MODE = replace
 
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
