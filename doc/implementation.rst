@@ -1696,8 +1696,8 @@ output ``rxp_trx_seq``, and meets by 13.9 ps between registers. The check of
 bk_rxp from reset finds a difference at a write data pin of the descriptor
 RAM in the first clock, for the same reason as in bk_vrx. The wrapper's
 write buffer has no reset, and synthesis turns its bits 22 to 24, which only
-ever load zero, into constants. bk_csr was checked one way because the check from
-reset of its run 1 gave no answer.
+ever load zero, into constants. bk_csr is checked one way because the check from
+reset gave no answer, in 1,800 s on run 1 and in 1,200 s on run 3.
 
 Run 3 of bk_bat is on the RTL of ``6eccf11``, which adds its early latch
 change. It routes without a violation, meets hold at both corners and is
@@ -1732,8 +1732,8 @@ What was not run
   during the last runs.
 * Layouts of bk_con, bk_ing, bk_trx and bk_tx on the RTL of their latest
   commits. bk_ing was not laid out with the widened register file views.
-* The check from reset of bk_csr run 3, which had not ended when this was
-  written, and of bk_thr, bk_rxp and bk_mac with a budget above 1,800 s.
+* The checks from reset of bk_thr, bk_mac and bk_csr with a budget above
+  1,800 s.
 
 * A simulation of a synthesized netlist. It needs macro models (see PDK
   caveats).
