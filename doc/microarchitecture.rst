@@ -539,33 +539,217 @@ Retransmission start
 ~~~~~~~~~~~~~~~~~~~~
 
 The retransmission target counts from the third duplicate ACK (its last byte
-on the 25GMII) or from the RTO deadline to the first byte of the resent frame
-on the 25GMII. The steps in bk_trx and bk_rtx are fixed:
+on the receive 25GMII) or from the RTO deadline to the start character of the
+resent frame on the transmit 25GMII, and it is 100 ns. Cycle R below is the
+core cycle in which the resend request (``trx_sch_resend_valid``) or the
+rewind (``rtx_sch_rewind_valid``) is high at bk_sch. Core cycles are 1.739 ns
+and MAC cycles 2.560 ns.
 
-=============================================== ================ ==========================
-Step                                            Core cycles      Signal at its end
-=============================================== ================ ==========================
-bk_trx, segment taken to the resend request     6                ``trx_sch_resend_valid``
-bk_rtx, clock at the deadline to the rewind     4 to 7           ``rtx_sch_rewind_valid``
-bk_sch, resend or rewind request to the abort   1                ``sch_tx_abort``
-bk_sch, done of the aborted frame to the grant  7                ``sch_tx_valid``
-bk_sch, resend request on an idle session to    2                ``sch_tx_valid``
-the grant
-=============================================== ================ ==========================
+From the trigger to the request:
 
-The rewind takes one cycle more than before the timer actions were
-registered (3 to 6), for the timing of the scan. The receive side before bk_trx
-and the scheduler, bk_tx and the MAC after it make up the rest of the
-measured figure (``make measure-retx``).
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 15
+
+   * - Step
+     - Cycles
+     - Worst
+   * - last byte on the receive 25GMII to the last beat written into the
+       receive FIFO
+     - 3 MAC
+     - 7.68 ns
+   * - receive FIFO crossing and bk_mac's output register
+     - 4 to 5 core
+     - 8.70 ns
+   * - bk_rxp, last beat to the segment at bk_trx
+     - 10 core
+     - 17.39 ns
+   * - bk_trx, segment taken to the resend request
+     - 6 core
+     - 10.43 ns
+   * - third duplicate ACK to R
+     - 20 to 21 core and 3 MAC
+     - 44.20 ns
+   * - phase of the RTO deadline within its core cycle
+     - up to 1 core
+     - 1.74 ns
+   * - bk_rtx, clock at the deadline to the rewind
+     - 4 to 7 core
+     - 12.17 ns
+   * - RTO deadline to R
+     - 4 to 8 core
+     - 13.91 ns
+
+The crossing takes 3 or 4 core cycles through the three pointer stages of the
+FIFO, depending on where the write falls against the core clock, and one more
+for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
+44.18 ns after the third duplicate ACK. It takes the RTO trigger as the
+original's start character plus the RTO, which is earlier than the timer's
+deadline by the time from that start to the commit that starts the timer, and
+puts R 21.4 to 27.3 ns after it.
+
+From R to the resend's first beat at bk_mac (``tx_mac_valid``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Step
+     - Core cycles
+     - Signal at its end
+   * - resend request to the grant, session idle
+     - 2
+     - ``sch_tx_valid``
+   * - rewind to the first go-back grant, session idle
+     - 8
+     - ``sch_tx_valid``
+   * - request to the abort
+     - 1
+     - ``sch_tx_abort``
+   * - abort to the poisoned last beat at bk_mac
+     - 1
+     - ``tx_mac_abort``
+   * - registered done of the session's own aborted frame to the resend's
+       grant
+     - 2
+     - ``sch_tx_valid``
+   * - grant of a frame read from bk_rtx to its first beat
+     - 11
+     - ``tx_mac_valid``
+
+On the transmit side, the resend's first beat at bk_mac is followed by its
+second beat one core cycle later, which crosses the transmit FIFO in 3 to 4
+MAC cycles, and the start character follows 2 MAC cycles after that: 14.5 to
+17.1 ns (``make measure-retx`` gave 14.8 to 16.9 ns on an idle line). A frame
+ahead of the resend holds the line until its end, and the start character of
+the next frame comes at the earliest after the frame's FCS, its terminate and
+12 idle characters. Two bounds follow from this:
+
+* A long frame fills the transmit FIFO, because bk_tx writes a beat every core
+  cycle and the MAC reads one every MAC cycle. Its last beat, presented to
+  bk_mac in cycle P, is written within one MAC cycle, has at most 16 beats of
+  the FIFO to leave ahead of and with it, and the FCS, terminate and gap take
+  3 MAC cycles more. The next start character is at most 20 MAC cycles
+  (51.20 ns) after cycle P begins.
+* A short frame of at most 62 bytes, whose first beat is presented in cycle
+  F, starts at most 17.1 ns after cycle F, and with its FCS, preamble and
+  gap holds the line for 11 MAC cycles (28.16 ns), so the next start
+  character is at most 45.26 ns after cycle F.
+
+The resend starts at the later of the two times: its own first beat plus
+17.1 ns, and the end of the line held by the frame ahead. The table gives
+each kind of frame that can hold the line at R in its worst placement, with
+the request at its worst (44.20 ns after the third duplicate ACK, 13.91 ns
+after the RTO deadline).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 10 10 10 10
+
+   * - Frame held at R
+     - What the resend waits for
+     - First beat of the resend
+     - Line free (ns after R)
+     - After the third duplicate ACK (ns)
+     - After the RTO deadline (ns)
+   * - none
+     - its grant and read
+     - R+13, R+19 after a rewind
+     -
+     - 83.91
+     - 64.05
+   * - new data, early frame after its latch or zero-window probe of another
+       session
+     - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2,
+       and its read is cancelled (R+4) before the resend's read
+     - R+16
+     - 54.68
+     - 98.88
+     - 68.59
+   * - staging frame of another session
+     - the FIFO: aborted as new data, its staging rows drain beside the
+       resend's read
+     - R+13
+     - 54.68
+     - 98.88
+     - 68.59
+   * - staging or early frame of the resending session
+     - the frame's done (at most R+5, its poisoned beat taken at most two
+       cycles after R+2), then a grant two cycles after the registered done,
+       or the rewind in the cycle after it
+     - R+19, R+25 after a rewind
+     - 54.68
+     - 98.88
+     - 74.49
+   * - early frame of another session before its latch
+     - the poisoned beat, behind its beat 0 in the FIFO
+     - R+13
+     - 48.74
+     - 92.94
+     - 62.65
+   * - pure ACK (54 bytes, 7 beats)
+     - granted in R at the latest, its last beat leaves bk_tx's header slot
+       in R+8
+     - R+19
+     - 48.74
+     - 94.34
+     - 64.05
+   * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
+     - granted in R at the latest, its last beat leaves the header slot in
+       R+9
+     - R+20
+     - 48.74
+     - 96.08
+     - 65.79
+   * - RST for a segment of no session, keepalive probe
+     - aborted, it leaves the header slot by R+2 without a beat or with a
+       poisoned one
+     - R+13
+     - 47.00
+     - 91.20
+     - 60.91
+   * - retransmission of another session
+     - not aborted (R-32)
+     - after it
+     - see below
+     - see below
+     - see below
+
+The line-free column is measured from the start of cycle R. The long-frame
+rows come to R + 2 core cycles + 51.20 ns. A short frame granted in cycle R
+presents its first beat in R+2 (R + 3.48 ns + 45.26 ns). A RST or keepalive
+probe that has started presents its poisoned beat in R+1 and is padded to 60
+bytes on the line. No frame but a retransmission is granted from R+1 on while
+a retransmission is pending (see below), so the short frames can be granted
+in cycle R at the latest, because their decision was made in R-1 before the
+request was seen.
+
+The worst case over every kind is 98.88 ns, a long frame ahead of the resend,
+and it leaves 1.12 ns. Of it, 44.20 ns lie in the receive path and 51.20 ns in
+the transmit FIFO and the MAC. bk_sch and bk_tx add the two cycles from R to
+the poisoned beat, one less than before, because bk_tx now applies the abort
+to the beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle
+later. The next largest are 96.08 ns (a control frame of bk_con) and 94.34 ns
+(a pure ACK, or the resending session's own staging frame). For the own frame,
+the resend no longer waits the 7 cycles of the stale mask after the done: the
+registered done of the session's aborted frame makes its pending resend a
+candidate of the next cycle, as a resend request is in the cycle it arrives,
+because the resend reads una and snd_max, which the aborted frame leaves
+alone. Without these two cuts the long frame would come to 100.62 ns and the
+own staging frame to 101.33 ns. The short frames rely on the hold of every
+grant but a retransmission's from R+1 on: without it a control frame decided
+in R would be granted in R+1 and put the resend at 97.82 ns. A staging frame
+of another session relies on bk_tx taking the rows of an aborted staging frame
+beside the read port, so that the resend's read does not wait for them.
+
+A retransmission never aborts another one. When two sessions ask within a few
+cycles of each other, the second resend starts after the first has left the
+line, up to about 560 ns after its trigger for a first resend of 1,514 bytes
+at MSS 1,460. This is the one case in which the 100 ns does not hold.
 
 bk_trx drives the resend request from its write-back stage rather than from a
 register behind it, and bk_sch counts a resend or rewind request toward
-``sch_tx_abort`` in the cycle it arrives. A new-data frame that holds the line
-is therefore aborted in the cycle after the write-back. On a loaded line the
-resend starts as soon as the aborted frame has left the MAC's FIFO, so only
-the cycles up to the abort count there, and the read of bk_rtx overlaps the
-drain. ``make measure-retx`` gives 97.28 ns after the third duplicate ACK on a
-loaded line and 81.92 ns on an idle one.
+``sch_tx_abort`` in the cycle it arrives.
 
 bk_sch picks a session of each class in two registered levels. The first
 level picks one session in each group of eight and registers it, and the
@@ -574,14 +758,9 @@ reads its sequence number and length into the decision register. The first
 level works one cycle ahead: it takes a session whose stale count is in its
 last cycle, and a resend request in the cycle it arrives, so a resend is
 decided in the same cycle as with a one-level pick and no cycle is added on
-this path. The done of the aborted frame is registered, the session is masked
-for ``BK_SCH_STALE`` cycles while its window catches up, and the grant follows
-in the seventh cycle after the done.
-On commit ``176c446`` ``make measure-retx`` gives 97.28 ns on a loaded line
-and 81.92 ns on an idle one, the same as before the change (97.28 ns again on
-``934056d``), and
-``make test-schrtx`` sends the first go-back segment eight cycles after the
-rewind pulse, for every offset of the ACK up to the rewind's first cycle.
+this path. ``make test-schrtx`` sends the first go-back segment eight cycles
+after the rewind pulse, for every offset of the ACK up to the rewind's first
+cycle.
 
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
