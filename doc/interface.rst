@@ -303,6 +303,22 @@ so its boundaries need not match the original segments. With congestion control
 off, the same duplicate and partial ACKs send the same segments again, and cwnd
 never limits the send window.
 
+A segment sent again starts on the line within 100 ns of the third duplicate
+ACK (its last byte on the receive 25GMII) or of the RTO expiry. To meet this,
+it aborts a frame that is on its way to the line for another purpose: new
+data, an order sent alone with a cutoff of 0 (speculative or not), a window
+probe, a keepalive probe and a RST for a segment of no session. Such a frame
+ends with a poisoned FCS and its terminate and consumes no sequence space. Its
+bytes leave later from the session's partition in stream order, and a probe
+or RST is sent again after the retransmission. Pure ACKs, ARP frames and the
+other control segments are not aborted, and wait while a retransmission is
+pending. A retransmission never aborts another one, so when two sessions
+retransmit within a few nanoseconds of each other the second waits for the
+first to leave the line. This is the one case in which the 100 ns does not
+hold: behind a first retransmission of 1,460 bytes the second starts up to
+about 560 ns after its trigger, because aborting a retransmission could keep
+one of the two from ever being sent.
+
 Our FIN is covered by the same timer. It is sent after the last data byte, also
 when that data is still unacknowledged, and after an expiry the data from
 snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
@@ -329,6 +345,10 @@ A session with unacknowledged data sends no probe, because the retransmission
 timer already watches the peer. When the idle time runs out with data
 unacknowledged, the session waits another idle time and the count of
 unanswered probes is kept.
+
+A probe that a retransmission of another session aborts is sent again after
+the retransmission, and only while the session is still ESTABLISHED. A probe
+aborted just before the session leaves ESTABLISHED or is reset is not sent.
 
 Segments for no session
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -370,7 +390,8 @@ to the line, like a new-data frame, and the RST is then sent again after it.
 A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
 once the MAC is up, except a RST whose first beat had already been handed to
 the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
-is not sent again.
+is not sent again, unless a retransmission aborts it while the engine still
+holds its later beats, in which case it is sent again once the MAC is up.
 
 No RST is sent for a segment that fails a check before the match (see Errors),
 for a frame addressed to another IP address (counted in RX_UNMATCHED), or for
@@ -594,7 +615,9 @@ is admitted. Speculation (CTRL bit 1) lets such an order start on the line
 before its throttle verdict. When the verdict rejects it, the frame ends with
 a poisoned FCS and consumes no sequence space, the pending ACK stays pending,
 the user gets the local reject with its reason, and SPEC_ABORTS counts the
-frame.
+frame. A retransmission can also abort such a frame. If the order is then
+admitted, it leaves from the session's partition and SPEC_ABORTS does not
+count it, and if it is rejected, SPEC_ABORTS counts it once.
 
 Session counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -618,7 +641,7 @@ k     Counter             Counts
 8     REJ_USER_RATE       rejects by the user bucket
 9     REJ_VENUE_RATE      rejects by the venue bucket
 10    REJ_CLOSED          rejects for a session closed meanwhile
-11    SPEC_ABORTS         speculative frames ended with a poisoned FCS
+11    SPEC_ABORTS         speculative frames whose order was rejected
 12    RX_SEGMENTS         valid segments taken, pure ACKs included
 13    RX_BYTES            payload bytes of those segments
 14    RX_DROPPED          segments dropped as out of order or unacceptable
@@ -706,7 +729,11 @@ throttle or staging buffer           throttle or staging buffer are rejected wit
                                      7, except an order that was admitted and whose own
                                      segment had started, which is sent and counted as
                                      admitted. After a close the FIN follows the last
-                                     admitted byte.
+                                     admitted byte. An admitted order whose
+                                     segment a retransmission aborted is held in
+                                     its partition like any unsent byte, and is
+                                     lost with the session if the session is reset
+                                     before it leaves.
 Two commands to one session          Handled in register write order.
 ==================================== ===================================================
 

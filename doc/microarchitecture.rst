@@ -243,6 +243,11 @@ tx_sch_done_len      14
 tx_sch_done_ack      32    ack field the frame carried
 ==================== ===== ===================================================
 
+bk_tx to bk_sch, reject of a speculative staging frame: ``tx_sch_rej_valid``
+(one cycle, with the verdict) and ``tx_sch_rej_session`` (6). bk_sch counts it
+in ``SPEC_ABORTS``. bk_con to bk_sch: ``con_state`` (64 x 4), for the keepalive
+probe sent again.
+
 bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
 ``sch_rtx_commit_seq``, ``sch_rtx_commit_len``, ``sch_rtx_commit_retx`` (the
 segment starts below snd_max) and ``sch_rtx_commit_fin`` (our FIN, with length
@@ -784,8 +789,7 @@ also when the FIN is sent again. A control frame that takes rd waits until
 its session is open and settled. An ARP request or reply has no sequence number
 and is granted whatever the state of its session, because a request goes out
 before the session opens and a reply uses session 0 only as its channel.
-``sch_tx_abort`` asks bk_tx to abort every
-new-data and probe frame whose last beat has not gone, for a retransmission. bk_tx starts a frame without payload two cycles after its
+bk_tx starts a frame without payload two cycles after its
 grant. A frame with payload from bk_rtx starts once its payload sum is in, two
 cycles after the sum, so that the MAC is never left without a beat between the
 header and the payload. A staging frame starts at its grant, as described under
@@ -798,10 +802,56 @@ a control frame, and takes no control frame in that cycle, so bk_con holds
 each frame one cycle longer than before. A control frame that uses rd is
 granted at the earliest two cycles after bk_con presents it, as before.
 
+A retransmission preempts the frames that bk_tx holds for other purposes.
+``sch_tx_abort`` is a one-cycle pulse that ends every frame of these kinds that
+bk_tx holds in either slot, in the cycle of the pulse:
+
+* new data, a zero-window probe and an early frame, before or after its latch,
+* a staging frame, of the resending session or another,
+* a RST for a segment of no session and a keepalive probe.
+
+Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
+are never aborted. bk_tx sends a poisoned last beat in place of the beat that
+the frame would have sent in that cycle, or drops a frame that has not sent
+its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
+after the pulse. A frame whose last beat has already gone is not touched and
+commits.
+
+bk_sch raises the pulse in the cycle after a resend or rewind request arrives,
+or in any later cycle while one is pending, when bk_tx holds an abortable frame
+that no earlier pulse has ended. It counts the abortable frames from their
+grant to their done at its port, before the done's own register, and the ones
+already ended, so it never raises the pulse while bk_tx holds none. From the
+cycle after a request arrives until no request is pending, bk_sch grants
+retransmissions only. Every other frame, a control frame of bk_con or a pure
+ACK included, waits, and one that was decided in the arrival cycle is
+withdrawn at its grant. The pulse therefore ends exactly the frames that were
+granted before it, and a new-data frame in bk_tx's next slot cannot go whole
+ahead of the resend.
+
+A resend or rewind of a session that has a frame in bk_tx waits for that
+frame's done, as before, so a frame that rolls back never has bytes sent
+behind it. When the session's last frame is an aborted one and a resend is
+pending, its registered done makes the resend a candidate of the next cycle,
+as an arriving request is, and the stale mask is not waited for, because the
+resend reads una and snd_max, which the aborted frame leaves alone. A rewind
+still starts in the cycle after the done.
+
+An aborted keepalive probe is sent again by bk_sch, because bk_con has already
+let it go. The done of the aborted probe sets a flag of the session, and the
+probe is offered again once the session is fresh and idle with no
+retransmission pending, as the FIN is sent again, with rd - 1 as its
+sequence number and rcv_nxt as its ack. The flag is offered only while
+``con_state`` shows the session ESTABLISHED, and a grant of the probe or an
+init or clear of the session clears it (R-34). An aborted RST for a segment
+of no session is offered again by bk_rxp.
+
 A RST for a segment that matches no session is granted as a frame of kind
-``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
-the same cycle and below the retransmission classes (resend and go-back), and
-above the FIN sent again, pure ACKs, data and probes. It waits behind
+``BK_FR_REPLY`` under a scheduler class of its own. It ranks below the
+retransmission classes (resend and go-back) and below a frame of bk_con that
+can be granted in the same cycle, and above the FIN and keepalive probe sent
+again, pure ACKs, data and probes. The retransmission classes rank above the
+control frames of bk_con, which wait while a retransmission is pending. It waits behind
 retransmissions because a RST for a stranger has no deadline, while a
 retransmission must start within 100 ns. A resend or a go-back after a rewind
 is one segment per request, so the RST cannot starve. With nothing else
@@ -817,6 +867,9 @@ A RST is not picked while any session has a resend or rewind pending, and
 ``sch_tx_abort`` aborts a RST that bk_tx holds, like a new-data frame. A RST
 that was granted into bk_tx's next slot behind a new-data frame therefore
 never goes to the line ahead of the retransmission that preempts that frame.
+A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
+and that a retransmission then aborts, has a done with ``commit`` low and is
+offered again once the MAC is up (R-35).
 bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
@@ -1096,13 +1149,20 @@ partition always agree. Such an order counts as admitted, not as a reject 7. A r
 venue rate, a failed ingress check, the session closed meanwhile) ends with a
 poisoned FCS. Its rd rolls back to the frame's sequence number, snd_max and
 the pending ACK stay, and the reject reaches its user with its reason code.
-bk_sch counts it in ``SPEC_ABORTS``. A retransmission does not preempt a
-staging frame. It waits for the frame to be done, which takes at most the 39
-beats of a 256-byte order.
+bk_sch counts it in ``SPEC_ABORTS``, from bk_tx's reject event
+(``tx_sch_rej_valid`` with ``tx_sch_rej_session``), which bk_tx raises when the
+verdict of a granted staging frame rejects its order. A retransmission aborts
+a staging frame like new data. Its rd rolls back at the done, and an admitted
+order then leaves from its partition after the resend, in stream order. An
+aborted frame whose order is admitted is not counted in ``SPEC_ABORTS``, and
+one whose order is rejected is counted once, whichever ended it first. bk_tx
+takes the rest of an aborted staging frame's rows from bk_ing beside its read
+port, and its verdict when it comes, so the next read of bk_rtx is issued at
+once.
 
 Until a staging frame of a session is done, bk_sch grants nothing else of that
-session, and a rewind or a resend of it waits, so a frame that later rolls back
-never has bytes sent behind it. After an admitted frame is done, rd lies past
+session, and a rewind or a resend of it aborts the frame and waits for its
+done, so a frame that later rolls back never has bytes sent behind it (R-31). After an admitted frame is done, rd lies past
 the closed boundary until the order is written and its close notice arrives,
 which can take tens of cycles while reads hold the partition's write port.
 bk_sch keeps holding the session's other grants until the closed boundary has
@@ -1259,8 +1319,8 @@ poisoned FCS, bk_mac pads it to 60 bytes, and no read is issued. The frame
 consumes no sequence space and is not counted in any counter. Once it is done,
 the batch is sent from its partition as window-limited data.
 
-A retransmission of another session aborts an early frame like a new-data
-frame, before or after the latch. bk_sch moves rd only while the frame still
+A retransmission aborts an early frame like a new-data frame, before or after
+the latch, whether it is of the same session or another. bk_sch moves rd only while the frame still
 waits for its latch. A latch that meets the aborted frame's done in D+1 or D+2,
 or comes after it, leaves rd where it is, and a done after D+2 rolls rd back to
 the frame's sequence number. bk_tx applies a latch only to an early frame that
