@@ -867,9 +867,14 @@ commits.
 
 bk_sch raises the pulse in the cycle after a resend or rewind request arrives,
 or in any later cycle while one is pending, when bk_tx holds an abortable frame
-that no earlier pulse has ended. It counts the abortable frames from their
-grant to their done at its port, before the done's own register, and the ones
-already ended, so it never raises the pulse while bk_tx holds none. From the
+that no earlier pulse has ended and the requesting session waits for no frame
+of its own that an abort does not end. It counts the abortable frames from
+their grant to their done at its port, before the done's own register, and
+the ones already ended, so it never raises the pulse while bk_tx holds none.
+After a pulse it raises no other until bk_tx holds no abortable frame.
+Without that wait, the random traffic of ``make test-schtx`` with 3 percent
+loss was resent without end, because every resend also ended the frames
+granted since the one before. From the
 cycle after a request arrives until no request is pending, bk_sch grants
 retransmissions only. Every other frame, a control frame of bk_con or a pure
 ACK included, waits, and one that was decided in the arrival cycle is

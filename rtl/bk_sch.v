@@ -34,6 +34,7 @@ module bk_sch (
     input  wire          con_clear_valid,
     input  wire [   5:0] con_clear_session,
     input  wire [ 895:0] con_mss,
+    input  wire [ 255:0] con_state,
     // receive state
     input  wire [2047:0] trx_snd_una,
     input  wire [2047:0] trx_snd_wnd,
@@ -50,7 +51,9 @@ module bk_sch (
     input  wire [  63:0] bat_con_empty,
     // staging frames from bk_ing
     input  wire          ing_sch_stg_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // SPEC_ABORTS counts from bk_tx's reject event
     input  wire          ing_sch_stg_spec,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   5:0] ing_sch_stg_session,
     input  wire [   8:0] ing_sch_stg_len,
     output wire          sch_ing_stg_grant,
@@ -87,6 +90,8 @@ module bk_sch (
     input  wire [  13:0] tx_sch_done_len,
     input  wire [  31:0] tx_sch_done_ack,
     input  wire [  31:0] tx_sch_done_stamp,
+    input  wire          tx_sch_rej_valid,
+    input  wire [   5:0] tx_sch_rej_session,
     // commits
     output wire          sch_rtx_commit_valid,
     output wire [   5:0] sch_rtx_commit_session,
@@ -113,6 +118,17 @@ module bk_sch (
 
   localparam integer N = BK_SESSIONS;
 
+  // Kinds of frame that an abort ends
+  function automatic abortable;
+    input [2:0] kind;
+    input [2:0] ctrl;
+    begin
+      abortable = (kind == BK_FR_DATA) || (kind == BK_FR_PROBE) || (kind == BK_FR_SPEC) ||
+          (kind == BK_FR_EARLY) || (kind == BK_FR_REPLY) ||
+          ((kind == BK_FR_CTRL) && (ctrl == BK_CTRL_KEEPALIVE));
+    end
+  endfunction
+
   // Leave reset before taking requests
   reg sch_run_q;
   always @(posedge clk or negedge rst_n) begin
@@ -137,7 +153,6 @@ module bk_sch (
   wire [   N-1:0] sch_resend;
   wire [   N-1:0] sch_fin_sent;
   wire [   N-1:0] sch_rto_sent;
-  wire [   N-1:0] sch_spec;
   wire [   N-1:0] sch_erl_wait;
   wire [   N-1:0] sch_una_moved;
   wire [   N-1:0] sch_fresh;
@@ -153,7 +168,6 @@ module bk_sch (
   reg             sch_dec_valid_s5;
   reg             sch_dec_stale_s5;
   reg  [     3:0] sch_dec_class_s5;
-  reg             sch_dec_spec_s5;
 
   // Done stage
   wire            sch_done_valid_d1;
@@ -163,8 +177,8 @@ module bk_sch (
   wire [    31:0] sch_done_end;
   wire            sch_done_reply;
   wire            sch_done_spec;
-  wire            sch_done_early;
   wire            sch_done_pre;
+  wire            sch_done_early;
   wire            sch_rollback_ev;
   wire            sch_advance_max;
 
@@ -210,7 +224,7 @@ module bk_sch (
     end
   endgenerate
 
-  // Preemption: a pending retransmission stops new data and aborts what bk_tx holds
+  // Preemption: a pending retransmission holds every other grant and aborts what bk_tx holds
   wire [N-1:0] sch_retx_wait = (sch_resend | sch_rewind) & sch_open;
   wire sch_block_new = |sch_retx_wait;
 
@@ -220,7 +234,10 @@ module bk_sch (
   wire sch_ctrl_uses_rd;
   wire [31:0] sch_ctrl_seq_q;
   wire sch_fin_cand;
+  wire sch_fin_kap_f2;
   wire [5:0] sch_fin_ses_f2;
+  wire sch_kap_taken;
+  wire sch_done_kap_abort;
   wire [31:0] sch_fin_seq_q;
   wire [31:0] sch_fin_ack_q;
 
@@ -236,6 +253,11 @@ module bk_sch (
       .bat_sch_valid       (bat_sch_valid),
       .bat_sch_session     (bat_sch_session),
       .trx_rcv_nxt         (trx_rcv_nxt),
+      .con_state           (con_state),
+      .con_init_valid      (con_init_valid),
+      .con_init_session    (con_init_session),
+      .con_clear_valid     (con_clear_valid),
+      .con_clear_session   (con_clear_session),
       .sch_rd              (sch_rd),
       .sch_closed          (sch_closed),
       .sch_fin_sent        (sch_fin_sent),
@@ -248,10 +270,15 @@ module bk_sch (
       .sch_win_drained     (sch_win_drained),
       .sch_win_below_una   (sch_win_below_una),
       .sch_ctrl_taken      (sch_ctrl_taken),
+      .sch_kap_taken       (sch_kap_taken),
+      .sch_tx_session      (sch_tx_session),
+      .sch_done_kap_abort  (sch_done_kap_abort),
+      .sch_done_session_d1 (sch_done_session_d1),
       .sch_ctrl_req        (sch_ctrl_req),
       .sch_ctrl_uses_rd    (sch_ctrl_uses_rd),
       .sch_ctrl_seq_q      (sch_ctrl_seq_q),
       .sch_fin_cand        (sch_fin_cand),
+      .sch_fin_kap_f2      (sch_fin_kap_f2),
       .sch_fin_ses_f2      (sch_fin_ses_f2),
       .sch_fin_seq_q       (sch_fin_seq_q),
       .sch_fin_ack_q       (sch_fin_ack_q)
@@ -268,6 +295,10 @@ module bk_sch (
   wire sch_pick_touched;
   wire sch_l2_retx;
 
+  // A retransmission ranks above bk_con's control frames, which wait while one is pending
+  wire sch_ctrl_go = sch_ctrl_req && !sch_block_new;
+  wire sch_fin_go = sch_fin_cand && !sch_block_new;
+
   bk_sch_pick u_pick (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -275,6 +306,10 @@ module bk_sch (
       .rtx_sch_probe         (rtx_sch_probe),
       .trx_sch_resend_valid  (trx_sch_resend_valid),
       .trx_sch_resend_session(trx_sch_resend_session),
+      .sch_done_valid_d1     (sch_done_valid_d1),
+      .sch_done_commit_d1    (sch_done_commit_d1),
+      .sch_done_session_d1   (sch_done_session_d1),
+      .sch_done_reply        (sch_done_reply),
       .sch_rd                (sch_rd),
       .sch_una               (sch_una),
       .sch_open              (sch_open),
@@ -288,18 +323,22 @@ module bk_sch (
       .sch_held_next         (sch_held_next),
       .sch_resend_empty      (sch_resend_empty),
       .sch_touched           (sch_touched),
+      .sch_frames            (sch_frames),
+      .sch_stale             (sch_stale),
+      .sch_una_moved         (sch_una_moved),
+      .sch_una_moving        (sch_una_moving),
       .sch_block_new         (sch_block_new),
       .sch_win_data_ok       (sch_win_data_ok),
       .sch_win_below_max     (sch_win_below_max),
       .sch_win_probe_ok      (sch_win_probe_ok),
       .sch_win_len           (sch_win_len),
       .sch_win_resend_len    (sch_win_resend_len),
-      .sch_ctrl_req          (sch_ctrl_req),
+      .sch_ctrl_req          (sch_ctrl_go),
       .sch_ctrl_uses_rd      (sch_ctrl_uses_rd),
       .con_sch_ctrl_session  (con_sch_ctrl_session),
       .con_sch_ctrl_seq      (con_sch_ctrl_seq),
       .sch_ctrl_seq_q        (sch_ctrl_seq_q),
-      .sch_fin_cand          (sch_fin_cand),
+      .sch_fin_cand          (sch_fin_go),
       .sch_fin_ses_f2        (sch_fin_ses_f2),
       .sch_fin_seq_q         (sch_fin_seq_q),
       .sch_grant             (sch_grant),
@@ -318,22 +357,24 @@ module bk_sch (
   // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
   // channel: its grant and done leave every session's frame counts alone. The grant ignores
   // the stale flag for a reply, which reads no session state.
-  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_req && !sch_l2_retx &&
+  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_go && !sch_l2_retx &&
       !sch_block_new;
-  wire sch_pick_fin_again = !sch_ctrl_req && !sch_l2_retx && !sch_pick_reply && sch_fin_cand;
+  wire sch_pick_fin_again = !sch_ctrl_go && !sch_l2_retx && !sch_pick_reply && sch_fin_go;
 
   // Events that change a session's state this cycle
   wire sch_done_ev = sch_done_valid_d1;
   wire sch_init_ev = con_init_valid;
   wire sch_clear_ev = con_clear_valid;
-  wire sch_dec_new = (sch_dec_class_s5 == BK_SCH_CL_DATA) || (sch_dec_class_s5 == BK_SCH_CL_PROBE) ||
-      (sch_dec_class_s5 == BK_SCH_CL_STAGE) || (sch_dec_class_s5 == BK_SCH_CL_EARLY);
+  // Withdraw every grant but a retransmission's while one is pending, also one decided in the
+  // cycle the request arrived, so that a single abort ends every frame granted before it
+  wire sch_dec_retx = (sch_dec_class_s5 == BK_SCH_CL_RESEND) ||
+      (sch_dec_class_s5 == BK_SCH_CL_GOBACK);
   wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
       ((sch_dec_class_s5 != BK_SCH_CL_CTRL) && (sch_dec_class_s5 != BK_SCH_CL_REPLY) &&
           (sch_una_moved[sch_tx_session] || sch_una_moving[sch_tx_session])) ||
-      (sch_dec_new && sch_block_new);
+      (!sch_dec_retx && sch_block_new);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
   assign sch_tx_valid = sch_dec_valid_s5 &&
@@ -418,7 +459,6 @@ module bk_sch (
       sch_dec_valid_s5 <= 1'b0;
       sch_dec_stale_s5 <= 1'b0;
       sch_dec_class_s5 <= BK_SCH_CL_CTRL;
-      sch_dec_spec_s5 <= 1'b0;
       sch_tx_kind <= BK_FR_DATA;
       sch_tx_session <= {BK_SESSION_W{1'b0}};
       sch_tx_seq <= 32'd0;
@@ -432,7 +472,6 @@ module bk_sch (
         sch_dec_valid_s5 <= 1'b1;
         sch_dec_stale_s5 <= 1'b0;
         sch_dec_class_s5 <= BK_SCH_CL_STAGE;
-        sch_dec_spec_s5 <= ing_sch_stg_spec;
         sch_tx_kind <= BK_FR_SPEC;
         sch_tx_session <= sch_stg_ses;
         sch_tx_seq <= sch_stg_rd;
@@ -441,7 +480,6 @@ module bk_sch (
         sch_dec_valid_s5 <= 1'b1;
         sch_dec_stale_s5 <= 1'b0;
         sch_dec_class_s5 <= BK_SCH_CL_EARLY;
-        sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= BK_FR_EARLY;
         sch_tx_session <= sch_erl_ses;
         sch_tx_seq <= sch_rd[32*sch_erl_ses+:32];
@@ -450,7 +488,6 @@ module bk_sch (
         sch_dec_valid_s5 <= !sch_grant;
         sch_dec_stale_s5 <= 1'b0;
         sch_dec_class_s5 <= BK_SCH_CL_REPLY;
-        sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= BK_FR_REPLY;
         sch_tx_session <= {BK_SESSION_W{1'b0}};
         sch_tx_seq <= rxp_sch_rst_seq;
@@ -459,7 +496,6 @@ module bk_sch (
         sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
         sch_dec_stale_s5 <= sch_pick_touched;
         sch_dec_class_s5 <= sch_pick_class;
-        sch_dec_spec_s5 <= 1'b0;
         sch_tx_kind <= sch_pick_kind;
         sch_tx_session <= sch_pick_session;
         sch_tx_seq <= sch_pick_seq;
@@ -469,7 +505,8 @@ module bk_sch (
         sch_tx_ctrl <= rxp_sch_rst_ack_en ? BK_CTRL_RST_ACK : BK_CTRL_RST;
         sch_tx_ctrl_ack <= rxp_sch_rst_ack;
       end else begin
-        sch_tx_ctrl <= sch_pick_fin_again ? BK_CTRL_FIN : con_sch_ctrl_kind;
+        sch_tx_ctrl <= !sch_pick_fin_again ? con_sch_ctrl_kind :
+            (sch_fin_kap_f2 ? BK_CTRL_KEEPALIVE : BK_CTRL_FIN);
         sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
       end
       sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
@@ -480,10 +517,11 @@ module bk_sch (
   // Grants that move a session's state
   wire sch_grant_advance = sch_grant && ((sch_dec_class_s5 == BK_SCH_CL_GOBACK) ||
       (sch_dec_class_s5 == BK_SCH_CL_DATA) || (sch_dec_class_s5 == BK_SCH_CL_STAGE));
-  wire sch_grant_fin = sch_grant && (((sch_dec_class_s5 == BK_SCH_CL_CTRL) &&
-      (sch_tx_ctrl == BK_CTRL_FIN)) || (sch_dec_class_s5 == BK_SCH_CL_FIN));
-  // A retransmission waits for a staging frame rather than aborting it
-  wire sch_grant_pre = sch_grant && sch_dec_new && (sch_dec_class_s5 != BK_SCH_CL_STAGE);
+  wire sch_grant_fin = sch_grant && ((sch_dec_class_s5 == BK_SCH_CL_CTRL) ||
+      (sch_dec_class_s5 == BK_SCH_CL_FIN)) && (sch_tx_ctrl == BK_CTRL_FIN);
+  assign sch_kap_taken = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_FIN) &&
+      (sch_tx_ctrl == BK_CTRL_KEEPALIVE);
+  wire sch_grant_pre = sch_grant && !sch_grant_reply && abortable(sch_tx_kind, sch_tx_ctrl);
 
   bk_sch_state u_state (
       .clk                   (clk),
@@ -506,23 +544,22 @@ module bk_sch (
       .sch_win_resend_len    (sch_win_resend_len),
       .sch_dec_valid_s5      (sch_dec_valid_s5),
       .sch_dec_class_s5      (sch_dec_class_s5),
-      .sch_dec_spec_s5       (sch_dec_spec_s5),
       .sch_tx_session        (sch_tx_session),
       .sch_tx_len            (sch_tx_len),
       .sch_grant             (sch_grant),
       .sch_grant_reply       (sch_grant_reply),
       .sch_grant_advance     (sch_grant_advance),
       .sch_grant_fin         (sch_grant_fin),
-      .sch_grant_pre         (sch_grant_pre),
       .sch_done_valid_d1     (sch_done_valid_d1),
       .sch_done_commit_d1    (sch_done_commit_d1),
       .sch_done_session_d1   (sch_done_session_d1),
       .sch_done_seq_d1       (sch_done_seq_d1),
       .sch_done_end          (sch_done_end),
       .sch_done_reply        (sch_done_reply),
+      .sch_grant_pre         (sch_grant_pre),
+      .sch_done_pre          (sch_done_pre),
       .sch_done_spec         (sch_done_spec),
       .sch_done_early        (sch_done_early),
-      .sch_done_pre          (sch_done_pre),
       .sch_rollback_ev       (sch_rollback_ev),
       .sch_advance_max       (sch_advance_max),
       .sch_lat_hit           (sch_lat_hit),
@@ -544,7 +581,6 @@ module bk_sch (
       .sch_resend            (sch_resend),
       .sch_fin_sent          (sch_fin_sent),
       .sch_rto_sent          (sch_rto_sent),
-      .sch_spec              (sch_spec),
       .sch_erl_wait          (sch_erl_wait),
       .sch_una_moved         (sch_una_moved),
       .sch_fresh             (sch_fresh),
@@ -572,7 +608,8 @@ module bk_sch (
       .sch_rd                (sch_rd),
       .sch_max               (sch_max),
       .sch_open              (sch_open),
-      .sch_spec              (sch_spec),
+      .tx_sch_rej_valid      (tx_sch_rej_valid),
+      .tx_sch_rej_session    (tx_sch_rej_session),
       .sch_done_valid_d1     (sch_done_valid_d1),
       .sch_done_commit_d1    (sch_done_commit_d1),
       .sch_done_session_d1   (sch_done_session_d1),
@@ -581,9 +618,10 @@ module bk_sch (
       .sch_done_reply        (sch_done_reply),
       .sch_done_spec         (sch_done_spec),
       .sch_done_early        (sch_done_early),
-      .sch_done_pre          (sch_done_pre),
       .sch_rollback_ev       (sch_rollback_ev),
       .sch_advance_max       (sch_advance_max),
+      .sch_done_kap_abort    (sch_done_kap_abort),
+      .sch_done_pre          (sch_done_pre),
       .sch_rxp_rst_done      (sch_rxp_rst_done),
       .sch_rxp_rst_commit    (sch_rxp_rst_commit),
       .sch_rtx_commit_valid  (sch_rtx_commit_valid),
@@ -602,36 +640,67 @@ module bk_sch (
       .sch_cnt_amount        (sch_cnt_amount)
   );
 
-  // Abort what bk_tx holds once, then wait for those frames to come back. A request arriving
-  // now counts at once, a cycle before its flag is set, for the retransmission start.
+  // Count the frames bk_tx holds that an abort ends, from the grant to the done at the port, and
+  // those that an abort has already ended. Dones come in grant order, so the ended ones are done
+  // first. A request arriving now counts at once, a cycle before its flag is set. After an abort,
+  // wait until bk_tx holds none of these frames before the next. Without the wait, the random
+  // traffic of the unit testbench with 3 percent loss was resent without end.
   wire [N-1:0] sch_retx_in = ({{(N - 1) {1'b0}}, trx_sch_resend_valid} << trx_sch_resend_session) |
       ({{(N - 1) {1'b0}}, rtx_sch_rewind_valid} << rtx_sch_rewind_session);
   wire [N-1:0] sch_retx_gone = ({{(N - 1) {1'b0}}, con_init_valid} << con_init_session) |
       ({{(N - 1) {1'b0}}, con_clear_valid} << con_clear_session);
   wire [N-1:0] sch_retx_soon = sch_retx_wait | (sch_retx_in & sch_open & ~sch_retx_gone);
+
+  // Abort only for a session that waits for nothing but frames an abort ends, so that a
+  // retransmission that must wait anyway for its own does not cut every other session's frames
   reg [N-1:0] sch_preempt_ready;
-  reg sch_any_pframes;
   integer i;
   always @(*) begin
-    sch_any_pframes = 1'b0;
     for (i = 0; i < N; i = i + 1) begin
       sch_preempt_ready[i] = sch_retx_soon[i] && (sch_frames[3*i+:3] == sch_pframes[3*i+:3]);
-      sch_any_pframes = sch_any_pframes || (sch_pframes[3*i+:3] != 3'd0);
     end
   end
 
-  reg sch_abort_wait_q;
+  wire sch_abt_grant = sch_grant && abortable(sch_tx_kind, sch_tx_ctrl);
+  wire sch_abt_done = tx_sch_done_valid && abortable(tx_sch_done_kind, tx_sch_done_ctrl);
+  reg sch_abt_wait_q;
+  reg [1:0] sch_abt_held_q;
+  reg [1:0] sch_abt_ended_q;
+  wire [1:0] sch_abt_held = sch_abt_held_q + {1'b0, sch_abt_grant} - {1'b0, sch_abt_done};
+  wire [1:0] sch_abt_ended = sch_tx_abort ? sch_abt_held :
+      (sch_abt_ended_q - {1'b0, sch_abt_done && (sch_abt_ended_q != 2'd0)});
+  wire sch_abt_live = (sch_abt_held != sch_abt_ended);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_tx_abort <= 1'b0;
-      sch_abort_wait_q <= 1'b0;
+      sch_abt_wait_q <= 1'b0;
+      sch_abt_held_q <= 2'd0;
+      sch_abt_ended_q <= 2'd0;
     end else begin
-      sch_tx_abort <= !sch_abort_wait_q && sch_any_pframes && (|sch_preempt_ready) && !sch_tx_abort;
+      sch_tx_abort <= (|sch_preempt_ready) && sch_abt_live && !sch_abt_wait_q && !sch_tx_abort;
       if (sch_tx_abort) begin
-        sch_abort_wait_q <= 1'b1;
-      end else if (!sch_any_pframes) begin
-        sch_abort_wait_q <= 1'b0;
+        sch_abt_wait_q <= 1'b1;
+      end else if (sch_abt_held == 2'd0) begin
+        sch_abt_wait_q <= 1'b0;
       end
+      sch_abt_held_q  <= sch_abt_held;
+      sch_abt_ended_q <= sch_abt_ended;
+    end
+  end
+
+  // Track a granted RST of no session until its done, for the checker of the abort, since it is
+  // no session's frame
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  reg sch_reply_held_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_reply_held_q <= 1'b0;
+    end else if (sch_grant_reply) begin
+      sch_reply_held_q <= 1'b1;
+    end else if (tx_sch_done_valid && (tx_sch_done_kind == BK_FR_REPLY)) begin
+      sch_reply_held_q <= 1'b0;
     end
   end
 

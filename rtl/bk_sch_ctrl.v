@@ -13,6 +13,11 @@ module bk_sch_ctrl (
     input  wire          bat_sch_valid,
     input  wire [   5:0] bat_sch_session,
     input  wire [2047:0] trx_rcv_nxt,
+    input  wire [ 255:0] con_state,
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
     // session state
     input  wire [2047:0] sch_rd,
     input  wire [2047:0] sch_closed,
@@ -25,14 +30,20 @@ module bk_sch_ctrl (
     input  wire [  63:0] sch_touched,
     input  wire [  63:0] sch_win_drained,
     input  wire [  63:0] sch_win_below_una,
-    // grant of the control frame
+    // grant of the control frame, and of the keepalive probe sent again
     input  wire          sch_ctrl_taken,
+    input  wire          sch_kap_taken,
+    input  wire [   5:0] sch_tx_session,
+    // aborted keepalive probe
+    input  wire          sch_done_kap_abort,
+    input  wire [   5:0] sch_done_session_d1,
     // bk_con's frame
     output wire          sch_ctrl_req,
     output wire          sch_ctrl_uses_rd,
     output reg  [  31:0] sch_ctrl_seq_q,
-    // FIN sent again
+    // FIN or keepalive probe sent again
     output wire          sch_fin_cand,
+    output reg           sch_fin_kap_f2,
     output reg  [   5:0] sch_fin_ses_f2,
     output reg  [  31:0] sch_fin_seq_q,
     output reg  [  31:0] sch_fin_ack_q
@@ -102,40 +113,70 @@ module bk_sch_ctrl (
 
   assign sch_con_ctrl_ready = sch_ctrl_ready_q;
 
-  // Send the FIN again once rd is back at the end of the data, after a rewind or a rollback
-  reg [N-1:0] sch_fin_req;
+  // Hold a keepalive probe that a retransmission aborted, since bk_con has let it go
+  reg [N-1:0] sch_kap_again_q;
   integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_kap_again_q <= {N{1'b0}};
+    end else begin
+      for (i = 0; i < N; i = i + 1) begin
+        if ((con_init_valid && (con_init_session == i[5:0])) ||
+            (con_clear_valid && (con_clear_session == i[5:0]))) begin
+          sch_kap_again_q[i] <= 1'b0;
+        end else if (sch_done_kap_abort && (sch_done_session_d1 == i[5:0])) begin
+          sch_kap_again_q[i] <= 1'b1;
+        end else if (sch_kap_taken && (sch_tx_session == i[5:0])) begin
+          sch_kap_again_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Send the FIN again once rd is back at the end of the data, after a rewind or a rollback,
+  // and the held probe while the session is ESTABLISHED
+  reg [N-1:0] sch_fin_req;
+  reg [N-1:0] sch_kap_req;
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       sch_fin_req[i] = sch_fin_sent[i] && sch_fresh[i] && sch_idle[i] && !sch_held[i] &&
           sch_win_drained[i] && !sch_win_below_una[i] && !sch_rewind[i] && !sch_resend[i];
+      sch_kap_req[i] = sch_kap_again_q[i] && (con_state[4*i+:4] == BK_ST_ESTABLISHED) &&
+          sch_fresh[i] && sch_idle[i] && !sch_held[i] && !sch_rewind[i] && !sch_resend[i];
     end
   end
 
-  // Look up the FIN's sequence number and ack a cycle ahead of the pick
-  wire [6:0] sch_pick_fin = bk_first_set(sch_fin_req);
+  // Look up the sequence number and ack a cycle ahead of the pick
+  wire [6:0] sch_pick_fin = bk_first_set(sch_fin_req | sch_kap_req);
   reg sch_fin_v_q;
+  reg sch_fin_kap_q;
   reg [5:0] sch_fin_ses_q;
   reg sch_fin_ok_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_fin_v_q <= 1'b0;
+      sch_fin_kap_q <= 1'b0;
       sch_fin_ses_q <= 6'd0;
       sch_fin_ok_q <= 1'b0;
+      sch_fin_kap_f2 <= 1'b0;
       sch_fin_ses_f2 <= 6'd0;
       sch_fin_seq_q <= 32'd0;
       sch_fin_ack_q <= 32'd0;
     end else begin
       sch_fin_v_q <= sch_pick_fin[6];
+      sch_fin_kap_q <= !sch_fin_req[sch_pick_fin[5:0]];
       sch_fin_ses_q <= sch_pick_fin[5:0];
       sch_fin_ok_q <= sch_fin_v_q && !sch_touched[sch_fin_ses_q];
+      sch_fin_kap_f2 <= sch_fin_kap_q;
       sch_fin_ses_f2 <= sch_fin_ses_q;
-      sch_fin_seq_q <= sch_closed[32*sch_fin_ses_q+:32];
+      sch_fin_seq_q <= sch_fin_kap_q ? (sch_rd[32*sch_fin_ses_q+:32] - 32'd1) :
+          sch_closed[32*sch_fin_ses_q+:32];
       sch_fin_ack_q <= trx_rcv_nxt[32*sch_fin_ses_q+:32];
     end
   end
 
-  assign sch_fin_cand = sch_fin_ok_q && sch_fin_req[sch_fin_ses_f2];
+  assign sch_fin_cand = sch_fin_ok_q &&
+      (sch_fin_kap_f2 ? sch_kap_req[sch_fin_ses_f2] : sch_fin_req[sch_fin_ses_f2]);
 
 endmodule

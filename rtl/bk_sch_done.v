@@ -17,7 +17,9 @@ module bk_sch_done (
     input  wire [2047:0] sch_rd,
     input  wire [2047:0] sch_max,
     input  wire [  63:0] sch_open,
-    input  wire [  63:0] sch_spec,
+    // reject of a speculative staging frame
+    input  wire          tx_sch_rej_valid,
+    input  wire [   5:0] tx_sch_rej_session,
     // registered done
     output reg           sch_done_valid_d1,
     output reg           sch_done_commit_d1,
@@ -27,9 +29,10 @@ module bk_sch_done (
     output wire          sch_done_reply,
     output wire          sch_done_spec,
     output wire          sch_done_early,
-    output wire          sch_done_pre,
     output wire          sch_rollback_ev,
     output wire          sch_advance_max,
+    output wire          sch_done_kap_abort,
+    output wire          sch_done_pre,
     // reply RST done
     output wire          sch_rxp_rst_done,
     output wire          sch_rxp_rst_commit,
@@ -122,10 +125,8 @@ module bk_sch_done (
     sch_done_low[14] ? sch_done_high_inc_d1 : sch_done_seq_d1[31:14], sch_done_low[13:0]
   };
   wire [5:0] sch_done_ses = sch_done_session_d1;
-  assign sch_done_spec = (sch_done_kind_d1 == BK_FR_SPEC);
+  assign sch_done_spec  = (sch_done_kind_d1 == BK_FR_SPEC);
   assign sch_done_early = (sch_done_kind_d1 == BK_FR_EARLY);
-  assign sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE) ||
-      sch_done_early;
   wire       sch_done_pay = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_RETX) ||
       (sch_done_kind_d1 == BK_FR_PROBE) || sch_done_spec || sch_done_early;
   wire sch_done_fin = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_FIN);
@@ -139,16 +140,37 @@ module bk_sch_done (
   wire sch_seq_below_rd = seq_before(sch_done_seq_d1, sch_rd[32*sch_done_ses+:32]);
   wire sch_done_live = sch_done_valid_d1 && sch_open[sch_done_ses] && !sch_done_reply;
   wire sch_commit_ev = sch_done_live && sch_done_commit_d1;
-  assign sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd;
+  // An aborted keepalive probe sits below rd by design and rolls nothing back
+  wire sch_done_kap = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_KEEPALIVE);
+  assign sch_done_kap_abort = sch_done_live && !sch_done_commit_d1 && sch_done_kap;
+  assign sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE) ||
+      sch_done_spec || sch_done_early || sch_done_kap;
+  assign sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd && !sch_done_kap;
   assign sch_advance_max = sch_commit_ev && (sch_done_pay || sch_done_fin) && !sch_end_below_max;
 
   assign sch_rxp_rst_done = sch_done_valid_d1 && sch_done_reply;
   assign sch_rxp_rst_commit = sch_done_commit_d1;
 
   // Commits, carried ACKs and counters
-  wire sch_spab_ev = sch_done_live && !sch_done_commit_d1 && sch_done_spec && sch_spec[sch_done_ses];
   wire sch_retx_ev = sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;
   wire sch_seg_cnt = sch_commit_ev && !sch_done_arp;
+
+  // Hold a reject of a speculative frame of an open session until the queue is free of a
+  // retransmission count in the same cycle. One staging frame is out at a time.
+  reg sch_rej_pend_q;
+  reg [5:0] sch_rej_ses_q;
+  wire sch_spab_ev = sch_rej_pend_q && !sch_retx_ev;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rej_pend_q <= 1'b0;
+      sch_rej_ses_q  <= 6'd0;
+    end else if (tx_sch_rej_valid) begin
+      sch_rej_pend_q <= sch_open[tx_sch_rej_session];
+      sch_rej_ses_q  <= tx_sch_rej_session;
+    end else if (sch_spab_ev) begin
+      sch_rej_pend_q <= 1'b0;
+    end
+  end
 
   // Queue the counts of one, retransmissions and speculative aborts, behind the segment counts
   reg [BK_SESSION_W-1:0] sch_cq_session_q[0:CNT_DEPTH-1];
@@ -171,7 +193,7 @@ module bk_sch_done (
       end
     end else begin
       if (sch_cq_push) begin
-        sch_cq_session_q[sch_cq_wr_q] <= sch_done_ses;
+        sch_cq_session_q[sch_cq_wr_q] <= sch_retx_ev ? sch_done_ses : sch_rej_ses_q;
         sch_cq_spab_q[sch_cq_wr_q] <= sch_spab_ev;
         sch_cq_wr_q <= sch_cq_wr_q + 2'd1;
       end

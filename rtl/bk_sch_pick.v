@@ -8,6 +8,11 @@ module bk_sch_pick (
     input  wire [  63:0] rtx_sch_probe,
     input  wire          trx_sch_resend_valid,
     input  wire [   5:0] trx_sch_resend_session,
+    // registered done
+    input  wire          sch_done_valid_d1,
+    input  wire          sch_done_commit_d1,
+    input  wire [   5:0] sch_done_session_d1,
+    input  wire          sch_done_reply,
     // session state
     input  wire [2047:0] sch_rd,
     input  wire [2047:0] sch_una,
@@ -22,6 +27,10 @@ module bk_sch_pick (
     input  wire [  63:0] sch_held_next,
     input  wire [  63:0] sch_resend_empty,
     input  wire [  63:0] sch_touched,
+    input  wire [ 191:0] sch_frames,
+    input  wire [ 191:0] sch_stale,
+    input  wire [  63:0] sch_una_moved,
+    input  wire [  63:0] sch_una_moving,
     input  wire          sch_block_new,
     // window pipelines
     input  wire [  63:0] sch_win_data_ok,
@@ -83,8 +92,11 @@ module bk_sch_pick (
   wire [N-1:0] sch_resend_req = sch_resend & sch_fresh & sch_idle & ~sch_resend_empty;
   wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_rto_sent;
-  wire [N-1:0] sch_ack_req = sch_ack_pend_q & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok;
+  // Offer nothing but retransmissions while one is pending, so that no decision that would be
+  // withdrawn keeps a session from its rewind
   wire [N-1:0] sch_new_ok = {N{!sch_block_new}};
+  wire [N-1:0] sch_ack_req = sch_ack_pend_q & sch_fresh & sch_idle & ~sch_held & ~sch_win_data_ok &
+      sch_new_ok;
   wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_resend & sch_new_ok;
   wire [N-1:0] sch_probe_req = sch_win_probe_ok & sch_probe_q & sch_fresh & sch_idle & ~sch_held &
@@ -97,7 +109,7 @@ module bk_sch_pick (
   wire [N-1:0] sch_goback_next = sch_win_data_ok & sch_win_below_max & sch_fresh_next &
       ~sch_rewind & ~sch_rto_sent;
   wire [N-1:0] sch_ack_next = trx_ack_pend & sch_fresh_next & sch_idle & ~sch_held_next &
-      ~sch_win_data_ok;
+      ~sch_win_data_ok & sch_new_ok;
   wire [N-1:0] sch_data_next = sch_win_data_ok & ~sch_win_below_max & sch_fresh_next &
       ~sch_rewind & ~sch_resend & sch_new_ok;
   wire [N-1:0] sch_probe_next = sch_win_probe_ok & rtx_sch_probe & sch_fresh_next & sch_idle &
@@ -179,15 +191,29 @@ module bk_sch_pick (
   wire [5:0] sch_rin_ses = trx_sch_resend_session;
   wire sch_rin_ok = trx_sch_resend_valid && sch_open[sch_rin_ses] && sch_fresh_next[sch_rin_ses] &&
       sch_idle[sch_rin_ses] && !sch_resend_empty[sch_rin_ses];
+
+  // Take a pending resend the same way at the registered done of its session's last frame, when
+  // that frame was aborted. The resend reads una and snd_max, which the aborted frame left alone,
+  // so the stale mask that the done starts is not waited for.
+  wire [5:0] sch_rdn_ses = sch_done_session_d1;
+  wire sch_rdn_ok = sch_done_valid_d1 && !sch_done_commit_d1 && !sch_done_reply && !sch_rin_ok &&
+      sch_resend[sch_rdn_ses] && sch_open[sch_rdn_ses] && !sch_rewind[sch_rdn_ses] &&
+      (sch_frames[3*sch_rdn_ses+:3] == 3'd1) && (sch_stale[3*sch_rdn_ses+:3] <= 3'd1) &&
+      !sch_resend_empty[sch_rdn_ses] && !sch_una_moved[sch_rdn_ses] &&
+      !sch_una_moving[sch_rdn_ses];
+
   reg sch_rin_q;
+  reg sch_rin_done_q;
   reg [5:0] sch_rin_ses_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rin_q <= 1'b0;
+      sch_rin_done_q <= 1'b0;
       sch_rin_ses_q <= 6'd0;
     end else begin
-      sch_rin_q <= sch_rin_ok;
-      sch_rin_ses_q <= sch_rin_ses;
+      sch_rin_q <= sch_rin_ok || sch_rdn_ok;
+      sch_rin_done_q <= sch_rdn_ok;
+      sch_rin_ses_q <= sch_rin_ok ? sch_rin_ses : sch_rdn_ses;
     end
   end
 
@@ -229,7 +255,10 @@ module bk_sch_pick (
   wire [GROUPS-1:0] sch_l2_sel = sch_l2_pool & ~(sch_l2_pool -{{(GROUPS - 1) {1'b0}}, 1'b1});
   wire sch_l2_found = (sch_l2_ok != {GROUPS{1'b0}});
   wire sch_l2_group_retx = sch_l2_found && (sch_l1_class_q == PK_RETX);
-  wire sch_l2_rin = sch_rin_q && sch_resend_req[sch_rin_ses_q];
+  wire sch_rdn_still = sch_resend[sch_rin_ses_q] && sch_open[sch_rin_ses_q] &&
+      sch_idle[sch_rin_ses_q] && !sch_resend_empty[sch_rin_ses_q] && !sch_rewind[sch_rin_ses_q] &&
+      !sch_una_moved[sch_rin_ses_q];
+  wire sch_l2_rin = sch_rin_q && (sch_rin_done_q ? sch_rdn_still : sch_resend_req[sch_rin_ses_q]);
   assign sch_l2_retx = sch_l2_group_retx || sch_l2_rin;
 
   reg [5:0] sch_l2_session;

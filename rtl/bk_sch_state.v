@@ -26,14 +26,12 @@ module bk_sch_state (
     // decided frame and its grant
     input  wire          sch_dec_valid_s5,
     input  wire [   3:0] sch_dec_class_s5,
-    input  wire          sch_dec_spec_s5,
     input  wire [   5:0] sch_tx_session,
     input  wire [  13:0] sch_tx_len,
     input  wire          sch_grant,
     input  wire          sch_grant_reply,
     input  wire          sch_grant_advance,
     input  wire          sch_grant_fin,
-    input  wire          sch_grant_pre,
     // registered done
     input  wire          sch_done_valid_d1,
     input  wire          sch_done_commit_d1,
@@ -42,8 +40,9 @@ module bk_sch_state (
     input  wire [  31:0] sch_done_end,
     input  wire          sch_done_reply,
     input  wire          sch_done_spec,
-    input  wire          sch_done_early,
+    input  wire          sch_grant_pre,
     input  wire          sch_done_pre,
+    input  wire          sch_done_early,
     input  wire          sch_rollback_ev,
     input  wire          sch_advance_max,
     // early frame latch
@@ -67,7 +66,6 @@ module bk_sch_state (
     output wire [  63:0] sch_resend,
     output wire [  63:0] sch_fin_sent,
     output wire [  63:0] sch_rto_sent,
-    output wire [  63:0] sch_spec,
     output wire [  63:0] sch_erl_wait,
     output wire [  63:0] sch_una_moved,
     // flags for the pick
@@ -104,7 +102,6 @@ module bk_sch_state (
 
   // Session state
   reg [N-1:0] sch_stage_q;
-  reg [N-1:0] sch_spec_q;
   reg [N-1:0] sch_stg_done_q;
   reg [ 31:0] sch_rd_q        [0:N-1];
   reg [ 31:0] sch_max_q       [0:N-1];
@@ -144,7 +141,6 @@ module bk_sch_state (
   assign sch_resend = sch_resend_q;
   assign sch_fin_sent = sch_fin_sent_q;
   assign sch_rto_sent = sch_rto_sent_q;
-  assign sch_spec = sch_spec_q;
   assign sch_erl_wait = sch_erl_wait_q;
   assign sch_una_moved = sch_una_moved_q;
 
@@ -228,7 +224,6 @@ module bk_sch_state (
           sch_rto_one_q[t] <= 1'b0;
           sch_rto_sent_q[t] <= 1'b0;
           sch_stage_q[t] <= 1'b0;
-          sch_spec_q[t] <= 1'b0;
           sch_stg_done_q[t] <= 1'b0;
           sch_erl_wait_q[t] <= 1'b0;
         end else begin
@@ -244,10 +239,8 @@ module bk_sch_state (
           if (sch_me_grant && ((sch_dec_class_s5 == BK_SCH_CL_STAGE) ||
                                (sch_dec_class_s5 == BK_SCH_CL_EARLY))) begin
             sch_stage_q[t] <= 1'b1;
-            sch_spec_q[t] <= sch_dec_spec_s5;
             sch_stg_done_q[t] <= 1'b0;
           end else if (sch_me_done && (sch_done_spec || sch_done_early)) begin
-            sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b1;
           end else if (sch_stage_end[t]) begin
             sch_stage_q[t] <= 1'b0;
@@ -292,13 +285,11 @@ module bk_sch_state (
             sch_rto_one_q[t] <= 1'b0;
             sch_rto_sent_q[t] <= 1'b0;
             sch_stage_q[t] <= 1'b0;
-            sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
             sch_erl_wait_q[t] <= 1'b0;
           end else if (sch_me_clear) begin
             sch_erl_wait_q[t] <= 1'b0;
             sch_stage_q[t] <= 1'b0;
-            sch_spec_q[t] <= 1'b0;
             sch_stg_done_q[t] <= 1'b0;
             sch_fin_sent_q[t] <= 1'b0;
             sch_open_q[t] <= 1'b0;

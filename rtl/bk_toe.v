@@ -135,6 +135,8 @@ module bk_toe (
   wire                    ing_tx_vrd_valid;
   wire                    ing_tx_vrd_admit;
   wire                    tx_idle;
+  wire                    tx_sch_rej_valid;
+  wire [             5:0] tx_sch_rej_session;
   wire [            31:0] bat_sch_closed_seq;
   wire [             5:0] bat_sch_session;
   wire                    bat_sch_valid;
@@ -813,6 +815,7 @@ module bk_toe (
       .con_clear_valid(con_clear_valid),
       .con_clear_session(con_clear_session),
       .con_mss(con_mss),
+      .con_state(con_state),
       .trx_snd_una(trx_snd_una),
       .trx_snd_wnd(trx_snd_wnd),
       .trx_cwnd(trx_cwnd),
@@ -861,6 +864,8 @@ module bk_toe (
       .tx_sch_done_len(tx_sch_done_len),
       .tx_sch_done_ack(tx_sch_done_ack),
       .tx_sch_done_stamp(tx_sch_done_stamp),
+      .tx_sch_rej_valid(tx_sch_rej_valid),
+      .tx_sch_rej_session(tx_sch_rej_session),
       .sch_rtx_commit_valid(sch_rtx_commit_valid),
       .sch_rtx_commit_session(sch_rtx_commit_session),
       .sch_rtx_commit_seq(sch_rtx_commit_seq),
@@ -931,6 +936,8 @@ module bk_toe (
       .ing_tx_vrd_valid(ing_tx_vrd_valid),
       .ing_tx_vrd_admit(ing_tx_vrd_admit),
       .tx_idle(tx_idle),
+      .tx_sch_rej_valid(tx_sch_rej_valid),
+      .tx_sch_rej_session(tx_sch_rej_session),
       .tx_mac_valid(tx_mac_valid),
       .mac_tx_ready(mac_tx_ready),
       .tx_mac_data(tx_mac_data),

@@ -57,6 +57,8 @@ module bk_tx (
     input  wire          ing_tx_vrd_valid,
     input  wire          ing_tx_vrd_admit,
     output wire          tx_idle,
+    output wire          tx_sch_rej_valid,
+    output wire [   5:0] tx_sch_rej_session,
     // frames to bk_mac
     output reg           tx_mac_valid,
     input  wire          mac_tx_ready,
@@ -136,11 +138,15 @@ module bk_tx (
   wire                        tx_hdr_psum_valid;
   wire [                15:0] tx_psum_in;
 
+  // Apply an abort to the beat sent in the cycle of the request, which saves a cycle on the
+  // retransmission start
+  wire tx_head_abort_now = tx_head_abort || (tx_abort_req && tx_hdr_abortable);
+
   // Take the latched length of an early frame that is still live
   reg tx_head_early;
   reg tx_head_lat_q;
   wire tx_lat_take = sch_tx_lat_valid && tx_head_valid && tx_head_early && !tx_head_lat_q &&
-      !tx_head_abort;
+      !tx_head_abort_now;
   wire tx_lat_set = tx_lat_take && sch_tx_lat_ok;
   wire tx_lat_kill = tx_lat_take && !sch_tx_lat_ok;
 
@@ -235,8 +241,10 @@ module bk_tx (
   reg tx_read_first;
   reg [2:0] tx_read_rot;
   reg tx_read_sum_seen;
-  reg tx_sum_skip;
+  reg [1:0] tx_sum_skip;
   reg tx_read_stg;
+  reg tx_stg_drain_q;
+  reg [5:0] tx_stg_session_q;
 
   // A staging frame waits for its verdict before its last beat, and a reject poisons it
   reg tx_vrd_wait_q;
@@ -258,13 +266,14 @@ module bk_tx (
   reg tx_pay_merge;
   reg tx_pay_poison;
   integer k;
+  wire tx_pay_abort_now = tx_pay_abort || (tx_abort_req && tx_pay_abortable);
   always @(*) begin
     tx_pay_ok = 1'b0;
     tx_pay_data = 64'd0;
     tx_pay_merge = 1'b0;
     tx_pay_poison = 1'b0;
     if (tx_pay_valid) begin
-      if (tx_pay_abort) begin
+      if (tx_pay_abort_now) begin
         tx_pay_ok = 1'b1;
         tx_pay_poison = 1'b1;
       end else if (tx_emit_valid) begin
@@ -286,8 +295,8 @@ module bk_tx (
     end
   end
   wire tx_pay_at_last = tx_pay_beat == tx_pay_last_beat;
-  wire tx_pay_hold = tx_pay_valid && !tx_pay_abort && (tx_pay_kind == BK_FR_SPEC) && tx_pay_at_last &&
-      tx_vrd_wait_q;
+  wire tx_pay_hold = tx_pay_valid && !tx_pay_abort_now && (tx_pay_kind == BK_FR_SPEC) &&
+      tx_pay_at_last && tx_vrd_wait_q;
   wire tx_pay_end = tx_pay_poison || tx_pay_at_last;
 
   // Emit from the header slot once the payload slot is empty
@@ -297,7 +306,7 @@ module bk_tx (
     tx_head_ok = 1'b0;
     tx_head_poison = 1'b0;
     if (tx_head_valid && !tx_pay_valid) begin
-      if (tx_head_abort) begin
+      if (tx_head_abort_now) begin
         tx_head_ok = (tx_head_beat != 3'd0);
         tx_head_poison = 1'b1;
       end else if (tx_head_early && (tx_head_beat != 3'd0) && !tx_hdr_psum_ok) begin
@@ -320,11 +329,11 @@ module bk_tx (
   end
   wire tx_head_end = tx_head_poison || (!tx_hdr_has_pay && ({{(BK_TX_BEAT_IDX_W-3){1'b0}},
       tx_head_beat} == tx_hdr_last_beat));
-  wire tx_head_handover = tx_head_valid && !tx_head_abort && !tx_pay_valid && tx_hdr_has_pay
+  wire tx_head_handover = tx_head_valid && !tx_head_abort_now && !tx_pay_valid && tx_hdr_has_pay
       && (tx_head_beat == 3'd6) && tx_hdr_csum_ok;
   // An aborted frame that never started leaves no beat, so its done waits for the previous
   // frame's last beat to be taken to keep dones in grant order.
-  wire tx_head_drop = tx_head_valid && tx_head_abort && (tx_head_beat == 3'd0) && !tx_pay_valid
+  wire tx_head_drop = tx_head_valid && tx_head_abort_now && (tx_head_beat == 3'd0) && !tx_pay_valid
       && !tx_mac_valid;
 
   wire tx_out_free = !tx_mac_valid || mac_tx_ready;
@@ -429,7 +438,7 @@ module bk_tx (
   wire [4:0] tx_in_skip = tx_read_stg ? 5'd0 : rtx_tx_row_skip;
   wire [255:0] tx_in_data = tx_read_stg ? ing_tx_row_data : rtx_tx_row_data;
   wire tx_in_last = tx_read_stg ? ing_tx_row_last : rtx_tx_row_last;
-  wire tx_in_fire = tx_read_stg ? (ing_tx_row_valid && tx_ing_row_ready) :
+  wire tx_in_fire = tx_read_stg ? (ing_tx_row_valid && tx_ing_row_ready && !tx_stg_drain_q) :
       (rtx_tx_row_valid && tx_rtx_row_ready);
   wire tx_in_take = tx_in_fire && (!tx_read_stg || tx_read_live);
 
@@ -505,37 +514,36 @@ module bk_tx (
   reg tx_head_read_issued;
   wire tx_read_from_grant = tx_grant && tx_grant_pay && (tx_read_state == RD_IDLE);
   wire tx_read_from_head = !tx_grant && (tx_read_state == RD_IDLE) && tx_head_live
-      && tx_hdr_has_pay && !tx_head_read_issued && !tx_head_spec && (!tx_head_early || tx_head_lat_q);
+      && !tx_head_abort_now && tx_hdr_has_pay && !tx_head_read_issued && !tx_head_spec && (!tx_head_early || tx_head_lat_q);
   wire tx_read_from_lat = tx_lat_set && (tx_read_state == RD_IDLE) && !tx_head_read_issued;
   wire tx_in_end = tx_in_fire && tx_in_last;
 
   assign tx_rtx_seg_cancel = (tx_read_state == RD_CANCEL);
   assign tx_rtx_row_ready = (tx_read_state == RD_ACTIVE) && !tx_read_stg && !tx_row_valid;
-  assign tx_ing_row_ready = (tx_read_state == RD_ACTIVE) && tx_read_stg &&
-      (!tx_row_valid || !tx_read_live);
+  assign tx_ing_row_ready = ((tx_read_state == RD_ACTIVE) && tx_read_stg &&
+      (!tx_row_valid || !tx_read_live)) || tx_stg_drain_q;
   assign tx_psum_in = tx_head_spec ? ing_tx_sum : rtx_tx_sum;
   assign tx_hdr_psum_valid = tx_head_spec ? (ing_tx_sum_valid && tx_head_live) :
-      (rtx_tx_sum_valid && !tx_sum_skip && tx_head_live && !tx_read_stg &&
+      (rtx_tx_sum_valid && (tx_sum_skip == 2'd0) && tx_head_live && !tx_read_stg &&
        (tx_head_id == tx_read_id) && (tx_read_state == RD_ACTIVE));
 
-  // A cancelled read still returns its sum if it was not out yet, so drop the next sum.
+  // A cancelled read still returns its sum if it was not out yet, so drop that many sums. Two
+  // reads can be cancelled before the first of their sums is back.
+  wire tx_skip_add = (tx_read_state == RD_CANCEL) && !tx_read_sum_seen &&
+      !(rtx_tx_sum_valid && (tx_sum_skip == 2'd0));
+  wire tx_skip_drop = rtx_tx_sum_valid && (tx_sum_skip != 2'd0);
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_read_sum_seen <= 1'b0;
-      tx_sum_skip <= 1'b0;
+      tx_sum_skip <= 2'd0;
     end else begin
       if ((tx_read_state == RD_REQ) && rtx_tx_seg_ready) begin
         tx_read_sum_seen <= 1'b0;
-      end else if (rtx_tx_sum_valid && !tx_sum_skip) begin
+      end else if (rtx_tx_sum_valid && (tx_sum_skip == 2'd0)) begin
         tx_read_sum_seen <= 1'b1;
       end
 
-      if ((tx_read_state == RD_CANCEL) && !tx_read_sum_seen &&
-          !(rtx_tx_sum_valid && !tx_sum_skip)) begin
-        tx_sum_skip <= 1'b1;
-      end else if (rtx_tx_sum_valid) begin
-        tx_sum_skip <= 1'b0;
-      end
+      tx_sum_skip <= tx_sum_skip + {1'b0, tx_skip_add} - {1'b0, tx_skip_drop};
     end
   end
 
@@ -543,6 +551,8 @@ module bk_tx (
     if (!rst_n) begin
       tx_read_state <= RD_IDLE;
       tx_read_stg <= 1'b0;
+      tx_stg_drain_q <= 1'b0;
+      tx_stg_session_q <= {BK_SESSION_W{1'b0}};
       tx_vrd_wait_q <= 1'b0;
       tx_read_id <= {BK_TX_ID_W{1'b0}};
       tx_read_first <= 1'b0;
@@ -569,8 +579,16 @@ module bk_tx (
       // Wait for the verdict of a staging frame
       if (tx_grant_spec) begin
         tx_vrd_wait_q <= 1'b1;
+        tx_stg_session_q <= sch_tx_session;
       end else if (ing_tx_vrd_valid) begin
         tx_vrd_wait_q <= 1'b0;
+      end
+
+      // Take the rest of an aborted staging frame's rows beside the read port
+      if (ing_tx_row_valid && ing_tx_row_last && tx_stg_drain_q) begin
+        tx_stg_drain_q <= 1'b0;
+      end else if ((tx_read_state == RD_ACTIVE) && tx_read_stg && !tx_read_live && !tx_in_end) begin
+        tx_stg_drain_q <= 1'b1;
       end
 
       case (tx_read_state)
@@ -598,11 +616,11 @@ module bk_tx (
           end
         end
         RD_ACTIVE: begin
-          // A dead staging frame still takes its rows, since bk_ing sends them all
-          if (tx_in_end) begin
+          // A dead staging frame's rows go on to the drain, so the next read can start
+          if (tx_in_end || (!tx_read_live && tx_read_stg)) begin
             tx_read_state <= RD_IDLE;
             tx_read_stg <= 1'b0;
-          end else if (!tx_read_live && !tx_read_stg) begin
+          end else if (!tx_read_live) begin
             tx_read_state <= RD_CANCEL;
           end
         end
@@ -678,7 +696,11 @@ module bk_tx (
   end
 
   assign tx_idle = tx_run_q && !tx_head_valid && !tx_pay_valid && !tx_mac_valid &&
-      (tx_read_state == RD_IDLE) && !tx_row_valid && !tx_vrd_wait_q;
+      (tx_read_state == RD_IDLE) && !tx_row_valid && !tx_vrd_wait_q && !tx_stg_drain_q;
+
+  // Tell bk_sch of a rejected staging frame, which it counts once whatever ended the frame
+  assign tx_sch_rej_valid = ing_tx_vrd_valid && !ing_tx_vrd_admit;
+  assign tx_sch_rej_session = tx_stg_session_q;
 
   // Report each frame once its last beat is taken
   wire tx_out_done = tx_mac_valid && mac_tx_ready && tx_mac_last;

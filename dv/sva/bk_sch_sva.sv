@@ -45,7 +45,8 @@ module bk_sch_sva (
     input wire          sch_tx_lat_valid,
     input wire          sch_tx_lat_ok,
     input wire [  13:0] sch_tx_lat_len,
-    input wire [   3:0] sch_dec_class_s5
+    input wire [   3:0] sch_dec_class_s5,
+    input wire          sch_reply_held_q
 );
 
   `include "bk_defs.vh"
@@ -166,9 +167,11 @@ module bk_sch_sva (
       trx_snd_una, 7
   ) == trx_snd_una) |-> used <= {1'b0, limit});
 
-  // An abort only while a frame is out, and a drained session is idle
+  // An abort only while a frame of a session or a RST of no session is out, and a drained
+  // session is idle
   a_abort_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_tx_abort |-> (sch_con_busy != 64'd0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_abort |-> (sch_con_busy != 64'd0) || sch_reply_held_q);
   a_drained_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ((sch_con_drained & sch_con_busy) == 64'd0));
 

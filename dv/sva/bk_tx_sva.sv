@@ -45,6 +45,7 @@ module bk_tx_sva (
     input wire        tx_head_early,
     input wire        tx_head_lat_q,
     input wire        tx_head_abort,
+    input wire        tx_head_abort_now,
     input wire [ 2:0] tx_head_beat,
     input wire        tx_emit_head
 );
@@ -155,7 +156,8 @@ module bk_tx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     tx_sch_done_valid && !tx_sch_done_commit |-> (tx_sch_done_kind == BK_FR_DATA) ||
         (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC) ||
-        (tx_sch_done_kind == BK_FR_REPLY) || (tx_sch_done_kind == BK_FR_EARLY));
+        (tx_sch_done_kind == BK_FR_REPLY) || (tx_sch_done_kind == BK_FR_EARLY) ||
+        ((tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_KEEPALIVE)));
 
   // Bytes of each frame against what its done reports
   reg [13:0] frame_bytes;
@@ -203,7 +205,7 @@ module bk_tx_sva (
     tx_lat_set |=> tx_rtx_seg_valid && (tx_rtx_seg_len == $past(sch_tx_lat_len)));
   a_erl_beat1_after_latch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_head_valid && tx_head_early && !tx_head_lat_q && !tx_head_abort && tx_emit_head |->
+    tx_head_valid && tx_head_early && !tx_head_lat_q && !tx_head_abort_now && tx_emit_head |->
         tx_head_beat == 3'd0);
   a_erl_grant_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

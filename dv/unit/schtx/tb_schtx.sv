@@ -96,6 +96,7 @@ module tb_schtx;
       .con_clear_valid       (con_clear_valid),
       .con_clear_session     (con_clear_session),
       .con_mss               (con_mss),
+      .con_state             (con_state),
       .trx_snd_una           (trx_snd_una),
       .trx_snd_wnd           (trx_snd_wnd),
       .trx_cwnd              (trx_cwnd),
@@ -144,6 +145,8 @@ module tb_schtx;
       .tx_sch_done_len       (tx_sch_done_len),
       .tx_sch_done_ack       (tx_sch_done_ack),
       .tx_sch_done_stamp     (tx_sch_done_stamp),
+      .tx_sch_rej_valid      (tx_sch_rej_valid),
+      .tx_sch_rej_session    (tx_sch_rej_session),
       .sch_rtx_commit_valid  (sch_rtx_commit_valid),
       .sch_rtx_commit_session(sch_rtx_commit_session),
       .sch_rtx_commit_seq    (sch_rtx_commit_seq),
@@ -211,6 +214,8 @@ module tb_schtx;
       .ing_tx_vrd_valid   (ing_tx_vrd_valid),
       .ing_tx_vrd_admit   (ing_tx_vrd_admit),
       .tx_idle            (tx_idle),
+      .tx_sch_rej_valid   (tx_sch_rej_valid),
+      .tx_sch_rej_session (tx_sch_rej_session),
       .rtx_tx_row_last    (rtx_tx_row_last),
       .tx_mac_valid       (tx_mac_valid),
       .mac_tx_ready       (mac_tx_ready),
@@ -1388,6 +1393,7 @@ module tb_schtx;
     con_sch_ctrl_arp_mac = 0;
     con_sch_ctrl_arp_ip = 0;
     rxp_sch_rst_valid = 0;
+    con_state = {64{BK_ST_ESTABLISHED}};
     con_init_session = 0;
     con_init_iss1 = 0;
     con_clear_session = 0;
