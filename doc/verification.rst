@@ -280,7 +280,23 @@ phase-syn-ack         Sixteen steps of three fresh sessions with MSS 88 and
                       RX_RING_FULL must stay 0 and each step must go quiet,
                       and the final checks then require every stream once
                       and in order, no resend and every venue message.
+dup-ack-data          Eight rounds on a batched session and a speculating
+                      one, each losing one segment of the peer while 24 to
+                      47 orders keep data waiting in the engine. The peer
+                      stops answering after three segments past the loss
+                      until it has recovered. Every out-of-order segment
+                      draws a pure ACK at the gap within 1 us, RX_DROPPED
+                      moves by the out-of-order segments, the peer counts
+                      at least three duplicate ACKs as RFC 5681 section 2
+                      defines them and recovers by fast retransmit with no
+                      RTO, and at least one data frame leaves beside a
+                      pure ACK.
 ===================== ======================================================
+
+The peer of ``dup-ack-data`` pauses because the engine keeps no
+out-of-order segment. New data that the peer sent during recovery would be
+lost a second time, past the recovery point, and RFC 6582 then needs three
+more duplicate ACKs or the RTO.
 
 The SYN-ACK hold of ``phase-syn-ack`` shifts all later traffic of a step
 against the engine's free-running timers and clock phases, so that the
@@ -423,6 +439,22 @@ keepalive-retx-abort    The same sweep with the keepalive probe of session 0 (12
                         session 1. At least one probe must be aborted and sent again
                         after the resend, and session 0 sends no RST and stays
                         ESTABLISHED.
+keepalive-retx-reset    The sweep of keepalive-retx-abort finds where session 1's
+                        resend aborts session 0's probe. At that placement the peer
+                        resets session 0 from 300 ns before to 90 ns after the RTO
+                        deadline, and the session opens again after each reset. No
+                        probe starts more than 150 ns after the peer's RST reached
+                        the engine, which covers the RST's receive path, the grant
+                        and one short frame ahead, and the reopened session sends
+                        its first probe no sooner than 11 us after its open.
+rst-mac-reset-retx      A SYN for no session is placed so that its RST would start
+                        from 20 ns before to 30 ns after ``mac_rst_n`` falls, with
+                        session 0's RTO deadline 8 or 2 ns before or 4 ns after the
+                        fall, so that the resend request comes while the RST's later
+                        beats wait in bk_tx. Each SYN draws at most one whole RST
+                        with the fields of rst-unmatched, each RST due 5 to 13 ns
+                        after the fall is sent whole once the MAC is up, every lost
+                        segment is resent, and RX_UNMATCHED counts every SYN.
 arp-burst               Six requests from four hosts on an idle line, two of them
                         asking twice with a new MAC, draw a reply for every host in
                         the order of their first requests, the last one to the latest
@@ -691,7 +723,22 @@ early-flush         A flush at every cycle from 16 before to 4       One frame f
 early-cutoff-1ns    Cutoff 1 ns and 1 ms, orders inside and past     Orders inside the cutoff share the batch,
 early-cutoff-1ms    the deadline                                     later ones do not, start by the cutoff plus
                                                                      100 ns
+preempt-own-staging A lost segment of a speculating session, and a   Resend within 100 ns of the RTO deadline, at
+                    256-byte order of the same session whose staging least one staging frame aborted for its own
+                    frame is due every 3 ns from 120 ns before to 30 session's resend, the order admitted and sent
+                    ns after the RTO deadline                        once, after the resend when it was aborted
+preempt-staging-    A lost segment of session 1, a 64-byte           The order is either rejected for the closed
+reset               speculative order of session 0 placed where the  session and never sent, or counted in
+                    resend aborts its staging frame, and the peer's  ADMITTED with no reject and sent at most
+                    RST for session 0 every 3 ns from the order's    once. At least one round resets the session
+                    last beat to 90 ns after it                      after an aborted order was admitted
 =================== ================================================ ==============================================
+
+The two ``preempt-*`` tests send a resend within a round trip of a good frame
+of the same session, which tshark then calls out of order rather than a
+retransmission. They check every lost segment's resend on the line
+themselves, and keep tshark for the checksums, the FCS of every frame and the
+payload counts.
 
 Each test ends with the harness's final checks and runs tshark on both
 captures. In the capture of good frames, the engine's payload bytes that tshark

@@ -15,14 +15,15 @@ TOP_TESTS_FAST     := measure-latency-off measure-latency-on spec-rejects spec-r
 	spec-write-blocked spec-delack spec-mss88 spec-burst early-window early-timer-mss early-after-latch early-flush \
 	early-cutoff-1ns early-cutoff-1ms early-emit-mss early-emit-count early-emit-after-latch early-emit-flush \
 	early-emit-window early-emit-retx early-emit-neighbours early-emit-reset early-emit-cutoff-1ns \
-	early-emit-cutoff-1ms
+	early-emit-cutoff-1ms preempt-own-staging preempt-staging-reset
 
 TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack newreno newreno-cc-off rto-karn \
-	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap phase-syn-ack
+	rto-backoff-limit rto-min-10us rto-min-1s ack-at-rewind ack-at-rewind-batched retx-seq-wrap phase-syn-ack \
+	dup-ack-data
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx rst-retx-abort keepalive-retx-abort \
-	arp-burst
+	arp-burst keepalive-retx-reset rst-mac-reset-retx
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss
@@ -77,11 +78,11 @@ top-selftest: $(TOP_DIR)/selftest
 # Tests that fail on the design as it stands, each listed in the README's known issues
 KNOWN_CORE     := measure-retx
 
-KNOWN_FAST     := early-cutoff-1ns
+KNOWN_FAST     := early-cutoff-1ns preempt-own-staging preempt-staging-reset
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := rst-retx-abort keepalive-retx-abort
+KNOWN_LINK     := rst-retx-abort keepalive-retx-abort keepalive-retx-reset
 
 KNOWN_SCALE    := measure-bucket-range
 

@@ -1735,6 +1735,308 @@ void test_early_emit_reset(Bench& bench) {
     bench.final_checks();
 }
 
+// Capture checks for tests whose resends follow a good frame of their own session by less than a round
+// trip. tshark then calls the resend out of order rather than a retransmission, so its loss audit is replaced
+// by the test's own check that each lost segment was sent again with a good FCS.
+void capture_checks(Bench& bench, FrameLog& log, unsigned retransmissions_allowed) {
+    bench.capture.close();
+    bench.aborted_capture.close();
+    std::vector<TsharkRow> rows;
+    std::string error;
+    if (!run_tshark(bench.capture.path, rows, error)) {
+        Report::get().fail("tshark: %s", error.c_str());
+        return;
+    }
+    unsigned checksum_errors = 0, fcs_errors = 0;
+    for (auto& row : rows) {
+        checksum_errors += row.ip_status == 0 || row.tcp_status == 0;
+        fcs_errors += row.fcs_status != 1;
+    }
+    Report::get().note("tshark: %zu frames, %u checksum errors, %u frames without a good FCS", rows.size(),
+                       checksum_errors, fcs_errors);
+    TB_CHECK(checksum_errors == 0 && fcs_errors == 0, "tshark found %u checksum errors and %u frames without a "
+             "good FCS among the good frames", checksum_errors, fcs_errors);
+    check_tshark_counts(bench, log, retransmissions_allowed);
+}
+
+// First good data frame of a session at a sequence number that starts after a time
+long data_at(const FrameLog& log, int session, u32 seq, u64 after_ps) {
+    for (size_t i = 0; i < log.frames.size(); i++) {
+        const SeenFrame& frame = log.frames[i];
+        if (!frame.aborted && frame.session == session && frame.payload && frame.seq == seq && frame.start_ps > after_ps)
+            return long(i);
+    }
+    return -1;
+}
+
+// Frames that carried an order, aborted or good, in line order
+std::vector<size_t> frames_of(const FrameLog& log, size_t order) {
+    std::vector<size_t> found;
+    for (size_t i = 0; i < log.frames.size(); i++)
+        if (std::find(log.frames[i].orders.begin(), log.frames[i].orders.end(), order) != log.frames[i].orders.end())
+            found.push_back(i);
+    return found;
+}
+
+// Lose the next segment of a session and return its frame, with the RTO deadline taken from its start
+const SeenFrame* lose_segment(Bench& bench, FrameLog& log, int session, u16 user, u32 rto_ns, u64& deadline_ps) {
+    quiet(bench);
+    bench.to_peer.drop_next_data(session, 1);
+    size_t index = bench.push_order(user, 3, 32);
+    await_outcome(bench, log, index, 50);
+    const SeenFrame* frame = log.sent(index);
+    if (frame) deadline_ps = frame->start_ps + u64(rto_ns) * 1000;
+    return frame;
+}
+
+// Push a 256-byte order so that its staging frame starts near a time, once its lead is known
+size_t place_order(Bench& bench, u64 start_ps, u64 lead_ps, u16 user, u8 type, u16 length) {
+    u64 push_ps = start_ps > lead_ps ? start_ps - lead_ps : 0;
+    while (bench.now_ps < push_ps) bench.step();
+    return bench.push_order(user, type, length);
+}
+
+// A resending session's own staging frame. Session 0 speculates with a cutoff of 0 and loses a segment, and a
+// 256-byte order of session 0 has its staging frame on the line at every 3 ns around the RTO deadline. The
+// resend must start within 100 ns of the deadline, an aborted staging frame must be the order's only copy
+// before the resend, and the order must leave later from its partition in stream order.
+void test_preempt_own_staging(Bench& bench) {
+    const u32 rto_ns = 20000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 4);
+    SessionSettings settings = fast_settings();
+    set_rto(settings, rto_ns);
+    if (!bench.open_session(0, settings)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+
+    // Learn how long a 256-byte order takes from its push to its start character
+    quiet(bench);
+    u64 pushed_ps = bench.now_ps;
+    size_t probe = bench.push_order(2, 2, 256);
+    await_outcome(bench, log, probe, 50);
+    if (!log.sent(probe)) {
+        Report::get().fail("the 256-byte order of the calibration was not sent");
+        return;
+    }
+    const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
+    Report::get().note("calibration: a 256-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+
+    unsigned rounds = 0, preempted = 0, whole_before = 0;
+    double worst_ns = 0;
+    for (double offset = -120; offset <= 30; offset += 3) {
+        u64 deadline_ps = 0;
+        const SeenFrame* original = lose_segment(bench, log, 0, 1, rto_ns, deadline_ps);
+        if (!original) {
+            Report::get().fail("offset %+.0f ns: the segment to lose was not sent", offset);
+            break;
+        }
+        u32 lost_seq = original->seq;
+        u64 original_end = original->end_ps;
+        double jitter = double(bench.random.below(4)) * 0.6;
+        size_t order = place_order(bench, u64(i64(deadline_ps) + i64((offset + jitter) * 1000)), lead_ps, 2, 2, 256);
+        long resend = -1;
+        bench.run_until(
+            [&] {
+                resend = data_at(log, 0, lost_seq, original_end);
+                return resend >= 0 && log.sent(order);
+            },
+            200, "the resend and the order");
+        bench.run_ns(500);
+        rounds++;
+        if (resend < 0) {
+            Report::get().fail("offset %+.0f ns: no resend of seq %u, the sweep stops", offset, lost_seq);
+            break;
+        }
+        const SeenFrame& retransmission = log.frames[size_t(resend)];
+        const SeenFrame* good = log.sent(order);
+        std::vector<size_t> copies = frames_of(log, order);
+        bool aborted = false;
+        for (size_t i : copies)
+            if (log.frames[i].aborted && log.frames[i].start_ps < retransmission.start_ps) aborted = true;
+        double latency = (double(retransmission.start_ps) - double(deadline_ps)) / 1000.0;
+        worst_ns = std::max(worst_ns, latency);
+        bool ahead = good && good->start_ps < retransmission.start_ps;
+        preempted += aborted;
+        whole_before += ahead;
+        Report::get().note("offset %+.1f ns: staging frame %s, resend %.2f ns after the RTO deadline (%.1f core cycles)",
+                           offset + jitter,
+                           aborted ? "aborted for the resend" : ahead ? "sent whole before the resend"
+                                                                       : "sent after the resend",
+                           latency, latency / kCoreNs);
+        TB_CHECK(latency <= 100, "offset %+.1f ns: resend %.2f ns after the RTO deadline, 100 ns allowed",
+                 offset + jitter, latency);
+        TB_CHECK(!bench.orders[order].rejects, "offset %+.1f ns: the order was rejected for %s", offset + jitter,
+                 reason_name(bench.orders[order].reject));
+        TB_CHECK(good, "offset %+.1f ns: the order never left in a good frame", offset + jitter);
+        if (aborted && good)
+            TB_CHECK(good->start_ps > retransmission.start_ps && good->seq == retransmission.seq + 32,
+                     "offset %+.1f ns: the aborted order left again at seq %u, %.1f ns from the resend at %u",
+                     offset + jitter, good->seq, (double(good->start_ps) - double(retransmission.start_ps)) / 1000.0,
+                     retransmission.seq);
+    }
+    Report::get().note("%u rounds: %u staging frames aborted for their own session's resend, %u sent whole before it, "
+                       "worst resend %.2f ns after the deadline",
+                       rounds, preempted, whole_before, worst_ns);
+    TB_CHECK(preempted > 0, "no round aborted session 0's own staging frame for its resend");
+    quiet(bench, 60);
+    bench.final_checks(false);
+    capture_checks(bench, log, 4 * rounds + 4);
+}
+
+// An admitted order whose staging frame was aborted, and whose session is reset before it leaves. Session 1
+// loses a segment, and a 64-byte speculative order of session 0 is placed so that session 1's RTO resend
+// aborts its staging frame. Once that placement is found, the peer resets session 0 at every 3 ns from the
+// order's last beat on. The order must end either rejected for the closed session and never sent, or counted
+// as admitted with no reject, sent at most once.
+void test_preempt_staging_reset(Bench& bench) {
+    const u32 rto_ns = 20000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 2, 4);
+    SessionSettings fast = fast_settings();
+    SessionSettings lossy = fast_settings();
+    lossy.ctrl = 0;
+    lossy.partition_base = 8;
+    set_rto(lossy, rto_ns);
+    if (!bench.open_session(0, fast) || !bench.open_session(1, lossy)) return;
+    bench.ingress_gap = 0;
+    FrameLog log(bench);
+
+    quiet(bench);
+    u64 pushed_ps = bench.now_ps;
+    size_t probe = bench.push_order(1, 0, 64);
+    await_outcome(bench, log, probe, 50);
+    if (!log.sent(probe)) {
+        Report::get().fail("the 64-byte order of the calibration was not sent");
+        return;
+    }
+    const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
+    Report::get().note("calibration: a 64-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+
+    // Find where session 1's resend aborts session 0's staging frame
+    double found = 0;
+    bool have = false;
+    for (double offset = -60; offset <= 20 && !have; offset += 2) {
+        u64 deadline_ps = 0;
+        const SeenFrame* original = lose_segment(bench, log, 1, 5, rto_ns, deadline_ps);
+        if (!original) break;
+        u32 lost_seq = original->seq;
+        u64 original_end = original->end_ps;
+        size_t order = place_order(bench, u64(i64(deadline_ps) + i64(offset * 1000)), lead_ps, 1, 0, 64);
+        bench.run_until([&] { return data_at(log, 1, lost_seq, original_end) >= 0 && log.sent(order); }, 200,
+                        "the resend and the order");
+        bench.run_ns(500);
+        TB_CHECK(data_at(log, 1, lost_seq, original_end) >= 0, "search, offset %+.0f ns: session 1 never resent seq %u",
+                 offset, lost_seq);
+        std::vector<size_t> copies = frames_of(log, order);
+        bool aborted = false;
+        for (size_t i : copies) aborted |= log.frames[i].aborted;
+        Report::get().note("search, offset %+.0f ns: session 0's staging frame %s", offset,
+                           aborted ? "aborted" : "not aborted");
+        if (aborted) {
+            found = offset;
+            have = true;
+        }
+    }
+    TB_CHECK(have, "session 1's resend never aborted a staging frame of session 0");
+    if (!have) {
+        quiet(bench, 20);
+        bench.final_checks(false);
+        capture_checks(bench, log, 200);
+        return;
+    }
+
+    // Learn the time from the peer's RST to its arrival at the engine
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    const u16 port = bench.session_port(0);
+    auto rst_arrival = [&](u64 after_ps) -> u64 {
+        for (auto& entry : arrivals.frames)
+            if (entry.arrival_ps > after_ps && entry.parsed.kind == ParsedFrame::kTcp &&
+                entry.parsed.tcp.dest_port == port && (entry.parsed.tcp.flags & kTcpRst))
+                return entry.arrival_ps;
+        return 0;
+    };
+
+    unsigned rounds = 0, reset_lost = 0, reset_sent = 0, closed_rejects = 0, aborted_rounds = 0;
+    u64 rst_lead_ps = 0;
+    for (double delay = 0; delay <= 90; delay += 3) {
+        u32 admitted_before = counter(bench, 0, 6), closed_before = counter(bench, 0, kRejClosed);
+        u64 deadline_ps = 0;
+        const SeenFrame* original = lose_segment(bench, log, 1, 5, rto_ns, deadline_ps);
+        if (!original) break;
+        u32 lost_seq = original->seq;
+        u64 original_end = original->end_ps;
+        size_t order = place_order(bench, u64(i64(deadline_ps) + i64(found * 1000)), lead_ps, 1, 0, 64);
+        bench.run_until([&] { return bench.orders[order].accepted; }, 5, "the order's last beat");
+        bench.orders[order].lost_allowed = true;
+        u64 target_ps = bench.orders[order].last_ps + u64(delay * 1000);
+        while (bench.now_ps + rst_lead_ps < target_ps) bench.step();
+        size_t since = bench.events.size();
+        u64 reset_ps = bench.now_ps;
+        bench.unstable_since[0] = reset_ps;
+        bench.peer->reset(0, reset_ps);
+        bool closed = bench.wait_state(0, 0, 50, since);
+        bench.unstable[0].push_back({reset_ps, bench.now_ps + 2000000});
+        bench.run_until([&] { return data_at(log, 1, lost_seq, original_end) >= 0; }, 100, "session 1's resend");
+        bench.run_ns(5000);
+        TB_CHECK(data_at(log, 1, lost_seq, original_end) >= 0, "delay %.0f ns: session 1 never resent seq %u", delay,
+                 lost_seq);
+        u64 arrival_ps = rst_arrival(reset_ps);
+        if (!rst_lead_ps && arrival_ps) rst_lead_ps = arrival_ps - reset_ps;
+        rounds++;
+        if (!closed) {
+            Report::get().fail("delay %.0f ns: session 0 did not close after the peer's RST", delay);
+            break;
+        }
+        const OrderRecord& record = bench.orders[order];
+        std::vector<size_t> copies = frames_of(log, order);
+        unsigned aborted = 0, good = 0;
+        for (size_t i : copies) {
+            if (log.frames[i].aborted) aborted++;
+            else good++;
+        }
+        u32 admitted = counter(bench, 0, 6) - admitted_before, closed_count = counter(bench, 0, kRejClosed) - closed_before;
+        aborted_rounds += aborted > 0;
+        const char* outcome = record.rejects ? reason_name(record.reject) : good ? "admitted and sent" : "admitted, lost with the session";
+        Report::get().note("RST at the engine %+.1f ns from the order's last beat: staging frame %s, order %s, "
+                           "ADMITTED +%u, REJ_CLOSED +%u",
+                           arrival_ps ? (double(arrival_ps) - double(record.last_ps)) / 1000.0 : 0.0,
+                           aborted ? "aborted" : "not aborted", outcome, admitted, closed_count);
+        if (record.rejects) {
+            closed_rejects++;
+            TB_CHECK(record.rejects == 1 && record.reject == kSessionClosed,
+                     "delay %.0f ns: the order was rejected %u times, last for %s", delay, record.rejects,
+                     reason_name(record.reject));
+            TB_CHECK(good == 0, "delay %.0f ns: the rejected order left in a good frame", delay);
+            TB_CHECK(admitted == 0 && closed_count == 1, "delay %.0f ns: rejected order moved ADMITTED by %u and "
+                     "REJ_CLOSED by %u", delay, admitted, closed_count);
+        } else {
+            TB_CHECK(good <= 1, "delay %.0f ns: the order left in %u good frames", delay, good);
+            TB_CHECK(admitted == 1 && closed_count == 0, "delay %.0f ns: order with no reject moved ADMITTED by %u and "
+                     "REJ_CLOSED by %u", delay, admitted, closed_count);
+            if (aborted && !good) reset_lost++;
+            if (aborted && good) reset_sent++;
+        }
+
+        // Open session 0 again for the next round
+        quiet(bench, 4);
+        if (!bench.open_session(0, fast)) {
+            Report::get().fail("session 0 did not open again");
+            break;
+        }
+    }
+    Report::get().note("%u rounds: %u aborted staging frames, %u rejected for the closed session, %u admitted orders "
+                       "sent after the abort, %u admitted orders lost with the session",
+                       rounds, aborted_rounds, closed_rejects, reset_sent, reset_lost);
+    TB_CHECK(aborted_rounds > 0, "no round aborted the staging frame before the reset");
+    TB_CHECK(reset_lost + reset_sent > 0, "no round reset session 0 after its aborted order was admitted");
+    bench.on_engine_receive = nullptr;
+    quiet(bench, 20);
+    bench.final_checks(false);
+    capture_checks(bench, log, 4 * rounds + 40);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& fast_path_tests() {
@@ -1763,6 +2065,8 @@ const std::vector<TestEntry>& fast_path_tests() {
         {"early-emit-retx", test_early_emit_retx},
         {"early-emit-neighbours", test_early_emit_neighbours},
         {"early-emit-reset", test_early_emit_reset},
+        {"preempt-own-staging", test_preempt_own_staging},
+        {"preempt-staging-reset", test_preempt_staging_reset},
         {"early-emit-cutoff-1ns", [](Bench& bench) { test_early_emit_cutoff(bench, 1, "early-emit-cutoff-1ns"); }},
         {"early-emit-cutoff-1ms",
          [](Bench& bench) { test_early_emit_cutoff(bench, 1000000, "early-emit-cutoff-1ms"); }},

@@ -2181,6 +2181,313 @@ static void test_keepalive_retx_abort(Bench& bench) {
     finish(bench);
 }
 
+// RST for a segment of no session caught by a MAC reset with a resend of session 0 due. The SYN is placed so
+// that the RST would start from 20 ns before to 30 ns after mac_rst_n falls, and session 0's RTO deadline
+// 8 ns before, 2 ns before or 4 ns after the fall, so that the resend request comes while bk_tx still holds
+// the RST's later beats behind the MAC's reset. Each SYN draws at most one whole RST, and a RST that was due
+// to start 5 to 13 ns after the fall, with its first beat at the MAC, is sent whole once the MAC is up.
+static void test_rst_mac_reset_retx(Bench& bench) {
+    const double rto_ns = 10000;
+    SessionSettings lossy, unused;
+    abort_rig(rto_ns, lossy, unused, 0, 8);
+    if (!open_quiet(bench, {lossy})) return;
+    const u16 port = bench.session_port(0);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) {
+        Report::get().fail("session 0 has no peer connection");
+        return;
+    }
+    EngineLog log;
+    log.attach(bench);
+    u32 unmatched_before = error_counter(bench, kRxUnmatched);
+    unsigned syns = 0;
+
+    // Time a RST on an idle line
+    settle(bench, 400, 5);
+    TcpSegment first = stranger_segment(7000, kTcpSyn, 0x7A000000u, 0, 0, bench.random);
+    size_t from = log.frames.size();
+    u64 pushed_ps = bench.now_ps;
+    inject(bench, tcp_to_engine(first));
+    syns++;
+    bench.run_until([&] { return !answers_to(log, from, first).empty(); }, 20, "the RST of the calibration");
+    auto calibration = answers_to(log, from, first);
+    if (calibration.empty()) return;
+    const u64 lead_ps = calibration[0]->start_ps - pushed_ps;
+    Report::get().note("calibration: a RST starts %.2f ns after its SYN is queued", lead_ps / 1000.0);
+
+    unsigned rounds = 0, window_rounds = 0, window_sent = 0, cut_seen = 0;
+    for (double deadline_ns : {-8.0, -2.0, 4.0}) {
+        for (double offset = -20; offset <= 30; offset += 2.5) {
+            int index = int(rounds++);
+            settle(bench, 400, 5);
+            u32 lost_seq = connection->tcp->rcv_nxt;
+            size_t before = log.frames.size();
+            bench.to_peer.drop_next_data(0, 1);
+            bench.push_order(1, 3, 32);
+            bench.run_until([&] { return data_frame(log, before, port, lost_seq) != nullptr; }, 50,
+                            "the segment to lose");
+            const EngineFrame* original = data_frame(log, before, port, lost_seq);
+            if (!original) {
+                Report::get().fail("round %d: the segment to lose was not sent", index);
+                return;
+            }
+            u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
+            size_t after_original = size_t(original - log.frames.data()) + 1;
+            u64 fall_ps = u64(i64(deadline_ps) - i64(deadline_ns * 1000));
+            u64 syn_ps = u64(i64(fall_ps) + i64(offset * 1000) - i64(lead_ps));
+            TcpSegment syn = stranger_segment(u16(7100 + index), kTcpSyn, 0x7B000000u + u32(index), 0, 0, bench.random);
+            bench.run_until([&] { return bench.now_ps >= syn_ps; }, 50, "the time to send the SYN");
+            inject(bench, tcp_to_engine(syn));
+            syns++;
+            bench.run_until([&] { return bench.now_ps >= fall_ps; }, 50, "the time of the MAC reset");
+            bench.mac_reset(40);
+            bench.run_until([&] { return !bench.mac_in_reset(); }, 5, "the end of the MAC reset");
+            bench.run_until([&] { return (bench.read(0x0060) & 1) != 0; }, 50, "STATUS.MAC_UP");
+            u64 up_ps = bench.now_ps;
+            bench.run_until([&] { return data_frame(log, after_original, port, lost_seq) != nullptr; }, 60,
+                            "the resend");
+            bench.run_ns(3000);
+            auto good = answers_to(log, before, syn);
+            auto cut = answers_to(log, before, syn, true);
+            bool resent = data_frame(log, after_original, port, lost_seq) != nullptr;
+            bool in_window = offset >= 5 && offset <= 13;
+            cut_seen += !cut.empty();
+            Report::get().note("round %d: RST due %+.1f ns from the MAC reset, RTO deadline %+.1f ns from it: %zu whole "
+                               "RST(s)%s, %zu cut, resend %s",
+                               index, offset, deadline_ns, good.size(),
+                               !good.empty() ? (good[0]->start_ps > up_ps ? " after the MAC came up" : " before the reset")
+                                             : "",
+                               cut.size(), resent ? "seen" : "not seen");
+            TB_CHECK(resent, "round %d: session 0 never resent seq %u", index, lost_seq);
+            TB_CHECK(good.size() <= 1, "round %d: the SYN drew %zu whole RSTs", index, good.size());
+            if (!good.empty()) check_reset("RST around a MAC reset", *good[0], syn, kGatewayMac, 64, 0);
+            if (in_window) {
+                window_rounds++;
+                bool sent = good.size() == 1 && good[0]->start_ps > up_ps;
+                window_sent += sent;
+                TB_CHECK(sent, "round %d: the RST due %.1f ns after mac_rst_n fell, with a resend due, was not sent "
+                         "whole once the MAC was up", index, offset);
+            }
+        }
+    }
+    settle(bench, 400, 5);
+    u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
+    Report::get().note("%u rounds, %u with the RST due in the 13 ns after the fall, %u of them sent once the MAC was "
+                       "up, %u RSTs cut on the line, RX_UNMATCHED +%u over %u SYNs",
+                       rounds, window_rounds, window_sent, cut_seen, unmatched, syns);
+    TB_CHECK(unmatched == syns, "RX_UNMATCHED moved by %u over %u segments for no session", unmatched, syns);
+    finish(bench);
+}
+
+// Keepalive probe aborted by a resend, then the peer resets its session. The long-frame sweep of
+// keepalive-retx-abort finds where session 1's RTO resend aborts session 0's probe, and at that placement
+// the peer resets session 0 from 300 ns before to 90 ns after the RTO deadline. A probe must not start
+// more than 150 ns after the peer's RST reached the engine, which leaves room for the RST's receive path,
+// the grant and one short frame ahead, nor before the reopened session's idle time has run.
+static void test_keepalive_retx_reset(Bench& bench) {
+    const u32 idle_us = 12;
+    const u32 probes = 15;
+    const double rto_ns = 10000;
+    SessionSettings watched;
+    watched.keepalive = idle_us | (probes << 28);
+    watched.cutoff = 0;
+    SessionSettings lossy, long_frames;
+    abort_rig(rto_ns, lossy, long_frames, 8, 16);
+    EngineLog log;
+    u32 snd_max = 0;
+    bool started = false;
+    const u16 port = bench.session_port(0), lossy_port = bench.session_port(1);
+    struct Probe {
+        u64 start_ps;
+        u32 seq;
+        bool good;
+    };
+    std::vector<Probe> probe_list;
+    log.also = [&](const EngineFrame& frame) {
+        if (!(frame.good || frame.poisoned) || frame.parsed.kind != ParsedFrame::kTcp ||
+            frame.parsed.tcp.source_port != port)
+            return;
+        const TcpSegment& segment = frame.parsed.tcp;
+        bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
+        if (started && !control && segment.payload.empty() && segment.seq == snd_max - 1)
+            probe_list.push_back({frame.start_ps, segment.seq, frame.good});
+        u32 end = segment.seq + segment.seq_length();
+        if (frame.good && (!started || seq_gt(end, snd_max))) snd_max = end;
+        started |= frame.good;
+    };
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    if (!open_quiet(bench, {watched, lossy, long_frames})) return;
+    Peer::Connection* connection = bench.peer->current(1);
+    if (!connection) {
+        Report::get().fail("session 1 has no peer connection");
+        return;
+    }
+    bench.queue_may_fill[2] = true;
+    LongFrame blocker{2, 5, bench.session_port(2)};
+    bench.write(session_address(0, 0x00), 4);
+
+    auto next_good = [&](size_t from, double timeout_us) {
+        bench.run_until(
+            [&] {
+                for (size_t i = from; i < probe_list.size(); i++)
+                    if (probe_list[i].good) return true;
+                return false;
+            },
+            timeout_us, "a keepalive probe");
+        for (size_t i = from; i < probe_list.size(); i++)
+            if (probe_list[i].good) return i;
+        return probe_list.size();
+    };
+    size_t reference = next_good(probe_list.size(), 3 * idle_us);
+    size_t second = next_good(reference + 1, 3 * idle_us);
+    if (second >= probe_list.size()) {
+        Report::get().fail("fewer than two keepalive probes seen");
+        return;
+    }
+    const u64 period_ps = probe_list[second].start_ps - probe_list[reference].start_ps;
+    Report::get().note("unanswered probes follow each other by %.3f us", period_ps / 1e6);
+    reference = second;
+    unsigned unanswered = 2;
+    u64 lead_ps = 45000;
+    bool lead_known = false;
+    int number = 0;
+
+    // Place the long frame and session 1's lost segment as in keepalive-retx-abort, and reset session 0 from
+    // the peer at reset_ns from the RTO deadline when asked
+    auto round = [&](double offset_ns, bool reset, double reset_ns, u64& rst_arrival_ps) {
+        int index = number++;
+        if (unanswered + 2 >= probes) {
+            bench.peer->send_unsolicited(0, 26);
+            reference = next_good(reference + 1, 3 * idle_us);
+            if (reference >= probe_list.size()) return Meeting::kUnseen;
+            unanswered = 1;
+        }
+        u64 probe_ps = probe_list[reference].start_ps + period_ps;
+        u64 start_ps = probe_ps - 200000;
+        u64 deadline_target_ps = u64(i64(start_ps) - i64(offset_ns * 1000));
+        u64 push_ps = deadline_target_ps - u64(rto_ns * 1000) - lead_ps;
+        if (push_ps <= bench.now_ps) {
+            Report::get().fail("round %d: the probe comes too soon to place the lost segment", index);
+            return Meeting::kUnseen;
+        }
+        bench.run_until([&] { return bench.now_ps >= push_ps; }, 3 * idle_us, "the time to send the lost segment");
+        u32 lost_seq = connection->tcp->rcv_nxt;
+        size_t from = log.frames.size();
+        bench.to_peer.drop_next_data(1, 1);
+        u64 pushed_ps = bench.now_ps;
+        bench.push_order(3, 3, 32);
+        bench.run_until([&] { return data_frame(log, from, lossy_port, lost_seq) != nullptr; }, 50,
+                        "the segment to lose");
+        const EngineFrame* original = data_frame(log, from, lossy_port, lost_seq);
+        if (!original) return Meeting::kUnseen;
+        if (!lead_known) lead_ps = original->start_ps - pushed_ps;
+        lead_known = true;
+        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
+        size_t after_original = size_t(original - log.frames.data()) + 1;
+        size_t probes_before = probe_list.size();
+        size_t arrived = arrivals.frames.size();
+        blocker.place(bench, start_ps);
+        size_t since = bench.events.size();
+        if (reset) {
+            bench.run_until([&] { return bench.now_ps + 60000 >= u64(i64(deadline_ps) + i64(reset_ns * 1000)); }, 50,
+                            "the time of the peer's reset");
+            bench.unstable_since[0] = bench.now_ps;
+            bench.peer->reset(0, bench.now_ps);
+            bench.wait_state(0, 0, 50, since);
+            bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        }
+        bench.run_until([&] { return data_frame(log, after_original, lossy_port, lost_seq) != nullptr; }, 60,
+                        "the resend");
+        bench.run_ns(1000);
+        const EngineFrame* resend = data_frame(log, after_original, lossy_port, lost_seq);
+        if (reset) {
+            rst_arrival_ps = 0;
+            for (size_t i = arrived; i < arrivals.frames.size() && !rst_arrival_ps; i++)
+                if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp && arrivals.frames[i].parsed.tcp.dest_port == port &&
+                    (arrivals.frames[i].parsed.tcp.flags & kTcpRst))
+                    rst_arrival_ps = arrivals.frames[i].arrival_ps;
+            unsigned aborted = 0;
+            for (size_t i = probes_before; i < probe_list.size(); i++) aborted += !probe_list[i].good;
+            Report::get().note("round %d: peer RST at the engine %+.1f ns from the RTO deadline, resend %s, %u probe(s) "
+                               "aborted",
+                               index, (double(rst_arrival_ps) - double(deadline_ps)) / 1000.0, resend ? "seen" : "not seen",
+                               aborted);
+            TB_CHECK(resend, "round %d: session 1 never resent seq %u", index, lost_seq);
+            return aborted ? Meeting::kAborted : Meeting::kBefore;
+        }
+        bench.run_until(
+            [&] {
+                for (size_t i = probes_before; i < probe_list.size(); i++)
+                    if (probe_list[i].good) return true;
+                return false;
+            },
+            3 * idle_us, "the probe");
+        size_t good = next_good(probes_before, 1);
+        if (!resend || good >= probe_list.size()) return Meeting::kUnseen;
+        bool cut = good > probes_before;
+        Meeting meeting = cut ? Meeting::kAborted
+                          : probe_list[good].start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        Report::get().note("round %d: long frame asked at %+.1f ns from the RTO deadline, the probe %s", index,
+                           offset_ns, meeting_text(meeting));
+        reference = good;
+        unanswered++;
+        return meeting;
+    };
+
+    // Find a placement that aborts the probe
+    std::vector<double> aborting;
+    u64 unused_ps = 0;
+    sweep_for_abort(-700, -100, 1.0, 12, [&](double offset) {
+        Meeting seen = round(offset, false, 0, unused_ps);
+        if (seen == Meeting::kAborted) aborting.push_back(offset);
+        return seen;
+    });
+    TB_CHECK(!aborting.empty(), "no keepalive probe was aborted by the resend, so the reset cannot follow one");
+    if (aborting.empty()) {
+        log.also = nullptr;
+        finish(bench);
+        return;
+    }
+    Report::get().note("%zu placements abort the probe, the first at %+.1f ns", aborting.size(), aborting[0]);
+
+    // Reset session 0 from the peer around the resend, then open it again
+    unsigned rounds = 0, after_abort = 0;
+    for (double reset_ns : {-300.0, -150.0, -60.0, -20.0, 0.0, 10.0, 20.0, 30.0, 45.0, 60.0, 90.0}) {
+        double offset = aborting[size_t(rounds) % aborting.size()];
+        u64 rst_arrival_ps = 0;
+        size_t probes_before = probe_list.size();
+        Meeting seen = round(offset, true, reset_ns, rst_arrival_ps);
+        rounds++;
+        after_abort += seen == Meeting::kAborted;
+        settle(bench, 400, 5);
+        started = false;
+        if (!bench.open_session(0, watched)) {
+            Report::get().fail("session 0 did not open again");
+            break;
+        }
+        bench.write(session_address(0, 0x00), 4);
+        u64 open_ps = bench.now_ps;
+        reference = next_good(probe_list.size(), 3 * idle_us);
+        if (reference >= probe_list.size()) break;
+        unanswered = 1;
+        for (size_t i = probes_before; i < reference; i++) {
+            const Probe& probe = probe_list[i];
+            if (!probe.good || !rst_arrival_ps) continue;
+            TB_CHECK(probe.start_ps <= rst_arrival_ps + 150000,
+                     "reset %+.0f ns: a probe started %.1f ns after the peer's RST reached the engine", reset_ns,
+                     (double(probe.start_ps) - double(rst_arrival_ps)) / 1000.0);
+        }
+        TB_CHECK(probe_list[reference].start_ps >= open_ps + u64(idle_us - 1) * 1000000,
+                 "reset %+.0f ns: the reopened session probed %.3f us after its open", reset_ns,
+                 (double(probe_list[reference].start_ps) - double(open_ps)) / 1e6);
+    }
+    Report::get().note("%u resets, %u of them with a probe aborted in the same round", rounds, after_abort);
+    log.also = nullptr;
+    finish(bench);
+}
+
 // Bursts of ARP requests for the station's address from several hosts, on an idle line and while a
 // 9,000-byte frame holds the line so that the queues of replies fill
 static void test_arp_burst(Bench& bench) {
@@ -2429,6 +2736,8 @@ const std::vector<TestEntry>& link_tests() {
         {"rst-before-retx", test_rst_before_retx},
         {"rst-retx-abort", test_rst_retx_abort},
         {"keepalive-retx-abort", test_keepalive_retx_abort},
+        {"keepalive-retx-reset", test_keepalive_retx_reset},
+        {"rst-mac-reset-retx", test_rst_mac_reset_retx},
         {"arp-burst", test_arp_burst},
     };
     return tests;

@@ -1031,6 +1031,149 @@ void test_phase_syn_ack(Bench& bench) {
     bench.final_checks();
 }
 
+// The peer loses one of its own segments while orders flow on the same session. Every later segment of the
+// peer is out of order at the engine, which must answer each with a pure ACK at once, whatever data it has
+// waiting, so that the peer sees three duplicate ACKs (RFC 5681 section 2) and recovers by fast retransmit
+void test_dup_ack_data(Bench& bench) {
+    const double answer_ns = 1000;
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.fill_probability = 0.6;
+    setup_common(bench, 2, 4);
+    SessionSettings batched;
+    batched.cutoff = 1000;
+    batched.partition_size = 8;
+    SessionSettings staged = batched;
+    staged.cutoff = 0;
+    staged.ctrl = 2;
+    staged.partition_base = 8;
+    if (!bench.open_session(0, batched) || !bench.open_session(1, staged)) return;
+    bench.queue_may_fill[0] = bench.queue_may_fill[1] = true;
+    settle(bench, 400, 10);
+
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    unsigned rounds_recovered = 0, total_out_of_order = 0, total_with_data = 0;
+
+    for (int round = 0; round < 8; round++) {
+        int session = round % 2;
+        Peer::Connection* connection = bench.peer->current(session);
+        if (!connection) {
+            Report::get().fail("session %d has no peer connection", session);
+            break;
+        }
+        TcpEndpoint& tcp = *connection->tcp;
+        settle(bench, 400, 10);
+        const u16 port = bench.session_port(session);
+        const u32 lost = tcp.snd_nxt;
+        const unsigned dup_before = tcp.dup_acks_received, rto_before = tcp.rto_expiries,
+                       retx_before = tcp.retransmissions;
+        const u32 dropped_before = counter(bench, session, 14);
+        size_t sent_from = log.frames.size(), arrived_from = arrivals.frames.size();
+        u64 round_ps = bench.now_ps;
+
+        // Drop the peer's next segment and keep orders coming, so that data waits at every duplicate ACK. The
+        // peer stops answering after three segments beyond the lost one until it has recovered, because new
+        // data that it sent during recovery would be a second loss at an engine that keeps no out-of-order
+        // segment.
+        bench.to_engine.drop_next_data(session, 1);
+        unsigned segments = 0, stop_after = 4;
+        u32 highest = lost;
+        tcp.on_segment_sent = [&](const TcpSegment& segment) {
+            if (segment.payload.empty() || !seq_ge(segment.seq, highest)) return;
+            highest = segment.seq + u32(segment.payload.size());
+            if (++segments == stop_after) bench.peer->pause(session, true);
+        };
+        unsigned orders = 24 + unsigned(bench.random.below(24));
+        for (unsigned i = 0; i < orders; i++) {
+            u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
+            bench.push_order(u16(1 + 4 * session + int(bench.random.below(4))), type, type_length(type));
+            bench.run_ns(60 + double(bench.random.below(200)));
+        }
+        bench.run_until([&] { return segments >= stop_after && tcp.in_flight() == 0; }, 400, "the peer to recover");
+        tcp.on_segment_sent = nullptr;
+        bench.peer->pause(session, false);
+        bool quiet = settle(bench, 1500, 10);
+
+        // Replay the engine's rcv_nxt over what reached it, which it never reassembles
+        struct Expected {
+            u64 arrival_ps;
+            u32 ack;
+        };
+        std::vector<Expected> expected;
+        unsigned old = 0, ahead = 0;
+        u32 rcv_nxt = lost;
+        for (size_t i = arrived_from; i < arrivals.frames.size(); i++) {
+            const auto& entry = arrivals.frames[i];
+            if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) continue;
+            const TcpSegment& segment = entry.parsed.tcp;
+            if (segment.flags & (kTcpSyn | kTcpRst)) continue;
+            if (segment.payload.empty()) {
+                ahead += seq_gt(segment.seq, rcv_nxt);
+                continue;
+            }
+            u32 end = segment.seq + u32(segment.payload.size());
+            if (seq_le(segment.seq, rcv_nxt) && seq_gt(end, rcv_nxt)) rcv_nxt = end;
+            else if (seq_gt(segment.seq, rcv_nxt)) expected.push_back({entry.arrival_ps, rcv_nxt});
+            else old++;
+        }
+
+        // Match each out-of-order segment to its own pure ACK
+        std::vector<bool> used(log.frames.size(), false);
+        unsigned answered = 0, piggybacked = 0;
+        for (const Expected& item : expected) {
+            bool found = false;
+            for (size_t i = sent_from; i < log.frames.size() && !found; i++) {
+                const EngineFrame& frame = log.frames[i];
+                if (used[i] || !frame.good || frame.parsed.kind != ParsedFrame::kTcp ||
+                    frame.parsed.tcp.source_port != port || frame.start_ps <= item.arrival_ps ||
+                    frame.start_ps > item.arrival_ps + u64(answer_ns * 1000))
+                    continue;
+                const TcpSegment& segment = frame.parsed.tcp;
+                if (segment.ack != item.ack) continue;
+                if (!segment.payload.empty() || segment.flags != kTcpAck) {
+                    used[i] = true;
+                    piggybacked++;
+                    continue;
+                }
+                used[i] = true;
+                found = true;
+            }
+            answered += found;
+            if (!found)
+                Report::get().fail("round %d: out-of-order segment at %.3f us drew no pure ACK of %08x within %.0f ns",
+                                   round, item.arrival_ps / 1e6, item.ack, answer_ns);
+        }
+        unsigned dups = tcp.dup_acks_received - dup_before, rtos = tcp.rto_expiries - rto_before,
+                 resent = tcp.retransmissions - retx_before;
+        u32 dropped = counter(bench, session, 14) - dropped_before;
+        total_out_of_order += unsigned(expected.size());
+        total_with_data += piggybacked;
+        Report::get().note("round %d, session %d: %u orders, %zu out-of-order segments, %u answered by a pure ACK, %u "
+                           "frames with data carried the same ack, peer counted %u duplicate ACKs, %u resends, %u "
+                           "RTO expiries, RX_DROPPED +%u (from %.1f us)",
+                           round, session, orders, expected.size(), answered, piggybacked, dups, resent, rtos, dropped,
+                           round_ps / 1e6);
+        TB_CHECK(quiet, "round %d: the session did not go quiet", round);
+        TB_CHECK(expected.size() >= 3, "round %d: only %zu segments of the peer came after the lost one", round,
+                 expected.size());
+        TB_CHECK(dropped >= expected.size() + old && dropped <= expected.size() + old + ahead,
+                 "round %d: RX_DROPPED moved by %u, %zu data segments were out of order, %u old and %u empty ones "
+                 "ahead", round, dropped, expected.size(), old, ahead);
+        TB_CHECK(dups >= 3, "round %d: the peer counted %u duplicate ACKs", round, dups);
+        TB_CHECK(rtos == 0, "round %d: the peer recovered by %u RTO expiries, fast retransmit expected", round, rtos);
+        TB_CHECK(resent >= 1, "round %d: the peer resent nothing", round);
+        rounds_recovered += rtos == 0 && resent >= 1;
+    }
+    Report::get().note("%u of 8 rounds recovered by fast retransmit over %u out-of-order segments, %u data frames "
+                       "sent beside their pure ACKs", rounds_recovered, total_out_of_order, total_with_data);
+    TB_CHECK(total_with_data > 0, "no data frame left beside a pure ACK, so no duplicate ACK met waiting data");
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& recovery_tests() {
@@ -1048,6 +1191,7 @@ const std::vector<TestEntry>& recovery_tests() {
         {"ack-at-rewind-batched", [](Bench& bench) { test_ack_at_rewind(bench, 200); }},
         {"retx-seq-wrap", test_retx_seq_wrap},
         {"phase-syn-ack", test_phase_syn_ack},
+        {"dup-ack-data", test_dup_ack_data},
     };
     return tests;
 }
