@@ -82,7 +82,7 @@ KNOWN_FAST     := early-cutoff-1ns preempt-own-staging preempt-staging-reset
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := rst-retx-abort keepalive-retx-abort keepalive-retx-reset
+KNOWN_LINK     := rst-retx-abort keepalive-retx-abort keepalive-retx-reset rst-mac-reset-retx
 
 KNOWN_SCALE    := measure-bucket-range
 
