@@ -141,7 +141,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and fourteen top-level tests with
+``make coverage`` runs the unit testbenches and sixteen top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -166,12 +166,16 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Seven of the fourteen tests of the coverage run are there for the cover
+Nine of the sixteen tests of the coverage run are there for the cover
 points: ``rto-min-10us``, ``rto-min-1s``, ``early-cutoff-1ms``,
 ``range-partitions`` (a 256 KiB partition), ``range-wscale`` (window scales 0
-and 14), ``mss9000`` (full 9,000-byte segments) and ``fin-retx-fin-wait-1``
+and 14), ``mss9000`` (full 9,000-byte segments), ``fin-retx-fin-wait-1``
 (a FIN sent again from the retransmission buffer, ``c_fin_again`` of
-bk_sch's checker).
+bk_sch's checker), ``range-timebase`` (loads of the time base 1,000 s forward
+and back) and ``range-timebase-carry`` (the carry out of the time base's low
+32 bits outside a load, ``c_tb_low_carry`` of bk_csr's checker). The jumps of
+``range-timebase`` land far from a multiple of 2^32 ns, so that test alone
+leaves ``c_tb_low_carry`` at 0.
 
 Window and retransmission start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -507,6 +511,12 @@ range-rto             MIN_RTO 10 µs resends a lost segment after 10 to 15 µs.
 range-timebase        Time-base jumps of ±1,000 s with data in flight and the
                       peer holding its ACKs leave the cutoff within 10 ns of a
                       run without a jump, with no RTO expiry and no resend
+range-timebase-carry  The time base loaded 20 µs below a multiple of 2^32 ns
+                      while a user at 2.5 million orders per second offers
+                      faster than its rate for 40 µs. The time base reads
+                      back carried into its high word, every decision fits
+                      the bucket bounds, and the admissions stay within the
+                      burst plus the refill and at most one order short
 range-wscale          Window scale 0 and 14 on both sides, a peer window above
                       64 KiB, and a peer window that narrows to under a quarter
                       while the peer stops reading

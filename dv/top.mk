@@ -26,7 +26,7 @@ TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-
 	arp-burst keepalive-retx-reset rst-mac-reset-retx
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
-	range-partitions range-limits measure-bucket-range range-mss
+	range-partitions range-limits measure-bucket-range range-mss range-timebase-carry
 
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
 TOP_TESTS    += test-top

@@ -1878,10 +1878,128 @@ void test_preempt_own_staging(Bench& bench) {
     Report::get().note("%u rounds: %u staging frames aborted for their own session's resend, %u sent whole before it, "
                        "worst resend %.2f ns after the deadline",
                        rounds, preempted, whole_before, worst_ns);
-    TB_CHECK(preempted > 0, "no round aborted session 0's own staging frame for its resend");
+    TB_CHECK(preempted > 0, "no round aborted session 0's own staging frame for its RTO resend");
+
+    // The same with the third duplicate ACK as the trigger. The peer holds its ACKs while three segments go
+    // out, and the test sends the duplicate ACKs itself with the peer's last ACK and window.
+    ArrivalLog arrivals;
+    const u16 port = bench.session_port(0);
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    std::set<u16> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.parsed.tcp.ip_id)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+    };
+    arrivals.attach(bench);
+    quiet(bench);
+    bench.push_order(1, 3, 32);
+    quiet(bench);
+    unsigned dup_rounds = 0, dup_preempted = 0;
+    u64 third_lead_ps = 30000;
+    double dup_worst_ns = 0;
+    for (double offset = -100; offset <= 30; offset += 4) {
+        quiet(bench);
+        u32 una = last_ack;
+        u16 window = last_window;
+        bench.peer->hold_acks(0, true);
+        unsigned sent_before = bench.monitor.sessions[0].first_segments;
+        for (unsigned i = 0; i < 3; i++) {
+            bench.push_order(1, 3, 32);
+            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + i; }, 50,
+                            "a segment of session 0");
+        }
+        std::vector<Bytes> frames;
+        u16 id = u16(0xD000 + 3 * dup_rounds);
+        for (int k = 0; k < 3; k++) {
+            TcpSegment ack = peer_segment(bench, 0, Bytes());
+            ack.ack = una;
+            ack.window = window;
+            ack.ip_id = u16(id + k);
+            crafted.insert(ack.ip_id);
+            frames.push_back(tcp_to_engine(ack));
+        }
+        FaultRecord record;
+        record.direction = 1;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "duplicate ACKs";
+        bench.extra_faults.push_back(record);
+        inject(bench, frames[0]);
+        inject(bench, frames[1]);
+        bench.run_ns(1000);
+
+        // Send the third so that it arrives 300 ns on, and the order so that its frame starts at the offset
+        u64 target_ps = bench.now_ps + 300000;
+        u64 third_ps = target_ps - third_lead_ps;
+        u64 order_start_ps = u64(i64(target_ps) + i64((offset + double(bench.random.below(4)) * 0.6) * 1000));
+        size_t order = 0;
+        if (order_start_ps - lead_ps < third_ps) {
+            order = place_order(bench, order_start_ps, lead_ps, 2, 2, 256);
+            while (bench.now_ps < third_ps) bench.step();
+            inject(bench, frames[2]);
+        } else {
+            while (bench.now_ps < third_ps) bench.step();
+            inject(bench, frames[2]);
+            order = place_order(bench, order_start_ps, lead_ps, 2, 2, 256);
+        }
+        u64 injected_ps = bench.now_ps;
+        u64 trigger_ps = 0;
+        long resend = -1;
+        bench.run_until(
+            [&] {
+                for (auto& entry : arrivals.frames)
+                    if (entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.ip_id == u16(id + 2) &&
+                        entry.arrival_ps > injected_ps)
+                        trigger_ps = entry.arrival_ps;
+                if (trigger_ps) resend = data_at(log, 0, una, trigger_ps - 100000);
+                return trigger_ps && resend >= 0 && log.sent(order);
+            },
+            60, "the third duplicate ACK, the resend and the order");
+        bench.peer->hold_acks(0, false);
+        bench.run_ns(1000);
+        dup_rounds++;
+        if (!trigger_ps || resend < 0) {
+            Report::get().fail("duplicate ACK offset %+.0f ns: the resend of seq %u was not seen", offset, una);
+            break;
+        }
+        third_lead_ps = trigger_ps - injected_ps;
+
+        // A 64-byte frame from lane 0 ends its last byte one word before the terminate, whose sampling edge
+        // the harness reports, so the last byte is one MAC cycle earlier
+        u64 last_byte_ps = trigger_ps - kMacPeriodPs;
+        const SeenFrame& retransmission = log.frames[size_t(resend)];
+        const SeenFrame* good = log.sent(order);
+        bool aborted = false;
+        for (size_t i : frames_of(log, order))
+            if (log.frames[i].aborted && log.frames[i].start_ps < retransmission.start_ps) aborted = true;
+        double latency = (double(retransmission.start_ps) - double(last_byte_ps)) / 1000.0;
+        dup_worst_ns = std::max(dup_worst_ns, latency);
+        dup_preempted += aborted;
+        bool ahead = good && good->start_ps < retransmission.start_ps;
+        Report::get().note("duplicate ACK, staging frame due %+.1f ns from the third's terminate: %s, resend %.2f ns "
+                           "after its last byte",
+                           (double(order_start_ps) - double(trigger_ps)) / 1000.0,
+                           aborted ? "aborted for the resend" : ahead ? "sent whole before the resend"
+                                                                       : "sent after the resend",
+                           latency);
+        TB_CHECK(latency <= 100, "duplicate ACK offset %+.0f ns: resend %.2f ns after the third duplicate ACK, 100 ns "
+                 "allowed", offset, latency);
+        TB_CHECK(!bench.orders[order].rejects && good, "duplicate ACK offset %+.0f ns: the order was not sent", offset);
+        if (aborted && good)
+            TB_CHECK(good->start_ps > retransmission.start_ps, "duplicate ACK offset %+.0f ns: the aborted order left "
+                     "again before the resend", offset);
+    }
+    Report::get().note("%u duplicate-ACK rounds: %u staging frames aborted for the resend, worst resend %.2f ns after "
+                       "the third duplicate ACK's last byte",
+                       dup_rounds, dup_preempted, dup_worst_ns);
+    TB_CHECK(dup_preempted > 0, "no round aborted session 0's own staging frame for its fast retransmit");
+    bench.on_engine_receive = nullptr;
     quiet(bench, 60);
     bench.final_checks(false);
-    capture_checks(bench, log, 4 * rounds + 4);
+    capture_checks(bench, log, 4 * rounds + 4 * dup_rounds + 4);
 }
 
 // An admitted order whose staging frame was aborted, and whose session is reset before it leaves. Session 1

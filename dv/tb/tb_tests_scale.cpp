@@ -652,6 +652,64 @@ void test_range_timebase(Bench& bench) {
     bench.final_checks();
 }
 
+// The time base carried out of its low 32 bits with orders at a user's rate. The time base is loaded 20 us
+// below a multiple of 2^32 ns and a user at 2.5 million orders per second offers faster than its rate across
+// the carry. Each admission must fit the bucket bounds of the final checks, the count over the window must
+// stay within the burst plus the refill and fall short of it by at most one order, and the time base read
+// back must have carried into its high word.
+void test_range_timebase_carry(Bench& bench) {
+    const u64 boundary = u64(0x100) << 32;
+    const u64 rate = (u64(1) << 40) / 400;
+    const u32 burst = 2;
+    setup_common(bench, 1, 2);
+    SessionSettings settings = partition_settings(0, 16);
+    settings.cutoff = 0;
+    if (!bench.open_session(0, settings)) return;
+    bench.queue_may_fill[0] = true;
+    bench.ingress_gap = 0;
+    settle(bench, 400, 10);
+
+    Report::get().note("time base loaded 20 us below %llu ns", (unsigned long long)boundary);
+    bench.load_timebase(boundary - 20000);
+    bench.write_bucket(1, rate, burst);
+    u64 start_tb = bench.bucket_writes.back().early;
+    size_t first = bench.orders.size();
+    auto read_timebase = [&] {
+        u32 low = bench.read(0x0020);
+        return (u64(bench.read(0x0024)) << 32) | low;
+    };
+    u64 before = read_timebase();
+    u64 until = bench.now_ps + 40000000;
+    while (bench.now_ps < until) {
+        if (bench.ingress_pending() < 2) bench.push_order(1, 3, 32);
+        bench.step();
+    }
+    bench.run_until([&] { return bench.ingress_idle(); }, 400, "the orders across the carry");
+    u64 after = read_timebase();
+    settle(bench, 400, 10);
+
+    // Count the window's outcomes against the burst plus the refill since the write
+    size_t last = bench.orders.size() - 1;
+    unsigned admitted = 0, rate_rejects = 0;
+    for (size_t i = first; i <= last; i++) {
+        if (!bench.orders[i].rejects) admitted++;
+        else if (bench.orders[i].reject == kUserRate) rate_rejects++;
+    }
+    u64 end_tb = bench.timebase.latest(bench.orders[last].last_cycle);
+    double bound = burst + double(rate) * double(end_tb - start_tb) / 1099511627776.0;
+    Report::get().note("time base read %llu before and %llu after, %zu orders: %u admitted, %u rejected for the user "
+                       "rate, bound %.2f",
+                       (unsigned long long)before, (unsigned long long)after, last + 1 - first, admitted, rate_rejects,
+                       bound);
+    TB_CHECK(before < boundary && after >= boundary && after - before < 100000,
+             "time base read %llu and then %llu, expected a carry past %llu", (unsigned long long)before,
+             (unsigned long long)after, (unsigned long long)boundary);
+    TB_CHECK(admitted <= bound && admitted + 1 >= bound, "%u orders admitted across the carry, bound %.2f", admitted,
+             bound);
+    TB_CHECK(rate_rejects > 0, "no order was rejected for the user rate, so the bucket never limited the window");
+    bench.final_checks();
+}
+
 // Window scale 0 and 14 on both sides, peer windows above 64 KiB, and a window that shrinks
 void test_range_wscale(Bench& bench) {
     setup_common(bench, 2, 2);
@@ -986,6 +1044,7 @@ const std::vector<TestEntry>& scale_tests() {
         {"range-cutoff", test_range_cutoff},
         {"range-rto", test_range_rto},
         {"range-timebase", test_range_timebase},
+        {"range-timebase-carry", test_range_timebase_carry},
         {"range-wscale", test_range_wscale},
         {"range-partitions", test_range_partitions},
         {"range-limits", test_range_limits},
