@@ -289,7 +289,8 @@ dup-ack-data          Eight rounds on a batched session and a speculating
                       47 orders keep data waiting in the engine. The peer
                       stops answering after three segments past the loss
                       until it has recovered. Every out-of-order segment
-                      draws a pure ACK at the gap within 1 us, RX_DROPPED
+                      draws a pure ACK at the gap within 1 us, no gap draws
+                      more pure ACKs than it dropped segments, RX_DROPPED
                       moves by the out-of-order segments, the peer counts
                       at least three duplicate ACKs as RFC 5681 section 2
                       defines them and recovers by fast retransmit with no
@@ -297,7 +298,10 @@ dup-ack-data          Eight rounds on a batched session and a speculating
                       pure ACK.
 ===================== ======================================================
 
-The peer of ``dup-ack-data`` pauses because the engine keeps no
+The sessions of ``dup-ack-data`` have a delayed-ACK time of 2 us, so that no
+ACK of in-order data is owed when a round starts and the first ACK after the
+gap is a duplicate for the peer. The peer of ``dup-ack-data`` pauses because
+the engine keeps no
 out-of-order segment. New data that the peer sent during recovery would be
 lost a second time, past the recovery point, and RFC 6582 then needs three
 more duplicate ACKs or the RTO.
@@ -456,7 +460,7 @@ rst-mac-reset-retx      A SYN for no session is placed so that its RST would sta
                         session 0's RTO deadline 8 or 2 ns before or 4 ns after the
                         fall, so that the resend request comes while the RST's later
                         beats wait in bk_tx. Each SYN draws at most one whole RST
-                        with the fields of rst-unmatched, each RST due 5 to 13 ns
+                        with the fields of rst-unmatched, each RST due 7.5 to 13 ns
                         after the fall is sent whole once the MAC is up, every lost
                         segment is resent, and RX_UNMATCHED counts every SYN.
 arp-burst               Six requests from four hosts on an idle line, two of them
@@ -733,16 +737,26 @@ early-flush         A flush at every cycle from 16 before to 4       One frame f
 early-cutoff-1ns    Cutoff 1 ns and 1 ms, orders inside and past     Orders inside the cutoff share the batch,
 early-cutoff-1ms    the deadline                                     later ones do not, start by the cutoff plus
                                                                      100 ns
-preempt-own-staging A lost segment of a speculating session, and a   Resend within 100 ns of the RTO deadline, at
-                    256-byte order of the same session whose staging least one staging frame aborted for its own
-                    frame is due every 3 ns from 120 ns before to 30 session's resend, the order admitted and sent
-                    ns after the RTO deadline                        once, after the resend when it was aborted
+preempt-own-staging A lost segment of a speculating session, and a   Resend within 100 ns of the RTO deadline or
+                    256-byte order of the same session whose staging of the third duplicate ACK's last byte, for
+                    frame is due every 3 ns from 120 ns before to 30 each trigger at least one staging frame
+                    ns after the RTO deadline, then every 4 ns from  aborted for its own session's resend, the
+                    100 ns before to 30 ns after a third duplicate   order admitted and sent once, after the
+                    ACK that the test sends with the peer's ACKs     resend when it was aborted, SPEC_ABORTS
+                    held                                             unchanged
 preempt-staging-    A lost segment of session 1, a 64-byte           The order is either rejected for the closed
-reset               speculative order of session 0 placed where the  session and never sent, or counted in
-                    resend aborts its staging frame, and the peer's  ADMITTED with no reject and sent at most
-                    RST for session 0 every 3 ns from the order's    once. At least one round resets the session
-                    last beat to 90 ns after it                      after an aborted order was admitted
+reset               speculative order of session 0 placed where the  session, never sent and counted once in
+                    resend aborts its staging frame, and the peer's  SPEC_ABORTS when its frame was aborted, or
+                    RST for session 0 every 3 ns from the order's    counted in ADMITTED with no reject, sent at
+                    last beat to 90 ns after it                      most once and not in SPEC_ABORTS. At least
+                                                                     one round resets the session after an
+                                                                     aborted order was admitted
 =================== ================================================ ==============================================
+
+The duplicate-ACK rounds of ``preempt-own-staging`` count from the last byte
+of the third duplicate ACK. It is a 64-byte frame from lane 0, whose last byte
+is sampled one MAC cycle before the terminate that the harness reports, so the
+test takes one MAC cycle off the reported arrival.
 
 The two ``preempt-*`` tests send a resend within a round trip of a good frame
 of the same session, which tshark then calls out of order rather than a

@@ -1821,6 +1821,7 @@ void test_preempt_own_staging(Bench& bench) {
     }
     const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
     Report::get().note("calibration: a 256-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+    const u32 spec_aborts_before = counter(bench, 0, kSpecAborts);
 
     unsigned rounds = 0, preempted = 0, whole_before = 0;
     double worst_ns = 0;
@@ -1996,6 +1997,8 @@ void test_preempt_own_staging(Bench& bench) {
                        "the third duplicate ACK's last byte",
                        dup_rounds, dup_preempted, dup_worst_ns);
     TB_CHECK(dup_preempted > 0, "no round aborted session 0's own staging frame for its fast retransmit");
+    u32 spec_aborts = counter(bench, 0, kSpecAborts) - spec_aborts_before;
+    TB_CHECK(spec_aborts == 0, "SPEC_ABORTS moved by %u, though every aborted order was admitted", spec_aborts);
     bench.on_engine_receive = nullptr;
     quiet(bench, 60);
     bench.final_checks(false);
@@ -2079,7 +2082,8 @@ void test_preempt_staging_reset(Bench& bench) {
     unsigned rounds = 0, reset_lost = 0, reset_sent = 0, closed_rejects = 0, aborted_rounds = 0;
     u64 rst_lead_ps = 0;
     for (double delay = 0; delay <= 90; delay += 3) {
-        u32 admitted_before = counter(bench, 0, 6), closed_before = counter(bench, 0, kRejClosed);
+        u32 admitted_before = counter(bench, 0, 6), closed_before = counter(bench, 0, kRejClosed),
+            spec_before = counter(bench, 0, kSpecAborts);
         u64 deadline_ps = 0;
         const SeenFrame* original = lose_segment(bench, log, 1, 5, rto_ns, deadline_ps);
         if (!original) break;
@@ -2114,7 +2118,8 @@ void test_preempt_staging_reset(Bench& bench) {
             if (log.frames[i].aborted) aborted++;
             else good++;
         }
-        u32 admitted = counter(bench, 0, 6) - admitted_before, closed_count = counter(bench, 0, kRejClosed) - closed_before;
+        u32 admitted = counter(bench, 0, 6) - admitted_before, closed_count = counter(bench, 0, kRejClosed) - closed_before,
+            spec_aborts = counter(bench, 0, kSpecAborts) - spec_before;
         aborted_rounds += aborted > 0;
         const char* outcome = record.rejects ? reason_name(record.reject) : good ? "admitted and sent" : "admitted, lost with the session";
         Report::get().note("RST at the engine %+.1f ns from the order's last beat: staging frame %s, order %s, "
@@ -2129,10 +2134,13 @@ void test_preempt_staging_reset(Bench& bench) {
             TB_CHECK(good == 0, "delay %.0f ns: the rejected order left in a good frame", delay);
             TB_CHECK(admitted == 0 && closed_count == 1, "delay %.0f ns: rejected order moved ADMITTED by %u and "
                      "REJ_CLOSED by %u", delay, admitted, closed_count);
+            TB_CHECK(spec_aborts == (aborted ? 1u : 0u), "delay %.0f ns: rejected order with %u aborted frames moved "
+                     "SPEC_ABORTS by %u", delay, aborted, spec_aborts);
         } else {
             TB_CHECK(good <= 1, "delay %.0f ns: the order left in %u good frames", delay, good);
             TB_CHECK(admitted == 1 && closed_count == 0, "delay %.0f ns: order with no reject moved ADMITTED by %u and "
                      "REJ_CLOSED by %u", delay, admitted, closed_count);
+            TB_CHECK(spec_aborts == 0, "delay %.0f ns: admitted order moved SPEC_ABORTS by %u", delay, spec_aborts);
             if (aborted && !good) reset_lost++;
             if (aborted && good) reset_sent++;
         }

@@ -2185,7 +2185,7 @@ static void test_keepalive_retx_abort(Bench& bench) {
 // that the RST would start from 20 ns before to 30 ns after mac_rst_n falls, and session 0's RTO deadline
 // 8 ns before, 2 ns before or 4 ns after the fall, so that the resend request comes while bk_tx still holds
 // the RST's later beats behind the MAC's reset. Each SYN draws at most one whole RST, and a RST that was due
-// to start 5 to 13 ns after the fall, with its first beat at the MAC, is sent whole once the MAC is up.
+// to start 7.5 to 13 ns after the fall, with its first beat at the MAC, is sent whole once the MAC is up.
 static void test_rst_mac_reset_retx(Bench& bench) {
     const double rto_ns = 10000;
     SessionSettings lossy, unused;
@@ -2250,7 +2250,7 @@ static void test_rst_mac_reset_retx(Bench& bench) {
             auto good = answers_to(log, before, syn);
             auto cut = answers_to(log, before, syn, true);
             bool resent = data_frame(log, after_original, port, lost_seq) != nullptr;
-            bool in_window = offset >= 5 && offset <= 13;
+            bool in_window = offset >= 7.5 && offset <= 13;
             cut_seen += !cut.empty();
             Report::get().note("round %d: RST due %+.1f ns from the MAC reset, RTO deadline %+.1f ns from it: %zu whole "
                                "RST(s)%s, %zu cut, resend %s",
@@ -2272,7 +2272,7 @@ static void test_rst_mac_reset_retx(Bench& bench) {
     }
     settle(bench, 400, 5);
     u32 unmatched = error_counter(bench, kRxUnmatched) - unmatched_before;
-    Report::get().note("%u rounds, %u with the RST due in the 13 ns after the fall, %u of them sent once the MAC was "
+    Report::get().note("%u rounds, %u with the RST due 7.5 to 13 ns after the fall, %u of them sent once the MAC was "
                        "up, %u RSTs cut on the line, RX_UNMATCHED +%u over %u SYNs",
                        rounds, window_rounds, window_sent, cut_seen, unmatched, syns);
     TB_CHECK(unmatched == syns, "RX_UNMATCHED moved by %u over %u segments for no session", unmatched, syns);

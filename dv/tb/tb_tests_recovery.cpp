@@ -1039,9 +1039,12 @@ void test_dup_ack_data(Bench& bench) {
     bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.fill_probability = 0.6;
     setup_common(bench, 2, 4);
+    // A short delayed ACK leaves no ACK of in-order data owed when a round starts, so that the first ACK after
+    // the gap is a duplicate for the peer
     SessionSettings batched;
     batched.cutoff = 1000;
     batched.partition_size = 8;
+    batched.delack = 2000;
     SessionSettings staged = batched;
     staged.cutoff = 0;
     staged.ctrl = 2;
@@ -1101,7 +1104,12 @@ void test_dup_ack_data(Bench& bench) {
             u64 arrival_ps;
             u32 ack;
         };
+        struct Gap {
+            unsigned out_of_order = 0;
+            u64 first_ps = 0, filled_ps = ~u64(0);
+        };
         std::vector<Expected> expected;
+        std::map<u32, Gap> gaps;
         unsigned old = 0, ahead = 0;
         u32 rcv_nxt = lost;
         for (size_t i = arrived_from; i < arrivals.frames.size(); i++) {
@@ -1114,9 +1122,16 @@ void test_dup_ack_data(Bench& bench) {
                 continue;
             }
             u32 end = segment.seq + u32(segment.payload.size());
-            if (seq_le(segment.seq, rcv_nxt) && seq_gt(end, rcv_nxt)) rcv_nxt = end;
-            else if (seq_gt(segment.seq, rcv_nxt)) expected.push_back({entry.arrival_ps, rcv_nxt});
-            else old++;
+            if (seq_le(segment.seq, rcv_nxt) && seq_gt(end, rcv_nxt)) {
+                if (gaps.count(rcv_nxt)) gaps[rcv_nxt].filled_ps = entry.arrival_ps;
+                rcv_nxt = end;
+            } else if (seq_gt(segment.seq, rcv_nxt)) {
+                expected.push_back({entry.arrival_ps, rcv_nxt});
+                Gap& gap = gaps[rcv_nxt];
+                if (!gap.out_of_order++) gap.first_ps = entry.arrival_ps;
+            } else {
+                old++;
+            }
         }
 
         // Match each out-of-order segment to its own pure ACK
@@ -1144,6 +1159,22 @@ void test_dup_ack_data(Bench& bench) {
             if (!found)
                 Report::get().fail("round %d: out-of-order segment at %.3f us drew no pure ACK of %08x within %.0f ns",
                                    round, item.arrival_ps / 1e6, item.ack, answer_ns);
+        }
+        // No more pure ACKs at a gap than segments dropped at it, counted until 1 us after the gap fills
+        for (auto& item : gaps) {
+            unsigned pure = 0;
+            u64 until_ps = item.second.filled_ps == ~u64(0) ? ~u64(0) : item.second.filled_ps + u64(answer_ns * 1000);
+            for (size_t i = sent_from; i < log.frames.size(); i++) {
+                const EngineFrame& frame = log.frames[i];
+                if (!frame.good || frame.parsed.kind != ParsedFrame::kTcp || frame.parsed.tcp.source_port != port)
+                    continue;
+                const TcpSegment& segment = frame.parsed.tcp;
+                if (segment.ack == item.first && segment.payload.empty() && segment.flags == kTcpAck &&
+                    frame.start_ps > item.second.first_ps && frame.start_ps <= until_ps)
+                    pure++;
+            }
+            TB_CHECK(pure <= item.second.out_of_order, "round %d: %u pure ACKs of %08x for %u out-of-order segments",
+                     round, pure, item.first, item.second.out_of_order);
         }
         unsigned dups = tcp.dup_acks_received - dup_before, rtos = tcp.rto_expiries - rto_before,
                  resent = tcp.retransmissions - retx_before;
