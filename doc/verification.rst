@@ -463,6 +463,13 @@ rst-mac-reset-retx      A SYN for no session is placed so that its RST would sta
                         with the fields of rst-unmatched, each RST due 7.5 to 13 ns
                         after the fall is sent whole once the MAC is up, every lost
                         segment is resent, and RX_UNMATCHED counts every SYN.
+retx-behind-ack         Session 1 sends a frame of five 256-byte orders, an
+                        out-of-order segment for session 2 draws a pure ACK 120 ns
+                        into it, and the third duplicate ACK of session 0 arrives
+                        150 to 400 ns into it in steps of 10 ns. The resend starts
+                        within 100 ns of the third duplicate ACK's last byte in
+                        every round, and at least one round puts the pure ACK
+                        between the long frame and the resend.
 arp-burst               Six requests from four hosts on an idle line, two of them
                         asking twice with a new MAC, draw a reply for every host in
                         the order of their first requests, the last one to the latest

@@ -2488,6 +2488,160 @@ static void test_keepalive_retx_reset(Bench& bench) {
     finish(bench);
 }
 
+// A pure ACK queued behind a long new-data frame when a third duplicate ACK arrives. Session 1 sends a frame
+// of five 256-byte orders, an out-of-order segment for session 2 draws a pure ACK while that frame's payload
+// goes out, and the third duplicate ACK of session 0 is swept from 150 to 400 ns into the long frame. The
+// long frame is aborted, the pure ACK is not, and the resend must still start within 100 ns of the third
+// duplicate ACK's last byte.
+static void test_retx_behind_ack(Bench& bench) {
+    SessionSettings lossy, long_frames, acking;
+    abort_rig(20000, lossy, long_frames, 0, 8);
+    acking.cutoff = 0;
+    acking.partition_base = 16;
+    if (!open_quiet(bench, {lossy, long_frames, acking})) return;
+    bench.queue_may_fill[1] = true;
+    const u16 port = bench.session_port(0), acking_port = bench.session_port(2);
+    LongFrame blocker{1, 3, bench.session_port(1)};
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    u32 last_ack = 0;
+    u16 last_window = 0;
+    std::set<u16> crafted;
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+        if (crafted.count(entry.parsed.tcp.ip_id)) return;
+        last_ack = entry.parsed.tcp.ack;
+        last_window = entry.parsed.tcp.window;
+    };
+    arrivals.attach(bench);
+    bench.push_order(1, 3, 32);
+    settle(bench, 400, 5);
+    auto fault = [&](int session, const char* kind) {
+        FaultRecord record;
+        record.direction = 1;
+        record.session = session;
+        record.time_ps = bench.now_ps;
+        record.kind = kind;
+        bench.extra_faults.push_back(record);
+    };
+
+    unsigned rounds = 0, behind = 0;
+    u64 third_lead_ps = 30000, gap_lead_ps = 30000;
+    double worst_ns = 0;
+    for (double into = 150; into <= 400; into += 10) {
+        settle(bench, 400, 5);
+        u32 una = last_ack;
+        u16 window = last_window;
+        bench.peer->hold_acks(0, true);
+        unsigned sent_before = bench.monitor.sessions[0].first_segments;
+        for (unsigned i = 0; i < 3; i++) {
+            bench.push_order(1, 3, 32);
+            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + i; }, 50,
+                            "a segment of session 0");
+        }
+        std::vector<Bytes> frames;
+        u16 id = u16(0xC000 + 3 * rounds);
+        for (int k = 0; k < 3; k++) {
+            TcpSegment ack = peer_segment(bench, 0, Bytes());
+            ack.ack = una;
+            ack.window = window;
+            ack.ip_id = u16(id + k);
+            crafted.insert(ack.ip_id);
+            frames.push_back(tcp_to_engine(ack));
+        }
+        fault(0, "duplicate ACKs");
+        inject(bench, frames[0]);
+        inject(bench, frames[1]);
+        bench.run_ns(1000);
+
+        // Start the long frame, put the out-of-order segment 120 ns into it and the third duplicate ACK later,
+        // both timed from the long frame's start character
+        size_t first = log.frames.size();
+        u64 start_ps = 0;
+        bench.phy_rx.on_start = [&](u64 time_ps, u64) {
+            if (!start_ps) start_ps = time_ps;
+        };
+        blocker.place(bench, bench.now_ps + 600000);
+        bench.run_until([&] { return start_ps != 0; }, 50, "the long frame to start");
+        bench.phy_rx.on_start = nullptr;
+        TcpSegment ahead = peer_segment(bench, 2, Bytes(48, 0x5A));
+        ahead.seq += 4000;
+        ahead.ip_id = u16(0xB000 + rounds);
+        crafted.insert(ahead.ip_id);
+        u64 gap_ps = start_ps + 120000 - gap_lead_ps;
+        u64 third_ps = start_ps + u64(into * 1000) - third_lead_ps;
+        bench.run_until([&] { return bench.now_ps >= gap_ps; }, 50, "the time of the out-of-order segment");
+        u64 gap_pushed_ps = bench.now_ps;
+        fault(2, "out of order");
+        inject(bench, tcp_to_engine(ahead));
+        bench.run_until([&] { return bench.now_ps >= third_ps; }, 50, "the time of the third duplicate ACK");
+        u64 third_pushed_ps = bench.now_ps;
+        inject(bench, frames[2]);
+        u64 trigger_ps = 0, gap_arrival_ps = 0;
+        const EngineFrame* resend = nullptr;
+        bench.run_until(
+            [&] {
+                for (auto& entry : arrivals.frames) {
+                    if (entry.parsed.kind != ParsedFrame::kTcp) continue;
+                    if (entry.parsed.tcp.ip_id == u16(id + 2) && entry.arrival_ps > third_pushed_ps)
+                        trigger_ps = entry.arrival_ps;
+                    if (entry.parsed.tcp.ip_id == ahead.ip_id && entry.arrival_ps > gap_pushed_ps)
+                        gap_arrival_ps = entry.arrival_ps;
+                }
+                if (trigger_ps) resend = data_frame(log, first, port, una);
+                return trigger_ps && resend;
+            },
+            60, "the third duplicate ACK and the resend");
+        bench.peer->hold_acks(0, false);
+        bench.run_ns(1000);
+        rounds++;
+        resend = data_frame(log, first, port, una);
+
+        // The long frame's first copy, aborted or not, read from its raw header
+        const EngineFrame* long_frame = nullptr;
+        for (size_t i = first; i < log.frames.size() && !long_frame; i++) {
+            const Bytes& bytes = log.frames[i].bytes;
+            if (bytes.size() >= 64 && get16be(&bytes[34]) == blocker.port && get16be(&bytes[16]) > 40 &&
+                log.frames[i].start_ps >= blocker.pushed_ps)
+                long_frame = &log.frames[i];
+        }
+        if (!trigger_ps || !resend || !long_frame) {
+            Report::get().fail("round %u: duplicate ACK %s, resend %s, long frame %s", rounds, trigger_ps ? "seen" : "not seen",
+                               resend ? "seen" : "not seen", long_frame ? "seen" : "not seen");
+            break;
+        }
+        third_lead_ps = trigger_ps - third_pushed_ps;
+        if (gap_arrival_ps) gap_lead_ps = gap_arrival_ps - gap_pushed_ps;
+
+        // The pure ACK of session 2 that started between the long frame and the resend, if any
+        const EngineFrame* pure = nullptr;
+        for (size_t i = first; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            if (frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == acking_port &&
+                frame.parsed.tcp.payload.empty() && frame.start_ps > long_frame->start_ps &&
+                frame.start_ps < resend->start_ps)
+                pure = &frame;
+        }
+        u64 last_byte_ps = trigger_ps - kMacPeriodPs;
+        double latency = (double(resend->start_ps) - double(last_byte_ps)) / 1000.0;
+        worst_ns = std::max(worst_ns, latency);
+        behind += pure != nullptr;
+        Report::get().note("round %u: third duplicate ACK %.1f ns into the long frame of %zu bytes%s, %s, resend %.2f ns "
+                           "after its last byte",
+                           rounds, (double(trigger_ps) - double(long_frame->start_ps)) / 1000.0, long_frame->size,
+                           long_frame->poisoned ? " (aborted)" : "",
+                           pure ? "the pure ACK went between them" : "no pure ACK between them", latency);
+        TB_CHECK(latency <= 100, "round %u: resend %.2f ns after the third duplicate ACK%s, 100 ns allowed", rounds,
+                 latency, pure ? " behind a pure ACK" : "");
+    }
+    Report::get().note("%u rounds, %u with session 2's pure ACK between the long frame and the resend, worst %.2f ns",
+                       rounds, behind, worst_ns);
+    TB_CHECK(behind > 0, "no round put the pure ACK between the long frame and the resend");
+    arrivals.also = nullptr;
+    finish(bench);
+}
+
 // Bursts of ARP requests for the station's address from several hosts, on an idle line and while a
 // 9,000-byte frame holds the line so that the queues of replies fill
 static void test_arp_burst(Bench& bench) {
@@ -2738,6 +2892,7 @@ const std::vector<TestEntry>& link_tests() {
         {"keepalive-retx-abort", test_keepalive_retx_abort},
         {"keepalive-retx-reset", test_keepalive_retx_reset},
         {"rst-mac-reset-retx", test_rst_mac_reset_retx},
+        {"retx-behind-ack", test_retx_behind_ack},
         {"arp-burst", test_arp_burst},
     };
     return tests;

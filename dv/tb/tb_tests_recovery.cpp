@@ -1088,11 +1088,13 @@ void test_dup_ack_data(Bench& bench) {
             highest = segment.seq + u32(segment.payload.size());
             if (++segments == stop_after) bench.peer->pause(session, true);
         };
+        // The batched session gets a random mix, the other one 256-byte orders back to back, so that its own
+        // data frames follow each other on the line when the out-of-order segments arrive
         unsigned orders = 24 + unsigned(bench.random.below(24));
         for (unsigned i = 0; i < orders; i++) {
-            u8 type = kOrderTypes[bench.random.below(kOrderTypeCount)];
+            u8 type = session ? u8(2) : kOrderTypes[bench.random.below(kOrderTypeCount)];
             bench.push_order(u16(1 + 4 * session + int(bench.random.below(4))), type, type_length(type));
-            bench.run_ns(60 + double(bench.random.below(200)));
+            bench.run_ns(session ? 20 + double(bench.random.below(40)) : 60 + double(bench.random.below(200)));
         }
         bench.run_until([&] { return segments >= stop_after && tcp.in_flight() == 0; }, 400, "the peer to recover");
         tcp.on_segment_sent = nullptr;
