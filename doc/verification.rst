@@ -286,7 +286,8 @@ phase-syn-ack         Sixteen steps of three fresh sessions with MSS 88 and
                       and in order, no resend and every venue message.
 dup-ack-data          Eight rounds on a batched session and a speculating
                       one, each losing one segment of the peer while 24 to
-                      47 orders keep data waiting in the engine. The peer
+                      47 orders keep data waiting in the engine, 256-byte
+                      orders back to back on the speculating one. The peer
                       stops answering after three segments past the loss
                       until it has recovered. Every out-of-order segment
                       draws a pure ACK at the gap within 1 us, no gap draws
@@ -300,8 +301,7 @@ dup-ack-data          Eight rounds on a batched session and a speculating
 
 The sessions of ``dup-ack-data`` have a delayed-ACK time of 2 us, so that no
 ACK of in-order data is owed when a round starts and the first ACK after the
-gap is a duplicate for the peer. The peer of ``dup-ack-data`` pauses because
-the engine keeps no
+gap is a duplicate for the peer. The peer pauses because the engine keeps no
 out-of-order segment. New data that the peer sent during recovery would be
 lost a second time, past the recovery point, and RFC 6582 then needs three
 more duplicate ACKs or the RTO.
@@ -760,8 +760,8 @@ reset               speculative order of session 0 placed where the  session, ne
                                                                      aborted order was admitted
 =================== ================================================ ==============================================
 
-The duplicate-ACK rounds of ``preempt-own-staging`` count from the last byte
-of the third duplicate ACK. It is a 64-byte frame from lane 0, whose last byte
+The duplicate-ACK rounds of ``preempt-own-staging`` and ``retx-behind-ack``
+count from the last byte of the third duplicate ACK. It is a 64-byte frame from lane 0, whose last byte
 is sampled one MAC cycle before the terminate that the harness reports, so the
 test takes one MAC cycle off the reported arrival.
 
