@@ -521,3 +521,75 @@ list in the README names it.
        before the request and not yet due in the cycle before, as the text
        and the RTL do.
      - the early-emit tests, whose requests come 2 or 3 cycles before D
+   * - R-38
+     - The receive budget of the retransmission start counted 3 MAC cycles
+       from the last byte of the third duplicate ACK, while the figure
+       quoted for it (R 42.47 to 44.18 ns) was measured from the edge that
+       samples the word after the last byte, one MAC cycle later. From the
+       last byte R is up to 46.76 ns, and the long-frame rows come to
+       101.42 ns.
+     - serious
+     - The table counts 4 MAC cycles to the write of the last beat and
+       says where ``make measure-retx`` takes its trigger. With the held
+       beat of R-40 the long-frame rows come to 102.26 ns, which the text
+       gives as a miss by construction. The harness's trigger is reported
+       to the owners of the testbench.
+     - ``make measure-retx`` (every sample within 100 ns as the harness
+       takes it); the last-byte trigger is not yet covered
+   * - R-39
+     - A pure ACK or a control frame of bk_con granted into bk_tx's next
+       slot behind a long new-data frame, before R, is not aborted. The
+       long frame is, the line is free at R + 54.68 ns, and the short frame
+       then holds it for 11 MAC cycles, so the resend starts 127.04 ns after
+       the third duplicate ACK (96.75 ns after the RTO deadline). A short
+       frame queued in the FIFO behind a long frame's tail gives the same.
+     - serious
+     - Not fixed. The table names the case at 130.42 ns after the third
+       duplicate ACK. A limit on the beats that bk_mac takes ahead of the
+       line and a hold of short frames until a long frame's tail has left
+       are needed together, and lie outside bk_sch and bk_tx.
+     - not yet covered: ``make measure-retx`` samples each kind of frame
+       alone
+   * - R-40
+     - The table took the poisoned beat to be at bk_mac one cycle after
+       ``sch_tx_abort``, but with the transmit FIFO full bk_tx holds a beat
+       that bk_mac has not taken, unchanged, as the interface and the
+       checkers of bk_tx and bk_mac require. The poisoned beat then comes
+       behind it, and the long-frame rows came to 100.62 ns.
+     - moderate
+     - bk_tx never changes a held beat and applies the abort to the beat it
+       sends in the cycle of the abort. The long-frame bound counts from the
+       write of the held beat, R + 55.50 ns.
+     - ``make test-schtx`` and the top-level tests with the checker
+       ``a_mac_hold`` of bk_tx on
+   * - R-41
+     - The outcome of a speculative staging frame that a retransmission
+       aborts before its verdict was not given: a verdict after the abort
+       could fire ``a_spec_one_verdict``, or poison the resend that bk_tx
+       holds, and its count in SPEC_ABORTS was open.
+     - moderate
+     - bk_tx keeps waiting for the verdict, which poisons only a slot that
+       still holds the staging frame, and raises a reject event that
+       bk_sch counts in SPEC_ABORTS. An aborted frame whose order is
+       admitted is not counted.
+     - ``make test-schtx`` (the speculative frames of the staging phase);
+       a preempted speculative frame is not yet covered
+   * - R-42
+     - The staging rows of the cycle table contradicted the text of the
+       staging frames and the interface at the same commit, and the test
+       ``spec-rto`` fails a round whose admitted speculative frame is
+       aborted, which the abort of the resending session's own staging
+       frame (R-31) now does.
+     - moderate
+     - The text and the interface give the preemption of staging frames
+       and the outcomes of R-33 to R-35. The check of ``spec-rto`` that an
+       admitted speculative frame is never aborted belongs to the design
+       before R-31, and is left to the owners of the tests.
+     - top-level test ``spec-rto``
+   * - R-43
+     - The text gave 94.34 ns for the resending session's own staging frame,
+       the resend's own first beat with the line free, while the table gave
+       98.88 ns, where the aborted frame's tail holds the line.
+     - low
+     - The text gives the table's figure.
+     - review of the cycle table

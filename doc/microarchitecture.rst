@@ -564,10 +564,10 @@ From the trigger to the request:
    * - Step
      - Cycles
      - Worst
-   * - last byte on the receive 25GMII to the last beat written into the
-       receive FIFO
-     - 3 MAC
-     - 7.68 ns
+   * - last byte on the receive 25GMII (the edge that samples its word) to
+       the last beat written into the receive FIFO
+     - 4 MAC
+     - 10.24 ns
    * - receive FIFO crossing and bk_mac's output register
      - 4 to 5 core
      - 8.70 ns
@@ -578,8 +578,8 @@ From the trigger to the request:
      - 6 core
      - 10.43 ns
    * - third duplicate ACK to R
-     - 20 to 21 core and 3 MAC
-     - 44.20 ns
+     - 20 to 21 core and 4 MAC
+     - 46.76 ns
    * - phase of the RTO deadline within its core cycle
      - up to 1 core
      - 1.74 ns
@@ -593,7 +593,9 @@ From the trigger to the request:
 The crossing takes 3 or 4 core cycles through the three pointer stages of the
 FIFO, depending on where the write falls against the core clock, and one more
 for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
-44.18 ns after the third duplicate ACK. It takes the RTO trigger as the
+44.18 ns after its trigger for the third duplicate ACK, which it takes at the
+edge that samples the word after the last byte (the terminate of a 64-byte
+frame), one MAC cycle late. It takes the RTO trigger as the
 original's start character plus the RTO, which is earlier than the timer's
 deadline by the time from that start to the commit that starts the timer, and
 puts R 21.4 to 27.3 ns after it.
@@ -616,7 +618,8 @@ From R to the resend's first beat at bk_mac (``tx_mac_valid``):
    * - request to the abort
      - 1
      - ``sch_tx_abort``
-   * - abort to the poisoned last beat at bk_mac
+   * - abort to the poisoned last beat at bk_mac, when bk_mac takes the
+       beat held in the cycle of the abort
      - 1
      - ``tx_mac_abort``
    * - registered done of the session's own aborted frame to the resend's
@@ -640,7 +643,12 @@ the next frame comes at the earliest after the frame's FCS, its terminate and
   bk_mac in cycle P, is written within one MAC cycle, has at most 16 beats of
   the FIFO to leave ahead of and with it, and the FCS, terminate and gap take
   3 MAC cycles more. The next start character is at most 20 MAC cycles
-  (51.20 ns) after cycle P begins.
+  (51.20 ns) after cycle P begins. bk_tx holds a beat that bk_mac has not
+  taken unchanged, so when the FIFO is full in the cycle of the abort, the
+  poisoned beat follows the held beat k instead. k is written at most one MAC
+  cycle after R+1 begins, and the poisoned beat is read right after it, at
+  most 17 reads later, so the line is free at most R + 1.74 + 2.56 + 51.20 =
+  R + 55.50 ns. This is the bound of the long-frame rows.
 * A short frame of at most 62 bytes, whose first beat is presented in cycle
   F, starts at most 17.1 ns after cycle F, and with its FCS, preamble and
   gap holds the line for 11 MAC cycles (28.16 ns), so the next start
@@ -649,7 +657,7 @@ the next frame comes at the earliest after the frame's FCS, its terminate and
 The resend starts at the later of the two times: its own first beat plus
 17.1 ns, and the end of the line held by the frame ahead. The table gives
 each kind of frame that can hold the line at R in its worst placement, with
-the request at its worst (44.20 ns after the third duplicate ACK, 13.91 ns
+the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
 after the RTO deadline).
 
 .. list-table::
@@ -666,58 +674,67 @@ after the RTO deadline).
      - its grant and read
      - R+13, R+19 after a rewind
      -
-     - 83.91
+     - 86.47
      - 64.05
    * - new data, early frame after its latch or zero-window probe of another
        session
-     - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2,
-       and its read is cancelled (R+4) before the resend's read
+     - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2
+       or behind the held beat, and its read is cancelled (R+4) before the
+       resend's read
      - R+16
-     - 54.68
-     - 98.88
-     - 68.59
+     - 55.50
+     - 102.26
+     - 69.41
    * - staging frame of another session
      - the FIFO: aborted as new data, its staging rows drain beside the
        resend's read
      - R+13
-     - 54.68
-     - 98.88
-     - 68.59
+     - 55.50
+     - 102.26
+     - 69.41
    * - staging or early frame of the resending session
-     - the frame's done (at most R+5, its poisoned beat taken at most two
-       cycles after R+2), then a grant two cycles after the registered done,
-       or the rewind in the cycle after it
+     - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
+       at most two cycles after R+2), then a grant two cycles after the
+       registered done, or the rewind in the cycle after it
      - R+19, R+25 after a rewind
-     - 54.68
-     - 98.88
+     - 55.50
+     - 102.26
      - 74.49
    * - early frame of another session before its latch
      - the poisoned beat, behind its beat 0 in the FIFO
      - R+13
      - 48.74
-     - 92.94
+     - 95.50
      - 62.65
    * - pure ACK (54 bytes, 7 beats)
      - granted in R at the latest, its last beat leaves bk_tx's header slot
        in R+8
      - R+19
      - 48.74
-     - 94.34
+     - 96.90
      - 64.05
    * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
      - granted in R at the latest, its last beat leaves the header slot in
        R+9
      - R+20
      - 48.74
-     - 96.08
+     - 98.64
      - 65.79
    * - RST for a segment of no session, keepalive probe
      - aborted, it leaves the header slot by R+2 without a beat or with a
        poisoned one
      - R+13
      - 47.00
-     - 91.20
+     - 93.76
      - 60.91
+   * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
+       long abortable frame, or in the FIFO behind a long frame's tail
+     - the long frame's line time as above, then the short frame, which is
+       not aborted and holds the line for 11 MAC cycles
+     - R+20
+     - 83.66
+     - 130.42
+     - 97.57
    * - retransmission of another session
      - not aborted (R-32)
      - after it
@@ -734,23 +751,37 @@ a retransmission is pending (see below), so the short frames can be granted
 in cycle R at the latest, because their decision was made in R-1 before the
 request was seen.
 
-The worst case over every kind is 98.88 ns, a long frame ahead of the resend,
-and it leaves 1.12 ns. Of it, 44.20 ns lie in the receive path and 51.20 ns in
-the transmit FIFO and the MAC. bk_sch and bk_tx add the two cycles from R to
-the poisoned beat, one less than before, because bk_tx now applies the abort
-to the beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle
-later. The next largest are 96.08 ns (a control frame of bk_con) and 94.34 ns
-(a pure ACK, or the resending session's own staging frame). For the own frame,
-the resend no longer waits the 7 cycles of the stale mask after the done: the
-registered done of the session's aborted frame makes its pending resend a
-candidate of the next cycle, as a resend request is in the cycle it arrives,
-because the resend reads una and snd_max, which the aborted frame leaves
-alone. Without these two cuts the long frame would come to 100.62 ns and the
-own staging frame to 101.33 ns. The short frames rely on the hold of every
-grant but a retransmission's from R+1 on: without it a control frame decided
-in R would be granted in R+1 and put the resend at 97.82 ns. A staging frame
-of another session relies on bk_tx taking the rows of an aborted staging frame
-beside the read port, so that the resend's read does not wait for them.
+The 100 ns does not hold by construction after the third duplicate ACK for a
+long frame ahead of the resend (102.26 ns), and for a short frame that is not
+aborted queued behind a long one (130.42 ns). Of the long-frame figure,
+46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
+MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
+beat. After the RTO deadline every row holds, the worst being 97.57 ns. Both
+misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
+41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
+on the beats that bk_mac takes ahead of the line would bring the long-frame
+row to about 82 ns, and is left to the MAC. A short frame behind a long one
+would still come to about 110 ns with it, because a started frame is padded
+to 60 bytes, so such a frame must also wait to be granted until the long
+frame's tail has left the FIFO. ``make measure-retx`` samples neither worst placement,
+because its new-data frames are early frames of one length and its short
+frames come alone. The rows that hold are 98.64 ns (a control frame of bk_con
+alone at R), 96.90 ns (a pure ACK alone at R) and 86.47 ns on an idle line.
+
+bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
+beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
+which saves a core cycle whenever bk_mac takes the beat held in that cycle.
+For the resending session's own aborted frame, the resend no longer waits the
+7 cycles of the stale mask after the done: the registered done of the
+session's aborted frame makes its pending resend a candidate of the next
+cycle, as a resend request is in the cycle it arrives, because the resend
+reads una and snd_max, which the aborted frame leaves alone. Without it the
+resend's own first beat would come at R+23 (103.86 ns). The rows of the short
+frames alone at R rely on the hold of every grant but a retransmission's from
+R+1 on: without it a control frame decided in R would be granted in R+1 and
+put the resend at 100.38 ns. A staging frame of another session relies on
+bk_tx taking the rows of an aborted staging frame beside the read port, so
+that the resend's read does not wait for them.
 
 A retransmission never aborts another one. When two sessions ask within a few
 cycles of each other, the second resend starts after the first has left the
@@ -1172,8 +1203,12 @@ order then leaves from its partition after the resend, in stream order. An
 aborted frame whose order is admitted is not counted in ``SPEC_ABORTS``, and
 one whose order is rejected is counted once, whichever ended it first. bk_tx
 takes the rest of an aborted staging frame's rows from bk_ing beside its read
-port, and its verdict when it comes, so the next read of bk_rtx is issued at
-once.
+port, so the next read of bk_rtx is issued at once. It keeps waiting for the
+aborted frame's verdict, which comes as for any staging frame, and grants no
+staging or early frame until it is in. A reject then raises the reject event
+and poisons nothing else, because the poisoning applies only to a slot that
+still holds the staging frame, so a resend that bk_tx holds meanwhile is left
+alone.
 
 Until a staging frame of a session is done, bk_sch grants nothing else of that
 session, and a rewind or a resend of it aborts the frame and waits for its
