@@ -881,7 +881,9 @@ Without that wait, the random traffic of ``make test-schtx`` with 3 percent
 loss was resent without end, because every resend also ended the frames
 granted since the one before. From the
 cycle after a request arrives until no request is pending, bk_sch grants
-retransmissions only. Every other frame, a control frame of bk_con or a pure
+retransmissions only. A rewind stays pending until its first go-back segment
+is granted, as long as the window lets that segment go, so that no staging or
+new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
 ACK included, waits, and one that was decided in the arrival cycle is
 withdrawn at its grant. The pulse therefore ends exactly the frames that were
 granted before it, and a new-data frame in bk_tx's next slot cannot go whole

@@ -153,6 +153,7 @@ module bk_sch (
   wire [   N-1:0] sch_resend;
   wire [   N-1:0] sch_fin_sent;
   wire [   N-1:0] sch_rto_sent;
+  wire [   N-1:0] sch_rto_one;
   wire [   N-1:0] sch_erl_wait;
   wire [   N-1:0] sch_una_moved;
   wire [   N-1:0] sch_fresh;
@@ -224,8 +225,10 @@ module bk_sch (
     end
   endgenerate
 
-  // Preemption: a pending retransmission holds every other grant and aborts what bk_tx holds
-  wire [N-1:0] sch_retx_wait = (sch_resend | sch_rewind) & sch_open;
+  // Preemption: a pending retransmission holds every other grant and aborts what bk_tx holds. A
+  // rewind stays pending until its first go-back segment is granted, while that one can go.
+  wire [N-1:0] sch_goback_owed = sch_rto_one & ~sch_rto_sent & sch_win_below_max & sch_win_data_ok;
+  wire [N-1:0] sch_retx_wait = (sch_resend | sch_rewind | sch_goback_owed) & sch_open;
   wire sch_block_new = |sch_retx_wait;
 
   // Control frames and the FIN sent again
@@ -580,6 +583,7 @@ module bk_sch (
       .sch_rewind            (sch_rewind),
       .sch_resend            (sch_resend),
       .sch_fin_sent          (sch_fin_sent),
+      .sch_rto_one           (sch_rto_one),
       .sch_rto_sent          (sch_rto_sent),
       .sch_erl_wait          (sch_erl_wait),
       .sch_una_moved         (sch_una_moved),

@@ -66,6 +66,7 @@ module bk_sch_state (
     output wire [  63:0] sch_resend,
     output wire [  63:0] sch_fin_sent,
     output wire [  63:0] sch_rto_sent,
+    output wire [  63:0] sch_rto_one,
     output wire [  63:0] sch_erl_wait,
     output wire [  63:0] sch_una_moved,
     // flags for the pick
@@ -141,6 +142,7 @@ module bk_sch_state (
   assign sch_resend = sch_resend_q;
   assign sch_fin_sent = sch_fin_sent_q;
   assign sch_rto_sent = sch_rto_sent_q;
+  assign sch_rto_one = sch_rto_one_q;
   assign sch_erl_wait = sch_erl_wait_q;
   assign sch_una_moved = sch_una_moved_q;
 
