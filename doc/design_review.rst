@@ -436,8 +436,7 @@ list in the README names it.
        frame of that session already is, and keep its request waiting for
        the done (DR-13). The order then leaves from its partition after the
        resend, in stream order.
-     - not yet covered: ``make measure-retx`` takes its staging frames from
-       another session
+     - top-level test ``preempt-own-staging``
    * - R-32
      - A retransmission aborts no other retransmission. With session 1's
        RTO rewind and session 2's resend request in consecutive cycles on
@@ -467,7 +466,7 @@ list in the README names it.
      - The row should say that an admitted order whose segment was aborted
        is held in its partition like any unsent byte, and is lost with the
        session when it is reset before it leaves.
-     - not yet covered
+     - top-level test ``preempt-staging-reset``
    * - R-34
      - bk_sch sends an aborted keepalive probe again from a flag of its own
        once the session is fresh and idle and no retransmission is pending,
@@ -479,7 +478,7 @@ list in the README names it.
      - low
      - Clear the flag on a clear or init of the session, and offer the probe
        only while the session is ESTABLISHED.
-     - not yet covered: ``keepalive-retx-abort`` keeps the session open
+     - top-level test ``keepalive-retx-reset``
    * - R-35
      - A RST for a segment of no session has its first beat at the MAC when
        ``mac_rst_n`` falls, and a resend request aborts it in the next
@@ -490,7 +489,7 @@ list in the README names it.
      - low
      - The interface should give the outcome for the two together, which
        is that the RST is sent again once the MAC is up.
-     - not yet covered
+     - top-level test ``rst-mac-reset-retx``
    * - R-36
      - bk_bat takes the clock's step from the difference of its low 8 bits,
        which is exact only below 256 ns a cycle, while TIME_INC_INT has no
@@ -548,8 +547,7 @@ list in the README names it.
        duplicate ACK. A limit on the beats that bk_mac takes ahead of the
        line and a hold of short frames until a long frame's tail has left
        are needed together, and lie outside bk_sch and bk_tx.
-     - not yet covered: ``make measure-retx`` samples each kind of frame
-       alone
+     - top-level test ``retx-behind-ack`` (known to fail)
    * - R-40
      - The table took the poisoned beat to be at bk_mac one cycle after
        ``sch_tx_abort``, but with the transmit FIFO full bk_tx holds a beat
@@ -572,8 +570,8 @@ list in the README names it.
        still holds the staging frame, and raises a reject event that
        bk_sch counts in SPEC_ABORTS. An aborted frame whose order is
        admitted is not counted.
-     - ``make test-schtx`` (the speculative frames of the staging phase);
-       a preempted speculative frame is not yet covered
+     - ``make test-schtx`` (the speculative frames of the staging phase)
+       and top-level test ``preempt-own-staging`` (SPEC_ABORTS unchanged)
    * - R-42
      - The staging rows of the cycle table contradicted the text of the
        staging frames and the interface at the same commit, and the test
