@@ -252,6 +252,11 @@ tx_sch_done_len      14
 tx_sch_done_ack      32    ack field the frame carried
 ==================== ===== ===================================================
 
+bk_tx to bk_sch, reject of a speculative staging frame: ``tx_sch_rej_valid``
+(one cycle, with the verdict) and ``tx_sch_rej_session`` (6). bk_sch counts it
+in ``SPEC_ABORTS``. bk_con to bk_sch: ``con_state`` (64 x 4), for the keepalive
+probe sent again.
+
 bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
 ``sch_rtx_commit_seq``, ``sch_rtx_commit_len``, ``sch_rtx_commit_retx`` (the
 segment starts below snd_max) and ``sch_rtx_commit_fin`` (our FIN, with length
@@ -580,33 +585,248 @@ Retransmission start
 ~~~~~~~~~~~~~~~~~~~~
 
 The retransmission target counts from the third duplicate ACK (its last byte
-on the 25GMII) or from the RTO deadline to the first byte of the resent frame
-on the 25GMII. The steps in bk_trx and bk_rtx are fixed:
+on the receive 25GMII) or from the RTO deadline to the start character of the
+resent frame on the transmit 25GMII, and it is 100 ns. Cycle R below is the
+core cycle in which the resend request (``trx_sch_resend_valid``) or the
+rewind (``rtx_sch_rewind_valid``) is high at bk_sch. Core cycles are 1.739 ns
+and MAC cycles 2.560 ns.
 
-=============================================== ================ ==========================
-Step                                            Core cycles      Signal at its end
-=============================================== ================ ==========================
-bk_trx, segment taken to the resend request     6                ``trx_sch_resend_valid``
-bk_rtx, clock at the deadline to the rewind     4 to 7           ``rtx_sch_rewind_valid``
-bk_sch, resend or rewind request to the abort   1                ``sch_tx_abort``
-bk_sch, done of the aborted frame to the grant  7                ``sch_tx_valid``
-bk_sch, resend request on an idle session to    2                ``sch_tx_valid``
-the grant
-=============================================== ================ ==========================
+From the trigger to the request:
 
-The rewind takes one cycle more than before the timer actions were
-registered (3 to 6), for the timing of the scan. The receive side before bk_trx
-and the scheduler, bk_tx and the MAC after it make up the rest of the
-measured figure (``make measure-retx``).
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 15
+
+   * - Step
+     - Cycles
+     - Worst
+   * - last byte on the receive 25GMII (the edge that samples its word) to
+       the last beat written into the receive FIFO
+     - 4 MAC
+     - 10.24 ns
+   * - receive FIFO crossing and bk_mac's output register
+     - 4 to 5 core
+     - 8.70 ns
+   * - bk_rxp, last beat to the segment at bk_trx
+     - 10 core
+     - 17.39 ns
+   * - bk_trx, segment taken to the resend request
+     - 6 core
+     - 10.43 ns
+   * - third duplicate ACK to R
+     - 20 to 21 core and 4 MAC
+     - 46.76 ns
+   * - phase of the RTO deadline within its core cycle
+     - up to 1 core
+     - 1.74 ns
+   * - bk_rtx, clock at the deadline to the rewind
+     - 4 to 7 core
+     - 12.17 ns
+   * - RTO deadline to R
+     - 4 to 8 core
+     - 13.91 ns
+
+The crossing takes 3 or 4 core cycles through the three pointer stages of the
+FIFO, depending on where the write falls against the core clock, and one more
+for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
+44.18 ns after its trigger for the third duplicate ACK, which it takes at the
+edge that samples the word after the last byte (the terminate of a 64-byte
+frame), one MAC cycle late. It takes the RTO trigger as the
+original's start character plus the RTO, which is earlier than the timer's
+deadline by the time from that start to the commit that starts the timer, and
+puts R 21.4 to 27.3 ns after it.
+
+From R to the resend's first beat at bk_mac (``tx_mac_valid``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 15 30
+
+   * - Step
+     - Core cycles
+     - Signal at its end
+   * - resend request to the grant, session idle
+     - 2
+     - ``sch_tx_valid``
+   * - rewind to the first go-back grant, session idle
+     - 8
+     - ``sch_tx_valid``
+   * - request to the abort
+     - 1
+     - ``sch_tx_abort``
+   * - abort to the poisoned last beat at bk_mac, when bk_mac takes the
+       beat held in the cycle of the abort
+     - 1
+     - ``tx_mac_abort``
+   * - registered done of the session's own aborted frame to the resend's
+       grant
+     - 2
+     - ``sch_tx_valid``
+   * - grant of a frame read from bk_rtx to its first beat
+     - 11
+     - ``tx_mac_valid``
+
+On the transmit side, the resend's first beat at bk_mac is followed by its
+second beat one core cycle later, which crosses the transmit FIFO in 3 to 4
+MAC cycles, and the start character follows 2 MAC cycles after that: 14.5 to
+17.1 ns (``make measure-retx`` gave 14.8 to 16.9 ns on an idle line). A frame
+ahead of the resend holds the line until its end, and the start character of
+the next frame comes at the earliest after the frame's FCS, its terminate and
+12 idle characters. Two bounds follow from this:
+
+* A long frame fills the transmit FIFO, because bk_tx writes a beat every core
+  cycle and the MAC reads one every MAC cycle. Its last beat, presented to
+  bk_mac in cycle P, is written within one MAC cycle, has at most 16 beats of
+  the FIFO to leave ahead of and with it, and the FCS, terminate and gap take
+  3 MAC cycles more. The next start character is at most 20 MAC cycles
+  (51.20 ns) after cycle P begins. bk_tx holds a beat that bk_mac has not
+  taken unchanged, so when the FIFO is full in the cycle of the abort, the
+  poisoned beat follows the held beat k instead. k is written at most one MAC
+  cycle after R+1 begins, and the poisoned beat is read right after it, at
+  most 17 reads later, so the line is free at most R + 1.74 + 2.56 + 51.20 =
+  R + 55.50 ns. This is the bound of the long-frame rows.
+* A short frame of at most 62 bytes, whose first beat is presented in cycle
+  F, starts at most 17.1 ns after cycle F, and with its FCS, preamble and
+  gap holds the line for 11 MAC cycles (28.16 ns), so the next start
+  character is at most 45.26 ns after cycle F.
+
+The resend starts at the later of the two times: its own first beat plus
+17.1 ns, and the end of the line held by the frame ahead. The table gives
+each kind of frame that can hold the line at R in its worst placement, with
+the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
+after the RTO deadline).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 10 10 10 10
+
+   * - Frame held at R
+     - What the resend waits for
+     - First beat of the resend
+     - Line free (ns after R)
+     - After the third duplicate ACK (ns)
+     - After the RTO deadline (ns)
+   * - none
+     - its grant and read
+     - R+13, R+19 after a rewind
+     -
+     - 86.47
+     - 64.05
+   * - new data, early frame after its latch or zero-window probe of another
+       session
+     - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2
+       or behind the held beat, and its read is cancelled (R+4) before the
+       resend's read
+     - R+16
+     - 55.50
+     - 102.26
+     - 69.41
+   * - staging frame of another session
+     - the FIFO: aborted as new data, its staging rows drain beside the
+       resend's read
+     - R+13
+     - 55.50
+     - 102.26
+     - 69.41
+   * - staging or early frame of the resending session
+     - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
+       at most two cycles after R+2), then a grant two cycles after the
+       registered done, or the rewind in the cycle after it
+     - R+19, R+25 after a rewind
+     - 55.50
+     - 102.26
+     - 74.49
+   * - early frame of another session before its latch
+     - the poisoned beat, behind its beat 0 in the FIFO
+     - R+13
+     - 48.74
+     - 95.50
+     - 62.65
+   * - pure ACK (54 bytes, 7 beats)
+     - granted in R at the latest, its last beat leaves bk_tx's header slot
+       in R+8
+     - R+19
+     - 48.74
+     - 96.90
+     - 64.05
+   * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
+     - granted in R at the latest, its last beat leaves the header slot in
+       R+9
+     - R+20
+     - 48.74
+     - 98.64
+     - 65.79
+   * - RST for a segment of no session, keepalive probe
+     - aborted, it leaves the header slot by R+2 without a beat or with a
+       poisoned one
+     - R+13
+     - 47.00
+     - 93.76
+     - 60.91
+   * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
+       long abortable frame, or in the FIFO behind a long frame's tail
+     - the long frame's line time as above, then the short frame, which is
+       not aborted and holds the line for 11 MAC cycles
+     - R+20
+     - 83.66
+     - 130.42
+     - 97.57
+   * - retransmission of another session
+     - not aborted (R-32)
+     - after it
+     - see below
+     - see below
+     - see below
+
+The line-free column is measured from the start of cycle R. The long-frame
+rows come to R + 2 core cycles + 51.20 ns. A short frame granted in cycle R
+presents its first beat in R+2 (R + 3.48 ns + 45.26 ns). A RST or keepalive
+probe that has started presents its poisoned beat in R+1 and is padded to 60
+bytes on the line. No frame but a retransmission is granted from R+1 on while
+a retransmission is pending (see below), so the short frames can be granted
+in cycle R at the latest, because their decision was made in R-1 before the
+request was seen.
+
+The 100 ns does not hold by construction after the third duplicate ACK for a
+long frame ahead of the resend (102.26 ns), and for a short frame that is not
+aborted queued behind a long one (130.42 ns). Of the long-frame figure,
+46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
+MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
+beat. After the RTO deadline every row holds, the worst being 97.57 ns. Both
+misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
+41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
+on the beats that bk_mac takes ahead of the line would bring the long-frame
+row to about 82 ns, and is left to the MAC. A short frame behind a long one
+would still come to about 110 ns with it, because a started frame is padded
+to 60 bytes, so such a frame must also wait to be granted until the long
+frame's tail has left the FIFO. ``make measure-retx`` samples neither worst placement,
+because its new-data frames are early frames of one length and its short
+frames come alone. The rows that hold are 98.64 ns (a control frame of bk_con
+alone at R), 96.90 ns (a pure ACK alone at R) and 86.47 ns on an idle line.
+
+bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
+beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
+which saves a core cycle whenever bk_mac takes the beat held in that cycle.
+For the resending session's own aborted frame, the resend no longer waits the
+7 cycles of the stale mask after the done: the registered done of the
+session's aborted frame makes its pending resend a candidate of the next
+cycle, as a resend request is in the cycle it arrives, because the resend
+reads una and snd_max, which the aborted frame leaves alone. Without it the
+resend's own first beat would come at R+23 (103.86 ns). The rows of the short
+frames alone at R rely on the hold of every grant but a retransmission's from
+R+1 on: without it a control frame decided in R would be granted in R+1 and
+put the resend at 100.38 ns. A staging frame of another session relies on
+bk_tx taking the rows of an aborted staging frame beside the read port, so
+that the resend's read does not wait for them.
+
+A retransmission never aborts another one. When two sessions ask within a few
+cycles of each other, the second resend starts after the first has left the
+line, up to about 560 ns after its trigger for a first resend of 1,514 bytes
+at MSS 1,460. This is the one case in which the 100 ns does not hold.
 
 bk_trx drives the resend request from its write-back stage rather than from a
 register behind it, and bk_sch counts a resend or rewind request toward
-``sch_tx_abort`` in the cycle it arrives. A new-data frame that holds the line
-is therefore aborted in the cycle after the write-back. On a loaded line the
-resend starts as soon as the aborted frame has left the MAC's FIFO, so only
-the cycles up to the abort count there, and the read of bk_rtx overlaps the
-drain. ``make measure-retx`` gives 97.28 ns after the third duplicate ACK on a
-loaded line and 81.92 ns on an idle one.
+``sch_tx_abort`` in the cycle it arrives.
 
 bk_sch picks a session of each class in two registered levels. The first
 level picks one session in each group of eight and registers it, and the
@@ -615,14 +835,9 @@ reads its sequence number and length into the decision register. The first
 level works one cycle ahead: it takes a session whose stale count is in its
 last cycle, and a resend request in the cycle it arrives, so a resend is
 decided in the same cycle as with a one-level pick and no cycle is added on
-this path. The done of the aborted frame is registered, the session is masked
-for ``BK_SCH_STALE`` cycles while its window catches up, and the grant follows
-in the seventh cycle after the done.
-On commit ``176c446`` ``make measure-retx`` gives 97.28 ns on a loaded line
-and 81.92 ns on an idle one, the same as before the change (97.28 ns again on
-``934056d``), and
-``make test-schrtx`` sends the first go-back segment eight cycles after the
-rewind pulse, for every offset of the ACK up to the rewind's first cycle.
+this path. ``make test-schrtx`` sends the first go-back segment eight cycles
+after the rewind pulse, for every offset of the ACK up to the rewind's first
+cycle.
 
 bk_sch and bk_tx
 ~~~~~~~~~~~~~~~~
@@ -669,8 +884,7 @@ also when the FIN is sent again. A control frame that takes rd waits until
 its session is open and settled. An ARP request or reply has no sequence number
 and is granted whatever the state of its session, because a request goes out
 before the session opens and a reply uses session 0 only as its channel.
-``sch_tx_abort`` asks bk_tx to abort every
-new-data and probe frame whose last beat has not gone, for a retransmission. bk_tx starts a frame without payload two cycles after its
+bk_tx starts a frame without payload two cycles after its
 grant. A frame with payload from bk_rtx starts once its payload sum is in, two
 cycles after the sum, so that the MAC is never left without a beat between the
 header and the payload. A staging frame starts at its grant, as described under
@@ -687,10 +901,63 @@ check are taken in the cycle before, so the frame of bk_con reaches the
 decision register through its kind and valid only. A FIN whose session
 receives a close notice is therefore granted a cycle later than before.
 
+A retransmission preempts the frames that bk_tx holds for other purposes.
+``sch_tx_abort`` is a one-cycle pulse that ends every frame of these kinds that
+bk_tx holds in either slot, in the cycle of the pulse:
+
+* new data, a zero-window probe and an early frame, before or after its latch,
+* a staging frame, of the resending session or another,
+* a RST for a segment of no session and a keepalive probe.
+
+Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
+are never aborted. bk_tx sends a poisoned last beat in place of the beat that
+the frame would have sent in that cycle, or drops a frame that has not sent
+its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
+after the pulse. A frame whose last beat has already gone is not touched and
+commits.
+
+bk_sch raises the pulse in the cycle after a resend or rewind request arrives,
+or in any later cycle while one is pending, when bk_tx holds an abortable frame
+that no earlier pulse has ended and the requesting session waits for no frame
+of its own that an abort does not end. It counts the abortable frames from
+their grant to their done at its port, before the done's own register, and
+the ones already ended, so it never raises the pulse while bk_tx holds none.
+After a pulse it raises no other until bk_tx holds no abortable frame.
+Without that wait, the random traffic of ``make test-schtx`` with 3 percent
+loss was resent without end, because every resend also ended the frames
+granted since the one before. From the
+cycle after a request arrives until no request is pending, bk_sch grants
+retransmissions only. A rewind stays pending until its first go-back segment
+is granted, as long as the window lets that segment go, so that no staging or
+new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
+ACK included, waits, and one that was decided in the arrival cycle is
+withdrawn at its grant. The pulse therefore ends exactly the frames that were
+granted before it, and a new-data frame in bk_tx's next slot cannot go whole
+ahead of the resend.
+
+A resend or rewind of a session that has a frame in bk_tx waits for that
+frame's done, as before, so a frame that rolls back never has bytes sent
+behind it. When the session's last frame is an aborted one and a resend is
+pending, its registered done makes the resend a candidate of the next cycle,
+as an arriving request is, and the stale mask is not waited for, because the
+resend reads una and snd_max, which the aborted frame leaves alone. A rewind
+still starts in the cycle after the done.
+
+An aborted keepalive probe is sent again by bk_sch, because bk_con has already
+let it go. The done of the aborted probe sets a flag of the session, and the
+probe is offered again once the session is fresh and idle with no
+retransmission pending, as the FIN is sent again, with rd - 1 as its
+sequence number and rcv_nxt as its ack. The flag is offered only while
+``con_state`` shows the session ESTABLISHED, and a grant of the probe or an
+init or clear of the session clears it (R-34). An aborted RST for a segment
+of no session is offered again by bk_rxp.
+
 A RST for a segment that matches no session is granted as a frame of kind
-``BK_FR_REPLY`` under a scheduler class of its own. It ranks below a frame of bk_con that can be granted in
-the same cycle and below the retransmission classes (resend and go-back), and
-above the FIN sent again, pure ACKs, data and probes. It waits behind
+``BK_FR_REPLY`` under a scheduler class of its own. It ranks below the
+retransmission classes (resend and go-back) and below a frame of bk_con that
+can be granted in the same cycle, and above the FIN and keepalive probe sent
+again, pure ACKs, data and probes. The retransmission classes rank above the
+control frames of bk_con, which wait while a retransmission is pending. It waits behind
 retransmissions because a RST for a stranger has no deadline, while a
 retransmission must start within 100 ns. A resend or a go-back after a rewind
 is one segment per request, so the RST cannot starve. With nothing else
@@ -706,6 +973,9 @@ A RST is not picked while any session has a resend or rewind pending, and
 ``sch_tx_abort`` aborts a RST that bk_tx holds, like a new-data frame. A RST
 that was granted into bk_tx's next slot behind a new-data frame therefore
 never goes to the line ahead of the retransmission that preempts that frame.
+A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
+and that a retransmission then aborts, has a done with ``commit`` low and is
+offered again once the MAC is up (R-35).
 bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
@@ -1076,13 +1346,24 @@ partition always agree. Such an order counts as admitted, not as a reject 7. A r
 venue rate, a failed ingress check, the session closed meanwhile) ends with a
 poisoned FCS. Its rd rolls back to the frame's sequence number, snd_max and
 the pending ACK stay, and the reject reaches its user with its reason code.
-bk_sch counts it in ``SPEC_ABORTS``. A retransmission does not preempt a
-staging frame. It waits for the frame to be done, which takes at most the 39
-beats of a 256-byte order.
+bk_sch counts it in ``SPEC_ABORTS``, from bk_tx's reject event
+(``tx_sch_rej_valid`` with ``tx_sch_rej_session``), which bk_tx raises when the
+verdict of a granted staging frame rejects its order. A retransmission aborts
+a staging frame like new data. Its rd rolls back at the done, and an admitted
+order then leaves from its partition after the resend, in stream order. An
+aborted frame whose order is admitted is not counted in ``SPEC_ABORTS``, and
+one whose order is rejected is counted once, whichever ended it first. bk_tx
+takes the rest of an aborted staging frame's rows from bk_ing beside its read
+port, so the next read of bk_rtx is issued at once. It keeps waiting for the
+aborted frame's verdict, which comes as for any staging frame, and grants no
+staging or early frame until it is in. A reject then raises the reject event
+and poisons nothing else, because the poisoning applies only to a slot that
+still holds the staging frame, so a resend that bk_tx holds meanwhile is left
+alone.
 
 Until a staging frame of a session is done, bk_sch grants nothing else of that
-session, and a rewind or a resend of it waits, so a frame that later rolls back
-never has bytes sent behind it. After an admitted frame is done, rd lies past
+session, and a rewind or a resend of it aborts the frame and waits for its
+done, so a frame that later rolls back never has bytes sent behind it (R-31). After an admitted frame is done, rd lies past
 the closed boundary until the order is written and its close notice arrives,
 which can take tens of cycles while reads hold the partition's write port.
 bk_sch keeps holding the session's other grants until the closed boundary has
@@ -1250,8 +1531,8 @@ poisoned FCS, bk_mac pads it to 60 bytes, and no read is issued. The frame
 consumes no sequence space and is not counted in any counter. Once it is done,
 the batch is sent from its partition as window-limited data.
 
-A retransmission of another session aborts an early frame like a new-data
-frame, before or after the latch. bk_sch moves rd only while the frame still
+A retransmission aborts an early frame like a new-data frame, before or after
+the latch, whether it is of the same session or another. bk_sch moves rd only while the frame still
 waits for its latch. A latch that meets the aborted frame's done in D+1 or D+2,
 or comes after it, leaves rd where it is, and a done after D+2 rolls rd back to
 the frame's sequence number. bk_tx applies a latch only to an early frame that
