@@ -92,13 +92,77 @@ module bk_rtx_tmr (
     end
   endfunction
 
-  wire [BK_RTO_W-1:0] rtx_init_rto = rtx_clamp(
-      {
-        3'd0, BK_RTX_INIT_RTO_NS
-      },
-      cfg_ses_min_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W],
-      cfg_ses_max_rto_ns[BK_RTO_W*con_init_session+:BK_RTO_W]
-  );
+  // Compare every session's RTO range with the initial RTO a cycle ahead, so that an open only
+  // selects among the floor, the ceiling and the constant. The settings are static while a
+  // session opens, and the compares would not fit behind the port budget. The range compare
+  // is kept in 16-bit halves for the same reason.
+  reg [BK_SESSIONS-1:0] rtx_init_over_q;
+  reg [BK_SESSIONS-1:0] rtx_init_low_q;
+  reg [BK_SESSIONS-1:0] rtx_range_high_lt_q;
+  reg [BK_SESSIONS-1:0] rtx_range_high_eq_q;
+  reg [BK_SESSIONS-1:0] rtx_range_low_lt_q;
+  integer range_ses;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_init_over_q <= {BK_SESSIONS{1'b0}};
+      rtx_init_low_q <= {BK_SESSIONS{1'b0}};
+      rtx_range_high_lt_q <= {BK_SESSIONS{1'b0}};
+      rtx_range_high_eq_q <= {BK_SESSIONS{1'b0}};
+      rtx_range_low_lt_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      for (range_ses = 0; range_ses < BK_SESSIONS; range_ses = range_ses + 1) begin
+        rtx_init_over_q[range_ses] <=
+            BK_RTX_INIT_RTO_NS > cfg_ses_max_rto_ns[BK_RTO_W*range_ses+:BK_RTO_W];
+        rtx_init_low_q[range_ses] <=
+            BK_RTX_INIT_RTO_NS < cfg_ses_min_rto_ns[BK_RTO_W*range_ses+:BK_RTO_W];
+        rtx_range_high_lt_q[range_ses] <= cfg_ses_max_rto_ns[BK_RTO_W*range_ses+HalfW+:HalfW] <
+            cfg_ses_min_rto_ns[BK_RTO_W*range_ses+HalfW+:HalfW];
+        rtx_range_high_eq_q[range_ses] <= cfg_ses_max_rto_ns[BK_RTO_W*range_ses+HalfW+:HalfW] ==
+            cfg_ses_min_rto_ns[BK_RTO_W*range_ses+HalfW+:HalfW];
+        rtx_range_low_lt_q[range_ses] <= cfg_ses_max_rto_ns[BK_RTO_W*range_ses+:HalfW] <
+            cfg_ses_min_rto_ns[BK_RTO_W*range_ses+:HalfW];
+      end
+    end
+  end
+
+  // Clamp the initial RTO of every session as rtx_clamp does, so an open writes its session
+  // without a select by the incoming session number
+  wire [BK_SESSIONS-1:0] rtx_range_bad = rtx_range_high_lt_q |
+      (rtx_range_high_eq_q & rtx_range_low_lt_q);
+  reg [BK_RTO_W*BK_SESSIONS-1:0] rtx_init_rto;
+  integer init_ses;
+  always @(*) begin
+    for (init_ses = 0; init_ses < BK_SESSIONS; init_ses = init_ses + 1) begin
+      if (rtx_init_over_q[init_ses] && !rtx_range_bad[init_ses]) begin
+        rtx_init_rto[BK_RTO_W*init_ses+:BK_RTO_W] = cfg_ses_max_rto_ns[BK_RTO_W*init_ses+:BK_RTO_W];
+      end else if (rtx_init_over_q[init_ses] || rtx_init_low_q[init_ses]) begin
+        rtx_init_rto[BK_RTO_W*init_ses+:BK_RTO_W] = cfg_ses_min_rto_ns[BK_RTO_W*init_ses+:BK_RTO_W];
+      end else begin
+        rtx_init_rto[BK_RTO_W*init_ses+:BK_RTO_W] = BK_RTX_INIT_RTO_NS;
+      end
+    end
+  end
+
+  // Register the retry limit, a setting, at the port
+  reg [BK_RTX_RETRY_W-1:0] rtx_retries_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_retries_q <= {BK_RTX_RETRY_W{1'b0}};
+    end else begin
+      rtx_retries_q <= cfg_data_retries;
+    end
+  end
+
+  // Register the clock at the port. Every start time, deadline compare and sample takes this
+  // copy, so all of them lag by the same cycle and no interval changes.
+  reg [BK_TIME_W-1:0] rtx_time_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_time_q <= {BK_TIME_W{1'b0}};
+    end else begin
+      rtx_time_q <= time_clock_ns;
+    end
+  end
 
   // Sample pipeline
   reg rtx_smp_v_p1;
@@ -285,7 +349,7 @@ module bk_rtx_tmr (
   reg [BK_SEQ_W-1:0] scan_queued;
   reg [BK_RTX_RETRY_W:0] scan_tries;
   reg [BK_TIME_W-1:0] scan_start;
-  wire [BK_TIME_W-BK_RTO_W-1:0] rtx_time_high_less1 = time_clock_ns[BK_TIME_W-1:BK_RTO_W] -
+  wire [BK_TIME_W-BK_RTO_W-1:0] rtx_time_high_less1 = rtx_time_q[BK_TIME_W-1:BK_RTO_W] -
       {{(BK_TIME_W - BK_RTO_W - 1) {1'b0}}, 1'b1};
   always @(*) begin
     for (scan_slot = 0; scan_slot < ScanW; scan_slot = scan_slot + 1) begin
@@ -294,13 +358,13 @@ module bk_rtx_tmr (
       // Subtract the lower word's halves, the upper half for either borrow, and register them
       // apart. Of the upper word only a difference of zero or one counts.
       scan_start = rtx_scan_start_t1[BK_TIME_W*scan_slot+:BK_TIME_W];
-      rtx_low_lo_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, time_clock_ns[HalfW-1:0]} -
+      rtx_low_lo_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, rtx_time_q[HalfW-1:0]} -
           {1'b0, scan_start[HalfW-1:0]};
-      rtx_low_hi0_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} -
+      rtx_low_hi0_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, rtx_time_q[BK_RTO_W-1:HalfW]} -
           {1'b0, scan_start[BK_RTO_W-1:HalfW]};
-      rtx_low_hi1_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, time_clock_ns[BK_RTO_W-1:HalfW]} +
+      rtx_low_hi1_t1[(HalfW+1)*scan_slot+:(HalfW+1)] = {1'b0, rtx_time_q[BK_RTO_W-1:HalfW]} +
           {1'b1, ~scan_start[BK_RTO_W-1:HalfW]};
-      rtx_high_eq0_t1[scan_slot] = time_clock_ns[BK_TIME_W-1:BK_RTO_W] == scan_start[BK_TIME_W-1:BK_RTO_W];
+      rtx_high_eq0_t1[scan_slot] = rtx_time_q[BK_TIME_W-1:BK_RTO_W] == scan_start[BK_TIME_W-1:BK_RTO_W];
       rtx_high_eq1_t1[scan_slot] = rtx_time_high_less1 == scan_start[BK_TIME_W-1:BK_RTO_W];
 
       rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = rtx_rto_q[scan_ses];
@@ -315,7 +379,7 @@ module bk_rtx_tmr (
           !scan_queued[BK_SEQ_W-1] && (scan_queued != 0) &&
           (trx_snd_wnd[BK_WND_W*scan_ses+:BK_WND_W] == 0);
       scan_tries = {1'b0, rtx_retry_q[scan_ses]} + 9'd1;
-      rtx_last_try_t1[scan_slot] = scan_tries >= {1'b0, cfg_data_retries};
+      rtx_last_try_t1[scan_slot] = scan_tries >= {1'b0, rtx_retries_q};
     end
   end
 
@@ -503,7 +567,7 @@ module bk_rtx_tmr (
     rtx_act_retry_t5   <= rtx_retry_q[rtx_act_ses_t4] + {{(BK_RTX_RETRY_W - 1) {1'b0}}, 1'b1};
     rtx_act_giveup_t5  <= rtx_act_giveup_t4;
     rtx_act_stop_t5    <= (rtx_expire_t4 && rtx_act_giveup_t4) || rtx_act_code_t4 == BK_RTX_ACT_PERSIST;
-    rtx_act_at_t5      <= time_clock_ns;
+    rtx_act_at_t5      <= rtx_time_q;
   end
 
   // Pulse rewind, give-up and the expiry count
@@ -600,7 +664,7 @@ module bk_rtx_tmr (
           if (rtx_timed_start_set[s]) begin
             rtx_timed_q[s]     <= 1'b1;
             rtx_timed_seq_q[s] <= rtx_cmt_end_e;
-            rtx_timed_at_q[s]  <= time_clock_ns;
+            rtx_timed_at_q[s]  <= rtx_time_q;
           end
         end
         if (rtx_cmt_retx_e) begin
@@ -637,7 +701,6 @@ module bk_rtx_tmr (
       end
       if (con_init_valid) begin
         rtx_mode_q[con_init_session]     <= BK_RTX_MODE_IDLE;
-        rtx_rto_q[con_init_session]      <= rtx_init_rto;
         rtx_srtt_q[con_init_session]     <= {BK_RTO_W{1'b0}};
         rtx_rttvar_q[con_init_session]   <= {BK_RTO_W{1'b0}};
         rtx_retry_q[con_init_session]    <= {BK_RTX_RETRY_W{1'b0}};
@@ -645,6 +708,11 @@ module bk_rtx_tmr (
         rtx_measured_q[con_init_session] <= 1'b0;
         rtx_probe_q[con_init_session]    <= 1'b0;
         rtx_giveup_q[con_init_session]   <= 1'b0;
+      end
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        if (con_init_valid && con_init_session == s[BK_SESSION_W-1:0]) begin
+          rtx_rto_q[s] <= rtx_init_rto[BK_RTO_W*s+:BK_RTO_W];
+        end
       end
     end
   end
@@ -656,7 +724,7 @@ module bk_rtx_tmr (
       ({{(BK_SESSIONS - 1) {1'b0}}, rtx_ack_valid_e && !rtx_ack_all_e} << rtx_ack_session_e) |
       rtx_cmt_restart_set;
   wire [BK_SESSIONS-1:0] rtx_start_act = rtx_act_restart_t5;
-  wire [BK_TIME_W-1:0] rtx_start_act_value = rtx_start_set[rtx_act_ses_t5] ? time_clock_ns : rtx_act_at_t5;
+  wire [BK_TIME_W-1:0] rtx_start_act_value = rtx_start_set[rtx_act_ses_t5] ? rtx_time_q : rtx_act_at_t5;
 
   integer start_ses;
   always @(posedge clk or negedge rst_n) begin
@@ -667,7 +735,7 @@ module bk_rtx_tmr (
     end else begin
       for (start_ses = 0; start_ses < BK_SESSIONS; start_ses = start_ses + 1) begin
         if (rtx_start_set[start_ses] || rtx_start_act[start_ses]) begin
-          rtx_start_q[start_ses] <= rtx_start_act[start_ses] ? rtx_start_act_value : time_clock_ns;
+          rtx_start_q[start_ses] <= rtx_start_act[start_ses] ? rtx_start_act_value : rtx_time_q;
         end
       end
     end
@@ -726,15 +794,15 @@ module bk_rtx_tmr (
 
   // Subtract the lower word in 16-bit halves, the upper half for either borrow, registered apart.
   // Of the upper word only a difference of zero or one counts.
-  wire [HalfW:0] rtx_smp_low_lo_p1 = {1'b0, time_clock_ns[HalfW-1:0]} - {1'b0, rtx_smp_at_p1[HalfW-1:0]};
-  wire [HalfW-1:0] rtx_smp_low_hi0_p1 = time_clock_ns[BK_RTO_W-1:HalfW] - rtx_smp_at_p1[BK_RTO_W-1:HalfW];
-  wire [HalfW-1:0] rtx_smp_low_hi1_p1 = time_clock_ns[BK_RTO_W-1:HalfW] + ~rtx_smp_at_p1[BK_RTO_W-1:HalfW];
+  wire [HalfW:0] rtx_smp_low_lo_p1 = {1'b0, rtx_time_q[HalfW-1:0]} - {1'b0, rtx_smp_at_p1[HalfW-1:0]};
+  wire [HalfW-1:0] rtx_smp_low_hi0_p1 = rtx_time_q[BK_RTO_W-1:HalfW] - rtx_smp_at_p1[BK_RTO_W-1:HalfW];
+  wire [HalfW-1:0] rtx_smp_low_hi1_p1 = rtx_time_q[BK_RTO_W-1:HalfW] + ~rtx_smp_at_p1[BK_RTO_W-1:HalfW];
 
   // Decide the saturation in p1 from a compare of the lower words, so that the lower half of the
   // sample leaves p2 through one gate
-  wire rtx_smp_borrow_p1 = time_clock_ns[BK_RTO_W-1:0] < rtx_smp_at_p1[BK_RTO_W-1:0];
+  wire rtx_smp_borrow_p1 = rtx_time_q[BK_RTO_W-1:0] < rtx_smp_at_p1[BK_RTO_W-1:0];
   wire rtx_smp_small_p1 =
-      (time_clock_ns[BK_TIME_W-1:BK_RTO_W] == rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W] && !rtx_smp_borrow_p1) ||
+      (rtx_time_q[BK_TIME_W-1:BK_RTO_W] == rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W] && !rtx_smp_borrow_p1) ||
       (rtx_time_high_less1 == rtx_smp_at_p1[BK_TIME_W-1:BK_RTO_W] && rtx_smp_borrow_p1);
   wire [HalfW-1:0] rtx_smp_low_hi_p2 = rtx_smp_low_lo_p2[HalfW] ? rtx_smp_low_hi1_p2 : rtx_smp_low_hi0_p2;
   wire [BK_RTX_SAMPLE_W-1:0] rtx_smp_rtt_p2 = rtx_smp_small_p2 ? {rtx_smp_low_hi_p2, rtx_smp_low_lo_p2[HalfW-1:0]} :
