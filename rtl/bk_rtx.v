@@ -77,10 +77,9 @@ module bk_rtx (
 
   localparam integer LaneW = 64;
   localparam integer SumW = 16;
-  localparam integer WordSumW = 18;
-  localparam integer PartLowW = 18;
-  localparam integer PartHighW = 4;
-  localparam integer PartW = PartLowW + PartHighW;
+  localparam integer ByteSumW = 12;
+  localparam integer PartW = 20;
+  localparam integer NibbleW = 4;
   localparam integer HalfW = BK_SEQ_W / 2;
 
   // Session pointers. Each partition is the TX buffer of the HyperTransport 3 Core paper
@@ -125,33 +124,24 @@ module bk_rtx (
     end
   endfunction
 
-  // Sum the taken words' lower 16 bits and their carries apart, so that no carry chain crosses
-  // bit 17. The two are joined in the fold of the next stage.
-  function automatic [PartW-1:0] rtx_write_part;
-    input [WordSumW*BK_RTX_LANES-1:0] sums;
-    input [BK_RTX_LANES-1:0] take;
-    reg [PartLowW-1:0] low;
-    reg [PartHighW-1:0] high;
-    integer k;
-    begin
-      low  = {PartLowW{1'b0}};
-      high = {PartHighW{1'b0}};
-      for (k = 0; k < BK_RTX_LANES; k = k + 1) begin
-        if (take[k]) begin
-          low  = low + {2'd0, sums[WordSumW*k+:SumW]};
-          high = high + {2'd0, sums[WordSumW*k+SumW+:2]};
-        end
-      end
-      rtx_write_part = {high, low};
-    end
-  endfunction
-
+  // Fold a write sum of up to sixteen halves into 16 bits. The bits above bit 15 come to at
+  // most 15, so only the low four bits take an add, and the upper twelve are kept or incremented
+  // by its carry.
   function automatic [SumW-1:0] rtx_write_fold;
     input [PartW-1:0] part;
-    reg [PartHighW-1:0] upper;
+    reg [NibbleW:0] nibble;
+    reg [SumW-NibbleW-1:0] top;
     begin
-      upper = part[PartW-1:PartLowW] + {2'd0, part[PartLowW-1:SumW]};
-      rtx_write_fold = rtx_eac(part[SumW-1:0], {{(SumW - PartHighW) {1'b0}}, upper});
+      nibble = {1'b0, part[NibbleW-1:0]} + {1'b0, part[PartW-1:SumW]};
+      top    = part[SumW-1:NibbleW];
+      if (nibble[NibbleW] && (&top)) begin
+        // Wrap past 0xFFFF and add the end-around carry
+        rtx_write_fold = {{(SumW - NibbleW) {1'b0}}, nibble[NibbleW-1:0] + 4'd1};
+      end else if (nibble[NibbleW]) begin
+        rtx_write_fold = {top + 12'd1, nibble[NibbleW-1:0]};
+      end else begin
+        rtx_write_fold = {top, nibble[NibbleW-1:0]};
+      end
     end
   endfunction
 
@@ -169,7 +159,7 @@ module bk_rtx (
   wire                    rtx_rd_retire_valid;
   wire [             5:0] rtx_rd_retire_session;
 
-  // Write pipeline: lanes in w1, fold in w2, prefix sum and running sum in w3
+  // Write pipeline: lanes and word sums in w1, write sums in w2, prefix and running sum in w3
   reg                     rtx_wr_v_w1;
   reg  [BK_SESSION_W-1:0] rtx_wr_ses_w1;
   reg  [BK_RTX_ROW_W-1:0] rtx_wr_row_w1;
@@ -177,11 +167,11 @@ module bk_rtx (
   reg  [             1:0] rtx_wr_lane_w1;
   reg  [             2:0] rtx_wr_words_w1;
   reg  [ BK_STREAM_W-1:0] rtx_wr_data_w1;
-  reg  [WordSumW*BK_RTX_LANES-1:0] rtx_wr_word_sum_w1;
   reg                     rtx_wr_v_w2;
   reg  [BK_SESSION_W-1:0] rtx_wr_ses_w2;
-  reg  [       PartW-1:0] rtx_wr_pre_w2;
-  reg  [       PartW-1:0] rtx_wr_all_w2;
+  reg  [ByteSumW*BK_RTX_LANES-1:0] rtx_wr_high_w2;
+  reg  [ByteSumW*BK_RTX_LANES-1:0] rtx_wr_low_w2;
+  reg  [             1:0] rtx_wr_zero_word_w2;
   reg                     rtx_wr_side_w2;
   reg  [BK_RTX_ROW_W-1:0] rtx_wr_side_row_w2;
   reg  [             2:0] rtx_wr_words_w2;
@@ -208,34 +198,15 @@ module bk_rtx (
     end
   end
 
+  // Take the write every cycle. Nothing of w1 is used without rtx_wr_v_w1, and the valid would
+  // otherwise gate some 280 flops late in the cycle.
   always @(posedge clk) begin
-    if (rtx_wr_accept) begin
-      rtx_wr_ses_w1   <= ing_rtx_wr_session;
-      rtx_wr_row_w1   <= ing_rtx_wr_row;
-      rtx_wr_next_w1  <= ing_rtx_wr_next_row;
-      rtx_wr_lane_w1  <= ing_rtx_wr_lane;
-      rtx_wr_words_w1 <= ing_rtx_wr_words;
-      rtx_wr_data_w1  <= ing_rtx_wr_data;
-    end
-  end
-
-  // Sum each word's halves as the write is taken, so the sums of w2 add four values, not sixteen.
-  // Which words count toward the whole write and toward the part ahead of lane 0 is decided here
-  // too, so the adds of w2 start at flops.
-  reg [BK_RTX_LANES-1:0] rtx_wr_take_all_w1;
-  reg [BK_RTX_LANES-1:0] rtx_wr_take_pre_w1;
-  wire [1:0] rtx_wr_zero_word = 2'd0 - ing_rtx_wr_lane;
-  integer word;
-  always @(posedge clk) begin
-    if (rtx_wr_accept) begin
-      for (word = 0; word < BK_RTX_LANES; word = word + 1) begin
-        rtx_wr_word_sum_w1[WordSumW*word+:WordSumW] <= bk_group_sum(
-            ing_rtx_wr_data[LaneW*word+:LaneW], 8'hFF
-        );
-        rtx_wr_take_all_w1[word] <= word < ing_rtx_wr_words;
-        rtx_wr_take_pre_w1[word] <= word < rtx_wr_zero_word;
-      end
-    end
+    rtx_wr_ses_w1   <= ing_rtx_wr_session;
+    rtx_wr_row_w1   <= ing_rtx_wr_row;
+    rtx_wr_next_w1  <= ing_rtx_wr_next_row;
+    rtx_wr_lane_w1  <= ing_rtx_wr_lane;
+    rtx_wr_words_w1 <= ing_rtx_wr_words;
+    rtx_wr_data_w1  <= ing_rtx_wr_data;
   end
 
   // Route word k to lane (lane + k) mod 4
@@ -254,18 +225,79 @@ module bk_rtx (
     end
   end
 
-  // Sum the words ahead of lane 0 and the whole write
+  // Sum the first one to four words of the registered write, the high and the low bytes of
+  // each half apart, so that no carry chain is longer than 12 bits. Both sums of w2, the part
+  // ahead of lane 0 and the whole write, are such first words. The data is taken into flops at
+  // the port first because the input budget leaves no room for an add.
   wire [1:0] rtx_wr_zero_word_w1 = 2'd0 - rtx_wr_lane_w1;
   wire rtx_wr_side_w1 = {1'b0, rtx_wr_zero_word_w1} < rtx_wr_words_w1;
+  reg [ByteSumW*BK_RTX_LANES-1:0] rtx_wr_high_w1;
+  reg [ByteSumW*BK_RTX_LANES-1:0] rtx_wr_low_w1;
+  reg [ByteSumW-1:0] high_sum;
+  reg [ByteSumW-1:0] low_sum;
+  integer first;
+  integer half;
+  always @(*) begin
+    for (first = 0; first < BK_RTX_LANES; first = first + 1) begin
+      high_sum = {ByteSumW{1'b0}};
+      low_sum  = {ByteSumW{1'b0}};
+      for (half = 0; half < 4 * (first + 1); half = half + 1) begin
+        high_sum = high_sum + {4'd0, rtx_wr_data_w1[16*half+:8]};
+        low_sum  = low_sum + {4'd0, rtx_wr_data_w1[16*half+8+:8]};
+      end
+      rtx_wr_high_w1[ByteSumW*first+:ByteSumW] = high_sum;
+      rtx_wr_low_w1[ByteSumW*first+:ByteSumW]  = low_sum;
+    end
+  end
 
   always @(posedge clk) begin
-    rtx_wr_ses_w2      <= rtx_wr_ses_w1;
-    rtx_wr_pre_w2      <= rtx_write_part(rtx_wr_word_sum_w1, rtx_wr_take_pre_w1);
-    rtx_wr_all_w2      <= rtx_write_part(rtx_wr_word_sum_w1, rtx_wr_take_all_w1);
-    rtx_wr_side_w2     <= rtx_wr_side_w1;
-    rtx_wr_side_row_w2 <= (rtx_wr_lane_w1 == 2'd0) ? rtx_wr_row_w1 : rtx_wr_next_w1;
-    rtx_wr_words_w2    <= rtx_wr_words_w1;
+    rtx_wr_high_w2      <= rtx_wr_high_w1;
+    rtx_wr_low_w2       <= rtx_wr_low_w1;
+    rtx_wr_zero_word_w2 <= rtx_wr_zero_word_w1;
+    rtx_wr_ses_w2       <= rtx_wr_ses_w1;
+    rtx_wr_side_w2      <= rtx_wr_side_w1;
+    rtx_wr_side_row_w2  <= (rtx_wr_lane_w1 == 2'd0) ? rtx_wr_row_w1 : rtx_wr_next_w1;
+    rtx_wr_words_w2     <= rtx_wr_words_w1;
   end
+
+  // Pick the sums of the first n words and join their bytes
+  function automatic [PartW-1:0] rtx_write_join;
+    input [ByteSumW*BK_RTX_LANES-1:0] high;
+    input [ByteSumW*BK_RTX_LANES-1:0] low;
+    input [2:0] words;
+    reg [ByteSumW-1:0] high_pick;
+    reg [ByteSumW-1:0] low_pick;
+    begin
+      case (words)
+        3'd0: begin
+          high_pick = {ByteSumW{1'b0}};
+          low_pick  = {ByteSumW{1'b0}};
+        end
+        3'd1: begin
+          high_pick = high[0+:ByteSumW];
+          low_pick  = low[0+:ByteSumW];
+        end
+        3'd2: begin
+          high_pick = high[ByteSumW+:ByteSumW];
+          low_pick  = low[ByteSumW+:ByteSumW];
+        end
+        3'd3: begin
+          high_pick = high[2*ByteSumW+:ByteSumW];
+          low_pick  = low[2*ByteSumW+:ByteSumW];
+        end
+        default: begin
+          high_pick = high[3*ByteSumW+:ByteSumW];
+          low_pick  = low[3*ByteSumW+:ByteSumW];
+        end
+      endcase
+      rtx_write_join = {high_pick + {8'd0, low_pick[ByteSumW-1:8]}, low_pick[7:0]};
+    end
+  endfunction
+
+  wire [PartW-1:0] rtx_wr_pre_w2 = rtx_write_join(
+      rtx_wr_high_w2, rtx_wr_low_w2, {1'b0, rtx_wr_zero_word_w2}
+  );
+  wire [PartW-1:0] rtx_wr_all_w2 = rtx_write_join(rtx_wr_high_w2, rtx_wr_low_w2, rtx_wr_words_w2);
 
   always @(posedge clk) begin
     rtx_wr_ses_w3 <= rtx_wr_ses_w2;
@@ -423,9 +455,13 @@ module bk_rtx (
   // Step the lap start by one partition once una has passed it. The step is added to the lap
   // start read in k2, so of two ACKs of one session in flight the later one, which saw the
   // newer una, writes last.
-  wire [BK_RTX_SIZE_W-1:0] rtx_lap_bytes_k2 = {
-    cfg_ses_part_size[BK_PART_SIZE_W*rtx_lap_ses_k2+:BK_PART_SIZE_W], {BK_PART_UNIT_W{1'b0}}
-  };
+  // Select the partition size a stage ahead, so the add of k2 starts at flops
+  reg [BK_RTX_SIZE_W-1:0] rtx_lap_bytes_k2;
+  always @(posedge clk) begin
+    rtx_lap_bytes_k2 <= {
+      cfg_ses_part_size[BK_PART_SIZE_W*rtx_ack_ses_k1+:BK_PART_SIZE_W], {BK_PART_UNIT_W{1'b0}}
+    };
+  end
   wire rtx_lap_kill_k2 = (con_init_valid && con_init_session == rtx_lap_ses_k2) ||
       (con_clear_valid && con_clear_session == rtx_lap_ses_k2);
   wire rtx_lap_kill_k3 = (con_init_valid && con_init_session == rtx_lap_ses_k3) ||
@@ -644,17 +680,32 @@ module bk_rtx (
   wire [BK_SESSIONS-1:0] rtx_dirty_take = {{(BK_SESSIONS - 1) {1'b0}}, rtx_pick_v_f1} << rtx_pick_f1;
 
   // Select una a stage ahead of the compares, taking a write in the same cycle as the pointer
-  // state does, so the value equals a read of rtx_una_q in f2
+  // state does, so the value equals a read of rtx_una_q in f2. An ACK of that cycle is only
+  // marked here and taken from its own registers in f2, because its una is decided too late.
+  reg [BK_SEQ_W-1:0] rtx_free_kept_f2;
+  reg rtx_free_ack_f2;
   always @(posedge clk) begin
     if (con_init_valid && con_init_session == rtx_pick_f1) begin
-      rtx_free_una_f2 <= con_init_iss1;
+      rtx_free_kept_f2 <= con_init_iss1;
     end else if (con_clear_valid && con_clear_session == rtx_pick_f1) begin
-      rtx_free_una_f2 <= {BK_SEQ_W{1'b0}};
-    end else if (rtx_ack_adv_k1 && rtx_ack_ses_k1 == rtx_pick_f1) begin
-      rtx_free_una_f2 <= rtx_ack_una_k1;
+      rtx_free_kept_f2 <= {BK_SEQ_W{1'b0}};
     end else begin
-      rtx_free_una_f2 <= rtx_una_q[rtx_pick_f1];
+      rtx_free_kept_f2 <= rtx_una_q[rtx_pick_f1];
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_free_ack_f2 <= 1'b0;
+    end else begin
+      rtx_free_ack_f2 <= rtx_ack_v_k1 && rtx_ack_ses_k1 == rtx_pick_f1 &&
+          !(con_init_valid && con_init_session == rtx_pick_f1) &&
+          !(con_clear_valid && con_clear_session == rtx_pick_f1);
+    end
+  end
+
+  always @(*) begin
+    rtx_free_una_f2 = (rtx_free_ack_f2 && rtx_ack_valid_e) ? rtx_ack_una_e : rtx_free_kept_f2;
   end
 
   always @(posedge clk or negedge rst_n) begin

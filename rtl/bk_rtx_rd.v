@@ -84,10 +84,7 @@ module bk_rtx_rd (
   reg  [     BK_RTX_MAP_W-1:0] rtx_seq_s1;
   reg  [         BK_LEN_W-1:0] rtx_len_s1;
   reg  [     BK_RTX_MAP_W-1:0] rtx_lap_s1;
-  reg  [     BK_RTX_OFF_W-1:0] rtx_lo_s1;
-  reg  [    BK_RTX_SIZE_W-1:0] rtx_size_s1;
-  reg  [     BK_RTX_ROW_W-1:0] rtx_lo_row_s1;
-  reg  [           RowHiW-1:0] rtx_hi_row_s1;
+  reg  [     BK_SESSION_W-1:0] rtx_ses_s1;
   reg  [     BK_RTX_MAP_W-1:0] rtx_dist_a_s2;
   reg  [     BK_RTX_MAP_W-1:0] rtx_dist_e_s2;
   reg  [   BK_RTX_NROWS_W-1:0] rtx_nrows_s2;
@@ -149,11 +146,6 @@ module bk_rtx_rd (
   assign rtx_tx_seg_ready = !rtx_slot_v_q[rtx_alloc_q] && !rtx_sum_v_s1;
   assign rtx_seg_accept   = tx_rtx_seg_valid && rtx_tx_seg_ready;
 
-  // Select the session's partition and lap start
-  wire [BK_PART_BASE_W-1:0] rtx_base_s0 = cfg_ses_part_base[BK_PART_BASE_W*tx_rtx_seg_session+:BK_PART_BASE_W];
-  wire [BK_PART_SIZE_W-1:0] rtx_units_s0 = cfg_ses_part_size[BK_PART_SIZE_W*tx_rtx_seg_session+:BK_PART_SIZE_W];
-  wire [BK_PART_SIZE_W-1:0] rtx_end_units_s0 = {1'b0, rtx_base_s0} + rtx_units_s0;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_sum_v_s1 <= 1'b0;
@@ -162,18 +154,24 @@ module bk_rtx_rd (
     end
   end
 
+  // Take the request every cycle, because s1 is read only behind rtx_sum_v_s1 and the valid
+  // would otherwise gate these flops at the end of the input budget
   always @(posedge clk) begin
-    if (rtx_seg_accept) begin
-      rtx_slot_s1   <= rtx_alloc_q;
-      rtx_seq_s1    <= tx_rtx_seg_seq[BK_RTX_MAP_W-1:0];
-      rtx_len_s1    <= tx_rtx_seg_len;
-      rtx_lap_s1    <= rtx_ses_lap[BK_SEQ_W*tx_rtx_seg_session+:BK_RTX_MAP_W];
-      rtx_lo_s1     <= {rtx_base_s0, {BK_PART_UNIT_W{1'b0}}};
-      rtx_size_s1   <= {rtx_units_s0, {BK_PART_UNIT_W{1'b0}}};
-      rtx_lo_row_s1 <= {rtx_base_s0, 7'd0};
-      rtx_hi_row_s1 <= {rtx_end_units_s0, 7'd0};
-    end
+    rtx_slot_s1 <= rtx_alloc_q;
+    rtx_ses_s1  <= tx_rtx_seg_session;
+    rtx_seq_s1  <= tx_rtx_seg_seq[BK_RTX_MAP_W-1:0];
+    rtx_len_s1  <= tx_rtx_seg_len;
+    rtx_lap_s1  <= rtx_ses_lap[BK_SEQ_W*tx_rtx_seg_session+:BK_RTX_MAP_W];
   end
+
+  // Select the session's partition from the registered session
+  wire [BK_PART_BASE_W-1:0] rtx_base_s1 = cfg_ses_part_base[BK_PART_BASE_W*rtx_ses_s1+:BK_PART_BASE_W];
+  wire [BK_PART_SIZE_W-1:0] rtx_units_s1 = cfg_ses_part_size[BK_PART_SIZE_W*rtx_ses_s1+:BK_PART_SIZE_W];
+  wire [BK_PART_SIZE_W-1:0] rtx_end_units_s1 = {1'b0, rtx_base_s1} + rtx_units_s1;
+  wire [BK_RTX_OFF_W-1:0] rtx_lo_s1 = {rtx_base_s1, {BK_PART_UNIT_W{1'b0}}};
+  wire [BK_RTX_SIZE_W-1:0] rtx_size_s1 = {rtx_units_s1, {BK_PART_UNIT_W{1'b0}}};
+  wire [BK_RTX_ROW_W-1:0] rtx_lo_row_s1 = {rtx_base_s1, 7'd0};
+  wire [RowHiW-1:0] rtx_hi_row_s1 = {rtx_end_units_s1, 7'd0};
 
   // Measure both ends from the lap start
   wire [BK_RTX_MAP_W-1:0] rtx_dist_a_s1 = rtx_seq_s1 - rtx_lap_s1;
