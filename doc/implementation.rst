@@ -342,6 +342,83 @@ the running-sum write (``rtx_wr_run_w3`` to ``rtx_run_q``), under the aim
 that the input paths lower. The full design was not synthesized with these
 changes.
 
+Registered inputs of bk_rtx
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input paths of bk_rtx that ran into the port budget now start at
+registers inside the unit, and no cycle is added on any path of the cycle
+tables in the design description:
+
+* The write is registered at the port every cycle, without its valid, and its
+  sums start from those flops. Stage w1 sums the first one, two, three and
+  four words, with the high and the low bytes of each 16-bit half apart so
+  that no carry chain is longer than 12 bits. Stage w2 picks the part ahead
+  of lane 0 and the whole write by count, joins the bytes and folds the
+  result. The fold adds only the low four bits and increments the upper
+  twelve by their carry. The prefix and running sums are written in w3 as
+  before, so the prefix RAM keeps its slot against the reads.
+* The timer registers ``time_clock_ns`` and ``cfg_data_retries``. Every start
+  time, deadline compare and RTT sample takes the registered clock, so all of
+  them lag by the same cycle and no deadline moves.
+* Each session's RTO range is compared with the initial RTO a cycle ahead (the
+  range compare in 16-bit halves), and an open writes its session from its
+  own floor, ceiling or the constant, without a select by ``con_init_session``.
+* The segment read registers its request every cycle and selects the
+  partition base and size from the registered session in s1. The lap step
+  selects the partition size from the ACK's session a stage ahead.
+* The free-space event marks an ACK of its session in the cycle of the una
+  select and takes the ACK's una from the ACK's own registers in f2.
+
+A setting (``cfg_data_retries``, ``cfg_ses_min_rto_ns``,
+``cfg_ses_max_rto_ns``, ``cfg_ses_part_size``) changed in the cycle before a
+session open or an ACK is seen one cycle late.
+
+``make synth-units`` runs of bk_rtx before (``69d26e2``) and after:
+
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells  Flops Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+bk_rtx core  69d26e2 169527 35613 119935.7 -18.5  -18.5   none   none    +44
+bk_rtx ports 69d26e2 171486 35613 120246.1 -302.6 -176.1  -302.6 247.9   -75
+bk_rtx core  65e40fa 172798 35948 120340.2 -57.1  -57.1   none   none    +6
+bk_rtx ports 65e40fa 174280 35948 120474.4 -148.6 -110.8  -148.6 278.2   -67
+====== ===== ======= ====== ===== ======== ====== ======= ====== ======= ========
+
+Neither run meets. Between registers the worst paths are the row sums of
+``bk_rtx_rd`` that follow the lane RAM read in the same cycle
+(``rtx_part_e_s6``, -57.1 ps, and ``rtx_part_a_s5``), which were not changed.
+In the run before the last three changes (the registered retry limit, the
+split range compare and the lap step's size select) they met, and the write
+sums missed by 14.3 ps. The una select of the free-space event and the write sums
+are no longer among the ten worst paths.
+
+``make synth-inputs SYNTH_BLOCK=bk_rtx`` gives the worst path of each input
+bus in the ``ports`` run. The buses that still miss are these:
+
+====================== ======= =============================================
+Input bus              Slack   End of the worst path
+====================== ======= =============================================
+``con_clear_session``  -148.6  ``rtx_cmt_max_m2``, the commit's read ahead
+``con_init_session``   -134.8  ``rtx_cmt_una_m2``, the commit's read ahead
+``con_init_valid``     -100.1  ``u_tmr.rtx_rto_q``
+``tx_rtx_seg_cancel``  -97.2   ``u_rd.rtx_rowq_data_q``
+``con_clear_valid``    -88.1   ``u_tmr.rtx_excl_t3``
+``tx_rtx_seg_session`` -64.7   ``u_rd.rtx_lap_s1``, the lap start select
+``tx_rtx_seg_seq``     -55.2   ``rtx_free_order_neg0_f3``, the free compare
+``cfg_ses_part_base``  -44.3   ``u_rd.rtx_hi_row_s2``
+``cfg_ses_max_rto_ns`` -34.7   ``u_tmr.rtx_range_high_eq_q``
+``cfg_ses_part_size``  -33.1   ``u_rd.rtx_hi_row_s2``
+``cfg_ses_min_rto_ns`` -10.5   ``u_tmr.rtx_range_high_eq_q``
+====================== ======= =============================================
+
+``ing_rtx_wr_data``, ``ing_rtx_wr_valid``, ``time_clock_ns``,
+``cfg_data_retries`` and ``tx_rtx_seg_valid`` now meet. The session events of
+bk_con reach the session state of bk_rtx through a decode of the incoming
+session, and the segment read compares its sequence number with una in the
+cycle it waits at the port, so that no free-space event passes it. Both need
+the event or the request registered at the port and the hazards of the later
+cycle checked, which was not done.
+
 Worst paths by unit
 ~~~~~~~~~~~~~~~~~~~
 

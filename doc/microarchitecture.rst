@@ -551,6 +551,14 @@ later than the act step, and no other outcome moves.
 An RTT sample takes eight registered stages from the ACK to the estimate
 write, so that every stage holds at most one 16-bit carry chain.
 
+bk_rtx registers ``time_clock_ns`` where it enters the timer. Every start
+time, deadline compare and RTT sample takes that copy, so all of them lag the
+clock by the same cycle and no deadline or sample moves. The retry limit, the
+compare of each session's RTO range with the initial RTO and the partition
+size of the lap step are registered a cycle ahead of their use, so a change
+of these settings in the cycle before a session open or an ACK is seen one
+cycle late.
+
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
