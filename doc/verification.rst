@@ -145,7 +145,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and fourteen top-level tests with
+``make coverage`` runs the unit testbenches and sixteen top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -170,12 +170,16 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Seven of the fourteen tests of the coverage run are there for the cover
+Nine of the sixteen tests of the coverage run are there for the cover
 points: ``rto-min-10us``, ``rto-min-1s``, ``early-cutoff-1ms``,
 ``range-partitions`` (a 256 KiB partition), ``range-wscale`` (window scales 0
-and 14), ``mss9000`` (full 9,000-byte segments) and ``fin-retx-fin-wait-1``
+and 14), ``mss9000`` (full 9,000-byte segments), ``fin-retx-fin-wait-1``
 (a FIN sent again from the retransmission buffer, ``c_fin_again`` of
-bk_sch's checker).
+bk_sch's checker), ``range-timebase`` (loads of the time base 1,000 s forward
+and back) and ``range-timebase-carry`` (the carry out of the time base's low
+32 bits outside a load, ``c_tb_low_carry`` of bk_csr's checker). The jumps of
+``range-timebase`` land far from a multiple of 2^32 ns, so that test alone
+leaves ``c_tb_low_carry`` at 0.
 
 Window and retransmission start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -284,7 +288,27 @@ phase-syn-ack         Sixteen steps of three fresh sessions with MSS 88 and
                       RX_RING_FULL must stay 0 and each step must go quiet,
                       and the final checks then require every stream once
                       and in order, no resend and every venue message.
+dup-ack-data          Eight rounds on a batched session and a speculating
+                      one, each losing one segment of the peer while 24 to
+                      47 orders keep data waiting in the engine, 256-byte
+                      orders back to back on the speculating one. The peer
+                      stops answering after three segments past the loss
+                      until it has recovered. Every out-of-order segment
+                      draws a pure ACK at the gap within 1 us, no gap draws
+                      more pure ACKs than it dropped segments, RX_DROPPED
+                      moves by the out-of-order segments, the peer counts
+                      at least three duplicate ACKs as RFC 5681 section 2
+                      defines them and recovers by fast retransmit with no
+                      RTO, and at least one data frame leaves beside a
+                      pure ACK.
 ===================== ======================================================
+
+The sessions of ``dup-ack-data`` have a delayed-ACK time of 2 us, so that no
+ACK of in-order data is owed when a round starts and the first ACK after the
+gap is a duplicate for the peer. The peer pauses because the engine keeps no
+out-of-order segment. New data that the peer sent during recovery would be
+lost a second time, past the recovery point, and RFC 6582 then needs three
+more duplicate ACKs or the RTO.
 
 The SYN-ACK hold of ``phase-syn-ack`` shifts all later traffic of a step
 against the engine's free-running timers and clock phases, so that the
@@ -427,6 +451,29 @@ keepalive-retx-abort    The same sweep with the keepalive probe of session 0 (12
                         session 1. At least one probe must be aborted and sent again
                         after the resend, and session 0 sends no RST and stays
                         ESTABLISHED.
+keepalive-retx-reset    The sweep of keepalive-retx-abort finds where session 1's
+                        resend aborts session 0's probe. At that placement the peer
+                        resets session 0 from 300 ns before to 90 ns after the RTO
+                        deadline, and the session opens again after each reset. No
+                        probe starts more than 150 ns after the peer's RST reached
+                        the engine, which covers the RST's receive path, the grant
+                        and one short frame ahead, and the reopened session sends
+                        its first probe no sooner than 11 us after its open.
+rst-mac-reset-retx      A SYN for no session is placed so that its RST would start
+                        from 20 ns before to 30 ns after ``mac_rst_n`` falls, with
+                        session 0's RTO deadline 8 or 2 ns before or 4 ns after the
+                        fall, so that the resend request comes while the RST's later
+                        beats wait in bk_tx. Each SYN draws at most one whole RST
+                        with the fields of rst-unmatched, each RST due 7.5 to 13 ns
+                        after the fall is sent whole once the MAC is up, every lost
+                        segment is resent, and RX_UNMATCHED counts every SYN.
+retx-behind-ack         Session 1 sends a frame of five 256-byte orders, an
+                        out-of-order segment for session 2 draws a pure ACK 120 ns
+                        into it, and the third duplicate ACK of session 0 arrives
+                        150 to 400 ns into it in steps of 10 ns. The resend starts
+                        within 100 ns of the third duplicate ACK's last byte in
+                        every round, and at least one round puts the pure ACK
+                        between the long frame and the resend.
 arp-burst               Six requests from four hosts on an idle line, two of them
                         asking twice with a new MAC, draw a reply for every host in
                         the order of their first requests, the last one to the latest
@@ -479,6 +526,12 @@ range-rto             MIN_RTO 10 µs resends a lost segment after 10 to 15 µs.
 range-timebase        Time-base jumps of ±1,000 s with data in flight and the
                       peer holding its ACKs leave the cutoff within 10 ns of a
                       run without a jump, with no RTO expiry and no resend
+range-timebase-carry  The time base loaded 20 µs below a multiple of 2^32 ns
+                      while a user at 2.5 million orders per second offers
+                      faster than its rate for 40 µs. The time base reads
+                      back carried into its high word, every decision fits
+                      the bucket bounds, and the admissions stay within the
+                      burst plus the refill and at most one order short
 range-wscale          Window scale 0 and 14 on both sides, a peer window above
                       64 KiB, and a peer window that narrows to under a quarter
                       while the peer stops reading
@@ -716,7 +769,32 @@ early-flush         A flush at every cycle from 16 before to 4       One frame f
 early-cutoff-1ns    Cutoff 1 ns and 1 ms, orders inside and past     Orders inside the cutoff share the batch,
 early-cutoff-1ms    the deadline                                     later ones do not, start by the cutoff plus
                                                                      100 ns
+preempt-own-staging A lost segment of a speculating session, and a   Resend within 100 ns of the RTO deadline or
+                    256-byte order of the same session whose staging of the third duplicate ACK's last byte, for
+                    frame is due every 3 ns from 120 ns before to 30 each trigger at least one staging frame
+                    ns after the RTO deadline, then every 4 ns from  aborted for its own session's resend, the
+                    100 ns before to 30 ns after a third duplicate   order admitted and sent once, after the
+                    ACK that the test sends with the peer's ACKs     resend when it was aborted, SPEC_ABORTS
+                    held                                             unchanged
+preempt-staging-    A lost segment of session 1, a 64-byte           The order is either rejected for the closed
+reset               speculative order of session 0 placed where the  session, never sent and counted once in
+                    resend aborts its staging frame, and the peer's  SPEC_ABORTS when its frame was aborted, or
+                    RST for session 0 every 3 ns from the order's    counted in ADMITTED with no reject, sent at
+                    last beat to 90 ns after it                      most once and not in SPEC_ABORTS. At least
+                                                                     one round resets the session after an
+                                                                     aborted order was admitted
 =================== ================================================ ==============================================
+
+The duplicate-ACK rounds of ``preempt-own-staging`` and ``retx-behind-ack``
+count from the last byte of the third duplicate ACK. It is a 64-byte frame from lane 0, whose last byte
+is sampled one MAC cycle before the terminate that the harness reports, so the
+test takes one MAC cycle off the reported arrival.
+
+The two ``preempt-*`` tests send a resend within a round trip of a good frame
+of the same session, which tshark then calls out of order rather than a
+retransmission. They check every lost segment's resend on the line
+themselves, and keep tshark for the checksums, the FCS of every frame and the
+payload counts.
 
 Each test ends with the harness's final checks and runs tshark on both
 captures. In the capture of good frames, the engine's payload bytes that tshark
