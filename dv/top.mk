@@ -84,7 +84,7 @@ KNOWN_RECOVERY := dup-ack-data
 
 KNOWN_LINK     := rst-retx-abort keepalive-retx-abort keepalive-retx-reset rst-mac-reset-retx retx-behind-ack
 
-KNOWN_SCALE    := measure-bucket-range
+KNOWN_SCALE    :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
 
