@@ -780,10 +780,16 @@ reset               speculative order of session 0 placed where the  session, ne
                                                                      aborted order was admitted
 =================== ================================================ ==============================================
 
-The duplicate-ACK rounds of ``preempt-own-staging`` and ``retx-behind-ack``
-count from the last byte of the third duplicate ACK. It is a 64-byte frame from lane 0, whose last byte
-is sampled one MAC cycle before the terminate that the harness reports, so the
-test takes one MAC cycle off the reported arrival.
+The duplicate-ACK rounds of ``preempt-own-staging``, ``retx-behind-ack``,
+``measure-retx`` and ``rst-before-retx`` count from the last byte of the third
+duplicate ACK, as the retransmission budget does. The harness reports each
+received frame at the sampling edge of its terminate and also at the sampling
+edge of its last byte. A frame whose terminate falls in lane 0 has its last
+byte in the word before, one MAC cycle (2.56 ns) earlier, and otherwise the two
+are sampled together. ``measure-retx`` and ``rst-before-retx`` take the last
+byte, so on a lane-0 ACK they are 2.56 ns stricter than a count from the
+terminate. ``preempt-own-staging`` and ``retx-behind-ack`` send only lane-0
+ACKs and take one MAC cycle off the terminate.
 
 The two ``preempt-*`` tests send a resend within a round trip of a good frame
 of the same session, which tshark then calls out of order rather than a

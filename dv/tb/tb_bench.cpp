@@ -44,10 +44,12 @@ Bench::Bench(const Options& bench_options) : options(bench_options), random(benc
     to_engine.session_of = session_of;
     monitor.session_of_port = [this](u16 port) { return session_of_port(port); };
     phy_rx.lane0_only = true;
-    phy_tx.on_terminate = [this](u64 time_ps) {
+    // Sample the last byte with the terminate, or one beat earlier for a terminate in lane 0
+    phy_tx.on_terminate = [this](u64 time_ps, int lane) {
         if (receive_in_flight.empty()) return;
         Bytes frame = receive_in_flight.front();
         receive_in_flight.pop_front();
+        receive_last_byte_ps = lane == 0 ? time_ps : time_ps + kMacPeriodPs;
         if (on_engine_receive) on_engine_receive(frame, time_ps + kMacPeriodPs);
     };
 

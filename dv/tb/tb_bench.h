@@ -177,6 +177,8 @@ public:
     // Frame sent to the engine, with the time its terminate reaches the port
     std::function<void(const Bytes&, u64)> on_engine_receive;
     std::deque<Bytes> receive_in_flight;
+    // Sampling edge of the last byte of the frame being handed to on_engine_receive
+    u64 receive_last_byte_ps = 0;
     std::vector<FaultRecord> extra_faults;
 
     // Scoreboard

@@ -38,7 +38,7 @@ void XgmiiEncoder::next(u64& data, u8& control, u64 now_ps, std::vector<u64>*) {
     while (characters_.size() < 8 && !queue_.empty()) expand();
     data = 0;
     control = 0;
-    bool terminate = false;
+    int terminate = -1;
     for (int lane = 0; lane < 8; lane++) {
         u8 value = kXgIdle;
         bool is_control = true;
@@ -47,12 +47,12 @@ void XgmiiEncoder::next(u64& data, u8& control, u64 now_ps, std::vector<u64>*) {
             is_control = characters_.front().second;
             characters_.pop_front();
         }
-        if (is_control && value == kXgTerminate) terminate = true;
+        if (is_control && value == kXgTerminate) terminate = lane;
         data |= u64(value) << (8 * lane);
         if (is_control) control |= u8(1 << lane);
     }
     position_ += 8;
-    if (terminate && on_terminate) on_terminate(now_ps);
+    if (terminate >= 0 && on_terminate) on_terminate(now_ps, terminate);
 }
 
 void XgmiiDecoder::violation(const std::string& text) {

@@ -37,8 +37,8 @@ public:
     bool idle() const { return characters_.empty() && queue_.empty(); }
     size_t queued() const { return queue_.size(); }
     void clear() { queue_.clear(); characters_.clear(); }
-    // Time of the beat that carried each frame's terminate
-    std::function<void(u64)> on_terminate;
+    // Time of the beat that carried each frame's terminate, and the terminate's lane
+    std::function<void(u64, int)> on_terminate;
 private:
     void expand();
     std::deque<Pending> queue_;

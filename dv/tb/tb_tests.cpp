@@ -1189,7 +1189,7 @@ static void measure_retx(Bench& bench) {
                 break;
             }
         if (blocker == kRetxControl && arrivals.frames.size() > arrived)
-            arrival_lead_ns = double(arrivals.frames[arrived].arrival_ps - stimulus_ps) / 1000.0;
+            arrival_lead_ns = double(arrivals.frames[arrived].last_byte_ps - stimulus_ps) / 1000.0;
         Report::get().note("%s starts %.2f ns after its stimulus and lasts %.2f ns", kRetxBlockerNames[blocker],
                            lead_ns[blocker], length_ns[blocker]);
     }
@@ -1277,7 +1277,7 @@ static void measure_retx(Bench& bench) {
                 [&] {
                     for (auto it = arrivals.frames.rbegin(); it != arrivals.frames.rend(); ++it)
                         if (it->parsed.kind == ParsedFrame::kTcp && it->parsed.tcp.ip_id == u16(id + 2)) {
-                            trigger_ps = it->arrival_ps;
+                            trigger_ps = it->last_byte_ps;
                             return true;
                         }
                     return false;

@@ -96,12 +96,13 @@ struct ArrivalLog {
         u64 arrival_ps;
         bool good;
         Bytes bytes;
+        u64 last_byte_ps;
     };
     std::vector<Entry> frames;
     std::function<void(const Entry&)> also;
     void attach(Bench& bench) {
-        bench.on_engine_receive = [this](const Bytes& frame, u64 arrival_ps) {
-            Entry entry{ParsedFrame(), arrival_ps, false, frame};
+        bench.on_engine_receive = [this, &bench](const Bytes& frame, u64 arrival_ps) {
+            Entry entry{ParsedFrame(), arrival_ps, false, frame, bench.receive_last_byte_ps};
             if (frame.size() >= 18) {
                 size_t length = frame.size() - 4;
                 entry.good = frame_crc(frame.data(), length) == get32le(&frame[length]);

@@ -1774,7 +1774,7 @@ static void test_rst_before_retx(Bench& bench) {
         for (size_t i = arrivals_first; i < arrivals.frames.size(); i++)
             if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
                 arrivals.frames[i].parsed.tcp.ip_id == u16(0xF000 + 3 * round + 2))
-                third_ps = arrivals.frames[i].arrival_ps;
+                third_ps = arrivals.frames[i].last_byte_ps;
         auto answers = answers_to(log, first, syn);
         size_t aborted_resets = answers_to(log, first, syn, true).size();
         bool reset_first = !answers.empty() && answers[0]->start_ps < resend_ps;
