@@ -741,9 +741,15 @@ spec-rejects        Speculative admits, then rejects for user rate,  Each reject
                     and an abort (every second cycle) or close       with a poisoned FCS, SPEC_ABORTS moves by the
                     (every fourth) from 6 before to 30 after the     aborted frames, the next data frame reuses the
                     order                                            aborted sequence number
-spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
-spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
-                    rejected                                         puts the two side by side
+spec-rto            A lost segment, then a speculative order placed  The stream has no gap and at least one round
+spec-abort-retx     every 4 ns around the RTO resend, admitted or    puts the two side by side. An admitted
+                    rejected                                         order's frame is aborted only by its own
+                                                                     session's rewind (the resend is the next data
+                                                                     and starts within 100 ns of the aborted
+                                                                     frame's end), the order leaves in exactly one
+                                                                     good frame, after the resend when aborted, and
+                                                                     SPEC_ABORTS stays. A rejected order's aborted
+                                                                     frames are counted in SPEC_ABORTS
 spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
                     9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
                     session 1

@@ -449,7 +449,11 @@ void test_spec_rejects(Bench& bench) {
     check_tshark_counts(bench, log, 0);
 }
 
-// RTO expiry during an unresolved speculative frame, admitted or rejected
+long data_at(const FrameLog& log, int session, u32 seq, u64 after_ps);
+std::vector<size_t> frames_of(const FrameLog& log, size_t order);
+
+// RTO expiry during an unresolved speculative frame, admitted or rejected. The session's own rewind may abort
+// the frame, and an admitted order then leaves later from its partition.
 void rto_during_speculation(Bench& bench, bool admit) {
     setup_common(bench, 1, 4);
     bench.write_bucket(2, kRatePerSecond, 1);
@@ -494,7 +498,7 @@ void rto_during_speculation(Bench& bench, bool admit) {
     Report::get().note("calibration: resend starts %.2f ns after the lost frame ended", delay_ps / 1000.0);
 
     // Put the speculative order's last beat at offsets around the resend
-    unsigned overlapped = 0, rounds = 0;
+    unsigned overlapped = 0, rounds = 0, preempted = 0;
     for (int offset = -60; offset <= 12; offset += 4) {
         const SeenFrame* frame = lose_one(lost);
         if (!frame) break;
@@ -537,7 +541,32 @@ void rto_during_speculation(Bench& bench, bool admit) {
                            spec_start ? (double(retransmission.start_ps) - double(spec_start)) / 1000.0 : 0.0);
         if (admit) {
             TB_CHECK(!order.rejects && sent, "round %u: admitted order %zu not sent", rounds, index);
-            TB_CHECK(speculative.empty(), "round %u: admitted order's frame aborted", rounds);
+            TB_CHECK(after == before, "round %u: SPEC_ABORTS moved by %u for an admitted order", rounds,
+                     after - before);
+
+            // Accept an abort only from the session's own rewind, whose resend is the next data of the session
+            // and starts within 100 ns of the deadline, so after the aborted frame's end
+            for (size_t aborted : speculative) {
+                const SeenFrame& frame = log.frames[aborted];
+                TB_CHECK(frame.start_ps < retransmission.start_ps && frame.end_ps + 100000 >= retransmission.start_ps,
+                         "round %u: admitted order's frame aborted %.1f ns before the resend started", rounds,
+                         (double(retransmission.start_ps) - double(frame.end_ps)) / 1000.0);
+                TB_CHECK(log.next_data(0, frame.start_ps) == resent, "round %u: the aborted frame was not followed by "
+                         "the resend", rounds);
+                TB_CHECK(!frame.tcp || frame.session < 0 || frame.seq == seq + 64,
+                         "round %u: aborted frame at seq %u, stream end %u", rounds, frame.seq, seq + 64);
+            }
+
+            // Check that the order reached the peer once, after the resend when its frame was aborted
+            unsigned copies = 0;
+            for (size_t i : frames_of(log, index)) copies += !log.frames[i].aborted;
+            TB_CHECK(copies == 1, "round %u: admitted order %zu left in %u good frames", rounds, index, copies);
+            if (!speculative.empty() && sent)
+                TB_CHECK(sent->start_ps >= retransmission.start_ps && !seq_lt(sent->seq, retransmission.seq),
+                         "round %u: the aborted order left at seq %u, %.1f ns from the resend at seq %u", rounds,
+                         sent->seq, (double(sent->start_ps) - double(retransmission.start_ps)) / 1000.0,
+                         retransmission.seq);
+            if (!speculative.empty()) preempted++;
         } else {
             TB_CHECK(order.rejects && order.reject == kUserRate && !sent, "round %u: order %zu should be rejected for "
                      "user rate", rounds, index);
@@ -552,6 +581,7 @@ void rto_during_speculation(Bench& bench, bool admit) {
     }
     Report::get().note("%u of %u rounds had the speculative frame on the line just before the resend", overlapped,
                        rounds);
+    if (admit) Report::get().note("%u rounds aborted the admitted order's frame for the resend", preempted);
     TB_CHECK(overlapped > 0, "no round put the speculative frame next to the RTO resend");
     quiet(bench, 60);
     bench.final_checks();
