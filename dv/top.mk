@@ -23,7 +23,7 @@ TOP_TESTS_RECOVERY := fin-retx-fin-wait-1 fin-retx-closing fin-retx-last-ack new
 
 TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-reset-frame link-resets rx-jumbo \
 	counters interrupts rx-errors ring-full mac-overflow-underrun rst-before-retx rst-retx-abort keepalive-retx-abort \
-	arp-burst keepalive-retx-reset rst-mac-reset-retx retx-behind-ack
+	arp-burst keepalive-retx-reset rst-mac-reset-retx retx-behind-ack clear-cancel-timers
 
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss range-timebase-carry

@@ -2873,6 +2873,208 @@ static void test_mac_overflow_underrun(Bench& bench) {
     bench.final_checks();
 }
 
+// A clear that the connection unit drops at its write-back. Session 0 is aborted while a long frame of its own
+// is on the line, so it waits in CLEARING, and an order of session 0 is pushed at every core cycle of a window
+// that ends at the session's CLOSED event, so that one of them enters the ingress check in the clear's
+// write-back cycle. After every round session 0 is opened again and its retransmission, keepalive and
+// TIME-WAIT timers must each fire on time, and session 1's keepalive probes must keep their idle time
+// throughout.
+static void test_clear_cancel_timers(Bench& bench) {
+    const u32 rto_ns = 4000, idle_us = 6, time_wait_ns = 5000;
+    const u64 idle_ps = u64(idle_us) * 1000000;
+    bench.peer->config.tcp.answer_keepalive = true;
+    bench.peer->config.unsolicited_probability = 0;
+    bench.axil_delay_probability = 0;
+    bench.response_backpressure = 0;
+    bench.ingress_gap = 0;
+    setup_common(bench, 2, 2);
+    bench.write(0x0058, time_wait_ns);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.ctrl = 4;
+    settings.keepalive = idle_us | (3u << 28);
+    settings.min_rto = rto_ns;
+    settings.max_rto = rto_ns;
+    SessionSettings bystander = settings;
+    bystander.partition_base = 8;
+    const u16 port = bench.session_port(0), bystander_port = bench.session_port(1);
+
+    // Log session 0's data frames and probes, and session 1's frames with the peer segment before each
+    struct Probe {
+        u64 time_ps, after_peer_ps;
+    };
+    std::vector<Probe> probes, bystander_frames;
+    std::vector<std::pair<u64, u32>> data_frames;
+    u64 last_peer_ps[2] = {0, 0};
+    u32 snd_max = 0;
+    bool started = false;
+    EngineLog log;
+    ArrivalLog arrivals;
+    log.also = [&](const EngineFrame& frame) {
+        if (!is_tcp(frame)) return;
+        const TcpSegment& segment = frame.parsed.tcp;
+        if (segment.source_port == bystander_port) {
+            bystander_frames.push_back({frame.start_ps, last_peer_ps[1]});
+            return;
+        }
+        if (segment.source_port != port) return;
+        u32 end = segment.seq + segment.seq_length();
+        bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
+        if (started && !control && segment.payload.size() <= 1 && segment.seq == snd_max - 1)
+            probes.push_back({frame.start_ps, last_peer_ps[0]});
+        else if (!segment.payload.empty())
+            data_frames.push_back({frame.start_ps, segment.seq});
+        if (!started || seq_gt(end, snd_max)) snd_max = end;
+        started = true;
+    };
+    arrivals.also = [&](const ArrivalLog::Entry& entry) {
+        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp) return;
+        if (entry.parsed.tcp.dest_port == port) last_peer_ps[0] = entry.arrival_ps;
+        if (entry.parsed.tcp.dest_port == bystander_port) last_peer_ps[1] = entry.arrival_ps;
+    };
+    log.attach(bench);
+    arrivals.attach(bench);
+    if (!bench.open_session(1, bystander)) return;
+
+    // Abort session 0 during its own long frame, with an order pushed some cycles after the abort's acceptance,
+    // and return the CLOSED event's distance from the acceptance in core cycles
+    auto abort_round = [&](long offset, long& closed_cycles) -> bool {
+        started = false;
+        if (!bench.open_session(0, settings)) return false;
+        bench.run_ns(1000);
+        size_t first_order = bench.orders.size();
+        for (int i = 0; i < 5; i++) bench.push_order(1, 2, 256);
+        u64 long_start_ps = 0;
+        if (!in_long_frame(bench, long_start_ps, 20)) return false;
+        size_t since = bench.events.size();
+        bench.unstable_since[0] = bench.now_ps;
+        auto write = bench.post_write(session_address(0, 0x3C), 3);
+        bench.run_until([&] { return write->accept_cycle != 0; }, 5, "the abort command");
+        u64 accept_cycle = write->accept_cycle, accept_ps = bench.now_ps - (bench.core_cycle - accept_cycle) * kCorePeriodPs;
+        size_t order = 0;
+        bool with_order = offset >= 0;
+        if (with_order) {
+            while (bench.core_cycle < accept_cycle + u64(offset)) bench.step();
+            order = bench.push_order(1, 3, 32);
+        }
+        bool closed = bench.wait_state(0, 0, 100, since);
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        for (size_t i = first_order; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+        if (!closed) {
+            Report::get().fail("offset %ld: session 0 did not reach CLOSED after its abort", offset);
+            return false;
+        }
+        int clearing = 0, cause = -1;
+        closed_cycles = -1;
+        for (size_t i = since; i < bench.events.size(); i++) {
+            const EventRecord& event = bench.events[i];
+            if (event.session != 0) continue;
+            if (event.state == 11) clearing++;
+            if (event.state == 0) {
+                cause = event.cause;
+                closed_cycles = long((i64(event.time_ps) - i64(accept_ps)) / i64(kCorePeriodPs));
+            }
+        }
+        TB_CHECK(clearing == 1 && cause == 0, "offset %ld: %d CLEARING events and CLOSED cause %d after the abort, "
+                 "expected 1 and 0 (command)", offset, clearing, cause);
+        if (with_order) {
+            bench.run_until([&] { return bench.orders[order].rejects != 0; }, 20, "the reject of the late order");
+            const OrderRecord& record = bench.orders[order];
+            TB_CHECK(record.rejects == 1 && (record.reject == kSessionClosed || record.reject == kSessionDown),
+                     "offset %ld: the order after the abort gave %s", offset,
+                     record.rejects ? reason_name(record.reject) : "no reject");
+        }
+        return true;
+    };
+
+    // Open session 0 again and let each of its timers fire, ending with TIME-WAIT, which closes it
+    auto check_timers = [&](long offset) -> bool {
+        started = false;
+        if (!bench.open_session(0, settings)) return false;
+        bench.run_ns(1000);
+        size_t data_before = data_frames.size();
+        bench.to_peer.drop_next_data(0, 1);
+        bench.push_order(1, 3, 32);
+        bench.run_until([&] { return data_frames.size() > data_before + 1; }, 40, "the resend after the RTO");
+        if (data_frames.size() <= data_before + 1) {
+            Report::get().fail("offset %ld: session 0's lost segment was never sent again", offset);
+            return false;
+        }
+        const auto& lost = data_frames[data_before];
+        const auto& resend = data_frames[data_before + 1];
+        double resend_ns = double(resend.first - lost.first) / 1000.0;
+        TB_CHECK(resend.second == lost.second && resend_ns >= rto_ns && resend_ns <= rto_ns + 1000,
+                 "offset %ld: next data after the loss at seq %u, %.1f ns after the lost one at seq %u, RTO %u ns",
+                 offset, resend.second, resend_ns, lost.second, rto_ns);
+
+        size_t probes_before = probes.size();
+        bench.run_until([&] { return probes.size() > probes_before; }, 3 * idle_us, "a keepalive probe of session 0");
+        if (probes.size() <= probes_before) return false;
+        const Probe& probe = probes[probes_before];
+        double probe_us = (double(probe.time_ps) - double(probe.after_peer_ps)) / 1e6;
+        TB_CHECK(probe.time_ps + kMacPeriodPs >= probe.after_peer_ps + idle_ps &&
+                     probe.time_ps <= probe.after_peer_ps + idle_ps + 500000,
+                 "offset %ld: session 0's probe %.3f us after the peer's last segment, idle time %u us", offset,
+                 probe_us, idle_us);
+
+        size_t since = bench.events.size();
+        bench.command(0, 2);
+        bool closed = bench.wait_state(0, 0, 60, since);
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        u64 time_wait_ps = 0, closed_ps = 0;
+        for (size_t i = since; i < bench.events.size(); i++) {
+            if (bench.events[i].session != 0) continue;
+            if (bench.events[i].state == 7) time_wait_ps = bench.events[i].time_ps;
+            if (bench.events[i].state == 0) closed_ps = bench.events[i].time_ps;
+        }
+        if (!closed || !time_wait_ps) {
+            Report::get().fail("offset %ld: session 0 did not pass through TIME-WAIT to CLOSED", offset);
+            return false;
+        }
+        double held_ns = double(closed_ps - time_wait_ps) / 1000.0;
+        TB_CHECK(held_ns >= time_wait_ns - 200 && held_ns <= time_wait_ns + 1000,
+                 "offset %ld: TIME-WAIT held %.1f ns, TIME_WAIT is %u ns", offset, held_ns, time_wait_ns);
+        TB_CHECK(!bystander_frames.empty() && bench.now_ps <= bystander_frames.back().time_ps + idle_ps + 2000000,
+                 "offset %ld: session 1 has sent nothing for %.3f us", offset,
+                 bystander_frames.empty() ? 0.0 : double(bench.now_ps - bystander_frames.back().time_ps) / 1e6);
+        Report::get().note("offset %ld: resend %.1f ns after the lost segment, probe %.3f us after the peer, TIME-WAIT "
+                           "%.1f ns", offset, resend_ns, probe_us, held_ns);
+        return true;
+    };
+
+    // Find the CLOSED event of an abort with no order, then push the order at every cycle up to it
+    long closed_cycles = -1;
+    Report::get().note("calibration: abort with no order behind it");
+    if (!abort_round(-1, closed_cycles) || !check_timers(-1)) return;
+    Report::get().note("calibration: CLOSED event %ld core cycles after the abort was accepted", closed_cycles);
+    TB_CHECK(closed_cycles > 0, "no CLOSED event time for the calibration abort");
+    unsigned rounds = 0;
+    for (long offset = std::max(0L, closed_cycles - 40); offset <= closed_cycles + 2; offset++) {
+        long seen = -1;
+        if (!abort_round(offset, seen) || !check_timers(offset)) break;
+        rounds++;
+        Report::get().note("offset %ld: order pushed %ld cycles after the abort, CLOSED %ld cycles after it", offset,
+                           offset, seen);
+    }
+    TB_CHECK(rounds >= 40, "only %u rounds of the sweep ran", rounds);
+
+    // Check every probe of session 1 against the peer segment before it, then close session 1. A probe may
+    // wait up to 0.5 us behind session 0's long frame, so it is given 1 us past the idle time.
+    unsigned late = 0;
+    for (const Probe& frame : bystander_frames)
+        if (frame.after_peer_ps && frame.time_ps > frame.after_peer_ps + idle_ps + 1000000) late++;
+    Report::get().note("session 1 sent %zu frames during the sweep, %u later than its idle time allows",
+                       bystander_frames.size(), late);
+    TB_CHECK(late == 0, "%u frames of session 1 came later than its idle time after the peer's last segment", late);
+    size_t since = bench.events.size();
+    bench.command(1, 2);
+    bool closed = bench.wait_state(1, 0, 100, since);
+    bench.unstable[1].push_back({bench.unstable_since[1], bench.now_ps + 2000000});
+    TB_CHECK(closed, "session 1 did not close at the end");
+    settle(bench, 400);
+    finish(bench);
+}
+
 const std::vector<TestEntry>& link_tests() {
     static const std::vector<TestEntry> tests = {
         {"rst-unmatched", test_rst_unmatched},
@@ -2894,6 +3096,7 @@ const std::vector<TestEntry>& link_tests() {
         {"rst-mac-reset-retx", test_rst_mac_reset_retx},
         {"retx-behind-ack", test_retx_behind_ack},
         {"arp-burst", test_arp_burst},
+        {"clear-cancel-timers", test_clear_cancel_timers},
     };
     return tests;
 }
