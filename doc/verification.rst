@@ -759,10 +759,10 @@ spec-abort-retx     every 4 ns around the RTO resend, admitted or    puts the tw
                     rejected                                         order's frame is aborted only by its own
                                                                      session's rewind (the resend is the next data
                                                                      and starts within 100 ns of the aborted
-                                                                     frame's end), the order leaves in exactly one
-                                                                     good frame, after the resend when aborted, and
-                                                                     SPEC_ABORTS stays. A rejected order's aborted
-                                                                     frames are counted in SPEC_ABORTS
+                                                                     frame's end), the order then leaves in
+                                                                     exactly one good frame after the resend, and
+                                                                     SPEC_ABORTS does not move. A rejected order's
+                                                                     aborted frames are counted in SPEC_ABORTS
 spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
                     9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
                     session 1

@@ -557,16 +557,19 @@ void rto_during_speculation(Bench& bench, bool admit) {
                          "round %u: aborted frame at seq %u, stream end %u", rounds, frame.seq, seq + 64);
             }
 
-            // Check that the order reached the peer once, after the resend when its frame was aborted
-            unsigned copies = 0;
-            for (size_t i : frames_of(log, index)) copies += !log.frames[i].aborted;
-            TB_CHECK(copies == 1, "round %u: admitted order %zu left in %u good frames", rounds, index, copies);
-            if (!speculative.empty() && sent)
-                TB_CHECK(sent->start_ps >= retransmission.start_ps && !seq_lt(sent->seq, retransmission.seq),
-                         "round %u: the aborted order left at seq %u, %.1f ns from the resend at seq %u", rounds,
-                         sent->seq, (double(sent->start_ps) - double(retransmission.start_ps)) / 1000.0,
-                         retransmission.seq);
-            if (!speculative.empty()) preempted++;
+            // Check that an aborted order left once, from its partition after the resend. An order sent whole
+            // ahead of the resend may go again with the go-back, so its copies are not counted.
+            if (!speculative.empty()) {
+                unsigned copies = 0;
+                for (size_t i : frames_of(log, index)) copies += !log.frames[i].aborted;
+                TB_CHECK(copies == 1, "round %u: aborted order %zu left in %u good frames", rounds, index, copies);
+                if (sent)
+                    TB_CHECK(sent->start_ps >= retransmission.start_ps && !seq_lt(sent->seq, retransmission.seq),
+                             "round %u: the aborted order left at seq %u, %.1f ns from the resend at seq %u", rounds,
+                             sent->seq, (double(sent->start_ps) - double(retransmission.start_ps)) / 1000.0,
+                             retransmission.seq);
+                preempted++;
+            }
         } else {
             TB_CHECK(order.rejects && order.reject == kUserRate && !sent, "round %u: order %zu should be rejected for "
                      "user rate", rounds, index);

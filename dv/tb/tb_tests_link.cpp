@@ -3007,8 +3007,9 @@ static void test_clear_cancel_timers(Bench& bench) {
                  "offset %ld: next data after the loss at seq %u, %.1f ns after the lost one at seq %u, RTO %u ns",
                  offset, resend.second, resend_ns, lost.second, rto_ns);
 
+        // Allow for the peer's delayed ACK of the resend ahead of the idle time
         size_t probes_before = probes.size();
-        bench.run_until([&] { return probes.size() > probes_before; }, 3 * idle_us, "a keepalive probe of session 0");
+        bench.run_until([&] { return probes.size() > probes_before; }, 40, "a keepalive probe of session 0");
         if (probes.size() <= probes_before) return false;
         const Probe& probe = probes[probes_before];
         double probe_us = (double(probe.time_ps) - double(probe.after_peer_ps)) / 1e6;
