@@ -480,19 +480,23 @@ arp-burst               Six requests from four hosts on an idle line, two of the
                         others are counted in ARP_DROPS and answered when they ask
                         again. A request for another address and a reply take no
                         entry, and RX_ARP counts every ARP frame.
-clear-cancel-timers     Session 0 is aborted while its own long frame is on the
-                        line, and an order of session 0 is pushed at every core
-                        cycle from 40 cycles before to 2 cycles after the point
-                        where the CLOSED event of an abort without an order
-                        falls, so that one order enters the ingress check in the
-                        write-back cycle of the clear and the connection unit
-                        drops the clear. Every abort ends in one CLEARING and one
-                        CLOSED event (cause command) and rejects the late order.
-                        Session 0 is then opened again and must resend a lost
-                        segment between its RTO and 1 us after it, probe within
-                        0.5 us past its keepalive idle time, and hold TIME-WAIT
-                        for TIME_WAIT (-0.2 to +1 us). Session 1 probes its peer
-                        throughout, each probe at most 1 us past its idle time.
+clear-cancel-timers     Session 0 is aborted as its own 256-byte order starts on the
+                        line, and an order of session 0 follows the abort's
+                        acceptance by every number of core cycles from 40 before
+                        to 2 after the CLOSED event of an abort without an order.
+                        An order that enters the ingress check before the clear's
+                        write-back delays the CLOSED event and a later one does
+                        not, so the sweep must see both, which puts one order in
+                        the check in the write-back cycle, where the connection
+                        unit drops the clear. The timers are also checked once
+                        before any abort and after an abort without an order.
+                        Every abort ends in one CLEARING and one CLOSED event
+                        (cause command) and rejects the late order. Session 0 is
+                        then opened again and must resend a lost segment between
+                        its RTO and 1 us after it, probe within 0.5 us past its
+                        keepalive idle time, and hold TIME-WAIT for TIME_WAIT
+                        (-0.2 to +1 us). Session 1 probes its peer throughout,
+                        each probe at most 1 us past its idle time.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.

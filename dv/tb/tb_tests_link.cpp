@@ -2924,7 +2924,9 @@ static void test_clear_cancel_timers(Bench& bench) {
             probes.push_back({frame.start_ps, last_peer_ps[0]});
         else if (!segment.payload.empty())
             data_frames.push_back({frame.start_ps, segment.seq});
-        if (!started || seq_gt(end, snd_max)) snd_max = end;
+
+        // Start again at each SYN, because the new ISS can lie below the old connection's sequence numbers
+        if (!started || seq_gt(end, snd_max) || (segment.flags & kTcpSyn)) snd_max = end;
         started = true;
     };
     arrivals.also = [&](const ArrivalLog::Entry& entry) {
@@ -2943,9 +2945,12 @@ static void test_clear_cancel_timers(Bench& bench) {
         if (!bench.open_session(0, settings)) return false;
         bench.run_ns(1000);
         size_t first_order = bench.orders.size();
-        for (int i = 0; i < 5; i++) bench.push_order(1, 2, 256);
-        u64 long_start_ps = 0;
-        if (!in_long_frame(bench, long_start_ps, 20)) return false;
+        bool on_line = false;
+        bench.phy_rx.on_start = [&](u64, u64) { on_line = true; };
+        bench.push_order(1, 2, 256);
+        bool sent = bench.run_until([&] { return on_line; }, 20, "session 0's frame");
+        bench.phy_rx.on_start = nullptr;
+        if (!sent) return false;
         size_t since = bench.events.size();
         bench.unstable_since[0] = bench.now_ps;
         auto write = bench.post_write(session_address(0, 0x3C), 3);
@@ -2990,6 +2995,7 @@ static void test_clear_cancel_timers(Bench& bench) {
     // Open session 0 again and let each of its timers fire, ending with TIME-WAIT, which closes it
     auto check_timers = [&](long offset) -> bool {
         started = false;
+        size_t opened = log.frames.size();
         if (!bench.open_session(0, settings)) return false;
         bench.run_ns(1000);
         size_t data_before = data_frames.size();
@@ -3010,7 +3016,16 @@ static void test_clear_cancel_timers(Bench& bench) {
         // Allow for the peer's delayed ACK of the resend ahead of the idle time
         size_t probes_before = probes.size();
         bench.run_until([&] { return probes.size() > probes_before; }, 40, "a keepalive probe of session 0");
-        if (probes.size() <= probes_before) return false;
+        if (probes.size() <= probes_before) {
+            for (size_t i = opened; i < log.frames.size(); i++)
+                if (is_tcp(log.frames[i]) && log.frames[i].parsed.tcp.source_port == port)
+                    Report::get().note("offset %ld: session 0 frame at %.3f us, seq %u, flags %02x, %zu bytes, snd_max %u",
+                                       offset, log.frames[i].start_ps / 1e6, log.frames[i].parsed.tcp.seq,
+                                       log.frames[i].parsed.tcp.flags, log.frames[i].parsed.tcp.payload.size(), snd_max);
+            Report::get().note("offset %ld: peer's last segment to session 0 at %.3f us, state %d", offset,
+                               last_peer_ps[0] / 1e6, bench.session_state(0));
+            return false;
+        }
         const Probe& probe = probes[probes_before];
         double probe_us = (double(probe.time_ps) - double(probe.after_peer_ps)) / 1e6;
         TB_CHECK(probe.time_ps + kMacPeriodPs >= probe.after_peer_ps + idle_ps &&
@@ -3043,21 +3058,33 @@ static void test_clear_cancel_timers(Bench& bench) {
         return true;
     };
 
-    // Find the CLOSED event of an abort with no order, then push the order at every cycle up to it
+    // Let the timers fire once on a session that was never aborted, and find the CLOSED event of an abort
+    // with no order behind it
+    Report::get().note("timers of session 0 before any abort");
+    if (!check_timers(-2)) return;
     long closed_cycles = -1;
     Report::get().note("calibration: abort with no order behind it");
     if (!abort_round(-1, closed_cycles) || !check_timers(-1)) return;
     Report::get().note("calibration: CLOSED event %ld core cycles after the abort was accepted", closed_cycles);
     TB_CHECK(closed_cycles > 0, "no CLOSED event time for the calibration abort");
-    unsigned rounds = 0;
+
+    // An order that enters the check before the clear's write-back holds the clear back, and a later one does
+    // not. Push it at every cycle up to the CLOSED event, so that the sweep crosses the write-back.
+    unsigned rounds = 0, held = 0, passed = 0;
     for (long offset = std::max(0L, closed_cycles - 40); offset <= closed_cycles + 2; offset++) {
         long seen = -1;
         if (!abort_round(offset, seen) || !check_timers(offset)) break;
         rounds++;
+        if (seen > closed_cycles + 8) held++;
+        else passed++;
         Report::get().note("offset %ld: order pushed %ld cycles after the abort, CLOSED %ld cycles after it", offset,
                            offset, seen);
     }
-    TB_CHECK(rounds >= 40, "only %u rounds of the sweep ran", rounds);
+    Report::get().note("%u abort rounds, %u with the CLOSED event held back by the order, %u without", rounds, held,
+                       passed);
+    TB_CHECK(rounds == unsigned(closed_cycles + 2 - std::max(0L, closed_cycles - 40) + 1),
+             "the sweep stopped after %u rounds", rounds);
+    TB_CHECK(held > 0 && passed > 0, "the sweep did not cross the clear's write-back");
 
     // Check every probe of session 1 against the peer segment before it, then close session 1. A probe may
     // wait up to 0.5 us behind session 0's long frame, so it is given 1 us past the idle time.
