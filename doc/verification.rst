@@ -484,11 +484,13 @@ clear-cancel-timers     Session 0 is aborted as its own 256-byte order starts on
                         line, and an order of session 0 follows the abort's
                         acceptance by every number of core cycles from 40 before
                         to 2 after the CLOSED event of an abort without an order.
-                        An order that enters the ingress check before the clear's
-                        write-back delays the CLOSED event and a later one does
-                        not, so the sweep must see both, which puts one order in
-                        the check in the write-back cycle, where the connection
-                        unit drops the clear. The timers are also checked once
+                        An order still in the ingress check when the clear is
+                        decided delays the CLOSED event and a later one does not,
+                        so the sweep must see both, which puts one order into the
+                        check in the write-back cycle, where the connection unit
+                        drops the clear. On seed 1 the orders pushed 33 to 48
+                        cycles after the abort delay the event, the last by 16
+                        cycles. The timers are also checked once
                         before any abort and after an abort without an order.
                         Every abort ends in one CLEARING and one CLOSED event
                         (cause command) and rejects the late order. Session 0 is
