@@ -553,8 +553,10 @@ void rto_during_speculation(Bench& bench, bool admit) {
                          (double(retransmission.start_ps) - double(frame.end_ps)) / 1000.0);
                 TB_CHECK(log.next_data(0, frame.start_ps) == resent, "round %u: the aborted frame was not followed by "
                          "the resend", rounds);
-                TB_CHECK(!frame.tcp || frame.session < 0 || frame.seq == seq + 64,
-                         "round %u: aborted frame at seq %u, stream end %u", rounds, frame.seq, seq + 64);
+                // Skip the header of a frame cut short and padded to the minimum, which need not be its own
+                TB_CHECK(!frame.tcp || frame.session < 0 || frame.size <= 64 || frame.seq == seq + 64,
+                         "round %u: aborted frame of %zu bytes at seq %u, stream end %u", rounds, frame.size,
+                         frame.seq, seq + 64);
             }
 
             // Check that an aborted order left once, from its partition after the resend. An order sent whole
