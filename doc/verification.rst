@@ -484,6 +484,25 @@ arp-burst               Six requests from four hosts on an idle line, two of the
                         others are counted in ARP_DROPS and answered when they ask
                         again. A request for another address and a reply take no
                         entry, and RX_ARP counts every ARP frame.
+clear-cancel-timers     Session 0 is aborted as its own 256-byte order starts on the
+                        line, and an order of session 0 follows the abort's
+                        acceptance by every number of core cycles from 40 before
+                        to 2 after the CLOSED event of an abort without an order.
+                        An order still in the ingress check when the clear is
+                        decided delays the CLOSED event and a later one does not,
+                        so the sweep must see both, which puts one order into the
+                        check in the write-back cycle, where the connection unit
+                        drops the clear. On seed 1 the orders pushed 33 to 48
+                        cycles after the abort delay the event, the last by 16
+                        cycles. The timers are also checked once
+                        before any abort and after an abort without an order.
+                        Every abort ends in one CLEARING and one CLOSED event
+                        (cause command) and rejects the late order. Session 0 is
+                        then opened again and must resend a lost segment between
+                        its RTO and 1 us after it, probe within 0.5 us past its
+                        keepalive idle time, and hold TIME-WAIT for TIME_WAIT
+                        (-0.2 to +1 us). Session 1 probes its peer throughout,
+                        each probe at most 1 us past its idle time.
 ======================= ===============================================================
 
 Every counter of the register map moves in a top-level test but one.
@@ -746,9 +765,15 @@ spec-rejects        Speculative admits, then rejects for user rate,  Each reject
                     and an abort (every second cycle) or close       with a poisoned FCS, SPEC_ABORTS moves by the
                     (every fourth) from 6 before to 30 after the     aborted frames, the next data frame reuses the
                     order                                            aborted sequence number
-spec-rto            A lost segment, then a speculative order placed  The stream has no gap, the resend follows the
-spec-abort-retx     every 4 ns around the RTO resend, admitted or    speculative frame, and at least one round
-                    rejected                                         puts the two side by side
+spec-rto            A lost segment, then a speculative order placed  The stream has no gap and at least one round
+spec-abort-retx     every 4 ns around the RTO resend, admitted or    puts the two side by side. An admitted
+                    rejected                                         order's frame is aborted only by its own
+                                                                     session's rewind (the resend is the next data
+                                                                     and starts within 100 ns of the aborted
+                                                                     frame's end), the order then leaves in
+                                                                     exactly one good frame after the resend, and
+                                                                     SPEC_ABORTS does not move. A rejected order's
+                                                                     aborted frames are counted in SPEC_ABORTS
 spec-jumbo          A session 0 order at 5% to 99% of session 1's    The order leaves after the long frame in its
                     9,000-byte segment, then 16 more orders on       own frame with its own bytes, no abort
                     session 1
@@ -785,10 +810,16 @@ reset               speculative order of session 0 placed where the  session, ne
                                                                      aborted order was admitted
 =================== ================================================ ==============================================
 
-The duplicate-ACK rounds of ``preempt-own-staging`` and ``retx-behind-ack``
-count from the last byte of the third duplicate ACK. It is a 64-byte frame from lane 0, whose last byte
-is sampled one MAC cycle before the terminate that the harness reports, so the
-test takes one MAC cycle off the reported arrival.
+The duplicate-ACK rounds of ``preempt-own-staging``, ``retx-behind-ack``,
+``measure-retx`` and ``rst-before-retx`` count from the last byte of the third
+duplicate ACK, as the retransmission budget does. The harness reports each
+received frame at the sampling edge of its terminate and also at the sampling
+edge of its last byte. A frame whose terminate falls in lane 0 has its last
+byte in the word before, one MAC cycle (2.56 ns) earlier, and otherwise the two
+are sampled together. ``measure-retx`` and ``rst-before-retx`` take the last
+byte, so on a lane-0 ACK they are 2.56 ns stricter than a count from the
+terminate. ``preempt-own-staging`` and ``retx-behind-ack`` send only lane-0
+ACKs and take one MAC cycle off the terminate.
 
 The two ``preempt-*`` tests send a resend within a round trip of a good frame
 of the same session, which tshark then calls out of order rather than a
