@@ -798,9 +798,10 @@ preempt-own-staging A lost segment of a speculating session, and a   Resend with
                     256-byte order of the same session whose staging of the third duplicate ACK's last byte, for
                     frame is due every 3 ns from 120 ns before to 30 each trigger at least one staging frame
                     ns after the RTO deadline, then every 4 ns from  aborted for its own session's resend, the
-                    100 ns before to 30 ns after a third duplicate   order admitted and sent once, after the
-                    ACK that the test sends with the peer's ACKs     resend when it was aborted, SPEC_ABORTS
-                    held                                             unchanged
+                    100 ns before to 30 ns after a third duplicate   order admitted and sent once, in the resend
+                    ACK that the test sends with the peer's ACKs     behind the lost bytes or in the frame after
+                    held                                             it when it was aborted, SPEC_ABORTS
+                                                                     unchanged
 preempt-staging-    A lost segment of session 1, a 64-byte           The order is either rejected for the closed
 reset               speculative order of session 0 placed where the  session, never sent and counted once in
                     resend aborts its staging frame, and the peer's  SPEC_ABORTS when its frame was aborted, or

@@ -76,11 +76,11 @@ top-selftest: $(TOP_DIR)/selftest
 	$(TOP_DIR)/selftest --seed $(TOP_SEED) --out $(TOP_DIR)
 
 # Tests that fail on the design as it stands, each listed in the README's known issues
-KNOWN_CORE     := measure-retx
+KNOWN_CORE     :=
 
-KNOWN_FAST     := preempt-own-staging
+KNOWN_FAST     :=
 
-KNOWN_RECOVERY := dup-ack-data
+KNOWN_RECOVERY :=
 
 KNOWN_LINK     := rst-retx-abort keepalive-retx-abort keepalive-retx-reset rst-mac-reset-retx retx-behind-ack
 

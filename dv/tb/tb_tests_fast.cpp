@@ -1834,7 +1834,8 @@ size_t place_order(Bench& bench, u64 start_ps, u64 lead_ps, u16 user, u8 type, u
 // A resending session's own staging frame. Session 0 speculates with a cutoff of 0 and loses a segment, and a
 // 256-byte order of session 0 has its staging frame on the line at every 3 ns around the RTO deadline. The
 // resend must start within 100 ns of the deadline, an aborted staging frame must be the order's only copy
-// before the resend, and the order must leave later from its partition in stream order.
+// before the resend, and the order must leave later from its partition in stream order, in the resend
+// itself or in the frame after it.
 void test_preempt_own_staging(Bench& bench) {
     const u32 rto_ns = 20000;
     bench.peer->config.unsolicited_probability = 0;
@@ -1905,8 +1906,12 @@ void test_preempt_own_staging(Bench& bench) {
         TB_CHECK(!bench.orders[order].rejects, "offset %+.1f ns: the order was rejected for %s", offset + jitter,
                  reason_name(bench.orders[order].reject));
         TB_CHECK(good, "offset %+.1f ns: the order never left in a good frame", offset + jitter);
+        // A segment sent again may start at any byte and span an MSS, so the order can ride in the resend
+        // behind the lost 32 bytes, or leave in a later frame right after them
+        bool in_resend = good == &retransmission && good->payload >= 32 + 256;
+        bool after_resend = good && good->start_ps > retransmission.start_ps && good->seq == retransmission.seq + 32;
         if (aborted && good)
-            TB_CHECK(good->start_ps > retransmission.start_ps && good->seq == retransmission.seq + 32,
+            TB_CHECK(in_resend || after_resend,
                      "offset %+.1f ns: the aborted order left again at seq %u, %.1f ns from the resend at %u",
                      offset + jitter, good->seq, (double(good->start_ps) - double(retransmission.start_ps)) / 1000.0,
                      retransmission.seq);
