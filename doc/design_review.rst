@@ -8,10 +8,12 @@ added R-7 to R-12. A review of early header emission as designed added R-13 to
 R-16, and a review of the RST for segments that match no session added R-20 to
 R-24. The stages added for timing in the scheduler, the ingress port, the
 connection unit and the throttle, worked against the retransmission-start and
-order-to-wire budgets with top-level runs, added R-25 to R-30. A review of a
-proposed preemption of staging frames, RSTs and keepalive probes by a
-retransmission, which is not built yet, added R-31 to R-35, and a review of the pipelined deadline
-compares of the batch unit added R-36 and R-37. Each row gives the failing
+order-to-wire budgets with top-level runs, added R-25 to R-30. A review of the
+preemption of staging frames, RSTs and keepalive probes by a retransmission,
+as proposed, added R-31 to R-35, a review of the pipelined deadline compares
+of the batch unit added R-36 and R-37, and a review of the cycle table of the
+retransmission start, worked before the preemption was built, added R-38 to
+R-43. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -531,10 +533,11 @@ list in the README names it.
      - The table counts 4 MAC cycles to the write of the last beat and
        says where ``make measure-retx`` takes its trigger. With the held
        beat of R-40 the long-frame rows come to 102.26 ns, which the text
-       gives as a miss by construction. The harness's trigger is reported
-       to the owners of the testbench.
-     - ``make measure-retx`` (every sample within 100 ns as the harness
-       takes it); the last-byte trigger is not yet covered
+       gives as a miss by construction. ``make measure-retx`` and
+       ``rst-before-retx`` now take the trigger at the last byte.
+     - ``make measure-retx`` and top-level test ``rst-before-retx``, both
+       counting from the last byte of the third duplicate ACK; the long
+       frame of the miss by construction is not sampled
    * - R-39
      - A pure ACK or a control frame of bk_con granted into bk_tx's next
        slot behind a long new-data frame, before R, is not aborted. The
