@@ -445,20 +445,30 @@ rst-retx-abort          A RST for no session waits behind a 1,338-byte frame of
                         resend, every SYN draws exactly one whole RST, RX_UNMATCHED
                         counts every SYN, and each resend starts within 100 ns of the
                         deadline.
-keepalive-retx-abort    The same sweep with the keepalive probe of session 0 (12 us
-                        idle time, probes left unanswered and their period learned
-                        from the line) behind session 2's long frame, and the RTO of
-                        session 1. At least one probe must be aborted and sent again
-                        after the resend, and session 0 sends no RST and stays
-                        ESTABLISHED.
-keepalive-retx-reset    The sweep of keepalive-retx-abort finds where session 1's
-                        resend aborts session 0's probe. At that placement the peer
-                        resets session 0 from 300 ns before to 90 ns after the RTO
-                        deadline, and the session opens again after each reset. No
-                        probe starts more than 150 ns after the peer's RST reached
-                        the engine, which covers the RST's receive path, the grant
-                        and one short frame ahead, and the reopened session sends
-                        its first probe no sooner than 11 us after its open.
+keepalive-retx-abort    Session 0 sends keepalive probes with a 12 us idle time, which
+                        are left unanswered, and their period is learned from the
+                        line. The RTO deadline of session 1 (10 us) is placed before
+                        the next probe's predicted start, first by halving the range
+                        from 100 ns after that start to 200 ns before it, between a
+                        probe sent whole before the resend and one held behind it,
+                        then in 33 steps of one core cycle across the boundary, so
+                        that the rewind comes while bk_tx holds the started probe's
+                        later beats. At least one probe must be cut after its first
+                        beat. Each cut probe ends with a poisoned FCS and its
+                        terminate, carries the leading bytes of the probe sent
+                        again, and is sent again once, after the resend. Each
+                        resend starts within 100 ns of the deadline, session 0 sends
+                        no RST and stays ESTABLISHED, and its next data starts one
+                        byte past the probes' sequence number.
+keepalive-retx-reset    The sweep of keepalive-retx-abort finds the placements of the
+                        RTO deadline at which session 1's resend cuts session 0's
+                        started probe. At those placements the peer resets session 0
+                        from 300 ns before to 90 ns after the RTO deadline, and the
+                        session opens again after each reset. No probe starts more
+                        than 150 ns after the peer's RST reached the engine, which
+                        covers the RST's receive path, the grant and one short frame
+                        ahead, and the reopened session sends its first probe no
+                        sooner than 11 us after its open.
 rst-mac-reset-retx      A SYN for no session is placed so that its RST would start
                         from 20 ns before to 30 ns after ``mac_rst_n`` falls, with
                         session 0's RTO deadline 8 or 2 ns before or 4 ns after the

@@ -61,7 +61,7 @@ double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners
 struct EngineFrame {
     ParsedFrame parsed;
     u64 start_ps = 0;
-    bool good = false, poisoned = false;
+    bool good = false, poisoned = false, error_character = false;
     size_t size = 0;
     Bytes bytes;
 };
@@ -74,6 +74,7 @@ struct EngineLog {
             EngineFrame entry;
             entry.start_ps = frame.start_ps;
             entry.size = frame.bytes.size();
+            entry.error_character = frame.error_character;
             entry.bytes = frame.bytes;
             if (frame.bytes.size() >= 18) {
                 size_t length = frame.bytes.size() - 4;

@@ -2007,177 +2007,286 @@ static void test_rst_retx_abort(Bench& bench) {
     finish(bench);
 }
 
-// Keepalive probe of session 0 aborted on the line by an RTO resend of session 1. The probe waits behind a
-// long frame of session 2, whose end is swept across the RTO deadline as for the RST above.
-static void test_keepalive_retx_abort(Bench& bench) {
-    const u32 idle_us = 12;
-    const u32 probes = 15;
-    const double rto_ns = 10000;
-    SessionSettings watched;
-    watched.keepalive = idle_us | (probes << 28);
-    watched.cutoff = 0;
-    SessionSettings lossy, long_frames;
-    abort_rig(rto_ns, lossy, long_frames, 8, 16);
-    EngineLog log;
-    u32 snd_max = 0;
-    bool started = false;
-    const u16 port = bench.session_port(0), lossy_port = bench.session_port(1);
+namespace {
+
+// Bytes of a cut probe that bk_tx handed over before its poisoned beat, or -1 when the poisoned frame is no
+// cut copy of the whole probe. The cut frame is padded with zeros to 60 bytes, and its IP ID and IP checksum
+// may differ from those of the probe sent again.
+int cut_length(const Bytes& cut, const Bytes& whole) {
+    if (cut.size() != 64 || whole.size() < 54) return -1;
+    int kept = 56;
+    while (kept > 0 && std::all_of(cut.begin() + (kept - 8), cut.begin() + 60, [](u8 byte) { return byte == 0; }))
+        kept -= 8;
+    if (kept > 48) return -1;
+    for (int i = 0; i < kept; i++)
+        if (i != 18 && i != 19 && i != 24 && i != 25 && cut[size_t(i)] != whole[size_t(i)]) return -1;
+    return kept;
+}
+
+// Unanswered keepalive probes of session 0 and an RTO resend of session 1 placed at an offset from the next
+// probe. Every short poisoned frame is kept as a possible cut probe, because a probe cut before its TCP header
+// cannot be parsed.
+struct ProbeRig {
     struct Probe {
         u64 start_ps;
         u32 seq;
-        bool good;
+        bool good, error_character;
+        Bytes bytes;
     };
-    std::vector<Probe> probe_list;
-    unsigned resets = 0;
-    log.also = [&](const EngineFrame& frame) {
-        if (!(frame.good || frame.poisoned) || frame.parsed.kind != ParsedFrame::kTcp ||
-            frame.parsed.tcp.source_port != port)
+    static constexpr u32 kIdleUs = 12;
+    static constexpr u32 kProbes = 15;
+    static constexpr double kRtoNs = 10000;
+
+    Bench& bench;
+    EngineLog log;
+    SessionSettings watched, lossy, unused;
+    u16 port, lossy_port;
+    Peer::Connection* connection = nullptr;
+    std::vector<Probe> probes;
+    u32 snd_max = 0;
+    bool started = false;
+    unsigned resets = 0, unanswered = 0;
+    u64 period_ps = 0, reference_ps = 0, lead_ps = 45000;
+    bool lead_known = false, fresh = true;
+
+    // One placement and what the line showed
+    struct Round {
+        int index = 0;
+        u64 probe_ps = 0, deadline_ps = 0;
+        u32 lost_seq = 0;
+        size_t after_original = 0, probes_before = 0;
+        const EngineFrame* resend = nullptr;
+    };
+
+    explicit ProbeRig(Bench& bench_in)
+        : bench(bench_in), port(bench_in.session_port(0)), lossy_port(bench_in.session_port(1)) {
+        watched.keepalive = kIdleUs | (kProbes << 28);
+        watched.cutoff = 0;
+        abort_rig(kRtoNs, lossy, unused, 8, 16);
+        log.also = [this](const EngineFrame& frame) { take(frame); };
+    }
+
+    void take(const EngineFrame& frame) {
+        if (frame.poisoned && frame.size <= 64) {
+            probes.push_back({frame.start_ps, 0, false, frame.error_character, frame.bytes});
             return;
+        }
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kTcp || frame.parsed.tcp.source_port != port) return;
         const TcpSegment& segment = frame.parsed.tcp;
         if (segment.flags & kTcpRst) resets++;
         bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
         if (started && !control && segment.payload.empty() && segment.seq == snd_max - 1)
-            probe_list.push_back({frame.start_ps, segment.seq, frame.good});
+            probes.push_back({frame.start_ps, segment.seq, true, frame.error_character, frame.bytes});
         u32 end = segment.seq + segment.seq_length();
-        if (frame.good && (!started || seq_gt(end, snd_max))) snd_max = end;
-        started |= frame.good;
-    };
-    log.attach(bench);
-    if (!open_quiet(bench, {watched, lossy, long_frames})) return;
-    Peer::Connection* connection = bench.peer->current(1);
-    if (!connection) {
-        Report::get().fail("session 1 has no peer connection");
-        return;
+        if (!started || seq_gt(end, snd_max)) snd_max = end;
+        started = true;
     }
-    bench.queue_may_fill[2] = true;
-    LongFrame blocker{2, 5, bench.session_port(2)};
-    size_t events_since = bench.events.size();
 
-    // Turn keepalive on only now, because the settling before needs a quiet line
-    bench.write(session_address(0, 0x00), 4);
-
-    // Learn the period of unanswered probes
-    Report::get().note("probes of session 0 every %u us, left unanswered", idle_us);
-    auto next_good = [&](size_t from, double timeout_us) {
-        bench.run_until(
-            [&] {
-                for (size_t i = from; i < probe_list.size(); i++)
-                    if (probe_list[i].good) return true;
-                return false;
-            },
-            timeout_us, "a keepalive probe");
-        for (size_t i = from; i < probe_list.size(); i++)
-            if (probe_list[i].good) return i;
-        return probe_list.size();
-    };
-    size_t first = next_good(probe_list.size(), 3 * idle_us);
-    size_t second = next_good(first + 1, 3 * idle_us);
-    if (second >= probe_list.size()) {
-        Report::get().fail("fewer than two keepalive probes seen");
-        return;
+    size_t next_good(size_t from, double timeout_us) {
+        auto find = [&] {
+            for (size_t i = from; i < probes.size(); i++)
+                if (probes[i].good) return i;
+            return probes.size();
+        };
+        if (timeout_us > 0) bench.run_until([&] { return find() < probes.size(); }, timeout_us, "a keepalive probe");
+        return find();
     }
-    const u64 period_ps = probe_list[second].start_ps - probe_list[first].start_ps;
-    Report::get().note("unanswered probes follow each other by %.3f us", period_ps / 1e6);
-    size_t reference = second;
-    unsigned unanswered = 2;
-    u64 lead_ps = 45000;
-    bool lead_known = false;
-    double worst_ns = 0;
-    unsigned aborted_sent_again = 0, blocker_aborts = 0;
-    int number = 0;
 
-    // Start the long frame 200 ns before the next probe, and place the RTO deadline of a lost session 1
-    // segment so that the long frame starts at an offset from it
-    auto round = [&](double offset_ns) {
-        int index = number++;
+    // Open the sessions, turn keepalive on and learn the period of unanswered probes from the line
+    bool open() {
+        log.attach(bench);
+        if (!open_quiet(bench, {watched, lossy})) return false;
+        connection = bench.peer->current(1);
+        if (!connection) {
+            Report::get().fail("session 1 has no peer connection");
+            return false;
+        }
 
-        // Answer the probes before the count runs out, and take the next probe as the reference
-        if (unanswered + 2 >= probes) {
+        // Turn keepalive on only now, because the settling before needs a quiet line
+        bench.write(session_address(0, 0x00), 4);
+        Report::get().note("probes of session 0 every %u us, left unanswered", kIdleUs);
+        size_t first = next_good(probes.size(), 3 * kIdleUs);
+        size_t second = next_good(first + 1, 3 * kIdleUs);
+        if (second >= probes.size()) {
+            Report::get().fail("fewer than two keepalive probes seen");
+            return false;
+        }
+        period_ps = probes[second].start_ps - probes[first].start_ps;
+        reference_ps = probes[second].start_ps;
+        unanswered = 2;
+        fresh = false;
+        Report::get().note("unanswered probes follow each other by %.3f us", period_ps / 1e6);
+        return true;
+    }
+
+    // Take a probe that left on time as the reference, answering the probes before their count runs out
+    bool take_reference() {
+        if (unanswered + 2 >= kProbes) {
             bench.peer->send_unsolicited(0, 26);
-            reference = next_good(reference + 1, 3 * idle_us);
-            if (reference >= probe_list.size()) return Meeting::kUnseen;
-            unanswered = 1;
+            unanswered = 0;
+            fresh = true;
         }
-        u64 probe_ps = probe_list[reference].start_ps + period_ps;
-        u64 start_ps = probe_ps - 200000;
-        u64 deadline_target_ps = u64(i64(start_ps) - i64(offset_ns * 1000));
-        u64 push_ps = deadline_target_ps - u64(rto_ns * 1000) - lead_ps;
+        if (!fresh) return true;
+        size_t next = next_good(probes.size(), 3 * kIdleUs);
+        if (next >= probes.size()) return false;
+        reference_ps = probes[next].start_ps;
+        unanswered++;
+        fresh = false;
+        return true;
+    }
+
+    // Lose a segment of session 1 so that its RTO deadline falls offset_ns before the next probe's start
+    bool lose_segment(Round& round, double offset_ns) {
+        if (!take_reference()) {
+            Report::get().fail("round %d: no probe to take as the reference", round.index);
+            return false;
+        }
+        round.probe_ps = reference_ps + period_ps;
+        u64 push_ps = u64(i64(round.probe_ps) - i64(offset_ns * 1000)) - u64(kRtoNs * 1000) - lead_ps;
         if (push_ps <= bench.now_ps) {
-            Report::get().fail("round %d: the probe comes too soon to place the lost segment", index);
-            return Meeting::kUnseen;
+            Report::get().fail("round %d: the probe comes too soon to place the lost segment", round.index);
+            return false;
         }
-        bench.run_until([&] { return bench.now_ps >= push_ps; }, 3 * idle_us, "the time to send the lost segment");
-        u32 lost_seq = connection->tcp->rcv_nxt;
+        bench.run_until([&] { return bench.now_ps >= push_ps; }, 3 * kIdleUs, "the time to send the lost segment");
+        round.lost_seq = connection->tcp->rcv_nxt;
         size_t from = log.frames.size();
         bench.to_peer.drop_next_data(1, 1);
         u64 pushed_ps = bench.now_ps;
         bench.push_order(3, 3, 32);
-        bench.run_until([&] { return data_frame(log, from, lossy_port, lost_seq) != nullptr; }, 50,
+        bench.run_until([&] { return data_frame(log, from, lossy_port, round.lost_seq) != nullptr; }, 50,
                         "the segment to lose");
-        const EngineFrame* original = data_frame(log, from, lossy_port, lost_seq);
-        if (!original) return Meeting::kUnseen;
+        const EngineFrame* original = data_frame(log, from, lossy_port, round.lost_seq);
+        if (!original) {
+            Report::get().fail("round %d: the segment to lose was not sent", round.index);
+            return false;
+        }
         if (!lead_known) lead_ps = original->start_ps - pushed_ps;
         lead_known = true;
-        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
-        size_t after_original = size_t(original - log.frames.data()) + 1;
-        size_t probes_before = probe_list.size();
-        blocker.place(bench, start_ps);
+        round.deadline_ps = original->start_ps + u64(kRtoNs * 1000);
+        round.after_original = size_t(original - log.frames.data()) + 1;
+        round.probes_before = probes.size();
+        return true;
+    }
+
+    const EngineFrame* resend_of(const Round& round) {
+        return data_frame(log, round.after_original, lossy_port, round.lost_seq);
+    }
+
+    // Keep the round's first probe as the next reference when it left when predicted, else wait for a new one.
+    // The next probe follows a cut probe by one period, not the copy sent again, so the cut frame counts here.
+    void next_reference(const Round& round) {
+        unanswered++;
+        if (round.probes_before >= probes.size()) {
+            fresh = true;
+            return;
+        }
+        u64 start_ps = probes[round.probes_before].start_ps;
+        u64 error_ps = start_ps > round.probe_ps ? start_ps - round.probe_ps : round.probe_ps - start_ps;
+        fresh = error_ps > 2 * kMacPeriodPs;
+        if (!fresh) reference_ps = start_ps;
+    }
+
+    double from_deadline(const Round& round, u64 time_ps) const {
+        return (double(time_ps) - double(round.deadline_ps)) / 1000.0;
+    }
+};
+
+}  // namespace
+
+// Keepalive probe of session 0 aborted on the line by an RTO resend of session 1. The RTO deadline is swept
+// across the start of the next unanswered probe, predicted from their period, first by halving the range
+// between a probe sent whole before the resend and one held behind it, then in steps of one core cycle, so
+// that the rewind comes while bk_tx holds the started probe's later beats.
+static void test_keepalive_retx_abort(Bench& bench) {
+    ProbeRig rig(bench);
+    if (!rig.open()) return;
+    size_t events_since = bench.events.size();
+    double worst_ns = 0;
+    unsigned aborted_sent_again = 0, started_cuts = 0;
+    int number = 0;
+    std::vector<int> cut_bytes;
+
+    // Place the RTO deadline offset_ns before the probe's predicted start
+    auto round = [&](double offset_ns) {
+        ProbeRig::Round placed;
+        placed.index = number++;
+        if (!rig.lose_segment(placed, offset_ns)) return Meeting::kUnseen;
         bench.run_until(
-            [&] {
-                if (!data_frame(log, after_original, lossy_port, lost_seq)) return false;
-                for (size_t i = probes_before; i < probe_list.size(); i++)
-                    if (probe_list[i].good) return true;
-                return false;
-            },
-            3 * idle_us, "the resend and the probe");
+            [&] { return rig.resend_of(placed) && rig.next_good(placed.probes_before, 0) < rig.probes.size(); },
+            3 * ProbeRig::kIdleUs, "the resend and the probe");
         bench.run_ns(1000);
-        const EngineFrame* resend = data_frame(log, after_original, lossy_port, lost_seq);
-        const EngineFrame* long_frame = blocker.find(log, after_original);
-        size_t good = next_good(probes_before, 1);
-        if (!resend || !long_frame || good >= probe_list.size()) {
-            Report::get().fail("round %d: resend %s, long frame %s, probe %s", index, resend ? "seen" : "not seen",
-                               long_frame ? "seen" : "not seen", good < probe_list.size() ? "seen" : "not seen");
+        const EngineFrame* resend = rig.resend_of(placed);
+        size_t good = rig.next_good(placed.probes_before, 0);
+        if (!resend || good >= rig.probes.size()) {
+            Report::get().fail("round %d: resend %s, probe %s", placed.index, resend ? "seen" : "not seen",
+                               good < rig.probes.size() ? "seen" : "not seen");
             return Meeting::kUnseen;
         }
-        bool cut = good > probes_before;
-        Meeting meeting = cut ? Meeting::kAborted
-                          : probe_list[good].start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
-        double latency = (double(resend->start_ps) - double(deadline_ps)) / 1000.0;
+        const ProbeRig::Probe& whole = rig.probes[good];
+        bool cut = good > placed.probes_before;
+        Meeting meeting = cut ? Meeting::kAborted : whole.start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        double latency = rig.from_deadline(placed, resend->start_ps);
         worst_ns = std::max(worst_ns, latency);
-        blocker_aborts += long_frame->poisoned;
-        Report::get().note("round %d: long frame of %zu bytes from %+.1f to %+.1f ns around the RTO deadline (asked to "
-                           "start at %+.1f)%s, the probe due %+.1f ns from the deadline %s, resend %.2f ns after the "
-                           "deadline",
-                           index, long_frame->size, (double(long_frame->start_ps) - double(deadline_ps)) / 1000.0,
-                           (double(long_frame->start_ps) + double(long_frame->size + 8) * kMacPeriodPs / 8 -
-                            double(deadline_ps)) / 1000.0,
-                           offset_ns, long_frame->poisoned ? " and aborted" : "",
-                           (double(probe_ps) - double(deadline_ps)) / 1000.0, meeting_text(meeting), latency);
-        for (size_t i = probes_before; i < good; i++)
-            TB_CHECK(!probe_list[i].good, "round %d: a whole probe before the one that counts", index);
-        if (cut) {
-            bool again = probe_list[good].seq == probe_list[probes_before].seq &&
-                         probe_list[good].start_ps > resend->start_ps;
-            aborted_sent_again += again;
-            TB_CHECK(again, "round %d: the aborted probe was not sent again after the resend", index);
+
+        // Check every cut frame against the probe sent again
+        std::string cuts;
+        bool again = cut && whole.start_ps > resend->start_ps;
+        for (size_t i = placed.probes_before; i < good; i++) {
+            const ProbeRig::Probe& probe = rig.probes[i];
+            int kept = cut_length(probe.bytes, whole.bytes);
+            char text[64];
+            std::snprintf(text, sizeof text, ", cut after %d bytes at %+.1f ns", kept, rig.from_deadline(placed, probe.start_ps));
+            cuts += text;
+            TB_CHECK(kept >= 0, "round %d: a poisoned frame of %zu bytes at %+.1f ns from the deadline is no cut copy "
+                     "of the probe sent again", placed.index, probe.bytes.size(), rig.from_deadline(placed, probe.start_ps));
+            TB_CHECK(!probe.error_character, "round %d: the cut probe carries an error character instead of ending "
+                     "with its FCS and terminate", placed.index);
+            again &= probe.start_ps < resend->start_ps;
+            if (kept >= 8) started_cuts++;
+            cut_bytes.push_back(kept);
         }
-        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the RTO deadline, 100 ns allowed", index, latency);
-        reference = good;
-        unanswered++;
+        Report::get().note("round %d: probe due %+.1f ns from the RTO deadline (asked %+.1f) %s%s, sent whole at "
+                           "%+.1f ns, resend %.2f ns after the deadline",
+                           placed.index, rig.from_deadline(placed, placed.probe_ps), offset_ns, meeting_text(meeting),
+                           cuts.c_str(), rig.from_deadline(placed, whole.start_ps), latency);
+        TB_CHECK(good <= placed.probes_before + 1, "round %d: the probe was cut %zu times", placed.index,
+                 good - placed.probes_before);
+        if (cut) {
+            aborted_sent_again += again;
+            TB_CHECK(again, "round %d: the aborted probe was not sent again after the resend", placed.index);
+        }
+        TB_CHECK(latency <= 100, "round %d: resend %.2f ns after the RTO deadline, 100 ns allowed", placed.index,
+                 latency);
+        rig.next_reference(placed);
         return meeting;
     };
-    unsigned aborted = sweep_for_abort(-700, -100, 1.0, 12, round);
+    Report::get().note("RTO deadline of session 1 placed before the next probe of session 0");
+    unsigned aborted = sweep_for_abort(-100, 200, kCorePeriodPs / 1000.0, 16, round);
     settle(bench, 400, 5);
     unsigned changes = 0;
     for (size_t i = events_since; i < bench.events.size(); i++) changes += bench.events[i].session == 0;
-    Report::get().note("%u of %d probes aborted on the line and sent again, %u long frames aborted, worst resend %.2f ns "
-                       "after the deadline",
-                       aborted, number, blocker_aborts, worst_ns);
-    TB_CHECK(aborted >= 1, "no keepalive probe was aborted on the line in %d rounds", number);
+    std::sort(cut_bytes.begin(), cut_bytes.end());
+    std::string kept_text;
+    for (int kept : cut_bytes) kept_text += " " + std::to_string(kept);
+    Report::get().note("%u of %d probes aborted on the line and sent again, %u of them after their first beat, cut "
+                       "after bytes:%s, worst resend %.2f ns after the deadline",
+                       aborted, number, started_cuts, kept_text.empty() ? " none" : kept_text.c_str(), worst_ns);
+    TB_CHECK(started_cuts >= 1, "no keepalive probe was aborted on the line after its first beat in %d rounds", number);
     TB_CHECK(aborted_sent_again == aborted, "%u of %u aborted probes were sent again", aborted_sent_again, aborted);
-    TB_CHECK(resets == 0 && changes == 0 && bench.session_state(0) == 3,
-             "session 0 sent %u RSTs and changed state %u times, state %d", resets, changes, bench.session_state(0));
-    log.also = nullptr;
+    TB_CHECK(rig.resets == 0 && changes == 0 && bench.session_state(0) == 3,
+             "session 0 sent %u RSTs and changed state %u times, state %d", rig.resets, changes,
+             bench.session_state(0));
+
+    // Expect the next data of session 0 right after the probes' sequence number
+    u32 next_seq = rig.snd_max;
+    size_t from = rig.log.frames.size();
+    bench.push_order(1, 3, 32);
+    bench.run_until([&] { return data_frame(rig.log, from, rig.port, next_seq) != nullptr; }, 50,
+                    "session 0's next data");
+    TB_CHECK(data_frame(rig.log, from, rig.port, next_seq) != nullptr,
+             "session 0's next data does not start at %u, one byte past the probes", next_seq);
+    settle(bench, 400, 5);
+    rig.log.also = nullptr;
     finish(bench);
 }
 
@@ -2279,212 +2388,121 @@ static void test_rst_mac_reset_retx(Bench& bench) {
     finish(bench);
 }
 
-// Keepalive probe aborted by a resend, then the peer resets its session. The long-frame sweep of
-// keepalive-retx-abort finds where session 1's RTO resend aborts session 0's probe, and at that placement
-// the peer resets session 0 from 300 ns before to 90 ns after the RTO deadline. A probe must not start
-// more than 150 ns after the peer's RST reached the engine, which leaves room for the RST's receive path,
-// the grant and one short frame ahead, nor before the reopened session's idle time has run.
+// Keepalive probe aborted by a resend, then the peer resets its session. The sweep of keepalive-retx-abort
+// finds the offsets of the RTO deadline from the probe at which session 1's resend aborts session 0's
+// started probe, and at those offsets the peer resets session 0 from 300 ns before to 90 ns after the RTO
+// deadline. A probe must not start more than 150 ns after the peer's RST reached the engine, which leaves room
+// for the RST's receive path, the grant and one short frame ahead, nor before the reopened session's idle
+// time has run.
 static void test_keepalive_retx_reset(Bench& bench) {
-    const u32 idle_us = 12;
-    const u32 probes = 15;
-    const double rto_ns = 10000;
-    SessionSettings watched;
-    watched.keepalive = idle_us | (probes << 28);
-    watched.cutoff = 0;
-    SessionSettings lossy, long_frames;
-    abort_rig(rto_ns, lossy, long_frames, 8, 16);
-    EngineLog log;
-    u32 snd_max = 0;
-    bool started = false;
-    const u16 port = bench.session_port(0), lossy_port = bench.session_port(1);
-    struct Probe {
-        u64 start_ps;
-        u32 seq;
-        bool good;
-    };
-    std::vector<Probe> probe_list;
-    log.also = [&](const EngineFrame& frame) {
-        if (!(frame.good || frame.poisoned) || frame.parsed.kind != ParsedFrame::kTcp ||
-            frame.parsed.tcp.source_port != port)
-            return;
-        const TcpSegment& segment = frame.parsed.tcp;
-        bool control = segment.flags & (kTcpSyn | kTcpFin | kTcpRst);
-        if (started && !control && segment.payload.empty() && segment.seq == snd_max - 1)
-            probe_list.push_back({frame.start_ps, segment.seq, frame.good});
-        u32 end = segment.seq + segment.seq_length();
-        if (frame.good && (!started || seq_gt(end, snd_max))) snd_max = end;
-        started |= frame.good;
-    };
-    log.attach(bench);
+    ProbeRig rig(bench);
     ArrivalLog arrivals;
     arrivals.attach(bench);
-    if (!open_quiet(bench, {watched, lossy, long_frames})) return;
-    Peer::Connection* connection = bench.peer->current(1);
-    if (!connection) {
-        Report::get().fail("session 1 has no peer connection");
-        return;
-    }
-    bench.queue_may_fill[2] = true;
-    LongFrame blocker{2, 5, bench.session_port(2)};
-    bench.write(session_address(0, 0x00), 4);
-
-    auto next_good = [&](size_t from, double timeout_us) {
-        bench.run_until(
-            [&] {
-                for (size_t i = from; i < probe_list.size(); i++)
-                    if (probe_list[i].good) return true;
-                return false;
-            },
-            timeout_us, "a keepalive probe");
-        for (size_t i = from; i < probe_list.size(); i++)
-            if (probe_list[i].good) return i;
-        return probe_list.size();
-    };
-    size_t reference = next_good(probe_list.size(), 3 * idle_us);
-    size_t second = next_good(reference + 1, 3 * idle_us);
-    if (second >= probe_list.size()) {
-        Report::get().fail("fewer than two keepalive probes seen");
-        return;
-    }
-    const u64 period_ps = probe_list[second].start_ps - probe_list[reference].start_ps;
-    Report::get().note("unanswered probes follow each other by %.3f us", period_ps / 1e6);
-    reference = second;
-    unsigned unanswered = 2;
-    u64 lead_ps = 45000;
-    bool lead_known = false;
+    if (!rig.open()) return;
     int number = 0;
 
-    // Place the long frame and session 1's lost segment as in keepalive-retx-abort, and reset session 0 from
-    // the peer at reset_ns from the RTO deadline when asked
+    // Place the RTO deadline as in keepalive-retx-abort, and reset session 0 from the peer at reset_ns from the
+    // deadline when asked
     auto round = [&](double offset_ns, bool reset, double reset_ns, u64& rst_arrival_ps) {
-        int index = number++;
-        if (unanswered + 2 >= probes) {
-            bench.peer->send_unsolicited(0, 26);
-            reference = next_good(reference + 1, 3 * idle_us);
-            if (reference >= probe_list.size()) return Meeting::kUnseen;
-            unanswered = 1;
-        }
-        u64 probe_ps = probe_list[reference].start_ps + period_ps;
-        u64 start_ps = probe_ps - 200000;
-        u64 deadline_target_ps = u64(i64(start_ps) - i64(offset_ns * 1000));
-        u64 push_ps = deadline_target_ps - u64(rto_ns * 1000) - lead_ps;
-        if (push_ps <= bench.now_ps) {
-            Report::get().fail("round %d: the probe comes too soon to place the lost segment", index);
-            return Meeting::kUnseen;
-        }
-        bench.run_until([&] { return bench.now_ps >= push_ps; }, 3 * idle_us, "the time to send the lost segment");
-        u32 lost_seq = connection->tcp->rcv_nxt;
-        size_t from = log.frames.size();
-        bench.to_peer.drop_next_data(1, 1);
-        u64 pushed_ps = bench.now_ps;
-        bench.push_order(3, 3, 32);
-        bench.run_until([&] { return data_frame(log, from, lossy_port, lost_seq) != nullptr; }, 50,
-                        "the segment to lose");
-        const EngineFrame* original = data_frame(log, from, lossy_port, lost_seq);
-        if (!original) return Meeting::kUnseen;
-        if (!lead_known) lead_ps = original->start_ps - pushed_ps;
-        lead_known = true;
-        u64 deadline_ps = original->start_ps + u64(rto_ns * 1000);
-        size_t after_original = size_t(original - log.frames.data()) + 1;
-        size_t probes_before = probe_list.size();
+        ProbeRig::Round placed;
+        placed.index = number++;
+        if (!rig.lose_segment(placed, offset_ns)) return Meeting::kUnseen;
         size_t arrived = arrivals.frames.size();
-        blocker.place(bench, start_ps);
         size_t since = bench.events.size();
         if (reset) {
-            bench.run_until([&] { return bench.now_ps + 60000 >= u64(i64(deadline_ps) + i64(reset_ns * 1000)); }, 50,
-                            "the time of the peer's reset");
+            bench.run_until([&] { return bench.now_ps + 60000 >= u64(i64(placed.deadline_ps) + i64(reset_ns * 1000)); },
+                            50, "the time of the peer's reset");
             bench.unstable_since[0] = bench.now_ps;
             bench.peer->reset(0, bench.now_ps);
             bench.wait_state(0, 0, 50, since);
             bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
         }
-        bench.run_until([&] { return data_frame(log, after_original, lossy_port, lost_seq) != nullptr; }, 60,
-                        "the resend");
+        bench.run_until([&] { return rig.resend_of(placed) != nullptr; }, 60, "the resend");
         bench.run_ns(1000);
-        const EngineFrame* resend = data_frame(log, after_original, lossy_port, lost_seq);
+        const EngineFrame* resend = rig.resend_of(placed);
         if (reset) {
             rst_arrival_ps = 0;
             for (size_t i = arrived; i < arrivals.frames.size() && !rst_arrival_ps; i++)
-                if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp && arrivals.frames[i].parsed.tcp.dest_port == port &&
-                    (arrivals.frames[i].parsed.tcp.flags & kTcpRst))
+                if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                    arrivals.frames[i].parsed.tcp.dest_port == rig.port && (arrivals.frames[i].parsed.tcp.flags & kTcpRst))
                     rst_arrival_ps = arrivals.frames[i].arrival_ps;
             unsigned aborted = 0;
-            for (size_t i = probes_before; i < probe_list.size(); i++) aborted += !probe_list[i].good;
-            Report::get().note("round %d: peer RST at the engine %+.1f ns from the RTO deadline, resend %s, %u probe(s) "
-                               "aborted",
-                               index, (double(rst_arrival_ps) - double(deadline_ps)) / 1000.0, resend ? "seen" : "not seen",
-                               aborted);
-            TB_CHECK(resend, "round %d: session 1 never resent seq %u", index, lost_seq);
+            for (size_t i = placed.probes_before; i < rig.probes.size(); i++) aborted += !rig.probes[i].good;
+            Report::get().note("round %d: probe due %+.1f ns from the RTO deadline, peer RST at the engine %+.1f ns "
+                               "from it, resend %s, %u probe(s) aborted",
+                               placed.index, rig.from_deadline(placed, placed.probe_ps),
+                               rig.from_deadline(placed, rst_arrival_ps), resend ? "seen" : "not seen", aborted);
+            TB_CHECK(resend, "round %d: session 1 never resent seq %u", placed.index, placed.lost_seq);
             return aborted ? Meeting::kAborted : Meeting::kBefore;
         }
-        bench.run_until(
-            [&] {
-                for (size_t i = probes_before; i < probe_list.size(); i++)
-                    if (probe_list[i].good) return true;
-                return false;
-            },
-            3 * idle_us, "the probe");
-        size_t good = next_good(probes_before, 1);
-        if (!resend || good >= probe_list.size()) return Meeting::kUnseen;
-        bool cut = good > probes_before;
-        Meeting meeting = cut ? Meeting::kAborted
-                          : probe_list[good].start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
-        Report::get().note("round %d: long frame asked at %+.1f ns from the RTO deadline, the probe %s", index,
-                           offset_ns, meeting_text(meeting));
-        reference = good;
-        unanswered++;
-        return meeting;
+        bench.run_until([&] { return rig.next_good(placed.probes_before, 0) < rig.probes.size(); },
+                        3 * ProbeRig::kIdleUs, "the probe");
+        size_t good = rig.next_good(placed.probes_before, 0);
+        if (!resend || good >= rig.probes.size()) return Meeting::kUnseen;
+        const ProbeRig::Probe& whole = rig.probes[good];
+        bool started_cut = false;
+        for (size_t i = placed.probes_before; i < good; i++)
+            started_cut |= cut_length(rig.probes[i].bytes, whole.bytes) >= 8;
+        Meeting meeting = good > placed.probes_before ? Meeting::kAborted
+                          : whole.start_ps < resend->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        Report::get().note("round %d: probe due %+.1f ns from the RTO deadline (asked %+.1f) %s%s", placed.index,
+                           rig.from_deadline(placed, placed.probe_ps), offset_ns, meeting_text(meeting),
+                           meeting == Meeting::kAborted && !started_cut ? " before its first beat" : "");
+        rig.next_reference(placed);
+        return meeting == Meeting::kAborted && !started_cut ? Meeting::kAfter : meeting;
     };
 
-    // Find a placement that aborts the probe
+    // Find the offsets that abort the started probe
     std::vector<double> aborting;
     u64 unused_ps = 0;
-    sweep_for_abort(-700, -100, 1.0, 12, [&](double offset) {
+    sweep_for_abort(-100, 200, kCorePeriodPs / 1000.0, 16, [&](double offset) {
         Meeting seen = round(offset, false, 0, unused_ps);
         if (seen == Meeting::kAborted) aborting.push_back(offset);
         return seen;
     });
     TB_CHECK(!aborting.empty(), "no keepalive probe was aborted by the resend, so the reset cannot follow one");
     if (aborting.empty()) {
-        log.also = nullptr;
+        rig.log.also = nullptr;
         finish(bench);
         return;
     }
-    Report::get().note("%zu placements abort the probe, the first at %+.1f ns", aborting.size(), aborting[0]);
+    Report::get().note("%zu offsets abort the started probe, the first at %+.1f ns", aborting.size(), aborting[0]);
 
     // Reset session 0 from the peer around the resend, then open it again
     unsigned rounds = 0, after_abort = 0;
     for (double reset_ns : {-300.0, -150.0, -60.0, -20.0, 0.0, 10.0, 20.0, 30.0, 45.0, 60.0, 90.0}) {
         double offset = aborting[size_t(rounds) % aborting.size()];
         u64 rst_arrival_ps = 0;
-        size_t probes_before = probe_list.size();
+        size_t probes_before = rig.probes.size();
         Meeting seen = round(offset, true, reset_ns, rst_arrival_ps);
         rounds++;
         after_abort += seen == Meeting::kAborted;
         settle(bench, 400, 5);
-        started = false;
-        if (!bench.open_session(0, watched)) {
+        rig.started = false;
+        if (!bench.open_session(0, rig.watched)) {
             Report::get().fail("session 0 did not open again");
             break;
         }
         bench.write(session_address(0, 0x00), 4);
         u64 open_ps = bench.now_ps;
-        reference = next_good(probe_list.size(), 3 * idle_us);
-        if (reference >= probe_list.size()) break;
-        unanswered = 1;
+        size_t reference = rig.next_good(rig.probes.size(), 3 * ProbeRig::kIdleUs);
+        if (reference >= rig.probes.size()) break;
+        rig.reference_ps = rig.probes[reference].start_ps;
+        rig.unanswered = 1;
+        rig.fresh = false;
         for (size_t i = probes_before; i < reference; i++) {
-            const Probe& probe = probe_list[i];
+            const ProbeRig::Probe& probe = rig.probes[i];
             if (!probe.good || !rst_arrival_ps) continue;
             TB_CHECK(probe.start_ps <= rst_arrival_ps + 150000,
                      "reset %+.0f ns: a probe started %.1f ns after the peer's RST reached the engine", reset_ns,
                      (double(probe.start_ps) - double(rst_arrival_ps)) / 1000.0);
         }
-        TB_CHECK(probe_list[reference].start_ps >= open_ps + u64(idle_us - 1) * 1000000,
+        TB_CHECK(rig.probes[reference].start_ps >= open_ps + u64(ProbeRig::kIdleUs - 1) * 1000000,
                  "reset %+.0f ns: the reopened session probed %.3f us after its open", reset_ns,
-                 (double(probe_list[reference].start_ps) - double(open_ps)) / 1e6);
+                 (double(rig.probes[reference].start_ps) - double(open_ps)) / 1e6);
     }
     Report::get().note("%u resets, %u of them with a probe aborted in the same round", rounds, after_abort);
-    log.also = nullptr;
+    rig.log.also = nullptr;
     finish(bench);
 }
 
