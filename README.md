@@ -180,7 +180,7 @@ bytes a cycle through `bk_vrx` (`make test-vrx`).
 Release 1.0 is not declared. The core clock misses 575 MHz in synthesis by
 153.7 ps, the layout has not passed for every unit, the retransmission start
 misses 100 ns behind a staging frame, the bucket bound misses by 0.09 order
-at one range corner, and three other top-level tests fail. The release
+at one range corner, and two other top-level tests fail. The release
 runs (`.ci/run`, `make soak` on seeds 1 to 16, `make model`, `make synth`
 and `make pnr` on one commit) have not been made together. Each miss is in the known issues below.
 
@@ -261,11 +261,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   harness takes it (the original's start character plus the RTO, a few
   nanoseconds before the timer's own deadline). `a_abort_busy` fires here as
   in `measure-retx`.
-- `keepalive-retx-abort` fails. When a session's RTO rewind aborts an early
-  frame of another session, a keepalive probe of a third session that is due
-  at the same time is not aborted. It goes out whole ahead of the resend,
-  which starts up to 109.44 ns after the deadline as the harness takes it. No
-  round aborts a probe, and the session is never reset.
 - Findings R-31 to R-35 of the review of retransmission preemption are not
   fixed, because that preemption is not built: a staging frame of the
   resending session itself is not aborted (R-31), a retransmission never
