@@ -352,11 +352,12 @@ list in the README names it.
        two-level pick of the scheduler, and 168.96 ns with the ingress
        register slice and the timing splits merged.
      - serious
-     - Not fixed yet. A retransmission should abort a staging frame like new
-       data, rolling rd back as for a rejected order, so that the admitted
-       order leaves from its partition after the resend.
-     - ``make measure-retx`` (known issue): staging frames due from 40 ns
-       before to 80 ns after the trigger
+     - A retransmission aborts a staging frame like new data, rolling rd
+       back as for a rejected order, so that the admitted order leaves from
+       its partition after the resend (R-31 to R-35). ``make measure-retx``
+       now gives 99.84 ns at worst on seed 1.
+     - ``make measure-retx``: staging frames due from 40 ns before to 80 ns
+       after the trigger
    * - R-26
      - DR-10 says a retransmission aborts a keepalive probe. When session
        1's RTO rewind aborts an early frame of session 2, a probe of session
@@ -365,9 +366,14 @@ list in the README names it.
        it (the original's start character plus the RTO). No probe was aborted
        in 37 rounds of 1 ns steps.
      - moderate
-     - Not fixed yet. Abort a keepalive probe that has a beat left, like a
-       RST, and offer it again after the resend.
-     - top-level test ``keepalive-retx-abort`` (known issue)
+     - A retransmission aborts a keepalive probe that has a beat left, like
+       a RST, and the probe is offered again after the resend. The test's
+       first sweep never had a probe started when the rewind came, so it
+       now places the RTO deadline across the probe's start in core-cycle
+       steps. On seeds 1 to 3, 13 of its 36 rounds cut the probe, and the
+       worst resend is 83.84 ns after the deadline.
+     - top-level tests ``keepalive-retx-abort`` and
+       ``keepalive-retx-reset``
    * - R-27
      - The bound checker ``a_abort_busy`` (an abort only while a session's
        frame is out) fails when a resend or rewind request arrives just after
@@ -378,9 +384,12 @@ list in the README names it.
        A RST counts as no session's frame (R-22), so the checker cannot hold
        for the abort of a RST either.
      - low
-     - Not fixed yet. Raise ``sch_tx_abort`` only while bk_tx holds a frame
-       it can abort, and count a held RST in the checker.
-     - top-level tests ``measure-retx`` and ``rst-retx-abort`` (known issues)
+     - Both sides were wrong. bk_sch raises ``sch_tx_abort`` only while
+       bk_tx holds a frame that it can abort, and the checker counts a held
+       RST of no session as a frame out.
+     - top-level tests ``measure-retx`` and ``rst-retx-abort``, whose
+       checker no longer fires (``rst-retx-abort`` still fails on its
+       resend time, a known issue)
    * - R-28
      - The order-to-wire table with the register slice at the ingress port
        has a worst case of 16 core cycles to the first beat, which with the
@@ -404,8 +413,15 @@ list in the README names it.
      - serious
      - The hash is back at single-stage adds and 7 cycles. The later timing
        of the open exposes a fault on the receive or resend path rather than
-       causing it, and that fault is not yet found, as the known issues say.
-     - top-level test ``range-mss``
+       causing it. The receive descriptor FIFO held 16 entries, and the
+       pure ACKs and small segments that arrived while bk_vrx copied a
+       3,168-byte segment filled it, so an in-window segment was dropped as
+       RX_RING_FULL and every later one as out of order, and the peer
+       recovered only by its RTO. The FIFO now holds 128 descriptors, the
+       hash is back at two stages per add and 15 cycles, and ``range-mss``
+       passes.
+     - top-level tests ``range-mss`` and ``phase-syn-ack`` (the peer's
+       SYN-ACK held 0 to 15 core cycles, RX_RING_FULL must stay 0)
    * - R-30
      - The entry register for the scheduler's control frames adds a cycle,
        and the text says control frames have no latency target. The
@@ -451,8 +467,8 @@ list in the README names it.
      - None in the design, because one line cannot start both frames
        within 100 ns once the first is longer than a few dozen bytes, and
        aborting a retransmission could starve one of them. The known
-       issues should name the case.
-     - not yet covered
+       issues and the interface name the case.
+     - not covered by a test; the known issues name the case
    * - R-33
      - Session 0 (speculation on, cutoff 0) has a 64-byte order whose
        staging frame is granted in cycle 6 and aborted in cycle 8 by
@@ -585,7 +601,9 @@ list in the README names it.
      - The text and the interface give the preemption of staging frames
        and the outcomes of R-33 to R-35. The check of ``spec-rto`` that an
        admitted speculative frame is never aborted belongs to the design
-       before R-31, and is left to the owners of the tests.
+       before R-31. The test now accepts an aborted admitted frame whose
+       order leaves again from the partition, and counts good copies only
+       for an aborted order.
      - top-level test ``spec-rto``
    * - R-43
      - The text gave 94.34 ns for the resending session's own staging frame,
