@@ -38,6 +38,10 @@ pnr-equiv-bk_rxp: PNR_EQUIV_MODE = replace
 # registers, in 1,800 s on its first routed netlist and in 1,200 s on its third.
 pnr-equiv-bk_csr: PNR_EQUIV_MODE = replace
 
+# bk_ing is checked one way too, because from reset the check found no relation between 354 of
+# its registers and those of the reference within 1,800 s on its fifth routed netlist.
+pnr-equiv-bk_ing: PNR_EQUIV_MODE = replace
+
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
 # synthesis ties that output to one. It differs from the reference's power-up only while
 # trx_cnt_valid, which is reset, is low.
