@@ -13,7 +13,8 @@ preemption of staging frames, RSTs and keepalive probes by a retransmission,
 as proposed, added R-31 to R-35, a review of the pipelined deadline compares
 of the batch unit added R-36 and R-37, and a review of the cycle table of the
 retransmission start, worked before the preemption was built, added R-38 to
-R-43. Each row gives the failing
+R-43. A trace of the failing rounds of the top-level test ``rst-retx-abort``
+added R-44. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -612,3 +613,26 @@ list in the README names it.
      - low
      - The text gives the table's figure.
      - review of the cycle table
+   * - R-44
+     - A RST for no session waits in bk_tx's header slot behind a long
+       frame of another session whose last beat bk_mac takes in cycle R or
+       just before. bk_tx has registered the RST's beat 0 before
+       ``sch_tx_abort`` comes in R+1, so the abort cuts the RST after that
+       beat, and the long frame has no beat left to abort. The cut RST,
+       padded to 60 bytes, holds the line for 11 MAC cycles after the long
+       frame's tail. The cycle table gave no row for this placement and took
+       every RST as aborted by R+2, line free at R + 47.00 ns. In
+       ``rst-retx-abort`` (seed 1, rounds 28 and 33) the resend starts
+       R + 75.08 and R + 73.33 ns, 87.4 and 86.4 ns after the timer's
+       deadline, and 101.76 ns after the test's deadline (the original's
+       start character plus the RTO), which lies 14.4 and 15.3 ns earlier.
+       The test counts the cut RST, whose only data is its beat 0, as a RST
+       that waited behind the resend.
+     - moderate
+     - No change to the RTL, which follows the table's steps. The table
+       gains the row, line free at R + 79.36 ns, 93.27 ns after the RTO
+       deadline and 126.12 ns after the third duplicate ACK, a miss of the
+       same cause as R-39. The RST and early-frame rows after the RTO
+       deadline now take the resend's first beat after a rewind (R+19),
+       64.05 ns instead of 60.91 and 62.65 ns.
+     - top-level test ``rst-retx-abort`` (known to fail)

@@ -642,7 +642,10 @@ edge that samples the word after the last byte (the terminate of a 64-byte
 frame), one MAC cycle late. It takes the RTO trigger as the
 original's start character plus the RTO, which is earlier than the timer's
 deadline by the time from that start to the commit that starts the timer, and
-puts R 21.4 to 27.3 ns after it.
+puts R 21.4 to 27.3 ns after it. In traces of two rounds of
+``rst-retx-abort`` (seed 1) the timer's deadline falls 14.4 and 15.3 ns after
+the original's start character plus the RTO, and R 12.3 and 13.1 ns after the
+timer's deadline.
 
 From R to the resend's first beat at bk_mac (``tx_mac_valid``):
 
@@ -746,10 +749,10 @@ after the RTO deadline).
      - 74.49
    * - early frame of another session before its latch
      - the poisoned beat, behind its beat 0 in the FIFO
-     - R+13
+     - R+13, R+19 after a rewind
      - 48.74
      - 95.50
-     - 62.65
+     - 64.05
    * - pure ACK (54 bytes, 7 beats)
      - granted in R at the latest, its last beat leaves bk_tx's header slot
        in R+8
@@ -767,10 +770,21 @@ after the RTO deadline).
    * - RST for a segment of no session, keepalive probe
      - aborted, it leaves the header slot by R+2 without a beat or with a
        poisoned one
-     - R+13
+     - R+13, R+19 after a rewind
      - 47.00
      - 93.76
-     - 60.91
+     - 64.05
+   * - RST for a segment of no session or keepalive probe in bk_tx's header
+       slot behind a long frame whose last beat bk_mac takes in R at the
+       latest
+     - the long frame's tail, which is not aborted, then the cut RST or
+       probe: its beat 0 is presented in R+1 at the latest and held while
+       the FIFO is full, so the poisoned beat follows it and the frame,
+       padded to 60 bytes, holds the line for 11 MAC cycles
+     - R+13, R+19 after a rewind
+     - 79.36
+     - 126.12
+     - 93.27
    * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
        long abortable frame, or in the FIFO behind a long frame's tail
      - the long frame's line time as above, then the short frame, which is
@@ -787,30 +801,51 @@ after the RTO deadline).
      - see below
 
 The line-free column is measured from the start of cycle R. The long-frame
-rows come to R + 2 core cycles + 51.20 ns. A short frame granted in cycle R
+rows come to R + 55.50 ns, as derived above. A short frame granted in cycle R
 presents its first beat in R+2 (R + 3.48 ns + 45.26 ns). A RST or keepalive
 probe that has started presents its poisoned beat in R+1 and is padded to 60
 bytes on the line. No frame but a retransmission is granted from R+1 on while
 a retransmission is pending (see below), so the short frames can be granted
 in cycle R at the latest, because their decision was made in R-1 before the
-request was seen.
+request was seen. After a rewind the resend's own first beat comes in R+19,
+so no row is below 64.05 ns after the RTO deadline.
+
+A RST or keepalive probe that waits in bk_tx's header slot behind a long frame
+is not always aborted before it starts. When bk_mac takes the long frame's
+last beat in cycle R or earlier, bk_tx has registered the RST's beat 0 before
+``sch_tx_abort`` comes in R+1, and holds it while the FIFO is full. The abort
+poisons the beat after it, and the long frame has no beat left to abort. The
+long frame's last beat is presented in R at the latest, so its tail frees the
+line at most R + 51.20 ns, and the cut frame, padded to 60 bytes, holds it
+for 11 MAC cycles more, up to R + 79.36 ns. When bk_mac takes the long
+frame's last beat in R+1 or later, beat 0 would be sent in the cycle of the
+abort, so the RST leaves without a beat. ``rst-retx-abort`` (seed 1) meets
+this placement in rounds 28 and 33. In round 28 bk_mac takes the long frame's
+last beat in R and the RST's beat 0 in R+2, the resend's first beat comes in
+R+19, the cut RST starts R + 46.92 ns and the resend R + 75.08 ns, which is
+87.4 ns after the timer's deadline and 101.76 ns after the test's own
+deadline. Round 33 takes the last beat in R-1 and gives R + 73.33 ns, 86.4 ns
+after the timer's deadline.
 
 The 100 ns does not hold by construction after the third duplicate ACK for a
-long frame ahead of the resend (102.26 ns), and for a short frame that is not
-aborted queued behind a long one (130.42 ns). Of the long-frame figure,
+long frame ahead of the resend (102.26 ns), for a RST or keepalive probe cut
+after its beat 0 behind a long frame (126.12 ns), and for a short frame that
+is not aborted queued behind a long one (130.42 ns). Of the long-frame figure,
 46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
 MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
-beat. After the RTO deadline every row holds, the worst being 97.57 ns. Both
+beat. After the RTO deadline every row holds, the worst being 97.57 ns, and
+the cut RST or probe behind a long frame comes to 93.27 ns. All three
 misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
 41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
 on the beats that bk_mac takes ahead of the line would bring the long-frame
 row to about 82 ns, and is left to the MAC. A short frame behind a long one
-would still come to about 110 ns with it, because a started frame is padded
-to 60 bytes, so such a frame must also wait to be granted until the long
-frame's tail has left the FIFO. ``make measure-retx`` samples neither worst placement,
-because its new-data frames are early frames of one length and its short
-frames come alone. The rows that hold are 98.64 ns (a control frame of bk_con
-alone at R), 96.90 ns (a pure ACK alone at R) and 86.47 ns on an idle line.
+would still come to about 110 ns with it, as would a cut RST or probe,
+because a started frame is padded to 60 bytes, so such a frame must also wait
+to be granted until the long frame's tail has left the FIFO.
+``make measure-retx`` samples neither worst placement, because its new-data
+frames are early frames of one length and its short frames come alone. The
+rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
+(a pure ACK alone at R) and 86.47 ns on an idle line.
 
 bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
 beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
