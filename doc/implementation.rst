@@ -179,9 +179,10 @@ Third run                860108 196166 318    394464.5 -383.1 -383.1  -223.1 255
 Fourth run (a001370)     860838 196407 318    394741.6 -458.8 -458.8  -422.4 280.8   -36.3   -36.3       -459
 Fifth run (4346637)      865791 197911 318    395570.2 -518.9 -518.9  -139.1 259.4   388.7   388.7       -438
 Sixth run (313999a)      876711 202849 321    398884.9 -153.7 -153.7  -107.3 313.4   455.6   455.6       -22
+Seventh run (c5fd93e)    910324 214030 321    404886.1 -254.1 -254.1  271.4  275.9   573.0   573.0       -159
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
-The last three rows are the closing runs, described under "Closing runs"
+The last four rows are the closing runs, described under "Closing runs"
 below.
 
 The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
@@ -269,6 +270,96 @@ of bk_vrx, and the bk_ing to bk_bat group at the latched length of an early
 frame. The batch timers' clock step was widened from 8 to 16 bits after this
 run (commit ``14cbffa``), which was timed only in the unit test, not by
 synthesis.
+
+The seventh run is ``make synth`` on commit ``c5fd93e``, the release, whose
+RTL and constraints are those of the merge ``9ca5edd``. It holds the changes
+kept in the sections below. It misses by 254.1 ps, all of it between
+registers, and its inputs and outputs meet by 271.4 ps and 275.9 ps.
+``mac_clk`` meets with 573.0 ps to spare, 1,144.5 ps from its inputs and
+1,114.1 ps to its outputs. The netlist has 33,613 cells and 11,181 flops more
+than the sixth run. The estimate of the synthesis tool misses by 159 ps
+(9.2 percent of the period). Its latest path is the response output of bk_vrx,
+from the read pointer of the two-entry buffer (``u_vrx.out_rd_q``) to
+``m_rsp_tuser``, where the estimate counts the clock tree ahead of the pointer
+and a buffer at the port. Timed with ideal clocks, that output meets. The run
+took 21 minutes on two threads.
+
+``make synth-paths`` on the seventh run finds 6,963 failing endpoints of
+``clk`` and none of ``mac_clk``. Every group runs between registers:
+
+======= ==== ======== ======== ========= ====== ============================================================
+Clock   Kind Start    End      Endpoints Slack  Worst path (start, end)
+======= ==== ======== ======== ========= ====== ============================================================
+clk     reg  bk_sch   bk_sch   2101      -254.1 ``u_done.sch_done_session_d1[1]``, ``u_state.sch_rd_q[27][12]``
+clk     reg  bk_con   bk_sch   11        -143.6 ``ctrl_out_q[153]``, ``u_ctrl.sch_ctrl_seq_q[28]``
+clk     reg  bk_ing   bk_bat   2888      -139.1 ``u_drain.ing_cnt_session[3]``, ``bat_closed_q[15][31]``
+clk     reg  bk_rtx   bk_rtx   1690      -108.5 ``rtx_cmt_session_e[2]``, ``u_tmr.rtx_start_q[29][58]``
+clk     reg  bk_ing   bk_sch   24        -102.9 ``ing_sch_stg_session[0]``, ``sch_tx_seq[31]``
+clk     reg  bk_thr   bk_thr   9         -97.5  ``thr_res_vtok_s10[32]``, ``u_venue_fin.thr_mid1_y[23]``
+clk     reg  bk_con   bk_con   121       -94.7  ``ctrl_quiet_q``, ``u_trx_fifo.head_q[10]``
+clk     reg  bk_bat   bk_bat   3         -68.4  ``bat_sch_erl_session[4]``, ``bat_sch_lat_len[13]``
+clk     reg  bk_vrx   bk_vrx   31        -65.7  ``ctx_hc_q[0]``, ``msg_buf_q[2][148]``
+clk     reg  bk_trx   bk_sch   1         -59.2  ``trx_snd_una_q[45][15]``, ``u_state.sch_rd_q[12][12]``
+clk     reg  bk_trx   bk_trx   3         -53.9  ``trx_ackd_session_q[5]``, ``trx_ackd_age_lo_d1[15]``
+clk     reg  bk_csr   bk_csr   10        -37.0  ``csr_cnt_session_q[21]``, ``csr_rx_add_old_q[24]``
+clk     reg  bk_bat   bk_sch   1         -24.0  ``bat_sch_erl_session[4]``, ``sch_tx_seq[10]``
+clk     reg  bk_ing   bk_ing   70        -20.8  ``u_drain.ing_meta_p2[10]``, ``u_drain.ing_woff_q[1][16]``
+======= ==== ======== ======== ========= ====== ============================================================
+
+The listing took 11 minutes. Against the sixth run, the inputs into bk_vrx
+and the option walker of bk_rxp no longer fail. The group inside bk_rtx
+improves from -153.7 ps to -108.5 ps, and its worst path is now the commit's
+session into the start times of the timer instead of the timer action. The
+worst group is the done of bk_sch into rd, whose path passes nets of 14 to 25
+loads, each driven by a cell of size x1 or x2. It grew from 18 endpoints at
+-50.2 ps to 2,101 at -254.1 ps. The groups from bk_con and bk_ing into bk_sch
+and from bk_ing into bk_bat miss by more than in the sixth run, and the group
+from bk_trx into bk_sch is new.
+
+Seven groups lie inside a unit whose ``core`` run on the same RTL meets
+(bk_thr, bk_con, bk_bat, bk_vrx, bk_trx, bk_csr and bk_ing, see "Units
+alone"), so that logic misses only in the full build. bk_sch and bk_rtx miss
+in their ``core`` runs too, by 42.2 ps and 57.1 ps. The release netlist does
+not meet ``clk`` at the slow corner.
+
+Seventh run in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of the seventh run was run in the simulator as described in the
+verification document, section "Synthesized netlist", with the ``ports``
+netlists of bk_mac and bk_vrx from ``make synth-units`` on the same commit.
+``measure-latency-on`` and ``resets`` ran in one call through
+``GATE_TEST_NAMES``. These runs check function and reset, not timing:
+
+====================================== ================================ =========
+Run                                    Result                           Wall time
+====================================== ================================ =========
+make gate-reset                        fails, ``m_rsp_tlast`` unknown   133 s
+                                       2 core cycles after reset, the
+                                       other 9 outputs known
+make gate-reset GATE_BLOCK=bk_mac      passes, 10 of 10 outputs known   2 s
+make gate-unit GATE_BLOCK=bk_vrx       passes, 61,413 checks passed,    64 s
+                                       0 failed
+make gate-test, build                  built, 7.0 GB at peak            466 s
+make gate-test, ``first``              passes, 262,883 core cycles      1,028 s
+                                       (457 us)
+make gate-test, ``measure-latency-on`` passes, worst 26.41 ns as on the 670 s for
+                                       RTL, 147,122 core cycles         both, side
+make gate-test, ``resets``             passes, 141,171 core cycles      by side
+====================================== ================================ =========
+
+``m_rsp_tlast`` is unknown while ``m_rsp_tvalid`` is low. The two-entry
+output buffer of bk_vrx (``1bbaa4a``) loads a free entry in every cycle,
+whether or not a source is picked. With no source valid the arbiter's pick
+stays at the venue stream, whose last flag is read from the beat RAM, and the
+RAM's read data is unknown until the first read. The reset testbench, run by
+hand on the RTL of the same commit with the wrappers' own RAM models, gives
+the same result, so the netlist is not at fault. The stream protocol ignores TLAST
+while TVALID is low, but the check counts ``m_rsp_tlast`` among the control
+outputs, and it passed on the netlist of ``a001370``. The RTL was not changed
+for the release, so ``make gate-reset`` fails on it. Loading an entry only
+when a beat is written into it (``out_fire``) would give a known flag after
+reset, and needs a new synthesis run.
 
 Timer action and long adds of bk_rtx
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -883,7 +974,7 @@ with the hash at 7 cycles, so the later SYN only shifted the orders against
 ``mac_clk``.
 
 Stream ports, batch split and receive CRC
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Four groups of the third run are fixed in the RTL:
 
@@ -1349,7 +1440,94 @@ with any of these changes.
 Units alone
 ~~~~~~~~~~~
 
-The unit tables below were measured before the re-timing of bk_rtx, bk_sch,
+``make synth-units`` on commit ``c5fd93e``, the RTL of the seventh run, gives
+the two tables below. The 24 runs took 33 minutes, one at a time on two
+threads beside the full run, with the 12 ``core`` runs first (13 minutes).
+
+Logic between registers alone (``core`` runs, ``c5fd93e``):
+
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
+Block  Cells  Flops Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg Estimate
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
+bk_mac 17725  3452  0      2588.9   547.9  547.9   none   none    690.8   690.8       +492
+bk_thr 58331  15394 40     143570.3 104.1  104.1   none   none    -       -           +38
+bk_ing 56658  13034 69     21240.3  64.8   64.8    none   none    -       -           +6
+bk_bat 43030  8057  0      6583.4   14.0   14.0    none   none    -       -           0
+bk_rtx 172798 35948 160    120340.2 -57.1  -57.1   none   none    -       -           +6
+bk_sch 190461 45329 0      31876.8  -42.2  -42.2   none   none    -       -           +5
+bk_tx  15914  1969  0      2332.8   31.7   31.7    none   none    -       -           +45
+bk_rxp 20611  3485  35     12590.1  26.7   26.7    none   none    -       -           +50
+bk_trx 112831 29404 0      18672.5  34.0   34.0    none   none    -       -           +4
+bk_vrx 25900  5892  9      9921.2   129.0  129.0   none   none    -       -           +9
+bk_con 75536  18808 0      12471.6  23.2   23.2    none   none    -       -           +7
+bk_csr 129090 33798 8      23515.9  78.6   78.6    none   none    -       -           +10
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
+
+Ports timed at the budget of the constraints (``ports`` runs, ``c5fd93e``):
+
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
+Block  Cells  Flops Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg Estimate
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
+bk_mac 17756  3452  0      2590.1   85.5   383.3   85.5   405.1   686.7   686.7       +172
+bk_thr 58500  15394 40     143614.1 -117.9 9.5     -117.9 428.8   -       -           +37
+bk_ing 57148  13034 69     21283.1  -445.5 38.7    -445.5 -445.5  -       -           -441
+bk_bat 44969  8057  0      6989.2   -314.1 -63.3   -314.1 431.4   -       -           -147
+bk_rtx 174280 35948 160    120474.4 -148.6 -110.8  -148.6 278.2   -       -           -67
+bk_sch 191615 45329 0      32026.0  -801.6 -234.9  -801.6 -801.6  -       -           -801
+bk_tx  16186  1969  0      2341.8   -439.6 305.1   -439.6 -439.6  -       -           -435
+bk_rxp 20500  3485  35     12595.7  52.5   52.5    167.4  245.1   -       -           +18
+bk_trx 113131 29404 0      18697.8  37.8   37.8    139.9  291.5   -       -           +4
+bk_vrx 25966  5892  9      9930.1   27.6   54.6    27.6   267.3   -       -           +10
+bk_con 75936  18808 0      12507.6  -74.9  -3.2    -74.9  286.4   -       -           +6
+bk_csr 129318 33798 8      23519.2  64.2   64.2    175.1  309.8   -       -           +11
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ========
+
+The worst path of each run:
+
+====== ===== ====================================== ====================================== =======
+Block  Run   Start                                  End                                    Slack
+====== ===== ====================================== ====================================== =======
+bk_mac core  ``u_rx_fifo.rd_bin_q``                 ``u_rx_fifo.rd_head_q``                547.9
+bk_thr core  ``thr_res_utok_s10``                   ``u_user_fin.thr_high0_y``             104.1
+bk_ing core  ``ing_grp_a``                          ``ing_beat_b``                         64.8
+bk_bat core  ``bat_now_q``                          ``bat_asked_q``                        14.0
+bk_rtx core  lane RAM ``read_row_q``                ``u_rd.rtx_part_e_s6``                 -57.1
+bk_sch core  ``u_state.sch_closed_q``               ``u_state.sch_rd_q``                   -42.2
+bk_tx  core  ``u_hdr.tx_psum_ok``                   ``u_hdr.tx_tcp_csum``                  31.7
+bk_rxp core  ``rxp_ihl_q``                          ``rxp_pay_neg_q``                      26.7
+bk_trx core  ``trx_seg_seq_q``                      ``u_seg.trx_seq_wl1_s3``               34.0
+bk_vrx core  ``ctx_hc_q``                           ``msg_buf_q``                          129.0
+bk_con core  ``wb_session_q``                       ``u_trx_fifo.head_q``                  23.2
+bk_csr core  ``u_counters.cnt_fifo_rd_q``           ``u_counters.cnt_amount_r``            78.6
+bk_mac ports ``tx_mac_valid``                       ``u_tx_fifo.mem_q``                    85.5
+bk_thr ports ``ing_thr_chk_session``                ``thr_vburst_p``                       -117.9
+bk_ing ports ``rtx_ing_wr_ready``                   ``ing_bat_valid`` (port to port)       -445.5
+bk_bat ports ``time_clock_ns``                      ``bat_asked_q``                        -314.1
+bk_rtx ports ``con_clear_session``                  ``rtx_cmt_max_m2``                     -148.6
+bk_sch ports ``trx_snd_una``                        ``sch_ing_stg_grant`` (port to port)   -801.6
+bk_tx  ports ``ing_tx_vrd_valid``                   ``tx_sch_rej_valid`` (port to port)    -439.6
+bk_rxp ports ``rxp_ihl_q``                          ``u_opt.rxp_opt_end_q``                52.5
+bk_trx ports ``u_seg.trx_mss_s4``                   ``u_seg.trx_cw_enter_s5``              37.8
+bk_vrx ports ``con_clear_session``                  ``xfer_row_q``                         27.6
+bk_con ports ``ing_con_idle``                       ``cause_q``                            -74.9
+bk_csr ports ``csr_bkt_done_q``                     ``csr_ses_delack_q``                   64.2
+====== ===== ====================================== ====================================== =======
+
+Between registers ten units meet. bk_rtx misses in the row sums of
+``bk_rtx_rd`` that follow the lane RAM read, and bk_sch in rd from the closed
+boundary of the same session, as in the runs of those units described above.
+bk_bat, bk_con and bk_rxp meet with less than the aim of 30 ps.
+
+With ports timed, bk_mac, bk_rxp, bk_trx, bk_vrx and bk_csr meet, and
+``mac_clk`` of bk_mac has 1,149.1 ps from its inputs and 1,118.3 ps to its
+outputs. bk_ing, bk_sch and bk_tx miss by 440 to 800 ps on paths from port to
+port, which no budget of 60 percent on each side can meet. The path of bk_tx,
+from ``ing_tx_vrd_valid`` to ``tx_sch_rej_valid``, passes the verdict of
+bk_ing to bk_sch in the same cycle and came with the preemption of staging
+frames (``bed8a2f``). bk_thr, bk_bat, bk_rtx and bk_con miss from inputs that in the
+full design come from registers of other units.
+
+The tables after these were measured before the re-timing of bk_rtx, bk_sch,
 bk_con, bk_rxp, bk_trx and bk_vrx. After it, ``make synth-units`` gave these
 slacks between registers, in ps: bk_rtx -96.3, bk_sch +46.0, bk_con -2.5,
 bk_rxp -44.6, bk_trx -33.0 and bk_vrx +49.4. On the design after the
@@ -1802,15 +1980,18 @@ What was not run
   Layout results).
 * The equivalence check of a netlist of the whole design against its RTL.
   Routed netlists were checked unit by unit.
-* ``make synth-units`` on the whole list after the second full run. Only
-  bk_csr, bk_vrx, bk_ing and bk_rtx were synthesized alone again, and bk_rtx
-  only in its ``core`` run.
+* ``make synth-units`` on the whole list between the second full run and the
+  seventh. In between, only bk_csr, bk_vrx, bk_ing and bk_rtx were
+  synthesized alone again, and bk_rtx only in its ``core`` run.
+* ``make synth-inputs`` on the ``ports`` runs of ``c5fd93e``.
 * Layouts of bk_sch and bk_rtx, for lack of time. Their RTL changed on main
   during the last runs.
 * Layouts of bk_con, bk_ing, bk_trx and bk_tx on the RTL of their latest
   commits. bk_ing was not laid out with the widened register file views.
 * The checks from reset of bk_thr, bk_mac and bk_csr with a budget above
   1,800 s.
-
-* A simulation of a synthesized netlist. It needs macro models (see PDK
-  caveats).
+* The top-level tests other than ``first``, ``measure-latency-on`` and
+  ``resets`` on the netlist of the seventh run. The harness runs it at about
+  256 core cycles a second, so most tests would take hours.
+* ``make gate-reset`` on a netlist whose response buffer loads only the beats
+  written into it. The RTL is not changed for the release.
