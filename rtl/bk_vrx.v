@@ -927,8 +927,12 @@ module bk_vrx (
   // Two-entry output buffer. The arbiter writes the entry at out_wr_q and the
   // port shows the entry at out_rd_q, so m_rsp_tready reaches only the valid
   // flags and the read select, and one beat still leaves every cycle.
+  // A free entry loads every cycle, also when no source is picked and the
+  // beat RAM's read data is still unknown after reset. Its last flag is
+  // cleared then, so that m_rsp_tlast is known while m_rsp_tvalid is low.
   reg [VRX_BEAT_ENTRY_W-1:0] out_entry_q[0:1];
-  wire [VRX_BEAT_ENTRY_W-1:0] arb_entry = {arb_tuser, arb_tdest, arb_tlast, arb_tkeep, arb_tdata};
+  wire arb_entry_last = arb_any && arb_tlast;
+  wire [VRX_BEAT_ENTRY_W-1:0] arb_entry = {arb_tuser, arb_tdest, arb_entry_last, arb_tkeep, arb_tdata};
   wire out_take = m_rsp_tvalid && m_rsp_tready;
 
   always @(posedge clk or negedge rst_n) begin
