@@ -157,9 +157,12 @@ static int status_value(const std::string& text) {
 bool run_tshark(const std::string& path, std::vector<TsharkRow>& rows, std::string& error) {
     // Force the FCS with eth.fcs:Always. The preference is an enumeration that ignores TRUE, and its
     // heuristic finds no FCS in an aborted frame, which ends before the length its IP header gives.
+    // Dissect nothing above TCP. A payload dissector chosen by port (JDWP on 9009) throws on a cut
+    // frame, and the frame's FCS status is then never printed.
     std::string command =
         "tshark -n -r '" + path +
-        "' -o eth.fcs:Always -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE "
+        "' --only-protocols eth,ip,tcp "
+        "-o eth.fcs:Always -o eth.check_fcs:TRUE -o ip.check_checksum:TRUE -o tcp.check_checksum:TRUE "
         "-o tcp.relative_sequence_numbers:FALSE -o tcp.analyze_sequence_numbers:TRUE "
         "-T fields -E separator=/t -E occurrence=f "
         "-e frame.number -e frame.time_epoch -e ip.src -e tcp.srcport -e tcp.dstport -e tcp.seq -e tcp.len "
