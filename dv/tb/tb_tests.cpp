@@ -207,6 +207,23 @@ double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners
     return worst;
 }
 
+// Program one user on one session and open it, or say that nothing was measured
+bool open_bucket_session(Bench& bench, const char* name, const SessionSettings& settings) {
+    setup_common(bench, 1, 1);
+    if (bench.open_session(0, settings)) return true;
+    std::printf("%s: not measured, session 0 did not open\n", name);
+    return false;
+}
+
+// Sweep the corners, judge the worst shortfall and run the final checks
+void judge_bucket_corners(Bench& bench, const char* name, const std::vector<BucketCorner>& corners,
+                          const BucketSweep& sweep, const char* unmeasured) {
+    bool measured = true;
+    double worst = run_bucket_corners(bench, corners, sweep, measured);
+    bucket_verdict(name, worst, measured, unmeasured);
+    bench.final_checks();
+}
+
 // First scenario: one session end to end with every local reject
 static void test_first(Bench& bench) {
     bench.peer->config.tcp.split_segments = 45;
@@ -1373,14 +1390,10 @@ static void measure_retx(Bench& bench) {
 
 // Bucket shortfall across the rate range with time-base jumps
 static void measure_bucket(Bench& bench) {
-    setup_common(bench, 1, 1);
     SessionSettings settings;
     settings.cutoff = 0;
     settings.partition_size = 16;
-    if (!bench.open_session(0, settings)) {
-        std::printf("measure-bucket: not measured, session 0 did not open\n");
-        return;
-    }
+    if (!open_bucket_session(bench, "measure-bucket", settings)) return;
     bench.ingress_gap = 0;
     const std::vector<BucketCorner> corners = {
         {1, 100, 60, 3, 0},
@@ -1419,10 +1432,8 @@ static void measure_bucket(Bench& bench) {
                     (unsigned long long)result.cycles, result.admitted, result.rejected, result.bound,
                     result.shortfall, nominal - result.admitted);
     };
-    bool measured = true;
-    double worst = run_bucket_corners(bench, corners, sweep, measured);
-    bucket_verdict("measure-bucket", worst, measured, "a bucket case admitted every order, so its bound was never reached");
-    bench.final_checks();
+    judge_bucket_corners(bench, "measure-bucket", corners, sweep,
+                         "a bucket case admitted every order, so its bound was never reached");
 }
 
 // Drivers and monitors against the loopback stand-in

@@ -56,6 +56,9 @@ struct BucketSweep {
 };
 double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners, const BucketSweep& sweep,
                           bool& measured);
+bool open_bucket_session(Bench& bench, const char* name, const SessionSettings& settings);
+void judge_bucket_corners(Bench& bench, const char* name, const std::vector<BucketCorner>& corners,
+                          const BucketSweep& sweep, const char* unmeasured);
 
 // Engine frames with their FCS checked by zlib
 struct EngineFrame {

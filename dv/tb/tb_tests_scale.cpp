@@ -913,14 +913,10 @@ void test_range_limits(Bench& bench) {
 
 // Bucket bound at the corners of rate and burst, over 1,000 s of time base where the line allows
 void measure_bucket_range(Bench& bench) {
-    setup_common(bench, 1, 1);
     SessionSettings settings = partition_settings(0, 64);
     settings.cutoff = 0;
     bench.queue_may_fill[0] = true;
-    if (!bench.open_session(0, settings)) {
-        std::printf("measure-bucket-range: not measured, session 0 did not open\n");
-        return;
-    }
+    if (!open_bucket_session(bench, "measure-bucket-range", settings)) return;
     bench.watchdog_cycles = 400000000;
     const std::vector<BucketCorner> corners = {
         {1, 1, 1, 1000, 0},
@@ -972,10 +968,7 @@ void measure_bucket_range(Bench& bench) {
                     corner.per_second, corner.burst, result.elapsed_ns * 1e-9, result.admitted, result.rate_rejects,
                     result.queue_rejects, result.bound, result.shortfall);
     };
-    bool measured = true;
-    double worst = run_bucket_corners(bench, corners, sweep, measured);
-    bucket_verdict("measure-bucket-range", worst, measured, "a bucket case never reached its bound");
-    bench.final_checks();
+    judge_bucket_corners(bench, "measure-bucket-range", corners, sweep, "a bucket case never reached its bound");
 }
 
 // MSS 88 and 9,000 each way: the engine's cap against the peer's own MSS
