@@ -1111,28 +1111,13 @@ static void measure_retx(Bench& bench) {
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
-    u32 last_ack = 0;
-    u16 last_window = 0;
-    std::set<Bytes> crafted;
-    arrivals.also = [&](const ArrivalLog::Entry& entry) {
-        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
-        if (crafted.count(entry.bytes)) return;
-        last_ack = entry.parsed.tcp.ack;
-        last_window = entry.parsed.tcp.window;
-    };
+    PeerAck peer_ack;
+    peer_ack.follow(arrivals, port);
     arrivals.attach(bench);
 
     // Let the peer acknowledge one order, so that the duplicate ACKs can copy its ACK and window
     bench.push_order(1, 3, 32);
     settle(bench, 400, 5);
-    auto fault = [&](int session, const char* kind) {
-        FaultRecord record;
-        record.direction = 1;
-        record.session = session;
-        record.time_ps = bench.now_ps;
-        record.kind = kind;
-        bench.extra_faults.push_back(record);
-    };
 
     // Start each kind of frame: five orders batched on session 1, one order sent alone on session 2, an
     // out-of-order segment that session 2 answers with a pure ACK, and an ARP request that draws a reply
@@ -1148,7 +1133,7 @@ static void measure_retx(Bench& bench) {
         case kRetxAck: {
             TcpSegment ahead = peer_segment(bench, 2, Bytes(48, 0x5A));
             ahead.seq += 4000;
-            fault(2, "out of order");
+            record_fault(bench, 2, "out of order");
             inject(bench, tcp_to_engine(ahead));
             break;
         }
@@ -1251,29 +1236,18 @@ static void measure_retx(Bench& bench) {
             bench.run_until([&] { return bench.now_ps > trigger_ps; }, 60, "the RTO deadline");
         } else {
             // Leave three segments unacknowledged and inject the duplicate ACKs, the third at the trigger
-            u32 una = last_ack;
-            u16 window = last_window;
+            u32 una = peer_ack.ack;
+            u16 window = peer_ack.window;
             lost_seq = una;
-            bench.peer->hold_acks(0, true);
-            unsigned sent_before = bench.monitor.sessions[0].first_segments;
-            for (int i = 0; i < 3; i++) {
-                bench.push_order(1, 3, 32);
-                bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); },
-                                50, "a segment of session 0");
-            }
-            std::vector<Bytes> frames;
+            hold_three_segments(bench);
             u16 id = u16(0xE000 + 3 * dup_rounds++);
-            for (int k = 0; k < 3; k++) {
-                TcpSegment ack = peer_segment(bench, 0, Bytes());
-                ack.ack = una;
-                ack.window = window;
-                ack.ip_id = u16(id + k);
-                frames.push_back(tcp_to_engine(ack));
-                Bytes with_fcs = frames.back();
+            std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
+            for (const Bytes& frame : frames) {
+                Bytes with_fcs = frame;
                 append_fcs(with_fcs);
-                crafted.insert(with_fcs);
+                peer_ack.crafted_frames.insert(with_fcs);
             }
-            fault(0, "duplicate ACKs");
+            record_fault(bench, 0, "duplicate ACKs");
             first = log.frames.size();
             inject(bench, frames[0]);
             inject(bench, frames[1]);

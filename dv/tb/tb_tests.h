@@ -3,6 +3,8 @@
 
 #include "tb_bench.h"
 
+#include <set>
+
 constexpr u64 kRatePerSecond = 1099;             // 2^-40 tokens per ns for one order per second
 constexpr u64 kRateTenMillion = 10995116277ull;   // ten million orders per second
 
@@ -163,6 +165,58 @@ inline TcpSegment peer_segment(Bench& bench, int session, const Bytes& payload) 
     segment.flags = kTcpAck | (payload.empty() ? 0 : kTcpPsh);
     segment.payload = payload;
     return segment;
+}
+
+// Last ACK and window that the peer sent to a session's port, leaving out the frames the test made itself
+struct PeerAck {
+    u32 ack = 0;
+    u16 window = 0;
+    bool seen = false;
+    std::set<Bytes> crafted_frames;
+    std::set<u16> crafted_ids;
+    void follow(ArrivalLog& arrivals, u16 port) {
+        arrivals.also = [this, port](const ArrivalLog::Entry& entry) {
+            if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
+            if (crafted_frames.count(entry.bytes) || crafted_ids.count(entry.parsed.tcp.ip_id)) return;
+            ack = entry.parsed.tcp.ack;
+            window = entry.parsed.tcp.window;
+            seen = true;
+        };
+    }
+};
+
+// Fault from the peer's side, so that the scoreboard allows what follows from it
+inline void record_fault(Bench& bench, int session, const char* kind) {
+    FaultRecord record;
+    record.direction = 1;
+    record.session = session;
+    record.time_ps = bench.now_ps;
+    record.kind = kind;
+    bench.extra_faults.push_back(record);
+}
+
+// Hold the peer's ACKs of session 0 and send three segments of one order each, which stay unacknowledged
+inline void hold_three_segments(Bench& bench) {
+    bench.peer->hold_acks(0, true);
+    unsigned sent_before = bench.monitor.sessions[0].first_segments;
+    for (unsigned i = 0; i < 3; i++) {
+        bench.push_order(1, 3, 32);
+        bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + i; }, 50,
+                        "a segment of session 0");
+    }
+}
+
+// Three duplicate ACKs of session 0, told apart by their IP identification from first_id on
+inline std::vector<Bytes> duplicate_acks(Bench& bench, u32 una, u16 window, u16 first_id) {
+    std::vector<Bytes> frames;
+    for (int k = 0; k < 3; k++) {
+        TcpSegment ack = peer_segment(bench, 0, Bytes());
+        ack.ack = una;
+        ack.window = window;
+        ack.ip_id = u16(first_id + k);
+        frames.push_back(tcp_to_engine(ack));
+    }
+    return frames;
 }
 
 // Test lists of the other test files, joined into test_list()

@@ -1925,15 +1925,8 @@ void test_preempt_own_staging(Bench& bench) {
     // out, and the test sends the duplicate ACKs itself with the peer's last ACK and window.
     ArrivalLog arrivals;
     const u16 port = bench.session_port(0);
-    u32 last_ack = 0;
-    u16 last_window = 0;
-    std::set<u16> crafted;
-    arrivals.also = [&](const ArrivalLog::Entry& entry) {
-        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
-        if (crafted.count(entry.parsed.tcp.ip_id)) return;
-        last_ack = entry.parsed.tcp.ack;
-        last_window = entry.parsed.tcp.window;
-    };
+    PeerAck peer_ack;
+    peer_ack.follow(arrivals, port);
     arrivals.attach(bench);
     quiet(bench);
     bench.push_order(1, 3, 32);
@@ -1943,31 +1936,13 @@ void test_preempt_own_staging(Bench& bench) {
     double dup_worst_ns = 0;
     for (double offset = -100; offset <= 30; offset += 4) {
         quiet(bench);
-        u32 una = last_ack;
-        u16 window = last_window;
-        bench.peer->hold_acks(0, true);
-        unsigned sent_before = bench.monitor.sessions[0].first_segments;
-        for (unsigned i = 0; i < 3; i++) {
-            bench.push_order(1, 3, 32);
-            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + i; }, 50,
-                            "a segment of session 0");
-        }
-        std::vector<Bytes> frames;
+        u32 una = peer_ack.ack;
+        u16 window = peer_ack.window;
+        hold_three_segments(bench);
         u16 id = u16(0xD000 + 3 * dup_rounds);
-        for (int k = 0; k < 3; k++) {
-            TcpSegment ack = peer_segment(bench, 0, Bytes());
-            ack.ack = una;
-            ack.window = window;
-            ack.ip_id = u16(id + k);
-            crafted.insert(ack.ip_id);
-            frames.push_back(tcp_to_engine(ack));
-        }
-        FaultRecord record;
-        record.direction = 1;
-        record.session = 0;
-        record.time_ps = bench.now_ps;
-        record.kind = "duplicate ACKs";
-        bench.extra_faults.push_back(record);
+        std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
+        for (int k = 0; k < 3; k++) peer_ack.crafted_ids.insert(u16(id + k));
+        record_fault(bench, 0, "duplicate ACKs");
         inject(bench, frames[0]);
         inject(bench, frames[1]);
         bench.run_ns(1000);

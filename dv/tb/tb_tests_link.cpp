@@ -1625,12 +1625,7 @@ static void test_ring_full(Bench& bench) {
 
     // Block the response stream and send more than the ring holds
     Report::get().note("response stream blocked, the peer sends 1,200 venue messages");
-    FaultRecord record;
-    record.direction = 1;
-    record.session = 0;
-    record.time_ps = bench.now_ps;
-    record.kind = "ring full";
-    bench.extra_faults.push_back(record);
+    record_fault(bench, 0, "ring full");
     bench.response_backpressure = 1.0;
     for (int i = 0; i < 1200; i++) bench.peer->send_unsolicited(0, 26);
     bench.run_ns(200000);
@@ -1669,17 +1664,8 @@ static void test_rst_before_retx(Bench& bench) {
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
-    u32 last_ack = 0;
-    u16 last_window = 0;
-    bool acked = false;
-    std::set<Bytes> crafted;
-    arrivals.also = [&](const ArrivalLog::Entry& entry) {
-        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
-        if (crafted.count(entry.bytes)) return;
-        last_ack = entry.parsed.tcp.ack;
-        last_window = entry.parsed.tcp.window;
-        acked = true;
-    };
+    PeerAck peer_ack;
+    peer_ack.follow(arrivals, port);
     arrivals.attach(bench);
     bench.push_order(1, 3, 32);
     settle(bench, 200);
@@ -1700,21 +1686,15 @@ static void test_rst_before_retx(Bench& bench) {
                                shift % 8, shift < 8 ? 0 : 4);
         settle(bench, 400);
         Peer::Connection* connection = bench.peer->current(0);
-        if (!connection || !acked) {
+        if (!connection || !peer_ack.seen) {
             Report::get().fail("round %d: session 0 has no peer connection or no ACK seen", round);
             return;
         }
 
         // Leave three segments of session 0 unacknowledged
-        u32 una = last_ack;
-        u16 window = last_window;
-        bench.peer->hold_acks(0, true);
-        unsigned sent_before = bench.monitor.sessions[0].first_segments;
-        for (int i = 0; i < 3; i++) {
-            bench.push_order(1, 3, 32);
-            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); }, 50,
-                            "a segment of session 0");
-        }
+        u32 una = peer_ack.ack;
+        u16 window = peer_ack.window;
+        hold_three_segments(bench);
 
         // Put one new-data frame of session 1 on the line with nothing queued behind it
         for (int i = 0; i < 5; i++) bench.push_order(3, 2, 256);
@@ -1722,17 +1702,11 @@ static void test_rst_before_retx(Bench& bench) {
         if (!in_long_frame(bench, long_start_ps, 20)) return;
 
         // Inject the duplicate ACKs, told apart by their IP identification
-        std::vector<Bytes> frames;
-        for (int k = 0; k < 3; k++) {
-            TcpSegment ack = peer_segment(bench, 0, Bytes());
-            ack.flags = kTcpAck;
-            ack.ack = una;
-            ack.window = window;
-            ack.ip_id = u16(0xF000 + 3 * round + k);
-            frames.push_back(tcp_to_engine(ack));
-            Bytes with_fcs = frames.back();
+        std::vector<Bytes> frames = duplicate_acks(bench, una, window, u16(0xF000 + 3 * round));
+        for (const Bytes& frame : frames) {
+            Bytes with_fcs = frame;
             append_fcs(with_fcs);
-            crafted.insert(with_fcs);
+            peer_ack.crafted_frames.insert(with_fcs);
         }
         TcpSegment syn = stranger_segment(u16(6300 + round), kTcpSyn, 0x76767676u, 0, 0, bench.random);
         if (with_syn) {
@@ -1742,12 +1716,7 @@ static void test_rst_before_retx(Bench& bench) {
                                                  stranger_segment(u16(6400 + k), kTcpAck, 1, 1, 0, bench.random)));
             frames.insert(frames.end() - 1, middle.begin(), middle.end());
         }
-        FaultRecord record;
-        record.direction = 1;
-        record.session = 0;
-        record.time_ps = bench.now_ps;
-        record.kind = "duplicate ACKs";
-        bench.extra_faults.push_back(record);
+        record_fault(bench, 0, "duplicate ACKs");
         size_t first = log.frames.size();
         size_t arrivals_first = arrivals.frames.size();
         for (size_t i = 0; i + 1 < frames.size(); i++) inject(bench, frames[i]);
@@ -2523,52 +2492,24 @@ static void test_retx_behind_ack(Bench& bench) {
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
-    u32 last_ack = 0;
-    u16 last_window = 0;
-    std::set<u16> crafted;
-    arrivals.also = [&](const ArrivalLog::Entry& entry) {
-        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
-        if (crafted.count(entry.parsed.tcp.ip_id)) return;
-        last_ack = entry.parsed.tcp.ack;
-        last_window = entry.parsed.tcp.window;
-    };
+    PeerAck peer_ack;
+    peer_ack.follow(arrivals, port);
     arrivals.attach(bench);
     bench.push_order(1, 3, 32);
     settle(bench, 400, 5);
-    auto fault = [&](int session, const char* kind) {
-        FaultRecord record;
-        record.direction = 1;
-        record.session = session;
-        record.time_ps = bench.now_ps;
-        record.kind = kind;
-        bench.extra_faults.push_back(record);
-    };
 
     unsigned rounds = 0, behind = 0;
     u64 third_lead_ps = 30000, gap_lead_ps = 30000;
     double worst_ns = 0;
     for (double into = 150; into <= 400; into += 10) {
         settle(bench, 400, 5);
-        u32 una = last_ack;
-        u16 window = last_window;
-        bench.peer->hold_acks(0, true);
-        unsigned sent_before = bench.monitor.sessions[0].first_segments;
-        for (unsigned i = 0; i < 3; i++) {
-            bench.push_order(1, 3, 32);
-            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + i; }, 50,
-                            "a segment of session 0");
-        }
-        std::vector<Bytes> frames;
+        u32 una = peer_ack.ack;
+        u16 window = peer_ack.window;
+        hold_three_segments(bench);
         u16 id = u16(0xC000 + 3 * rounds);
-        for (int k = 0; k < 3; k++) {
-            TcpSegment ack = peer_segment(bench, 0, Bytes());
-            ack.ack = una;
-            ack.window = window;
-            ack.ip_id = u16(id + k);
-            crafted.insert(ack.ip_id);
-            frames.push_back(tcp_to_engine(ack));
-        }
-        fault(0, "duplicate ACKs");
+        std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
+        for (int k = 0; k < 3; k++) peer_ack.crafted_ids.insert(u16(id + k));
+        record_fault(bench, 0, "duplicate ACKs");
         inject(bench, frames[0]);
         inject(bench, frames[1]);
         bench.run_ns(1000);
@@ -2586,12 +2527,12 @@ static void test_retx_behind_ack(Bench& bench) {
         TcpSegment ahead = peer_segment(bench, 2, Bytes(48, 0x5A));
         ahead.seq += 4000;
         ahead.ip_id = u16(0xB000 + rounds);
-        crafted.insert(ahead.ip_id);
+        peer_ack.crafted_ids.insert(ahead.ip_id);
         u64 gap_ps = start_ps + 120000 - gap_lead_ps;
         u64 third_ps = start_ps + u64(into * 1000) - third_lead_ps;
         bench.run_until([&] { return bench.now_ps >= gap_ps; }, 50, "the time of the out-of-order segment");
         u64 gap_pushed_ps = bench.now_ps;
-        fault(2, "out of order");
+        record_fault(bench, 2, "out of order");
         inject(bench, tcp_to_engine(ahead));
         bench.run_until([&] { return bench.now_ps >= third_ps; }, 50, "the time of the third duplicate ACK");
         u64 third_pushed_ps = bench.now_ps;
