@@ -1824,6 +1824,21 @@ const SeenFrame* lose_segment(Bench& bench, FrameLog& log, int session, u16 user
     return frame;
 }
 
+// Learn on a quiet line how long an order takes from its push to its frame's start character
+bool learn_lead(Bench& bench, FrameLog& log, u16 user, u8 type, u16 length, u64& lead_ps) {
+    quiet(bench);
+    u64 pushed_ps = bench.now_ps;
+    size_t probe = bench.push_order(user, type, length);
+    await_outcome(bench, log, probe, 50);
+    if (!log.sent(probe)) {
+        Report::get().fail("the %u-byte order of the calibration was not sent", unsigned(length));
+        return false;
+    }
+    lead_ps = log.sent(probe)->start_ps - pushed_ps;
+    Report::get().note("calibration: a %u-byte order starts %.2f ns after its push", unsigned(length), lead_ps / 1000.0);
+    return true;
+}
+
 // Push a 256-byte order so that its staging frame starts near a time, once its lead is known
 size_t place_order(Bench& bench, u64 start_ps, u64 lead_ps, u16 user, u8 type, u16 length) {
     u64 push_ps = start_ps > lead_ps ? start_ps - lead_ps : 0;
@@ -1847,16 +1862,8 @@ void test_preempt_own_staging(Bench& bench) {
     FrameLog log(bench);
 
     // Learn how long a 256-byte order takes from its push to its start character
-    quiet(bench);
-    u64 pushed_ps = bench.now_ps;
-    size_t probe = bench.push_order(2, 2, 256);
-    await_outcome(bench, log, probe, 50);
-    if (!log.sent(probe)) {
-        Report::get().fail("the 256-byte order of the calibration was not sent");
-        return;
-    }
-    const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
-    Report::get().note("calibration: a 256-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+    u64 lead_ps = 0;
+    if (!learn_lead(bench, log, 2, 2, 256, lead_ps)) return;
     const u32 spec_aborts_before = counter(bench, 0, kSpecAborts);
 
     unsigned rounds = 0, preempted = 0, whole_before = 0;
@@ -2038,16 +2045,8 @@ void test_preempt_staging_reset(Bench& bench) {
     bench.ingress_gap = 0;
     FrameLog log(bench);
 
-    quiet(bench);
-    u64 pushed_ps = bench.now_ps;
-    size_t probe = bench.push_order(1, 0, 64);
-    await_outcome(bench, log, probe, 50);
-    if (!log.sent(probe)) {
-        Report::get().fail("the 64-byte order of the calibration was not sent");
-        return;
-    }
-    const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
-    Report::get().note("calibration: a 64-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+    u64 lead_ps = 0;
+    if (!learn_lead(bench, log, 1, 0, 64, lead_ps)) return;
 
     // Find where session 1's resend aborts session 0's staging frame
     double found = 0;
