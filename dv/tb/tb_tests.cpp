@@ -64,6 +64,22 @@ void push_random_orders(Bench& bench, int count, int sessions, int users_per_ses
     }
 }
 
+// Abort session 0 while 300 orders of its first users stream through the throttle, let the orders from the
+// first one on be lost, and return that first order's index
+size_t abort_under_stream(Bench& bench, int users) {
+    size_t first = bench.orders.size();
+    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % users)), 3, 32);
+    bench.ingress_gap = 0;
+    bench.run_until([&] { return bench.orders[first + 40].accepted; }, 100, "orders before the abort");
+    size_t since = bench.events.size();
+    bench.command(0, 3);
+    bench.wait_state(0, 0, 200, since);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    settle(bench, 400);
+    return first;
+}
+
 // Wait until every order is resolved and the line is quiet
 bool settle(Bench& bench, double timeout_us, double quiet_us) {
     bool ok = bench.run_until([&] { return bench.ingress_idle(); }, timeout_us, "the ingress queue to drain");
@@ -343,16 +359,7 @@ static void test_first(Bench& bench) {
 
     // Session closed: abort while orders stream through the throttle
     Report::get().note("abort session 0 under a stream of orders");
-    size_t first = bench.orders.size();
-    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % 4)), 3, 32);
-    bench.ingress_gap = 0;
-    bench.run_until([&] { return bench.orders[first + 40].accepted; }, 100, "orders before the abort");
-    size_t since = bench.events.size();
-    bench.command(0, 3);
-    bench.wait_state(0, 0, 200, since);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
-    settle(bench, 400);
+    abort_under_stream(bench, 4);
     TB_CHECK(count_rejects(bench, 7) > 0, "no session-closed reject across an abort with orders in flight");
     for (int reason = 1; reason <= 7; reason++)
         TB_CHECK(count_rejects(bench, reason) > 0, "reject reason %d (%s) never seen", reason, reason_name(reason));

@@ -20,6 +20,7 @@ bool settle(Bench& bench, double timeout_us, double quiet_us = 60);
 u32 counter(Bench& bench, int session, int index);
 unsigned count_rejects(Bench& bench, int reason, int session = -1);
 std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats);
+size_t abort_under_stream(Bench& bench, int users);
 
 // One rate and burst of a bucket bound measurement, and what its orders came to
 struct BucketCase {

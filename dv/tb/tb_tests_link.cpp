@@ -1375,16 +1375,7 @@ static void test_counters(Bench& bench) {
 
     // A close under a stream of orders
     Report::get().note("abort under a stream of orders");
-    size_t streamed = bench.orders.size();
-    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % 2)), 3, 32);
-    bench.ingress_gap = 0;
-    bench.run_until([&] { return bench.orders[streamed + 40].accepted; }, 100, "orders before the abort");
-    size_t since = bench.events.size();
-    bench.command(0, 3);
-    bench.wait_state(0, 0, 200, since);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = streamed; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
-    settle(bench, 400);
+    size_t streamed = abort_under_stream(bench, 2);
     bench.ingress_gap = 0.2;
     unsigned closed_rejects = 0;
     for (size_t i = streamed; i < bench.orders.size(); i++)
@@ -1409,7 +1400,7 @@ static void test_counters(Bench& bench) {
     // A forbidden venue message length resets the session
     Report::get().note("venue message with a forbidden length");
     u32 bad_length = error_counter(bench, kRspBadLength);
-    since = bench.events.size();
+    size_t since = bench.events.size();
     if (connection && connection->tcp->state == TcpEndpoint::kEstablished) {
         Bytes bad = venue_message(bench, 24);
         bad.resize(48);
