@@ -64,6 +64,22 @@ void push_random_orders(Bench& bench, int count, int sessions, int users_per_ses
     }
 }
 
+// Abort session 0 while 300 orders of its first users stream through the throttle, let the orders from the
+// first one on be lost, and return that first order's index
+size_t abort_under_stream(Bench& bench, int users) {
+    size_t first = bench.orders.size();
+    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % users)), 3, 32);
+    bench.ingress_gap = 0;
+    bench.run_until([&] { return bench.orders[first + 40].accepted; }, 100, "orders before the abort");
+    size_t since = bench.events.size();
+    bench.command(0, 3);
+    bench.wait_state(0, 0, 200, since);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    settle(bench, 400);
+    return first;
+}
+
 // Wait until every order is resolved and the line is quiet
 bool settle(Bench& bench, double timeout_us, double quiet_us) {
     bool ok = bench.run_until([&] { return bench.ingress_idle(); }, timeout_us, "the ingress queue to drain");
@@ -207,6 +223,23 @@ double run_bucket_corners(Bench& bench, const std::vector<BucketCorner>& corners
     return worst;
 }
 
+// Program one user on one session and open it, or say that nothing was measured
+bool open_bucket_session(Bench& bench, const char* name, const SessionSettings& settings) {
+    setup_common(bench, 1, 1);
+    if (bench.open_session(0, settings)) return true;
+    std::printf("%s: not measured, session 0 did not open\n", name);
+    return false;
+}
+
+// Sweep the corners, judge the worst shortfall and run the final checks
+void judge_bucket_corners(Bench& bench, const char* name, const std::vector<BucketCorner>& corners,
+                          const BucketSweep& sweep, const char* unmeasured) {
+    bool measured = true;
+    double worst = run_bucket_corners(bench, corners, sweep, measured);
+    bucket_verdict(name, worst, measured, unmeasured);
+    bench.final_checks();
+}
+
 // First scenario: one session end to end with every local reject
 static void test_first(Bench& bench) {
     bench.peer->config.tcp.split_segments = 45;
@@ -326,16 +359,7 @@ static void test_first(Bench& bench) {
 
     // Session closed: abort while orders stream through the throttle
     Report::get().note("abort session 0 under a stream of orders");
-    size_t first = bench.orders.size();
-    for (int i = 0; i < 300; i++) bench.push_order(u16(1 + (i % 4)), 3, 32);
-    bench.ingress_gap = 0;
-    bench.run_until([&] { return bench.orders[first + 40].accepted; }, 100, "orders before the abort");
-    size_t since = bench.events.size();
-    bench.command(0, 3);
-    bench.wait_state(0, 0, 200, since);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
-    settle(bench, 400);
+    abort_under_stream(bench, 4);
     TB_CHECK(count_rejects(bench, 7) > 0, "no session-closed reject across an abort with orders in flight");
     for (int reason = 1; reason <= 7; reason++)
         TB_CHECK(count_rejects(bench, reason) > 0, "reject reason %d (%s) never seen", reason, reason_name(reason));
@@ -1094,28 +1118,13 @@ static void measure_retx(Bench& bench) {
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
-    u32 last_ack = 0;
-    u16 last_window = 0;
-    std::set<Bytes> crafted;
-    arrivals.also = [&](const ArrivalLog::Entry& entry) {
-        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
-        if (crafted.count(entry.bytes)) return;
-        last_ack = entry.parsed.tcp.ack;
-        last_window = entry.parsed.tcp.window;
-    };
+    PeerAck peer_ack;
+    peer_ack.follow(arrivals, port);
     arrivals.attach(bench);
 
     // Let the peer acknowledge one order, so that the duplicate ACKs can copy its ACK and window
     bench.push_order(1, 3, 32);
     settle(bench, 400, 5);
-    auto fault = [&](int session, const char* kind) {
-        FaultRecord record;
-        record.direction = 1;
-        record.session = session;
-        record.time_ps = bench.now_ps;
-        record.kind = kind;
-        bench.extra_faults.push_back(record);
-    };
 
     // Start each kind of frame: five orders batched on session 1, one order sent alone on session 2, an
     // out-of-order segment that session 2 answers with a pure ACK, and an ARP request that draws a reply
@@ -1131,7 +1140,7 @@ static void measure_retx(Bench& bench) {
         case kRetxAck: {
             TcpSegment ahead = peer_segment(bench, 2, Bytes(48, 0x5A));
             ahead.seq += 4000;
-            fault(2, "out of order");
+            record_fault(bench, 2, "out of order");
             inject(bench, tcp_to_engine(ahead));
             break;
         }
@@ -1234,29 +1243,18 @@ static void measure_retx(Bench& bench) {
             bench.run_until([&] { return bench.now_ps > trigger_ps; }, 60, "the RTO deadline");
         } else {
             // Leave three segments unacknowledged and inject the duplicate ACKs, the third at the trigger
-            u32 una = last_ack;
-            u16 window = last_window;
+            u32 una = peer_ack.ack;
+            u16 window = peer_ack.window;
             lost_seq = una;
-            bench.peer->hold_acks(0, true);
-            unsigned sent_before = bench.monitor.sessions[0].first_segments;
-            for (int i = 0; i < 3; i++) {
-                bench.push_order(1, 3, 32);
-                bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + unsigned(i); },
-                                50, "a segment of session 0");
-            }
-            std::vector<Bytes> frames;
+            hold_three_segments(bench);
             u16 id = u16(0xE000 + 3 * dup_rounds++);
-            for (int k = 0; k < 3; k++) {
-                TcpSegment ack = peer_segment(bench, 0, Bytes());
-                ack.ack = una;
-                ack.window = window;
-                ack.ip_id = u16(id + k);
-                frames.push_back(tcp_to_engine(ack));
-                Bytes with_fcs = frames.back();
+            std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
+            for (const Bytes& frame : frames) {
+                Bytes with_fcs = frame;
                 append_fcs(with_fcs);
-                crafted.insert(with_fcs);
+                peer_ack.crafted_frames.insert(with_fcs);
             }
-            fault(0, "duplicate ACKs");
+            record_fault(bench, 0, "duplicate ACKs");
             first = log.frames.size();
             inject(bench, frames[0]);
             inject(bench, frames[1]);
@@ -1373,14 +1371,10 @@ static void measure_retx(Bench& bench) {
 
 // Bucket shortfall across the rate range with time-base jumps
 static void measure_bucket(Bench& bench) {
-    setup_common(bench, 1, 1);
     SessionSettings settings;
     settings.cutoff = 0;
     settings.partition_size = 16;
-    if (!bench.open_session(0, settings)) {
-        std::printf("measure-bucket: not measured, session 0 did not open\n");
-        return;
-    }
+    if (!open_bucket_session(bench, "measure-bucket", settings)) return;
     bench.ingress_gap = 0;
     const std::vector<BucketCorner> corners = {
         {1, 100, 60, 3, 0},
@@ -1419,10 +1413,8 @@ static void measure_bucket(Bench& bench) {
                     (unsigned long long)result.cycles, result.admitted, result.rejected, result.bound,
                     result.shortfall, nominal - result.admitted);
     };
-    bool measured = true;
-    double worst = run_bucket_corners(bench, corners, sweep, measured);
-    bucket_verdict("measure-bucket", worst, measured, "a bucket case admitted every order, so its bound was never reached");
-    bench.final_checks();
+    judge_bucket_corners(bench, "measure-bucket", corners, sweep,
+                         "a bucket case admitted every order, so its bound was never reached");
 }
 
 // Drivers and monitors against the loopback stand-in

@@ -1824,6 +1824,21 @@ const SeenFrame* lose_segment(Bench& bench, FrameLog& log, int session, u16 user
     return frame;
 }
 
+// Learn on a quiet line how long an order takes from its push to its frame's start character
+bool learn_lead(Bench& bench, FrameLog& log, u16 user, u8 type, u16 length, u64& lead_ps) {
+    quiet(bench);
+    u64 pushed_ps = bench.now_ps;
+    size_t probe = bench.push_order(user, type, length);
+    await_outcome(bench, log, probe, 50);
+    if (!log.sent(probe)) {
+        Report::get().fail("the %u-byte order of the calibration was not sent", unsigned(length));
+        return false;
+    }
+    lead_ps = log.sent(probe)->start_ps - pushed_ps;
+    Report::get().note("calibration: a %u-byte order starts %.2f ns after its push", unsigned(length), lead_ps / 1000.0);
+    return true;
+}
+
 // Push a 256-byte order so that its staging frame starts near a time, once its lead is known
 size_t place_order(Bench& bench, u64 start_ps, u64 lead_ps, u16 user, u8 type, u16 length) {
     u64 push_ps = start_ps > lead_ps ? start_ps - lead_ps : 0;
@@ -1847,16 +1862,8 @@ void test_preempt_own_staging(Bench& bench) {
     FrameLog log(bench);
 
     // Learn how long a 256-byte order takes from its push to its start character
-    quiet(bench);
-    u64 pushed_ps = bench.now_ps;
-    size_t probe = bench.push_order(2, 2, 256);
-    await_outcome(bench, log, probe, 50);
-    if (!log.sent(probe)) {
-        Report::get().fail("the 256-byte order of the calibration was not sent");
-        return;
-    }
-    const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
-    Report::get().note("calibration: a 256-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+    u64 lead_ps = 0;
+    if (!learn_lead(bench, log, 2, 2, 256, lead_ps)) return;
     const u32 spec_aborts_before = counter(bench, 0, kSpecAborts);
 
     unsigned rounds = 0, preempted = 0, whole_before = 0;
@@ -1925,15 +1932,8 @@ void test_preempt_own_staging(Bench& bench) {
     // out, and the test sends the duplicate ACKs itself with the peer's last ACK and window.
     ArrivalLog arrivals;
     const u16 port = bench.session_port(0);
-    u32 last_ack = 0;
-    u16 last_window = 0;
-    std::set<u16> crafted;
-    arrivals.also = [&](const ArrivalLog::Entry& entry) {
-        if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.dest_port != port) return;
-        if (crafted.count(entry.parsed.tcp.ip_id)) return;
-        last_ack = entry.parsed.tcp.ack;
-        last_window = entry.parsed.tcp.window;
-    };
+    PeerAck peer_ack;
+    peer_ack.follow(arrivals, port);
     arrivals.attach(bench);
     quiet(bench);
     bench.push_order(1, 3, 32);
@@ -1943,31 +1943,13 @@ void test_preempt_own_staging(Bench& bench) {
     double dup_worst_ns = 0;
     for (double offset = -100; offset <= 30; offset += 4) {
         quiet(bench);
-        u32 una = last_ack;
-        u16 window = last_window;
-        bench.peer->hold_acks(0, true);
-        unsigned sent_before = bench.monitor.sessions[0].first_segments;
-        for (unsigned i = 0; i < 3; i++) {
-            bench.push_order(1, 3, 32);
-            bench.run_until([&] { return bench.monitor.sessions[0].first_segments > sent_before + i; }, 50,
-                            "a segment of session 0");
-        }
-        std::vector<Bytes> frames;
+        u32 una = peer_ack.ack;
+        u16 window = peer_ack.window;
+        hold_three_segments(bench);
         u16 id = u16(0xD000 + 3 * dup_rounds);
-        for (int k = 0; k < 3; k++) {
-            TcpSegment ack = peer_segment(bench, 0, Bytes());
-            ack.ack = una;
-            ack.window = window;
-            ack.ip_id = u16(id + k);
-            crafted.insert(ack.ip_id);
-            frames.push_back(tcp_to_engine(ack));
-        }
-        FaultRecord record;
-        record.direction = 1;
-        record.session = 0;
-        record.time_ps = bench.now_ps;
-        record.kind = "duplicate ACKs";
-        bench.extra_faults.push_back(record);
+        std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
+        for (int k = 0; k < 3; k++) peer_ack.crafted_ids.insert(u16(id + k));
+        record_fault(bench, 0, "duplicate ACKs");
         inject(bench, frames[0]);
         inject(bench, frames[1]);
         bench.run_ns(1000);
@@ -2063,16 +2045,8 @@ void test_preempt_staging_reset(Bench& bench) {
     bench.ingress_gap = 0;
     FrameLog log(bench);
 
-    quiet(bench);
-    u64 pushed_ps = bench.now_ps;
-    size_t probe = bench.push_order(1, 0, 64);
-    await_outcome(bench, log, probe, 50);
-    if (!log.sent(probe)) {
-        Report::get().fail("the 64-byte order of the calibration was not sent");
-        return;
-    }
-    const u64 lead_ps = log.sent(probe)->start_ps - pushed_ps;
-    Report::get().note("calibration: a 64-byte order starts %.2f ns after its push", lead_ps / 1000.0);
+    u64 lead_ps = 0;
+    if (!learn_lead(bench, log, 1, 0, 64, lead_ps)) return;
 
     // Find where session 1's resend aborts session 0's staging frame
     double found = 0;
