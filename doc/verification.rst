@@ -616,13 +616,13 @@ runs ten rounds of 400 messages and writes its logs and captures to
 ``soak-seed<N>`` in the build folder. A seed that fails stays in the suite as a
 known issue until it is fixed.
 
-Measured on seed 1. The bucket shortfall was read on the design after the
-closing timing changes, and the other figures before them.
+Measured on seed 1. The bucket shortfall was read on commit ``13bda74``, the
+RTL of the release, and the other figures on earlier commits.
 
 ====================================== ============================= ===========================================
 Figure                                 Measured                      Run by
 ====================================== ============================= ===========================================
-Bucket shortfall at the range corners  worst 0.56 orders (target 1), ``make test-top`` (measure-bucket-range)
+Bucket shortfall at the range corners  worst 0.88 orders (target 1), ``make test-top`` (measure-bucket-range)
                                        met
 Hold of a 1 ms cutoff                  1,000,040.6 ns of engine time ``make test-top`` (range-cutoff)
 Cutoff moved by a ±1,000 s jump        at most 0.8 ns                ``make test-top`` (range-timebase)
