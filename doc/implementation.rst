@@ -180,9 +180,10 @@ Fourth run (a001370)     860838 196407 318    394741.6 -458.8 -458.8  -422.4 280
 Fifth run (4346637)      865791 197911 318    395570.2 -518.9 -518.9  -139.1 259.4   388.7   388.7       -438
 Sixth run (313999a)      876711 202849 321    398884.9 -153.7 -153.7  -107.3 313.4   455.6   455.6       -22
 Seventh run (c5fd93e)    910324 214030 321    404886.1 -254.1 -254.1  271.4  275.9   573.0   573.0       -159
+Eighth run (13bda74)     910157 214030 321    404928.7 -169.2 -169.2  229.5  293.2   528.4   528.4       -158
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
-The last four rows are the closing runs, described under "Closing runs"
+The last five rows are the closing runs, described under "Closing runs"
 below.
 
 The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
@@ -271,15 +272,15 @@ frame. The batch timers' clock step was widened from 8 to 16 bits after this
 run (commit ``14cbffa``), which was timed only in the unit test, not by
 synthesis.
 
-The seventh run is ``make synth`` on commit ``c5fd93e``, the release, whose
-RTL and constraints are those of the merge ``9ca5edd``. It holds the changes
-kept in the sections below. It misses by 254.1 ps, all of it between
-registers, and its inputs and outputs meet by 271.4 ps and 275.9 ps.
+The seventh run is ``make synth`` on commit ``c5fd93e``, the first release
+candidate, whose RTL and constraints are those of the merge ``9ca5edd``. It
+holds the changes kept in the sections below. It misses by 254.1 ps, all of it
+between registers, and its inputs and outputs meet by 271.4 ps and 275.9 ps.
 ``mac_clk`` meets with 573.0 ps to spare, 1,144.5 ps from its inputs and
 1,114.1 ps to its outputs. The netlist has 33,613 cells and 11,181 flops more
-than the sixth run. The estimate of the synthesis tool misses by 159 ps
-(9.2 percent of the period). Its latest path is the response output of bk_vrx,
-from the read pointer of the two-entry buffer (``u_vrx.out_rd_q``) to
+than the sixth run. The estimate of the synthesis tool misses by 159 ps (9.2
+percent of the period). Its latest path is the response output of bk_vrx, from
+the read pointer of the two-entry buffer (``u_vrx.out_rd_q``) to
 ``m_rsp_tuser``, where the estimate counts the clock tree ahead of the pointer
 and a buffer at the port. Timed with ideal clocks, that output meets. The run
 took 21 minutes on two threads.
@@ -319,8 +320,61 @@ from bk_trx into bk_sch is new.
 Seven groups lie inside a unit whose ``core`` run on the same RTL meets
 (bk_thr, bk_con, bk_bat, bk_vrx, bk_trx, bk_csr and bk_ing, see "Units
 alone"), so that logic misses only in the full build. bk_sch and bk_rtx miss
-in their ``core`` runs too, by 42.2 ps and 57.1 ps. The release netlist does
-not meet ``clk`` at the slow corner.
+in their ``core`` runs too, by 42.2 ps and 57.1 ps. The netlist of
+``c5fd93e`` does not meet ``clk`` at the slow corner.
+
+The eighth run is ``make synth`` on commit ``13bda74``, the RTL frozen for
+the release. It differs from ``c5fd93e`` in bk_vrx alone, where the response
+output entry that loads while no source is picked gets its last flag cleared
+(commit ``d35e811``). It ran in 10 minutes on four threads, with 5.4 GB at
+peak. It misses ``clk`` by 169.2 ps, all of it between registers, and its
+inputs and outputs meet by 229.5 ps and 293.2 ps. ``mac_clk`` meets with
+528.4 ps to spare, 1,144.2 ps from its inputs and 1,114.1 ps to its outputs.
+The netlist has 167 cells fewer than the seventh run, the same flops and
+macros, and 42.6 um2 more area. The total negative slack of ``clk`` is
+-190,119.6 ps, against -502,514.4 ps in the seventh run. The estimate of the
+synthesis tool misses by 158 ps, again at the response output of bk_vrx
+(``u_vrx.out_rd_q`` to ``m_rsp_tdest[4]``), which meets with ideal clocks.
+
+``make synth-paths`` on the eighth run took 3 minutes. It finds 5,110 failing
+endpoints of ``clk``, against 6,963, and none of ``mac_clk``. Every group runs
+between registers:
+
+======= ==== ======== ======== ========= ====== =================================================================
+Clock   Kind Start    End      Endpoints Slack  Worst path (start, end)
+======= ==== ======== ======== ========= ====== =================================================================
+clk     reg  bk_con   bk_sch   7         -169.2 ``ctrl_out_q[151]``, ``u_ctrl.sch_ctrl_seq_q[30]``
+clk     reg  bk_rtx   bk_rtx   2124      -153.6 ``rtx_ack_ses_k1[3]``, ``rtx_cmt_una_m2[0]``
+clk     reg  bk_sch   bk_sch   657       -122.6 ``u_state.sch_resend_q[59]``, ``u_pick.sch_l1_idx_q[1][1]``
+clk     reg  bk_rtx   bk_sch   14        -106.7 ``rtx_active_q[26]``, ``u_pick.sch_l1_idx_q[6][0]``
+clk     reg  bk_con   bk_rtx   18        -104.7 ``u_timer.now1_q[35]``, ``u_tmr.rtx_high_eq1_t2[0]``
+clk     reg  bk_ing   bk_bat   2057      -78.4  ``u_drain.ing_cnt_session[2]``, ``bat_closed_q[41][11]``
+clk     reg  bk_ing   bk_ing   102       -67.1  ``ing_held_s3[3]``, ``ing_resv_q[13][3]``
+clk     reg  bk_trx   bk_trx   3         -47.8  ``trx_ackd_session_q[3]``, ``trx_ackd_age_lo_d1[15]``
+clk     reg  bk_con   bk_con   66        -45.0  ``ex_session_q[0]``, ``u_cmd_fifo.head_q[0]``
+clk     reg  bk_thr   bk_thr   9         -41.5  ``thr_umatch_p[8][1]``, ``u_user_fin.thr_high0_y``
+clk     reg  bk_vrx   bk_vrx   32        -37.3  ``skid_head_q[64]``, ``msg_buf_q[6][212]``
+clk     reg  bk_csr   bk_csr   6         -34.9  ``u_counters.cnt_fifo_rd_q[0][2]``, ``u_counters.cnt_index_r[4]``
+clk     reg  bk_ing   bk_sch   2         -33.8  ``ing_sch_stg_session[0]``, ``sch_tx_seq[20]``
+clk     reg  timebase bk_bat   11        -22.6  ``u_clock.tb_low_lo_out_q[0]``, ``bat_asked_q[42]``
+clk     reg  bk_tx    bk_tx    2         -8.3   ``tx_head_spec``, ``u_hdr.tx_tcp_csum[15]``
+======= ==== ======== ======== ========= ====== =================================================================
+
+The worst group is now the control output of bk_con into the sequence state of
+bk_sch, with 7 endpoints at -169.2 ps against 11 at -143.6 ps. The group
+inside bk_sch shrinks from 2,101 endpoints at -254.1 ps to 657 at -122.6 ps,
+and its worst path now ends at the pick. Its paths from the done into rd, the
+worst of the seventh run, still miss, by up to 92.1 ps at 565 endpoints.
+bk_rtx gets worse, from 1,690 endpoints at -108.5 ps to 2,124 at -153.6 ps,
+with its worst path from the session of an ACK into the commit's
+``rtx_cmt_una_m2``. The groups from bk_rtx into bk_sch, from bk_con into
+bk_rtx, from the time base into bk_bat and inside bk_tx are new, and those
+inside bk_bat and from bk_bat and bk_trx into bk_sch are gone. The RTL of the
+other eleven units is that of the seventh run, so these shifts come from
+synthesis and not from a change in those units. The two runs also differ in
+their thread count (four against two), and these runs do not show which
+difference moved the groups. The netlist of ``13bda74`` does not meet ``clk``
+at the slow corner.
 
 Seventh run in simulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -356,10 +410,41 @@ RAM's read data is unknown until the first read. The reset testbench, run by
 hand on the RTL of the same commit with the wrappers' own RAM models, gives
 the same result, so the netlist is not at fault. The stream protocol ignores TLAST
 while TVALID is low, but the check counts ``m_rsp_tlast`` among the control
-outputs, and it passed on the netlist of ``a001370``. The RTL was not changed
-for the release, so ``make gate-reset`` fails on it. Loading an entry only
+outputs, and it passed on the netlist of ``a001370``. The RTL of ``c5fd93e`` was
+not changed for this, so ``make gate-reset`` fails on it. Loading an entry only
 when a beat is written into it (``out_fire``) would give a known flag after
 reset, and needs a new synthesis run.
+
+Eighth run in simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release clears the entry's last flag instead (commit ``d35e811``). An
+entry that loads while the arbiter picks no source (``arb_any`` low) takes a
+last flag of zero, so ``m_rsp_tlast`` no longer follows the beat RAM's unknown
+read data, and every other field still loads as before. This is the only
+change of the RTL after ``c5fd93e``. The netlist of the eighth run and the
+``ports`` netlist of bk_vrx on ``13bda74`` were run in the simulator as for
+the seventh run:
+
+====================================== ================================ =========
+Run                                    Result                           Wall time
+====================================== ================================ =========
+make gate-reset                        passes, 10 of 10 outputs known   34 s
+                                       for 1,200 core cycles after
+                                       reset, ``m_rsp_tlast`` included
+make gate-unit GATE_BLOCK=bk_vrx       passes, 61,413 checks passed,    30 s
+                                       0 failed
+make gate-test, build                  built, 7.2 GB at peak            163 s
+make gate-test, ``first``              passes, 262,883 core cycles      1,086 s
+                                       (457 us)
+make gate-test, ``measure-latency-on`` passes, worst 26.41 ns as on the 542 s for
+                                       RTL, 147,122 core cycles         both, side
+make gate-test, ``resets``             passes, 141,171 core cycles      by side
+====================================== ================================ =========
+
+``make gate-reset``, which failed on the netlist of ``c5fd93e``, passes on
+that of ``13bda74``. The other runs above give the same figures as on the
+seventh netlist. The build ran on two compile jobs.
 
 Timer action and long adds of bk_rtx
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1527,6 +1612,23 @@ bk_ing to bk_sch in the same cycle and came with the preemption of staging
 frames (``bed8a2f``). bk_thr, bk_bat, bk_rtx and bk_con miss from inputs that in the
 full design come from registers of other units.
 
+On commit ``13bda74`` only bk_vrx was synthesized alone again, because no
+other unit changed. ``make synth-units SYNTH_UNITS=bk_vrx`` ran both runs in
+39 seconds on two threads:
+
+====== ===== ======= ====== ===== ====== ======== ====== ======= ====== ======= ========
+Block  Run   RTL     Cells  Flops Macros Area um2 clk    clk reg clk in clk out Estimate
+====== ===== ======= ====== ===== ====== ======== ====== ======= ====== ======= ========
+bk_vrx core  13bda74 25978  5892  9      9924.4   98.6   98.6    none   none    +10
+bk_vrx ports 13bda74 25947  5892  9      9927.7   22.1   53.5    22.1   260.0   +1
+====== ===== ======= ====== ===== ====== ======== ====== ======= ====== ======= ========
+
+Both runs meet. The worst path of the ``core`` run runs from ``skid_head_q``
+to ``msg_buf_q`` and that of the ``ports`` run from the input
+``ing_vrx_rej_valid`` to ``rej_spare_data_q``. Both have less to spare than
+on ``c5fd93e`` (129.0 ps and 27.6 ps), although neither path passes the output
+buffer that the change touches.
+
 The tables after these were measured before the re-timing of bk_rtx, bk_sch,
 bk_con, bk_rxp, bk_trx and bk_vrx. After it, ``make synth-units`` gave these
 slacks between registers, in ps: bk_rtx -96.3, bk_sch +46.0, bk_con -2.5,
@@ -1757,6 +1859,7 @@ bk_vrx 2   4f30869 36,313  9      11,090  44 % 0     4.6     proved
 bk_csr 3   4f30869 183,439 8      28,226  30 % 0     12.1    proved
 bk_rxp 4   4f30869 33,852  35     14,237  33 % 0     2.5     proved
 bk_bat 3   6eccf11 56,020  0      8,023   46 % 0     7.9     proved
+bk_vrx 3   13bda74 35,245  9      11,044  44 % 0     4.7     proved
 ====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -1783,6 +1886,7 @@ bk_vrx 2   85.1     0          53.1    0          369.1    0        16.5    0   
 bk_csr 3   -74.5    -1,895.6   52.3    0          289.8    0        16.0    0          36.4
 bk_rxp 4   -211.8   -44,328.2  47.2    0          157.7    0        15.0    0          13.9
 bk_bat 3   -143.3   -257,485.1 34.1    0          256.6    0        16.8    0          -6.8
+bk_vrx 3   136.1    0          46.4    0          381.1    0        13.7    0          166.8
 ====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
 bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
@@ -1962,6 +2066,15 @@ proved equal to the RTL from reset, but misses setup at ``WC`` by 143.3 ps on
 run on that commit already missed by 314.1 ps from the inputs and by 63.3 ps
 between registers.
 
+Run 3 of bk_vrx is on the RTL of ``13bda74``, the release, which clears the
+last flag of a response output entry loaded with no source picked. It starts
+from the ``ports`` netlist of that commit (see "Units alone") and ran with
+``make PNR_CORES=2 pnr-bk_vrx`` on two cores, beside the netlist simulation
+and ``make synth-paths`` of the eighth run. It meets every layout check, with
+136.1 ps of setup slack at ``WC`` and 166.8 ps between registers, and its
+routed netlist was proved equal to the RTL one way in 42 seconds, so it
+passes. The whole target took 7 minutes.
+
 The constraints time every port against the ideal edge of its clock, while
 from clock tree synthesis on the registers see the tree's latency. On a unit
 laid out alone, an output therefore loses the whole latency from its setup
@@ -1993,5 +2106,10 @@ What was not run
 * The top-level tests other than ``first``, ``measure-latency-on`` and
   ``resets`` on the netlist of the seventh run. The harness runs it at about
   256 core cycles a second, so most tests would take hours.
-* ``make gate-reset`` on a netlist whose response buffer loads only the beats
-  written into it. The RTL is not changed for the release.
+* ``make synth-units`` and ``make synth-inputs`` on ``13bda74`` for every
+  unit but bk_vrx. Their RTL is that of ``c5fd93e``.
+* ``make gate-reset GATE_BLOCK=bk_mac`` on ``13bda74``, because bk_mac did not
+  change after ``c5fd93e``.
+* The top-level tests other than ``first``, ``measure-latency-on`` and
+  ``resets`` on the netlist of the eighth run.
+* Layouts on ``13bda74`` of every unit but bk_vrx.
