@@ -1860,6 +1860,10 @@ bk_csr 3   4f30869 183,439 8      28,226  30 % 0     12.1    proved
 bk_rxp 4   4f30869 33,852  35     14,237  33 % 0     2.5     proved
 bk_bat 3   6eccf11 56,020  0      8,023   46 % 0     7.9     proved
 bk_vrx 3   13bda74 35,245  9      11,044  44 % 0     4.7     proved
+bk_sch 1   c5fd93e 352,580 0      46,924  44 % 0     42.3    proved
+bk_tx  2   c5fd93e 33,129  0      3,697   32 % 0     3.9     proved
+bk_ing 5   c5fd93e 103,738 69     26,442  37 % 0     13.6    proved
+bk_rtx 1   c5fd93e 329,302 160    139,055 23 % 0     57.1    proved
 ====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -1887,10 +1891,16 @@ bk_csr 3   -74.5    -1,895.6   52.3    0          289.8    0        16.0    0   
 bk_rxp 4   -211.8   -44,328.2  47.2    0          157.7    0        15.0    0          13.9
 bk_bat 3   -143.3   -257,485.1 34.1    0          256.6    0        16.8    0          -6.8
 bk_vrx 3   136.1    0          46.4    0          381.1    0        13.7    0          166.8
+bk_sch 1   -1,108.9 -825,284.0 -324.5  -195,985.3 -751.9   -3,010.2 -179.7  -132,424.8 -846.0
+bk_tx  2   -477.9   -477.9     28.2    0          -436.6   -436.6   16.5    0          181.0
+bk_ing 5   -452.9   -120,328.0 -269.0  -308,769.9 -424.1   -846.7   -144.6  -202,188.8 -141.4
+bk_rtx 1   -453.0   -498,344.4 -279.8  -408,545.2 39.4     0        -190.7  -523,061.1 -289.0
 ====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
-bk_mac, bk_tx and bk_vrx meet every layout check: every net is routed, the
-router leaves no violation, and setup and hold are met at both corners.
+bk_mac and bk_vrx meet every layout check on the release RTL: every net is
+routed, the router leaves no violation, and setup and hold are met at both
+corners. bk_tx met them on the RTL of ``a001370`` and misses on the release
+RTL (run 2, below).
 
 bk_bat and bk_con are routed cleanly and meet hold, but miss setup at ``WC``
 on paths from their inputs, which start at 60 percent of the period. Between
@@ -2074,6 +2084,59 @@ and ``make synth-paths`` of the eighth run. It meets every layout check, with
 136.1 ps of setup slack at ``WC`` and 166.8 ps between registers, and its
 routed netlist was proved equal to the RTL one way in 42 seconds, so it
 passes. The whole target took 7 minutes.
+
+The runs on the release RTL are on commit ``c5fd93e``, whose unit RTL is that
+of the release (``13bda74``) for every unit but bk_vrx, and the run of bk_vrx
+is on ``13bda74`` itself. They ran side by side on a machine loaded to about
+twice its cores, so their run times are longer than those of a layout run
+alone.
+
+Run 1 of bk_sch is its first layout. With 13,966 port bits it takes a
+utilization of 30 percent, as bk_con does (``syn/pnr/bk_sch.mk``), on a die of
+328.7 um. The router leaves no violation and the routed netlist is proved
+equal to the RTL from reset, but the unit misses setup and hold at both
+corners. The worst setup path at ``WC`` (-1,108.9 ps) runs from port to port,
+``trx_snd_una`` to ``sch_bat_erl_grant``, which the constraints give 60
+percent of the period on each side, so it misses by 397.8 ps before any logic,
+as in its ``ports`` synthesis run (-801.6 ps). Between registers it misses by
+846.0 ps, in the first pick level (``u_pick.sch_l1_idx_q`` to ``sch_tx_len``),
+which already missed by 784 ps after placement and by 234.9 ps in synthesis.
+Hold misses on the inputs (-324.5 ps at ``WC``, ``trx_snd_una`` into
+``u_state.sch_una_q``), where the clock tree's 300 to 382 ps of latency meets
+a 50 ps input hold budget, and hold repair stopped at its buffer limit after
+106,452 buffers.
+
+Run 2 of bk_tx is on the release RTL. Every endpoint meets but one: the reject
+event of a speculative order, ``tx_sch_rej_valid``, is driven from the input
+``ing_tx_vrd_valid`` through a gate, so the path runs from port to port and
+misses by 477.9 ps at ``WC`` and 436.6 ps at ``BC`` however short its logic.
+In the full design it runs between the verdict register of bk_ing and the
+counter of bk_sch. Hold meets at both corners and the netlist is proved equal
+from reset.
+
+Run 5 of bk_ing is its first with the widened register file views, and the
+router leaves no violation at the pins of its 69 macros (run 4 left 318). It
+misses setup by 452.9 ps at ``WC`` on its two paths from port to port
+(``thr_ing_slot`` to ``ing_thr_start`` and ``rtx_ing_wr_ready`` to
+``ing_bat_valid``), by 376.5 ps to its outputs, 94.4 ps from its inputs and
+141.4 ps between registers, in the ripple adders of the group sum, which meet
+by 38.7 ps in synthesis. Hold misses on the inputs (-269.0 ps at ``WC``) after
+hold repair stopped at its buffer limit. The check from reset gave no answer
+within its budget and found no relation for 354 registers, so bk_ing is now
+checked one way, and that check proves it.
+
+Run 1 of bk_rtx is its first layout, with a 10 um macro halo for the one pin
+edge of each of its 160 macros, a utilization of 20 percent and unbuffered
+ports (``syn/pnr/bk_rtx.mk``), on a die of 784 um. The detailed router clears
+36,200 violations, most at the bottom edge among the RTO floor ports and their
+hold buffers, to none. It meets setup at ``BC`` but misses at ``WC`` by 453.0 ps
+to its outputs (``u_rd.rtx_rowq_rd_q`` to ``rtx_tx_row_data``), where the
+clock tree takes 594 to 631 ps, and by 289.0 ps between registers, in a long
+add of the timer (``u_tmr.rtx_group_q`` to ``u_tmr.rtx_persist_ok_t2``). Hold
+misses at both corners on the inputs (``cfg_ses_min_rto_ns`` into
+``u_tmr.rtx_rto_q``), after hold repair stopped at its buffer limit with
+68,730 buffers. The check from reset gave no answer, with 284 registers
+unpaired, and the one-way check proves it.
 
 The constraints time every port against the ideal edge of its clock, while
 from clock tree synthesis on the registers see the tree's latency. On a unit
