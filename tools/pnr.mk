@@ -46,6 +46,10 @@ pnr-equiv-bk_ing: PNR_EQUIV_MODE = replace
 # 284 of its registers and those of the reference within 1,800 s on its first routed netlist.
 pnr-equiv-bk_rtx: PNR_EQUIV_MODE = replace
 
+# bk_con is checked one way too: from reset the check found no relation between the registers
+# of the two designs within 1,800 s on its third and fourth routed netlists.
+pnr-equiv-bk_con: PNR_EQUIV_MODE = replace
+
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
 # synthesis ties that output to one. It differs from the reference's power-up only while
 # trx_cnt_valid, which is reset, is low.
