@@ -1732,14 +1732,14 @@ Corners                    ``WC`` for repair, ``WC`` and ``BC`` for sign-off
 Macros                     fakeram and fakeregfile LEF and Liberty files,
                            read at both corners, the fakeregfile LEF files
                            with a widened M4 obstruction
-Macro halo                 6 um on each side, 10 um for bk_ing
+Macro halo                 6 um on each side, 10 um for bk_ing and bk_rtx
 Pins                       every track of M4 and M6 (horizontal) and of M5 and
                            M7 (vertical)
-Core utilization           40 percent, 30 for bk_con, bk_ing and bk_rxp, 25
-                           for bk_csr and 20 for bk_tx
+Core utilization           40 percent, 30 for bk_con, bk_ing, bk_rxp and
+                           bk_sch, 25 for bk_csr and 20 for bk_tx and bk_rtx
 Placement density          0.55
-Port buffers               on every port, none for bk_bat, bk_con and bk_ing
-                           from their second runs
+Port buffers               on every port, none for bk_bat, bk_ing and bk_rtx,
+                           and none for bk_con in its second and third runs
 Hold margin                10 ps
 Clear pins                 untimed until clock tree synthesis
 ========================== ===================================================
@@ -1864,6 +1864,10 @@ bk_sch 1   c5fd93e 352,580 0      46,924  44 % 0     42.3    proved
 bk_tx  2   c5fd93e 33,129  0      3,697   32 % 0     3.9     proved
 bk_ing 5   c5fd93e 103,738 69     26,442  37 % 0     13.6    proved
 bk_rtx 1   c5fd93e 329,302 160    139,055 23 % 0     57.1    proved
+bk_bat 4   c5fd93e 56,020  0      8,023   46 % 0     8.3     proved
+bk_con 3   c5fd93e 124,048 0      17,362  42 % 0     14.6    no answer
+bk_trx 2   c5fd93e 190,894 0      25,710  55 % 0     26.7    proved
+bk_con 4   c5fd93e 157,679 0      19,977  48 % 0     12.5    proved
 ====== === ======= ======= ====== ======= ==== ===== ======= ============
 
 Slack at the two corners, in ps. Both clocks of bk_mac are included. The last
@@ -1895,11 +1899,15 @@ bk_sch 1   -1,108.9 -825,284.0 -324.5  -195,985.3 -751.9   -3,010.2 -179.7  -132
 bk_tx  2   -477.9   -477.9     28.2    0          -436.6   -436.6   16.5    0          181.0
 bk_ing 5   -452.9   -120,328.0 -269.0  -308,769.9 -424.1   -846.7   -144.6  -202,188.8 -141.4
 bk_rtx 1   -453.0   -498,344.4 -279.8  -408,545.2 39.4     0        -190.7  -523,061.1 -289.0
+bk_bat 4   -143.3   -257,485.1 34.1    0          256.6    0        16.8    0          -6.8
+bk_con 3   42.0     0          -197.0  -327,554.7 367.3    0        -96.7   -162,270.6 133.0
+bk_trx 2   20.7     0          32.1    0          315.5    0        7.8     0          88.2
+bk_con 4   -31.1    -329.1     27.8    0          342.5    0        6.4     0          95.4
 ====== === ======== ========== ======= ========== ======== ======== ======= ========== ======
 
-bk_mac and bk_vrx meet every layout check on the release RTL: every net is
-routed, the router leaves no violation, and setup and hold are met at both
-corners. bk_tx met them on the RTL of ``a001370`` and misses on the release
+bk_mac, bk_vrx and bk_trx meet every layout check on the release RTL: every
+net is routed, the router leaves no violation, and setup and hold are met at
+both corners. bk_tx met them on the RTL of ``a001370`` and misses on the release
 RTL (run 2, below).
 
 bk_bat and bk_con are routed cleanly and meet hold, but miss setup at ``WC``
@@ -2138,6 +2146,26 @@ misses at both corners on the inputs (``cfg_ses_min_rto_ns`` into
 68,730 buffers. The check from reset gave no answer, with 284 registers
 unpaired, and the one-way check proves it.
 
+Run 4 of bk_bat gives the figures of run 3, as its only RTL change since is
+the removal of an unused pick. It still misses setup at ``WC`` by 143.3 ps from
+the input ``time_clock_ns`` and by 6.8 ps between registers
+(``bat_sch_erl_session`` to ``bat_sch_lat_len``), which its ``ports``
+synthesis run already misses by 314.1 ps and 63.3 ps.
+
+Run 2 of bk_trx, with the default settings, meets every check at both
+corners, with 20.7 ps of setup slack at ``WC`` (``con_mss`` into
+``trx_mss_s2``) and 88.2 ps between registers, and is proved equal one way,
+so it passes on the release RTL.
+
+Run 3 of bk_con, with unbuffered ports, meets setup at both corners but misses
+hold by 197.0 ps at ``WC`` on 1,876 inputs (``cfg_ses_nexthop_mac`` into
+``nexthop_q``, through one cell), because hold repair stopped at its buffer
+limit. Run 4 buffers the ports again and meets hold at both corners, but
+misses setup at ``WC`` by 31.1 ps on 24 inputs (``cfg_ses_part_base`` into
+``part_end_q``), whose paths now carry the port buffer and two hold buffers.
+The checks from reset of both gave no answer within the budget, and the
+netlist of run 4 is proved equal to the RTL one way, as bk_con is now checked.
+
 The constraints time every port against the ideal edge of its clock, while
 from clock tree synthesis on the registers see the tree's latency. On a unit
 laid out alone, an output therefore loses the whole latency from its setup
@@ -2151,21 +2179,16 @@ constraints are not eased here.
 What was not run
 ----------------
 
-* ``make pnr`` on the whole list in one call. The units ran one at a time
-  through the steps of ``make pnr-UNIT``, and some did not run at all (see
-  Layout results).
+* ``make pnr`` on the whole list in one call. The units ran through the steps
+  of ``make pnr-UNIT``, several side by side (see Layout results).
 * The equivalence check of a netlist of the whole design against its RTL.
   Routed netlists were checked unit by unit.
 * ``make synth-units`` on the whole list between the second full run and the
   seventh. In between, only bk_csr, bk_vrx, bk_ing and bk_rtx were
   synthesized alone again, and bk_rtx only in its ``core`` run.
 * ``make synth-inputs`` on the ``ports`` runs of ``c5fd93e``.
-* Layouts of bk_sch and bk_rtx, for lack of time. Their RTL changed on main
-  during the last runs.
-* Layouts of bk_con, bk_ing, bk_trx and bk_tx on the RTL of their latest
-  commits. bk_ing was not laid out with the widened register file views.
-* The checks from reset of bk_thr, bk_mac and bk_csr with a budget above
-  1,800 s.
+* The checks from reset of bk_thr, bk_mac, bk_csr, bk_ing, bk_rtx and bk_con
+  with a budget above 1,800 s.
 * The top-level tests other than ``first``, ``measure-latency-on`` and
   ``resets`` on the netlist of the seventh run. The harness runs it at about
   256 core cycles a second, so most tests would take hours.
@@ -2175,4 +2198,8 @@ What was not run
   change after ``c5fd93e``.
 * The top-level tests other than ``first``, ``measure-latency-on`` and
   ``resets`` on the netlist of the eighth run.
-* Layouts on ``13bda74`` of every unit but bk_vrx.
+* Layouts on ``13bda74`` of every unit but bk_vrx. The layouts of the other
+  units are on RTL that equals that of ``13bda74`` (``c5fd93e`` for bk_sch,
+  bk_tx, bk_ing, bk_rtx, bk_bat, bk_con and bk_trx, ``726ae09`` for bk_mac and
+  bk_thr, and ``4f30869`` for bk_csr and bk_rxp, whose files and the include files
+  they read did not change since).
