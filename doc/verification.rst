@@ -955,25 +955,31 @@ resets high from the start. Every output is then reported unknown, which
 shows that the check can fail.
 
 The figures below were taken on the netlist of ``make synth`` for commit
-a001370 (860,838 cells, 318 macros) and on the ``ports`` netlists of bk_mac
-(15,101 cells) and bk_vrx (25,628 cells, 9 macros) for the same RTL, on a
-shared machine.
+``13bda74``, the RTL of the release (910,157 cells, 321 macros), on a shared
+machine. bk_mac's reset run is on the netlist of ``c5fd93e``, whose bk_mac is
+the same, and the run without reset was made on the netlist of ``a001370``
+and not again. On ``c5fd93e`` the reset run of the whole design failed, with
+``m_rsp_tlast`` unknown from two core cycles after reset while
+``m_rsp_tvalid`` was low, because the response buffer loaded its last flag
+from beat RAM data that no read had set yet. The buffer now clears that flag
+when it loads an entry with no source picked.
 
 ============================== ======================== =======================
 Run                            Result                   Wall time
 ============================== ======================== =======================
-gate-reset, bk_mac             10 of 10 outputs known   1 s
-gate-reset, bk_toe             10 of 10 outputs known   51 s
-gate-reset, bk_toe, no reset    10 of 10 unknown, fails  24 s (200 cycles)
-gate-unit, bk_vrx              61,423 checks passed,    66 s
+gate-reset, bk_mac             10 of 10 outputs known   2 s
+gate-reset, bk_toe             10 of 10 outputs known,  34 s
+                               1,200 cycles
+gate-reset, bk_toe, no reset   10 of 10 unknown, fails  24 s (200 cycles,
+                                                        ``a001370``)
+gate-unit, bk_vrx              61,413 checks passed,    30 s
                                0 failed
-gate-test build                built, 7.1 GB at peak    264 s
-gate-test, first               passed, 262,808 core     1,082 s
-                               cycles (457 us)
-gate-test, measure-latency-on  passed, worst 24.39 ns,  518 s
-                               as on the RTL, 147,074
-                               core cycles
-gate-test, resets              passed, 140,362 core     557 s
+gate-test build                built, 7.2 GB at peak    163 s
+gate-test, first               passed, 262,883 core     1,086 s
+                               cycles
+gate-test, measure-latency-on  both passed, worst       542 s
+and resets                     26.41 ns as on the RTL,
+                               resets 141,171 core
                                cycles
 ============================== ======================== =======================
 
