@@ -731,8 +731,8 @@ async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
                                  FIFO of two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
-                                 events, through the
-                                 forwarding path, and a
+                                 events, through the two
+                                 forwarding paths, and a
                                  clear writes zero
 ================================ ========================== ===================
 

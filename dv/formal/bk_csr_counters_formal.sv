@@ -55,13 +55,16 @@ module bk_csr_counters_formal (
     value_of = word[31:0] + {15'd0, word[32], 16'd0};
   endfunction
 
-  // Count the chosen counter's events as they are applied
+  // Count the chosen counter's events as they are applied in stage 2
   wire [ 9:0] chosen = u_dut.u_counter_ram.chosen_addr;
   wire [ 1:0] op_s1 = u_dut.cnt_op_s1;
+  wire [ 1:0] op_s2 = u_dut.cnt_op_s2;
   wire        hit_s1 = (u_dut.cnt_index_s1 == chosen);
+  wire        hit_s2 = (u_dut.cnt_index_s2 == chosen);
   wire        segments = (chosen[3:0] == 4'd0) || (chosen[3:0] == 4'd12);
   reg  [13:0] amount_s1;
-  wire [31:0] step_s1 = segments ? 32'd1 : {18'd0, amount_s1};
+  reg  [13:0] amount_s2;
+  wire [31:0] step_s2 = segments ? 32'd1 : {18'd0, amount_s2};
   reg  [31:0] expect_q;
   reg         known_q;
 
@@ -69,40 +72,41 @@ module bk_csr_counters_formal (
     known_q = 1'b0;
   end
 
-  // Follow the amount from the operation register into stage 1
+  // Follow the amount from the operation register into stage 2
   always @(posedge clk) begin
     amount_s1 <= u_dut.cnt_amount_r;
+    amount_s2 <= amount_s1;
   end
 
   always @(posedge clk) begin
-    if (hit_s1 && op_s1 == OP_CLEAR) begin
+    if (hit_s2 && op_s2 == OP_CLEAR) begin
       expect_q <= 32'd0;
       known_q  <= 1'b1;
-    end else if (hit_s1 && op_s1 == OP_UPDATE) begin
-      expect_q <= expect_q + step_s1;
+    end else if (hit_s2 && op_s2 == OP_UPDATE) begin
+      expect_q <= expect_q + step_s2;
     end
   end
 
-  wire [32:0] write_word_s1 = u_dut.cnt_wr_data_s1;
-  wire [31:0] old_s1 = value_of(u_dut.cnt_old_s1);
-  wire [31:0] write_s1 = value_of(write_word_s1);
-  wire        write_en_s1 = u_dut.cnt_wr_en_s1;
+  wire [32:0] write_word_s2 = u_dut.cnt_wr_data_s2;
+  wire [31:0] old_s2 = value_of(u_dut.cnt_old_s2);
+  wire [31:0] write_s2 = value_of(write_word_s2);
+  wire        write_en_s2 = u_dut.cnt_wr_en_s2;
   wire [31:0] stored = value_of(u_dut.u_counter_ram.chosen_word);
   wire [31:0] ram_read = value_of(u_dut.cnt_ram_rd_data);
-  wire        last_hit = u_dut.cnt_last_wr_valid_q && (u_dut.cnt_last_wr_index_q == chosen);
-  wire [31:0] last_data = value_of(u_dut.cnt_last_wr_data_q);
+  wire        last_hit = u_dut.cnt_wr1_valid_q && (u_dut.cnt_wr1_index_q == chosen);
+  wire [31:0] last_data = value_of(u_dut.cnt_wr1_data_q);
 
 `ifdef FORMAL
-  // Read the chosen counter through the forwarding path and write it back
+  // Read the chosen counter through the forwarding paths and write it back
   always @(posedge clk) begin
-    assert property (!(rst_n && known_q && hit_s1 && (op_s1 == OP_UPDATE || op_s1 == OP_READ)) ||
-                     old_s1 == expect_q);
-    assert property (!(rst_n && known_q && hit_s1 && op_s1 == OP_UPDATE) ||
-                     (write_en_s1 && write_s1 == expect_q + step_s1));
-    assert property (!(rst_n && hit_s1 && op_s1 == OP_CLEAR) || (write_en_s1 && write_word_s1 == 33'd0));
+    assert property (!(rst_n && known_q && hit_s2 && (op_s2 == OP_UPDATE || op_s2 == OP_READ)) ||
+                     old_s2 == expect_q);
+    assert property (!(rst_n && known_q && hit_s2 && op_s2 == OP_UPDATE) ||
+                     (write_en_s2 && write_s2 == expect_q + step_s2));
+    assert property (!(rst_n && hit_s2 && op_s2 == OP_CLEAR) || (write_en_s2 && write_word_s2 == 33'd0));
   end
 
-  // Hold the stored word, the forwarded word and the read word to the count
+  // Hold the stored word, the last written word and the read word to the count
   always @(posedge clk) begin
     assert property (!known_q || stored == expect_q);
     assert property (!last_hit || last_data == stored);
