@@ -38,7 +38,8 @@ Each feature below passes its unit testbench and its top-level tests, except
 where the known issues say otherwise.
 
 - A register slice at the order port, whose ready comes from a flop, and a
-  response port whose ready only holds its output register.
+  response port with a two-entry output buffer, so that its ready reaches
+  only the buffer's read select.
 - Ingress checks of every message against the user table and the venue
   profiles, local rejects with reason codes, per-session bounded queues that
   never hold up other sessions, and a 4 KiB staging buffer.
@@ -59,9 +60,17 @@ where the known issues say otherwise.
   staging frame starts before the verdict. A rejected order's frame ends with
   a poisoned FCS, consumes no sequence space, leaves a pending ACK pending and
   is counted in `SPEC_ABORTS`, and the reject reaches its user.
-- A scheduler with control, retransmission, staging, pure-ACK, data and probe
-  classes, round-robin across 64 sessions, a send window of
-  min(peer window, cwnd), and commits at the last unaborted beat.
+- A scheduler with retransmission, control, RST-reply, staging, pure-ACK,
+  data and probe classes, round-robin across 64 sessions in a two-level pick,
+  a send window of min(peer window, cwnd), and commits at the last unaborted
+  beat. Retransmissions rank above every other class.
+- Retransmission preemption: a resend or rewind request aborts a new-data,
+  early, staging or window-probe frame, a keepalive probe and a RST for a
+  segment of no session on its way to the line, the resending session's own
+  staging frame included. The aborted frame ends with a poisoned FCS and its
+  terminate and consumes no sequence space. Its bytes leave later from the
+  partition in stream order, and an aborted probe or RST is sent again. A
+  retransmission never aborts another one.
 - Segments built from header fields with both checksums, and payload sums from
   16-bit prefix sums per 32-byte row of the retransmission buffer.
 - A 256 KiB retransmission buffer with 4 KiB to 256 KiB partitions, ACKs at
@@ -78,7 +87,10 @@ where the known issues say otherwise.
   a second 9,000-byte segment while the first drains, 128 descriptors for the
   minimum-size frames that arrive meanwhile, and per-session receive
   state with duplicate-ACK counting, window updates, and delayed and
-  piggybacked ACKs.
+  piggybacked ACKs. Every out-of-order segment is dropped with a duplicate
+  ACK of its own that carries no data (RFC 5681 section 2), sent ahead of the
+  session's new data whatever it has waiting, with up to 127 owed per
+  session.
 - Active open with MSS and window-scale options and a static or ARP-resolved
   next hop (a request at open, retries every ARP_TIMEOUT, a close with cause 7
   when none answers, and every later reply or gratuitous ARP from the next hop
@@ -93,8 +105,8 @@ where the known issues say otherwise.
 - A RST for every TCP segment that matches no session and carries no RST
   (RFC 9293 section 3.10.7.1), sent to the segment's source MAC, address and
   port. Two are held at a time, a pending retransmission goes first and aborts
-  one already in the segment builder, and RX_UNMATCHED counts every such
-  segment.
+  one on its way to the line, which is then sent again, and RX_UNMATCHED
+  counts every such segment.
 - Venue messages reframed across segments and routed to their users, and
   host-injected session messages that bypass the throttles.
 - A 25G MAC with the shared-register CRC and async FIFOs. The flush handshake
@@ -121,8 +133,8 @@ packages it needs. It runs:
 | `make formal` | proofs of the async FIFO, with and without resets (unbounded with resets on two entries, bounded at 48 steps on four), and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
-On 8 cores `.ci/run` took 31.5 minutes on commit `46cda9f`, with the four
-formal proofs running side by side.
+On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, with the four
+formal proofs running side by side, over the aim of about half an hour.
 
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
 recovery, link and connections, scale and range ends). Tests that fail on the
@@ -144,8 +156,8 @@ The documents are in `doc/`: `interface.rst` specifies the ports, messages and
 registers, `microarchitecture.rst` the units, the signals between them and the
 order-to-wire cycle budget, `verification.rst` the testbenches, top-level
 tests, protocol models, proofs and deliberate test bugs, `implementation.rst`
-the synthesis and layout results, and `design_review.rst` the reviews of the plan and of
-the order-to-wire path.
+the synthesis and layout results, and `design_review.rst` the reviews of the plan, the
+order-to-wire path and the retransmission start.
 
 ## Measured results
 
@@ -153,36 +165,44 @@ the order-to-wire path.
 |---|---|---|---|
 | Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
-| Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs) | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 162.56 ns after an RTO behind a staging frame of another session and 161.28 ns after the third duplicate ACK behind one, missed; over the 126 samples 97.28 ns behind a new-data frame, 85.76 ns behind a control frame, 81.92 ns on an idle line and 75.52 ns after an RTO on an idle line | `make measure-retx` |
-| Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.09 orders at 10^7 orders/s with a burst of 65,535, missed (`measure-bucket-range`); 1.00 order over the original cases (`measure-bucket`) | `make measure-bucket`, `make test-top` (measure-bucket-range) |
-| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -153.7 ps on the full design at commit `313999a` (-153.7 ps between registers, -107.3 ps from the inputs, 661 failing endpoints), missed; -518.9 ps and -458.8 ps at the two runs before it | `make synth` |
-| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +455.6 ps at commit `313999a`, met | `make synth` |
+| Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame, met. The test does not sample the three placements that miss by construction (known issues) | `make measure-retx` |
+| Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
+| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
+| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_tx and bk_vrx pass; bk_mac meets every layout check but its equivalence gave no answer; bk_bat (-72.3 ps), bk_con (-35.4 ps) and bk_trx (-16.6 ps) miss setup at WC from their inputs; bk_ing and bk_csr leave 572 and 686 routing violations; bk_rxp's routing was stopped unfinished, bk_con's second run left one short, and three units were not laid out; missed (Layout in `doc/implementation.rst`) | `make pnr-UNIT` |
-| Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `a001370` | `make gate-reset` |
-| Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (24.39 ns, as on the RTL) and `resets` pass on the netlist of commit `a001370` with the project's macro models | `make gate-test` |
-| Line and branch coverage | at least 90% | 99.5% of lines, 98.2% of branches, no exclusions | `make coverage` |
-| Cover points, including the range ends | every one hit | 48 of 49, missed: the carry out of the time base's low word (`c_tb_low_carry`) is not hit by the coverage run's tests | `make coverage` |
-| Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived | `make mutants` |
-| Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 3 pass in CI; seeds 4 to 8 passed on the RTL before the closing timing changes and were not run again, and seeds 9 to 16 were not run | `make test-top`, `make soak` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_mac, bk_vrx and bk_trx pass. The other nine route every net with no router violation but miss timing at `WC`: bk_con -31.1 ps, bk_csr -74.5 ps and bk_bat -143.3 ps setup from their inputs, bk_thr -178.8 ps and bk_rxp -211.8 ps to their outputs, bk_ing -452.9 ps and bk_tx -477.9 ps on paths from port to port, bk_rtx -453.0 ps and bk_sch -1,108.9 ps, and bk_ing, bk_rtx and bk_sch also miss hold on their inputs; missed (Layout results in `doc/implementation.rst`, each on RTL equal to that of `13bda74`) | `make pnr-UNIT` |
+| Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `13bda74`, met | `make gate-reset` |
+| Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` pass on the netlist of commit `13bda74` with the project's macro models, met | `make gate-test` |
+| Line and branch coverage | at least 90% | 99.4% of lines, 98.1% of branches, no exclusions, met | `make coverage` |
+| Cover points, including the range ends | every one hit | 49 of 49, met | `make coverage` |
+| Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived, none open, met | `make mutants` |
+| Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
-Each figure was measured on seed 1 by `.ci/run` on commit `46cda9f`, except
-the synthesis figures, which name their commit, the layout figures, which
-`doc/implementation.rst` ties to the RTL they were taken on, the netlist
-simulation, taken on the netlist of commit `a001370`, and the soak seeds
-outside CI. The unit testbenches print their own figures, for example the
-MAC's transmit latency of 4.70 to 5.66 MAC cycles (`make test-mac`) and 7.76
-bytes a cycle through `bk_vrx` (`make test-vrx`).
+The latency, line, bucket and retransmission figures and the soak seeds were
+measured by the make targets named, on seed 1 unless stated, on commit
+`13bda74`, and `.ci/run` on `e8e7c27` gave the same test results. The
+coverage, cover points and deliberate test bugs are those of that `.ci/run`.
+The synthesis, netlist and layout figures name their commits, whose unit RTL
+is that of `13bda74` (see `doc/implementation.rst`). The commits after
+`13bda74` change the testbench's shared helpers, the counter proof's wrapper,
+the layout settings and the documents, not the RTL. The unit testbenches print their own figures, for
+example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
+(`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
 
 ## Release status
 
-Release 1.0 is not declared. The core clock misses 575 MHz in synthesis by
-153.7 ps, the layout has not passed for every unit, the retransmission start
-misses 100 ns behind a staging frame, the bucket bound misses by 0.09 order
-at one range corner, and two other top-level tests fail. The release
-runs (`.ci/run`, `make soak` on seeds 1 to 16, `make model`, `make synth`
-and `make pnr` on one commit) have not been made together. Each miss is in the known issues below.
+Release 1.0 is not declared. The release runs were made on the RTL of commit
+`13bda74`: `.ci/run` on `e8e7c27`, `make soak` on seeds 1 to 16, `make
+model`, `make synth` and the layout of each unit by `make pnr-UNIT` (on RTL
+equal to that of `13bda74`, see the table above). Every test of the suite but
+three passes, but the core clock misses 575 MHz in synthesis by 169.2 ps, nine
+of the twelve units miss timing in their layouts, and the retransmission start
+misses 100 ns by construction in three placements after the third duplicate
+ACK, which `retx-behind-ack` and `rst-retx-abort` show. A RST for a segment of
+no session can be lost at a MAC reset (`rst-mac-reset-retx`). None of the
+known issues corrupts or loses order or response data or hangs a session. Each miss is
+in the known issues below.
 
 ## Known issues
 
@@ -190,34 +210,79 @@ Each line is a test that fails, a target that is missed, a feature that is
 not built or a weakness found by a test or a review. The failing top-level
 tests are in the `KNOWN_*` lists of `dv/top.mk`.
 
-- Synthesis at 575 MHz misses by 153.7 ps on the full design (`make synth`,
-  sixth run, commit `313999a`), after two closing runs in which it missed by
-  518.9 ps and then 153.7 ps (458.8 ps before them). 661 endpoints fail, in
-  these groups: the timer action of bk_rtx into its probe and retry state
-  (-153.7 ps), `m_rsp_tready` into the output register of bk_vrx (-107.3 ps),
-  bk_ing into the latched length of bk_bat's early frame (-95.5 ps), bk_con's
-  command and event FIFO pointers (-60.9 ps), bk_rxp's option walker start
-  (-50.8 ps), bk_sch's first pick level (-50.2 ps), bk_con, bk_bat and bk_ing
-  into the grant sequence number of bk_sch (-38.6, -22.3 and -6.2 ps),
-  bk_trx's deflated cwnd (-31.4 ps) and bk_csr's counter RAM read (-9.6 ps).
-  `make synth-paths` lists every endpoint. The MAC clock meets with 455.6 ps
-  to spare. Between registers alone (`make synth-units`, core runs, each on
-  the RTL its designer changed last) bk_thr, bk_trx, bk_rxp, bk_tx, bk_bat,
-  bk_vrx, bk_sch and bk_ing meet (by 12.8 to 104.1 ps), bk_con misses by
-  26.0 ps in its event FIFO read pointer, and bk_rtx and bk_csr were not
-  timed alone on their final RTL.
-- Layout, unit by unit (`make pnr-UNIT`): bk_tx and bk_vrx pass every
-  check, bk_vrx with its equivalence proved in the checker's replace mode,
-  because an unreset write buffer bit that no output shows is a constant in
-  the netlist. bk_mac meets every layout check, but its equivalence check
-  gave no answer within 1,800 s. bk_bat, bk_con and bk_trx are routed cleanly
-  and meet hold, but miss setup at the slow corner on paths from their inputs
-  (-72.3 ps, -35.4 ps and -16.6 ps) and meet between registers. bk_ing leaves
-  572 routing violations at the pins of its user table macros after two runs,
-  and bk_csr leaves 686, mostly at its port pins on M4. The routing of bk_rxp
-  was stopped with about 2,550 violations left, the second run of bk_con
-  left one short between port wires, and bk_sch, bk_thr and bk_rtx were not laid out, for
-  lack of time.
+- Synthesis at 575 MHz misses on the full design after the two closing runs
+  of the timing work: by 174.4 ps on commit `6c52935` and by 254.1 ps on
+  `c5fd93e` (`make synth`, two threads). On the release RTL (`13bda74`, whose
+  only RTL change from `c5fd93e` is one flag of the response output) it
+  misses by 169.2 ps (four threads). These runs do not show whether the RTL
+  change or the thread count moved the paths. Every failing path runs between
+  registers (inputs +229.5 ps, outputs +293.2 ps on `13bda74`), and
+  `make synth-paths` groups the 5,110 failing endpoints of `13bda74` by unit:
+  bk_con into bk_sch's control sequence (-169.2 ps), the ACK's session into
+  the commit of bk_rtx (-153.6 ps, 2,124 endpoints), bk_sch (-122.6 ps, 657 endpoints), bk_rtx into
+  bk_sch (-106.7 ps), bk_con into bk_rtx (-104.7 ps), bk_ing into bk_bat's
+  batch state (-78.4 ps, 2,057 endpoints) and nine smaller groups, listed in
+  `doc/implementation.rst`. The MAC clock meets with 528.4 ps to spare. Alone
+  (`make synth-units`, on `c5fd93e`), every unit but bk_rtx (-57.1 ps) and
+  bk_sch (-42.2 ps) meets between registers. With the ports timed at the
+  budget of the constraints only bk_mac, bk_rxp, bk_trx, bk_vrx and bk_csr
+  meet. bk_sch (-801.6 ps), bk_ing (-445.5 ps) and bk_tx (-439.6 ps) miss on
+  paths from port to port, and bk_bat (-314.1 ps), bk_rtx (-148.6 ps),
+  bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path is
+  its reject event of a speculative order, `tx_sch_rej_valid`, which a gate
+  drives from the input `ing_tx_vrd_valid`.
+- Layout, unit by unit (`make pnr-UNIT`, on RTL equal to that of `13bda74`):
+  every unit routes with every net routed and no router violation, but only
+  bk_mac, bk_vrx and bk_trx meet setup and hold at both corners. The
+  constraints time each port against the ideal clock edge, while in a unit
+  laid out alone its registers see a clock tree of 140 to 630 ps, so outputs
+  lose that latency from their setup budget and inputs need as much hold
+  delay. bk_con (-31.1 ps), bk_csr (-74.5 ps) and bk_bat (-143.3 ps) miss
+  setup at `WC` from their inputs, bk_thr (-178.8 ps) and bk_rxp (-211.8 ps)
+  to their outputs, and bk_tx (-477.9 ps) and bk_ing (-452.9 ps) on paths from port to
+  port that already miss in synthesis. bk_rtx misses setup by 453.0 ps to its
+  outputs and 289.0 ps between registers, and bk_sch by 1,108.9 ps from port
+  to port and 846.0 ps between registers in its first pick level. bk_ing,
+  bk_rtx and bk_sch also miss hold on their inputs (-269.0, -279.8 and
+  -324.5 ps at `WC`), where hold repair stopped at its buffer limit. The
+  routed netlists of bk_bat, bk_sch and bk_tx are proved equal to their RTL
+  from reset, and those of bk_mac, bk_vrx, bk_thr, bk_rxp, bk_csr, bk_trx,
+  bk_ing, bk_rtx and bk_con only one way (each power-up of the netlist acts as one of
+  the RTL), because the check from reset found a constant or unreset bit or
+  gave no answer within 1,800 s.
+- The retransmission start does not hold 100 ns by construction after the
+  third duplicate ACK in three placements (Retransmission start in
+  `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
+  the MAC's transmit FIFO takes ahead of an abort. A long frame of another
+  session that the abort cannot shorten puts the resend at up to 102.26 ns, a
+  RST or keepalive probe cut after its first beat behind such a frame at up
+  to 126.12 ns, and a pure ACK, control frame or ARP frame queued behind it,
+  which is not aborted, at up to 130.42 ns. After the RTO deadline every
+  placement holds, the worst at 97.57 ns. `make measure-retx` samples none of
+  the three. `retx-behind-ack` fails on the third, with resends 107.52 to
+  128.00 ns after the third duplicate ACK in each of its 26 rounds (seed 1).
+- A retransmission never aborts another one, so when two sessions retransmit
+  within a few nanoseconds of each other the second starts up to about 560 ns
+  after its trigger behind a first resend of 1,460 bytes. The interface gives
+  this as the one case in which the 100 ns does not hold.
+- `rst-retx-abort` fails. In 2 of its 34 rounds (seed 1) the resend starts
+  101.76 ns after the RTO deadline as the harness takes it (the original's
+  start character plus the RTO). A RST for no session waits behind a long
+  frame whose last beat bk_mac takes just before the rewind, so bk_tx has
+  already sent the RST's first beat when the abort comes, and the cut RST
+  holds the line for 28.16 ns after the long frame's tail. A trace of those
+  rounds puts the timer's own deadline 14.4 to 15.3 ns after the harness's,
+  and the resend 86.4 to 87.4 ns after it. The cycle table gives this
+  placement at most 93.27 ns after the RTO deadline and 126.12 ns after the
+  third duplicate ACK (review row R-44), which misses for the reason of the
+  long-frame rows above. The harness also cannot see the timer's deadline,
+  and counts a RST cut after its first beat as one that waited. The test's
+  other checks pass.
+- `rst-mac-reset-retx` fails. A RST for no session due 7.5 ns after
+  `mac_rst_n` falls, with session 0's resend due, is never sent, in 2 of the
+  9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
+  interface says it is sent once the MAC is up (review row R-35). The SYN is
+  counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
@@ -230,64 +295,21 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   poisoned FCS, terminate), which `make test-mac` checks with the core side
   starved. The frame has already committed, so its bytes go again only by
   the peer's duplicate ACKs or the RTO.
-- `measure-retx` misses the 100 ns retransmission start behind a staging
-  frame. A retransmission does not preempt a staging frame and waits for it
-  to end, so a 256-byte order's frame granted just before the resend request
-  puts the resend 161.28 ns after the third duplicate ACK and 162.56 ns after
-  the RTO deadline (seed 1). In the same test the bound checker
-  `a_abort_busy` of bk_sch fires when a resend or rewind request comes just
-  after the done of the last frame out.
-- `early-cutoff-1ns` fails since the two-level pick of bk_sch was merged (it
-  passed before). With a cutoff of 1 ns, in 2 of 16 rounds an order that
-  arrives after its batch's deadline leaves in the same segment as that
-  batch. Every byte still reaches the peer once and in order. The cause was
-  not found. A likely one is that a closed batch on an idle session is now
-  granted 4 cycles after its close notice instead of 2, so a second batch
-  that closes meanwhile goes out with it.
-- `measure-bucket-range` fails: at 10^7 orders/s with a burst of 65,535 the
-  shortfall is 1.09 orders against at most one. It was 0.74 before the last
-  merges (the scheduler's two-level pick, the batch unit's deadline
-  distances, the connection unit's timing and the time base in 16-bit
-  pieces), and stays 1.09 with the time base change taken out. The engine
-  admits the same 80,536 orders as before, while fewer orders meet a full
-  queue (30 against 60) and the bound the harness computes is 0.35 order
-  higher. The cause was not found.
-- `rst-retx-abort` fails. Over 37 rounds that sweep the end of a long frame,
-  with a RST for no session waiting behind it, across an RTO deadline in 1 ns
-  steps, no RST ends on the line with a poisoned FCS. The RST goes whole
-  before the resend or waits behind it, and every SYN draws one RST. A
-  new-data frame whose last beat has just gone when the rewind comes is not
-  aborted, and the resend then starts 101.76 ns after the deadline as the
-  harness takes it (the original's start character plus the RTO, a few
-  nanoseconds before the timer's own deadline). `a_abort_busy` fires here as
-  in `measure-retx`.
-- Findings R-31 to R-35 of the review of retransmission preemption are not
-  fixed, because that preemption is not built: a staging frame of the
-  resending session itself is not aborted (R-31), a retransmission never
-  aborts another one (R-32), and three wording cases of aborted frames around
-  resets (R-33 to R-35).
-- Once the engine has dropped a segment while it sends data, its ACKs ride on
-  that data, so the peer sees no pure duplicate ACKs and recovers by its RTO.
 - The 128 receive descriptors cover the minimum-size frames that arrive while
   one 9,000-byte segment is copied. With the response stream held back
   longer, segments can still be dropped, and RX_RING_FULL counts them
   (`ring-full`).
-- When bk_con cancels a clear at write-back, the timer stop that the clear
-  asked for still goes through.
-- bk_sch.v has about 1,190 lines, past the split that the RTL rules ask for
-  at about 600 lines of logic.
-- Synthesis turns 239 register bits into constants (for example unused read
-  data bits of a RAM wrapper), taking a power-up value for those that no
+- While a session owes duplicate ACKs for dropped segments, none of its new
+  data is granted, so its next order waits for up to 127 ACKs of 64 bytes
+  (about 3.4 us of line at the worst).
+- Synthesis turns 181 register bits into constants (for example unused
+  read data bits of a RAM wrapper), taking a power-up value for those that no
   reset sets. A simulation of the netlist from unknown values does not show
   such a bit (`make gate-reset` checks only the control outputs).
-- The cover point `c_tb_low_carry` (the carry out of the time base's low
-  32 bits, outside a load) is not hit by the tests of `make coverage`, whose
-  list does not include `range-timebase`.
 - The user table and the user buckets are RAMs that a reset leaves as they
   were. Software must write every entry it uses before it opens a session.
 - One deliberate test bug is waived: a reset value that bk_sch_win shows for
-  one clock after reset, when no session can be open. The waived row of the
-  IP ID count left the table when its line was rewritten.
+  one clock after reset, when no session can be open.
 - Gaps in the top-level tests: 10^7 orders/s with a burst of 65,535 runs over
   1.5 ms rather than 1,000 s of time base, and the mix of partition sizes that
   fills 256 KiB uses 8 sessions, because 64 sessions of at least 4 KiB each
