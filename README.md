@@ -283,6 +283,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
   interface says it is sent once the MAC is up (review row R-35). The SYN is
   counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
+- `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
+  of about half an hour. The four proofs already run side by side, and the
+  bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
+  last.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
