@@ -220,6 +220,27 @@ inline std::vector<Bytes> duplicate_acks(Bench& bench, u32 una, u16 window, u16 
     return frames;
 }
 
+// Hold three segments of session 0 and inject the first two of its duplicate ACKs, which the follower of
+// the peer's ACKs ignores. The caller sends the third, the last of the frames returned.
+struct DuplicateAcks {
+    u32 una;
+    std::vector<Bytes> frames;
+};
+
+inline DuplicateAcks inject_two_duplicate_acks(Bench& bench, PeerAck& peer_ack, u16 first_id) {
+    DuplicateAcks dup;
+    dup.una = peer_ack.ack;
+    u16 window = peer_ack.window;
+    hold_three_segments(bench);
+    dup.frames = duplicate_acks(bench, dup.una, window, first_id);
+    for (int k = 0; k < 3; k++) peer_ack.crafted_ids.insert(u16(first_id + k));
+    record_fault(bench, 0, "duplicate ACKs");
+    inject(bench, dup.frames[0]);
+    inject(bench, dup.frames[1]);
+    bench.run_ns(1000);
+    return dup;
+}
+
 // Test lists of the other test files, joined into test_list()
 const std::vector<TestEntry>& fast_path_tests();
 const std::vector<TestEntry>& recovery_tests();

@@ -1943,16 +1943,10 @@ void test_preempt_own_staging(Bench& bench) {
     double dup_worst_ns = 0;
     for (double offset = -100; offset <= 30; offset += 4) {
         quiet(bench);
-        u32 una = peer_ack.ack;
-        u16 window = peer_ack.window;
-        hold_three_segments(bench);
         u16 id = u16(0xD000 + 3 * dup_rounds);
-        std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
-        for (int k = 0; k < 3; k++) peer_ack.crafted_ids.insert(u16(id + k));
-        record_fault(bench, 0, "duplicate ACKs");
-        inject(bench, frames[0]);
-        inject(bench, frames[1]);
-        bench.run_ns(1000);
+        DuplicateAcks dup = inject_two_duplicate_acks(bench, peer_ack, id);
+        u32 una = dup.una;
+        const std::vector<Bytes>& frames = dup.frames;
 
         // Send the third so that it arrives 300 ns on, and the order so that its frame starts at the offset
         u64 target_ps = bench.now_ps + 300000;

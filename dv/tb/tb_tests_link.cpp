@@ -2494,16 +2494,10 @@ static void test_retx_behind_ack(Bench& bench) {
     double worst_ns = 0;
     for (double into = 150; into <= 400; into += 10) {
         settle(bench, 400, 5);
-        u32 una = peer_ack.ack;
-        u16 window = peer_ack.window;
-        hold_three_segments(bench);
         u16 id = u16(0xC000 + 3 * rounds);
-        std::vector<Bytes> frames = duplicate_acks(bench, una, window, id);
-        for (int k = 0; k < 3; k++) peer_ack.crafted_ids.insert(u16(id + k));
-        record_fault(bench, 0, "duplicate ACKs");
-        inject(bench, frames[0]);
-        inject(bench, frames[1]);
-        bench.run_ns(1000);
+        DuplicateAcks dup = inject_two_duplicate_acks(bench, peer_ack, id);
+        u32 una = dup.una;
+        const std::vector<Bytes>& frames = dup.frames;
 
         // Start the long frame, put the out-of-order segment 120 ns into it and the third duplicate ACK later,
         // both timed from the long frame's start character
