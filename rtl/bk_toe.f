@@ -1,6 +1,7 @@
 rtl/bk_toe.v
 rtl/bk_rst_sync.v
 rtl/bk_sync2.v
+rtl/bk_ses_copy.v
 rtl/bk_ram_1p.v
 rtl/bk_ram_1w1r.v
 rtl/bk_async_fifo.v
