@@ -1,12 +1,17 @@
 # Balchik-TOE timing constraints, ASAP7 (ps)
 #
 # The same file times the top and each unit alone. Ports that a unit lacks
-# are skipped, and a port between two units gets the budget of a top-level
-# port, so two units that meet there leave a fifth of the period to the wire.
+# are skipped. A port of the top (the streams, the register port, the
+# interrupt and the 25GMII) gives the logic outside 60 percent of the period
+# each way. A port between two units follows the registered boundaries of the
+# units: an output leaves a flop and must reach the next unit by 40 percent
+# of the period, so an input between units arrives at 40 percent, and a path
+# from such an input to an output has no time at all.
 
 set core_period 1739
 set mac_period 2560
 set port_share 0.6
+set unit_input_share 0.4
 set port_hold 50
 
 # A run that times the logic between registers alone sets io_budget to 0
@@ -40,17 +45,21 @@ if {$has_mac} {
 
 # Sort the ports by domain
 set core_inputs {}
+set unit_inputs {}
 set mac_inputs {}
 set core_outputs {}
 set mac_outputs {}
+set top_port_names {^(s_ord_|m_rsp_|s_axil_|irq$)}
 foreach port [all_inputs] {
   set name [get_name $port]
   if {[regexp {^(clk|mac_clk|rst_n|mac_rst_n)$} $name]} {
     continue
   } elseif {[string match xgmii_* $name]} {
     lappend mac_inputs $port
-  } else {
+  } elseif {[regexp $top_port_names $name]} {
     lappend core_inputs $port
+  } else {
+    lappend unit_inputs $port
   }
 }
 foreach port [all_outputs] {
@@ -61,9 +70,10 @@ foreach port [all_outputs] {
   }
 }
 
-# Core ports: the logic outside gets 60 percent of the period each way
+# Core ports of the top: the logic outside gets 60 percent of the period each way
 if {!$io_budget} {
   set core_inputs {}
+  set unit_inputs {}
   set core_outputs {}
   set mac_inputs {}
   set mac_outputs {}
@@ -71,6 +81,12 @@ if {!$io_budget} {
 if {[llength $core_inputs] > 0} {
   set_input_delay -clock clk -max [expr {$port_share * $core_period}] $core_inputs
   set_input_delay -clock clk -min $port_hold $core_inputs
+}
+
+# Ports between units: inputs at 40 percent, outputs as at the top
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -clock clk -max [expr {$unit_input_share * $core_period}] $unit_inputs
+  set_input_delay -clock clk -min $port_hold $unit_inputs
 }
 if {[llength $core_outputs] > 0} {
   set_output_delay -clock clk -max [expr {$port_share * $core_period}] $core_outputs
@@ -88,7 +104,7 @@ if {$has_mac && [llength $mac_outputs] > 0} {
 }
 
 # Port drive and load
-set data_inputs [concat $core_inputs $mac_inputs]
+set data_inputs [concat $core_inputs $unit_inputs $mac_inputs]
 if {[llength $data_inputs] > 0} {
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 }
