@@ -93,6 +93,9 @@ foreach clock [all_clocks] {
   lappend clocks $name
 }
 
+# Paths from an input straight to an output, which registered boundaries forbid
+report_checks -from [all_inputs] -to [all_outputs] -format end > $out_dir/slack_through.txt
+
 # One summary line, read by the make include
 set results [read_text $out_dir/results.txt]
 regexp {cells ([0-9]+)} $results -> cell_count
@@ -110,6 +113,6 @@ foreach name {clk mac_clk} {
     puts -nonewline $summary [format " %9s %9s %9s %9s" - - - -]
   }
 }
-puts $summary ""
+puts $summary [format " %9s" [worst_of $out_dir/slack_through.txt]]
 close $summary
 progress "$top done: [string trim [read_text $out_dir/summary.txt]]"

@@ -23,7 +23,7 @@ SYNTH_SDC := $(BK_ROOT)/syn/bk_toe.sdc
 SYNTH_UNITS := bk_mac bk_thr bk_ing bk_bat bk_rtx bk_sch bk_tx bk_rxp bk_trx bk_vrx bk_con bk_csr
 SYNTH_THREADS ?= 2
 SYNTH_INPUTS := $(wildcard $(BK_ROOT)/rtl/*.v $(RTL_INCLUDE)/*.vh) $(SYNTH_SDC) $(BK_ROOT)/tools/synth.tcl
-SYNTH_HEAD := block       cells     regs macros         area   clk_all   clk_reg    clk_in   clk_out  mclk_all  mclk_reg   mclk_in  mclk_out
+SYNTH_HEAD := block       cells     regs macros         area   clk_all   clk_reg    clk_in   clk_out  mclk_all  mclk_reg   mclk_in  mclk_out   in_out
 
 .PHONY: synth synth-units synth-paths
 
@@ -59,9 +59,11 @@ synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summa
 	@echo "synth-units: logic between registers alone (slack in ps)"
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/core.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summary.txt) | tee -a $(SYNTH_DIR)/units/core.txt
-	@echo "synth-units: ports timed at 60 percent of the period outside"
+	@echo "synth-units: ports timed, inputs from other units at 40 percent of the period, top ports and outputs at 60 percent outside"
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/ports.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/ports/summary.txt) | tee -a $(SYNTH_DIR)/units/ports.txt
+	@awk '$$NF != "none" { print "synth-units: " $$1 " has a path from an input to an output, worst slack " $$NF; bad = 1 } \
+	  END { exit bad }' $(SYNTH_DIR)/units/ports.txt
 
 # Every failing endpoint of the full design, grouped by start and end unit
 SYNTH_PATH_COUNT ?= 100000
