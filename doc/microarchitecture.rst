@@ -1262,6 +1262,51 @@ bk_mac
 See the paragraph on bk_mac under the receive path. An RX FIFO overflow at a
 frame's last beat loses that frame without a status.
 
+The transmit FIFO holds 8 beats (``BK_MAC_TX_FIFO_DEPTH``), the fewest that
+keep the line full across the crossing. In a long frame the core writes
+faster than the line reads (575 MHz against 390.625 MHz), so the FIFO runs
+full and every beat that leaves must be replaced before the reader runs out.
+The replacement takes one round trip of the Gray pointers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step, from the MAC edge that moves the read pointer
+     - Edges
+   * - read pointer through the two synchronizer flops in the core domain,
+       then the registered full flag, then the write
+     - 4 core, the first within one core cycle
+   * - write pointer through the two synchronizer flops in the MAC domain,
+       then the seen register, then the read of the new beat
+     - 4 MAC, the first within one MAC cycle of the write
+
+Four core edges are at most 6.96 ns, which ends inside the third MAC cycle
+after the read, so the new beat is read at most 6 MAC cycles after the one it
+replaces. A synchronizer whose first flop samples a changing bit can resolve
+to the old value, so each crossing can take one edge more. The write then
+lands at most 8.70 ns after the read, inside the fourth MAC cycle, and the new
+beat is read at most 8 MAC cycles after the old one. The reader takes a beat
+every MAC cycle, so the FIFO must hold as many beats as the round trip has MAC
+cycles, and a Gray pointer must wrap at a power of two. Both give 8. The
+receive FIFO keeps 16 entries, because the core empties it faster than the
+line fills it and its depth sets no latency.
+
+bk_mac starts a frame (its start character) only once the MAC side sees the
+frame's second beat or its last one. The FIFO keeps the entry behind its head
+in a second prefetch register, so the engine sees the second beat's last and
+abort flags in the same cycle as the head. A frame whose visible last beat
+carries the abort flag (a one-beat frame, or a frame cut after its first beat)
+is dropped whole: the engine pops its beats without sending a character, and
+the line stays idle. A frame cut after its second beat or later has already
+started and ends with a poisoned FCS, padded to 60 bytes. Normal frames start
+in the same cycle as before, because the engine already waited for two beats.
+An underrun still needs a frame on the line, so MAC_TX_UNDERRUN and the bound
+checker's claim that it never happens at the stated clocks are unchanged.
+
+With 8 beats the FIFO holds at most 20.48 ns of line ahead of an abort,
+against 40.96 ns with the 16 entries it had before.
+
 Each FIFO registers its full flag from the next values of both pointers, so
 ``mac_tx_ready`` comes from two flops and bk_tx's output stage no longer sits
 behind the pointer subtraction. The flag is the same in every cycle as one
