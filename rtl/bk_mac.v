@@ -37,7 +37,8 @@ module bk_mac (
   /* verilator lint_on UNUSEDPARAM */
 
   // Clock crossings, all of them:
-  //   TX FIFO entries, clk to mac_clk, read only below the seen write pointer
+  //   TX FIFO entries, clk to mac_clk, read only below the seen write pointer,
+  //     the head and the entry behind it
   //   TX FIFO write pointer, Gray, clk to mac_clk, three stages
   //   TX FIFO read pointer, Gray, mac_clk to clk, three stages
   //   RX FIFO entries, mac_clk to clk, read only below the seen write pointer
@@ -50,7 +51,8 @@ module bk_mac (
   // reset or flushed is seen to stop before its pointer jump arrives, and the
   // other side is already ignoring that pointer.
 
-  localparam integer PTR_W = BK_MAC_FIFO_ADDR_W + 1;
+  localparam integer TX_PTR_W = BK_MAC_TX_FIFO_ADDR_W + 1;
+  localparam integer RX_PTR_W = BK_MAC_RX_FIFO_ADDR_W + 1;
   localparam [BK_RXST_W-1:0] RX_CUT_STATUS = 1 << BK_RXST_OVERFLOW;
 
   // Run the flush handshake
@@ -84,20 +86,20 @@ module bk_mac (
   wire mac_tx_rst_n = tx_rst_delay_q[BK_MAC_TX_RST_DELAY-1];
 
   // Write TX beats, core side
-  reg              tx_open_q;
-  reg              tx_skip_q;
-  wire             tx_fifo_full;
+  reg                 tx_open_q;
+  reg                 tx_skip_q;
+  wire                tx_fifo_full;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [PTR_W-1:0] tx_fifo_free;
+  wire [TX_PTR_W-1:0] tx_fifo_free;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [PTR_W-1:0] tx_wr_gray;
+  wire [TX_PTR_W-1:0] tx_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [PTR_W-1:0] tx_wr_rd_gray;
+  wire [TX_PTR_W-1:0] tx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire             tx_accept = tx_mac_valid && mac_tx_ready;
-  wire             tx_fifo_wr = tx_accept && !tx_skip_q;
+  wire                tx_accept = tx_mac_valid && mac_tx_ready;
+  wire                tx_fifo_wr = tx_accept && !tx_skip_q;
 
   assign mac_tx_ready = core_run && !tx_fifo_full;
 
@@ -121,21 +123,24 @@ module bk_mac (
   // Cross TX beats to the MAC
   wire                        tx_fifo_rd;
   wire [BK_MAC_TX_FIFO_W-1:0] tx_fifo_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the flags of the second beat are used
+  wire [BK_MAC_TX_FIFO_W-1:0] tx_fifo_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        tx_fifo_empty;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [           PTR_W-1:0] tx_fifo_count;
+  wire [        TX_PTR_W-1:0] tx_fifo_count;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] tx_rd_gray;
+  wire [        TX_PTR_W-1:0] tx_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] tx_rd_wr_gray;
+  wire [        TX_PTR_W-1:0] tx_rd_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bk_async_fifo #(
       .WIDTH (BK_MAC_TX_FIFO_W),
-      .DEPTH (BK_MAC_FIFO_DEPTH),
-      .ADDR_W(BK_MAC_FIFO_ADDR_W)
+      .DEPTH (BK_MAC_TX_FIFO_DEPTH),
+      .ADDR_W(BK_MAC_TX_FIFO_ADDR_W)
   ) u_tx_fifo (
       .wr_clk        (clk),
       .wr_rst_n      (rst_n),
@@ -151,6 +156,7 @@ module bk_mac (
       .rd_flush      (!mac_run),
       .rd_en         (tx_fifo_rd),
       .rd_data       (tx_fifo_rdata),
+      .rd_next_data  (tx_fifo_next),
       .rd_empty      (tx_fifo_empty),
       .rd_count      (tx_fifo_count),
       .rd_ptr_gray   (tx_rd_gray),
@@ -169,6 +175,8 @@ module bk_mac (
       .tx_run            (mac_run),
       .tx_fifo_count     (tx_fifo_count),
       .tx_fifo_data      (tx_fifo_rdata),
+      .tx_next_abort     (tx_fifo_next[BK_MAC_TX_FIFO_W-1]),
+      .tx_next_last      (tx_fifo_next[BK_MAC_TX_FIFO_W-2]),
       .tx_fifo_pop       (tx_fifo_rd),
       .xgmii_txd         (xgmii_txd),
       .xgmii_txc         (xgmii_txc),
@@ -198,7 +206,7 @@ module bk_mac (
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        rx_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [           PTR_W-1:0] rx_fifo_free;
+  wire [        RX_PTR_W-1:0] rx_fifo_free;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        rx_frame_open;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -218,27 +226,30 @@ module bk_mac (
   // Cross RX beats to the core
   wire                        rx_fifo_rd;
   wire [BK_MAC_RX_FIFO_W-1:0] rx_fifo_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */  // the core reads one beat at a time
+  wire [BK_MAC_RX_FIFO_W-1:0] rx_fifo_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                        rx_fifo_empty;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] rx_fifo_count;
+  wire [        RX_PTR_W-1:0] rx_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] rx_wr_gray;
+  wire [        RX_PTR_W-1:0] rx_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] rx_wr_rd_gray;
+  wire [        RX_PTR_W-1:0] rx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] rx_rd_gray;
+  wire [        RX_PTR_W-1:0] rx_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [           PTR_W-1:0] rx_rd_wr_gray;
+  wire [        RX_PTR_W-1:0] rx_rd_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bk_async_fifo #(
       .WIDTH (BK_MAC_RX_FIFO_W),
-      .DEPTH (BK_MAC_FIFO_DEPTH),
-      .ADDR_W(BK_MAC_FIFO_ADDR_W)
+      .DEPTH (BK_MAC_RX_FIFO_DEPTH),
+      .ADDR_W(BK_MAC_RX_FIFO_ADDR_W)
   ) u_rx_fifo (
       .wr_clk        (mac_clk),
       .wr_rst_n      (mac_rst_n),
@@ -254,6 +265,7 @@ module bk_mac (
       .rd_flush      (!core_run),
       .rd_en         (rx_fifo_rd),
       .rd_data       (rx_fifo_rdata),
+      .rd_next_data  (rx_fifo_next),
       .rd_empty      (rx_fifo_empty),
       .rd_count      (rx_fifo_count),
       .rd_ptr_gray   (rx_rd_gray),
