@@ -23,6 +23,7 @@ module tb_mac;
   class Frame;
     byte unsigned data[$];
     bit abort;
+    bit dropped;
     bit may_lose;
     bit stall;
     int stall_beat;
@@ -261,8 +262,10 @@ module tb_mac;
         tx_current = tx_pending.pop_front();
         tx_beat = 0;
         tx_stall_left = tx_current.stall_cycles;
-        tx_expect.push_back(tx_current);
-        if (tx_current.loop) begin
+        // An aborted frame of at most two beats never reaches the line
+        tx_current.dropped = tx_current.abort && tx_current.data.size() <= 16;
+        if (!tx_current.dropped) tx_expect.push_back(tx_current);
+        if (tx_current.loop && !tx_current.dropped) begin
           Frame echo;
           echo = new();
           padded(tx_current, echo.data);
@@ -303,6 +306,7 @@ module tb_mac;
   bit           gap_exact = 1'b0;
   bit           gap_skip = 1'b0;
   int           gap_checked = 0;
+  int           line_starts = 0;
   int           line_good = 0;
   int           line_poisoned = 0;
   int           line_cut = 0;
@@ -444,6 +448,7 @@ module tb_mac;
           end
         end else if (control && value == 8'hFB) begin
           check(lane == 0, "TX start outside lane 0");
+          line_starts++;
           check(xgmii_txd == 64'hD5555555555555FB && xgmii_txc == 8'h01, "TX preamble and SFD");
           if (line_gap >= 0) begin
             check(line_gap >= 12, $sformatf("TX gap of %0d characters", line_gap));
@@ -709,6 +714,56 @@ module tb_mac;
     end
     wait_idle();
     expect_drained("TX aborts");
+
+    // Send a lone aborted beat and frames cut after their first and second
+    // beats, some behind a good frame. The first two must leave no start
+    // character, with the aborted beat late or at once. A frame cut after its
+    // second beat must end with a poisoned FCS, padded to 60 bytes.
+    $display("mac: TX frames cut after their first and second beats");
+    for (int round = 0; round < 12; round++) begin
+      int   cut_beats = 1 + round % 3;
+      Frame ahead = new_frame(rnd_range(60, 400));
+      Frame cut = new_frame(8 * (cut_beats - 1) + rnd_range(1, 8));
+      Frame after = new_frame(rnd_range(60, 200));
+      int   starts_before;
+      int   ends_before;
+      cut.abort = 1'b1;
+      // Delay the aborted beat of a frame that must not start; a started
+      // frame would underrun instead
+      if (round >= 6 && cut_beats < 3) begin
+        cut.stall = 1'b1;
+        cut.stall_beat = cut_beats - 1;
+        cut.stall_cycles = rnd_range(1, 30);
+      end
+      wait_idle();
+      starts_before = line_starts;
+      ends_before = line_ends.size();
+      if (round % 2 == 0) tx_pending.push_back(ahead);
+      tx_pending.push_back(cut);
+      tx_pending.push_back(after);
+      wait_idle();
+      expect_drained("TX cut frames");
+      if (cut_beats < 3) begin
+        check(line_starts - starts_before == 1 + (round % 2 == 0), $sformatf(
+              "%0d-beat aborted frame (stall %0b) sent no start character, %0d starts",
+              cut_beats, cut.stall, line_starts - starts_before));
+      end else begin
+        check(line_starts - starts_before == 2 + (round % 2 == 0), $sformatf(
+              "frame cut after its second beat (stall %0b) started, %0d starts", cut.stall,
+              line_starts - starts_before));
+        if (line_ends.size() - ends_before == 2 + (round % 2 == 0)) begin
+          LineEnd cut_end = line_ends[ends_before+(round%2==0)];
+          check(cut_end.poisoned && !cut_end.good && cut_end.size == MIN_FRAME, $sformatf(
+                "frame cut after its second beat ends with a poisoned FCS at %0d bytes",
+                cut_end.size));
+        end else begin
+          check(1'b0, $sformatf("%0d line frames around a frame cut after its second beat",
+                                line_ends.size() - ends_before));
+        end
+      end
+      check(after.sent && dut.u_bk_mac_sva.underrun_count == 0,
+            "frame behind a cut frame sent without an underrun");
+    end
 
     // Back-to-back frames at the minimum gap
     $display("mac: TX back-to-back frames");
