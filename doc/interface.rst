@@ -242,7 +242,8 @@ the 25GMII start in lane 0 with a preamble and SFD, carry a CRC-32 FCS, and are
 separated by at least 12 characters counted from the terminate character. A
 frame that the engine aborts ends with the complement of its correct FCS and
 consumes no sequence space, so its bytes appear again later in a frame with a
-good FCS. The receive side accepts a start in lane 0 or lane 4 and frames of 64
+good FCS. A frame aborted before its first 16 bytes have reached the MAC
+never appears on the line. The receive side accepts a start in lane 0 or lane 4 and frames of 64
 to 9,058 bytes.
 
 Initial sequence number
@@ -308,7 +309,8 @@ ACK (its last byte on the receive 25GMII) or of the RTO expiry. To meet this,
 it aborts a frame that is on its way to the line for another purpose: new
 data, an order sent alone with a cutoff of 0 (speculative or not), a window
 probe, a keepalive probe and a RST for a segment of no session. Such a frame
-ends with a poisoned FCS and its terminate and consumes no sequence space. Its
+ends with a poisoned FCS and its terminate and consumes no sequence space, or
+is not sent at all if it is cut within its first 16 bytes. Its
 bytes leave later from the session's partition in stream order, and a probe
 or RST is sent again after the retransmission. Pure ACKs, ARP frames and the
 other control segments are not aborted, and wait while a retransmission is

@@ -326,7 +326,9 @@ both FIFOs are flushed; ``mac_tx_ready`` is low while it is low) and the
 one-cycle core-domain pulses ``mac_err_rx_fcs``, ``mac_err_rx_length``,
 ``mac_err_rx_char``, ``mac_err_rx_overflow`` and ``mac_err_tx_underrun``. A
 transmit frame starts on the line once the MAC side holds two beats or a last
-beat, about five MAC cycles after the core's first beat. The only crossings are
+beat, about five MAC cycles after the core's first beat, and a frame whose
+abort shows by then is dropped without reaching the line (see bk_mac under
+Units). The only crossings are
 the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
 the underrun event.
 
@@ -687,15 +689,18 @@ the next frame comes at the earliest after the frame's FCS, its terminate and
 
 * A long frame fills the transmit FIFO, because bk_tx writes a beat every core
   cycle and the MAC reads one every MAC cycle. Its last beat, presented to
-  bk_mac in cycle P, is written within one MAC cycle, has at most 16 beats of
+  bk_mac in cycle P, is written within one MAC cycle, has at most 8 beats of
   the FIFO to leave ahead of and with it, and the FCS, terminate and gap take
-  3 MAC cycles more. The next start character is at most 20 MAC cycles
-  (51.20 ns) after cycle P begins. bk_tx holds a beat that bk_mac has not
+  3 MAC cycles more. The next start character is at most 12 MAC cycles
+  (30.72 ns) after cycle P begins. bk_tx holds a beat that bk_mac has not
   taken unchanged, so when the FIFO is full in the cycle of the abort, the
   poisoned beat follows the held beat k instead. k is written at most one MAC
   cycle after R+1 begins, and the poisoned beat is read right after it, at
-  most 17 reads later, so the line is free at most R + 1.74 + 2.56 + 51.20 =
-  R + 55.50 ns. This is the bound of the long-frame rows.
+  most 9 reads later, so the line is free at most R + 1.74 + 2.56 + 30.72 =
+  R + 35.02 ns. This is the bound of the long-frame rows.
+* A frame cut after its first beat never reaches the line. bk_mac pops its
+  two beats while the line is idle or in the gap behind the frame ahead, so
+  it adds no line time.
 * A short frame of at most 62 bytes, whose first beat is presented in cycle
   F, starts at most 17.1 ns after cycle F, and with its FCS, preamble and
   gap holds the line for 11 MAC cycles (28.16 ns), so the next start
@@ -801,10 +806,11 @@ after the RTO deadline).
      - see below
 
 The line-free column is measured from the start of cycle R. The long-frame
-rows come to R + 55.50 ns, as derived above. A short frame granted in cycle R
+rows come to R + 35.02 ns, as derived above. A short frame granted in cycle R
 presents its first beat in R+2 (R + 3.48 ns + 45.26 ns). A RST or keepalive
-probe that has started presents its poisoned beat in R+1 and is padded to 60
-bytes on the line. No frame but a retransmission is granted from R+1 on while
+probe that has started presents its poisoned beat in R+1. bk_mac drops the
+frame when that beat is its second and pads it to 60 bytes on the line
+otherwise. No frame but a retransmission is granted from R+1 on while
 a retransmission is pending (see below), so the short frames can be granted
 in cycle R at the latest, because their decision was made in R-1 before the
 request was seen. After a rewind the resend's own first beat comes in R+19,
@@ -815,33 +821,26 @@ is not always aborted before it starts. When bk_mac takes the long frame's
 last beat in cycle R or earlier, bk_tx has registered the RST's beat 0 before
 ``sch_tx_abort`` comes in R+1, and holds it while the FIFO is full. The abort
 poisons the beat after it, and the long frame has no beat left to abort. The
-long frame's last beat is presented in R at the latest, so its tail frees the
-line at most R + 51.20 ns, and the cut frame, padded to 60 bytes, holds it
-for 11 MAC cycles more, up to R + 79.36 ns. When bk_mac takes the long
-frame's last beat in R+1 or later, beat 0 would be sent in the cycle of the
-abort, so the RST leaves without a beat. ``rst-retx-abort`` (seed 1) meets
-this placement in rounds 28 and 33. In round 28 bk_mac takes the long frame's
-last beat in R and the RST's beat 0 in R+2, the resend's first beat comes in
-R+19, the cut RST starts R + 46.92 ns and the resend R + 75.08 ns, which is
-87.4 ns after the timer's deadline and 101.76 ns after the test's own
-deadline. Round 33 takes the last beat in R-1 and gives R + 73.33 ns, 86.4 ns
-after the timer's deadline.
+poisoned beat is the RST's second, so bk_mac drops the RST without sending it
+and the line is free once the long frame's tail has left, at most R + 30.72 ns.
+The resend then waits only for its own first beat, as on an idle line. When
+bk_mac takes the long frame's last beat in R+1 or later, beat 0 would be sent
+in the cycle of the abort, so the RST leaves without a beat.
+``rst-retx-abort`` (seed 1) puts the worst resend of its 34 rounds 81.28 ns
+after the test's own deadline (the original's start character plus the RTO),
+where the cut RST padded to 60 bytes gave 101.76 ns.
 
 The 100 ns does not hold by construction after the third duplicate ACK for a
-long frame ahead of the resend (102.26 ns), for a RST or keepalive probe cut
-after its beat 0 behind a long frame (126.12 ns), and for a short frame that
-is not aborted queued behind a long one (130.42 ns). Of the long-frame figure,
-46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
-MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
-beat. After the RTO deadline every row holds, the worst being 97.57 ns, and
-the cut RST or probe behind a long frame comes to 93.27 ns. All three
-misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
-41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
-on the beats that bk_mac takes ahead of the line would bring the long-frame
-row to about 82 ns, and is left to the MAC. A short frame behind a long one
-would still come to about 110 ns with it, as would a cut RST or probe,
-because a started frame is padded to 60 bytes, so such a frame must also wait
-to be granted until the long frame's tail has left the FIFO.
+short frame that is not aborted queued behind a long one. The long frame's
+tail frees the line at most R + 35.02 ns, and the short frame then holds it
+for 11 MAC cycles, up to R + 63.18 ns, which is 109.94 ns after the third
+duplicate ACK and 77.09 ns after the RTO deadline. Such a frame must also wait
+to be granted until the long frame's tail has left the FIFO. A long frame
+ahead of the resend no longer decides the start, because the resend's own
+first beat in R+16 and its crossing come later (91.68 ns after the third
+duplicate ACK), and a RST or probe cut after its beat 0 comes to 86.47 ns, as
+on an idle line. Of the long-frame line time, 20.48 ns are the 8 beats of the
+transmit FIFO ahead of an abort, which no abort in bk_tx can shorten.
 ``make measure-retx`` samples neither worst placement, because its new-data
 frames are early frames of one length and its short frames come alone. The
 rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
@@ -1305,7 +1304,11 @@ An underrun still needs a frame on the line, so MAC_TX_UNDERRUN and the bound
 checker's claim that it never happens at the stated clocks are unchanged.
 
 With 8 beats the FIFO holds at most 20.48 ns of line ahead of an abort,
-against 40.96 ns with the 16 entries it had before.
+against 40.96 ns with the 16 entries it had before. Synthesis of bk_mac alone
+(``make synth-units``, slow corner) meets both clocks. Between registers
+``clk`` has 453.2 ps to spare and ``mac_clk`` 601.0 ps. With the ports timed
+``clk`` has 35.4 ps, on the path from ``tx_mac_valid`` to the registered full
+flag, and ``mac_clk`` 565.9 ps.
 
 Each FIFO registers its full flag from the next values of both pointers, so
 ``mac_tx_ready`` comes from two flops and bk_tx's output stage no longer sits
@@ -1615,7 +1618,8 @@ These rules hold while an early frame is open:
 If at the latch the batch no longer fits the usable window (the peer's window
 or cwnd has shrunk since the grant), bk_sch leaves rd where it is and sends the
 latch with ``sch_tx_lat_ok`` low. bk_tx then ends the frame after beat 0 with a
-poisoned FCS, bk_mac pads it to 60 bytes, and no read is issued. The frame
+poisoned FCS, and no read is issued. bk_mac drops the frame without sending
+it, because it has not started a frame that holds only beat 0. The frame
 consumes no sequence space and is not counted in any counter. Once it is done,
 the batch is sent from its partition as window-limited data.
 

@@ -75,10 +75,13 @@ runs on a fixed seed from a random initial state with the bound checkers of
 Target         Units                Main checks
 ============== ==================== ===============================================
 test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
-                                    8, lengths 64 to 9,058, aborts, lane-4 starts,
-                                    error characters, minimum gap, either reset, a
-                                    frame starting in each of the first four MAC
-                                    cycles after a MAC reset
+                                    8, lengths 64 to 9,058, aborts, no start
+                                    character for a frame cut after its first
+                                    beat, a poisoned FCS for one cut after its
+                                    second, lane-4 starts, error characters,
+                                    minimum gap, either reset, a frame starting in
+                                    each of the first four MAC cycles after a MAC
+                                    reset
 test-thr       bk_thr               every decision against exact integer arithmetic,
                                     the bucket bound at both ends of the rate and
                                     burst ranges with time-base jumps, forwarding at
@@ -722,7 +725,9 @@ Proof                            Property                   Result
 async FIFO, ``steady``           flags match the fill, two  passes, bounded at
                                  marked words are read in   depth 28
                                  place, in order and once,
-                                 Gray pointers step one bit
+                                 and show behind the head
+                                 only in place, Gray
+                                 pointers step one bit
 async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
@@ -738,10 +743,11 @@ counter pipeline                 a chosen counter always    passes, unbounded
 
 The unbounded proof with resets runs on a FIFO of two entries, because on
 four entries it was not decided within ten minutes. Two entries are enough
-for what it checks. The pointer logic of bk_async_fifo is the same at every
-width (binary and Gray pointers one bit wider than the address, full from the
-top bit of their difference, empty from their equality), and bk_mac_flush
-does not depend on the width at all. With two entries each pointer still
+for what it checks, and so are four for the bounded proofs, although bk_mac
+builds its FIFOs with 8 and 16 entries. The pointer logic of bk_async_fifo is
+the same at every width (binary and Gray pointers one bit wider than the
+address, full from the top bit of their difference, empty from their
+equality), and bk_mac_flush does not depend on the width at all. With two entries each pointer still
 wraps in both its bits, the FIFO fills and drains, and a flush or reset jumps
 a pointer back to 0 from each of its values, including the value two Gray
 bits away. The four-entry FIFO with resets is covered to 48 steps by
