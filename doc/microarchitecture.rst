@@ -841,8 +841,9 @@ first beat in R+16 and its crossing come later (91.68 ns after the third
 duplicate ACK), and a RST or probe cut after its beat 0 comes to 86.47 ns, as
 on an idle line. Of the long-frame line time, 20.48 ns are the 8 beats of the
 transmit FIFO ahead of an abort, which no abort in bk_tx can shorten.
-``make measure-retx`` samples neither worst placement, because its new-data
-frames are early frames of one length and its short frames come alone. The
+``make measure-retx`` does not sample this placement, because its short
+frames come alone. Its worst is 87.04 ns after the third duplicate ACK, behind
+a new-data frame (seed 1, 126 samples). The
 rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
 (a pure ACK alone at R) and 86.47 ns on an idle line.
 
