@@ -703,7 +703,8 @@ module tb_mac;
     wait_idle();
     expect_drained("TX lengths");
     check(dut.u_bk_mac_sva.underrun_count == 0, "no underrun in normal TX traffic");
-    $display("mac: TX lengths done, %0d good FCS on the line", line_good);
+    $display("mac: TX lengths done, %0d good FCS on the line, %0d underruns", line_good,
+             dut.u_bk_mac_sva.underrun_count);
 
     // Aborted frames
     $display("mac: TX aborts");
@@ -778,6 +779,8 @@ module tb_mac;
     expect_drained("TX back-to-back");
     check(gap_checked >= 40, $sformatf("%0d back-to-back gaps checked", gap_checked));
     check(dut.u_bk_mac_sva.underrun_count == 0, "no underrun in back-to-back traffic");
+    $display("mac: TX back-to-back done, %0d gaps checked, %0d underruns", gap_checked,
+             dut.u_bk_mac_sva.underrun_count);
 
     // Latency from the first core beat to the start character
     $display("mac: TX latency on an idle line");
