@@ -577,11 +577,19 @@ void rto_during_speculation(Bench& bench, bool admit) {
                      "user rate", rounds, index);
             TB_CHECK(after - before == speculative.size(), "round %u: SPEC_ABORTS moved by %u, %zu frames aborted",
                      rounds, after - before, speculative.size());
+            // A frame cut inside its sequence number and padded to the minimum keeps only the leading bytes
+            auto seq_kept = [](const SeenFrame& frame, u32 want) {
+                if (frame.seq == want) return true;
+                if (frame.size > 64) return false;
+                for (int kept = 0; kept < 4; kept++)
+                    if (frame.seq == (kept ? want & (0xFFFFFFFFu << (8 * (4 - kept))) : 0u)) return true;
+                return false;
+            };
             for (size_t aborted : speculative)
                 TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].session < 0 ||
-                             log.frames[aborted].seq == seq + 64 ||
-                             log.frames[aborted].seq == seq,
-                         "round %u: aborted frame at seq %u, stream end %u", rounds, log.frames[aborted].seq, seq + 64);
+                             seq_kept(log.frames[aborted], seq + 64) || seq_kept(log.frames[aborted], seq),
+                         "round %u: aborted frame of %zu bytes at seq %u, stream end %u", rounds,
+                         log.frames[aborted].size, log.frames[aborted].seq, seq + 64);
         }
     }
     Report::get().note("%u of %u rounds had the speculative frame on the line just before the resend", overlapped,
