@@ -264,7 +264,10 @@ module bk_async_fifo_formal (
     assert property (!(rd_en && rd_data == MARK_SECOND && first_live) || first_read_q);
   end
 
-  // Show each marked entry behind the head only in its own place
+  // Show each marked entry behind the head only in its own place. The
+  // unbounded proof on two entries leaves these to the bounded proofs, because
+  // they more than double its run time.
+`ifndef BK_FORMAL_TWO_ENTRIES
   always @(posedge rd_clk) begin
     assert property (!(rd_next_seen && rd_next_data == MARK_FIRST) ||
                      (first_written_q && !first_read_q && rd_bin_after == first_index_q));
@@ -273,6 +276,7 @@ module bk_async_fifo_formal (
     assert property (!(rd_next_seen && first_next_due) || rd_next_data == MARK_FIRST);
     assert property (!(rd_next_seen && second_next_due) || rd_next_data == MARK_SECOND);
   end
+`endif
 
   // Step each Gray pointer one bit per cycle of its own clock
   always @* begin
