@@ -266,8 +266,8 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   within a few nanoseconds of each other the second starts up to about 560 ns
   after its trigger behind a first resend of 1,460 bytes. The interface gives
   this as the one case in which the 100 ns does not hold.
-- `rst-mac-reset-retx` fails. A RST for no session due 7.5 ns after
-  `mac_rst_n` falls, with session 0's resend due, is never sent, in 2 of the
+- `rst-mac-reset-retx` fails. A RST for no session due 7.5 or 10 ns after
+  `mac_rst_n` falls, with session 0's resend due, is never sent, in 3 of the
   9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
   interface says it is sent once the MAC is up (review row R-35). The SYN is
   counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
