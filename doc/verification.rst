@@ -732,8 +732,10 @@ async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
                                  of bk_mac_flush
-async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
-                                 FIFO of two entries
+async FIFO, ``resets``           the same but the entry     passes, unbounded
+                                 behind the head,
+                                 unbounded, on a FIFO of
+                                 two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
                                  events, through the two
