@@ -885,9 +885,9 @@ early-emit-after-latch The same with a lone 32-byte order after the   As early-e
                        first
 early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 37 or
                        to 6 after the deadline of a 96-byte batch     42 ns as above
-early-emit-window      The peer shrinks its window to 128 bytes under At least one early frame aborted at the latch,
-                       a 192-byte batch, every 8 cycles from 96       at least 64 bytes long with the complement of
-                       before to 8 after the deadline, then at every  zlib's crc32 as its FCS, the next good data
+early-emit-window      The peer shrinks its window to 128 bytes under No aborted frame on the line, because an
+                       a 192-byte batch, every 8 cycles from 96       early frame aborted at the latch is cut after
+                       before to 8 after the deadline, then at every  beat 0 and never starts, the next good data
                        cycle where the outcome changes, and restores  frame at the old end of the stream,
                        it 1.5 µs later                                SPEC_ABORTS unchanged, TX_SEGMENTS equal to
                                                                       the good TCP frames, and tshark takes exactly

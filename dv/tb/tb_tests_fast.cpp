@@ -1427,9 +1427,11 @@ void test_early_emit_window(Bench& bench) {
     log.on_frame = [&](const SeenFrame& frame) { tx_frames += !frame.aborted && frame.tcp && frame.session == 0; };
     u64 stream_bytes = 0;
     unsigned counts[3] = {0, 0, 0};
-    const char* names[3] = {"held by the window", "aborted at the latch", "sent whole"};
+    unsigned aborted_on_line = 0;
+    const char* names[3] = {"held by the window or aborted at the latch", "", "sent whole"};
 
-    // Returns 0 when the window held the batch back, 1 when its early frame was aborted, 2 when sent whole
+    // Returns 0 when the window held the batch back or its early frame was aborted at the latch, which the MAC
+    // drops because it is cut after beat 0, and 2 when the batch was sent whole
     auto run_round = [&](int offset) -> int {
         quiet(bench, 4);
         Peer::Connection* connection = bench.peer->current(0);
@@ -1464,10 +1466,9 @@ void test_early_emit_window(Bench& bench) {
         for (size_t i = from; i < log.frames.size(); i++) {
             const SeenFrame& frame = log.frames[i];
             if (frame.aborted) {
-                kind = 1;
-                TB_CHECK(frame.size >= 64, "offset %+d: aborted frame of %zu bytes", offset, frame.size);
-                TB_CHECK(frame.session < 0 || frame.session == 0, "offset %+d: aborted frame of session %d", offset,
-                         frame.session);
+                aborted_on_line++;
+                Report::get().fail("offset %+d: aborted frame of %zu bytes on the line, an early frame cut at the "
+                                   "latch after beat 0 must not start", offset, frame.size);
                 continue;
             }
             if (frame.session == 0 && frame.payload && first_good < 0) first_good = long(i);
@@ -1506,9 +1507,8 @@ void test_early_emit_window(Bench& bench) {
                            first_whole);
     }
     quiet(bench, 20);
-    Report::get().note("%u batches held by the window, %u aborted at the latch, %u sent whole", counts[0],
-                       counts[1], counts[2]);
-    TB_CHECK(counts[1] > 0, "no round shrank the window between the early request and the latch");
+    Report::get().note("%u batches held by the window or aborted at the latch, %u sent whole, %u aborted frames "
+                       "on the line", counts[0], counts[2], aborted_on_line);
     u32 spec_after = counter(bench, 0, kSpecAborts);
     u32 tx_after = counter(bench, 0, kTxSegments);
     TB_CHECK(spec_after == spec_before, "SPEC_ABORTS moved by %u for early frames", spec_after - spec_before);
