@@ -75,10 +75,13 @@ runs on a fixed seed from a random initial state with the bound checkers of
 Target         Units                Main checks
 ============== ==================== ===============================================
 test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
-                                    8, lengths 64 to 9,058, aborts, lane-4 starts,
-                                    error characters, minimum gap, either reset, a
-                                    frame starting in each of the first four MAC
-                                    cycles after a MAC reset
+                                    8, lengths 64 to 9,058, aborts, no start
+                                    character for a frame cut after its first
+                                    beat, a poisoned FCS for one cut after its
+                                    second, lane-4 starts, error characters,
+                                    minimum gap, either reset, a frame starting in
+                                    each of the first four MAC cycles after a MAC
+                                    reset
 test-thr       bk_thr               every decision against exact integer arithmetic,
                                     the bucket bound at both ends of the rate and
                                     burst ranges with time-base jumps, forwarding at
@@ -722,13 +725,17 @@ Proof                            Property                   Result
 async FIFO, ``steady``           flags match the fill, two  passes, bounded at
                                  marked words are read in   depth 28
                                  place, in order and once,
-                                 Gray pointers step one bit
+                                 and show behind the head
+                                 only in place, Gray
+                                 pointers step one bit
 async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
                                  of bk_mac_flush
-async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
-                                 FIFO of two entries
+async FIFO, ``resets``           the same but the entry     passes, unbounded
+                                 behind the head,
+                                 unbounded, on a FIFO of
+                                 two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
                                  events, through the two
@@ -738,10 +745,11 @@ counter pipeline                 a chosen counter always    passes, unbounded
 
 The unbounded proof with resets runs on a FIFO of two entries, because on
 four entries it was not decided within ten minutes. Two entries are enough
-for what it checks. The pointer logic of bk_async_fifo is the same at every
-width (binary and Gray pointers one bit wider than the address, full from the
-top bit of their difference, empty from their equality), and bk_mac_flush
-does not depend on the width at all. With two entries each pointer still
+for what it checks, and so are four for the bounded proofs, although bk_mac
+builds its FIFOs with 8 and 16 entries. The pointer logic of bk_async_fifo is
+the same at every width (binary and Gray pointers one bit wider than the
+address, full from the top bit of their difference, empty from their
+equality), and bk_mac_flush does not depend on the width at all. With two entries each pointer still
 wraps in both its bits, the FIFO fills and drains, and a flush or reset jumps
 a pointer back to 0 from each of its values, including the value two Gray
 bits away. The four-entry FIFO with resets is covered to 48 steps by
@@ -877,9 +885,9 @@ early-emit-after-latch The same with a lone 32-byte order after the   As early-e
                        first
 early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 37 or
                        to 6 after the deadline of a 96-byte batch     42 ns as above
-early-emit-window      The peer shrinks its window to 128 bytes under At least one early frame aborted at the latch,
-                       a 192-byte batch, every 8 cycles from 96       at least 64 bytes long with the complement of
-                       before to 8 after the deadline, then at every  zlib's crc32 as its FCS, the next good data
+early-emit-window      The peer shrinks its window to 128 bytes under No aborted frame on the line, because an
+                       a 192-byte batch, every 8 cycles from 96       early frame aborted at the latch is cut after
+                       before to 8 after the deadline, then at every  beat 0 and never starts, the next good data
                        cycle where the outcome changes, and restores  frame at the old end of the stream,
                        it 1.5 µs later                                SPEC_ABORTS unchanged, TX_SEGMENTS equal to
                                                                       the good TCP frames, and tshark takes exactly
