@@ -616,14 +616,14 @@ From the trigger to the request:
      - 4 to 5 core
      - 8.70 ns
    * - bk_rxp, last beat to the segment at bk_trx
-     - 10 core
-     - 17.39 ns
+     - 3 core
+     - 5.22 ns
    * - bk_trx, segment taken to the resend request
      - 6 core
      - 10.43 ns
    * - third duplicate ACK to R
-     - 20 to 21 core and 4 MAC
-     - 46.76 ns
+     - 13 to 14 core and 4 MAC
+     - 34.59 ns
    * - phase of the RTO deadline within its core cycle
      - up to 1 core
      - 1.74 ns
@@ -1057,6 +1057,72 @@ bk_sch.
 bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
 
+bk_rxp is built of five stages, one module each: the parser (input register,
+header fields, option capture and ARP), the checks (frame checks and both
+checksums), the match, the ring and descriptor write, and the RST reply. Every
+output comes from a register, and every input goes into a register or into
+the first stage's logic.
+
+The work of a frame is spread over its beats, so that little is left when its
+last beat arrives. Both checksums are accumulated beat by beat in carry-save
+form, ones'-complement, with the carry out of bit 15 rotated into bit 0, so
+the accumulator needs no carry chain. The sum is zero modulo 65,535 exactly
+when the two halves are complements of each other or both all ones, which is
+a compare without an add. The pseudo-header words take the place of the total
+length and the IP checksum in the TCP sum. The 4-tuple is compared with every
+session in the cycle of the TCP header's first beat, against the source IP
+registered earlier, and the hit and its session are registered in the next
+cycle from these hits and the sessions that are not CLOSED. The end of the
+frame's IP datagram is kept as a beat index and a byte index, so the length
+check needs no add on the last beat. Payload words take their ring address
+when their beat is in s1, so the write pointer already counts every word of
+the frame, its tail included, when the verdict comes.
+
+Cycle T is the cycle in which bk_rxp takes a frame's last beat at its port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - T
+     - The last beat enters the input register (s1).
+   * - T+1
+     - The last beat's words go into both checksum accumulators. The frame
+       checks (MAC status, length, headers, fragment, protocol, destination,
+       TCP header, ring space) are registered as one pass flag. The match hit
+       and its session are registered. The ring write pointer takes the last
+       payload word and the tail word.
+   * - T+2
+     - The verdict: both checksum compares, the pass flag, the match and
+       the descriptor FIFO's room. A good segment's descriptor is loaded into
+       the output register when that register is empty or taken in this cycle
+       and the FIFO behind it is empty, and is written into the FIFO
+       otherwise. The validated ring pointer moves to the write pointer. A bad
+       frame returns the write pointer to the validated one and cancels its
+       tail word.
+   * - T+3
+     - ``rxp_trx_valid`` is high with the descriptor, and the error pulse of
+       a bad frame is out. The tail word is written into the ring.
+
+A descriptor is therefore visible to bk_trx at most 3 cycles after its last
+beat is taken, unless descriptors ahead of it are still waiting. The option
+walker is the exception to this. It starts on the beat of the last option
+byte and takes up to five cycles, so the options of a segment can still be in
+the walk at its verdict. A segment with SYN set, whose MSS and window scale
+bk_trx uses, is then held until the walk ends and is published in cycle T+7
+at the latest. A segment without SYN is never held, because bk_trx ignores
+its option fields.
+
+The descriptor FIFO keeps its entries in a RAM behind the output register.
+A read of the RAM is issued when the output register is empty or taken, and
+the word read is loaded into the output register in the next cycle. A new
+descriptor goes straight into the output register only while the RAM holds
+no entry and no read is in flight, which keeps the order. The FIFO's full
+flag is registered, which is safe because two descriptors are never written
+less than two cycles apart.
+
 The option walker reads eight bytes of TCP options per cycle and finishes in
 at most five cycles, before the next minimum frame's options arrive. Its
 start flag is registered a cycle ahead, when the beat entering s1 is the beat
@@ -1090,7 +1156,8 @@ before, and a pure ACK that pays off the count clears it under the usual
 rule, so one dropped segment gives one ACK.
 
 bk_rxp holds the RSTs for up to two segments that match no session in a
-reply queue. It takes a segment in its verdict cycle when all of these hold:
+reply queue. It takes a segment two cycles after its verdict when all of
+these hold:
 
 * the frame passed every check up to the match (station MAC and IP, IP and TCP
   checksums, no fragment, a well-formed TCP header) and matched no session
@@ -1111,10 +1178,11 @@ answered, because the second is taken while the first is on the line. The
 source MAC and source IP are copied
 into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
-verdict, while its TCP fields cannot. SEG.LEN is summed from the payload
-length and the SYN and FIN flags, and SEG.SEQ + SEG.LEN is added in the next
-cycle, both from TCP fields that have settled at least five cycles before the
-verdict, so that neither add is behind the verdict's checks.
+verdict, while its TCP fields cannot. The TCP header's last fields can
+arrive with the last beat, so SEG.LEN is summed from the payload length and
+the SYN and FIN flags in the cycle after the verdict, and SEG.SEQ + SEG.LEN is
+added in the next, when the queue takes the segment. The next frame's TCP
+fields land five cycles after the verdict at the earliest.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
