@@ -60,15 +60,24 @@ module bk_rxp_buf (
     end
   end
 
-  // Descriptor FIFO; the write pointer is the validated one, since an entry
-  // is written only for a frame that passed every check
+  // Descriptor FIFO: a RAM behind the output register. A descriptor goes
+  // straight into the output register only while the RAM is empty and no
+  // read is in flight, so the order is kept.
   reg [BK_RXD_ADDR_W:0] rxp_desc_valwr_q;
   reg [BK_RXD_ADDR_W:0] rxp_desc_rd_q;
   reg rxp_desc_pending_q;
   reg rxp_desc_out_q;
-  wire rxp_desc_issue = !rxp_desc_out_q && !rxp_desc_pending_q && rxp_desc_rd_q != rxp_desc_valwr_q;
+  reg rxp_desc_full_q;
+  reg [BK_RXD_W-1:0] rxp_desc_out_data_q;
+  wire [BK_RXD_W-1:0] rxp_desc_ram_data;
 
-  assign rxp_desc_full = rxp_desc_valwr_q - rxp_desc_rd_q == BK_RXD_DEPTH[BK_RXD_ADDR_W:0];
+  wire rxp_desc_free = !rxp_desc_out_q || rxp_desc_ready;
+  wire rxp_desc_empty = rxp_desc_rd_q == rxp_desc_valwr_q;
+  wire rxp_desc_bypass = rxp_desc_we && rxp_desc_free && rxp_desc_empty && !rxp_desc_pending_q;
+  wire rxp_desc_ram_we = rxp_desc_we && !rxp_desc_bypass;
+  wire rxp_desc_issue = rxp_desc_free && !rxp_desc_empty && !rxp_desc_pending_q;
+
+  assign rxp_desc_full = rxp_desc_full_q;
 
   bk_ram_1w1r #(
       .WIDTH (BK_RXD_W),
@@ -76,37 +85,48 @@ module bk_rxp_buf (
       .ADDR_W(BK_RXD_ADDR_W)
   ) u_desc (
       .clk        (clk),
-      .ram_wr_en  (rxp_desc_we),
+      .ram_wr_en  (rxp_desc_ram_we),
       .ram_wr_addr(rxp_desc_valwr_q[BK_RXD_ADDR_W-1:0]),
       .ram_wr_data(rxp_desc_data),
       .ram_rd_en  (rxp_desc_issue),
       .ram_rd_addr(rxp_desc_rd_q[BK_RXD_ADDR_W-1:0]),
-      .ram_rd_data(rxp_desc_out)
+      .ram_rd_data(rxp_desc_ram_data)
   );
 
-  // Hold the read word in the RAM output until it is taken
+  // Flag full a cycle late, which is safe because writes are at least two cycles apart
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxp_desc_valwr_q <= {(BK_RXD_ADDR_W + 1) {1'b0}};
       rxp_desc_rd_q <= {(BK_RXD_ADDR_W + 1) {1'b0}};
       rxp_desc_pending_q <= 1'b0;
       rxp_desc_out_q <= 1'b0;
+      rxp_desc_full_q <= 1'b0;
     end else begin
-      if (rxp_desc_we) begin
+      if (rxp_desc_ram_we) begin
         rxp_desc_valwr_q <= rxp_desc_valwr_q + 1'b1;
       end
       rxp_desc_pending_q <= rxp_desc_issue;
       if (rxp_desc_issue) begin
         rxp_desc_rd_q <= rxp_desc_rd_q + 1'b1;
       end
-      if (rxp_desc_pending_q) begin
+      if (rxp_desc_bypass || rxp_desc_pending_q) begin
         rxp_desc_out_q <= 1'b1;
       end else if (rxp_desc_ready) begin
         rxp_desc_out_q <= 1'b0;
       end
+      rxp_desc_full_q <= rxp_desc_valwr_q - rxp_desc_rd_q == BK_RXD_DEPTH[BK_RXD_ADDR_W:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rxp_desc_bypass) begin
+      rxp_desc_out_data_q <= rxp_desc_data;
+    end else if (rxp_desc_pending_q) begin
+      rxp_desc_out_data_q <= rxp_desc_ram_data;
     end
   end
 
   assign rxp_desc_valid = rxp_desc_out_q;
+  assign rxp_desc_out   = rxp_desc_out_data_q;
 
 endmodule

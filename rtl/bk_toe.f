@@ -33,6 +33,11 @@ rtl/bk_rtx.v
 rtl/bk_rtx_rd.v
 rtl/bk_rtx_tmr.v
 rtl/bk_rxp.v
+rtl/bk_rxp_parse.v
+rtl/bk_rxp_chk.v
+rtl/bk_rxp_match.v
+rtl/bk_rxp_ring.v
+rtl/bk_rxp_rst.v
 rtl/bk_rxp_opt.v
 rtl/bk_rxp_buf.v
 rtl/bk_trx.v
