@@ -1069,10 +1069,12 @@ form, ones'-complement, with the carry out of bit 15 rotated into bit 0, so
 the accumulator needs no carry chain. The sum is zero modulo 65,535 exactly
 when the two halves are complements of each other or both all ones, which is
 a compare without an add. The pseudo-header words take the place of the total
-length and the IP checksum in the TCP sum. The 4-tuple is compared with every
-session in the cycle of the TCP header's first beat, against the source IP
-registered earlier, and the hit and its session are registered in the next
-cycle from these hits and the sessions that are not CLOSED. The end of the
+length and the IP checksum in the TCP sum. The source IP is compared with every
+session as soon as it has landed, and the ports in the cycle after the TCP
+header's first beat, from their registers. The header's first beat comes
+before the last beat, so these hits are registered by cycle T+1, and the
+verdict takes the hit and its session from them and the sessions that are not
+CLOSED. The end of the
 frame's IP datagram is kept as a beat index and a byte index, so the length
 check needs no add on the last beat. Payload words take their ring address
 when their beat is in s1, so the write pointer already counts every word of
@@ -1091,12 +1093,12 @@ Cycle T is the cycle in which bk_rxp takes a frame's last beat at its port.
    * - T+1
      - The last beat's words go into both checksum accumulators. The frame
        checks (MAC status, length, headers, fragment, protocol, destination,
-       TCP header, ring space) are registered as one pass flag. The match hit
-       and its session are registered. The ring write pointer takes the last
-       payload word and the tail word.
+       TCP header, ring space) are registered. The 4-tuple hits are
+       registered. The ring write pointer takes the last payload word and the
+       tail word.
    * - T+2
-     - The verdict: both checksum compares, the pass flag, the match and
-       the descriptor FIFO's room. A good segment's descriptor is loaded into
+     - The verdict: both checksum compares, the frame checks, the match of
+       an open session and the descriptor FIFO's room. A good segment's descriptor is loaded into
        the output register when that register is empty or taken in this cycle
        and the FIFO behind it is empty, and is written into the FIFO
        otherwise. The validated ring pointer moves to the write pointer. A bad
