@@ -636,10 +636,11 @@ From the trigger to the request:
 
 The crossing takes 3 or 4 core cycles through the three pointer stages of the
 FIFO, depending on where the write falls against the core clock, and one more
-for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
-44.18 ns after its trigger for the third duplicate ACK, which it takes at the
-edge that samples the word after the last byte (the terminate of a 64-byte
-frame), one MAC cycle late. It takes the RTO trigger as the
+for the output register. ``make measure-retx`` (seed 1) puts the resend's
+start character 71.68 ns after its trigger for the third duplicate ACK on an
+idle line, and 87.04 ns after it at worst, behind a new-data frame. It takes
+that trigger at the edge that samples the word after the last byte (the
+terminate of a 64-byte frame), one MAC cycle late. It takes the RTO trigger as the
 original's start character plus the RTO, which is earlier than the timer's
 deadline by the time from that start to the commit that starts the timer, and
 puts R 21.4 to 27.3 ns after it. In traces of two rounds of
@@ -704,7 +705,7 @@ the next frame comes at the earliest after the frame's FCS, its terminate and
 The resend starts at the later of the two times: its own first beat plus
 17.1 ns, and the end of the line held by the frame ahead. The table gives
 each kind of frame that can hold the line at R in its worst placement, with
-the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
+the request at its worst (34.59 ns after the third duplicate ACK, 13.91 ns
 after the RTO deadline).
 
 .. list-table::
@@ -721,7 +722,7 @@ after the RTO deadline).
      - its grant and read
      - R+13, R+19 after a rewind
      -
-     - 86.47
+     - 74.30
      - 64.05
    * - new data, early frame after its latch or zero-window probe of another
        session
@@ -730,14 +731,14 @@ after the RTO deadline).
        resend's read
      - R+16
      - 55.50
-     - 102.26
+     - 90.09
      - 69.41
    * - staging frame of another session
      - the FIFO: aborted as new data, its staging rows drain beside the
        resend's read
      - R+13
      - 55.50
-     - 102.26
+     - 90.09
      - 69.41
    * - staging or early frame of the resending session
      - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
@@ -745,34 +746,34 @@ after the RTO deadline).
        registered done, or the rewind in the cycle after it
      - R+19, R+25 after a rewind
      - 55.50
-     - 102.26
+     - 90.09
      - 74.49
    * - early frame of another session before its latch
      - the poisoned beat, behind its beat 0 in the FIFO
      - R+13, R+19 after a rewind
      - 48.74
-     - 95.50
+     - 83.33
      - 64.05
    * - pure ACK (54 bytes, 7 beats)
      - granted in R at the latest, its last beat leaves bk_tx's header slot
        in R+8
      - R+19
      - 48.74
-     - 96.90
+     - 84.73
      - 64.05
    * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
      - granted in R at the latest, its last beat leaves the header slot in
        R+9
      - R+20
      - 48.74
-     - 98.64
+     - 86.47
      - 65.79
    * - RST for a segment of no session, keepalive probe
      - aborted, it leaves the header slot by R+2 without a beat or with a
        poisoned one
      - R+13, R+19 after a rewind
      - 47.00
-     - 93.76
+     - 81.59
      - 64.05
    * - RST for a segment of no session or keepalive probe in bk_tx's header
        slot behind a long frame whose last beat bk_mac takes in R at the
@@ -783,7 +784,7 @@ after the RTO deadline).
        padded to 60 bytes, holds the line for 11 MAC cycles
      - R+13, R+19 after a rewind
      - 79.36
-     - 126.12
+     - 113.95
      - 93.27
    * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
        long abortable frame, or in the FIFO behind a long frame's tail
@@ -791,7 +792,7 @@ after the RTO deadline).
        not aborted and holds the line for 11 MAC cycles
      - R+20
      - 83.66
-     - 130.42
+     - 118.25
      - 97.57
    * - retransmission of another session
      - not aborted (R-32)
@@ -828,24 +829,22 @@ deadline. Round 33 takes the last beat in R-1 and gives R + 73.33 ns, 86.4 ns
 after the timer's deadline.
 
 The 100 ns does not hold by construction after the third duplicate ACK for a
-long frame ahead of the resend (102.26 ns), for a RST or keepalive probe cut
-after its beat 0 behind a long frame (126.12 ns), and for a short frame that
-is not aborted queued behind a long one (130.42 ns). Of the long-frame figure,
-46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
+RST or keepalive probe cut after its beat 0 behind a long frame (113.95 ns),
+and for a short frame that is not aborted queued behind a long one
+(118.25 ns). A long frame ahead of the resend comes to 90.09 ns, of which
+34.59 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
 MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
 beat. After the RTO deadline every row holds, the worst being 97.57 ns, and
-the cut RST or probe behind a long frame comes to 93.27 ns. All three
-misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
-41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
-on the beats that bk_mac takes ahead of the line would bring the long-frame
-row to about 82 ns, and is left to the MAC. A short frame behind a long one
-would still come to about 110 ns with it, as would a cut RST or probe,
-because a started frame is padded to 60 bytes, so such a frame must also wait
-to be granted until the long frame's tail has left the FIFO.
+the cut RST or probe behind a long frame comes to 93.27 ns. Both misses come
+from the 16 beats that the transmit FIFO takes ahead of an abort, 41 ns of
+line time, which no abort in bk_tx can shorten, followed by a short frame
+that is padded to 60 bytes. Such a frame would have to wait to be granted
+until the long frame's tail has left the FIFO.
 ``make measure-retx`` samples neither worst placement, because its new-data
 frames are early frames of one length and its short frames come alone. The
-rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
-(a pure ACK alone at R) and 86.47 ns on an idle line.
+other rows after the third duplicate ACK come to 90.09 ns at most (a long
+frame ahead), 86.47 ns (a control frame of bk_con alone at R), 84.73 ns (a
+pure ACK alone at R) and 74.30 ns on an idle line.
 
 bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
 beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
@@ -1121,7 +1120,10 @@ The descriptor FIFO keeps its entries in a RAM behind the output register.
 A read of the RAM is issued when the output register is empty or taken, and
 the word read is loaded into the output register in the next cycle. A new
 descriptor goes straight into the output register only while the RAM holds
-no entry and no read is in flight, which keeps the order. The FIFO's full
+no entry and no read is in flight, which keeps the order. Every descriptor is
+also written into the RAM, and the read pointer skips one that went straight
+to the output register, so that the write does not depend on bk_trx's ready,
+which arrives late in the cycle. The FIFO's full
 flag is registered, which is safe because two descriptors are never written
 less than two cycles apart.
 
