@@ -64,18 +64,26 @@ module bk_rxp_buf (
   // straight into the output register only while the RAM is empty and no
   // read is in flight, so the order is kept.
   reg [BK_RXD_ADDR_W:0] rxp_desc_valwr_q;
+  reg [BK_RXD_ADDR_W:0] rxp_desc_valwr_inc_q;
   reg [BK_RXD_ADDR_W:0] rxp_desc_rd_q;
+  reg [BK_RXD_ADDR_W:0] rxp_desc_rd_inc_q;
   reg rxp_desc_pending_q;
   reg rxp_desc_out_q;
   reg rxp_desc_full_q;
   reg [BK_RXD_W-1:0] rxp_desc_out_data_q;
   wire [BK_RXD_W-1:0] rxp_desc_ram_data;
 
-  wire rxp_desc_free = !rxp_desc_out_q || rxp_desc_ready;
+  // Decide from registers first, so the ready input, which arrives late, only
+  // gates the result. Every descriptor is written into the RAM, and the read
+  // pointer skips one that goes straight to the output register, so the write
+  // does not wait for the ready. Each pointer keeps its successor in a
+  // register of its own for the same reason.
   wire rxp_desc_empty = rxp_desc_rd_q == rxp_desc_valwr_q;
-  wire rxp_desc_bypass = rxp_desc_we && rxp_desc_free && rxp_desc_empty && !rxp_desc_pending_q;
-  wire rxp_desc_ram_we = rxp_desc_we && !rxp_desc_bypass;
-  wire rxp_desc_issue = rxp_desc_free && !rxp_desc_empty && !rxp_desc_pending_q;
+  wire rxp_desc_open = rxp_desc_empty && !rxp_desc_pending_q;
+  wire rxp_desc_can_issue = !rxp_desc_empty && !rxp_desc_pending_q;
+  wire rxp_desc_free = !rxp_desc_out_q || rxp_desc_ready;
+  wire rxp_desc_bypass = rxp_desc_we && rxp_desc_open && rxp_desc_free;
+  wire rxp_desc_issue = rxp_desc_can_issue && rxp_desc_free;
 
   assign rxp_desc_full = rxp_desc_full_q;
 
@@ -85,7 +93,7 @@ module bk_rxp_buf (
       .ADDR_W(BK_RXD_ADDR_W)
   ) u_desc (
       .clk        (clk),
-      .ram_wr_en  (rxp_desc_ram_we),
+      .ram_wr_en  (rxp_desc_we),
       .ram_wr_addr(rxp_desc_valwr_q[BK_RXD_ADDR_W-1:0]),
       .ram_wr_data(rxp_desc_data),
       .ram_rd_en  (rxp_desc_issue),
@@ -97,17 +105,21 @@ module bk_rxp_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxp_desc_valwr_q <= {(BK_RXD_ADDR_W + 1) {1'b0}};
+      rxp_desc_valwr_inc_q <= {{BK_RXD_ADDR_W{1'b0}}, 1'b1};
       rxp_desc_rd_q <= {(BK_RXD_ADDR_W + 1) {1'b0}};
+      rxp_desc_rd_inc_q <= {{BK_RXD_ADDR_W{1'b0}}, 1'b1};
       rxp_desc_pending_q <= 1'b0;
       rxp_desc_out_q <= 1'b0;
       rxp_desc_full_q <= 1'b0;
     end else begin
-      if (rxp_desc_ram_we) begin
-        rxp_desc_valwr_q <= rxp_desc_valwr_q + 1'b1;
+      if (rxp_desc_we) begin
+        rxp_desc_valwr_q <= rxp_desc_valwr_inc_q;
+        rxp_desc_valwr_inc_q <= rxp_desc_valwr_q + {{(BK_RXD_ADDR_W - 1) {1'b0}}, 2'd2};
       end
       rxp_desc_pending_q <= rxp_desc_issue;
-      if (rxp_desc_issue) begin
-        rxp_desc_rd_q <= rxp_desc_rd_q + 1'b1;
+      if (rxp_desc_issue || rxp_desc_bypass) begin
+        rxp_desc_rd_q <= rxp_desc_rd_inc_q;
+        rxp_desc_rd_inc_q <= rxp_desc_rd_q + {{(BK_RXD_ADDR_W - 1) {1'b0}}, 2'd2};
       end
       if (rxp_desc_bypass || rxp_desc_pending_q) begin
         rxp_desc_out_q <= 1'b1;
@@ -118,11 +130,12 @@ module bk_rxp_buf (
     end
   end
 
+  // Load the output register whenever it is free. What it takes while it
+  // stays empty is never shown, so its enable needs only the ready and the
+  // register's own valid.
   always @(posedge clk) begin
-    if (rxp_desc_bypass) begin
-      rxp_desc_out_data_q <= rxp_desc_data;
-    end else if (rxp_desc_pending_q) begin
-      rxp_desc_out_data_q <= rxp_desc_ram_data;
+    if (rxp_desc_free) begin
+      rxp_desc_out_data_q <= rxp_desc_pending_q ? rxp_desc_ram_data : rxp_desc_data;
     end
   end
 

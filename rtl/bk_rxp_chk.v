@@ -39,7 +39,7 @@ module bk_rxp_chk (
     input wire [31:0] cfg_ip_addr,
 
     // Match, ring and descriptor room
-    input wire rxp_match_hit_q,
+    input wire rxp_match_hit,
     input wire rxp_ring_full_q,
     input wire rxp_full_hit_s1,
     input wire rxp_desc_full_q,
@@ -232,10 +232,10 @@ module bk_rxp_chk (
   wire rxp_cks_pass_v = rxp_tcp_pass_v && !rxp_chk_v[CHK_TCP_BAD];
   wire rxp_bad_tcp_cks_v = rxp_cks_pass_v && !rxp_tcp_ok_v;
   wire rxp_match_pass_v = rxp_cks_pass_v && rxp_tcp_ok_v;
-  wire rxp_room_pass_v = rxp_match_pass_v && rxp_match_hit_q;
+  wire rxp_room_pass_v = rxp_match_pass_v && rxp_match_hit;
   wire rxp_bad_full_v = rxp_room_pass_v && (rxp_chk_v[CHK_RING_FULL] || rxp_desc_full_q);
 
-  assign rxp_bad_unmatched_v = rxp_match_pass_v && !rxp_match_hit_q;
+  assign rxp_bad_unmatched_v = rxp_match_pass_v && !rxp_match_hit;
   assign rxp_good_v = rxp_room_pass_v && !rxp_chk_v[CHK_RING_FULL] && !rxp_desc_full_q;
 
   always @(posedge clk or negedge rst_n) begin

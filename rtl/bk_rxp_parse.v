@@ -121,12 +121,17 @@ module bk_rxp_parse (
 
   always @(posedge clk) begin
     if (mac_rx_valid) begin
-      rxp_data_s1 <= mac_rx_data;
-      rxp_prev_s1 <= rxp_data_s1;
-      rxp_bytes_s1 <= mac_rx_bytes;
+      rxp_data_s1   <= mac_rx_data;
+      rxp_prev_s1   <= rxp_data_s1;
+      rxp_bytes_s1  <= mac_rx_bytes;
       rxp_status_s1 <= mac_rx_status;
-      rxp_mac_hit_s1 <= mac_rx_data[47:0] == cfg_mac_addr;
     end
+  end
+
+  // Compare the station address in every cycle, without the valid's enable,
+  // to keep the input path short. It is read only with a valid beat in s1.
+  always @(posedge clk) begin
+    rxp_mac_hit_s1 <= mac_rx_data[47:0] == cfg_mac_addr;
   end
 
   wire        rxp_beat0_s1 = rxp_valid_s1 && rxp_beat_s1 == 0;

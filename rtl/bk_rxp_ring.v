@@ -23,7 +23,7 @@ module bk_rxp_ring (
     input wire [ 7:0] rxp_flags_q,
     input wire [15:0] rxp_wnd_q,
     input wire [13:0] rxp_pay_len_q,
-    input wire [ 5:0] rxp_match_session_q,
+    input wire [ 5:0] rxp_match_session,
     input wire        rxp_opt_pending_q,
     input wire        rxp_opt_start_s1,
     input wire        rxp_opt_walking,
@@ -115,9 +115,10 @@ module bk_rxp_ring (
   wire rxp_write_s1 = rxp_valid_s1 && rxp_pay_zone_s1 && rxp_pay_left_q != 12'd0 &&
       (rxp_pay_first_s1 ? rxp_fits_s1 : !rxp_ring_full_q);
   wire [11:0] rxp_left_after_s1 = rxp_pay_left_q - {11'd0, rxp_write_s1};
+  wire rxp_left_more_s1 = rxp_write_s1 ? rxp_pay_left_q[11:1] != 11'd0 : rxp_pay_left_q != 12'd0;
   wire rxp_tail_first_s1 = rxp_beat_s1 + 1'b1 == {6'd0, rxp_pay_beat0_q};
   wire rxp_tail_s1 = rxp_valid_s1 && rxp_last_s1 && rxp_pay_en_q &&
-      rxp_beat_s1 + 1'b1 >= {6'd0, rxp_pay_beat0_q} && rxp_left_after_s1 != 12'd0 &&
+      rxp_beat_s1 + 1'b1 >= {6'd0, rxp_pay_beat0_q} && rxp_left_more_s1 &&
       (rxp_tail_first_s1 ? rxp_fits_s1 : !rxp_ring_full_q);
 
   assign rxp_full_hit_s1 = rxp_valid_s1 && rxp_pay_en_q && rxp_pay_left_q != 12'd0 &&
@@ -126,8 +127,12 @@ module bk_rxp_ring (
   assign rxp_ring_we = rxp_wr_en_s2 || rxp_tail_en_s3;
 
   wire rxp_reject_v = rxp_end_v && !rxp_good_v;
-  wire [BK_RING_WORD_W-1:0] rxp_tail_addr_s1 = rxp_ring_wr_q[BK_RING_WORD_W-1:0] +
-      {{(BK_RING_WORD_W - 1) {1'b0}}, rxp_write_s1};
+
+  // Add to the write pointer ahead of the write decisions, which come late
+  wire [RING_PTR_W-1:0] rxp_ring_wr_inc1 = rxp_ring_wr_q + {{(RING_PTR_W - 1) {1'b0}}, 1'b1};
+  wire [RING_PTR_W-1:0] rxp_ring_wr_inc2 = rxp_ring_wr_q + {{(RING_PTR_W - 2) {1'b0}}, 2'd2};
+  wire [BK_RING_WORD_W-1:0] rxp_tail_addr_s1 = rxp_write_s1 ?
+      rxp_ring_wr_inc1[BK_RING_WORD_W-1:0] : rxp_ring_wr_q[BK_RING_WORD_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,9 +197,10 @@ module bk_rxp_ring (
       end
       if (rxp_reject_v) begin
         rxp_ring_wr_q <= rxp_ring_valwr_q;
-      end else begin
-        rxp_ring_wr_q <= rxp_ring_wr_q + {{(RING_PTR_W - 1) {1'b0}}, rxp_write_s1} +
-            {{(RING_PTR_W - 1) {1'b0}}, rxp_tail_s1};
+      end else if (rxp_write_s1 && rxp_tail_s1) begin
+        rxp_ring_wr_q <= rxp_ring_wr_inc2;
+      end else if (rxp_write_s1 || rxp_tail_s1) begin
+        rxp_ring_wr_q <= rxp_ring_wr_inc1;
       end
       if (vrx_rxp_free_valid) begin
         rxp_ring_rd_q <= rxp_ring_rd_next;
@@ -227,7 +233,7 @@ module bk_rxp_ring (
   always @(posedge clk) begin
     if (rxp_syn_wait_v) begin
       rxp_hold_ptr_q <= rxp_ring_valwr_q[BK_RING_WORD_W-1:0];
-      rxp_hold_session_q <= rxp_match_session_q;
+      rxp_hold_session_q <= rxp_match_session;
     end
   end
 
@@ -237,7 +243,7 @@ module bk_rxp_ring (
   wire [BK_RXD_W-1:0] rxp_desc_v;
 
   assign rxp_desc_we = (rxp_end_v && rxp_good_v && !rxp_syn_wait_v) || rxp_hold_done;
-  assign rxp_desc_v[BK_RXD_SESSION_LSB+:6] = rxp_hold_q ? rxp_hold_session_q : rxp_match_session_q;
+  assign rxp_desc_v[BK_RXD_SESSION_LSB+:6] = rxp_hold_q ? rxp_hold_session_q : rxp_match_session;
   assign rxp_desc_v[BK_RXD_SEQ_LSB+:32] = rxp_seq_q;
   assign rxp_desc_v[BK_RXD_ACK_LSB+:32] = rxp_ack_q;
   assign rxp_desc_v[BK_RXD_FLAGS_LSB+:8] = rxp_flags_q;

@@ -140,16 +140,27 @@ module bk_rxp_rst (
   end
 
   // Register the head and its valid from the state after this edge, so that
-  // both leave the unit from flops and drop in the cycle after a grant
+  // both leave the unit from flops and drop in the cycle after a grant. The
+  // head is prepared for both outcomes of the done input, which arrives late.
+  reg [REPLY_W-1:0] rxp_reply_stay;
+  reg [REPLY_W-1:0] rxp_reply_next;
+  wire [2:0] rxp_reply_rd_rot = {rxp_reply_rd_q[1:0], rxp_reply_rd_q[2]};
+
   always @* begin
-    rxp_reply_rd_d   = rxp_reply_pop ? {rxp_reply_rd_q[1:0], rxp_reply_rd_q[2]} : rxp_reply_rd_q;
-    rxp_reply_head_d = {REPLY_W{1'b0}};
+    rxp_reply_rd_d = rxp_reply_pop ? rxp_reply_rd_rot : rxp_reply_rd_q;
+    rxp_reply_stay = {REPLY_W{1'b0}};
+    rxp_reply_next = {REPLY_W{1'b0}};
     for (entry = 0; entry < 3; entry = entry + 1) begin
-      if (rxp_reply_rd_d[entry]) begin
-        rxp_reply_head_d = (rxp_reply_cand_v && rxp_reply_wr_q[entry]) ? rxp_reply_new :
+      if (rxp_reply_rd_q[entry]) begin
+        rxp_reply_stay = (rxp_reply_cand_v && rxp_reply_wr_q[entry]) ? rxp_reply_new :
+            rxp_reply_q[entry];
+      end
+      if (rxp_reply_rd_rot[entry]) begin
+        rxp_reply_next = (rxp_reply_cand_v && rxp_reply_wr_q[entry]) ? rxp_reply_new :
             rxp_reply_q[entry];
       end
     end
+    rxp_reply_head_d = rxp_reply_pop ? rxp_reply_next : rxp_reply_stay;
   end
 
   always @(posedge clk or negedge rst_n) begin
