@@ -1098,9 +1098,8 @@ Cycle T is the cycle in which bk_rxp takes a frame's last beat at its port.
    * - T+2
      - The verdict: both checksum compares, the frame checks, the match of
        an open session and the descriptor FIFO's room. A good segment's descriptor is loaded into
-       the output register when that register is empty or taken in this cycle
-       and the FIFO behind it is empty, and is written into the FIFO
-       otherwise. The validated ring pointer moves to the write pointer. A bad
+       the output register when that register and the FIFO behind it are
+       empty, and waits in the FIFO otherwise. The validated ring pointer moves to the write pointer. A bad
        frame returns the write pointer to the validated one and cancels its
        tail word.
    * - T+3
@@ -1117,13 +1116,14 @@ at the latest. A segment without SYN is never held, because bk_trx ignores
 its option fields.
 
 The descriptor FIFO keeps its entries in a RAM behind the output register.
-A read of the RAM is issued when the output register is empty or taken, and
-the word read is loaded into the output register in the next cycle. A new
-descriptor goes straight into the output register only while the RAM holds
-no entry and no read is in flight, which keeps the order. Every descriptor is
-also written into the RAM, and the read pointer skips one that went straight
-to the output register, so that the write does not depend on bk_trx's ready,
-which arrives late in the cycle. The FIFO's full
+A read of the RAM is issued when the output register is empty, and the word
+read is loaded into the output register in the next cycle, so a waiting
+descriptor follows the one taken by three cycles. A new descriptor goes
+straight into the output register only while the register is empty and the
+RAM holds no entry and no read is in flight, which keeps the order. Every
+descriptor is also written into the RAM, and the read pointer skips one that
+went straight to the output register. bk_trx's ready, which arrives late in
+the cycle, then only clears the output's valid. The FIFO's full
 flag is registered, which is safe because two descriptors are never written
 less than two cycles apart.
 
