@@ -73,17 +73,16 @@ module bk_rxp_buf (
   reg [BK_RXD_W-1:0] rxp_desc_out_data_q;
   wire [BK_RXD_W-1:0] rxp_desc_ram_data;
 
-  // Decide from registers first, so the ready input, which arrives late, only
-  // gates the result. Every descriptor is written into the RAM, and the read
-  // pointer skips one that goes straight to the output register, so the write
-  // does not wait for the ready. Each pointer keeps its successor in a
-  // register of its own for the same reason.
+  // Keep bk_trx's ready, which arrives late, off everything but the output's
+  // valid: a descriptor enters the output register only while it is empty.
+  // Every descriptor is written into the RAM, and the read pointer skips one
+  // that goes straight to the output register. Each pointer keeps its
+  // successor in a register of its own, so no adder follows the decision.
   wire rxp_desc_empty = rxp_desc_rd_q == rxp_desc_valwr_q;
   wire rxp_desc_open = rxp_desc_empty && !rxp_desc_pending_q;
   wire rxp_desc_can_issue = !rxp_desc_empty && !rxp_desc_pending_q;
-  wire rxp_desc_free = !rxp_desc_out_q || rxp_desc_ready;
-  wire rxp_desc_bypass = rxp_desc_we && rxp_desc_open && rxp_desc_free;
-  wire rxp_desc_issue = rxp_desc_can_issue && rxp_desc_free;
+  wire rxp_desc_bypass = rxp_desc_we && rxp_desc_open && !rxp_desc_out_q;
+  wire rxp_desc_issue = rxp_desc_can_issue && !rxp_desc_out_q;
 
   assign rxp_desc_full = rxp_desc_full_q;
 
@@ -130,11 +129,10 @@ module bk_rxp_buf (
     end
   end
 
-  // Load the output register whenever it is free. What it takes while it
-  // stays empty is never shown, so its enable needs only the ready and the
-  // register's own valid.
+  // Load the output register whenever it is empty. What it takes while it
+  // stays empty is never shown.
   always @(posedge clk) begin
-    if (rxp_desc_free) begin
+    if (!rxp_desc_out_q) begin
       rxp_desc_out_data_q <= rxp_desc_pending_q ? rxp_desc_ram_data : rxp_desc_data;
     end
   end
