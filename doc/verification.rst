@@ -104,7 +104,10 @@ test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated r
                                     RSTs for segments of no session (every flag
                                     mix, source filters, two held, a refill at a
                                     done, aborts, back-to-back frames, reset),
-                                    the owed duplicate ACKs and their bound
+                                    the owed duplicate ACKs and their bound, the
+                                    cycles from a segment's last beat to its
+                                    descriptor at bk_trx (3 at most with nothing
+                                    ahead, in the log)
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,

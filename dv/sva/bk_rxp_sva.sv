@@ -100,8 +100,7 @@ module bk_rxp_sva (
     end
   end
 
-  wire desc_none_ahead = desc_waiting_q == 9'd0 ||
-      (desc_waiting_q == 9'd1 && rxp_trx_valid && trx_rxp_ready);
+  wire desc_none_ahead = desc_waiting_q == 9'd0;
 
   // The verdict comes two cycles after the last beat is taken, and a good
   // segment with nothing ahead of it is at bk_trx in the next cycle

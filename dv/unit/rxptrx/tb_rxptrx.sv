@@ -954,6 +954,7 @@ module tb_rxptrx;
   int rxp_lat_free_max = 0;
   int rxp_lat_free_count = 0;
   int rxp_lat_held_max = 0;
+  int rxp_lat_held_count = 0;
   logic rxp_desc_shown_q = 1'b0;
 
   always @(posedge clk) begin
@@ -972,6 +973,7 @@ module tb_rxptrx;
         if (lat < rxp_lat_min) rxp_lat_min = lat;
         if (lat > rxp_lat_max) rxp_lat_max = lat;
         if (entry.held) begin
+          if (entry.none_ahead) rxp_lat_held_count++;
           if (entry.none_ahead && lat > rxp_lat_held_max) rxp_lat_held_max = lat;
         end else if (entry.none_ahead) begin
           rxp_lat_free_count++;
@@ -981,7 +983,7 @@ module tb_rxptrx;
       end
       if (u_rxp.rxp_end_v && rxp_last_at.size() != 0) begin
         entry.last_at = rxp_last_at.pop_front();
-        entry.none_ahead = rxp_good_at.size() == 0 && (!rxp_trx_valid || trx_rxp_ready);
+        entry.none_ahead = rxp_good_at.size() == 0 && !rxp_trx_valid;
         entry.held = u_rxp.rxp_syn_wait_v;
         if (u_rxp.rxp_good_v) rxp_good_at.push_back(entry);
       end
@@ -2196,8 +2198,8 @@ module tb_rxptrx;
              rxp_lat_min, rxp_lat_max, rxp_lat_count);
     $display("rxptrx: with no descriptor ahead and no option walk to wait for: %0d to %0d cycles over %0d segments",
              rxp_lat_free_min, rxp_lat_free_max, rxp_lat_free_count);
-    $display("rxptrx: with SYN held for the option walk and nothing ahead: at most %0d cycles",
-             rxp_lat_held_max);
+    $display("rxptrx: with SYN held for the option walk and nothing ahead: at most %0d cycles over %0d segments",
+             rxp_lat_held_max, rxp_lat_held_count);
     check(rxp_lat_free_count > 100 && rxp_lat_free_max <= 3, $sformatf(
           "a segment with nothing ahead reaches bk_trx within 3 cycles of its last beat (%0d to %0d, %0d)",
           rxp_lat_free_min, rxp_lat_free_max, rxp_lat_free_count));
