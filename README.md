@@ -166,7 +166,7 @@ order-to-wire path and the retransmission start.
 | Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame, met. The test does not sample the three placements that miss by construction (known issues) | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 87.04 ns on seed 1 (126 samples), after the third duplicate ACK behind a new-data frame, and 71.68 ns on an idle line, met; seeds 2 to 4 were not run on this RTL. The test does not sample the two placements that miss by construction (known issues) | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
@@ -251,16 +251,17 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   the RTL), because the check from reset found a constant or unreset bit or
   gave no answer within 1,800 s.
 - The retransmission start does not hold 100 ns by construction after the
-  third duplicate ACK in three placements (Retransmission start in
-  `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
-  the MAC's transmit FIFO takes ahead of an abort. A long frame of another
-  session that the abort cannot shorten puts the resend at up to 102.26 ns, a
-  RST or keepalive probe cut after its first beat behind such a frame at up
-  to 126.12 ns, and a pure ACK, control frame or ARP frame queued behind it,
-  which is not aborted, at up to 130.42 ns. After the RTO deadline every
-  placement holds, the worst at 97.57 ns. `make measure-retx` samples none of
-  the three. `retx-behind-ack` fails on the third, with resends 107.52 to
-  128.00 ns after the third duplicate ACK in each of its 26 rounds (seed 1).
+  third duplicate ACK in two placements (Retransmission start in
+  `doc/microarchitecture.rst`), both from the 16 beats (51.2 ns of line) that
+  the MAC's transmit FIFO takes ahead of an abort. A RST or keepalive probe
+  cut after its first beat behind a long frame of another session puts the
+  resend at up to 113.95 ns, and a pure ACK, control frame or ARP frame
+  queued behind it, which is not aborted, at up to 118.25 ns. The long frame
+  alone comes to 90.09 ns. After the RTO deadline every placement holds, the
+  worst at 97.57 ns. `make measure-retx` samples neither. `retx-behind-ack`
+  covers the second and is a known failure. Its resend times (107.52 to
+  128.00 ns after the third duplicate ACK, seed 1) were taken with a receive
+  path seven cycles longer and have not been measured on this RTL.
 - A retransmission never aborts another one, so when two sessions retransmit
   within a few nanoseconds of each other the second starts up to about 560 ns
   after its trigger behind a first resend of 1,460 bytes. The interface gives
@@ -273,9 +274,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   holds the line for 28.16 ns after the long frame's tail. A trace of those
   rounds puts the timer's own deadline 14.4 to 15.3 ns after the harness's,
   and the resend 86.4 to 87.4 ns after it. The cycle table gives this
-  placement at most 93.27 ns after the RTO deadline and 126.12 ns after the
+  placement at most 93.27 ns after the RTO deadline and 113.95 ns after the
   third duplicate ACK (review row R-44), which misses for the reason of the
-  long-frame rows above. The harness also cannot see the timer's deadline,
+  cut frame above. The harness also cannot see the timer's deadline,
   and counts a RST cut after its first beat as one that waited. The test's
   other checks pass.
 - `rst-mac-reset-retx` fails. A RST for no session due 7.5 ns after
