@@ -1193,9 +1193,13 @@ The logic added for these RSTs was timed by synthesis of each unit alone
 with 2.3 ps to spare, on the final add of the TCP checksum. bk_sch misses by
 0.1 ps on ``sch_dec_stale_s5``, whose logic the RSTs leave as it was. The same
 run on bk_sch before the RSTs gave 4.8 ps to spare on that endpoint, and two
-earlier versions of the RST logic gave -10.1 ps and +54.4 ps. bk_rxp misses
-by 81.1 ps, and its ten worst endpoints all lie in the option walker, which the
-RSTs do not touch.
+earlier versions of the RST logic gave -10.1 ps and +54.4 ps.
+
+bk_rxp with its three-cycle path to bk_trx meets the clock in both runs of
+its unit synthesis at the slow corner: 0.7 ps to spare between registers,
+on the option walker's decode, and 63.6 ps with the ports timed, where the
+worst path runs from ``sch_rxp_rst_done`` to the RST head register. The
+outputs have 311.2 ps to spare.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
