@@ -618,14 +618,14 @@ From the trigger to the request:
      - 4 to 5 core
      - 8.70 ns
    * - bk_rxp, last beat to the segment at bk_trx
-     - 10 core
-     - 17.39 ns
+     - 3 core
+     - 5.22 ns
    * - bk_trx, segment taken to the resend request
      - 6 core
      - 10.43 ns
    * - third duplicate ACK to R
-     - 20 to 21 core and 4 MAC
-     - 46.76 ns
+     - 13 to 14 core and 4 MAC
+     - 34.59 ns
    * - phase of the RTO deadline within its core cycle
      - up to 1 core
      - 1.74 ns
@@ -638,10 +638,11 @@ From the trigger to the request:
 
 The crossing takes 3 or 4 core cycles through the three pointer stages of the
 FIFO, depending on where the write falls against the core clock, and one more
-for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
-44.18 ns after its trigger for the third duplicate ACK, which it takes at the
-edge that samples the word after the last byte (the terminate of a 64-byte
-frame), one MAC cycle late. It takes the RTO trigger as the
+for the output register. ``make measure-retx`` (seed 1) puts the resend's
+start character 71.68 ns after its trigger for the third duplicate ACK on an
+idle line, and 87.04 ns after it at worst, behind a new-data frame. It takes
+that trigger at the edge that samples the word after the last byte (the
+terminate of a 64-byte frame), one MAC cycle late. It takes the RTO trigger as the
 original's start character plus the RTO, which is earlier than the timer's
 deadline by the time from that start to the commit that starts the timer, and
 puts R 21.4 to 27.3 ns after it. In traces of two rounds of
@@ -709,7 +710,7 @@ the next frame comes at the earliest after the frame's FCS, its terminate and
 The resend starts at the later of the two times: its own first beat plus
 17.1 ns, and the end of the line held by the frame ahead. The table gives
 each kind of frame that can hold the line at R in its worst placement, with
-the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
+the request at its worst (34.59 ns after the third duplicate ACK, 13.91 ns
 after the RTO deadline).
 
 .. list-table::
@@ -726,7 +727,7 @@ after the RTO deadline).
      - its grant and read
      - R+13, R+19 after a rewind
      -
-     - 86.47
+     - 74.30
      - 64.05
    * - new data, early frame after its latch or zero-window probe of another
        session
@@ -735,14 +736,14 @@ after the RTO deadline).
        resend's read
      - R+16
      - 55.50
-     - 102.26
+     - 90.09
      - 69.41
    * - staging frame of another session
      - the FIFO: aborted as new data, its staging rows drain beside the
        resend's read
      - R+13
      - 55.50
-     - 102.26
+     - 90.09
      - 69.41
    * - staging or early frame of the resending session
      - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
@@ -750,34 +751,34 @@ after the RTO deadline).
        registered done, or the rewind in the cycle after it
      - R+19, R+25 after a rewind
      - 55.50
-     - 102.26
+     - 90.09
      - 74.49
    * - early frame of another session before its latch
      - the poisoned beat, behind its beat 0 in the FIFO
      - R+13, R+19 after a rewind
      - 48.74
-     - 95.50
+     - 83.33
      - 64.05
    * - pure ACK (54 bytes, 7 beats)
      - granted in R at the latest, its last beat leaves bk_tx's header slot
        in R+8
      - R+19
      - 48.74
-     - 96.90
+     - 84.73
      - 64.05
    * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
      - granted in R at the latest, its last beat leaves the header slot in
        R+9
      - R+20
      - 48.74
-     - 98.64
+     - 86.47
      - 65.79
    * - RST for a segment of no session, keepalive probe
      - aborted, it leaves the header slot by R+2 without a beat or with a
        poisoned one
      - R+13, R+19 after a rewind
      - 47.00
-     - 93.76
+     - 81.59
      - 64.05
    * - RST for a segment of no session or keepalive probe in bk_tx's header
        slot behind a long frame whose last beat bk_mac takes in R at the
@@ -788,7 +789,7 @@ after the RTO deadline).
        padded to 60 bytes, holds the line for 11 MAC cycles
      - R+13, R+19 after a rewind
      - 79.36
-     - 126.12
+     - 113.95
      - 93.27
    * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
        long abortable frame, or in the FIFO behind a long frame's tail
@@ -796,7 +797,7 @@ after the RTO deadline).
        not aborted and holds the line for 11 MAC cycles
      - R+20
      - 83.66
-     - 130.42
+     - 118.25
      - 97.57
    * - retransmission of another session
      - not aborted (R-32)
@@ -1057,6 +1058,77 @@ bk_sch.
 bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
 
+bk_rxp is built of five stages, one module each: the parser (input register,
+header fields, option capture and ARP), the checks (frame checks and both
+checksums), the match, the ring and descriptor write, and the RST reply. Every
+output comes from a register, and every input goes into a register or into
+the first stage's logic.
+
+The work of a frame is spread over its beats, so that little is left when its
+last beat arrives. Both checksums are accumulated beat by beat in carry-save
+form, ones'-complement, with the carry out of bit 15 rotated into bit 0, so
+the accumulator needs no carry chain. The sum is zero modulo 65,535 exactly
+when the two halves are complements of each other or both all ones, which is
+a compare without an add. The pseudo-header words take the place of the total
+length and the IP checksum in the TCP sum. The source IP is compared with every
+session as soon as it has landed, and the ports in the cycle after the TCP
+header's first beat, from their registers. The header's first beat comes
+before the last beat, so these hits are registered by cycle T+1, and the
+verdict takes the hit and its session from them and the sessions that are not
+CLOSED. The end of the
+frame's IP datagram is kept as a beat index and a byte index, so the length
+check needs no add on the last beat. Payload words take their ring address
+when their beat is in s1, so the write pointer already counts every word of
+the frame, its tail included, when the verdict comes.
+
+Cycle T is the cycle in which bk_rxp takes a frame's last beat at its port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Work
+   * - T
+     - The last beat enters the input register (s1).
+   * - T+1
+     - The last beat's words go into both checksum accumulators. The frame
+       checks (MAC status, length, headers, fragment, protocol, destination,
+       TCP header, ring space) are registered. The 4-tuple hits are
+       registered. The ring write pointer takes the last payload word and the
+       tail word.
+   * - T+2
+     - The verdict: both checksum compares, the frame checks, the match of
+       an open session and the descriptor FIFO's room. A good segment's descriptor is loaded into
+       the output register when that register and the FIFO behind it are
+       empty, and waits in the FIFO otherwise. The validated ring pointer moves to the write pointer. A bad
+       frame returns the write pointer to the validated one and cancels its
+       tail word.
+   * - T+3
+     - ``rxp_trx_valid`` is high with the descriptor, and the error pulse of
+       a bad frame is out. The tail word is written into the ring.
+
+A descriptor is therefore visible to bk_trx at most 3 cycles after its last
+beat is taken, unless descriptors ahead of it are still waiting. The option
+walker is the exception to this. It starts on the beat of the last option
+byte and takes up to five cycles, so the options of a segment can still be in
+the walk at its verdict. A segment with SYN set, whose MSS and window scale
+bk_trx uses, is then held until the walk ends and is published in cycle T+7
+at the latest. A segment without SYN is never held, because bk_trx ignores
+its option fields.
+
+The descriptor FIFO keeps its entries in a RAM behind the output register.
+A read of the RAM is issued when the output register is empty, and the word
+read is loaded into the output register in the next cycle, so a waiting
+descriptor follows the one taken by three cycles. A new descriptor goes
+straight into the output register only while the register is empty and the
+RAM holds no entry and no read is in flight, which keeps the order. Every
+descriptor is also written into the RAM, and the read pointer skips one that
+went straight to the output register. bk_trx's ready, which arrives late in
+the cycle, then only clears the output's valid. The FIFO's full
+flag is registered, which is safe because two descriptors are never written
+less than two cycles apart.
+
 The option walker reads eight bytes of TCP options per cycle and finishes in
 at most five cycles, before the next minimum frame's options arrive. Its
 start flag is registered a cycle ahead, when the beat entering s1 is the beat
@@ -1090,7 +1162,8 @@ before, and a pure ACK that pays off the count clears it under the usual
 rule, so one dropped segment gives one ACK.
 
 bk_rxp holds the RSTs for up to two segments that match no session in a
-reply queue. It takes a segment in its verdict cycle when all of these hold:
+reply queue. It takes a segment two cycles after its verdict when all of
+these hold:
 
 * the frame passed every check up to the match (station MAC and IP, IP and TCP
   checksums, no fragment, a well-formed TCP header) and matched no session
@@ -1111,19 +1184,24 @@ answered, because the second is taken while the first is on the line. The
 source MAC and source IP are copied
 into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
-verdict, while its TCP fields cannot. SEG.LEN is summed from the payload
-length and the SYN and FIN flags, and SEG.SEQ + SEG.LEN is added in the next
-cycle, both from TCP fields that have settled at least five cycles before the
-verdict, so that neither add is behind the verdict's checks.
+verdict, while its TCP fields cannot. The TCP header's last fields can
+arrive with the last beat, so SEG.LEN is summed from the payload length and
+the SYN and FIN flags in the cycle after the verdict, and SEG.SEQ + SEG.LEN is
+added in the next, when the queue takes the segment. The next frame's TCP
+fields land five cycles after the verdict at the earliest.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
 with 2.3 ps to spare, on the final add of the TCP checksum. bk_sch misses by
 0.1 ps on ``sch_dec_stale_s5``, whose logic the RSTs leave as it was. The same
 run on bk_sch before the RSTs gave 4.8 ps to spare on that endpoint, and two
-earlier versions of the RST logic gave -10.1 ps and +54.4 ps. bk_rxp misses
-by 81.1 ps, and its ten worst endpoints all lie in the option walker, which the
-RSTs do not touch.
+earlier versions of the RST logic gave -10.1 ps and +54.4 ps.
+
+bk_rxp with its three-cycle path to bk_trx meets the clock in both runs of
+its unit synthesis at the slow corner: 0.7 ps to spare between registers,
+on the option walker's decode, and 63.6 ps with the ports timed, where the
+worst path runs from ``sch_rxp_rst_done`` to the RST head register. The
+outputs have 311.2 ps to spare.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
