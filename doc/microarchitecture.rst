@@ -895,7 +895,8 @@ bk_sch           decision register and grant, staging and early-start grants,
                  early-frame latch, abort, status toward bk_con
 bk_sch_pick      registered level requests, candidates, the two-level pick and
                  the choice of class, round-robin pointers
-bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again
+bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again,
+                 the copy of the last control frame granted
 bk_sch_state     per-session state (rd, snd_max, closed boundary, counts and
                  flags) and the flags the pick reads
 bk_sch_done      registered done event, commits, carried ACKs and counters
@@ -944,20 +945,60 @@ check are taken in the cycle before, so the frame of bk_con reaches the
 decision register through its kind and valid only. A FIN whose session
 receives a close notice is therefore granted a cycle later than before.
 
-A retransmission preempts the frames that bk_tx holds for other purposes.
-``sch_tx_abort`` is a one-cycle pulse that ends every frame of these kinds that
-bk_tx holds in either slot, in the cycle of the pulse:
+A retransmission preempts every other frame that bk_tx holds.
+``sch_tx_abort`` is a one-cycle pulse that ends every frame that bk_tx holds
+in either slot, in the cycle of the pulse, except a retransmission:
 
 * new data, a zero-window probe and an early frame, before or after its latch,
 * a staging frame, of the resending session or another,
-* a RST for a segment of no session and a keepalive probe.
+* a pure ACK, a duplicate ACK included,
+* a control frame of a session (SYN, the ACK of the SYN-ACK, FIN, RST and
+  keepalive probe),
+* an ARP request or reply,
+* a RST for a segment of no session.
 
-Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
-are never aborted. bk_tx sends a poisoned last beat in place of the beat that
-the frame would have sent in that cycle, or drops a frame that has not sent
-its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
-after the pulse. A frame whose last beat has already gone is not touched and
+bk_tx decides which of the frames it holds the pulse ends
+(``tx_hdr_abortable``), and bk_sch counts the same kinds. A retransmission is
+never aborted. bk_tx sends a poisoned last beat in place of the beat that the
+frame would have sent in that cycle, or drops a frame that has not sent its
+beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle after
+the pulse. A frame whose last beat has already gone is not touched and
 commits.
+
+An aborted frame consumes no sequence space and leaves no commit, so nothing
+that a commit clears or moves is touched. Each kind is queued again as
+follows:
+
+================================ ==============================================
+Aborted frame                    Queued again by
+================================ ==============================================
+new data, probe, staging, early  rollback of rd, the bytes leave from the
+                                 partition
+pure or duplicate ACK            bk_trx, whose pending ACK or duplicate ACK
+                                 count stays as it was, so the pick offers the
+                                 ACK again
+FIN                              bk_sch, the FIN sent again at the closed
+                                 boundary with the same sequence number
+keepalive probe                  bk_sch, the probe sent again (R-34)
+SYN, ACK of the SYN-ACK, RST,    bk_sch, from a copy of the frame taken at its
+ARP request, ARP reply           grant
+RST for a segment of no session  bk_rxp, which offers it until a commit
+================================ ==============================================
+
+bk_con lets a control frame go at its grant, so bk_sch keeps a copy of the
+last control frame that it granted (kind, session, sequence number, ack,
+and the ARP target's MAC and IP address). Only the newest grant can be in
+bk_tx's header slot, and a control frame carries no payload, so the frame
+that an abort ends is always the one in the copy. The done of an aborted
+SYN, ACK, RST or ARP frame marks the copy pending, and the pending copy is
+offered as a control frame ahead of bk_con's next one, with its sequence
+number, ack and ARP target unchanged. An ARP reply therefore goes to its
+requester, and a SYN sent again is not a retry of bk_con, whose timer and
+retry count run from the first grant. A pending copy of a session keeps
+``sch_con_busy`` of that session high and ``sch_con_drained`` low, so bk_con
+does not clear the session before its RST has left. A clear of the session
+drops a pending copy of a SYN, an ACK, a RST or an ARP request, and a pending
+ARP reply, which uses session 0 only as its channel, is never dropped.
 
 bk_sch raises the pulse in the cycle after a resend or rewind request arrives,
 or in any later cycle while one is pending, when bk_tx holds an abortable frame
@@ -968,15 +1009,19 @@ the ones already ended, so it never raises the pulse while bk_tx holds none.
 After a pulse it raises no other until bk_tx holds no abortable frame.
 Without that wait, the random traffic of ``make test-schtx`` with 3 percent
 loss was resent without end, because every resend also ended the frames
-granted since the one before. From the
-cycle after a request arrives until no request is pending, bk_sch grants
-retransmissions only. A rewind stays pending until its first go-back segment
-is granted, as long as the window lets that segment go, so that no staging or
-new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
-ACK included, waits, and one that was decided in the arrival cycle is
-withdrawn at its grant. The pulse therefore ends exactly the frames that were
-granted before it, and a new-data frame in bk_tx's next slot cannot go whole
-ahead of the resend.
+granted since the one before.
+
+Retransmissions rank first. From the cycle after a request arrives until no
+request is pending, bk_sch grants retransmissions only. A rewind stays
+pending until its first go-back segment is granted, as long as the window
+lets that segment go, so that no staging or new-data frame is granted in the
+cycles between the rewind and the go-back. Every other frame waits: a
+control frame of bk_con, a pending copy, the FIN and keepalive probe sent
+again, a RST for a segment of no session, a pure ACK, and staging and early
+frames. One that was decided in the arrival cycle is withdrawn at its grant.
+The pulse therefore ends exactly the frames that were granted before it, a
+frame in bk_tx's next slot cannot go whole ahead of the resend, and an
+aborted SYN or ARP reply cannot go out again ahead of it.
 
 A resend or rewind of a session that has a frame in bk_tx waits for that
 frame's done, as before, so a frame that rolls back never has bytes sent
@@ -997,8 +1042,8 @@ of no session is offered again by bk_rxp.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below the
-retransmission classes (resend and go-back) and below a frame of bk_con that
-can be granted in the same cycle, and above the FIN and keepalive probe sent
+retransmission classes (resend and go-back) and below a pending copy or a
+frame of bk_con that can be granted in the same cycle, and above the FIN and keepalive probe sent
 again, pure ACKs, data and probes. The retransmission classes rank above the
 control frames of bk_con, which wait while a retransmission is pending. It waits behind
 retransmissions because a RST for a stranger has no deadline, while a
