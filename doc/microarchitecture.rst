@@ -321,8 +321,9 @@ mac_rx_bytes        4
 mac_rx_status       4     FCS, length, error character, overflow
 =================== ===== ====================================================
 
-bk_mac also drives ``mac_up`` (high once the MAC domain is out of reset and
-both FIFOs are flushed; ``mac_tx_ready`` is low while it is low) and the
+bk_mac also drives ``mac_up`` to bk_csr and bk_sch (high once the MAC domain
+is out of reset and both FIFOs are flushed; ``mac_tx_ready`` is low while it is
+low) and the
 one-cycle core-domain pulses ``mac_err_rx_fcs``, ``mac_err_rx_length``,
 ``mac_err_rx_char``, ``mac_err_rx_overflow`` and ``mac_err_tx_underrun``. A
 transmit frame starts on the line once the MAC side holds two beats or a last
@@ -394,7 +395,8 @@ again.
 rxp_sch_rst_valid      1     a RST is waiting for its grant
 sch_rxp_rst_ready      1     the RST was granted, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
-sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
+sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted or lost
+                             at a MAC reset
 rxp_sch_rst_seq        32    SEG.ACK, or 0 when the segment has no ACK
 rxp_sch_rst_ack_en     1     the segment has no ACK, so the RST carries one
 rxp_sch_rst_ack        32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
@@ -1064,7 +1066,23 @@ never goes to the line ahead of the retransmission that preempts that frame.
 A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
 and that a retransmission then aborts, has a done with ``commit`` low and is
 offered again once the MAC is up (R-35).
-bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
+
+bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``, from a
+register. A done with ``commit`` low goes on in the cycle after it reaches
+bk_sch. A done with ``commit`` high is held for ``BK_SCH_RST_SETTLE`` (10)
+cycles while bk_sch watches ``mac_up``. If the MAC stays up, the done goes on
+with ``commit`` high. If ``mac_up`` falls, it goes on at once with ``commit``
+low and bk_rxp offers the RST again, which bk_sch grants once a resend allows
+and bk_tx sends once the MAC is up. The hold covers a RST whose beats bk_mac
+took in the cycles between the fall of ``mac_rst_n`` and the fall of
+``mac_up``. Such a RST shows a commit at bk_tx, and the flush of the transmit
+FIFO drops it before it starts. In ``rst-mac-reset-retx`` (seed 1) a RST whose
+done came up to 10 cycles before ``mac_up`` fell was never on the line, one
+whose done came 10 to 12 cycles before was cut, and one whose done came 12 or
+more cycles before was sent whole, so the hold of 10 cycles sends no RST twice
+whole. A RST that waits in the FIFO behind another frame starts later than
+this and can still be lost. The next RST of bk_rxp waits for the hold, so two
+RSTs back to back leave 10 cycles further apart than before.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
 addresses and ports of bk_rxp in place of the session's settings. It is 54
