@@ -305,14 +305,35 @@ never limits the send window.
 
 A segment sent again starts on the line within 100 ns of the third duplicate
 ACK (its last byte on the receive 25GMII) or of the RTO expiry. To meet this,
-it aborts a frame that is on its way to the line for another purpose: new
-data, an order sent alone with a cutoff of 0 (speculative or not), a window
-probe, a keepalive probe and a RST for a segment of no session. Such a frame
-ends with a poisoned FCS and its terminate and consumes no sequence space. Its
-bytes leave later from the session's partition in stream order, and a probe
-or RST is sent again after the retransmission. Pure ACKs, ARP frames and the
-other control segments are not aborted, and wait while a retransmission is
-pending. A retransmission never aborts another one, so when two sessions
+it aborts every frame that is on its way to the line, of any session, except
+another retransmission: new data, an order sent alone with a cutoff of 0
+(speculative or not), a window probe, a keepalive probe, a pure ACK, a SYN, a
+FIN or a RST of a session, the ACK of a SYN-ACK, an ARP request or reply, and
+a RST for a segment of no session. While a retransmission is pending no other
+frame starts. An aborted frame ends with a poisoned FCS and its terminate,
+consumes no sequence space and is sent again after the retransmission:
+
+=============================== ===================================================
+Aborted frame                   What the peer sees next
+=============================== ===================================================
+new data, probe                 its bytes from the session's partition, in stream
+                                order
+pure ACK                        an ACK of the same or a later rcv_nxt, because the
+                                pending or duplicate ACK that it carried is cleared
+                                only by a frame sent whole
+FIN                             the FIN with the same sequence number, after any
+                                data that is sent again first
+SYN, ACK of a SYN-ACK, RST      the same segment
+ARP request, ARP reply          the same frame, a reply to its requester
+keepalive probe, RST for a      as given under Keepalive and Segments for no
+segment of no session           session
+=============================== ===================================================
+
+For you on the host, an aborted frame changes nothing: no counter moves until
+the frame is sent whole, a SYN sent again is not one of the SYN retries of
+RETRIES bits 3:0 and does not restart the SYN timer, and a session that is
+reset with an aborted RST reports CLOSED only after the RST sent again has
+been taken by the MAC. A retransmission never aborts another one, so when two sessions
 retransmit within a few nanoseconds of each other the second waits for the
 first to leave the line. This is the one case in which the 100 ns does not
 hold: behind a first retransmission of 1,460 bytes the second starts up to

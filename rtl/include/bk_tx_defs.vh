@@ -46,4 +46,5 @@ localparam [3:0] BK_SCH_CL_FIN = 4'd6;
 localparam [3:0] BK_SCH_CL_STAGE = 4'd7;
 localparam [3:0] BK_SCH_CL_EARLY = 4'd8;
 localparam [3:0] BK_SCH_CL_REPLY = 4'd9;
+localparam [3:0] BK_SCH_CL_AGAIN = 4'd10;  // copy of an aborted control frame
 /* verilator lint_on UNUSEDPARAM */
