@@ -1069,20 +1069,27 @@ offered again once the MAC is up (R-35).
 
 bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``, from a
 register. A done with ``commit`` low goes on in the cycle after it reaches
-bk_sch. A done with ``commit`` high is held for ``BK_SCH_RST_SETTLE`` (10)
-cycles while bk_sch watches ``mac_up``. If the MAC stays up, the done goes on
-with ``commit`` high. If ``mac_up`` falls, it goes on at once with ``commit``
-low and bk_rxp offers the RST again, which bk_sch grants once a resend allows
-and bk_tx sends once the MAC is up. The hold covers a RST whose beats bk_mac
-took in the cycles between the fall of ``mac_rst_n`` and the fall of
-``mac_up``. Such a RST shows a commit at bk_tx, and the flush of the transmit
-FIFO drops it before it starts. In ``rst-mac-reset-retx`` (seed 1) a RST whose
-done came up to 10 cycles before ``mac_up`` fell was never on the line, one
-whose done came 10 to 12 cycles before was cut, and one whose done came 12 or
-more cycles before was sent whole, so the hold of 10 cycles sends no RST twice
-whole. A RST that waits in the FIFO behind another frame starts later than
-this and can still be lost. The next RST of bk_rxp waits for the hold, so two
-RSTs back to back leave 10 cycles further apart than before.
+bk_sch. bk_mac can drop a RST at a MAC reset while bk_tx still reports a
+commit, in two ways. The flush of the transmit FIFO drops the beats that
+bk_mac took before ``mac_up`` fell, and bk_mac drops the rest of a frame cut
+this way when the MAC is up again. bk_sch therefore hands a committed RST
+back as aborted in these cases:
+
+* ``mac_up`` fell between the third cycle after the RST's grant, when bk_mac
+  can hold its beat 0, and its done,
+* ``mac_up`` falls in the ``BK_SCH_RST_SETTLE`` (10) cycles after its done.
+
+Otherwise the done goes on with ``commit`` high after those 10 cycles. bk_rxp
+offers a RST handed back as aborted again, and bk_sch grants it once a resend
+allows and bk_tx sends it once the MAC is up. A RST granted while the MAC is
+down has no fall in its time and goes whole once the MAC is up. In
+``rst-mac-reset-retx`` (seed 1) a RST whose done came up to 10 cycles before
+``mac_up`` fell was never on the line, one whose done came 10 to 12 cycles
+before was cut, and one whose done came 12 or more cycles before was sent
+whole, so the hold of 10 cycles sends no RST twice whole. A RST that waits in
+the FIFO behind another frame starts later than this and can still be lost.
+The next RST of bk_rxp waits for the hold, so two RSTs back to back leave 10
+cycles further apart than before.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
 addresses and ports of bk_rxp in place of the session's settings. It is 54
