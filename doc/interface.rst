@@ -455,11 +455,13 @@ held gets no RST and is only counted, and the peer's next retransmission is
 answered instead. A RST waits while any retransmission is pending and is sent
 ahead of new data and pure ACKs. A retransmission can abort a RST on its way
 to the line, like a new-data frame, and the RST is then sent again after it.
-A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
-once the MAC is up, except a RST whose first beat had already been handed to
-the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
-is not sent again, unless a retransmission aborts it while the engine still
-holds its later beats, in which case it is sent again once the MAC is up.
+A core reset drops the RSTs held. A MAC reset leaves them, and a RST that had
+not started on the line when ``mac_rst_n`` fell is sent once the MAC is up,
+also when the engine had already handed it to the MAC. A RST that had started
+ends with a poisoned FCS like any frame cut by the reset, and it can be sent
+again once the MAC is up. A RST that waits in the MAC behind a frame that the
+reset cuts can be lost, and the peer's next retransmission is answered
+instead.
 
 No RST is sent for a segment that fails a check before the match (see Errors),
 for a frame addressed to another IP address (counted in RX_UNMATCHED), or for
