@@ -1075,14 +1075,16 @@ bk_mac took before ``mac_up`` fell, and bk_mac drops the rest of a frame cut
 this way when the MAC is up again. bk_sch therefore hands a committed RST
 back as aborted in these cases:
 
-* ``mac_up`` fell between the third cycle after the RST's grant, when bk_mac
-  can hold its beat 0, and its done,
+* ``mac_up`` fell before the RST's done but at least four cycles after its
+  grant and after the done of every frame granted ahead of it, by which time
+  bk_mac holds its beat 0,
 * ``mac_up`` falls in the ``BK_SCH_RST_SETTLE`` (10) cycles after its done.
 
 Otherwise the done goes on with ``commit`` high after those 10 cycles. bk_rxp
 offers a RST handed back as aborted again, and bk_sch grants it once a resend
 allows and bk_tx sends it once the MAC is up. A RST granted while the MAC is
-down has no fall in its time and goes whole once the MAC is up. In
+down, or still waiting in bk_tx behind a frame that the reset cuts, goes
+whole once the MAC is up and is not handed back. In
 ``rst-mac-reset-retx`` (seed 1) a RST whose done came up to 10 cycles before
 ``mac_up`` fell was never on the line, one whose done came 10 to 12 cycles
 before was cut, and one whose done came 12 or more cycles before was sent
