@@ -682,6 +682,7 @@ module bk_sch (
       .tx_sch_rej_valid      (tx_sch_rej_valid),
       .tx_sch_rej_session    (tx_sch_rej_session),
       .mac_up                (mac_up),
+      .sch_grant             (sch_grant),
       .sch_grant_reply       (sch_grant_reply),
       .sch_done_valid_d1     (sch_done_valid_d1),
       .sch_done_commit_d1    (sch_done_commit_d1),

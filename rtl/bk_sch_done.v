@@ -22,6 +22,7 @@ module bk_sch_done (
     input  wire [   5:0] tx_sch_rej_session,
     // MAC out of reset and flushed, and the grant of a RST of no session
     input  wire          mac_up,
+    input  wire          sch_grant,
     input  wire          sch_grant_reply,
     // registered done
     output reg           sch_done_valid_d1,
@@ -158,20 +159,26 @@ module bk_sch_done (
 
   // Hand a RST of no session back to bk_rxp as aborted when a MAC reset may have dropped it,
   // although its done shows a commit. bk_mac takes beat 0 two cycles after the grant at the
-  // earliest, so a fall of mac_up from the third cycle after the grant on finds beats in the
-  // transmit FIFO, which the flush drops, and bk_mac drops the rest of the frame after the reset.
+  // earliest, and not before the done of every frame granted ahead of it. A fall of mac_up some
+  // cycles after both then finds beats in the transmit FIFO, which the flush drops, and bk_mac
+  // drops the rest of the frame after the reset. A fall before that leaves the whole RST to go
+  // once the MAC is up.
   // After the done, the RST is confirmed only once the MAC has stayed up for the cycles its last
   // beats can still wait in the FIFO. A RST still waiting blocks the next one, as bk_rxp offers
   // none until the done.
   localparam [3:0] RST_SETTLE = BK_SCH_RST_SETTLE[3:0];
   reg sch_mac_up_q;
+  reg [1:0] sch_tx_count_q;
+  reg [1:0] sch_rst_ahead_q;
   reg sch_rst_fly_q;
   reg [1:0] sch_rst_age_q;
   reg sch_rst_cut_q;
   reg sch_rst_wait_q;
   reg [3:0] sch_rst_count_q;
   wire sch_rst_done = sch_done_valid_d1 && sch_done_reply;
-  wire sch_rst_cut_now = sch_rst_fly_q && (sch_rst_age_q == 2'd3) && sch_mac_up_q && !mac_up;
+  wire [1:0] sch_tx_count = sch_tx_count_q - {1'b0, tx_sch_done_valid};
+  wire sch_rst_cut_now = sch_rst_fly_q && (sch_rst_ahead_q == 2'd0) && (sch_rst_age_q == 2'd3) &&
+      sch_mac_up_q && !mac_up;
   wire sch_rst_cut = sch_rst_cut_q || sch_rst_cut_now;
   wire sch_rst_sent = sch_rst_done && sch_done_commit_d1 && !sch_rst_cut;
   wire sch_rst_lost = sch_rst_wait_q && !sch_mac_up_q;
@@ -179,6 +186,8 @@ module bk_sch_done (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_mac_up_q <= 1'b0;
+      sch_tx_count_q <= 2'd0;
+      sch_rst_ahead_q <= 2'd0;
       sch_rst_fly_q <= 1'b0;
       sch_rst_age_q <= 2'd0;
       sch_rst_cut_q <= 1'b0;
@@ -187,18 +196,23 @@ module bk_sch_done (
       sch_rxp_rst_done <= 1'b0;
       sch_rxp_rst_commit <= 1'b0;
     end else begin
-      sch_mac_up_q <= mac_up;
+      sch_mac_up_q   <= mac_up;
+      sch_tx_count_q <= sch_tx_count + {1'b0, sch_grant};
 
-      // Track the RST from its grant to its done
+      // Track the RST from its grant to its done, and the frames ahead of it in bk_tx
       if (sch_grant_reply) begin
-        sch_rst_fly_q <= 1'b1;
-        sch_rst_age_q <= 2'd0;
-        sch_rst_cut_q <= 1'b0;
+        sch_rst_fly_q   <= 1'b1;
+        sch_rst_ahead_q <= sch_tx_count;
+        sch_rst_age_q   <= 2'd0;
+        sch_rst_cut_q   <= 1'b0;
       end else begin
         if (sch_rst_done) begin
           sch_rst_fly_q <= 1'b0;
         end
-        if (sch_rst_age_q != 2'd3) begin
+        if (tx_sch_done_valid && (sch_rst_ahead_q != 2'd0)) begin
+          sch_rst_ahead_q <= sch_rst_ahead_q - 2'd1;
+          sch_rst_age_q   <= 2'd0;
+        end else if (sch_rst_age_q != 2'd3) begin
           sch_rst_age_q <= sch_rst_age_q + 2'd1;
         end
         if (sch_rst_cut_now) begin
