@@ -64,13 +64,13 @@ where the known issues say otherwise.
   data and probe classes, round-robin across 64 sessions in a two-level pick,
   a send window of min(peer window, cwnd), and commits at the last unaborted
   beat. Retransmissions rank above every other class.
-- Retransmission preemption: a resend or rewind request aborts a new-data,
-  early, staging or window-probe frame, a keepalive probe and a RST for a
-  segment of no session on its way to the line, the resending session's own
+- Retransmission preemption: a resend or rewind request aborts every frame on
+  its way to the line but another retransmission, the resending session's own
   staging frame included. The aborted frame ends with a poisoned FCS and its
   terminate and consumes no sequence space. Its bytes leave later from the
-  partition in stream order, and an aborted probe or RST is sent again. A
-  retransmission never aborts another one.
+  partition in stream order, and an aborted pure ACK, probe, control frame,
+  ARP frame or RST is sent again. Nothing else is granted while a
+  retransmission waits. A retransmission never aborts another one.
 - Segments built from header fields with both checksums, and payload sums from
   16-bit prefix sums per 32-byte row of the retransmission buffer.
 - A 256 KiB retransmission buffer with 4 KiB to 256 KiB partitions, ACKs at
@@ -278,11 +278,24 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   long-frame rows above. The harness also cannot see the timer's deadline,
   and counts a RST cut after its first beat as one that waited. The test's
   other checks pass.
-- `rst-mac-reset-retx` fails. A RST for no session due 7.5 ns after
-  `mac_rst_n` falls, with session 0's resend due, is never sent, in 2 of the
-  9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
-  interface says it is sent once the MAC is up (review row R-35). The SYN is
-  counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
+- A RST for a segment of no session that waits in the MAC's transmit FIFO
+  behind a frame that a MAC reset cuts can be lost. bk_sch hands a RST back
+  to bk_rxp when the MAC goes down while its beats are in flight or in the 10
+  core cycles after its done, which covers a RST that the MAC took alone
+  (`rst-mac-reset-retx`), but a RST that starts later than that behind
+  another frame is dropped with the FIFO. The peer's next retransmission is
+  answered instead.
+- bk_sch names every frame but a retransmission for its abort and sends an
+  aborted pure ACK, control frame or ARP frame again, but bk_tx still ends
+  only new-data, early, staging and probe frames, keepalive probes and RSTs
+  for segments of no session. Until bk_tx ends the other kinds too, a pure
+  ACK, a SYN, FIN or RST of a session or an ARP frame in bk_tx goes whole
+  ahead of the retransmission, and no top-level test aborts one.
+- bk_sch drives `sch_tx_valid`, `sch_ing_stg_grant`, `sch_bat_erl_grant` and
+  `sch_rxp_rst_ready` through logic from its inputs `tx_sch_ready`,
+  `con_init_*`, `con_clear_*` and `trx_snd_una`, where every unit output
+  should come from a flop (`make synth-units`, ports run: -791.3 ps from
+  `trx_snd_una` to `sch_tx_valid`).
 - `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
   of about half an hour. The four proofs already run side by side, and the
   bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
