@@ -321,8 +321,9 @@ mac_rx_bytes        4
 mac_rx_status       4     FCS, length, error character, overflow
 =================== ===== ====================================================
 
-bk_mac also drives ``mac_up`` (high once the MAC domain is out of reset and
-both FIFOs are flushed; ``mac_tx_ready`` is low while it is low) and the
+bk_mac also drives ``mac_up`` to bk_csr and bk_sch (high once the MAC domain
+is out of reset and both FIFOs are flushed; ``mac_tx_ready`` is low while it is
+low) and the
 one-cycle core-domain pulses ``mac_err_rx_fcs``, ``mac_err_rx_length``,
 ``mac_err_rx_char``, ``mac_err_rx_overflow`` and ``mac_err_tx_underrun``. A
 transmit frame starts on the line once the MAC side holds two beats or a last
@@ -396,7 +397,8 @@ again.
 rxp_sch_rst_valid      1     a RST is waiting for its grant
 sch_rxp_rst_ready      1     the RST was granted, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
-sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
+sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted or lost
+                             at a MAC reset
 rxp_sch_rst_seq        32    SEG.ACK, or 0 when the segment has no ACK
 rxp_sch_rst_ack_en     1     the segment has no ACK, so the RST carries one
 rxp_sch_rst_ack        32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
@@ -896,7 +898,8 @@ bk_sch           decision register and grant, staging and early-start grants,
                  early-frame latch, abort, status toward bk_con
 bk_sch_pick      registered level requests, candidates, the two-level pick and
                  the choice of class, round-robin pointers
-bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again
+bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again,
+                 the copy of the last control frame granted
 bk_sch_state     per-session state (rd, snd_max, closed boundary, counts and
                  flags) and the flags the pick reads
 bk_sch_done      registered done event, commits, carried ACKs and counters
@@ -945,20 +948,60 @@ check are taken in the cycle before, so the frame of bk_con reaches the
 decision register through its kind and valid only. A FIN whose session
 receives a close notice is therefore granted a cycle later than before.
 
-A retransmission preempts the frames that bk_tx holds for other purposes.
-``sch_tx_abort`` is a one-cycle pulse that ends every frame of these kinds that
-bk_tx holds in either slot, in the cycle of the pulse:
+A retransmission preempts every other frame that bk_tx holds.
+``sch_tx_abort`` is a one-cycle pulse that ends every frame that bk_tx holds
+in either slot, in the cycle of the pulse, except a retransmission:
 
 * new data, a zero-window probe and an early frame, before or after its latch,
 * a staging frame, of the resending session or another,
-* a RST for a segment of no session and a keepalive probe.
+* a pure ACK, a duplicate ACK included,
+* a control frame of a session (SYN, the ACK of the SYN-ACK, FIN, RST and
+  keepalive probe),
+* an ARP request or reply,
+* a RST for a segment of no session.
 
-Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
-are never aborted. bk_tx sends a poisoned last beat in place of the beat that
-the frame would have sent in that cycle, or drops a frame that has not sent
-its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
-after the pulse. A frame whose last beat has already gone is not touched and
+bk_tx decides which of the frames it holds the pulse ends
+(``tx_hdr_abortable``), and bk_sch counts the same kinds. A retransmission is
+never aborted. bk_tx sends a poisoned last beat in place of the beat that the
+frame would have sent in that cycle, or drops a frame that has not sent its
+beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle after
+the pulse. A frame whose last beat has already gone is not touched and
 commits.
+
+An aborted frame consumes no sequence space and leaves no commit, so nothing
+that a commit clears or moves is touched. Each kind is queued again as
+follows:
+
+================================ ==============================================
+Aborted frame                    Queued again by
+================================ ==============================================
+new data, probe, staging, early  rollback of rd, the bytes leave from the
+                                 partition
+pure or duplicate ACK            bk_trx, whose pending ACK or duplicate ACK
+                                 count stays as it was, so the pick offers the
+                                 ACK again
+FIN                              bk_sch, the FIN sent again at the closed
+                                 boundary with the same sequence number
+keepalive probe                  bk_sch, the probe sent again (R-34)
+SYN, ACK of the SYN-ACK, RST,    bk_sch, from a copy of the frame taken at its
+ARP request, ARP reply           grant
+RST for a segment of no session  bk_rxp, which offers it until a commit
+================================ ==============================================
+
+bk_con lets a control frame go at its grant, so bk_sch keeps a copy of the
+last control frame that it granted (kind, session, sequence number, ack,
+and the ARP target's MAC and IP address). Only the newest grant can be in
+bk_tx's header slot, and a control frame carries no payload, so the frame
+that an abort ends is always the one in the copy. The done of an aborted
+SYN, ACK, RST or ARP frame marks the copy pending, and the pending copy is
+offered as a control frame ahead of bk_con's next one, with its sequence
+number, ack and ARP target unchanged. An ARP reply therefore goes to its
+requester, and a SYN sent again is not a retry of bk_con, whose timer and
+retry count run from the first grant. A pending copy of a session keeps
+``sch_con_busy`` of that session high and ``sch_con_drained`` low, so bk_con
+does not clear the session before its RST has left. A clear of the session
+drops a pending copy of a SYN, an ACK, a RST or an ARP request, and a pending
+ARP reply, which uses session 0 only as its channel, is never dropped.
 
 bk_sch raises the pulse in the cycle after a resend or rewind request arrives,
 or in any later cycle while one is pending, when bk_tx holds an abortable frame
@@ -969,15 +1012,19 @@ the ones already ended, so it never raises the pulse while bk_tx holds none.
 After a pulse it raises no other until bk_tx holds no abortable frame.
 Without that wait, the random traffic of ``make test-schtx`` with 3 percent
 loss was resent without end, because every resend also ended the frames
-granted since the one before. From the
-cycle after a request arrives until no request is pending, bk_sch grants
-retransmissions only. A rewind stays pending until its first go-back segment
-is granted, as long as the window lets that segment go, so that no staging or
-new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
-ACK included, waits, and one that was decided in the arrival cycle is
-withdrawn at its grant. The pulse therefore ends exactly the frames that were
-granted before it, and a new-data frame in bk_tx's next slot cannot go whole
-ahead of the resend.
+granted since the one before.
+
+Retransmissions rank first. From the cycle after a request arrives until no
+request is pending, bk_sch grants retransmissions only. A rewind stays
+pending until its first go-back segment is granted, as long as the window
+lets that segment go, so that no staging or new-data frame is granted in the
+cycles between the rewind and the go-back. Every other frame waits: a
+control frame of bk_con, a pending copy, the FIN and keepalive probe sent
+again, a RST for a segment of no session, a pure ACK, and staging and early
+frames. One that was decided in the arrival cycle is withdrawn at its grant.
+The pulse therefore ends exactly the frames that were granted before it, a
+frame in bk_tx's next slot cannot go whole ahead of the resend, and an
+aborted SYN or ARP reply cannot go out again ahead of it.
 
 A resend or rewind of a session that has a frame in bk_tx waits for that
 frame's done, as before, so a frame that rolls back never has bytes sent
@@ -998,8 +1045,8 @@ of no session is offered again by bk_rxp.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below the
-retransmission classes (resend and go-back) and below a frame of bk_con that
-can be granted in the same cycle, and above the FIN and keepalive probe sent
+retransmission classes (resend and go-back) and below a pending copy or a
+frame of bk_con that can be granted in the same cycle, and above the FIN and keepalive probe sent
 again, pure ACKs, data and probes. The retransmission classes rank above the
 control frames of bk_con, which wait while a retransmission is pending. It waits behind
 retransmissions because a RST for a stranger has no deadline, while a
@@ -1020,7 +1067,32 @@ never goes to the line ahead of the retransmission that preempts that frame.
 A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
 and that a retransmission then aborts, has a done with ``commit`` low and is
 offered again once the MAC is up (R-35).
-bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
+
+bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``, from a
+register. A done with ``commit`` low goes on in the cycle after it reaches
+bk_sch. bk_mac can drop a RST at a MAC reset while bk_tx still reports a
+commit, in two ways. The flush of the transmit FIFO drops the beats that
+bk_mac took before ``mac_up`` fell, and bk_mac drops the rest of a frame cut
+this way when the MAC is up again. bk_sch therefore hands a committed RST
+back as aborted in these cases:
+
+* ``mac_up`` fell before the RST's done but at least four cycles after its
+  grant and after the done of every frame granted ahead of it, by which time
+  bk_mac holds its beat 0,
+* ``mac_up`` falls in the ``BK_SCH_RST_SETTLE`` (10) cycles after its done.
+
+Otherwise the done goes on with ``commit`` high after those 10 cycles. bk_rxp
+offers a RST handed back as aborted again, and bk_sch grants it once a resend
+allows and bk_tx sends it once the MAC is up. A RST granted while the MAC is
+down, or still waiting in bk_tx behind a frame that the reset cuts, goes
+whole once the MAC is up and is not handed back. In
+``rst-mac-reset-retx`` (seed 1) a RST whose done came up to 10 cycles before
+``mac_up`` fell was never on the line, one whose done came 10 to 12 cycles
+before was cut, and one whose done came 12 or more cycles before was sent
+whole, so the hold of 10 cycles sends no RST twice whole. A RST that waits in
+the FIFO behind another frame starts later than this and can still be lost.
+The next RST of bk_rxp waits for the hold, so two RSTs back to back leave 10
+cycles further apart than before.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
 addresses and ports of bk_rxp in place of the session's settings. It is 54

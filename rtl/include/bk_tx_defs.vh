@@ -33,6 +33,7 @@ localparam integer BK_TX_ID_W = 2;
 localparam integer BK_SCH_SPAN_W = 21;
 localparam integer BK_SCH_STALE = 4;  // cycles a session is masked after a change
 localparam integer BK_SCH_HOLD = 6;  // cycles a level request is ignored after a commit
+localparam integer BK_SCH_RST_SETTLE = 10;  // cycles a RST of no session waits for a MAC reset
 
 // Scheduler classes of the decided frame
 localparam integer BK_SCH_CL_W = 4;
@@ -46,4 +47,5 @@ localparam [3:0] BK_SCH_CL_FIN = 4'd6;
 localparam [3:0] BK_SCH_CL_STAGE = 4'd7;
 localparam [3:0] BK_SCH_CL_EARLY = 4'd8;
 localparam [3:0] BK_SCH_CL_REPLY = 4'd9;
+localparam [3:0] BK_SCH_CL_AGAIN = 4'd10;  // copy of an aborted control frame
 /* verilator lint_on UNUSEDPARAM */

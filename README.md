@@ -64,13 +64,13 @@ where the known issues say otherwise.
   data and probe classes, round-robin across 64 sessions in a two-level pick,
   a send window of min(peer window, cwnd), and commits at the last unaborted
   beat. Retransmissions rank above every other class.
-- Retransmission preemption: a resend or rewind request aborts a new-data,
-  early, staging or window-probe frame, a keepalive probe and a RST for a
-  segment of no session on its way to the line, the resending session's own
+- Retransmission preemption: a resend or rewind request aborts every frame on
+  its way to the line but another retransmission, the resending session's own
   staging frame included. The aborted frame ends with a poisoned FCS and its
   terminate and consumes no sequence space. Its bytes leave later from the
-  partition in stream order, and an aborted probe or RST is sent again. A
-  retransmission never aborts another one.
+  partition in stream order, and an aborted pure ACK, probe, control frame,
+  ARP frame or RST is sent again. Nothing else is granted while a
+  retransmission waits. A retransmission never aborts another one.
 - Segments built from header fields with both checksums, and payload sums from
   16-bit prefix sums per 32-byte row of the retransmission buffer.
 - A 256 KiB retransmission buffer with 4 KiB to 256 KiB partitions, ACKs at
