@@ -673,14 +673,17 @@ From R to the resend's first beat at bk_mac (``tx_mac_valid``):
        grant
      - 2
      - ``sch_tx_valid``
-   * - grant of a frame read from bk_rtx to its first beat
-     - 11
+   * - grant of a frame read from bk_rtx to its beat 0
+     - 2
+     - ``tx_mac_valid``
+   * - grant of a frame read from bk_rtx to its beat 1
+     - 9
      - ``tx_mac_valid``
 
-On the transmit side, the resend's first beat at bk_mac is followed by its
-second beat one core cycle later, which crosses the transmit FIFO in 3 to 4
-MAC cycles, and the start character follows 2 MAC cycles after that: 14.5 to
-17.1 ns (``make measure-retx`` gave 14.8 to 16.9 ns on an idle line). A frame
+On the transmit side, bk_mac starts the resend once it holds two beats. Beat 0
+waits in the transmit FIFO, and beat 1 crosses it in 3 to 4 MAC cycles, and
+the start character follows 2 MAC cycles after that: 12.8 to 15.4 ns after
+beat 1 is at bk_mac. A frame
 ahead of the resend holds the line until its end, and the start character of
 the next frame comes at the earliest after the frame's FCS, its terminate and
 12 idle characters. Two bounds follow from this:
@@ -701,8 +704,8 @@ the next frame comes at the earliest after the frame's FCS, its terminate and
   gap holds the line for 11 MAC cycles (28.16 ns), so the next start
   character is at most 45.26 ns after cycle F.
 
-The resend starts at the later of the two times: its own first beat plus
-17.1 ns, and the end of the line held by the frame ahead. The table gives
+The resend starts at the later of the two times: its own beat 1 plus
+15.4 ns, and the end of the line held by the frame ahead. The table gives
 each kind of frame that can hold the line at R in its worst placement, with
 the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
 after the RTO deadline).
@@ -713,29 +716,29 @@ after the RTO deadline).
 
    * - Frame held at R
      - What the resend waits for
-     - First beat of the resend
+     - Beat 1 of the resend
      - Line free (ns after R)
      - After the third duplicate ACK (ns)
      - After the RTO deadline (ns)
    * - none
      - its grant and read
-     - R+13, R+19 after a rewind
+     - R+11, R+17 after a rewind
      -
-     - 86.47
-     - 64.05
+     - 81.25
+     - 58.84
    * - new data, early frame after its latch or zero-window probe of another
        session
      - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2
        or behind the held beat, and its read is cancelled (R+4) before the
        resend's read
-     - R+16
+     - R+14
      - 55.50
      - 102.26
      - 69.41
    * - staging frame of another session
      - the FIFO: aborted as new data, its staging rows drain beside the
        resend's read
-     - R+13
+     - R+11
      - 55.50
      - 102.26
      - 69.41
@@ -743,37 +746,37 @@ after the RTO deadline).
      - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
        at most two cycles after R+2), then a grant two cycles after the
        registered done, or the rewind in the cycle after it
-     - R+19, R+25 after a rewind
+     - R+17, R+23 after a rewind
      - 55.50
      - 102.26
-     - 74.49
+     - 69.41
    * - early frame of another session before its latch
      - the poisoned beat, behind its beat 0 in the FIFO
-     - R+13, R+19 after a rewind
+     - R+11, R+17 after a rewind
      - 48.74
      - 95.50
-     - 64.05
+     - 62.65
    * - pure ACK (54 bytes, 7 beats)
      - granted in R at the latest, its last beat leaves bk_tx's header slot
        in R+8
-     - R+19
+     - R+17
      - 48.74
-     - 96.90
-     - 64.05
+     - 95.50
+     - 62.65
    * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
      - granted in R at the latest, its last beat leaves the header slot in
        R+9
-     - R+20
+     - R+18
      - 48.74
-     - 98.64
-     - 65.79
+     - 95.50
+     - 62.65
    * - RST for a segment of no session, keepalive probe
      - aborted, it leaves the header slot by R+2 without a beat or with a
        poisoned one
-     - R+13, R+19 after a rewind
+     - R+11, R+17 after a rewind
      - 47.00
      - 93.76
-     - 64.05
+     - 60.91
    * - RST for a segment of no session or keepalive probe in bk_tx's header
        slot behind a long frame whose last beat bk_mac takes in R at the
        latest
@@ -781,7 +784,7 @@ after the RTO deadline).
        probe: its beat 0 is presented in R+1 at the latest and held while
        the FIFO is full, so the poisoned beat follows it and the frame,
        padded to 60 bytes, holds the line for 11 MAC cycles
-     - R+13, R+19 after a rewind
+     - R+11, R+17 after a rewind
      - 79.36
      - 126.12
      - 93.27
@@ -789,7 +792,7 @@ after the RTO deadline).
        long abortable frame, or in the FIFO behind a long frame's tail
      - the long frame's line time as above, then the short frame, which is
        not aborted and holds the line for 11 MAC cycles
-     - R+20
+     - R+18
      - 83.66
      - 130.42
      - 97.57
@@ -807,8 +810,8 @@ probe that has started presents its poisoned beat in R+1 and is padded to 60
 bytes on the line. No frame but a retransmission is granted from R+1 on while
 a retransmission is pending (see below), so the short frames can be granted
 in cycle R at the latest, because their decision was made in R-1 before the
-request was seen. After a rewind the resend's own first beat comes in R+19,
-so no row is below 64.05 ns after the RTO deadline.
+request was seen. After a rewind the resend's own beat 1 comes in R+17,
+so no row is below 58.84 ns after the RTO deadline.
 
 A RST or keepalive probe that waits in bk_tx's header slot behind a long frame
 is not always aborted before it starts. When bk_mac takes the long frame's
@@ -821,8 +824,8 @@ for 11 MAC cycles more, up to R + 79.36 ns. When bk_mac takes the long
 frame's last beat in R+1 or later, beat 0 would be sent in the cycle of the
 abort, so the RST leaves without a beat. ``rst-retx-abort`` (seed 1) meets
 this placement in rounds 28 and 33. In round 28 bk_mac takes the long frame's
-last beat in R and the RST's beat 0 in R+2, the resend's first beat comes in
-R+19, the cut RST starts R + 46.92 ns and the resend R + 75.08 ns, which is
+last beat in R and the RST's beat 0 in R+2, the cut RST starts R + 46.92 ns
+and the resend, behind it, R + 75.08 ns, which is
 87.4 ns after the timer's deadline and 101.76 ns after the test's own
 deadline. Round 33 takes the last beat in R-1 and gives R + 73.33 ns, 86.4 ns
 after the timer's deadline.
@@ -844,8 +847,8 @@ because a started frame is padded to 60 bytes, so such a frame must also wait
 to be granted until the long frame's tail has left the FIFO.
 ``make measure-retx`` samples neither worst placement, because its new-data
 frames are early frames of one length and its short frames come alone. The
-rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
-(a pure ACK alone at R) and 86.47 ns on an idle line.
+rows that hold are 95.50 ns (a pure ACK or a control frame of bk_con alone at
+R, whose line time decides) and 81.25 ns on an idle line.
 
 bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
 beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
@@ -855,10 +858,10 @@ For the resending session's own aborted frame, the resend no longer waits the
 session's aborted frame makes its pending resend a candidate of the next
 cycle, as a resend request is in the cycle it arrives, because the resend
 reads una and snd_max, which the aborted frame leaves alone. Without it the
-resend's own first beat would come at R+23 (103.86 ns). The rows of the short
-frames alone at R rely on the hold of every grant but a retransmission's from
-R+1 on: without it a control frame decided in R would be granted in R+1 and
-put the resend at 100.38 ns. A staging frame of another session relies on
+resend's own beat 1 would come at R+21 (98.64 ns). The hold of every grant but
+a retransmission's from R+1 on keeps the short frames ahead of the resend to
+those granted in R. A control frame decided in R and granted in R+1 would put
+the resend at 97.24 ns. A staging frame of another session relies on
 bk_tx taking the rows of an aborted staging frame beside the read port, so
 that the resend's read does not wait for them.
 
@@ -927,13 +930,91 @@ also when the FIN is sent again. A control frame that takes rd waits until
 its session is open and settled. An ARP request or reply has no sequence number
 and is granted whatever the state of its session, because a request goes out
 before the session opens and a reply uses session 0 only as its channel.
-bk_tx starts a frame without payload two cycles after its
-grant. A frame with payload from bk_rtx starts once its payload sum is in, two
-cycles after the sum, so that the MAC is never left without a beat between the
-header and the payload. A staging frame starts at its grant, as described under
-the order-to-wire path, and holds its last beat until its verdict is in. The
-done event of a frame comes one cycle after its last beat and carries the ack
-field and its time stamp.
+bk_tx starts a frame without payload two cycles after its grant. A staging
+frame starts at its grant, as described under the order-to-wire path, and holds
+its last beat until its verdict is in. A frame read from bk_rtx (new data, a
+retransmission, a zero-window probe) also sends its beat 0 two cycles after its
+grant, and sends its header beats while the segment read and its payload sum
+are in flight, as described below. The done event of a frame comes one cycle
+after its last beat and carries the ack field and its time stamp.
+
+bk_tx is built from the modules below, one for each stage of a frame.
+
+================ ==============================================================
+Module           Contents
+================ ==============================================================
+bk_tx            header slot, grant, abort and latch, the stage modules
+bk_tx_hdr        header fields of the granted frame, both header sums, the
+                 header beats
+bk_tx_pay        payload slot, segment read of bk_rtx, staging rows, row
+                 alignment and the emitter row
+bk_tx_out        output register toward bk_mac and the fields of the frame
+                 whose beat it holds
+bk_tx_done       done event and reject event toward bk_sch
+================ ==============================================================
+
+The table gives the stages of a frame read from bk_rtx on an idle bk_rtx,
+which accepts the read in the cycle after the grant. Cycle G is the grant.
+
+================================== ======== ============== ==========================
+Step                               Unit     Cycle          Signal
+================================== ======== ============== ==========================
+grant, header fields and read      bk_sch   G              ``sch_tx_valid``
+registered
+segment read accepted              bk_rtx   G+1            ``tx_rtx_seg_valid``
+beat 0 to bk_mac                   bk_tx    G+2            ``tx_mac_valid``
+IP header checksum ready           bk_tx    G+4
+payload sum                        bk_rtx   G+9            ``rtx_tx_sum_valid``
+beat 1 to bk_mac                   bk_tx    G+9            ``tx_mac_valid``
+TCP checksum registered            bk_tx    G+10
+beats 2 to 5 to bk_mac             bk_tx    G+10 to G+13   ``tx_mac_valid``
+first row at bk_tx                 bk_rtx   G+12           ``rtx_tx_row_valid``
+beat 5 registered, payload slot    bk_tx    G+12
+loaded
+beat 6 to bk_mac                   bk_tx    G+15 to G+16   ``tx_mac_valid``
+================================== ======== ============== ==========================
+
+bk_tx holds beat 1 until ``BK_TX_BEAT1_WAIT`` (7) cycles after bk_rtx has
+accepted the read. The count starts at the acceptance, so a read that bk_rtx
+accepts late delays beat 1 with it. bk_rtx returns the sum exactly
+``BK_RTX_SUM_LATENCY`` (8) cycles after the acceptance and issues the first
+row read in the same cycle. The row leaves the lane RAM one cycle later and
+the row queue one more, so it is at bk_tx three cycles after the sum. These
+cycles are the same for every start byte and length, because bk_rtx reads the
+two rows of the sum and swaps the bytes of an odd start in fixed stages.
+
+Beat 6 holds the TCP checksum (frame bytes 50 and 51) and the first two payload
+bytes (frame bytes 54 and 55). The sum is at bk_tx in G+9, and the TCP checksum
+is registered in G+10, two cycles before the payload slot takes the frame over
+with beat 5 in G+12. The first row arrives in G+12 and is loaded into the
+emitter row in G+13, the cycle after it arrives, so beat 6 is at bk_mac in
+G+15. The slowest case is a payload that starts at byte 31 of its row, an odd
+byte: beat 6 then needs the second row too, which bk_tx takes in G+14, one
+cycle after the first row leaves its waiting register, and beat 6 is at bk_mac
+in G+16. A partial last row changes no cycle, and a payload of one byte has a
+single row.
+
+The line does not wait for beat 6. bk_mac starts a frame once its FIFO holds
+two beats and then reads one beat per MAC cycle, and the crossing of two beats
+differs by at most one MAC cycle, so beat k must be at bk_mac at most k MAC
+cycles after beat 1. For beat 6 that is 15.36 ns. Beat 6 follows beat 1 by 6
+core cycles (10.43 ns), or by 7 (12.17 ns) for a payload from byte 31 of its
+row, which leaves 3.19 ns in the slowest case. Beat 1 is held for this reason:
+sent right after beat 0, it would come 12 or 13 core cycles (up to 22.6 ns)
+ahead of beat 6, and bk_mac would run out of beats. From beat 6 on, the payload beats follow at
+one per core cycle, faster than the line reads them.
+
+An early frame keeps its beat 0 at the grant and takes the same wait for beat
+1 from its read at the latch (see Early header emission). A frame read from
+bk_rtx that is aborted after beat 0 ends with a poisoned beat 1, and bk_mac
+sends it padded to 60 bytes, as it does an early frame cut before its latch.
+
+Every output of bk_tx comes from a flop, so no path runs from an input of
+bk_tx to one of its outputs. The reject event of a staging frame
+(``tx_sch_rej_valid`` with ``tx_sch_rej_session``) is registered, so it
+reaches bk_sch one cycle after the verdict is at bk_tx. It only feeds the
+``SPEC_ABORTS`` count, and the frame is still poisoned by the verdict in its
+own cycle, so no step of the order-to-wire table moves.
 
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds
@@ -945,15 +1026,17 @@ decision register through its kind and valid only. A FIN whose session
 receives a close notice is therefore granted a cycle later than before.
 
 A retransmission preempts the frames that bk_tx holds for other purposes.
-``sch_tx_abort`` is a one-cycle pulse that ends every frame of these kinds that
-bk_tx holds in either slot, in the cycle of the pulse:
+``sch_tx_abort`` is a one-cycle pulse that ends every frame that bk_tx holds in
+either slot, in the cycle of the pulse, except a retransmission:
 
 * new data, a zero-window probe and an early frame, before or after its latch,
 * a staging frame, of the resending session or another,
-* a RST for a segment of no session and a keepalive probe.
+* a pure ACK,
+* a control frame of bk_con (SYN, FIN, RST, keepalive probe), an ARP request
+  or reply,
+* a RST for a segment of no session.
 
-Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
-are never aborted. bk_tx sends a poisoned last beat in place of the beat that
+A retransmission is never aborted. bk_tx sends a poisoned last beat in place of the beat that
 the frame would have sent in that cycle, or drops a frame that has not sent
 its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
 after the pulse. A frame whose last beat has already gone is not touched and
@@ -1463,9 +1546,9 @@ latch event                        bk_bat   D+1            ``bat_sch_lat_valid``
 window check, latch at bk_tx       bk_sch   D+2            ``sch_tx_lat_valid``
 segment read accepted              bk_tx    D+3            ``tx_rtx_seg_valid``
 payload sum                        bk_rtx   D+11           ``rtx_tx_sum_valid``
-beat 1 to bk_mac                   bk_tx    D+13           ``tx_mac_valid``
-beats 2 to 5 to bk_mac             bk_tx    D+14 to D+17   ``tx_mac_valid``
-beat 6 to bk_mac                   bk_tx    D+20           ``tx_mac_valid``
+beat 1 to bk_mac                   bk_tx    D+11           ``tx_mac_valid``
+beats 2 to 5 to bk_mac             bk_tx    D+12 to D+15   ``tx_mac_valid``
+beat 6 to bk_mac                   bk_tx    D+17 to D+18   ``tx_mac_valid``
 ================================== ======== ============== ==============================
 
 For a close before D the latch event and every later step move with the close
@@ -1485,7 +1568,7 @@ The payload sum comes from the prefix lookup of the segment read, not from a
 sum kept by bk_bat. Beat 6 needs the first payload row as well as the TCP
 checksum, and bk_rtx returns the rows after the sum, so a sum from bk_bat
 would not let beat 6 leave any earlier. The TCP checksum is ready in D+12,
-several cycles before beat 6.
+three cycles before the payload slot takes the frame over with beat 5.
 
 bk_bat requests the early start for a batch when all of these hold:
 
@@ -1587,13 +1670,13 @@ A clear of the session while its early frame waits for the latch drops the
 batch in bk_bat. bk_sch then sends bk_tx a latch with ``sch_tx_lat_ok`` low, so
 the frame ends with a poisoned FCS and bk_tx is free again.
 
-From the deadline to the start character, an early frame takes 13 core cycles
+From the deadline to the start character, an early frame takes 11 core cycles
 to beat 1 at bk_mac, plus up to one cycle for the phase of the deadline within
 D. bk_mac starts the frame on beat 1, because beat 0 is already in its FIFO, so
 its side is one core cycle shorter than the 4.69 to 5.67 MAC cycles that
 ``make test-mac`` counts from a first beat with the second one behind it, which
-leaves 10.3 to 12.8 ns. This comes to 33 to 37 ns, against 38 to 42 ns for the
-same batch sent through the partition route, a gain of 3 core cycles. The
+leaves 10.3 to 12.8 ns. This comes to 29.5 to 33.5 ns, against 32.8 to 36.8 ns
+for the same batch sent through the partition route, a gain of 2 core cycles. The
 top-level tests early-emit-after-latch and early-emit-mss measured 33.6 to
 36.1 ns over 115 batches on seed 1 (``make test-top``). The
 early frame holds bk_tx from D-L+1 to its end, about 14 cycles longer than the
