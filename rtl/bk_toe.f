@@ -29,6 +29,9 @@ rtl/bk_sch_ctrl.v
 rtl/bk_sch_done.v
 rtl/bk_tx.v
 rtl/bk_tx_hdr.v
+rtl/bk_tx_pay.v
+rtl/bk_tx_out.v
+rtl/bk_tx_done.v
 rtl/bk_rtx.v
 rtl/bk_rtx_rd.v
 rtl/bk_rtx_tmr.v

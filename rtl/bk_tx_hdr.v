@@ -43,7 +43,6 @@ module bk_tx_hdr (
     output wire [  47:0] tx_hdr_pay_lead,
     output wire          tx_hdr_ip_ok,
     output wire          tx_hdr_csum_ok,
-    output wire          tx_hdr_psum_ok,
     // frame description
     output reg  [   2:0] tx_hdr_kind,
     output reg  [   2:0] tx_hdr_ctrl,
@@ -195,9 +194,7 @@ module bk_tx_hdr (
       tx_hdr_ack <= tx_grant_ctrl ? sch_tx_ctrl_ack : tx_sel_rcv_nxt;
       tx_hdr_stamp <= tx_time_low;
       tx_hdr_has_pay <= tx_grant_has_pay;
-      tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE) ||
-          (sch_tx_kind == BK_FR_SPEC) || tx_grant_reply || tx_grant_early ||
-          ((sch_tx_kind == BK_FR_CTRL) && (sch_tx_ctrl == BK_CTRL_KEEPALIVE));
+      tx_hdr_abortable <= (sch_tx_kind != BK_FR_RETX);
       tx_hdr_is_arp <= tx_grant_arp;
       tx_hdr_last_beat <= tx_grant_arp ? ARP_LAST_BEAT : tx_grant_frame_end[3+:BK_TX_BEAT_IDX_W];
       tx_hdr_last_bytes <= tx_grant_arp ? 4'd2 : {1'b0, tx_grant_frame_end[2:0]} + 4'd1;
@@ -355,7 +352,6 @@ module bk_tx_hdr (
 
   assign tx_hdr_ip_ok   = tx_hdr_is_arp || (tx_hdr_age >= 3'd3);
   assign tx_hdr_csum_ok = tx_csum_ok;
-  assign tx_hdr_psum_ok = tx_psum_ok;
 
   // Lay out the first 64 frame bytes
   reg [7:0] tx_frame_byte[0:63];

@@ -10,6 +10,7 @@ localparam integer BK_TX_SYN_OPT_BYTES = 8;
 localparam integer BK_TX_HDR_BYTES = 54;
 localparam integer BK_TX_PAY_BEAT = 6;  // first beat holding payload
 localparam integer BK_TX_BEAT_IDX_W = 11;  // beats of a 9,054-byte frame
+localparam integer BK_TX_BEAT1_WAIT = 7;  // cycles from an accepted segment read to beat 1
 
 // Ethernet and IP constants
 localparam [15:0] BK_TX_ETYPE_IP = 16'h0800;
