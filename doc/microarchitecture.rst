@@ -966,7 +966,7 @@ beat 0 to bk_mac                   bk_tx    G+2            ``tx_mac_valid``
 IP header checksum ready           bk_tx    G+4
 payload sum                        bk_rtx   G+9            ``rtx_tx_sum_valid``
 beat 1 to bk_mac                   bk_tx    G+9            ``tx_mac_valid``
-TCP checksum registered            bk_tx    G+10
+TCP checksum ready                 bk_tx    G+11
 beats 2 to 5 to bk_mac             bk_tx    G+10 to G+13   ``tx_mac_valid``
 first row at bk_tx                 bk_rtx   G+12           ``rtx_tx_row_valid``
 beat 5 registered, payload slot    bk_tx    G+12
@@ -984,15 +984,15 @@ cycles are the same for every start byte and length, because bk_rtx reads the
 two rows of the sum and swaps the bytes of an odd start in fixed stages.
 
 Beat 6 holds the TCP checksum (frame bytes 50 and 51) and the first two payload
-bytes (frame bytes 54 and 55). The sum is at bk_tx in G+9, and the TCP checksum
-is registered in G+10, two cycles before the payload slot takes the frame over
-with beat 5 in G+12. The first row arrives in G+12 and is loaded into the
-emitter row in G+13, the cycle after it arrives, so beat 6 is at bk_mac in
-G+15. The slowest case is a payload that starts at byte 31 of its row, an odd
-byte: beat 6 then needs the second row too, which bk_tx takes in G+14, one
-cycle after the first row leaves its waiting register, and beat 6 is at bk_mac
-in G+16. A partial last row changes no cycle, and a payload of one byte has a
-single row.
+bytes (frame bytes 54 and 55). The sum is at bk_tx in G+9 and is registered
+before it is added, so the TCP checksum is ready in G+11, one cycle before the
+payload slot takes the frame over with beat 5 in G+12. The first row arrives
+in G+12 and is loaded into the emitter row in G+13, the cycle after it
+arrives, with no cycle to spare, so beat 6 is at bk_mac in G+15. The slowest
+case is a payload that starts at byte 31 of its row, an odd byte: beat 6 then
+needs the second row too, which bk_tx takes in G+14, one cycle after the first
+row leaves its waiting register, and beat 6 is at bk_mac in G+16. A partial
+last row changes no cycle, and a payload of one byte has a single row.
 
 The line does not wait for beat 6. bk_mac starts a frame once its FIFO holds
 two beats and then reads one beat per MAC cycle, and the crossing of two beats
@@ -1001,8 +1001,10 @@ cycles after beat 1. For beat 6 that is 15.36 ns. Beat 6 follows beat 1 by 6
 core cycles (10.43 ns), or by 7 (12.17 ns) for a payload from byte 31 of its
 row, which leaves 3.19 ns in the slowest case. Beat 1 is held for this reason:
 sent right after beat 0, it would come 12 or 13 core cycles (up to 22.6 ns)
-ahead of beat 6, and bk_mac would run out of beats. From beat 6 on, the payload beats follow at
-one per core cycle, faster than the line reads them.
+ahead of beat 6, and bk_mac would run out of beats. A row one cycle late moves
+beat 6 by one cycle, which still leaves 1.45 ns in the slowest case. From beat
+6 on, the payload beats follow at one per core cycle, faster than the line
+reads them.
 
 An early frame keeps its beat 0 at the grant and takes the same wait for beat
 1 from its read at the latch (see Early header emission). A frame read from
@@ -1567,8 +1569,8 @@ both header sums again from them.
 The payload sum comes from the prefix lookup of the segment read, not from a
 sum kept by bk_bat. Beat 6 needs the first payload row as well as the TCP
 checksum, and bk_rtx returns the rows after the sum, so a sum from bk_bat
-would not let beat 6 leave any earlier. The TCP checksum is ready in D+12,
-three cycles before the payload slot takes the frame over with beat 5.
+would not let beat 6 leave any earlier. The TCP checksum is ready in D+13,
+the cycle before the payload slot takes the frame over with beat 5.
 
 bk_bat requests the early start for a batch when all of these hold:
 
