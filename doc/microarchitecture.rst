@@ -1011,12 +1011,21 @@ An early frame keeps its beat 0 at the grant and takes the same wait for beat
 bk_rtx that is aborted after beat 0 ends with a poisoned beat 1, and bk_mac
 sends it padded to 60 bytes, as it does an early frame cut before its latch.
 
-Every output of bk_tx comes from a flop, so no path runs from an input of
-bk_tx to one of its outputs. The reject event of a staging frame
-(``tx_sch_rej_valid`` with ``tx_sch_rej_session``) is registered, so it
-reaches bk_sch one cycle after the verdict is at bk_tx. It only feeds the
+No path runs from an input of bk_tx to one of its outputs. Every output is a
+flop, except ``tx_sch_ready``, ``tx_idle``, ``tx_rtx_seg_cancel``,
+``tx_rtx_row_ready`` and ``tx_ing_row_ready``, which are gates of flops only.
+The reject event of a staging frame (``tx_sch_rej_valid`` with
+``tx_sch_rej_session``) is registered, so it reaches bk_sch one cycle after
+the verdict is at bk_tx. It only feeds the
 ``SPEC_ABORTS`` count, and the frame is still poisoned by the verdict in its
 own cycle, so no step of the order-to-wire table moves.
+
+These stages were timed by synthesis of bk_tx alone (``make synth-units``, core
+and ports runs at the slow corner). bk_tx meets the clock between registers
+with 182.4 ps to spare, and its outputs with 205.4 ps, where the reject event
+missed by 439.6 ps before it was registered. From its inputs it misses by
+94.9 ps, on the rotation of a first row by ``rtx_tx_row_skip``, which these
+stages leave as it was.
 
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds

@@ -69,8 +69,10 @@ where the known issues say otherwise.
   segment of no session on its way to the line, the resending session's own
   staging frame included. The aborted frame ends with a poisoned FCS and its
   terminate and consumes no sequence space. Its bytes leave later from the
-  partition in stream order, and an aborted probe or RST is sent again. A
-  retransmission never aborts another one.
+  partition in stream order, and an aborted probe or RST is sent again. bk_tx
+  ends every frame but a retransmission that it holds when the abort comes,
+  a pure ACK, a control frame or an ARP frame included. A retransmission never
+  aborts another one.
 - Segments built from header fields with both checksums, and payload sums from
   16-bit prefix sums per 32-byte row of the retransmission buffer.
 - A 256 KiB retransmission buffer with 4 KiB to 256 KiB partitions, ACKs at
@@ -228,9 +230,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   budget of the constraints only bk_mac, bk_rxp, bk_trx, bk_vrx and bk_csr
   meet. bk_sch (-801.6 ps), bk_ing (-445.5 ps) and bk_tx (-439.6 ps) miss on
   paths from port to port, and bk_bat (-314.1 ps), bk_rtx (-148.6 ps),
-  bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path is
+  bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path was
   its reject event of a speculative order, `tx_sch_rej_valid`, which a gate
-  drives from the input `ing_tx_vrd_valid`.
+  drove from the input `ing_tx_vrd_valid`. With no path from an input of
+  bk_tx to its outputs, bk_tx alone (its two runs of `make synth-units`, on `f3e74da`)
+  meets between registers (+182.4 ps) and to its outputs (+205.4 ps), and
+  misses by 94.9 ps from its inputs, on the rotation of a first row by
+  `rtx_tx_row_skip`.
 - Layout, unit by unit (`make pnr-UNIT`, on RTL equal to that of `13bda74`):
   every unit routes with every net routed and no router violation, but only
   bk_mac, bk_vrx and bk_trx meet setup and hold at both corners. The
