@@ -577,10 +577,13 @@ void rto_during_speculation(Bench& bench, bool admit) {
                      "user rate", rounds, index);
             TB_CHECK(after - before == speculative.size(), "round %u: SPEC_ABORTS moved by %u, %zu frames aborted",
                      rounds, after - before, speculative.size());
+            // A frame cut in beat 5 and padded to the minimum carries only the high half of its sequence number
             for (size_t aborted : speculative)
                 TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].session < 0 ||
                              log.frames[aborted].seq == seq + 64 ||
-                             log.frames[aborted].seq == seq,
+                             log.frames[aborted].seq == seq ||
+                             (log.frames[aborted].size <= 64 && (log.frames[aborted].seq & 0xFFFFu) == 0 &&
+                              (log.frames[aborted].seq >> 16) == ((seq + 64) >> 16)),
                          "round %u: aborted frame at seq %u, stream end %u", rounds, log.frames[aborted].seq, seq + 64);
         }
     }
