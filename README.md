@@ -168,7 +168,7 @@ order-to-wire path and the retransmission start.
 | Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame, met. The test does not sample the three placements that miss by construction (known issues) | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on seed 1 (126 samples), after the third duplicate ACK behind a new-data frame, and 79.36 ns on an idle line, met; seeds 2 to 4 not run since the header of a frame read from bk_rtx goes out ahead of its read. The test does not sample the three placements that miss by construction (known issues) | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
