@@ -1688,8 +1688,8 @@ its side is one core cycle shorter than the 4.69 to 5.67 MAC cycles that
 ``make test-mac`` counts from a first beat with the second one behind it, which
 leaves 10.3 to 12.8 ns. This comes to 29.5 to 33.5 ns, against 32.8 to 36.8 ns
 for the same batch sent through the partition route, a gain of 2 core cycles. The
-top-level tests early-emit-after-latch and early-emit-mss measured 33.6 to
-36.1 ns over 115 batches on seed 1 (``make test-top``). The
+top-level tests early-emit-after-latch and early-emit-mss measured 23.6 to
+34.2 ns over 117 batches on seed 1 (``make test-top``). The
 early frame holds bk_tx from D-L+1 to its end, about 14 cycles longer than the
 same frame sent through the partition route would.
 
