@@ -28,14 +28,17 @@ TOP_TESTS_LINK     := rst-unmatched arp-next-hop keepalive session-messages mac-
 TOP_TESTS_SCALE    := soak-1 soak-2 soak-3 scale-users range-cutoff range-rto range-timebase range-wscale \
 	range-partitions range-limits measure-bucket-range range-mss range-timebase-carry
 
-TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE)
+TOP_TESTS_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-arp-request preempt-arp-reply
+
+TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE) \
+	$(TOP_TESTS_PREEMPT)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
 TOP_CXX      ?= g++
 
 TOP_MODEL_SOURCES := $(addprefix $(TOP_TB)/,tb_packet.cpp tb_line.cpp tb_tcp.cpp tb_peer.cpp tb_model.cpp tb_score.cpp)
 TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_tests_fast.cpp \
-	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_main.cpp)
+	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_tests_preempt.cpp tb_main.cpp)
 TOP_HEADERS       := $(wildcard $(TOP_TB)/*.h)
 
 # Split the model into small functions and compile them at -O1: one huge
@@ -50,7 +53,8 @@ endif
 
 TOP_RUN = $(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) --seed $(TOP_SEED) --out $(TOP_DIR)
 
-.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-bucket test-csr soak top-clean
+.PHONY: top-build top-selftest test-top measure-latency measure-line measure-retx measure-retx-rows measure-bucket \
+	test-csr soak top-clean
 
 # Design with its bound checkers and the harness
 $(TOP_BIN): $(TOP_BENCH_SOURCES) $(TOP_HEADERS) $(wildcard $(BK_ROOT)/rtl/*.v) $(wildcard $(BK_ROOT)/rtl/*.f) \
@@ -86,7 +90,10 @@ KNOWN_LINK     := rst-retx-abort rst-mac-reset-retx retx-behind-ack
 
 KNOWN_SCALE    :=
 
-TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE)
+# Pure ACKs, control and ARP frames are not yet aborted by a retransmission
+KNOWN_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-arp-request preempt-arp-reply
+
+TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT)
 
 test-top: top-selftest $(TOP_BIN)
 	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)
@@ -99,6 +106,17 @@ measure-line: $(TOP_BIN)
 
 measure-retx: $(TOP_BIN)
 	$(TOP_RUN) measure-retx
+
+# Every row of the retransmission cycle table, one output folder per seed
+RETX_ROW_SEEDS ?= 1 2 3 4
+measure-retx-rows: $(TOP_BIN)
+	@failed=""; for seed in $(RETX_ROW_SEEDS); do \
+		echo "measure-retx-rows: seed $$seed"; \
+		$(TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed --seed $$seed --out $(TOP_DIR)/retx-rows-seed$$seed \
+			measure-retx-rows || failed="$$failed $$seed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "measure-retx-rows: failing seeds:$$failed"; exit 1; fi; \
+	echo "measure-retx-rows: every seed within 100 ns"
 
 measure-bucket: $(TOP_BIN)
 	$(TOP_RUN) measure-bucket measure-bucket-range

@@ -246,3 +246,4 @@ const std::vector<TestEntry>& fast_path_tests();
 const std::vector<TestEntry>& recovery_tests();
 const std::vector<TestEntry>& link_tests();
 const std::vector<TestEntry>& scale_tests();
+const std::vector<TestEntry>& preempt_tests();
