@@ -1504,7 +1504,7 @@ const std::vector<TestEntry>& test_list() {
     static bool joined = false;
     if (!joined) {
         for (auto* more :
-             {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests, &preempt_tests})
+             {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests, &preempt_tests, &settings_tests})
             for (auto& entry : (*more)()) tests.push_back(entry);
         joined = true;
     }

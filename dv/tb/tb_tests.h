@@ -247,3 +247,4 @@ const std::vector<TestEntry>& recovery_tests();
 const std::vector<TestEntry>& link_tests();
 const std::vector<TestEntry>& scale_tests();
 const std::vector<TestEntry>& preempt_tests();
+const std::vector<TestEntry>& settings_tests();
