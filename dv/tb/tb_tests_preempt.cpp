@@ -729,8 +729,9 @@ public:
     }
 };
 
-// Every row of the retransmission cycle table, placed around the trigger in steps near one core cycle with the
-// phase of both clocks drawn at random, after the third duplicate ACK and after the RTO deadline
+// Every row of the retransmission cycle table, placed around the trigger with the phase between the two clocks
+// drawn at random, after the third duplicate ACK and after the RTO deadline. Both triggers fall on the MAC
+// clock's grid, so the core clock's phase at the trigger is the phase between the clocks.
 void measure_retx_rows(Bench& bench) {
     RowRig rig(bench);
     if (!rig.open()) {
@@ -739,12 +740,12 @@ void measure_retx_rows(Bench& bench) {
     }
     Report::get().note("timing each kind of frame on an idle line");
     rig.calibrate();
-    const double starts[] = {-24, -12, -4, 4, 12};
-    const double ends[] = {30, 60, 90, 110};
+    const double starts[] = {-10, 20, 35, 42, 48, 54, 60, 70};
+    const double ends[] = {40, 55, 65, 75, 90, 110};
     for (int by_rto = 1; by_rto >= 0; by_rto--)
         for (int row = 0; row < kRowCount; row++) {
             if (row == kRowIdle) {
-                for (int i = 0; i < 3; i++) rig.sample(row, by_rto != 0, 0);
+                for (int i = 0; i < 2; i++) rig.sample(row, by_rto != 0, 0);
             } else if (row == kRowNewData || row == kRowBehindLong) {
                 for (double end : ends) rig.sample(row, by_rto != 0, end + double(bench.random.below(5)) * 0.64);
             } else {
@@ -783,8 +784,8 @@ void measure_retx_rows(Bench& bench) {
         std::printf("measure-retx-rows: %s, core phases %u %u %u %u, MAC phases %u %u %u %u\n", trigger, core[0],
                     core[1], core[2], core[3], mac[0], mac[1], mac[2], mac[3]);
         for (int quarter = 0; quarter < 4; quarter++)
-            TB_CHECK(core[quarter] > 0 && mac[quarter] > 0, "measure-retx-rows: no %s sample in quarter %d of a clock",
-                     trigger, quarter);
+            TB_CHECK(core[quarter] > 0, "measure-retx-rows: no %s sample in quarter %d of the core clock", trigger,
+                     quarter);
     }
     for (const RowSample& item : rig.samples)
         TB_CHECK(item.latency_ns <= 100, "measure-retx-rows: resend %.2f ns after the %s with the %s due %+.1f ns, "
