@@ -147,6 +147,35 @@ list in the README names it.
      - moderate
      - The plan states the read share only, and no target depends on it.
      - no test needed
+   * - DR-18
+     - An RTO in NewReno recovery rewound the read pointer, but cwnd,
+       ssthresh and recover changed only on the next segment, so the whole
+       window went out again and later ACKs drew resends with no loss.
+     - serious
+     - Each expiry reaches the owner of cwnd as an event that ends recovery
+       with cwnd of one MSS, and the first go-back grant waits for it.
+     - top-level test ``newreno``: an RTO during recovery, where the RTO resend
+       is the only data segment until the next ACK and tshark finds
+       retransmissions only at the injected losses
+   * - DR-19
+     - The units' copies of the session settings kept the values of a
+       session from before a core reset, because only register writes went
+       out as events.
+     - serious
+     - The open command sends the session's whole settings row first,
+       defaults included.
+     - top-level test ``reset-defaults``: a session opened after a core reset
+       with its cutoff, order limit, queue limit, RTO floor and delayed-ACK
+       timeout left at their reset value acts at those values
+   * - DR-20
+     - A commit cleared an ACK that its frame did not carry, when a venue
+       message was taken while the session's long frame was on the line.
+     - serious
+     - The commit returns the frame's ACK number, and the pending ACK clears
+       only if it still equals rcv_nxt (as R-2).
+     - top-level test ``delack-long-frame``: a venue message during the
+       session's 8,960-byte segment, then nothing more to send, is
+       acknowledged within the delayed-ACK timeout
    * - R-1
      - A speculative frame that waited for the line read a staging slot that
        other orders had reused.

@@ -528,6 +528,111 @@ The ``mss9000`` test checks only the streams and the capture, and these checks
 hold whether or not the peer ever sent two 9,000-byte segments back to back.
 ``rx-jumbo`` adds that check and the counters.
 
+Preemption and session settings
+-------------------------------
+
+The tests of ``dv/tb/tb_tests_preempt.cpp`` (``TOP_TESTS_PREEMPT``) place an
+RTO resend of session 0 (MIN_RTO = MAX_RTO = 10 us) across one frame of
+another kind on its way to the line. Each first times the frame from its
+stimulus to its start character on an idle line. The frame's predicted start
+is then moved against the RTO deadline (the lost segment's start character
+plus the RTO), first by halving the range from 150 ns before to 130 ns after
+it, between a frame sent whole before the resend and one held behind it, then
+in 17 steps of one core cycle across that boundary. A poisoned frame is a cut
+copy of the frame when its bytes up to the MAC's zero padding equal those of
+the good copy sent later, the IP ID and IP checksum aside, and when it kept
+at least the session's IP address (34 bytes) or the ARP operation (22 bytes).
+
+In every round the resend must start within 100 ns of the deadline and the
+frame must be sent whole exactly once. In a round that cuts the frame, the cut
+copy must come before the resend and the whole one after it. Each test fails
+when no round cuts the frame. The harness's final checks, tshark and the crc32
+check of every FCS close each test, so an aborted frame must be in the capture
+of aborted frames and nowhere else. RETRIES is set to allow no SYN retry and
+no ARP retry, so an aborted SYN or ARP request that counted as a retry would
+close its session.
+
+=================== ==============================================================
+Test                Frame and its own checks
+=================== ==============================================================
+preempt-ack         Session 1's duplicate ACK for an out-of-order segment. The ACK
+                    still owed is sent once, with ack = rcv_nxt and seq = snd_nxt.
+preempt-syn         Session 1's SYN after its open command. The session reaches
+                    ESTABLISHED with no SYN retry allowed.
+preempt-fin         Session 1's FIN after a close with no data queued. The FIN
+                    sent whole carries snd_nxt.
+preempt-rst         Session 1's RST after an abort command. The RST sent whole
+                    carries snd_nxt, and the session closes.
+preempt-arp-request Session 1's ARP request for REMOTE_IP at an open without the
+                    static entry. The session reaches ESTABLISHED with no ARP retry
+                    allowed.
+preempt-arp-reply   The reply to an ARP request for IP_ADDR from a new requester
+                    each round. It goes to the requester's MAC and IP address.
+=================== ==============================================================
+
+``make measure-retx-rows`` runs ``measure-retx-rows`` on seeds 1 to 4, each in
+a folder ``retx-rows-seed<N>`` of the build folder. It samples the rows of the
+retransmission cycle table with six sessions: session 0 resends, session 1
+sends frames of five 256-byte orders, session 2 staging frames and duplicate
+ACKs, session 3 early frames under a 2 us cutoff, session 4 opens, closes and
+aborts, and session 5 resolves its next hop. Each row is sampled after the RTO
+deadline and after the third duplicate ACK (its last byte at the port): twice
+on an idle line, six times with a long frame due to end 40 to 110 ns after the
+trigger (new data, and a pure ACK queued behind it), and eight times with a
+short frame due to start 10 ns before to 70 ns after it, most of them where
+the frame is granted just before the resend request. A random wait
+before each sample and a random offset of up to 2.56 ns spread the trigger
+over the phase between the two clocks. Both triggers fall on the MAC clock's
+grid, so each trigger must meet all four quarters of the core clock. Every
+sample must be within 100 ns, and every row must hold the line between a
+trigger and its resend at least once. The table's rows for a window
+probe, a keepalive probe and a frame cut after its first beat are not sampled
+by this test: ``keepalive-retx-abort`` covers the keepalive probe, and a frame
+dropped whole after its first beat cannot be told from one never started at
+the ports.
+
+The tests of ``dv/tb/tb_tests_settings.cpp`` (``TOP_TESTS_SETTINGS``) check
+the session settings that are written as events to the units.
+
+================= ================================================================
+Test              Stimulus and checks
+================= ================================================================
+settings-live     Unlocked settings written while session 0 is ESTABLISHED take
+                  effect for the next decision. CUTOFF from 0 to 20 us holds three
+                  orders in one 96-byte segment that starts 19.98 to 20.1 us after
+                  the first, and back at 0 sends an order within 1 us. ORDER_LIMIT
+                  2 under that cutoff sends two orders within 2 us, and 0 holds
+                  three to the cutoff. QUEUE_LIMIT 128 with the peer's ACKs held
+                  rejects two of six 32-byte orders for a full queue, and 0 none.
+                  MIN_RTO = MAX_RTO of 30 us and then 15 us resend a lost segment
+                  that long after the original (-20 to +200 ns). DELACK of 5 us
+                  and then 15 us acknowledge a venue message that long after its
+                  last byte (-50 ns to +1 us). KEEPALIVE of 8 us with CTRL bit 2
+                  set sends a probe 8 to 8.5 us after the peer's last segment, and
+                  with the bit cleared none for 30 us. The locked settings are
+                  checked by ``registers``.
+reset-defaults    Session 0 runs with a 3 us cutoff, ORDER_LIMIT 1, QUEUE_LIMIT
+                  64, an RTO range of 1 s and a 900 us delayed-ACK timeout, then
+                  the core is reset. After it only the addresses, the partition,
+                  the MSS cap, RCV_WND and MAX_RTO (1 s) are written, the other
+                  settings must read 0, and the session opens. An order leaves
+                  within 1 us, eight 32-byte orders with the ACKs held meet no
+                  full queue, a venue message is acknowledged within 2 us, a lost
+                  segment is resent within 100 us, and with CUTOFF then set to
+                  3 us four orders share one 128-byte segment at the cutoff.
+delack-long-frame A venue message reaches session 0 while its own 8,960-byte
+                  segment is on the line, at 5% to 99% of the frame, and
+                  nothing more is sent. The ACK of the message must start within
+                  the delayed-ACK timeout (10 us) plus 1 us of its last byte, and
+                  at least six messages must end while the frame is on the line.
+================= ================================================================
+
+The specification gives 0 as the reset value of every session setting, which
+is outside the stated range of the MSS cap and MIN_RTO and makes RCV_WND and
+MAX_RTO 0, so ``reset-defaults`` writes those it needs and leaves MIN_RTO at
+0. A lost segment then only has to be resent within 100 us, far below the
+1 s floor the session had before the reset.
+
 Full scale, range ends and the random soak
 ------------------------------------------
 
