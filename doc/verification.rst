@@ -612,7 +612,7 @@ settings-live     Unlocked settings written while session 0 is ESTABLISHED take
                   with the bit cleared none for 30 us. The locked settings are
                   checked by ``registers``.
 reset-defaults    Session 0 runs with a 3 us cutoff, ORDER_LIMIT 1, QUEUE_LIMIT
-                  64, an RTO range of 1 s and a 900 us delayed-ACK timeout, then
+                  64, an RTO range of 1 s and a 150 us delayed-ACK timeout, then
                   the core is reset. After it only the addresses, the partition,
                   the MSS cap, RCV_WND and MAX_RTO (1 s) are written, the other
                   settings must read 0, and the session opens. An order leaves
@@ -631,7 +631,8 @@ The specification gives 0 as the reset value of every session setting, which
 is outside the stated range of the MSS cap and MIN_RTO and makes RCV_WND and
 MAX_RTO 0, so ``reset-defaults`` writes those it needs and leaves MIN_RTO at
 0. A lost segment then only has to be resent within 100 us, far below the
-1 s floor the session had before the reset.
+1 s floor the session had before the reset. On seed 1 it is resent 0.21 us
+after the original, so the engine takes the floor of 0 as written.
 
 Full scale, range ends and the random soak
 ------------------------------------------
