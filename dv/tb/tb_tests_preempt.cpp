@@ -206,7 +206,7 @@ public:
             return false;
         }
         lead_ps = found[0]->start_ps - round.stimulus_ps;
-        Report::get().note("a %s starts %.2f ns after its stimulus on an idle line", preempted_name(kind),
+        Report::get().note("%s: the frame starts %.2f ns after its stimulus on an idle line", name,
                            double(lead_ps) / 1000.0);
         finish_round(round);
         return true;
