@@ -363,10 +363,10 @@ public:
         std::sort(kept_list.begin(), kept_list.end());
         std::string kept_text;
         for (int kept : kept_list) kept_text += " " + std::to_string(kept);
-        Report::get().note("%s: %u of %d %ss aborted on the line and %u sent again after the resend, cut after "
-                           "bytes:%s, worst resend %.2f ns after the RTO deadline",
-                           name, aborted, rounds, preempted_name(kind), sent_again, kept_text.empty() ? " none" : kept_text.c_str(),
-                           worst_ns);
+        Report::get().note("%s: the %s aborted on the line in %u of %d rounds and sent again after the resend in %u, "
+                           "cut after bytes:%s, worst resend %.2f ns after the RTO deadline",
+                           name, preempted_name(kind), aborted, rounds, sent_again,
+                           kept_text.empty() ? " none" : kept_text.c_str(), worst_ns);
         TB_CHECK(aborted >= 1, "%s: no %s was aborted on the line by the resend in %d rounds", name,
                  preempted_name(kind), rounds);
         TB_CHECK(sent_again == aborted, "%s: %u of %u aborted frames were sent again after the resend", name,
