@@ -305,19 +305,21 @@ never limits the send window.
 
 A segment sent again starts on the line within 100 ns of the third duplicate
 ACK (its last byte on the receive 25GMII) or of the RTO expiry. To meet this,
-it aborts a frame that is on its way to the line for another purpose: new
-data, an order sent alone with a cutoff of 0 (speculative or not), a window
-probe, a keepalive probe and a RST for a segment of no session. Such a frame
-ends with a poisoned FCS and its terminate and consumes no sequence space. Its
-bytes leave later from the session's partition in stream order, and a probe
-or RST is sent again after the retransmission. Pure ACKs, ARP frames and the
-other control segments are not aborted, and wait while a retransmission is
-pending. A retransmission never aborts another one, so when two sessions
-retransmit within a few nanoseconds of each other the second waits for the
-first to leave the line. This is the one case in which the 100 ns does not
-hold: behind a first retransmission of 1,460 bytes the second starts up to
-about 560 ns after its trigger, because aborting a retransmission could keep
-one of the two from ever being sent.
+it aborts every frame that is on its way to the line for another purpose: new
+data, an order sent alone with a cutoff of 0 (speculative or not), an
+early-started frame, a window probe, a keepalive probe, a pure ACK, a SYN, FIN
+or RST of a session, an ARP request or reply and a RST for a segment of no
+session. Such a frame ends with a poisoned FCS and its terminate and consumes
+no sequence space, or never appears on the line when it is aborted before its
+second beat reaches the MAC. Its bytes leave later from the session's partition
+in stream order, and any other aborted frame is sent again after the
+retransmission. A frame queued while a retransmission is pending waits for it.
+A retransmission never aborts another one, so when two sessions retransmit
+within a few nanoseconds of each other the second waits for the first to leave
+the line. This is the one case in which the 100 ns does not hold: behind a
+first retransmission of 1,460 bytes the second starts up to about 553 ns after
+its trigger, because aborting a retransmission could keep one of the two from
+ever being sent.
 
 Our FIN is covered by the same timer. It is sent after the last data byte, also
 when that data is still unacknowledged, and after an expiry the data from

@@ -594,12 +594,51 @@ Retransmission start
 
 The retransmission target counts from the third duplicate ACK (its last byte
 on the receive 25GMII) or from the RTO deadline to the start character of the
-resent frame on the transmit 25GMII, and it is 100 ns. Cycle R below is the
-core cycle in which the resend request (``trx_sch_resend_valid``) or the
-rewind (``rtx_sch_rewind_valid``) is high at bk_sch. Core cycles are 1.739 ns
-and MAC cycles 2.560 ns.
+resent frame on the transmit 25GMII, and it is 100 ns. The figures in this
+section are budgets that the RTL is built to, not measurements. Each is a
+bound counted in cycles at the worst placement against both clocks (core
+cycles of 1.739 ns, MAC cycles of 2.560 ns), and every row of the table below
+must come to at most 95 ns, which leaves room for one stage that timing may
+add. Cycle R is the core cycle in which the resend request
+(``trx_sch_resend_valid``) or the rewind (``rtx_sch_rewind_valid``) is high at
+bk_sch, and times after R count from the start of that cycle.
 
-From the trigger to the request:
+Crossings
+^^^^^^^^^
+
+Both async FIFOs of bk_mac carry each pointer across in three stages. The
+first stage takes a new pointer at the first edge of the reading clock after
+the write, which can come up to one cycle later, or at the edge after that
+when the first one falls inside its setup window. The reader can use the entry
+in the cycle in which the third stage holds it, which begins at most four
+cycles of the reading clock after the write edge.
+
+The transmit FIFO holds 6 beats, the fewest that keep the line full at the
+stated clocks. A slot is refilled through both crossings:
+
+#. bk_mac pops a beat at a MAC edge t.
+#. The core side takes the new read pointer at its first edge after t, at
+   most 1.739 ns later. The second stage takes it one cycle later, and the
+   full flag falls one cycle after that, so the freed slot is written at a
+   core edge between t + 3 x 1.739 = t + 5.22 ns and t + 4 x 1.739 =
+   t + 6.96 ns.
+#. The first MAC edge after that write is t + 3 x 2.56 = t + 7.68 ns at every
+   phase, because t + 5.12 ns comes before the earliest write.
+#. The third stage holds the pointer from t + 12.80 ns, and the beat is popped
+   at the edge t + 15.36 ns.
+
+A slot is therefore popped again exactly 6 MAC cycles after it was last
+popped. With 6 beats bk_mac never waits while bk_tx has beats for it, and with
+5 it would find the FIFO empty once in every 6 cycles. The margin lies in the
+second step: four core cycles (6.96 ns) must end before three MAC cycles
+(7.68 ns). The pointers can still count over 8 entries in Gray code, with the
+write side reporting full at 6. A FIFO that holds 8 beats would keep the line
+no fuller but would let more frames wait ahead of an abort, and a frame cut
+behind a whole ARP frame, itself behind the padding of a short frame, would
+put the resend about 109 ns after the third duplicate ACK.
+
+Trigger to request
+^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -613,41 +652,30 @@ From the trigger to the request:
      - 4 MAC
      - 10.24 ns
    * - receive FIFO crossing and bk_mac's output register
-     - 4 to 5 core
+     - up to 5 core
      - 8.70 ns
-   * - bk_rxp, last beat to the segment at bk_trx
-     - 10 core
-     - 17.39 ns
-   * - bk_trx, segment taken to the resend request
-     - 6 core
-     - 10.43 ns
+   * - bk_rxp, last beat out of bk_mac to the segment's descriptor at bk_trx
+     - 3 core
+     - 5.22 ns
+   * - bk_trx, descriptor to the resend request
+     - 4 core
+     - 6.96 ns
    * - third duplicate ACK to R
-     - 20 to 21 core and 4 MAC
-     - 46.76 ns
-   * - phase of the RTO deadline within its core cycle
-     - up to 1 core
-     - 1.74 ns
-   * - bk_rtx, clock at the deadline to the rewind
-     - 4 to 7 core
-     - 12.17 ns
-   * - RTO deadline to R
-     - 4 to 8 core
+     - 12 core and 4 MAC
+     - 31.11 ns
+   * - RTO deadline to the rewind, with the phase of the deadline within its
+       core cycle
+     - up to 8 core
      - 13.91 ns
 
-The crossing takes 3 or 4 core cycles through the three pointer stages of the
-FIFO, depending on where the write falls against the core clock, and one more
-for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
-44.18 ns after its trigger for the third duplicate ACK, which it takes at the
-edge that samples the word after the last byte (the terminate of a 64-byte
-frame), one MAC cycle late. It takes the RTO trigger as the
+``make measure-retx`` takes the third duplicate ACK at the edge that samples
+its last byte, as this table counts. It takes the RTO trigger as the
 original's start character plus the RTO, which is earlier than the timer's
-deadline by the time from that start to the commit that starts the timer, and
-puts R 21.4 to 27.3 ns after it. In traces of two rounds of
-``rst-retx-abort`` (seed 1) the timer's deadline falls 14.4 and 15.3 ns after
-the original's start character plus the RTO, and R 12.3 and 13.1 ns after the
-timer's deadline.
+deadline by the time from that start to the commit that starts the timer, so
+its RTO samples are longer than the counts of this section by that time.
 
-From R to the resend's first beat at bk_mac (``tx_mac_valid``):
+Request to the resend's first beat
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -662,214 +690,223 @@ From R to the resend's first beat at bk_mac (``tx_mac_valid``):
    * - rewind to the first go-back grant, session idle
      - 8
      - ``sch_tx_valid``
+   * - grant to the first beat at bk_mac, with the header beats taken from
+       the template while the payload read is in flight
+     - 3
+     - ``tx_mac_valid``
    * - request to the abort
      - 1
      - ``sch_tx_abort``
-   * - abort to the poisoned last beat at bk_mac, when bk_mac takes the
-       beat held in the cycle of the abort
+   * - abort to the poisoned last beat at bk_mac, when bk_mac takes the beat
+       held in the cycle of the abort
      - 1
      - ``tx_mac_abort``
    * - registered done of the session's own aborted frame to the resend's
        grant
      - 2
      - ``sch_tx_valid``
-   * - grant of a frame read from bk_rtx to its first beat
-     - 11
-     - ``tx_mac_valid``
 
-On the transmit side, the resend's first beat at bk_mac is followed by its
-second beat one core cycle later, which crosses the transmit FIFO in 3 to 4
-MAC cycles, and the start character follows 2 MAC cycles after that: 14.5 to
-17.1 ns (``make measure-retx`` gave 14.8 to 16.9 ns on an idle line). A frame
-ahead of the resend holds the line until its end, and the start character of
-the next frame comes at the earliest after the frame's FCS, its terminate and
-12 idle characters. Two bounds follow from this:
+The transmit side is counted with these rules:
 
-* A long frame fills the transmit FIFO, because bk_tx writes a beat every core
-  cycle and the MAC reads one every MAC cycle. Its last beat, presented to
-  bk_mac in cycle P, is written within one MAC cycle, has at most 16 beats of
-  the FIFO to leave ahead of and with it, and the FCS, terminate and gap take
-  3 MAC cycles more. The next start character is at most 20 MAC cycles
-  (51.20 ns) after cycle P begins. bk_tx holds a beat that bk_mac has not
-  taken unchanged, so when the FIFO is full in the cycle of the abort, the
-  poisoned beat follows the held beat k instead. k is written at most one MAC
-  cycle after R+1 begins, and the poisoned beat is read right after it, at
-  most 17 reads later, so the line is free at most R + 1.74 + 2.56 + 51.20 =
-  R + 55.50 ns. This is the bound of the long-frame rows.
-* A short frame of at most 62 bytes, whose first beat is presented in cycle
-  F, starts at most 17.1 ns after cycle F, and with its FCS, preamble and
-  gap holds the line for 11 MAC cycles (28.16 ns), so the next start
-  character is at most 45.26 ns after cycle F.
+* bk_tx presents at most one beat a core cycle, and a beat presented in core
+  cycle P is written into the transmit FIFO at the edge that ends P when the
+  FIFO has room. A beat that waits for room can be used by bk_mac at most
+  6 MAC cycles after the pop that frees its slot, by the loop above.
+* bk_mac starts a frame once it can use the frame's second beat or its last.
+  The start character is on the line two MAC cycles after the cycle in which
+  bk_mac starts the frame, so a frame whose second beat is presented in cycle
+  P starts at most 1.739 + 6 x 2.56 = 17.10 ns after P begins.
+* A frame of at most 8 beats, padded to 60 bytes where it is shorter, holds
+  the line for 11 MAC cycles (28.16 ns) from its start character to the next
+  one. When the last beat of a longer frame is popped in MAC cycle Q, the
+  next start character is on the line 5 MAC cycles after Q begins (FCS,
+  terminate, 12 idle characters and the start).
+* The abort reaches bk_tx in R+1. The beat presented in R+1 leaves
+  unpoisoned, and the poisoned last beat follows in R+2, or right after the
+  beat held in R+1 when bk_mac does not take it. A frame that has presented
+  no beat by R+1 leaves without one, and a frame that has presented only its
+  first beat is dropped whole by bk_mac and never reaches the line. A frame
+  that has presented its second beat is sent with a poisoned FCS.
+* bk_mac pops a beat in every MAC cycle from a frame's first beat to its
+  last, and at the start of R+2 the FIFO holds at most 6 beats ahead of the
+  held beat and the poisoned one.
 
-The resend starts at the later of the two times: its own first beat plus
-17.1 ns, and the end of the line held by the frame ahead. The table gives
-each kind of frame that can hold the line at R in its worst placement, with
-the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
-after the RTO deadline).
+The resend's own start follows from its first beat:
+
+* A resend on an idle session presents its first beat in R+5 and its second
+  in R+6, and starts 6 x 1.739 + 17.10 = 27.53 ns after R.
+* After a rewind the first go-back beat comes in R+11, and the frame starts
+  12 x 1.739 + 17.10 = 37.97 ns after R.
+* When the resending session has an aborted frame of its own, bk_mac takes
+  that frame's poisoned beat by R+4, its done is registered in R+5 and the
+  resend is granted in R+7, so the resend's first beat comes in R+10 and it
+  starts 11 x 1.739 + 17.10 = 36.23 ns after R. A rewind is taken in the cycle
+  after the registered done, its first go-back beat comes in R+17 and it
+  starts 18 x 1.739 + 17.10 = 48.40 ns after R.
+
+A frame ahead of the resend frees the line at these times after R:
+
+* A frame cut after its first beat has its poisoned beat written at the end of
+  R+2 (5.22 ns). bk_mac can use it 4 MAC cycles later, pops both beats by the
+  next cycle and keeps the gap after them, so the next start character comes
+  at most 5.22 + 10 x 2.56 = 30.82 ns after R.
+* A frame whose second beat is presented in R+1 starts at most
+  1.739 + 17.10 = 18.84 ns after R, is cut behind that beat and padded, and
+  holds the line up to 18.84 + 28.16 = 47.00 ns after R. This is the worst
+  placement of every kind of frame alone, because a frame that started earlier
+  frees the line earlier and a frame that starts later is dropped.
+* A long frame already on the line has at most 6 beats in the FIFO at the
+  start of R+2, then the held beat and the poisoned one. The poisoned beat is
+  popped in the eighth MAC cycle from the one under way at R+2, which begins
+  at most 3.48 + 7 x 2.56 = 21.40 ns after R, and the line is free at
+  21.40 + 12.80 = 34.20 ns. The resend's second beat waits for the fourth of
+  those pops and can be used 26.52 ns after R at the latest, so it is ready
+  when the line is.
+* A frame cut behind the tail of a long frame has its first beat in the FIFO
+  at the start of R+2 behind at most 5 beats of the tail, and its second beat
+  held. The tail's last beat is popped in a cycle that begins at most
+  3.48 + 4 x 2.56 = 13.72 ns after R, the cut frame starts 12.80 ns later at
+  26.52 ns and holds the line up to 26.52 + 28.16 = 54.68 ns.
+* A frame cut behind the tail of a frame of at most 8 beats has, in the worst
+  placement, 5 beats of a 6-beat frame ahead of it. Their frame pads to 8 beat
+  cycles, which end in a cycle that begins at most 3.48 + 6 x 2.56 = 18.84 ns
+  after R. The cut frame starts at 18.84 + 12.80 = 31.64 ns and holds the line
+  up to 31.64 + 28.16 = 59.80 ns.
+* A whole frame of 6 or more beats that has not started fills the FIFO, so the
+  frame behind it has no beat there at R+2 and is dropped. The whole frame
+  frees the line no later than a frame cut after its second beat.
+
+The resend starts at the later of its own start and the time the line is
+free. After the third duplicate ACK R comes at most 31.11 ns after the
+trigger, and after the RTO deadline at most 13.91 ns after it. The table gives
+every kind of frame that can hold the line at its worst placement.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 38 10 10 10 10
+   :widths: 24 36 16 12 12
 
-   * - Frame held at R
-     - What the resend waits for
-     - First beat of the resend
-     - Line free (ns after R)
+   * - Frame ahead of the resend
+     - Worst placement
+     - Line free or resend start (ns after R)
      - After the third duplicate ACK (ns)
      - After the RTO deadline (ns)
    * - none
-     - its grant and read
-     - R+13, R+19 after a rewind
-     -
-     - 86.47
-     - 64.05
-   * - new data, early frame after its latch or zero-window probe of another
-       session
-     - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2
-       or behind the held beat, and its read is cancelled (R+4) before the
-       resend's read
-     - R+16
-     - 55.50
-     - 102.26
-     - 69.41
-   * - staging frame of another session
-     - the FIFO: aborted as new data, its staging rows drain beside the
-       resend's read
-     - R+13
-     - 55.50
-     - 102.26
-     - 69.41
-   * - staging or early frame of the resending session
-     - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
-       at most two cycles after R+2), then a grant two cycles after the
-       registered done, or the rewind in the cycle after it
-     - R+19, R+25 after a rewind
-     - 55.50
-     - 102.26
-     - 74.49
-   * - early frame of another session before its latch
-     - the poisoned beat, behind its beat 0 in the FIFO
-     - R+13, R+19 after a rewind
-     - 48.74
-     - 95.50
-     - 64.05
-   * - pure ACK (54 bytes, 7 beats)
-     - granted in R at the latest, its last beat leaves bk_tx's header slot
-       in R+8
-     - R+19
-     - 48.74
-     - 96.90
-     - 64.05
-   * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
-     - granted in R at the latest, its last beat leaves the header slot in
-       R+9
-     - R+20
-     - 48.74
-     - 98.64
-     - 65.79
-   * - RST for a segment of no session, keepalive probe
-     - aborted, it leaves the header slot by R+2 without a beat or with a
-       poisoned one
-     - R+13, R+19 after a rewind
+     - the resend's own beats
+     - 27.53, 37.97 after a rewind
+     - 58.64
+     - 51.88
+   * - new data of another session
+     - second beat presented in R+1, cut behind it and padded
      - 47.00
-     - 93.76
-     - 64.05
-   * - RST for a segment of no session or keepalive probe in bk_tx's header
-       slot behind a long frame whose last beat bk_mac takes in R at the
-       latest
-     - the long frame's tail, which is not aborted, then the cut RST or
-       probe: its beat 0 is presented in R+1 at the latest and held while
-       the FIFO is full, so the poisoned beat follows it and the frame,
-       padded to 60 bytes, holds the line for 11 MAC cycles
-     - R+13, R+19 after a rewind
-     - 79.36
-     - 126.12
-     - 93.27
-   * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
-       long abortable frame, or in the FIFO behind a long frame's tail
-     - the long frame's line time as above, then the short frame, which is
-       not aborted and holds the line for 11 MAC cycles
-     - R+20
-     - 83.66
-     - 130.42
-     - 97.57
+     - 78.11
+     - 60.91
+   * - early frame of another session before its latch
+     - only its first beat presented, dropped whole
+     - 30.82
+     - 61.93
+     - 51.88
+   * - early frame of another session after its latch
+     - as new data
+     - 47.00
+     - 78.11
+     - 60.91
+   * - staging frame of another session
+     - as new data, with its rows drained beside the resend's read
+     - 47.00
+     - 78.11
+     - 60.91
+   * - staging or early frame of the resending session
+     - as new data, with the resend granted two cycles after the frame's
+       registered done, or the rewind taken in the cycle after it
+     - 47.00, own start 36.23 or 48.40 after a rewind
+     - 78.11
+     - 62.31
+   * - window probe (55 bytes) or keepalive probe (54 or 55 bytes)
+     - as new data
+     - 47.00
+     - 78.11
+     - 60.91
+   * - pure ACK (54 bytes)
+     - as new data
+     - 47.00
+     - 78.11
+     - 60.91
+   * - SYN (62 bytes), FIN or RST of a session (54 bytes)
+     - as new data
+     - 47.00
+     - 78.11
+     - 60.91
+   * - ARP request or reply (42 bytes)
+     - as new data
+     - 47.00
+     - 78.11
+     - 60.91
+   * - RST for a segment of no session (54 bytes)
+     - as new data
+     - 47.00
+     - 78.11
+     - 60.91
+   * - any frame cut after its first beat
+     - first beat presented in R+1 or earlier, poisoned beat in R+2,
+       dropped whole
+     - 30.82
+     - 61.93
+     - 51.88
+   * - a long frame already on the line
+     - 6 beats in the FIFO at R+2 and one held
+     - 34.20
+     - 65.31
+     - 51.88
+   * - any frame queued behind a long one
+     - 5 beats of the long frame's tail and the frame's first beat in the
+       FIFO at R+2, its second beat held, cut behind it and padded
+     - 54.68
+     - 85.79
+     - 68.59
+   * - any frame queued behind a frame of at most 8 beats
+     - 5 beats of a 6-beat frame and the frame's first beat in the FIFO at
+       R+2, its second beat held, cut behind it and padded
+     - 59.80
+     - 90.91
+     - 73.71
    * - retransmission of another session
-     - not aborted (R-32)
-     - after it
+     - not aborted
      - see below
      - see below
      - see below
 
-The line-free column is measured from the start of cycle R. The long-frame
-rows come to R + 55.50 ns, as derived above. A short frame granted in cycle R
-presents its first beat in R+2 (R + 3.48 ns + 45.26 ns). A RST or keepalive
-probe that has started presents its poisoned beat in R+1 and is padded to 60
-bytes on the line. No frame but a retransmission is granted from R+1 on while
-a retransmission is pending (see below), so the short frames can be granted
-in cycle R at the latest, because their decision was made in R-1 before the
-request was seen. After a rewind the resend's own first beat comes in R+19,
-so no row is below 64.05 ns after the RTO deadline.
-
-A RST or keepalive probe that waits in bk_tx's header slot behind a long frame
-is not always aborted before it starts. When bk_mac takes the long frame's
-last beat in cycle R or earlier, bk_tx has registered the RST's beat 0 before
-``sch_tx_abort`` comes in R+1, and holds it while the FIFO is full. The abort
-poisons the beat after it, and the long frame has no beat left to abort. The
-long frame's last beat is presented in R at the latest, so its tail frees the
-line at most R + 51.20 ns, and the cut frame, padded to 60 bytes, holds it
-for 11 MAC cycles more, up to R + 79.36 ns. When bk_mac takes the long
-frame's last beat in R+1 or later, beat 0 would be sent in the cycle of the
-abort, so the RST leaves without a beat. ``rst-retx-abort`` (seed 1) meets
-this placement in rounds 28 and 33. In round 28 bk_mac takes the long frame's
-last beat in R and the RST's beat 0 in R+2, the resend's first beat comes in
-R+19, the cut RST starts R + 46.92 ns and the resend R + 75.08 ns, which is
-87.4 ns after the timer's deadline and 101.76 ns after the test's own
-deadline. Round 33 takes the last beat in R-1 and gives R + 73.33 ns, 86.4 ns
-after the timer's deadline.
-
-The 100 ns does not hold by construction after the third duplicate ACK for a
-long frame ahead of the resend (102.26 ns), for a RST or keepalive probe cut
-after its beat 0 behind a long frame (126.12 ns), and for a short frame that
-is not aborted queued behind a long one (130.42 ns). Of the long-frame figure,
-46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
-MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
-beat. After the RTO deadline every row holds, the worst being 97.57 ns, and
-the cut RST or probe behind a long frame comes to 93.27 ns. All three
-misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
-41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
-on the beats that bk_mac takes ahead of the line would bring the long-frame
-row to about 82 ns, and is left to the MAC. A short frame behind a long one
-would still come to about 110 ns with it, as would a cut RST or probe,
-because a started frame is padded to 60 bytes, so such a frame must also wait
-to be granted until the long frame's tail has left the FIFO.
-``make measure-retx`` samples neither worst placement, because its new-data
-frames are early frames of one length and its short frames come alone. The
-rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
-(a pure ACK alone at R) and 86.47 ns on an idle line.
-
-bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
-beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
-which saves a core cycle whenever bk_mac takes the beat held in that cycle.
-For the resending session's own aborted frame, the resend no longer waits the
-7 cycles of the stale mask after the done: the registered done of the
-session's aborted frame makes its pending resend a candidate of the next
-cycle, as a resend request is in the cycle it arrives, because the resend
-reads una and snd_max, which the aborted frame leaves alone. Without it the
-resend's own first beat would come at R+23 (103.86 ns). The rows of the short
-frames alone at R rely on the hold of every grant but a retransmission's from
-R+1 on: without it a control frame decided in R would be granted in R+1 and
-put the resend at 100.38 ns. A staging frame of another session relies on
-bk_tx taking the rows of an aborted staging frame beside the read port, so
-that the resend's read does not wait for them.
+The worst row is a frame queued behind a short one, 90.91 ns after the third
+duplicate ACK, of which 31.11 ns lie in the receive path, 3.48 ns in bk_sch
+and bk_tx, and the rest in the transmit FIFO, two padded frames and the
+MAC's gaps.
 
 A retransmission never aborts another one. When two sessions ask within a few
-cycles of each other, the second resend starts after the first has left the
-line, up to about 560 ns after its trigger for a first resend of 1,514 bytes
-at MSS 1,460. This is the one case in which the 100 ns does not hold.
+cycles of each other, the second resend waits until the first has left the
+line. A first resend of 1,514 bytes (MSS 1,460) is 190 beats and holds the
+line for 193 MAC cycles (494.08 ns), so the second starts up to
+58.64 + 494.08 = 552.72 ns after its trigger. This is the one placement in
+which the 100 ns does not hold, and the specification names it.
 
-bk_trx drives the resend request from its write-back stage rather than from a
-register behind it, and bk_sch counts a resend or rewind request toward
-``sch_tx_abort`` in the cycle it arrives.
+These budgets rely on the following:
+
+* bk_sch counts a resend or rewind request toward ``sch_tx_abort`` in the
+  cycle it arrives, and grants nothing but a retransmission while the request
+  waits, so a frame aborted for it cannot go out again ahead of it.
+* The registered done of the resending session's own aborted frame makes its
+  pending resend a candidate of the next cycle, because the resend reads una
+  and snd_max, which the aborted frame leaves alone.
+* bk_tx takes the rows of an aborted staging frame beside the read port, so
+  the resend's read does not wait for them.
+* bk_tx sends a resend's header beats from the template while the payload
+  read and its prefix sum are in flight, and then keeps one beat a core cycle
+  until the frame's end, because bk_mac starts the frame at its second beat.
+* bk_mac drops a frame cut after its first beat, and its transmit FIFO holds
+  6 beats.
+
+``make measure-retx`` samples the rows of an idle line, new data of another
+session, a staging frame of another session, a pure ACK and an ARP reply, at
+the placements its stimulus gives rather than at each row's worst. ``make
+measure-retx-rows`` samples every row of the table from both triggers.
 
 bk_sch picks a session of each class in two registered levels. The first
 level picks one session in each group of eight and registers it, and the
