@@ -150,6 +150,13 @@ line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
 
+Under ``make ci`` the tests and the coverage run share their work. The top
+level is built once with coverage on, ``test-top`` runs every test on that
+build, and the coverage run takes the data of its sixteen tests from that run,
+each of which must have passed there. The coverage run's unit testbenches,
+built with the options and seeds of the unit tests, stand in for those unit
+tests with a check of their tally and exit status, so each runs once.
+
 The range ends of the specification are cover points of
 ``dv/sva/bk_toe_cover_sva.sv``, bound to the top:
 
