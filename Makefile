@@ -46,15 +46,22 @@ test-units: $(UNIT_TESTS)
 model:
 	$(MAKE) -C $(BK_ROOT)/dv/model BUILD=$(BUILD)/model
 
-# Deliberate test bugs, each on a copy of the tree, for the units whose tests pass
+# Deliberate test bugs, each on a copy of the tree, for the units whose tests pass.
+# Half the jobs, and at least two, run copies side by side, each building with
+# two jobs, and the top-level rows, the slowest, start first. The time limit
+# only catches a hang, so it allows for a loaded machine.
 MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx csr
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 3 > 0 ? $(JOBS) / 3 : 1 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+MUTANT_MAKE_JOBS ?= 2
+MUTANT_FIRST ?= test-csr
+MUTANT_TIMEOUT ?= 1800
 
 mutants:
-	@echo "mutants: running the drawn faults of $(MUTANT_UNITS)"
-	cd $(BK_ROOT) && python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
+	@echo "mutants: running the drawn faults of $(MUTANT_UNITS), $(MUTANT_JOBS) at a time"
+	cd $(BK_ROOT) && TOP_COVERAGE=0 COVERAGE_SHARED=0 python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
 	  --waivers dv/mutants/waivers.tsv --open dv/mutants/open.tsv --proofs dv/mutants/proofs.tsv \
-	  --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+	  --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --make-jobs $(MUTANT_MAKE_JOBS) \
+	  --first "$(MUTANT_FIRST)" --timeout $(MUTANT_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)

@@ -56,6 +56,8 @@ def main():
     parser.add_argument("--proofs", help="rows proved equivalent instead of tested, with the module to prove")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--make-jobs", type=int, default=0, help="JOBS of each mutant's build; its make's own if 0")
+    parser.add_argument("--first", default="", help="space-separated tests whose rows start first")
     parser.add_argument("--check-lines", action="store_true",
                         help="only check that every row's line holds its text, and exit")
     args = parser.parse_args()
@@ -84,6 +86,12 @@ def main():
     if not rows:
         sys.exit("mutants: no rows for the units given")
 
+    # Start the rows of the slowest tests first, so that none of them is left
+    # running alone at the end
+    first = args.first.split()
+    order = sorted(rows, key=lambda row: first.index(row["test"]) if row["test"] in first else len(first))
+    make_jobs = [f"JOBS={args.make_jobs}"] if args.make_jobs > 0 else []
+
     def run_one(row):
         """Build and test one mutant copy, returning its status."""
         copy = build / ("mutant" + row["id"])
@@ -110,7 +118,7 @@ def main():
             module = proofs[row["id"]]
             print(f"mutant {row['id']}: {row['file']}:{number} proved at {module}", flush=True)
             try:
-                run = subprocess.run(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}",
+                run = subprocess.run(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}", *make_jobs,
                                       f"EQUIV_TOP={module}", f"EQUIV_CANDIDATE={copy / 'tree' / 'rtl'}",
                                       f"EQUIV_DIR={copy / 'equiv'}"],
                                      capture_output=True, text=True, timeout=args.timeout)
@@ -124,7 +132,7 @@ def main():
         # Run the row's test on the copy
         print(f"mutant {row['id']}: {row['file']}:{number} under {row['test']}", flush=True)
         try:
-            run = subprocess.run(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}"],
+            run = subprocess.run(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}", *make_jobs],
                                  capture_output=True, text=True, timeout=args.timeout)
             status = classify(run.returncode, run.stdout + run.stderr)
             (copy / "test.log").write_text(run.stdout + run.stderr)
@@ -140,7 +148,8 @@ def main():
         return status
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(zip(rows, pool.map(run_one, rows)))
+        statuses = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
+    results = [(row, statuses[row["id"]]) for row in rows]
 
     with open(build / "results.tsv", "w") as handle:
         for row, status in results:
