@@ -721,11 +721,14 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
-fails if one that is not listed as a known issue does not pass. Each proof is
-a make target of its own, so ``make -j`` runs the long proofs side by side. The
-unbounded proof with resets is stopped after thirty minutes, and a proof
-stopped that way has failed. Each property is also written as a concurrent
-assertion, and ``make formal-sim`` runs those in the simulator.
+fails if one that is not listed as a known issue does not pass. Each proof is a
+make target of its own, so ``make -j`` runs the long proofs side by side.
+``make ci`` starts them first, on up to half its jobs, at a higher priority
+than the other checks, so the bounded proof with resets, the longest single
+step, keeps a core of its own. The unbounded proof with resets is stopped after
+thirty minutes, and a proof stopped that way has failed. Each property is also
+written as a concurrent assertion, and ``make formal-sim`` runs those in the
+simulator.
 
 ================================ ========================== ===================
 Proof                            Property                   Result
