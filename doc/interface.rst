@@ -310,9 +310,9 @@ data, an order sent alone with a cutoff of 0 (speculative or not), an
 early-started frame, a window probe, a keepalive probe, a pure ACK, a SYN, FIN
 or RST of a session, an ARP request or reply and a RST for a segment of no
 session. Such a frame ends with a poisoned FCS and its terminate and consumes
-no sequence space, or never appears on the line when it is aborted before its
-second beat reaches the MAC. Its bytes leave later from the session's partition
-in stream order, and any other aborted frame is sent again after the
+no sequence space, or never appears on the line when the abort leaves it no
+more than its first beat. Its bytes leave later from the session's partition in
+stream order, and any other aborted frame is sent again after the
 retransmission. A frame queued while a retransmission is pending waits for it.
 A retransmission never aborts another one, so when two sessions retransmit
 within a few nanoseconds of each other the second waits for the first to leave
