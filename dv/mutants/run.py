@@ -4,9 +4,11 @@
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -25,6 +27,21 @@ def classify(returncode, output):
     if SUMMARY_FAILED.search(output) or RUNTIME_FAILURE.search(output):
         return "killed"
     return "no-build"
+
+
+def run_make(command, timeout):
+    """Run one make in a process group of its own and return its exit code and
+    output, or None when it times out. The whole group is killed then, so that
+    no simulator or solver it started is left running."""
+    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return None
+    return process.returncode, output
 
 
 def check_lines(table):
@@ -117,27 +134,26 @@ def main():
         if row["id"] in proofs:
             module = proofs[row["id"]]
             print(f"mutant {row['id']}: {row['file']}:{number} proved at {module}", flush=True)
-            try:
-                run = subprocess.run(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}", *make_jobs,
-                                      f"EQUIV_TOP={module}", f"EQUIV_CANDIDATE={copy / 'tree' / 'rtl'}",
-                                      f"EQUIV_DIR={copy / 'equiv'}"],
-                                     capture_output=True, text=True, timeout=args.timeout)
-                (copy / "equiv.log").write_text(run.stdout + run.stderr)
-                status = "proved" if run.returncode == 0 else "unproved"
-            except subprocess.TimeoutExpired:
+            run = run_make(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}", *make_jobs,
+                            f"EQUIV_TOP={module}", f"EQUIV_CANDIDATE={copy / 'tree' / 'rtl'}",
+                            f"EQUIV_DIR={copy / 'equiv'}"], args.timeout)
+            if run is None:
                 status = "timeout"
+            else:
+                (copy / "equiv.log").write_text(run[1])
+                status = "proved" if run[0] == 0 else "unproved"
             print(f"mutant {row['id']}: {status}", flush=True)
             return status
 
         # Run the row's test on the copy
         print(f"mutant {row['id']}: {row['file']}:{number} under {row['test']}", flush=True)
-        try:
-            run = subprocess.run(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}", *make_jobs],
-                                 capture_output=True, text=True, timeout=args.timeout)
-            status = classify(run.returncode, run.stdout + run.stderr)
-            (copy / "test.log").write_text(run.stdout + run.stderr)
-        except subprocess.TimeoutExpired:
+        run = run_make(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}", *make_jobs],
+                       args.timeout)
+        if run is None:
             status = "timeout"
+        else:
+            status = classify(run[0], run[1])
+            (copy / "test.log").write_text(run[1])
         if status == "survived" and row["id"] in waived:
             status = "waived"
         elif status == "survived" and row["id"] in still_open:
