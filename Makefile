@@ -82,11 +82,11 @@ model:
 	$(MAKE) -C $(BK_ROOT)/dv/model BUILD=$(BUILD)/model
 
 # Deliberate test bugs, each on a copy of the tree, for the units whose tests pass.
-# Half the jobs, and at least two, run copies side by side, each building with
-# two jobs, and the top-level rows, the slowest, start first. The time limit
-# only catches a hang, so it allows for a loaded machine.
+# Three quarters of the jobs, and at least two, run copies side by side, each
+# building with two jobs, and the top-level rows, the slowest, start first. The
+# time limit only catches a hang, so it allows for a loaded machine.
 MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx csr
-MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 2 > 2 ? $(JOBS) / 2 : 2 )))
+MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) * 3 / 4 > 2 ? $(JOBS) * 3 / 4 : 2 )))
 MUTANT_MAKE_JOBS ?= 2
 MUTANT_FIRST ?= test-csr
 MUTANT_TIMEOUT ?= 1800

@@ -651,10 +651,10 @@ text and the test that must catch it. ``make mutants`` applies each fault to a
 copy of the tree and runs that test. A fault counts as caught only when the
 test reports a failure or a checker fires. A build error or a time-out is not a
 catch, and a row whose fault does not build leaves the table. Faults run side
-by side on half the jobs, and on at least two, each copy building with two
-jobs, and the rows of ``test-csr``, which build the top level, start first. A
-row still running after 30 minutes has timed out, a limit that only a hang
-reaches.
+by side on three quarters of the jobs, and on at least two, each copy building
+with two jobs, and the rows of ``test-csr``, which build the top level, start
+first. A row still running after 30 minutes has timed out, a limit that only a
+hang reaches.
 
 bk_csr has no unit testbench, so its rows run ``make test-csr``, which runs
 the top-level tests ``registers`` and ``resets``. Its three rows were drawn
