@@ -24,11 +24,12 @@ include $(BK_ROOT)/tools/tools.mk
 
 # Run every check side by side. The proofs keep normal priority and job slots
 # of their own, because the bounded proof with resets is the longest single
-# step. The other checks run below them, and the tests and the coverage run
-# share their builds and runs (COVERAGE_SHARED in dv/coverage.mk).
+# step. The other checks run below them, the deliberate test bugs, their
+# largest share, first, and the tests and the coverage run share their builds
+# and runs (COVERAGE_SHARED in dv/coverage.mk).
 CI_DIR := $(BUILD)/ci
 CI_NICE ?= 10
-CI_CHECKS := lint elab test coverage mutants
+CI_CHECKS := mutants test coverage lint elab
 CI_FORMAL_JOBS ?= $(shell n=$(words $(FORMAL_PROOFS)); j=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )); \
 	echo $$(( j < n ? j : n )))
 CI_VERDICTS := -e '^lint: [a-z]+ clean$$' -e '^elab: clean$$' -e '^[a-z-]+: [0-9]+ passed, [0-9]+ failed$$' \
