@@ -129,12 +129,24 @@ packages it needs. It runs:
 | `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/bk_toe.f` |
 | `make test` | the unit testbenches, then the top-level harness with its measurements |
 | `make elab` | the synthesis front end reads the design under chip rules: no latch, loop, undriven or multiply driven net |
-| `make coverage` | the unit and top-level tests again with line and branch coverage, merged, and the cover points |
+| `make coverage` | line and branch coverage of the unit testbenches and sixteen top-level tests, merged, and the cover points |
 | `make formal` | proofs of the async FIFO, with and without resets (unbounded with resets on two entries, bounded at 48 steps on four), and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
-On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, with the four
-formal proofs running side by side, over the aim of about half an hour.
+`make ci` starts the proofs first, on up to half its jobs and at normal
+priority, because the bounded FIFO proof with resets (1,155 s) is the longest
+single step. The other checks run side by side below them at nice 10, the
+deliberate test bugs first, on three quarters of the jobs with the top-level
+rows ahead of the rest. The top level is built once, with coverage on:
+`test-top` runs every test on that build, and the coverage run takes its
+sixteen tests from that run. Each unit testbench also runs once, with coverage
+on, for the tests and the coverage run alike. Each part logs to `build/ci`,
+and the run ends with the verdict lines of every check.
+
+On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, when the
+deliberate test bugs ran two at a time and ended last. The present `make ci`
+has not been timed on an idle machine. From the CPU time of its steps it is
+expected to take about 25 minutes on 8 cores and about 100 minutes on 2.
 
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
 recovery, link and connections, scale and range ends). Tests that fail on the
@@ -283,10 +295,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
   interface says it is sent once the MAC is up (review row R-35). The SYN is
   counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
-- `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
-  of about half an hour. The four proofs already run side by side, and the
-  bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
-  last.
+- `.ci/run` took 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
+  of about half an hour. `make ci` now runs the proofs first and every other
+  check side by side, and is expected to take about 25 minutes, but it has
+  not been timed on an idle machine since.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
