@@ -155,7 +155,9 @@ level is built once with coverage on, ``test-top`` runs every test on that
 build, and the coverage run takes the data of its sixteen tests from that run,
 each of which must have passed there. The coverage run's unit testbenches,
 built with the options and seeds of the unit tests, stand in for those unit
-tests with a check of their tally and exit status, so each runs once.
+tests with a check of their tally and exit status, so each runs once. The
+exception is ``schtx``, which makes 210,834 checks on seed 11 with coverage on
+against 219,179 without, so ``test-schtx`` still runs on its own.
 
 The range ends of the specification are cover points of
 ``dv/sva/bk_toe_cover_sva.sv``, bound to the top:

@@ -16,7 +16,7 @@ COVERAGE_RUN      := +verilator+rand+reset+2 +verilator+quiet
 # With COVERAGE_SHARED=1 the tests and the coverage run share their builds and
 # runs. The top-level data comes from test-top, built with TOP_COVERAGE=1 on
 # the same seed, and the unit testbenches of the coverage run stand in for the
-# unit tests of the same seeds, whose checks they repeat.
+# unit tests of the same seeds whose checks they repeat.
 COVERAGE_SHARED ?= 0
 COVERAGE_TOP_DATA := $(if $(filter 1,$(COVERAGE_SHARED)),$(TOP_DIR),$(COVERAGE_DIR)/top)
 
@@ -85,8 +85,14 @@ endef
 
 $(foreach unit,$(COVERAGE_UNITS),$(eval $(call coverage_unit,$(unit))))
 
+# Units whose coverage run makes the same checks as their unit test. schtx
+# makes 210,834 checks with coverage on against 219,179 without, so
+# test-schtx still runs on its own.
+COVERAGE_SHARED_UNITS ?= mac thr ingbat rtx rxptrx con vrx
+
 ifeq ($(COVERAGE_SHARED),1)
-UNIT_TESTS := $(filter-out $(addprefix test-,$(COVERAGE_UNITS)),$(UNIT_TESTS)) $(addprefix coverage-,$(COVERAGE_UNITS))
+UNIT_TESTS := $(filter-out $(addprefix test-,$(COVERAGE_SHARED_UNITS)),$(UNIT_TESTS)) \
+	$(addprefix coverage-,$(COVERAGE_SHARED_UNITS))
 endif
 
 ifeq ($(COVERAGE_SHARED),1)

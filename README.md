@@ -139,8 +139,9 @@ single step. The other checks run side by side below them at nice 10, the
 deliberate test bugs first, on three quarters of the jobs with the top-level
 rows ahead of the rest. The top level is built once, with coverage on:
 `test-top` runs every test on that build, and the coverage run takes its
-sixteen tests from that run. Each unit testbench also runs once, with coverage
-on, for the tests and the coverage run alike. Each part logs to `build/ci`,
+sixteen tests from that run. Each unit testbench but that of `schtx`, whose
+checks differ with coverage on, also runs once, with coverage on, for the
+tests and the coverage run alike. Each part logs to `build/ci`,
 and the run ends with the verdict lines of every check.
 
 On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, when the
