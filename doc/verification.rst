@@ -166,6 +166,15 @@ line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
 
+Under ``make ci`` the tests and the coverage run share their work. The top
+level is built once with coverage on, ``test-top`` runs every test on that
+build, and the coverage run takes the data of its sixteen tests from that run,
+each of which must have passed there. The coverage run's unit testbenches,
+built with the options and seeds of the unit tests, stand in for those unit
+tests with a check of their tally and exit status, so each runs once. The
+exception is ``schtx``, which makes 210,834 checks on seed 11 with coverage on
+against 219,179 without, so ``test-schtx`` still runs on its own.
+
 The range ends of the specification are cover points of
 ``dv/sva/bk_toe_cover_sva.sv``, bound to the top:
 
@@ -764,8 +773,12 @@ Deliberate test bugs
 with shuf across the units, half in control logic, each with its old and new
 text and the test that must catch it. ``make mutants`` applies each fault to a
 copy of the tree and runs that test. A fault counts as caught only when the
-test reports a failure or a checker fires. A build error or a time-out is not
-a catch, and a row whose fault does not build leaves the table.
+test reports a failure or a checker fires. A build error or a time-out is not a
+catch, and a row whose fault does not build leaves the table. Faults run side
+by side on three quarters of the jobs, and on at least two, each copy building
+with two jobs, and the rows of ``test-csr``, which build the top level, start
+first. A row still running after 30 minutes has timed out, a limit that only a
+hang reaches.
 
 bk_csr has no unit testbench, so its rows run ``make test-csr``, which runs
 the top-level tests ``registers`` and ``resets``. Its three rows were drawn
@@ -832,11 +845,14 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
-fails if one that is not listed as a known issue does not pass. Each proof is
-a make target of its own, so ``make -j`` runs the long proofs side by side. The
-unbounded proof with resets is stopped after thirty minutes, and a proof
-stopped that way has failed. Each property is also written as a concurrent
-assertion, and ``make formal-sim`` runs those in the simulator.
+fails if one that is not listed as a known issue does not pass. Each proof is a
+make target of its own, so ``make -j`` runs the long proofs side by side.
+``make ci`` starts them first, on up to half its jobs, at a higher priority
+than the other checks, so the bounded proof with resets, the longest single
+step, keeps a core of its own. The unbounded proof with resets is stopped after
+thirty minutes, and a proof stopped that way has failed. Each property is also
+written as a concurrent assertion, and ``make formal-sim`` runs those in the
+simulator.
 
 ================================ ========================== ===================
 Proof                            Property                   Result
