@@ -17,7 +17,7 @@ R-43. A trace of the failing rounds of the top-level test ``rst-retx-abort``
 added R-44. A review of the plan's restructure of per-session state and the
 retransmission path added DR-17 to DR-21, and a review of the restructured
 units as described, worked cycle by cycle through concrete cases before their
-RTL was settled, added R-45 to R-51. Each row gives the failing
+RTL was settled, added R-45 to R-52. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -727,8 +727,7 @@ list in the README names it.
        three frames wait ahead of an abort. At R+2 the FIFO holds the last
        beat of a 6-beat frame A (read in the cycle that begins 3.48 ns after
        R, its padding ending in the cycle that begins 8.60 ns after R), a
-       whole ARP
-       frame B and beat 0 of a pure ACK C, whose beat 1 is held and cut. B
+       whole ARP frame B and beat 0 of a pure ACK C, whose beat 1 is held and cut. B
        starts at R + 21.40 ns, C at R + 49.56 ns, padded to 60 bytes, and
        the resend at R + 77.72 ns, 108.83 ns after the third duplicate ACK
        and 91.63 ns after the RTO deadline.
@@ -751,22 +750,22 @@ list in the README names it.
      - Session 5's long frame, its header built with ack = X, is on the line
        when a venue message arrives. bk_trx takes the message in cycle 0 of
        a pass, which writes rcv_nxt = Y and the ACK request's stamp in cycle
-       6 and raises the pending ACK in cycle 7. The frame's done brings the
-       carried ACK X in cycle 4 or 5. The carried-ACK read port reads rcv_nxt
-       and the stamp before the write-back, finds X and an older request,
-       and clears the pending ACK four cycles after the carried ACK, in cycle
-       8 or 9, after the message raised it. The message stays
-       unacknowledged until the venue retransmits, as in DR-20. The
-       description orders nothing between the carried-ACK port and a pass of
-       the same session.
-     - serious
-     - Compare the carried ACK's session with the pass in cycles 0 to 6 and
-       hold the carried ACK until that pass has written back, or drop a
-       clear whose read came before a write-back of its session.
-     - not yet covered: ``delack-long-frame`` takes its messages hundreds of
-       nanoseconds before the done. A test that lands a message's last byte
-       within a few cycles of the carried ACK is needed
-       (``delack-done-race``).
+       6 and raises the pending ACK. The frame's done brings the carried ACK
+       X in cycle 4 or 5. Worked from the description alone, the
+       carried-ACK port reads rcv_nxt and the stamp before the write-back,
+       finds X and an older request, and clears the pending ACK four cycles
+       later, after the message raised it, so the message stays
+       unacknowledged as in DR-20. The description orders nothing between
+       the carried-ACK port and a pass of the same session. The RTL of
+       bk_trx drops a carried ACK whose session is written back in any of
+       its three stages, which closes the case.
+     - minor
+     - The description of the carried ACKs states that a write-back of the
+       same session drops a carried ACK in flight.
+     - not yet covered: neither ``delack-long-frame``, whose messages end
+       hundreds of nanoseconds before the done, nor the receive unit
+       testbench, whose carried ACKs meet no pass, places the two within a
+       few cycles (``delack-done-race`` in the receive unit testbench)
    * - R-47
      - The cycle table takes 3 cycles from a grant to the resend's first
        beat and one beat a cycle after it, so beat 1 comes at G+4. bk_tx
@@ -857,3 +856,22 @@ list in the README names it.
      - minor
      - The text of bk_tx says that bk_mac drops the frame.
      - no test needed, the RTL of bk_mac decides
+   * - R-52
+     - After a core reset the host opens session 0 with every setting but
+       the addresses and the partition at its reset value of 0. The open
+       now sends MIN_RTO = MAX_RTO = 0 to bk_rtx, which clamps the initial
+       1 s RTO to the ceiling of 0 ns, as the RTL of its timer does today.
+       The first data segment's timer expires as it starts, every expiry
+       rewinds again at 0 ns, and after the 8 expiries of RETRIES' reset
+       value the session sends a RST and closes with cause 4, a few
+       microseconds after its first order. The specification gives MIN_RTO
+       a range of 10 us to 1 s and MAX_RTO none, but neither refuses the
+       open nor says what 0 does.
+     - moderate
+     - The specification says what an RTO range of 0 means (for example the
+       10 us floor and no ceiling) and bk_rtx follows it, or an open with
+       MIN_RTO out of its range is refused with cause 9 like a bad
+       partition.
+     - not yet covered: ``reset-defaults`` writes MAX_RTO as 1 s. A run
+       that leaves both RTO settings at 0 is needed
+       (``reset-defaults-rto``).
