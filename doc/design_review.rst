@@ -17,7 +17,7 @@ R-43. A trace of the failing rounds of the top-level test ``rst-retx-abort``
 added R-44. A review of the plan's restructure of per-session state and the
 retransmission path added DR-17 to DR-21, and a review of the restructured
 units as described, worked cycle by cycle through concrete cases before their
-RTL was settled, added R-45 to R-52. Each row gives the failing
+RTL was settled, added R-45 to R-53. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -875,3 +875,27 @@ list in the README names it.
      - not yet covered: ``reset-defaults`` writes MAX_RTO as 1 s. A run
        that leaves both RTO settings at 0 is needed
        (``reset-defaults-rto``).
+   * - R-53
+     - Session 2 is closing and its FIN, its only unacknowledged sequence,
+       is lost. Its RTO fires in the cycle in which session 1's third
+       duplicate ACK reaches bk_trx, and the RTO pass goes first, as it
+       goes ahead of the next segment. It writes back in cycle 6, so session
+       1's pass reads its row in cycle 7 and the resend request comes 7
+       cycles (12.17 ns) later than the cycle table counts. Session 2's
+       rewind sends no retransmission, because the FIN goes again as a
+       frame that the resend aborts, so the exception of a resend behind
+       another does not apply. With a frame cut behind a short frame ahead
+       (line free 59.80 ns after R) the resend starts 31.11 + 12.17 +
+       59.80 = 103.08 ns after the third duplicate ACK. Each further RTO
+       pass queued ahead adds 8 cycles.
+     - serious
+     - A segment already waiting at bk_rxp when an RTO is noted goes ahead
+       of the RTO pass. The RTO update then reaches bk_sch's copy by R+13,
+       and the first go-back grant waits for it (R-48), 5 cycles after R+8
+       on an idle session. That moves the idle row after the RTO deadline to
+       69.27 ns with bk_tx's stages, and the other rows after the RTO
+       deadline, whose grants come later or whose line is held longer, not
+       at all.
+     - not yet covered: a third duplicate ACK in the cycle of another
+       session's RTO expiry, inside the samples of ``make measure-retx-rows``
+       (``retx-behind-rto-pass``)
