@@ -892,10 +892,10 @@ list in the README names it.
      - A segment already waiting at bk_rxp when an RTO is noted goes ahead
        of the RTO pass. The RTO update then reaches bk_sch's copy by R+13,
        and the first go-back grant waits for it (R-48), 5 cycles after R+8
-       on an idle session. That moves the idle row after the RTO deadline to
-       69.27 ns with bk_tx's stages, and the other rows after the RTO
-       deadline, whose grants come later or whose line is held longer, not
-       at all.
+       on an idle session. With bk_tx's stages the resend then starts at most
+       R + 55.36 ns, so every row after the RTO deadline whose line is free
+       earlier comes to at most 69.27 ns, below the rows of frames cut
+       behind a long or a short frame (68.59 and 73.71 ns).
      - not yet covered: a third duplicate ACK in the cycle of another
        session's RTO expiry, inside the samples of ``make measure-retx-rows``
        (``retx-behind-rto-pass``)
