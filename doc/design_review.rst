@@ -894,8 +894,8 @@ list in the README names it.
        and the first go-back grant waits for it (R-48), 5 cycles after R+8
        on an idle session. With bk_tx's stages the resend then starts at most
        R + 55.36 ns, so every row after the RTO deadline whose line is free
-       earlier comes to at most 69.27 ns, below the rows of frames cut
-       behind a long or a short frame (68.59 and 73.71 ns).
+       earlier comes to at most 69.27 ns, below the row of a frame cut
+       behind a short frame (73.71 ns).
      - not yet covered: a third duplicate ACK in the cycle of another
        session's RTO expiry, inside the samples of ``make measure-retx-rows``
        (``retx-behind-rto-pass``)
