@@ -802,8 +802,9 @@ list in the README names it.
        which bk_trx takes a partial ACK of session 2 (una from U0 to U1).
        The pass raises a resend of U1 in cycle 4 while the rewind is
        pending, and the first go-back segment leaves from U0 or U1, so bytes
-       that the peer holds or the segment at U1 go out again with no loss. The RTO pass waits for the
-       segment's hand-off in cycle 7, so its update event leaves in cycle 12
+       that the peer holds or the segment at U1 go out again with no loss.
+       The RTO pass waits for the segment's hand-off in cycle 7, so its
+       update event leaves in cycle 12
        and bk_sch's copy holds it from cycle 13, after the first go-back
        grant in cycle 8, which reads cwnd and the recovery flag of the
        partial ACK. When that hand-off waits for bk_vrx, the RTO pass waits
@@ -846,8 +847,9 @@ list in the README names it.
      - The specification gives t + 3, or the description names the fields
        that are registered behind their copies and keeps them out of
        decisions taken on a live session.
-     - top-level test ``settings-live`` (known to fail), whose tolerances do not resolve one cycle;
-       the cycle is not yet covered (``settings-live-cycle``)
+     - top-level test ``settings-live`` (known to fail), whose tolerances
+       do not resolve one cycle, so the cycle is not yet covered
+       (``settings-live-cycle``)
    * - R-51
      - A frame read from bk_rtx that is aborted between its beat 0 (G+2)
        and its beat 1 (G+9) is described in bk_tx as sent padded to 60 bytes.
@@ -887,7 +889,7 @@ list in the README names it.
        another does not apply. With a frame cut behind a short frame ahead
        (line free 59.80 ns after R) the resend starts 31.11 + 12.17 +
        59.80 = 103.08 ns after the third duplicate ACK. Each further RTO
-       pass queued ahead adds 8 cycles.
+       pass queued ahead adds 7 cycles.
      - serious
      - A segment already waiting at bk_rxp when an RTO is noted goes ahead
        of the RTO pass. The RTO update then reaches bk_sch's copy by R+13,
