@@ -1304,6 +1304,65 @@ in the same cycle as before, because the engine already waited for two beats.
 An underrun still needs a frame on the line, so MAC_TX_UNDERRUN and the bound
 checker's claim that it never happens at the stated clocks are unchanged.
 
+The write side takes a frame's first beat (the first beat after a last beat,
+or the first after a reset or flush) only while it counts at most 5 beats in
+the FIFO (``BK_MAC_TX_START_MAX``). Every other beat may fill all 8 entries,
+so a long frame still keeps the line full. ``mac_tx_ready`` stays a
+registered flag: the flop takes the full test of the next pointer values
+inside a frame and the test against 5 between frames, and bk_tx already holds
+a beat while the flag is low.
+
+Every frame that bk_tx builds has at least 6 beats (an ARP frame of 42
+bytes). The 5 beats that a first beat may find ahead of it are therefore the
+tail of one frame that has already been read from, and so already started on
+the line. Ahead of an abort lie at most that tail and the cut frame's own
+beats, two frames in all. Without the rule the FIFO could hold the last beat
+of a 6-beat frame, a whole ARP frame and the first beat of a pure ACK that is
+then cut after its second beat, so the resend waited for three frames and
+started at R + 77.72 ns, 108.83 ns after the third duplicate ACK. With the
+rule the ACK's first beat is written only once the ARP frame is on the line,
+so one padded frame (11 MAC cycles, 28.16 ns) drops out of that placement,
+which then frees the line at R + 49.56 ns. That is before the resend's own
+first beat has crossed, so the resend starts as on an idle line, 86.47 ns
+after the third duplicate ACK.
+
+The rule costs no line time between back-to-back frames at the 6-cycle loop
+of the table above. A first beat waits for the read that brings the count to
+5 and is then read at most 6 MAC cycles after that read, and the frame's
+second beat, written one core cycle later, at most 7. The engine starts the
+next frame 3 MAC cycles after a frame's last beat, popped or padded (two gap
+cycles, then the start character). The table gives the cycle, counted from the pop of
+beat 0 of a frame of N beats in cycle 0, in which the next frame's second
+beat is first seen and in which its start character is due:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Frame ahead
+     - Read that leaves 5 beats
+     - Next frame's second beat seen
+     - Start due
+   * - 6 beats or fewer
+     - none or 0
+     - 7 at the latest
+     - 10 (padded to 8 beats)
+   * - 7 beats
+     - 1
+     - 8
+     - 10 (padded to 8 beats)
+   * - N of 8 or more
+     - N - 6
+     - N + 1
+     - N + 2
+
+Short frames (a 64-byte frame is 8 beats) and long frames alike leave at
+least one MAC cycle to spare, so the line idles between back-to-back frames
+exactly as long as without the rule. The order frames of ``measure-line``
+(1,466 bytes, 184 beats) are the last row. Only when both crossings take
+their extra edge (8 MAC cycles) does the start behind a frame of 8 beats or
+more slip by one MAC cycle.
+
 With 8 beats the FIFO holds at most 20.48 ns of line ahead of an abort,
 against 40.96 ns with the 16 entries it had before. Synthesis of bk_mac alone
 (``make synth-units``, slow corner) meets both clocks. Between registers
