@@ -311,8 +311,10 @@ another retransmission: new data, an order sent alone with a cutoff of 0
 (speculative or not), a window probe, a keepalive probe, a pure ACK, a SYN, a
 FIN or a RST of a session, the ACK of a SYN-ACK, an ARP request or reply, and
 a RST for a segment of no session. While a retransmission is pending no other
-frame starts. An aborted frame ends with a poisoned FCS and its terminate,
-consumes no sequence space and is sent again after the retransmission:
+frame starts. An aborted frame consumes no sequence space and is sent again
+after the retransmission. On the line it ends with a poisoned FCS and its
+terminate, padded to 60 bytes, or it never appears when the abort comes before
+its second beat reaches the MAC:
 
 =============================== ===================================================
 Aborted frame                   What the peer sees next
