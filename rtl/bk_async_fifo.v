@@ -13,6 +13,7 @@ module bk_async_fifo #(
     input  wire [WIDTH-1:0] wr_data,
     output wire             wr_full,
     output wire [ ADDR_W:0] wr_free,
+    output wire [ ADDR_W:0] wr_used_hold,
     output wire [ ADDR_W:0] wr_ptr_gray,
     output wire [ ADDR_W:0] wr_rd_ptr_gray,
     // Read side
@@ -177,6 +178,7 @@ module bk_async_fifo #(
   end
 
   assign wr_full = wr_flush || wr_full_q;
+  assign wr_used_hold = (wr_flush ? {PTR_W{1'b0}} : wr_bin_q) - gray_to_bin(rd_sync_gray);
   assign wr_ptr_gray = wr_gray_q;
   assign wr_rd_ptr_gray = rd_seen_gray_q;
 

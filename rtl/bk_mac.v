@@ -88,7 +88,9 @@ module bk_mac (
   // Write TX beats, core side
   reg                 tx_open_q;
   reg                 tx_skip_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                tx_fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [TX_PTR_W-1:0] tx_fifo_free;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -98,10 +100,13 @@ module bk_mac (
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [TX_PTR_W-1:0] tx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [TX_PTR_W-1:0] tx_used_hold;
+  reg                 tx_room_q;
+  reg                 tx_write_q;
   wire                tx_accept = tx_mac_valid && mac_tx_ready;
-  wire                tx_fifo_wr = tx_accept && !tx_skip_q;
+  wire                tx_fifo_wr = tx_mac_valid && core_run && tx_write_q;
 
-  assign mac_tx_ready = core_run && !tx_fifo_full;
+  assign mac_tx_ready = core_run && tx_room_q;
 
   // Drop the tail of a frame cut by a flush, up to its last beat
   always @(posedge clk or negedge rst_n) begin
@@ -117,6 +122,32 @@ module bk_mac (
       end else if (tx_accept && tx_mac_last) begin
         tx_skip_q <= 1'b0;
       end
+    end
+  end
+
+  // Take a frame's first beat only while at most BK_MAC_TX_START_MAX beats
+  // wait, so that a cut frame has one frame's tail ahead of it. The flags are
+  // registered from the next pointer values like the full flag, and the
+  // tests are made for both outcomes of the write so that tx_mac_valid
+  // only selects at the end of the path. tx_write_q repeats the ready flag
+  // without the skipped tail, to keep the FIFO's write enable short.
+  wire tx_full_hold = (tx_used_hold == BK_MAC_TX_FIFO_DEPTH[TX_PTR_W-1:0]);
+  wire tx_full_step = (tx_used_hold == BK_MAC_TX_FIFO_DEPTH[TX_PTR_W-1:0] - 1'b1);
+  wire tx_low_hold = (tx_used_hold <= BK_MAC_TX_START_MAX[TX_PTR_W-1:0]);
+  wire tx_low_step = (tx_used_hold < BK_MAC_TX_START_MAX[TX_PTR_W-1:0]);
+  wire tx_room_idle = tx_open_q ? !tx_full_hold : tx_low_hold;
+  wire tx_room_skip = tx_mac_last ? tx_low_hold : !tx_full_hold;
+  wire tx_room_write = tx_mac_last ? tx_low_step : !tx_full_step;
+  wire tx_room_next = !tx_accept ? tx_room_idle : tx_skip_q ? tx_room_skip : tx_room_write;
+  wire tx_skip_next = !core_run ? tx_open_q : !(tx_accept && tx_mac_last) && tx_skip_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_room_q  <= 1'b0;
+      tx_write_q <= 1'b0;
+    end else begin
+      tx_room_q  <= tx_room_next;
+      tx_write_q <= tx_room_next && !tx_skip_next;
     end
   end
 
@@ -149,6 +180,7 @@ module bk_mac (
       .wr_data       ({tx_mac_abort, tx_mac_last, tx_mac_bytes, tx_mac_data}),
       .wr_full       (tx_fifo_full),
       .wr_free       (tx_fifo_free),
+      .wr_used_hold  (tx_used_hold),
       .wr_ptr_gray   (tx_wr_gray),
       .wr_rd_ptr_gray(tx_wr_rd_gray),
       .rd_clk        (mac_clk),
@@ -207,6 +239,9 @@ module bk_mac (
   wire                        rx_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [        RX_PTR_W-1:0] rx_fifo_free;
+  /* verilator lint_off UNUSEDSIGNAL */  // the engine reads the free count
+  wire [        RX_PTR_W-1:0] rx_fifo_used_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        rx_frame_open;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -258,6 +293,7 @@ module bk_mac (
       .wr_data       (rx_fifo_wdata),
       .wr_full       (rx_fifo_full),
       .wr_free       (rx_fifo_free),
+      .wr_used_hold  (rx_fifo_used_hold),
       .wr_ptr_gray   (rx_wr_gray),
       .wr_rd_ptr_gray(rx_wr_rd_gray),
       .rd_clk        (clk),

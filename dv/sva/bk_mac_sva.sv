@@ -29,6 +29,8 @@ module bk_mac_sva (
     input logic        mac_run,
     input logic        tx_fifo_wr,
     input logic        tx_fifo_full,
+    input logic [ 3:0] tx_fifo_free,
+    input logic        tx_open_q,
     input logic        tx_fifo_rd,
     input logic        tx_fifo_empty,
     input logic [ 3:0] tx_fifo_count,
@@ -55,6 +57,15 @@ module bk_mac_sva (
   // Core-domain FIFO sides
   a_tx_write_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) tx_fifo_wr |-> !tx_fifo_full);
+
+  // A frame's first beat enters with at most 5 beats waiting
+  a_tx_start_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_fifo_wr && !tx_open_q |-> 4'd8 - tx_fifo_free <= 4'd5);
+
+  c_tx_start_at_room :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  tx_fifo_wr && !tx_open_q && tx_fifo_free == 4'd3);
 
   a_rx_read_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_rd |-> !rx_fifo_empty);

@@ -9,6 +9,7 @@ localparam [31:0] BK_MAC_CRC_RESIDUE = 32'hDEBB20E3;  // register after data and
 // cycles and no more, because every beat in it is line time ahead of an abort.
 localparam integer BK_MAC_TX_FIFO_DEPTH = 8;
 localparam integer BK_MAC_TX_FIFO_ADDR_W = 3;
+localparam integer BK_MAC_TX_START_MAX = 5;  // most beats waiting when a frame's first is taken
 localparam integer BK_MAC_RX_FIFO_DEPTH = 16;
 localparam integer BK_MAC_RX_FIFO_ADDR_W = 4;
 localparam integer BK_MAC_TX_FIFO_W = 70;  // abort, last, bytes[3:0], data[63:0]

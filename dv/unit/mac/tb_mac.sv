@@ -782,6 +782,23 @@ module tb_mac;
     $display("mac: TX back-to-back done, %0d gaps checked, %0d underruns", gap_checked,
              dut.u_bk_mac_sva.underrun_count);
 
+    // Short frames back to back, which the FIFO takes a first beat of only
+    // with room behind it, must still leave the minimum gap
+    $display("mac: TX back-to-back frames of 1 to 8 beats");
+    gap_exact = 1'b1;
+    gap_skip = 1'b1;
+    gap_checked = 0;
+    for (int i = 0; i < 96; i++) begin
+      tx_pending.push_back(new_frame(length_with_last(1 + (i / 3) % 8, rnd_range(1, 8))));
+    end
+    wait_idle();
+    gap_exact = 1'b0;
+    expect_drained("TX short back-to-back");
+    check(gap_checked >= 90, $sformatf("%0d short back-to-back gaps checked", gap_checked));
+    check(dut.u_bk_mac_sva.underrun_count == 0, "no underrun in short back-to-back traffic");
+    $display("mac: TX short back-to-back done, %0d gaps checked, %0d underruns", gap_checked,
+             dut.u_bk_mac_sva.underrun_count);
+
     // Latency from the first core beat to the start character
     $display("mac: TX latency on an idle line");
     measure_latency = 1'b1;

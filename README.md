@@ -113,8 +113,10 @@ where the known issues say otherwise.
   between the clock domains (bk_mac_flush) restarts in both domains on a reset
   of either, and a frame cut by either reset is padded to 60 bytes and ends
   with a poisoned FCS and its terminate, as does a transmit underrun. The
-  transmit FIFO holds 8 beats, the pointer round trip, and a frame cut after
-  its first beat is dropped without reaching the line. After
+  transmit FIFO holds 8 beats, the pointer round trip, and takes a frame's
+  first beat only while at most 5 beats wait, so one frame's tail at most lies
+  ahead of a cut frame. A frame cut after its first beat is dropped without
+  reaching the line. After
   a MAC reset a frame whose start character arrives from the third MAC cycle
   on is received, and one that started earlier is dropped and counted once in
   MAC_RX_OVERFLOW.
