@@ -1366,9 +1366,12 @@ more slip by one MAC cycle.
 With 8 beats the FIFO holds at most 20.48 ns of line ahead of an abort,
 against 40.96 ns with the 16 entries it had before. Synthesis of bk_mac alone
 (``make synth-units``, slow corner) meets both clocks. Between registers
-``clk`` has 453.2 ps to spare and ``mac_clk`` 601.0 ps. With the ports timed
-``clk`` has 35.4 ps, on the path from ``tx_mac_valid`` to the registered full
-flag, and ``mac_clk`` 565.9 ps.
+``clk`` has 319.3 ps to spare and ``mac_clk`` 594.3 ps. With the ports timed
+``clk`` has 75.9 ps, on the path from ``tx_mac_valid`` to the FIFO's entries,
+and ``mac_clk`` 650.0 ps. The FIFO's write enable takes a second copy of the
+ready flag with the skipped tail of a flushed frame already folded in, so
+``tx_mac_valid`` meets one gate before the entry decode. With the ready flag
+and the skip term combined there, the same path missed by 29.8 ps.
 
 Each FIFO registers its full flag from the next values of both pointers, so
 ``mac_tx_ready`` comes from two flops and bk_tx's output stage no longer sits
