@@ -570,6 +570,15 @@ when the action wrote in its own cycle, and a commit in that cycle sees the
 mode the action writes. ``rtx_sch_probe`` therefore rises and falls one cycle
 later than the act step, and no other outcome moves.
 
+The compare step uses the stored RTO clamped to the session's MIN_RTO and
+MAX_RTO as they stand, so a written range reaches a running timer at once and
+no RTT sample is needed to apply it. The stored RTO of the next group is
+compared with its range in 16-bit halves a cycle before the compare, beside
+the start times, and the compare step only selects the floor, the ceiling or
+the stored RTO. An RTO written in that cycle touches its session and drops the
+scan, and a range written in that cycle is seen a cycle late. An expiry
+doubles the clamped RTO and clamps the result again.
+
 An RTT sample takes eight registered stages from the ACK to the estimate
 write, so that every stage holds at most one 16-bit carry chain.
 
