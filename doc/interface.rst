@@ -272,8 +272,10 @@ Every session keeps one retransmission timer (RFC 6298). It starts at 1 s,
 clamped to the session's MIN_RTO and MAX_RTO, and runs while any byte or our
 FIN is unacknowledged. An RTT sample is taken from new data only, never from a
 segment that was sent again (Karn's rule). Each expiry doubles the RTO up to
-MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s. An
-expiry sends one segment again from snd_una, and the rest of the data waits
+MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s.
+Every deadline decision reads MIN_RTO and MAX_RTO, so a written range applies
+at once, to a running timer too, and the next expiry doubles the clamped RTO.
+An expiry sends one segment again from snd_una, and the rest of the data waits
 for an ACK that moves snd_una, with congestion control on or off. When
 RETRIES bits 15:8 expiries come in a row without an ACK that moves snd_una,
 the engine sends an RST, closes the session with cause 4 and raises

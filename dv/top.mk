@@ -95,8 +95,7 @@ KNOWN_SCALE    :=
 # Pure ACKs, control and ARP frames are not yet aborted by a retransmission
 KNOWN_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-arp-request preempt-arp-reply
 
-# An RTO range written to an open session reaches its timer only at the next RTT sample
-KNOWN_SETTINGS := settings-live
+KNOWN_SETTINGS :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
 	$(KNOWN_SETTINGS)

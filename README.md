@@ -289,13 +289,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   whole, and no round of the sweep cuts one (27 rounds each on seed 1).
   Every other check of these tests passes. They come off the list when the
   RTL aborts these frames.
-- `settings-live` fails: MIN_RTO and MAX_RTO written while the session is
-  ESTABLISHED do not reach the retransmission timer of the next segment.
-  With both written to 15 us after a loss at 30 us, the next lost segment is
-  resent 30.07 us after its original (seed 1). The interface clamps every RTO
-  to the session's range, and an unlocked setting takes effect for the next
-  decision that reads it. The test's checks of CUTOFF, ORDER_LIMIT,
-  QUEUE_LIMIT, DELACK and KEEPALIVE pass.
 - `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
   of about half an hour. The four proofs already run side by side, and the
   bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
