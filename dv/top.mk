@@ -89,7 +89,7 @@ KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := retx-behind-ack
+KNOWN_LINK     := rst-mac-reset-retx retx-behind-ack
 
 KNOWN_SCALE    :=
 

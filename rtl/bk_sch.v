@@ -98,8 +98,6 @@ module bk_sch (
     input  wire [  31:0] tx_sch_done_stamp,
     input  wire          tx_sch_rej_valid,
     input  wire [   5:0] tx_sch_rej_session,
-    // MAC out of reset and flushed
-    input  wire          mac_up,
     // commits
     output wire          sch_rtx_commit_valid,
     output wire [   5:0] sch_rtx_commit_session,
@@ -721,9 +719,6 @@ module bk_sch (
       .sch_open              (sch_open),
       .tx_sch_rej_valid      (tx_sch_rej_valid),
       .tx_sch_rej_session    (tx_sch_rej_session),
-      .mac_up                (mac_up),
-      .sch_grant             (sch_grant),
-      .sch_grant_reply       (sch_grant_reply),
       .sch_done_valid_d1     (sch_done_valid_d1),
       .sch_done_commit_d1    (sch_done_commit_d1),
       .sch_done_session_d1   (sch_done_session_d1),

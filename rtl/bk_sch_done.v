@@ -20,10 +20,6 @@ module bk_sch_done (
     // reject of a speculative staging frame
     input  wire          tx_sch_rej_valid,
     input  wire [   5:0] tx_sch_rej_session,
-    // MAC out of reset and flushed, and the grant of a RST of no session
-    input  wire          mac_up,
-    input  wire          sch_grant,
-    input  wire          sch_grant_reply,
     // registered done
     output reg           sch_done_valid_d1,
     output reg           sch_done_commit_d1,
@@ -39,8 +35,8 @@ module bk_sch_done (
     output wire          sch_done_ctrl_abort,
     output wire          sch_done_pre,
     // reply RST done
-    output reg           sch_rxp_rst_done,
-    output reg           sch_rxp_rst_commit,
+    output wire          sch_rxp_rst_done,
+    output wire          sch_rxp_rst_commit,
     // commits
     output reg           sch_rtx_commit_valid,
     output reg  [   5:0] sch_rtx_commit_session,
@@ -157,82 +153,8 @@ module bk_sch_done (
   assign sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd && !sch_done_kap;
   assign sch_advance_max = sch_commit_ev && (sch_done_pay || sch_done_fin) && !sch_end_below_max;
 
-  // Hand a RST of no session back to bk_rxp as aborted when a MAC reset may have dropped it,
-  // although its done shows a commit. bk_mac takes beat 0 two cycles after the grant at the
-  // earliest, and not before the done of every frame granted ahead of it. A fall of mac_up some
-  // cycles after both then finds beats in the transmit FIFO, which the flush drops, and bk_mac
-  // drops the rest of the frame after the reset. A fall before that leaves the whole RST to go
-  // once the MAC is up.
-  // After the done, the RST is confirmed only once the MAC has stayed up for the cycles its last
-  // beats can still wait in the FIFO. A RST still waiting blocks the next one, as bk_rxp offers
-  // none until the done.
-  localparam [3:0] RST_SETTLE = BK_SCH_RST_SETTLE[3:0];
-  reg sch_mac_up_q;
-  reg [1:0] sch_tx_count_q;
-  reg [1:0] sch_rst_ahead_q;
-  reg sch_rst_fly_q;
-  reg [1:0] sch_rst_age_q;
-  reg sch_rst_cut_q;
-  reg sch_rst_wait_q;
-  reg [3:0] sch_rst_count_q;
-  wire sch_rst_done = sch_done_valid_d1 && sch_done_reply;
-  wire [1:0] sch_tx_count = sch_tx_count_q - {1'b0, tx_sch_done_valid};
-  wire sch_rst_cut_now = sch_rst_fly_q && (sch_rst_ahead_q == 2'd0) && (sch_rst_age_q == 2'd3) &&
-      sch_mac_up_q && !mac_up;
-  wire sch_rst_cut = sch_rst_cut_q || sch_rst_cut_now;
-  wire sch_rst_sent = sch_rst_done && sch_done_commit_d1 && !sch_rst_cut;
-  wire sch_rst_lost = sch_rst_wait_q && !sch_mac_up_q;
-  wire sch_rst_settled = sch_rst_wait_q && sch_mac_up_q && (sch_rst_count_q == 4'd0);
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_mac_up_q <= 1'b0;
-      sch_tx_count_q <= 2'd0;
-      sch_rst_ahead_q <= 2'd0;
-      sch_rst_fly_q <= 1'b0;
-      sch_rst_age_q <= 2'd0;
-      sch_rst_cut_q <= 1'b0;
-      sch_rst_wait_q <= 1'b0;
-      sch_rst_count_q <= 4'd0;
-      sch_rxp_rst_done <= 1'b0;
-      sch_rxp_rst_commit <= 1'b0;
-    end else begin
-      sch_mac_up_q   <= mac_up;
-      sch_tx_count_q <= sch_tx_count + {1'b0, sch_grant};
-
-      // Track the RST from its grant to its done, and the frames ahead of it in bk_tx
-      if (sch_grant_reply) begin
-        sch_rst_fly_q   <= 1'b1;
-        sch_rst_ahead_q <= sch_tx_count;
-        sch_rst_age_q   <= 2'd0;
-        sch_rst_cut_q   <= 1'b0;
-      end else begin
-        if (sch_rst_done) begin
-          sch_rst_fly_q <= 1'b0;
-        end
-        if (tx_sch_done_valid && (sch_rst_ahead_q != 2'd0)) begin
-          sch_rst_ahead_q <= sch_rst_ahead_q - 2'd1;
-          sch_rst_age_q   <= 2'd0;
-        end else if (sch_rst_age_q != 2'd3) begin
-          sch_rst_age_q <= sch_rst_age_q + 2'd1;
-        end
-        if (sch_rst_cut_now) begin
-          sch_rst_cut_q <= 1'b1;
-        end
-      end
-
-      // Wait after the done of a RST sent whole
-      if (sch_rst_sent) begin
-        sch_rst_wait_q  <= 1'b1;
-        sch_rst_count_q <= RST_SETTLE - 4'd1;
-      end else if (sch_rst_lost || sch_rst_settled) begin
-        sch_rst_wait_q <= 1'b0;
-      end else if (sch_rst_wait_q) begin
-        sch_rst_count_q <= sch_rst_count_q - 4'd1;
-      end
-      sch_rxp_rst_done   <= (sch_rst_done && !sch_rst_sent) || sch_rst_lost || sch_rst_settled;
-      sch_rxp_rst_commit <= sch_rst_settled;
-    end
-  end
+  assign sch_rxp_rst_done = sch_done_valid_d1 && sch_done_reply;
+  assign sch_rxp_rst_commit = sch_done_commit_d1;
 
   // Commits, carried ACKs and counters
   wire sch_retx_ev = sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;

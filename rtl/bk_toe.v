@@ -836,7 +836,6 @@ module bk_toe (
       .tx_sch_done_stamp(tx_sch_done_stamp),
       .tx_sch_rej_valid(tx_sch_rej_valid),
       .tx_sch_rej_session(tx_sch_rej_session),
-      .mac_up(mac_up),
       .sch_rtx_commit_valid(sch_rtx_commit_valid),
       .sch_rtx_commit_session(sch_rtx_commit_session),
       .sch_rtx_commit_seq(sch_rtx_commit_seq),

@@ -109,7 +109,6 @@ module tb_schrtx;
   // Drive helpers, all at the falling edge
   task automatic idle_inputs();
     rxp_sch_rst_valid = 1'b0;
-    mac_up = 1'b1;
     tx_sch_rej_valid = 1'b0;
     tx_sch_rej_session = 6'd0;
     con_state = {64{BK_ST_ESTABLISHED}};

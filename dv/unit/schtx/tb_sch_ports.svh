@@ -92,7 +92,6 @@
   logic [  31:0] tx_sch_done_stamp;
   logic          tx_sch_rej_valid;
   logic [   5:0] tx_sch_rej_session;
-  logic          mac_up;
   logic [ 255:0] con_state;
 
   // Commits, carried ACKs and counters

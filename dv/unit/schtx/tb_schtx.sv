@@ -1247,7 +1247,6 @@ module tb_schtx;
     int t0;
     int t1;
     int lat;
-    mac_up = 1;
     bat_sch_valid = 0;
     con_sch_ctrl_valid = 0;
     con_init_valid = 0;
