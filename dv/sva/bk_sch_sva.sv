@@ -189,16 +189,17 @@ module bk_sch_sva (
         (sch_tx_lat_len <= con_mss[14*fifo_session[wr_ptr-2'd1]+:14]));
 
   // An aborted control frame that bk_sch sends again is the one in its copy, and no copy is
-  // pending when it ends
+  // pending when it ends. The done is registered once in bk_sch before the copy is marked, so
+  // the copy is pending two cycles after the done.
   wire ctrl_again_done = tx_sch_done_valid && !tx_sch_done_commit &&
       (tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl != BK_CTRL_FIN) &&
       (tx_sch_done_ctrl != BK_CTRL_KEEPALIVE);
   a_again_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_again_done |=> sch_again_q && (sch_again_ses_q == $past(
-      tx_sch_done_session
+    ctrl_again_done |=> ##1 sch_again_q && (sch_again_ses_q == $past(
+      tx_sch_done_session, 2
   )) && (sch_again_ctrl_q == $past(
-      tx_sch_done_ctrl
+      tx_sch_done_ctrl, 2
   )));
   a_again_single :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_again_done |-> !sch_again_q);
