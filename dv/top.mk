@@ -89,12 +89,12 @@ KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := rst-mac-reset-retx retx-behind-ack
+KNOWN_LINK     := rst-mac-reset-retx
 
 KNOWN_SCALE    :=
 
 # Pure ACKs, control and ARP frames are not yet aborted by a retransmission
-KNOWN_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-arp-request preempt-arp-reply
+KNOWN_PREEMPT  := preempt-arp-reply
 
 KNOWN_SETTINGS :=
 
