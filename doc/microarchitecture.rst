@@ -691,29 +691,28 @@ when the first one falls inside its setup window. The reader can use the entry
 in the cycle in which the third stage holds it, which begins at most four
 cycles of the reading clock after the write edge.
 
-The transmit FIFO holds 6 beats, the fewest that keep the line full at the
-stated clocks. A slot is refilled through both crossings:
+The transmit FIFO holds 8 beats. A slot is refilled through both crossings.
+bk_mac pops a beat at a MAC edge t, the core side sees the new read pointer
+through its two synchronizer stages and its registered full flag and writes
+the freed slot, and the MAC side sees the new write pointer through its two
+stages and its seen register before it pops the beat. With short pointer
+paths the slot is popped again 6 MAC cycles after t, with a margin of 0.72 ns
+(four core cycles, 6.96 ns, against three MAC cycles, 7.68 ns). The
+constraints allow each crossing a full core period, and with both pointer
+paths that long the freed slot is written by t + 8.70 ns and popped again at
+t + 20.48 ns, 8 MAC cycles after t. A FIFO of 6 beats would then run empty
+in a long frame, so the FIFO holds 8.
 
-#. bk_mac pops a beat at a MAC edge t.
-#. The core side takes the new read pointer at its first edge after t, at
-   most 1.739 ns later. The second stage takes it one cycle later, and the
-   full flag falls one cycle after that, so the freed slot is written at a
-   core edge between t + 3 x 1.739 = t + 5.22 ns and t + 4 x 1.739 =
-   t + 6.96 ns.
-#. The first MAC edge after that write is t + 3 x 2.56 = t + 7.68 ns at every
-   phase, because t + 5.12 ns comes before the earliest write.
-#. The third stage holds the pointer from t + 12.80 ns, and the beat is popped
-   at the edge t + 15.36 ns.
-
-A slot is therefore popped again exactly 6 MAC cycles after it was last
-popped. With 6 beats bk_mac never waits while bk_tx has beats for it, and with
-5 it would find the FIFO empty once in every 6 cycles. The margin lies in the
-second step: four core cycles (6.96 ns) must end before three MAC cycles
-(7.68 ns). The pointers can still count over 8 entries in Gray code, with the
-write side reporting full at 6. A FIFO that holds 8 beats would keep the line
-no fuller but would let more frames wait ahead of an abort, and a frame cut
-behind a whole ARP frame, itself behind the padding of a short frame, would
-put the resend about 109 ns after the third duplicate ACK.
+Eight beats could hold the tails of three frames ahead of an abort: the last
+beat of a 6-beat frame, a whole ARP frame and the first beat of a pure ACK
+cut behind it, which would put the resend 108.83 ns after the third duplicate
+ACK. bk_mac therefore takes a frame's first beat only while at most 5 beats
+wait in the FIFO. Every frame that bk_tx builds has at least 6 beats, so the
+beats ahead of a first beat belong to one frame, which has already started,
+and at most two frames take part in an abort: that frame's tail and the cut
+frame. The counts below use these rules. A slot is reused at most 8 MAC
+cycles after its pop, which only moves the row of a long frame already on
+the line.
 
 Trigger to request
 ^^^^^^^^^^^^^^^^^^
@@ -806,7 +805,7 @@ The transmit side is counted with these rules:
   first beat is dropped whole by bk_mac and never reaches the line. A frame
   that has presented its second beat is sent with a poisoned FCS.
 * bk_mac pops a beat in every MAC cycle from a frame's first beat to its
-  last, and at the start of R+2 the FIFO holds at most 6 beats ahead of the
+  last, and at the start of R+2 the FIFO holds at most 8 beats ahead of the
   held beat and the poisoned one.
 
 The resend's own start follows from its first beat:
@@ -833,13 +832,10 @@ A frame ahead of the resend frees the line at these times after R:
   holds the line up to 18.84 + 28.16 = 47.00 ns after R. This is the worst
   placement of every kind of frame alone, because a frame that started earlier
   frees the line earlier and a frame that starts later is dropped.
-* A long frame already on the line has at most 6 beats in the FIFO at the
-  start of R+2, then the held beat and the poisoned one. The poisoned beat is
-  popped in the eighth MAC cycle from the one under way at R+2, which begins
-  at most 3.48 + 7 x 2.56 = 21.40 ns after R, and the line is free at
-  21.40 + 12.80 = 34.20 ns. The resend's second beat waits for the fourth of
-  those pops and can be used 26.52 ns after R at the latest, so it is ready
-  when the line is.
+* A long frame already on the line has at most 8 beats in the FIFO at the
+  start of R+2, then the held beat and the poisoned one. With each slot
+  refilled 8 MAC cycles after its pop, the poisoned beat is popped and the
+  line is free at most 39.32 ns after R.
 * A frame cut behind the tail of a long frame has its first beat in the FIFO
   at the start of R+2 behind at most 5 beats of the tail, and its second beat
   held. The tail's last beat is popped in a cycle that begins at most
@@ -931,9 +927,10 @@ every kind of frame that can hold the line at its worst placement.
      - 61.93
      - 51.88
    * - a long frame already on the line
-     - 6 beats in the FIFO at R+2 and one held
-     - 34.20
-     - 65.31
+     - 8 beats in the FIFO at R+2 and one held, each slot refilled 8 MAC
+       cycles after its pop
+     - 39.32
+     - 70.43
      - 51.88
    * - any frame queued behind a long one
      - 5 beats of the long frame's tail and the frame's first beat in the
@@ -958,6 +955,16 @@ duplicate ACK, of which 31.11 ns lie in the receive path, 3.48 ns in bk_sch
 and bk_tx, and the rest in the transmit FIFO, two padded frames and the
 MAC's gaps.
 
+bk_tx as built presents the second beat of a frame read from bk_rtx seven
+cycles after bk_rtx accepts its read (grant plus 9 cycles, where the counts
+above take grant plus 4), so that beat 6 follows it within what the transmit
+FIFO covers. The resend's own start therefore comes 8.70 ns later than
+counted above: 36.23 ns after R on an idle session (67.34 ns after the third
+duplicate ACK, 60.57 ns after the RTO deadline) and up to 47.00 ns after R
+behind the resending session's own staging or early frame (78.11 and
+71.01 ns). The rows in which a frame ahead decides the start are unchanged,
+and no row passes 95 ns (review row R-47).
+
 A retransmission never aborts another one. When two sessions ask within a few
 cycles of each other, the second resend waits until the first has left the
 line. A first resend of 1,514 bytes (MSS 1,460) is 190 beats and holds the
@@ -978,8 +985,8 @@ These budgets rely on the following:
 * bk_tx sends a resend's header beats from the template while the payload
   read and its prefix sum are in flight, and then keeps one beat a core cycle
   until the frame's end, because bk_mac starts the frame at its second beat.
-* bk_mac drops a frame cut after its first beat, and its transmit FIFO holds
-  6 beats.
+* bk_mac drops a frame cut after its first beat, its transmit FIFO holds
+  8 beats, and it takes a frame's first beat only while at most 5 wait.
 
 ``make measure-retx`` samples the rows of an idle line, new data of another
 session, a staging frame of another session, a pure ACK and an ARP reply, at
