@@ -121,7 +121,15 @@ where the known issues say otherwise.
   on is received, and one that started earlier is dropped and counted once in
   MAC_RX_OVERFLOW.
 - A register block with counters, interrupts and indirect table access, and a
-  C header in `sw/bk_toe_regs.h`.
+  C header in `sw/bk_toe_regs.h`. Session settings live in a RAM of the
+  register block, and every write goes to the units as an event (session,
+  register word, value), each unit keeping its own fields. An open command
+  first sends the session's whole row, reset values included, so that it
+  reaches the connection unit 19 cycles after its write.
+- A receive path that hands a segment to the receive state 3 core cycles
+  after its last beat, and a segment builder that sends a frame's first beat
+  2 cycles after its grant, with no path from an input to an output of
+  either.
 
 ## Building and testing
 
@@ -271,31 +279,72 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   bk_ing, bk_rtx and bk_con only one way (each power-up of the netlist acts as one of
   the RTL), because the check from reset found a constant or unreset bit or
   gave no answer within 1,800 s.
-- The retransmission start does not hold 100 ns by construction after the
-  third duplicate ACK in one placement (Retransmission start in
-  `doc/microarchitecture.rst`). A pure ACK, control frame or ARP frame queued
-  behind a long frame of another session is not aborted, and holds the line
-  for 28.16 ns after the long frame's tail, which the 8 beats of the MAC's
-  transmit FIFO (20.48 ns of line) let go at most 35.02 ns after the request.
-  The resend then starts up to 109.94 ns after the third duplicate ACK. After
-  the RTO deadline every placement holds. `make measure-retx` does not sample
-  it. `retx-behind-ack` fails on it, with resends 104.96 to 107.52 ns after
-  the third duplicate ACK in 22 of its 26 rounds (seed 1).
+- The retransmission start is counted cycle by cycle in Retransmission start
+  in `doc/microarchitecture.rst`, for every kind of frame that can hold the
+  line, and every row comes to at most 95 ns but a second session's resend
+  behind a first one. Those counts are budgets worked by hand. `make
+  measure-retx` samples the rows of an idle line, new data, staging frames,
+  pure ACKs and control frames. `make measure-retx-rows`, which samples
+  every row from both triggers with the trigger swept across both clocks'
+  phases on seeds 1 to 4, takes about 50 minutes a seed and was not run on
+  this RTL. It is not part of CI.
 - A retransmission never aborts another one, so when two sessions retransmit
-  within a few nanoseconds of each other the second starts up to about 560 ns
-  after its trigger behind a first resend of 1,460 bytes. The interface gives
+  within a few nanoseconds of each other the second starts up to about 562 ns
+  after its trigger behind a first resend of 1,460 bytes (review row R-47). The interface gives
   this as the one case in which the 100 ns does not hold.
 - `rst-mac-reset-retx` fails. A RST for no session due 7.5 or 10 ns after
   `mac_rst_n` falls, with session 0's resend due, is never sent, in 3 of the
   9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
   interface says it is sent once the MAC is up (review row R-35). The SYN is
   counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
-- The six `preempt-*` tests fail, because a retransmission does not yet abort
-  a pure ACK, a SYN, FIN or RST of a session, or an ARP request or reply on
-  its way to the line: such a frame granted before the resend request goes
-  whole, and no round of the sweep cuts one (27 rounds each on seed 1).
-  Every other check of these tests passes. They come off the list when the
-  RTL aborts these frames.
+  The cause is known: bk_mac takes the RST's beats between the fall of
+  `mac_rst_n` and the fall of the MAC's up flag, the flush drops them, and
+  bk_tx still reports a commit. A fix in bk_sch that hands the RST back to
+  bk_rxp when the up flag falls within 10 cycles of its done passed this
+  test, but its wait let long frames go ahead of the next RST reply, which
+  `rst-unmatched` caught, so it was taken out.
+- `preempt-arp-reply` fails. In 4 of its rounds (seed 1) the ARP reply is
+  cut twice, by the resend's request and again later, and in one round the
+  resend starts 101.76 ns after the RTO deadline. The other five `preempt-*`
+  tests pass, so a pure ACK, a SYN, FIN or RST of a session and an ARP
+  request are aborted, sent again once and leave the resend within 100 ns.
+  The cause was not found.
+- The move of per-session state into tables with events between units is
+  only begun. The session settings leave bk_csr as events, and each unit
+  keeps its own fields in copies of 64 entries. bk_trx's state (snd_una,
+  snd_wnd, cwnd, rcv_nxt), bk_sch's snd_max and bk_con's state, MSS, window
+  scales and next-hop MAC still cross between units as arrays of 64 entries,
+  bk_sch still evaluates every session's window in parallel, and bk_rtx's
+  pointers and timers are still built once per session. Each unit's copies
+  still read out in parallel, so the settings now take about 37,600 flops in
+  the units against the 23,068 that bk_csr gave up (a count from the field
+  widths, not from synthesis). `make synth` was not run on this RTL, so the
+  core clock figure above is that of `13bda74`.
+- Files of more than about 600 lines of logic: bk_con, bk_ing, bk_rtx,
+  bk_rtx_tmr, bk_trx and bk_vrx.
+- bk_sch still has paths from its inputs to its outputs (`sch_tx_valid`,
+  `sch_ing_stg_grant`, `sch_bat_erl_grant` and `sch_rxp_rst_ready` from
+  `tx_sch_ready`, `con_init_*`, `con_clear_*` and `trx_snd_una`, -791.3 ps
+  in its `ports` run), which `make synth-units` now reports as a failure.
+  Five outputs of bk_tx (`tx_sch_ready`, `tx_idle`, `tx_rtx_seg_cancel`,
+  `tx_rtx_row_ready`, `tx_ing_row_ready`) are gates of flops with no path
+  from an input.
+- Review findings with no fix or no test yet (`doc/design_review.rst`):
+  R-48 and R-53 (an RTO of one session meeting a partial ACK of the same
+  session, or a third duplicate ACK of another, in bk_trx's pipeline) were
+  found in the table-based bk_trx, which has not landed, and the present
+  bk_trx was not checked for them. R-52: a session opened with MIN_RTO and
+  MAX_RTO at their reset value of 0 has an RTO of 0 and resends without end
+  until its retry limit resets it. R-46, R-50 and R-51 ask for wording in the
+  documents. The tests named for R-45 to R-53 and DR-17 (`mac-crossing-max`,
+  `retx-behind-short-pair`, `delack-done-race`, `retx-own-staging-full`,
+  `newreno-rto-meets-ack`, `settings-live-cycle`, `reset-defaults-rto`,
+  `retx-behind-rto-pass`, `preempt-two-ctrl`) are not written.
+- `early-emit-count` and `early-emit-flush` hold their 37 ns bound on this
+  RTL, but with the receive path alone shortened one round of each came to
+  37.20 and 37.31 ns. In those rounds the batch closes one or two cycles
+  before the early-start window opens and goes by the partition route, which
+  the tests hold to the early bound.
 - `.ci/run` took 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
   of about half an hour. `make ci` now runs the proofs first and every other
   check side by side, and is expected to take about 25 minutes, but it has
