@@ -743,9 +743,12 @@ list in the README names it.
        would instead need a maximum delay on the four Gray pointer paths
        that leaves the flops' clock-to-output and setup inside 0.72 ns for
        the two crossings together.
-     - not yet covered: a MAC testbench run with the pointer crossings at
-       their constrained maximum (``mac-crossing-max``), and a resend
-       behind two short frames and a cut third (``retx-behind-short-pair``)
+     - built as the fix says. ``make test-mac``: frames of 1 to 8 beats back
+       to back keep the minimum gap, and the bound checker asserts that no
+       beat 0 is written with more than 5 beats waiting. Not yet covered: a
+       MAC testbench run with the pointer crossings at their constrained
+       maximum (``mac-crossing-max``), and a resend behind two short frames
+       and a cut third (``retx-behind-short-pair``)
    * - R-46
      - Session 5's long frame, its header built with ack = X, is on the line
        when a venue message arrives. bk_trx takes the message in cycle 0 of
