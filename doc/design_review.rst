@@ -17,7 +17,11 @@ R-43. A trace of the failing rounds of the top-level test ``rst-retx-abort``
 added R-44. A review of the plan's restructure of per-session state and the
 retransmission path added DR-17 to DR-21, and a review of the restructured
 units as described, worked cycle by cycle through concrete cases before their
-RTL was settled, added R-45 to R-53. Each row gives the failing
+RTL was settled, added R-45 to R-53. R-46, R-48, R-49 and R-53 concern a
+bk_trx that keeps its session state in one table behind a segment pipeline,
+which was described and built but not merged, so the bk_trx of this design
+still keeps that state in registers per session and was not checked against
+them. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
