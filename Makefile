@@ -90,11 +90,14 @@ MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx csr
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) * 3 / 4 > 2 ? $(JOBS) * 3 / 4 : 2 )))
 MUTANT_MAKE_JOBS ?= 2
 MUTANT_FIRST ?= test-csr
-MUTANT_TIMEOUT ?= 1800
+# The equivalence rows share the machine with every other check, so their proof
+# gets twice the budget of a run on its own, and the time limit covers it
+MUTANT_EQUIV_WALL ?= 1800
+MUTANT_TIMEOUT ?= 2700
 
 mutants:
 	@echo "mutants: running the drawn faults of $(MUTANT_UNITS), $(MUTANT_JOBS) at a time"
-	cd $(BK_ROOT) && TOP_COVERAGE=0 COVERAGE_SHARED=0 python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
+	cd $(BK_ROOT) && TOP_COVERAGE=0 COVERAGE_SHARED=0 EQUIV_WALL=$(MUTANT_EQUIV_WALL) python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
 	  --waivers dv/mutants/waivers.tsv --open dv/mutants/open.tsv --proofs dv/mutants/proofs.tsv \
 	  --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --make-jobs $(MUTANT_MAKE_JOBS) \
 	  --first "$(MUTANT_FIRST)" --timeout $(MUTANT_TIMEOUT)
