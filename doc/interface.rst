@@ -650,12 +650,7 @@ Offset  Name          Lock Fields
 
 Every setting resets to 0. A write to a locked setting while the session is
 not CLOSED has no effect and returns SLVERR. Other settings take effect for the
-next decision that reads them from the second cycle after the write is taken,
-one cycle after its response is raised. An open command reaches the session
-19 cycles after its write is taken, a cycle later for each register read of a
-session setting in between, because the engine first passes every setting of
-the session to the units that use it. The register port takes no other write
-until then. An open needs a partition that overlaps no
+next decision that reads them. An open needs a partition that overlaps no
 other session that is not CLOSED, a size of 1 to 64 units with base + size at
 most 64, and a remote address. Otherwise the open is refused with an event
 (state CLOSED, cause 9 refused). A command the session's state does not allow
@@ -750,8 +745,7 @@ synchronously inside the block.
 A core reset (``rst_n``) closes every session silently (no RST is sent),
 clears every register to its reset value, empties the order path and drops
 responses not yet delivered. The register port opens once every session
-counter and session setting has been cleared, about 1,030 cycles after
-``rst_n`` rises. The user
+counter has been cleared, about 1,030 cycles after ``rst_n`` rises. The user
 table and the user buckets are RAMs that a reset leaves as they were, so you
 must write every user entry and every bucket you use before you open a
 session. A frame that was on the line ends with a poisoned

@@ -58,96 +58,39 @@ cfg_arp_retries           4          ARP requests before giving up
 cfg_data_retries          8          RTO expiries in a row before reset
 cfg_time_wait_ns          32         TIME-WAIT duration
 cfg_arp_timeout_ns        32         ARP request timeout
+cfg_ses_cc_en             64x1       congestion control enabled
+cfg_ses_spec_en           64x1       speculation enabled
+cfg_ses_ka_en             64x1       keepalive enabled
+cfg_ses_remote_ip         64x32      peer address
+cfg_ses_local_port        64x16      local TCP port
+cfg_ses_remote_port       64x16      peer TCP port
+cfg_ses_nexthop_mac       64x48      static next-hop MAC
+cfg_ses_nexthop_static    64x1       next hop is static, no ARP
+cfg_ses_mss_cap           64x14      our MSS, 88 to 9,000
+cfg_ses_rcv_wscale        64x4       window scale we offer, 0 to 14
+cfg_ses_profile           64x4       venue profile of received messages
+cfg_ses_rcv_wnd           64x32      receive window we advertise, in bytes
+cfg_ses_cutoff_ns         64x20      batch cutoff, 0 to 1,000,000
+cfg_ses_order_limit       64x16      orders per batch, 0 for no limit
+cfg_ses_queue_limit       64x19      unsent bytes allowed
+cfg_ses_part_base         64x6       partition base in 4 KiB units
+cfg_ses_part_size         64x7       partition size in 4 KiB units, 1 to 64
+cfg_ses_min_rto_ns        64x32      RTO floor
+cfg_ses_max_rto_ns        64x32      RTO ceiling
+cfg_ses_delack_ns         64x24      delayed-ACK timeout
+cfg_ses_ka_idle_us        64x28      keepalive idle time in microseconds
+cfg_ses_ka_count          64x4       unanswered keepalives before reset
 csr_cmd_valid             1          session command event
 csr_cmd_session           6          its session
 csr_cmd_code              3          open, close, abort or flush
 ========================= ========== =============================================
 
 Settings that define a connection (remote address, ports, next hop, MSS cap,
-window, profile, partition) are locked while the session is not CLOSED. bk_csr
-registers a closed flag per session where ``con_state`` enters, and the lock
-check of a write reads that flag, so it sees the state of the cycle before.
-
-Session settings
-~~~~~~~~~~~~~~~~
-
-bk_csr keeps the settings of every session in a 1,024 x 32 RAM, one word per
-register of the session block at ``{session, offset / 4}``, and answers
-register reads from it. Every accepted write of a session setting is also
-sent as an event, from registers, to the units that use the word.
-
-=================== ===== ======================================================
-Signal              Width Meaning
-=================== ===== ======================================================
-csr_set_valid       1     one word of a session's settings
-csr_set_session     6     its session
-csr_set_word        4     byte offset of the register in the session block / 4
-                          (``BK_SET_WORD_W``, offsets ``BK_SES_*``)
-csr_set_data        32    the word as the register reads it
-=================== ===== ======================================================
-
-A unit keeps the fields it uses in tables of its own, written by the events,
-and reads nothing else of the settings. Until a unit is restructured around
-its own tables, it holds one ``bk_ses_copy`` per field, which decodes the
-field's bits from the word and presents the flat read-out that the unit's
-logic used before. The copies reset to 0 with ``rst_n``, as the registers do.
-
-============= ===== ================== ========================================
-Word          Index Field, bits        Units
-============= ===== ================== ========================================
-CTRL          0     cc_en, 0           bk_sch, bk_trx
-CTRL          0     spec_en, 1         bk_ing
-CTRL          0     ka_en, 2           bk_con
-REMOTE_IP     1     remote_ip, 31:0    bk_con, bk_rxp, bk_tx
-PORTS         2     local_port, 15:0   bk_con, bk_rxp, bk_tx
-PORTS         2     remote_port, 31:16 bk_con, bk_rxp, bk_tx
-NEXTHOP_LO    3     nexthop_mac, 31:0  bk_con
-NEXTHOP_HI    4     nexthop_mac, 15:0  bk_con (bits 47:32 of the MAC)
-NEXTHOP_HI    4     nexthop_static, 16 bk_con
-TCP           5     mss_cap, 13:0      bk_con, bk_tx
-TCP           5     rcv_wscale, 19:16  bk_con, bk_tx
-TCP           5     profile, 27:24     bk_ing, bk_vrx
-RCV_WND       6     rcv_wnd, 31:0      bk_trx, bk_tx
-CUTOFF        7     cutoff_ns, 19:0    bk_bat, bk_sch
-ORDER_LIMIT   8     order_limit, 15:0  bk_bat
-QUEUE_LIMIT   9     queue_limit, 18:0  bk_ing
-PARTITION     10    part_base, 5:0     bk_ing, bk_rtx, bk_con
-PARTITION     10    part_size, 14:8    bk_ing, bk_rtx, bk_con
-MIN_RTO       11    min_rto_ns, 31:0   bk_rtx
-MAX_RTO       12    max_rto_ns, 31:0   bk_rtx
-DELACK        13    delack_ns, 23:0    bk_trx
-KEEPALIVE     14    ka_idle_us, 27:0   bk_con
-KEEPALIVE     14    ka_count, 31:28    bk_con
-============= ===== ================== ========================================
-
-bk_thr and bk_mac use no session setting.
-
-A write that is accepted in cycle ``t`` raises ``csr_set_valid`` in cycle
-``t + 1``, together with the write response, and the units' copies hold the
-new word from cycle ``t + 2``. A decision that reads a copy in cycle ``t + 1``
-still uses the old word. The register port takes writes one at a time, so a
-command written after a setting always reaches the units after it.
-
-Opening a session
-~~~~~~~~~~~~~~~~~
-
-The units' copies are written by nothing but the events, so an open must
-bring them up to date. The write of the open command makes bk_csr read the
-session's row, words 0 to 14, from its RAM, one word a cycle, and send each
-word as an event, the words that still hold their reset value included. The
-open command goes out on ``csr_cmd_valid`` two cycles after the last of these
-events, when every copy and every value a unit registers from its copy hold
-the row. With the open accepted in cycle ``t``, the row's events are in
-cycles ``t + 3`` to ``t + 17`` and the command is in cycle ``t + 19``. A
-register read of a session setting takes the RAM's read port for a cycle
-ahead of the row, which then follows a cycle later. The register port accepts
-no write from the open until its command has gone out. The row is sent for
-every open, also one that bk_con will ignore, and then repeats what the units
-already hold. Close, abort and flush go out in the cycle after their write.
-
-After ``rst_n`` rises, bk_csr writes 0 into every word of the RAM, in the
-same 1,024 cycles in which the session counters are cleared, and the register
-port opens when both are done.
+window, profile, partition) are locked while the session is not CLOSED, so
+units may sample them at any time. The others apply from the cycle after the
+register write. bk_csr registers a closed flag per session where
+``con_state`` enters, and the lock check of a write reads that flag, so it
+sees the state of the cycle before.
 
 Time
 ----

@@ -129,16 +129,6 @@ test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
                                     lengths, rejects and events under backpressure
 ============== ==================== ===============================================
 
-A testbench keeps the session settings of its unit in flat vectors and passes
-them to the unit as settings events (``dv/unit/tb_ses_set.svh``). Every word
-that differs from the one last sent goes out, one a cycle, and the testbench
-waits with ``ses_sync`` until the unit holds every setting before it opens a
-session or after it changes a setting of an open one, as the register block
-does before an open. A unit's copies are cleared by reset, so a testbench
-that resets its unit waits for the settings again before it sends traffic or
-opens a session. The checks of a command or a segment in the first cycle
-after a reset now come once the settings are in.
-
 Top level
 ---------
 

@@ -1,46 +1,41 @@
 // Batch assembly
 
 module bk_bat (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire          clk,
+    input  wire          rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Deadlines are 24-bit offsets of the clock
-    input  wire [ 63:0] time_clock_ns,
+    input  wire [  63:0] time_clock_ns,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire         ing_bat_valid,
-    input  wire [  5:0] ing_bat_session,
-    input  wire         ing_bat_flush,
-    input  wire [  8:0] ing_bat_len,
+    input  wire          ing_bat_valid,
+    input  wire [   5:0] ing_bat_session,
+    input  wire          ing_bat_flush,
+    input  wire [   8:0] ing_bat_len,
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [ 63:0] ing_bat_arrival_ns,
+    input  wire [  63:0] ing_bat_arrival_ns,
     // verilator lint_on UNUSEDSIGNAL
-    input  wire         csr_cmd_valid,
-    input  wire [  5:0] csr_cmd_session,
-    input  wire [  2:0] csr_cmd_code,
-    input  wire         csr_set_valid,
-    input  wire [  5:0] csr_set_session,
-    input  wire [  3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [ 31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wire [895:0] con_mss,
-    input  wire         con_init_valid,
-    input  wire [  5:0] con_init_session,
-    input  wire [ 31:0] con_init_iss1,
-    input  wire         con_clear_valid,
-    input  wire [  5:0] con_clear_session,
-    output reg          bat_sch_valid,
-    output reg  [  5:0] bat_sch_session,
-    output reg  [ 31:0] bat_sch_closed_seq,
-    output wire [ 63:0] bat_con_empty,
+    input  wire          csr_cmd_valid,
+    input  wire [   5:0] csr_cmd_session,
+    input  wire [   2:0] csr_cmd_code,
+    input  wire [1279:0] cfg_ses_cutoff_ns,
+    input  wire [1023:0] cfg_ses_order_limit,
+    input  wire [ 895:0] con_mss,
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
+    input  wire [  31:0] con_init_iss1,
+    input  wire          con_clear_valid,
+    input  wire [   5:0] con_clear_session,
+    output reg           bat_sch_valid,
+    output reg  [   5:0] bat_sch_session,
+    output reg  [  31:0] bat_sch_closed_seq,
+    output wire [  63:0] bat_con_empty,
     // early header emission
-    output reg          bat_sch_erl_valid,
-    output reg  [  5:0] bat_sch_erl_session,
-    input  wire         sch_bat_erl_grant,
-    output reg          bat_sch_lat_valid,
-    output reg  [  5:0] bat_sch_lat_session,
-    output reg  [ 13:0] bat_sch_lat_len
+    output reg           bat_sch_erl_valid,
+    output reg  [   5:0] bat_sch_erl_session,
+    input  wire          sch_bat_erl_grant,
+    output reg           bat_sch_lat_valid,
+    output reg  [   5:0] bat_sch_lat_session,
+    output reg  [  13:0] bat_sch_lat_len
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -48,40 +43,6 @@ module bk_bat (
   `include "bk_defs.vh"
   // verilator lint_on UNUSEDPARAM
   `include "bk_pick.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [1279:0] cfg_ses_cutoff_ns;
-  wire [1023:0] cfg_ses_order_limit;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(20)
-  ) u_set_cutoff (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_CUTOFF[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[19:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_cutoff_ns)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_order_limit (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_ORDER_LIMIT[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[15:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_order_limit)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   localparam integer DL_W = 24;
   // Widen the early window by 1 ns, because the candidates are registered before the pick

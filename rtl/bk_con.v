@@ -16,13 +16,18 @@ module bk_con (
     input  wire [  47:0] cfg_mac_addr,
     // verilator lint_on UNUSEDSIGNAL
     input  wire [  31:0] cfg_ip_addr,
-    input  wire          csr_set_valid,
-    input  wire [   5:0] csr_set_session,
-    input  wire [   3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [  31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [2047:0] cfg_ses_remote_ip,
+    input  wire [1023:0] cfg_ses_local_port,
+    input  wire [1023:0] cfg_ses_remote_port,
+    input  wire [3071:0] cfg_ses_nexthop_mac,
+    input  wire [  63:0] cfg_ses_nexthop_static,
+    input  wire [ 895:0] cfg_ses_mss_cap,
+    input  wire [ 255:0] cfg_ses_rcv_wscale,
+    input  wire [ 383:0] cfg_ses_part_base,
+    input  wire [ 447:0] cfg_ses_part_size,
+    input  wire [  63:0] cfg_ses_ka_en,
+    input  wire [1791:0] cfg_ses_ka_idle_us,
+    input  wire [ 255:0] cfg_ses_ka_count,
     input  wire [ 127:0] cfg_iss_key,
     input  wire [  31:0] cfg_syn_rto_ns,
     input  wire [   3:0] cfg_syn_retries,
@@ -98,205 +103,6 @@ module bk_con (
   `include "bk_defs.vh"
   `include "bk_con_defs.vh"
   `include "bk_pick.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [2047:0] cfg_ses_remote_ip;
-  wire [1023:0] cfg_ses_local_port;
-  wire [1023:0] cfg_ses_remote_port;
-  wire [3071:0] cfg_ses_nexthop_mac;
-  wire [  63:0] cfg_ses_nexthop_static;
-  wire [ 895:0] cfg_ses_mss_cap;
-  wire [ 255:0] cfg_ses_rcv_wscale;
-  wire [ 383:0] cfg_ses_part_base;
-  wire [ 447:0] cfg_ses_part_size;
-  wire [  63:0] cfg_ses_ka_en;
-  wire [1791:0] cfg_ses_ka_idle_us;
-  wire [ 255:0] cfg_ses_ka_count;
-  wire [2047:0] cfg_ses_nexthop_lo;
-  wire [1023:0] cfg_ses_nexthop_hi;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_remote_ip (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_REMOTE_IP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_remote_ip)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_local_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PORTS[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[15:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_local_port)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_remote_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PORTS[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:16]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_remote_port)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_nexthop_lo (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_NEXTHOP_LO[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_nexthop_lo)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_nexthop_hi (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_NEXTHOP_HI[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[15:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_nexthop_hi)
-  );
-
-  genvar set_ses;
-  generate
-    for (set_ses = 0; set_ses < BK_SESSIONS; set_ses = set_ses + 1) begin : g_set_nexthop
-      assign cfg_ses_nexthop_mac[set_ses*48+:48] = {
-        cfg_ses_nexthop_hi[set_ses*16+:16], cfg_ses_nexthop_lo[set_ses*32+:32]
-      };
-    end
-  endgenerate
-
-  bk_ses_copy #(
-      .WIDTH(1)
-  ) u_set_nexthop_static (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_NEXTHOP_HI[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[16]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_nexthop_static)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(14)
-  ) u_set_mss_cap (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_TCP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[13:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_mss_cap)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(4)
-  ) u_set_rcv_wscale (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_TCP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[19:16]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_rcv_wscale)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(6)
-  ) u_set_part_base (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PARTITION[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[5:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_part_base)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(7)
-  ) u_set_part_size (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PARTITION[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[14:8]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_part_size)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(1)
-  ) u_set_ka_en (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_CTRL[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[2]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_ka_en)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(28)
-  ) u_set_ka_idle (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_KEEPALIVE[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[27:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_ka_idle_us)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(4)
-  ) u_set_ka_count (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_KEEPALIVE[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:28]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_ka_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
 
   integer s;
 

@@ -12,8 +12,8 @@ module bk_csr (
     input  wire [ 3:0] s_axil_wstrb,
     input  wire        s_axil_wvalid,
     output wire        s_axil_wready,
-    output wire [ 1:0] s_axil_bresp,
-    output wire        s_axil_bvalid,
+    output reg  [ 1:0] s_axil_bresp,
+    output reg         s_axil_bvalid,
     input  wire        s_axil_bready,
     input  wire [15:0] s_axil_araddr,
     input  wire        s_axil_arvalid,
@@ -46,16 +46,34 @@ module bk_csr (
     output wire [31:0] cfg_time_wait_ns,
     output wire [31:0] cfg_arp_timeout_ns,
 
-    // Session settings events
-    output wire        csr_set_valid,
-    output wire [ 5:0] csr_set_session,
-    output wire [ 3:0] csr_set_word,
-    output wire [31:0] csr_set_data,
+    // Session settings
+    output wire [  63:0] cfg_ses_cc_en,
+    output wire [  63:0] cfg_ses_spec_en,
+    output wire [  63:0] cfg_ses_ka_en,
+    output wire [2047:0] cfg_ses_remote_ip,
+    output wire [1023:0] cfg_ses_local_port,
+    output wire [1023:0] cfg_ses_remote_port,
+    output wire [3071:0] cfg_ses_nexthop_mac,
+    output wire [  63:0] cfg_ses_nexthop_static,
+    output wire [ 895:0] cfg_ses_mss_cap,
+    output wire [ 255:0] cfg_ses_rcv_wscale,
+    output wire [ 255:0] cfg_ses_profile,
+    output wire [2047:0] cfg_ses_rcv_wnd,
+    output wire [1279:0] cfg_ses_cutoff_ns,
+    output wire [1023:0] cfg_ses_order_limit,
+    output wire [1215:0] cfg_ses_queue_limit,
+    output wire [ 383:0] cfg_ses_part_base,
+    output wire [ 447:0] cfg_ses_part_size,
+    output wire [2047:0] cfg_ses_min_rto_ns,
+    output wire [2047:0] cfg_ses_max_rto_ns,
+    output wire [1535:0] cfg_ses_delack_ns,
+    output wire [1791:0] cfg_ses_ka_idle_us,
+    output wire [ 255:0] cfg_ses_ka_count,
 
     // Session commands
-    output wire       csr_cmd_valid,
-    output wire [5:0] csr_cmd_session,
-    output wire [2:0] csr_cmd_code,
+    output reg       csr_cmd_valid,
+    output reg [5:0] csr_cmd_session,
+    output reg [2:0] csr_cmd_code,
 
     // User table
     output reg         csr_ut_req,
@@ -115,6 +133,7 @@ module bk_csr (
 
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
+  localparam integer S = BK_SESSIONS;
 
   localparam [1:0] RD_IDLE = 2'd0;
   localparam [1:0] RD_SELECT = 2'd1;
@@ -124,40 +143,63 @@ module bk_csr (
   // Ports open once the counters are cleared after reset
   reg  csr_up_q;
   wire csr_cnt_ready;
-  wire csr_ses_ready;
-  wire csr_ses_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_up_q <= 1'b0;
     end else begin
-      csr_up_q <= csr_cnt_ready && csr_ses_ready;
+      csr_up_q <= csr_cnt_ready;
     end
   end
 
   // Global registers
-  reg [           31:0] csr_ip_config_q;
-  reg [           31:0] csr_mac_lo_q;
-  reg [           15:0] csr_mac_hi_q;
-  reg [           31:0] csr_ip_addr_q;
-  reg [           31:0] csr_time_inc_frac_q;
-  reg [           31:0] csr_time_inc_int_q;
-  reg [           31:0] csr_timebase_stage_q;
-  reg [           31:0] csr_timebase_hi_latch_q;
-  reg [           31:0] csr_clock_hi_latch_q;
+  reg [31:0] csr_ip_config_q;
+  reg [31:0] csr_mac_lo_q;
+  reg [15:0] csr_mac_hi_q;
+  reg [31:0] csr_ip_addr_q;
+  reg [31:0] csr_time_inc_frac_q;
+  reg [31:0] csr_time_inc_int_q;
+  reg [31:0] csr_timebase_stage_q;
+  reg [31:0] csr_timebase_hi_latch_q;
+  reg [31:0] csr_clock_hi_latch_q;
+  reg [BK_IRQ_BITS-1:1] csr_irq_status_q;
   reg [BK_IRQ_BITS-1:0] csr_irq_enable_q;
-  reg [           31:0] csr_iss_key_q           [                         0:3];
-  reg [           31:0] csr_syn_rto_q;
-  reg [           31:0] csr_retries_q;
-  reg [           31:0] csr_time_wait_q;
-  reg [           31:0] csr_arp_timeout_q;
-  reg [           13:0] csr_user_index_q;
-  reg [           16:0] csr_user_data_q;
-  reg [           16:0] csr_bkt_index_q;
-  reg [           33:0] csr_bkt_rate_q;
-  reg [           15:0] csr_bkt_burst_q;
-  reg [           15:0] csr_bkt_tokens_q;
-  reg [            5:0] csr_profile_len_q       [0:BK_PROFILES*BK_MSG_TYPES-1];
+  reg [63:0] csr_session_evt_q;
+  reg [31:0] csr_iss_key_q[0:3];
+  reg [31:0] csr_syn_rto_q;
+  reg [31:0] csr_retries_q;
+  reg [31:0] csr_time_wait_q;
+  reg [31:0] csr_arp_timeout_q;
+  reg        csr_arp_drop_q;
+  reg [31:0] csr_arp_drops_q;
+  reg [31:0] csr_err_count_q[0:BK_ERR_COUNT-1];
+  reg [13:0] csr_user_index_q;
+  reg [16:0] csr_user_data_q;
+  reg [16:0] csr_bkt_index_q;
+  reg [33:0] csr_bkt_rate_q;
+  reg [15:0] csr_bkt_burst_q;
+  reg [15:0] csr_bkt_tokens_q;
+  reg [5:0] csr_profile_len_q[0:BK_PROFILES*BK_MSG_TYPES-1];
+
+  // Session settings
+  reg [2:0] csr_ses_ctrl_q[0:S-1];
+  reg [31:0] csr_ses_remote_ip_q[0:S-1];
+  reg [31:0] csr_ses_ports_q[0:S-1];
+  reg [31:0] csr_ses_nexthop_lo_q[0:S-1];
+  reg [16:0] csr_ses_nexthop_hi_q[0:S-1];
+  reg [13:0] csr_ses_mss_cap_q[0:S-1];
+  reg [3:0] csr_ses_rcv_wscale_q[0:S-1];
+  reg [3:0] csr_ses_profile_q[0:S-1];
+  reg [31:0] csr_ses_rcv_wnd_q[0:S-1];
+  reg [19:0] csr_ses_cutoff_q[0:S-1];
+  reg [15:0] csr_ses_order_limit_q[0:S-1];
+  reg [18:0] csr_ses_queue_limit_q[0:S-1];
+  reg [5:0] csr_ses_part_base_q[0:S-1];
+  reg [6:0] csr_ses_part_size_q[0:S-1];
+  reg [31:0] csr_ses_min_rto_q[0:S-1];
+  reg [31:0] csr_ses_max_rto_q[0:S-1];
+  reg [23:0] csr_ses_delack_q[0:S-1];
+  reg [31:0] csr_ses_keepalive_q[0:S-1];
 
   // Publish settings as flat vectors
   assign cfg_mac_addr = {csr_mac_hi_q, csr_mac_lo_q};
@@ -181,12 +223,57 @@ module bk_csr (
     end
   endgenerate
 
+  genvar ses;
+  generate
+    for (ses = 0; ses < S; ses = ses + 1) begin : g_session
+      assign cfg_ses_cc_en[ses] = csr_ses_ctrl_q[ses][0];
+      assign cfg_ses_spec_en[ses] = csr_ses_ctrl_q[ses][1];
+      assign cfg_ses_ka_en[ses] = csr_ses_ctrl_q[ses][2];
+      assign cfg_ses_remote_ip[ses*32+:32] = csr_ses_remote_ip_q[ses];
+      assign cfg_ses_local_port[ses*16+:16] = csr_ses_ports_q[ses][15:0];
+      assign cfg_ses_remote_port[ses*16+:16] = csr_ses_ports_q[ses][31:16];
+      assign cfg_ses_nexthop_mac[ses*48+:48] = {
+        csr_ses_nexthop_hi_q[ses][15:0], csr_ses_nexthop_lo_q[ses]
+      };
+      assign cfg_ses_nexthop_static[ses] = csr_ses_nexthop_hi_q[ses][16];
+      assign cfg_ses_mss_cap[ses*14+:14] = csr_ses_mss_cap_q[ses];
+      assign cfg_ses_rcv_wscale[ses*4+:4] = csr_ses_rcv_wscale_q[ses];
+      assign cfg_ses_profile[ses*4+:4] = csr_ses_profile_q[ses];
+      assign cfg_ses_rcv_wnd[ses*32+:32] = csr_ses_rcv_wnd_q[ses];
+      assign cfg_ses_cutoff_ns[ses*20+:20] = csr_ses_cutoff_q[ses];
+      assign cfg_ses_order_limit[ses*16+:16] = csr_ses_order_limit_q[ses];
+      assign cfg_ses_queue_limit[ses*19+:19] = csr_ses_queue_limit_q[ses];
+      assign cfg_ses_part_base[ses*6+:6] = csr_ses_part_base_q[ses];
+      assign cfg_ses_part_size[ses*7+:7] = csr_ses_part_size_q[ses];
+      assign cfg_ses_min_rto_ns[ses*32+:32] = csr_ses_min_rto_q[ses];
+      assign cfg_ses_max_rto_ns[ses*32+:32] = csr_ses_max_rto_q[ses];
+      assign cfg_ses_delack_ns[ses*24+:24] = csr_ses_delack_q[ses];
+      assign cfg_ses_ka_idle_us[ses*28+:28] = csr_ses_keepalive_q[ses][27:0];
+      assign cfg_ses_ka_count[ses*4+:4] = csr_ses_keepalive_q[ses][31:28];
+    end
+  endgenerate
+
   assign csr_ut_index  = csr_user_index_q;
   assign csr_ut_wdata  = {csr_user_data_q[16], csr_user_data_q[11:8], csr_user_data_q[5:0]};
   assign csr_bkt_venue = csr_bkt_index_q[16];
   assign csr_bkt_index = csr_bkt_index_q[13:0];
   assign csr_bkt_rate  = csr_bkt_rate_q;
   assign csr_bkt_burst = csr_bkt_burst_q;
+
+  // Closed flags of the sessions, registered where con_state enters, for the lock check of
+  // the session registers
+  reg [S-1:0] csr_closed_q;
+  integer closed_ses;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_closed_q <= {S{1'b1}};
+    end else begin
+      for (closed_ses = 0; closed_ses < S; closed_ses = closed_ses + 1) begin
+        csr_closed_q[closed_ses] <= (con_state[closed_ses*BK_STATE_W+:BK_STATE_W] == BK_ST_CLOSED);
+      end
+    end
+  end
 
   // Bucket read results, registered where they enter
   reg        csr_bkt_done_q;
@@ -209,55 +296,83 @@ module bk_csr (
   end
 
   // A command stays busy until its read results have landed
-  wire        csr_bkt_busy = csr_bkt_req || csr_bkt_done_q;
+  wire csr_bkt_busy = csr_bkt_req || csr_bkt_done_q;
 
-  // Register write decode
-  wire        csr_wr_do;
-  wire [15:0] csr_wr_addr;
-  wire [31:0] csr_wd;
-  wire        csr_wr_in_global;
-  wire        csr_wr_in_tables;
-  wire        csr_wr_in_profile;
-  wire        csr_wr_in_session;
-  wire        csr_wr_session_closed;
-  wire [ 5:0] csr_wr_session = csr_wr_addr[11:6];
-  wire [ 5:0] csr_wr_ses_reg = csr_wr_addr[5:0];
+  // Write channel capture
+  reg        csr_aw_held_q;
+  reg [15:0] csr_aw_addr_q;
+  reg        csr_w_held_q;
+  reg [31:0] csr_w_data_q;
+  reg [ 3:0] csr_w_strb_q;
 
-  bk_csr_wr u_wr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .wr_open          (csr_up_q),
-      .wr_hold          (csr_ses_busy),
-      .wr_ut_busy       (csr_ut_req),
-      .wr_bkt_busy      (csr_bkt_busy),
-      .con_state        (con_state),
-      .wr_do            (csr_wr_do),
-      .wr_addr          (csr_wr_addr),
-      .wr_data          (csr_wd),
-      .wr_in_global     (csr_wr_in_global),
-      .wr_in_tables     (csr_wr_in_tables),
-      .wr_in_profile    (csr_wr_in_profile),
-      .wr_in_session    (csr_wr_in_session),
-      .wr_session_closed(csr_wr_session_closed)
-  );
+  assign s_axil_awready = csr_up_q && !csr_aw_held_q;
+  assign s_axil_wready  = csr_up_q && !csr_w_held_q;
 
+  wire csr_wr_fire = csr_aw_held_q && csr_w_held_q && !s_axil_bvalid;
+
+  // Decode the write address
+  wire [15:0] csr_wr_addr = csr_aw_addr_q;
+  wire [5:0] csr_wr_session = csr_wr_addr[11:6];
+  wire [5:0] csr_wr_ses_reg = csr_wr_addr[5:0];
+  wire csr_wr_in_global = (csr_wr_addr[15:8] == 8'h00);
+  wire csr_wr_in_tables = (csr_wr_addr[15:8] == 8'h01);
+  wire csr_wr_in_profile = (csr_wr_addr[15:9] == 7'b0000_001);
+  wire csr_wr_in_session = (csr_wr_addr[15:12] == 4'h1);
+  wire csr_wr_session_closed = csr_closed_q[csr_wr_session];
+  wire csr_wr_ses_locked = (csr_wr_ses_reg == BK_SES_REMOTE_IP) || (csr_wr_ses_reg == BK_SES_PORTS) ||
+                       (csr_wr_ses_reg == BK_SES_NEXTHOP_LO) || (csr_wr_ses_reg == BK_SES_NEXTHOP_HI) ||
+                       (csr_wr_ses_reg == BK_SES_TCP) || (csr_wr_ses_reg == BK_SES_RCV_WND) ||
+                       (csr_wr_ses_reg == BK_SES_PARTITION);
+  wire csr_wr_ses_known = (csr_wr_ses_reg[1:0] == 2'b00);
+  wire csr_wr_strb_ok = (csr_w_strb_q == 4'hF);
+
+  reg csr_wr_ok;
+
+  always @(*) begin
+    csr_wr_ok = 1'b0;
+    if (csr_wr_in_global) begin
+      case (csr_wr_addr)
+        BK_REG_IP_CONFIG, BK_REG_MAC_LO, BK_REG_MAC_HI, BK_REG_IP_ADDR,
+        BK_REG_TIME_INC_FRAC, BK_REG_TIME_INC_INT, BK_REG_TIMEBASE_LO, BK_REG_TIMEBASE_HI,
+        BK_REG_IRQ_STATUS, BK_REG_IRQ_ENABLE, BK_REG_SESSION_EVT_LO, BK_REG_SESSION_EVT_HI,
+        BK_REG_ISS_KEY0, BK_REG_ISS_KEY1, BK_REG_ISS_KEY2, BK_REG_ISS_KEY3,
+        BK_REG_SYN_RTO, BK_REG_RETRIES, BK_REG_TIME_WAIT, BK_REG_ARP_TIMEOUT:
+        csr_wr_ok = 1'b1;
+        default: csr_wr_ok = 1'b0;
+      endcase
+    end else if (csr_wr_in_tables) begin
+      case (csr_wr_addr)
+        BK_REG_USER_INDEX, BK_REG_USER_DATA, BK_REG_BKT_INDEX, BK_REG_BKT_RATE_LO,
+        BK_REG_BKT_RATE_HI, BK_REG_BKT_BURST:
+        csr_wr_ok = 1'b1;
+        BK_REG_USER_CMD: csr_wr_ok = !csr_ut_req;
+        BK_REG_BKT_CMD: csr_wr_ok = !csr_bkt_busy;
+        default: csr_wr_ok = 1'b0;
+      endcase
+    end else if (csr_wr_in_profile) begin
+      csr_wr_ok = (csr_wr_addr[1:0] == 2'b00);
+    end else if (csr_wr_in_session) begin
+      csr_wr_ok = csr_wr_ses_known && !(csr_wr_ses_locked && !csr_wr_session_closed);
+    end
+    csr_wr_ok = csr_wr_ok && csr_wr_strb_ok;
+  end
+
+  wire csr_wr_do = csr_wr_fire && csr_wr_ok;
   wire csr_bkt_read_done = csr_bkt_done_q;
+  wire [31:0] csr_wd = csr_w_data_q;
 
   // Apply writes
   integer idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      csr_aw_held_q        <= 1'b0;
+      csr_aw_addr_q        <= 16'd0;
+      csr_w_held_q         <= 1'b0;
+      csr_w_data_q         <= 32'd0;
+      csr_w_strb_q         <= 4'd0;
+      s_axil_bvalid        <= 1'b0;
+      s_axil_bresp         <= RESP_OKAY;
       csr_ip_config_q      <= BK_IP_CONFIG_RST;
       csr_mac_lo_q         <= 32'd0;
       csr_mac_hi_q         <= 16'd0;
@@ -276,14 +391,59 @@ module bk_csr (
       csr_bkt_index_q      <= 17'd0;
       csr_bkt_rate_q       <= 34'd0;
       csr_bkt_burst_q      <= 16'd0;
+      csr_cmd_valid        <= 1'b0;
+      csr_cmd_session      <= 6'd0;
+      csr_cmd_code         <= BK_CMD_NONE;
       for (idx = 0; idx < 4; idx = idx + 1) begin
         csr_iss_key_q[idx] <= 32'd0;
       end
       for (idx = 0; idx < BK_PROFILES * BK_MSG_TYPES; idx = idx + 1) begin
         csr_profile_len_q[idx] <= 6'd0;
       end
+      for (idx = 0; idx < S; idx = idx + 1) begin
+        csr_ses_ctrl_q[idx]        <= 3'd0;
+        csr_ses_remote_ip_q[idx]   <= 32'd0;
+        csr_ses_ports_q[idx]       <= 32'd0;
+        csr_ses_nexthop_lo_q[idx]  <= 32'd0;
+        csr_ses_nexthop_hi_q[idx]  <= 17'd0;
+        csr_ses_mss_cap_q[idx]     <= 14'd0;
+        csr_ses_rcv_wscale_q[idx]  <= 4'd0;
+        csr_ses_profile_q[idx]     <= 4'd0;
+        csr_ses_rcv_wnd_q[idx]     <= 32'd0;
+        csr_ses_cutoff_q[idx]      <= 20'd0;
+        csr_ses_order_limit_q[idx] <= 16'd0;
+        csr_ses_queue_limit_q[idx] <= 19'd0;
+        csr_ses_part_base_q[idx]   <= 6'd0;
+        csr_ses_part_size_q[idx]   <= 7'd0;
+        csr_ses_min_rto_q[idx]     <= 32'd0;
+        csr_ses_max_rto_q[idx]     <= 32'd0;
+        csr_ses_delack_q[idx]      <= 24'd0;
+        csr_ses_keepalive_q[idx]   <= 32'd0;
+      end
     end else begin
-      csr_tb_load <= 1'b0;
+      csr_tb_load   <= 1'b0;
+      csr_cmd_valid <= 1'b0;
+
+      // Capture address and data independently
+      if (s_axil_awvalid && s_axil_awready) begin
+        csr_aw_held_q <= 1'b1;
+        csr_aw_addr_q <= s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        csr_w_held_q <= 1'b1;
+        csr_w_data_q <= s_axil_wdata;
+        csr_w_strb_q <= s_axil_wstrb;
+      end
+
+      // Respond
+      if (csr_wr_fire) begin
+        csr_aw_held_q <= 1'b0;
+        csr_w_held_q  <= 1'b0;
+        s_axil_bvalid <= 1'b1;
+        s_axil_bresp  <= csr_wr_ok ? RESP_OKAY : RESP_SLVERR;
+      end else if (s_axil_bvalid && s_axil_bready) begin
+        s_axil_bvalid <= 1'b0;
+      end
 
       // Global and table registers
       if (csr_wr_do && (csr_wr_in_global || csr_wr_in_tables)) begin
@@ -331,6 +491,39 @@ module bk_csr (
         csr_profile_len_q[{csr_wr_addr[8:5], csr_wr_addr[4:2], 2'd3}] <= csr_wd[29:24];
       end
 
+      // Session settings and commands
+      if (csr_wr_do && csr_wr_in_session) begin
+        case (csr_wr_ses_reg)
+          BK_SES_CTRL:        csr_ses_ctrl_q[csr_wr_session] <= csr_wd[2:0];
+          BK_SES_REMOTE_IP:   csr_ses_remote_ip_q[csr_wr_session] <= csr_wd;
+          BK_SES_PORTS:       csr_ses_ports_q[csr_wr_session] <= csr_wd;
+          BK_SES_NEXTHOP_LO:  csr_ses_nexthop_lo_q[csr_wr_session] <= csr_wd;
+          BK_SES_NEXTHOP_HI:  csr_ses_nexthop_hi_q[csr_wr_session] <= csr_wd[16:0];
+          BK_SES_TCP: begin
+            csr_ses_mss_cap_q[csr_wr_session]    <= csr_wd[13:0];
+            csr_ses_rcv_wscale_q[csr_wr_session] <= csr_wd[19:16];
+            csr_ses_profile_q[csr_wr_session]    <= csr_wd[27:24];
+          end
+          BK_SES_RCV_WND:     csr_ses_rcv_wnd_q[csr_wr_session] <= csr_wd;
+          BK_SES_CUTOFF:      csr_ses_cutoff_q[csr_wr_session] <= csr_wd[19:0];
+          BK_SES_ORDER_LIMIT: csr_ses_order_limit_q[csr_wr_session] <= csr_wd[15:0];
+          BK_SES_QUEUE_LIMIT: csr_ses_queue_limit_q[csr_wr_session] <= csr_wd[18:0];
+          BK_SES_PARTITION: begin
+            csr_ses_part_base_q[csr_wr_session] <= csr_wd[5:0];
+            csr_ses_part_size_q[csr_wr_session] <= csr_wd[14:8];
+          end
+          BK_SES_MIN_RTO:     csr_ses_min_rto_q[csr_wr_session] <= csr_wd;
+          BK_SES_MAX_RTO:     csr_ses_max_rto_q[csr_wr_session] <= csr_wd;
+          BK_SES_DELACK:      csr_ses_delack_q[csr_wr_session] <= csr_wd[23:0];
+          BK_SES_KEEPALIVE:   csr_ses_keepalive_q[csr_wr_session] <= csr_wd;
+          BK_SES_CMD: begin
+            csr_cmd_valid   <= (csr_wd[2:0] != BK_CMD_NONE) && (csr_wd[2:0] <= BK_CMD_FLUSH);
+            csr_cmd_session <= csr_wr_session;
+            csr_cmd_code    <= csr_wd[2:0];
+          end
+          default:            ;
+        endcase
+      end
     end
   end
 
@@ -372,10 +565,71 @@ module bk_csr (
   end
 
   // Interrupts and error counters
-  wire [BK_IRQ_BITS-1:0] csr_irq_status_view;
-  wire [           63:0] csr_session_evt;
-  wire [           31:0] csr_err_count;
-  wire [           31:0] csr_arp_drops;
+  // Register the error pulses where they enter, as the counter events are.
+  reg [15:0] csr_err_pulse_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_err_pulse_q <= 16'd0;
+    end else begin
+      csr_err_pulse_q <= err_pulse;
+    end
+  end
+
+  wire csr_rx_error_pulse = |{csr_err_pulse_q[BK_ERR_RX_RING_FULL:BK_ERR_RX_IP_CHECKSUM],
+                          csr_err_pulse_q[BK_ERR_MAC_RX_OVERFLOW:BK_ERR_MAC_RX_FCS]};
+  wire csr_tx_error_pulse = csr_err_pulse_q[BK_ERR_MAC_TX_UNDERRUN];
+  wire csr_in_error_pulse = |csr_err_pulse_q[BK_ERR_RSP_BAD_LENGTH:BK_ERR_IN_MALFORMED];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_irq_status_q  <= {(BK_IRQ_BITS - 1) {1'b0}};
+      csr_session_evt_q <= 64'd0;
+      for (idx = 0; idx < BK_ERR_COUNT; idx = idx + 1) begin
+        csr_err_count_q[idx] <= 32'd0;
+      end
+    end else begin
+      for (idx = 0; idx < BK_ERR_COUNT; idx = idx + 1) begin
+        if (csr_err_pulse_q[idx]) begin
+          csr_err_count_q[idx] <= csr_err_count_q[idx] + 32'd1;
+        end
+      end
+
+      // Clear by software first, so a new event in the same cycle survives
+      if (csr_wr_do && (csr_wr_addr == BK_REG_IRQ_STATUS)) begin
+        csr_irq_status_q <= csr_irq_status_q & ~csr_wd[BK_IRQ_BITS-1:1];
+      end
+      if (csr_rx_error_pulse) csr_irq_status_q[BK_IRQ_RX_ERROR] <= 1'b1;
+      if (csr_tx_error_pulse) csr_irq_status_q[BK_IRQ_TX_UNDERRUN] <= 1'b1;
+      if (csr_in_error_pulse) csr_irq_status_q[BK_IRQ_IN_ERROR] <= 1'b1;
+
+      if (csr_wr_do && (csr_wr_addr == BK_REG_SESSION_EVT_LO)) begin
+        csr_session_evt_q[31:0] <= csr_session_evt_q[31:0] & ~csr_wd;
+      end
+      if (csr_wr_do && (csr_wr_addr == BK_REG_SESSION_EVT_HI)) begin
+        csr_session_evt_q[63:32] <= csr_session_evt_q[63:32] & ~csr_wd;
+      end
+      if (con_irq_valid) begin
+        csr_session_evt_q[con_irq_session] <= 1'b1;
+      end
+    end
+  end
+
+  // Count ARP requests dropped by bk_con
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_arp_drop_q  <= 1'b0;
+      csr_arp_drops_q <= 32'd0;
+    end else begin
+      csr_arp_drop_q <= con_arp_drop;
+      if (csr_arp_drop_q) begin
+        csr_arp_drops_q <= csr_arp_drops_q + 32'd1;
+      end
+    end
+  end
+
+  wire [BK_IRQ_BITS-1:0] csr_irq_status_view = {csr_irq_status_q, |csr_session_evt_q};
+  assign irq = |(csr_irq_status_view & csr_irq_enable_q);
 
   // Counter RAM
   wire csr_cnt_rd_req;
@@ -387,7 +641,7 @@ module bk_csr (
 
   // Register the counter events where they enter, so that the wires from
   // the other units end at a flop and not at the session select below.
-  reg [4:0] csr_cnt_valid_q;
+  reg [ 4:0] csr_cnt_valid_q;
   reg [29:0] csr_cnt_session_q;
   reg [19:0] csr_cnt_id_q;
   reg [69:0] csr_cnt_amount_q;
@@ -399,18 +653,21 @@ module bk_csr (
       csr_cnt_id_q      <= 20'd0;
       csr_cnt_amount_q  <= 70'd0;
     end else begin
-      csr_cnt_valid_q <= {
-        vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid
-      };
-      csr_cnt_session_q <= {
-        vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session
-      };
-      csr_cnt_id_q <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
-      csr_cnt_amount_q <= {
-        vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount
-      };
+      csr_cnt_valid_q   <= {vrx_cnt_valid, trx_cnt_valid, rtx_cnt_valid, sch_cnt_valid, ing_cnt_valid};
+      csr_cnt_session_q <= {vrx_cnt_session, trx_cnt_session, rtx_cnt_session, sch_cnt_session, ing_cnt_session};
+      csr_cnt_id_q      <= {vrx_cnt_id, trx_cnt_id, rtx_cnt_id, sch_cnt_id, ing_cnt_id};
+      csr_cnt_amount_q  <= {vrx_cnt_amount, trx_cnt_amount, rtx_cnt_amount, sch_cnt_amount, ing_cnt_amount};
     end
   end
+
+  wire        csr_sch_cnt_valid = csr_cnt_valid_q[1];
+  wire [ 5:0] csr_sch_cnt_session = csr_cnt_session_q[11:6];
+  wire [ 3:0] csr_sch_cnt_id = csr_cnt_id_q[7:4];
+  wire [13:0] csr_sch_cnt_amount = csr_cnt_amount_q[27:14];
+  wire        csr_trx_cnt_valid = csr_cnt_valid_q[3];
+  wire [ 5:0] csr_trx_cnt_session = csr_cnt_session_q[23:18];
+  wire [ 3:0] csr_trx_cnt_id = csr_cnt_id_q[15:12];
+  wire [13:0] csr_trx_cnt_amount = csr_cnt_amount_q[55:42];
 
   bk_csr_counters u_counters (
       .clk(clk),
@@ -429,11 +686,108 @@ module bk_csr (
       .cnt_ready(csr_cnt_ready)
   );
 
+  // Byte counters travel with the segment counters. Each is kept as two
+  // 16-bit halves and a carry of the lower half that the upper half has not
+  // taken yet, so that an add is 16 bits long and the upper half takes the
+  // carry of the add before it beside it. A read adds the carry in.
+  reg [31:0] csr_tx_bytes_q[0:S-1];
+  reg [31:0] csr_rx_bytes_q[0:S-1];
+  reg [S-1:0] csr_tx_bytes_carry_q;
+  reg [S-1:0] csr_rx_bytes_carry_q;
+
+  // Split count: {carry, upper half, lower half}
+  function automatic [32:0] csr_bytes_add;
+    input [32:0] count;
+    input [13:0] amount;
+    reg [16:0] low;
+    begin
+      low = {1'b0, count[15:0]} + {3'd0, amount};
+      csr_bytes_add = {low[16], count[31:16] + {15'd0, count[32]}, low[15:0]};
+    end
+  endfunction
+
+  // Read the old count one cycle ahead of the add, so that the select among
+  // the sessions and the add are in different cycles. A count being written
+  // for the same session is forwarded, and one cleared by an open reads 0.
+  wire        csr_tx_evt = csr_sch_cnt_valid && (csr_sch_cnt_id == BK_CNT_TX_SEGMENTS);
+  wire        csr_rx_evt = csr_trx_cnt_valid && (csr_trx_cnt_id == BK_CNT_RX_SEGMENTS);
+  reg         csr_tx_add_q;
+  reg  [ 5:0] csr_tx_add_session_q;
+  reg  [13:0] csr_tx_add_amount_q;
+  reg  [32:0] csr_tx_add_old_q;
+  reg         csr_rx_add_q;
+  reg  [ 5:0] csr_rx_add_session_q;
+  reg  [13:0] csr_rx_add_amount_q;
+  reg  [32:0] csr_rx_add_old_q;
+  wire [32:0] csr_tx_add_sum = csr_bytes_add(csr_tx_add_old_q, csr_tx_add_amount_q);
+  wire [32:0] csr_rx_add_sum = csr_bytes_add(csr_rx_add_old_q, csr_rx_add_amount_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_tx_add_q         <= 1'b0;
+      csr_tx_add_session_q <= 6'd0;
+      csr_tx_add_amount_q  <= 14'd0;
+      csr_tx_add_old_q     <= 33'd0;
+      csr_rx_add_q         <= 1'b0;
+      csr_rx_add_session_q <= 6'd0;
+      csr_rx_add_amount_q  <= 14'd0;
+      csr_rx_add_old_q     <= 33'd0;
+    end else begin
+      csr_tx_add_q         <= csr_tx_evt;
+      csr_tx_add_session_q <= csr_sch_cnt_session;
+      csr_tx_add_amount_q  <= csr_sch_cnt_amount;
+      if (csr_open_cmd && (csr_wr_session == csr_sch_cnt_session)) begin
+        csr_tx_add_old_q <= 33'd0;
+      end else if (csr_tx_add_q && (csr_tx_add_session_q == csr_sch_cnt_session)) begin
+        csr_tx_add_old_q <= csr_tx_add_sum;
+      end else begin
+        csr_tx_add_old_q <= {csr_tx_bytes_carry_q[csr_sch_cnt_session], csr_tx_bytes_q[csr_sch_cnt_session]};
+      end
+      csr_rx_add_q         <= csr_rx_evt;
+      csr_rx_add_session_q <= csr_trx_cnt_session;
+      csr_rx_add_amount_q  <= csr_trx_cnt_amount;
+      if (csr_open_cmd && (csr_wr_session == csr_trx_cnt_session)) begin
+        csr_rx_add_old_q <= 33'd0;
+      end else if (csr_rx_add_q && (csr_rx_add_session_q == csr_trx_cnt_session)) begin
+        csr_rx_add_old_q <= csr_rx_add_sum;
+      end else begin
+        csr_rx_add_old_q <= {csr_rx_bytes_carry_q[csr_trx_cnt_session], csr_rx_bytes_q[csr_trx_cnt_session]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_tx_bytes_carry_q <= {S{1'b0}};
+      csr_rx_bytes_carry_q <= {S{1'b0}};
+      for (idx = 0; idx < S; idx = idx + 1) begin
+        csr_tx_bytes_q[idx] <= 32'd0;
+        csr_rx_bytes_q[idx] <= 32'd0;
+      end
+    end else begin
+      if (csr_open_cmd) begin
+        csr_tx_bytes_q[csr_wr_session]       <= 32'd0;
+        csr_rx_bytes_q[csr_wr_session]       <= 32'd0;
+        csr_tx_bytes_carry_q[csr_wr_session] <= 1'b0;
+        csr_rx_bytes_carry_q[csr_wr_session] <= 1'b0;
+      end
+      if (csr_tx_add_q) begin
+        csr_tx_bytes_q[csr_tx_add_session_q]       <= csr_tx_add_sum[31:0];
+        csr_tx_bytes_carry_q[csr_tx_add_session_q] <= csr_tx_add_sum[32];
+      end
+      if (csr_rx_add_q) begin
+        csr_rx_bytes_q[csr_rx_add_session_q]       <= csr_rx_add_sum[31:0];
+        csr_rx_bytes_carry_q[csr_rx_add_session_q] <= csr_rx_add_sum[32];
+      end
+    end
+  end
+
   // Read channel
   reg [ 1:0] csr_rd_state_q;
   reg [15:0] csr_rd_addr_q;
   reg [31:0] csr_rd_global_q;
   reg        csr_rd_global_ok_q;
+  reg [31:0] csr_rd_session_q   [0:15];
   reg [31:0] csr_rd_status_q;
   reg [31:0] csr_rd_bytes_q;
 
@@ -442,7 +796,9 @@ module bk_csr (
   wire [5:0] csr_rd_session = csr_rd_addr_q[11:6];
 
   // A read of a byte counter takes in its carry
-  wire [32:0] csr_rd_bytes_split;
+  wire [32:0] csr_rd_bytes_split = (csr_rd_addr_q[5:2] == BK_CNT_TX_BYTES) ?
+      {csr_tx_bytes_carry_q[csr_rd_session], csr_tx_bytes_q[csr_rd_session]} :
+      {csr_rx_bytes_carry_q[csr_rd_session], csr_rx_bytes_q[csr_rd_session]};
   wire csr_rd_in_global = (csr_rd_addr_q[15:8] == 8'h00);
   wire csr_rd_in_tables = (csr_rd_addr_q[15:8] == 8'h01);
   wire csr_rd_in_profile = (csr_rd_addr_q[15:9] == 7'b0000_001);
@@ -464,7 +820,7 @@ module bk_csr (
     if (csr_rd_addr_q[1:0] != 2'b00) begin
       csr_global_ok = 1'b0;
     end else if (csr_rd_addr_q >= BK_REG_ERR_BASE && csr_rd_addr_q < BK_REG_ERR_BASE + 16'd64) begin
-      csr_global_value = csr_err_count;
+      csr_global_value = csr_err_count_q[csr_rd_addr_q[5:2]];
     end else begin
       case (csr_rd_addr_q)
         BK_REG_ID: csr_global_value = BK_ID_VALUE;
@@ -480,8 +836,8 @@ module bk_csr (
         BK_REG_CLOCK_HI: csr_global_value = csr_clock_hi_latch_q;
         BK_REG_IRQ_STATUS: csr_global_value = {{(32 - BK_IRQ_BITS) {1'b0}}, csr_irq_status_view};
         BK_REG_IRQ_ENABLE: csr_global_value = {{(32 - BK_IRQ_BITS) {1'b0}}, csr_irq_enable_q};
-        BK_REG_SESSION_EVT_LO: csr_global_value = csr_session_evt[31:0];
-        BK_REG_SESSION_EVT_HI: csr_global_value = csr_session_evt[63:32];
+        BK_REG_SESSION_EVT_LO: csr_global_value = csr_session_evt_q[31:0];
+        BK_REG_SESSION_EVT_HI: csr_global_value = csr_session_evt_q[63:32];
         BK_REG_ISS_KEY0: csr_global_value = csr_iss_key_q[0];
         BK_REG_ISS_KEY1: csr_global_value = csr_iss_key_q[1];
         BK_REG_ISS_KEY2: csr_global_value = csr_iss_key_q[2];
@@ -491,7 +847,7 @@ module bk_csr (
         BK_REG_TIME_WAIT: csr_global_value = csr_time_wait_q;
         BK_REG_ARP_TIMEOUT: csr_global_value = csr_arp_timeout_q;
         BK_REG_STATUS: csr_global_value = {31'd0, mac_up};
-        BK_REG_ARP_DROPS: csr_global_value = csr_arp_drops;
+        BK_REG_ARP_DROPS: csr_global_value = csr_arp_drops_q;
         BK_REG_USER_INDEX: csr_global_value = {18'd0, csr_user_index_q};
         BK_REG_USER_DATA: csr_global_value = {15'd0, csr_user_data_q};
         BK_REG_USER_CMD: csr_global_value = {csr_ut_req, 31'd0};
@@ -521,77 +877,9 @@ module bk_csr (
     end
   end
 
-  wire [31:0] csr_session_value;
-
-  bk_csr_irq u_irq (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .err_pulse           (err_pulse),
-      .con_irq_valid       (con_irq_valid),
-      .con_irq_session     (con_irq_session),
-      .con_arp_drop        (con_arp_drop),
-      .irq_status_clear    (csr_wr_do && (csr_wr_addr == BK_REG_IRQ_STATUS)),
-      .session_evt_lo_clear(csr_wr_do && (csr_wr_addr == BK_REG_SESSION_EVT_LO)),
-      .session_evt_hi_clear(csr_wr_do && (csr_wr_addr == BK_REG_SESSION_EVT_HI)),
-      .irq_clear_data      (csr_wd),
-      .irq_enable          (csr_irq_enable_q),
-      .err_rd_index        (csr_rd_addr_q[5:2]),
-      .err_rd_data         (csr_err_count),
-      .irq_status_view     (csr_irq_status_view),
-      .session_evt         (csr_session_evt),
-      .arp_drops           (csr_arp_drops),
-      .irq                 (irq)
-  );
-
-  bk_csr_bytes u_bytes (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .bytes_tx_valid     (csr_cnt_valid_q[1]),
-      .bytes_tx_session   (csr_cnt_session_q[11:6]),
-      .bytes_tx_id        (csr_cnt_id_q[7:4]),
-      .bytes_tx_amount    (csr_cnt_amount_q[27:14]),
-      .bytes_rx_valid     (csr_cnt_valid_q[3]),
-      .bytes_rx_session   (csr_cnt_session_q[23:18]),
-      .bytes_rx_id        (csr_cnt_id_q[15:12]),
-      .bytes_rx_amount    (csr_cnt_amount_q[55:42]),
-      .bytes_clear_valid  (csr_open_cmd),
-      .bytes_clear_session(csr_wr_session),
-      .bytes_rd_session   (csr_rd_session),
-      .bytes_rd_tx        (csr_rd_addr_q[5:2] == BK_CNT_TX_BYTES),
-      .bytes_rd_split     (csr_rd_bytes_split)
-  );
-
-  // Session settings and commands
-  wire csr_ses_wr = csr_wr_do && csr_wr_in_session;
-  wire csr_ses_cmd_known = (csr_wd[2:0] != BK_CMD_NONE) && (csr_wd[2:0] <= BK_CMD_FLUSH);
-
-  bk_csr_ses u_ses (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ses_wr_valid   (csr_ses_wr && (csr_wr_ses_reg != BK_SES_CMD)),
-      .ses_wr_session (csr_wr_session),
-      .ses_wr_word    (csr_wr_ses_reg[5:2]),
-      .ses_wr_data    (csr_wd),
-      .ses_cmd_valid  (csr_ses_wr && (csr_wr_ses_reg == BK_SES_CMD) && csr_ses_cmd_known),
-      .ses_cmd_session(csr_wr_session),
-      .ses_cmd_code   (csr_wd[2:0]),
-      .ses_rd_valid   ((csr_rd_state_q == RD_SELECT) && csr_rd_in_session),
-      .ses_rd_session (csr_rd_session),
-      .ses_rd_word    (csr_rd_addr_q[5:2]),
-      .ses_rd_data    (csr_session_value),
-      .ses_busy       (csr_ses_busy),
-      .ses_ready      (csr_ses_ready),
-      .csr_set_valid  (csr_set_valid),
-      .csr_set_session(csr_set_session),
-      .csr_set_word   (csr_set_word),
-      .csr_set_data   (csr_set_data),
-      .csr_cmd_valid  (csr_cmd_valid),
-      .csr_cmd_session(csr_cmd_session),
-      .csr_cmd_code   (csr_cmd_code)
-  );
-
   // Read state machine: select, then respond
-  wire csr_session_ok = (csr_rd_addr_q[1:0] == 2'b00);
+  wire [31:0] csr_session_value = csr_rd_session_q[csr_rd_addr_q[5:2]];
+  wire        csr_session_ok = (csr_rd_addr_q[1:0] == 2'b00);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -606,6 +894,9 @@ module bk_csr (
       s_axil_rresp            <= RESP_OKAY;
       csr_timebase_hi_latch_q <= 32'd0;
       csr_clock_hi_latch_q    <= 32'd0;
+      for (idx = 0; idx < 16; idx = idx + 1) begin
+        csr_rd_session_q[idx] <= 32'd0;
+      end
     end else begin
       case (csr_rd_state_q)
         RD_IDLE: begin
@@ -620,9 +911,33 @@ module bk_csr (
           csr_rd_status_q <= {
             27'd0, con_gen[csr_rd_addr_q[7:2]], con_state[csr_rd_addr_q[7:2]*BK_STATE_W+:BK_STATE_W]
           };
-          csr_rd_bytes_q <= {
-            csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]}, csr_rd_bytes_split[15:0]
+          csr_rd_bytes_q     <= {csr_rd_bytes_split[31:16] + {15'd0, csr_rd_bytes_split[32]},
+                                 csr_rd_bytes_split[15:0]};
+          csr_rd_session_q[0] <= {29'd0, csr_ses_ctrl_q[csr_rd_session]};
+          csr_rd_session_q[1] <= csr_ses_remote_ip_q[csr_rd_session];
+          csr_rd_session_q[2] <= csr_ses_ports_q[csr_rd_session];
+          csr_rd_session_q[3] <= csr_ses_nexthop_lo_q[csr_rd_session];
+          csr_rd_session_q[4] <= {15'd0, csr_ses_nexthop_hi_q[csr_rd_session]};
+          csr_rd_session_q[5] <= {
+            4'd0,
+            csr_ses_profile_q[csr_rd_session],
+            4'd0,
+            csr_ses_rcv_wscale_q[csr_rd_session],
+            2'd0,
+            csr_ses_mss_cap_q[csr_rd_session]
           };
+          csr_rd_session_q[6] <= csr_ses_rcv_wnd_q[csr_rd_session];
+          csr_rd_session_q[7] <= {12'd0, csr_ses_cutoff_q[csr_rd_session]};
+          csr_rd_session_q[8] <= {16'd0, csr_ses_order_limit_q[csr_rd_session]};
+          csr_rd_session_q[9] <= {13'd0, csr_ses_queue_limit_q[csr_rd_session]};
+          csr_rd_session_q[10] <= {
+            17'd0, csr_ses_part_size_q[csr_rd_session], 2'd0, csr_ses_part_base_q[csr_rd_session]
+          };
+          csr_rd_session_q[11] <= csr_ses_min_rto_q[csr_rd_session];
+          csr_rd_session_q[12] <= csr_ses_max_rto_q[csr_rd_session];
+          csr_rd_session_q[13] <= {8'd0, csr_ses_delack_q[csr_rd_session]};
+          csr_rd_session_q[14] <= csr_ses_keepalive_q[csr_rd_session];
+          csr_rd_session_q[15] <= 32'd0;
           if (csr_rd_addr_q == BK_REG_TIMEBASE_LO) begin
             csr_timebase_hi_latch_q <= time_base_ns[63:32];
           end

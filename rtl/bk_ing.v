@@ -70,13 +70,10 @@ module bk_ing (
     input  wire          con_clear_valid,
     input  wire [   5:0] con_clear_session,
     input  wire [3071:0] cfg_profile_len,
-    input  wire          csr_set_valid,
-    input  wire [   5:0] csr_set_session,
-    input  wire [   3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [  31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [ 255:0] cfg_ses_profile,
+    input  wire [ 383:0] cfg_ses_part_base,
+    input  wire [ 447:0] cfg_ses_part_size,
+    input  wire [1215:0] cfg_ses_queue_limit,
     output wire          ing_cnt_valid,
     output wire [   5:0] ing_cnt_session,
     output wire [   3:0] ing_cnt_id,
@@ -84,6 +81,7 @@ module bk_ing (
     output wire          ing_err_in_malformed,
     output wire          ing_err_in_user_disabled,
     output wire          ing_err_in_session_down,
+    input  wire [  63:0] cfg_ses_spec_en,
     output reg           ing_sch_stg_valid,
     output reg           ing_sch_stg_spec,
     output reg  [   5:0] ing_sch_stg_session,
@@ -104,83 +102,6 @@ module bk_ing (
   `include "bk_defs.vh"
   `include "bk_msg.vh"
   `include "bk_ing_defs.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [ 255:0] cfg_ses_profile;
-  wire [ 383:0] cfg_ses_part_base;
-  wire [ 447:0] cfg_ses_part_size;
-  wire [1215:0] cfg_ses_queue_limit;
-  wire [  63:0] cfg_ses_spec_en;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(4)
-  ) u_set_profile (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_TCP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[27:24]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_profile)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(6)
-  ) u_set_part_base (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PARTITION[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[5:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_part_base)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(7)
-  ) u_set_part_size (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PARTITION[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[14:8]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_part_size)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(19)
-  ) u_set_queue_limit (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_QUEUE_LIMIT[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[18:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_queue_limit)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(1)
-  ) u_set_spec_en (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_CTRL[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[1]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_spec_en)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   // verilator lint_on UNUSEDPARAM
   `include "bk_csum.vh"
 

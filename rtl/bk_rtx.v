@@ -5,13 +5,10 @@ module bk_rtx (
     input  wire          rst_n,
     input  wire [  63:0] time_clock_ns,
     // settings
-    input  wire          csr_set_valid,
-    input  wire [   5:0] csr_set_session,
-    input  wire [   3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [  31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [ 383:0] cfg_ses_part_base,
+    input  wire [ 447:0] cfg_ses_part_size,
+    input  wire [2047:0] cfg_ses_min_rto_ns,
+    input  wire [2047:0] cfg_ses_max_rto_ns,
     input  wire [   7:0] cfg_data_retries,
     input  wire [2047:0] trx_snd_wnd,
     // admitted payload
@@ -76,69 +73,6 @@ module bk_rtx (
   `include "bk_defs.vh"
   `include "bk_rtx_defs.vh"
   `include "bk_csum.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [ 383:0] cfg_ses_part_base;
-  wire [ 447:0] cfg_ses_part_size;
-  wire [2047:0] cfg_ses_min_rto_ns;
-  wire [2047:0] cfg_ses_max_rto_ns;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(6)
-  ) u_set_part_base (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PARTITION[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[5:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_part_base)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(7)
-  ) u_set_part_size (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PARTITION[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[14:8]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_part_size)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_min_rto (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_MIN_RTO[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_min_rto_ns)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_max_rto (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_MAX_RTO[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_max_rto_ns)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer LaneW = 64;

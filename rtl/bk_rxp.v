@@ -12,16 +12,12 @@ module bk_rxp (
     input wire [ 3:0] mac_rx_status,
 
     // Settings and session states
-    input  wire [   47:0] cfg_mac_addr,
-    input  wire [   31:0] cfg_ip_addr,
-    input wire            csr_set_valid,
-    input wire [     5:0] csr_set_session,
-    input wire [     3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input wire [    31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
-    input  wire [ 64*4-1:0] con_state,
+    input wire [     47:0] cfg_mac_addr,
+    input wire [     31:0] cfg_ip_addr,
+    input wire [64*32-1:0] cfg_ses_remote_ip,
+    input wire [64*16-1:0] cfg_ses_local_port,
+    input wire [64*16-1:0] cfg_ses_remote_port,
+    input wire [ 64*4-1:0] con_state,
 
     // Validated segments to bk_trx
     output wire        rxp_trx_valid,
@@ -77,61 +73,6 @@ module bk_rxp (
     output wire rxp_err_ring_full,
     output wire rxp_err_arp
 );
-
-  /* verilator lint_off UNUSEDPARAM */
-  `include "bk_defs.vh"
-  `include "bk_rxp_defs.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [64*32-1:0] cfg_ses_remote_ip;
-  wire [64*16-1:0] cfg_ses_local_port;
-  wire [64*16-1:0] cfg_ses_remote_port;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_remote_ip (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_REMOTE_IP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_remote_ip)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_local_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PORTS[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[15:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_local_port)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_remote_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PORTS[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:16]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_remote_port)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  /* verilator lint_on UNUSEDPARAM */
-
 
   // Wires between the stages. Some of them only reach the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -47,13 +47,8 @@ module bk_sch (
     input  wire          rtx_sch_rewind_valid,
     input  wire [   5:0] rtx_sch_rewind_session,
     input  wire [  63:0] rtx_sch_probe,
-    input  wire          csr_set_valid,
-    input  wire [   5:0] csr_set_session,
-    input  wire [   3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [  31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [  63:0] cfg_ses_cc_en,
+    input  wire [1279:0] cfg_ses_cutoff_ns,
     input  wire [  63:0] bat_con_empty,
     // staging frames from bk_ing
     input  wire          ing_sch_stg_valid,
@@ -122,41 +117,6 @@ module bk_sch (
 
   `include "bk_defs.vh"
   `include "bk_tx_defs.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [  63:0] cfg_ses_cc_en;
-  wire [1279:0] cfg_ses_cutoff_ns;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(1)
-  ) u_set_cc_en (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_CTRL[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_cc_en)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(20)
-  ) u_set_cutoff (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_CUTOFF[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[19:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_cutoff_ns)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
 
   localparam integer N = BK_SESSIONS;
 

@@ -9,10 +9,6 @@ rtl/bk_timebase.v
 rtl/bk_timebase_counter.v
 rtl/bk_csr.v
 rtl/bk_csr_counters.v
-rtl/bk_csr_wr.v
-rtl/bk_csr_irq.v
-rtl/bk_csr_bytes.v
-rtl/bk_csr_ses.v
 rtl/bk_mac.v
 rtl/bk_mac_flush.v
 rtl/bk_mac_tx.v

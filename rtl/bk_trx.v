@@ -38,13 +38,9 @@ module bk_trx #(
     input wire [      5:0] con_clear_session,
 
     // Settings
-    input wire        csr_set_valid,
-    input wire [ 5:0] csr_set_session,
-    input wire [ 3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input wire [31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input wire [     63:0] cfg_ses_cc_en,
+    input wire [64*24-1:0] cfg_ses_delack_ns,
+    input wire [64*32-1:0] cfg_ses_rcv_wnd,
 
     // Transmit side
     input wire [64*32-1:0] sch_snd_max,
@@ -104,55 +100,6 @@ module bk_trx #(
   /* verilator lint_off UNUSEDPARAM */
   `include "bk_defs.vh"
   `include "bk_trx_defs.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [63:0] cfg_ses_cc_en;
-  wire [64*24-1:0] cfg_ses_delack_ns;
-  wire [64*32-1:0] cfg_ses_rcv_wnd;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(1)
-  ) u_set_cc_en (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_CTRL[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_cc_en)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(24)
-  ) u_set_delack (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_DELACK[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[23:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_delack_ns)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_rcv_wnd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_RCV_WND[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_rcv_wnd)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   /* verilator lint_on UNUSEDPARAM */
 
   // Per-session state

@@ -71,13 +71,12 @@ module bk_tx (
     input  wire [  31:0] cfg_ip_addr,
     input  wire [   7:0] cfg_ip_tos,
     input  wire [   7:0] cfg_ip_ttl,
-    input  wire          csr_set_valid,
-    input  wire [   5:0] csr_set_session,
-    input  wire [   3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [  31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [2047:0] cfg_ses_remote_ip,
+    input  wire [1023:0] cfg_ses_local_port,
+    input  wire [1023:0] cfg_ses_remote_port,
+    input  wire [ 895:0] cfg_ses_mss_cap,
+    input  wire [ 255:0] cfg_ses_rcv_wscale,
+    input  wire [2047:0] cfg_ses_rcv_wnd,
     input  wire [3071:0] con_nexthop_mac,
     input  wire [ 255:0] con_rcv_wscale,
     input  wire [2047:0] trx_rcv_nxt,
@@ -88,97 +87,6 @@ module bk_tx (
 
   `include "bk_defs.vh"
   `include "bk_tx_defs.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [2047:0] cfg_ses_remote_ip;
-  wire [1023:0] cfg_ses_local_port;
-  wire [1023:0] cfg_ses_remote_port;
-  wire [ 895:0] cfg_ses_mss_cap;
-  wire [ 255:0] cfg_ses_rcv_wscale;
-  wire [2047:0] cfg_ses_rcv_wnd;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_remote_ip (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_REMOTE_IP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_remote_ip)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_local_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PORTS[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[15:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_local_port)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(16)
-  ) u_set_remote_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_PORTS[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:16]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_remote_port)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(14)
-  ) u_set_mss_cap (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_TCP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[13:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_mss_cap)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(4)
-  ) u_set_rcv_wscale (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_TCP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[19:16]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_rcv_wscale)
-  );
-
-  bk_ses_copy #(
-      .WIDTH(32)
-  ) u_set_rcv_wnd (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_RCV_WND[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[31:0]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_rcv_wnd)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
 
   // Leave reset before taking grants
   reg tx_run_q;

@@ -37,13 +37,7 @@ module bk_vrx (
     input  wire [   5:0] con_clear_session,
     // settings
     input  wire [3071:0] cfg_profile_len,
-    input  wire          csr_set_valid,
-    input  wire [   5:0] csr_set_session,
-    input  wire [   3:0] csr_set_word,
-    // verilator lint_off UNUSEDSIGNAL
-    // Each unit decodes only the fields it reads
-    input  wire [  31:0] csr_set_data,
-    // verilator lint_on UNUSEDSIGNAL
+    input  wire [ 255:0] cfg_ses_profile,
     // response stream
     output wire [ 255:0] m_rsp_tdata,
     output wire [  31:0] m_rsp_tkeep,
@@ -63,27 +57,6 @@ module bk_vrx (
   `include "bk_defs.vh"
   `include "bk_msg.vh"
   `include "bk_vrx_defs.vh"
-  `include "bk_regs.vh"
-
-  // Copy the session settings this unit reads
-  wire [255:0] cfg_ses_profile;
-
-  // The indexed read of the copies is not used yet
-  /* verilator lint_off PINCONNECTEMPTY */
-  bk_ses_copy #(
-      .WIDTH(4)
-  ) u_set_profile (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .copy_wr_valid  (csr_set_valid && (csr_set_word == BK_SES_TCP[5:2])),
-      .copy_wr_session(csr_set_session),
-      .copy_wr_data   (csr_set_data[27:24]),
-      .copy_rd_session(6'd0),
-      .copy_rd_data   (),
-      .copy_all       (cfg_ses_profile)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
 
   integer j;
   integer k;

@@ -25,15 +25,7 @@ module bk_csr_sva (
     input logic [63:0] time_base_ns,
     input logic [63:0] time_clock_ns,
     input logic        csr_tb_load,
-    input logic [63:0] csr_tb_load_value,
-    input logic        csr_set_valid,
-    input logic [ 5:0] csr_set_session,
-    input logic [ 3:0] csr_set_word,
-    input logic        csr_cmd_valid,
-    input logic [ 5:0] csr_cmd_session,
-    input logic [ 2:0] csr_cmd_code,
-    input logic        csr_ses_busy,
-    input logic        csr_wr_do
+    input logic [63:0] csr_tb_load_value
 );
 
   // Responses hold until taken
@@ -74,20 +66,6 @@ module bk_csr_sva (
   a_clock_step :
   assert property (@(posedge clk) disable iff (!rst_n)
     (time_clock_ns - $past(time_clock_ns)) < 64'h1_0000_0000);
-
-  // An open reaches the units two cycles after the last word of its row
-  a_open_after_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    csr_cmd_valid && (csr_cmd_code == 3'd1) |->
-      $past(csr_set_valid, 2) && ($past(csr_set_word, 2) == 4'd14) &&
-      ($past(csr_set_session, 2) == csr_cmd_session) && !$past(csr_set_valid));
-
-  // No register write is taken while a row goes out
-  a_no_write_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ses_busy |-> !csr_wr_do);
-
-  c_open_row :
-  cover property (@(posedge clk) disable iff (!rst_n) csr_cmd_valid && (csr_cmd_code == 3'd1));
 
   c_tb_low_carry :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -74,11 +74,4 @@ module bk_toe_cover_sva (
 
 endmodule
 
-// The settings are read from the copies of the units that use them
-bind bk_toe bk_toe_cover_sva u_bk_toe_cover_sva (
-    .cfg_ses_cutoff_ns (u_bat.cfg_ses_cutoff_ns),
-    .cfg_ses_rcv_wscale(u_con.cfg_ses_rcv_wscale),
-    .cfg_ses_min_rto_ns(u_rtx.cfg_ses_min_rto_ns),
-    .cfg_ses_part_size (u_rtx.cfg_ses_part_size),
-    .*
-);
+bind bk_toe bk_toe_cover_sva u_bk_toe_cover_sva (.*);

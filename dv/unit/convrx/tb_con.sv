@@ -41,24 +41,6 @@ module tb_con;
   logic [63:0] cfg_ses_ka_en;
   logic [1791:0] cfg_ses_ka_idle_us;
   logic [255:0] cfg_ses_ka_count;
-
-  // Register words of the session settings, built from the vectors above
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    case (w)
-      0: return {29'd0, cfg_ses_ka_en[s], 2'd0};
-      1: return cfg_ses_remote_ip[s*32+:32];
-      2: return {cfg_ses_remote_port[s*16+:16], cfg_ses_local_port[s*16+:16]};
-      3: return cfg_ses_nexthop_mac[s*48+:32];
-      4: return {15'd0, cfg_ses_nexthop_static[s], cfg_ses_nexthop_mac[s*48+32+:16]};
-      5: return {12'd0, cfg_ses_rcv_wscale[s*4+:4], 2'd0, cfg_ses_mss_cap[s*14+:14]};
-      10: return {17'd0, cfg_ses_part_size[s*7+:7], 2'd0, cfg_ses_part_base[s*6+:6]};
-      14: return {cfg_ses_ka_count[s*4+:4], cfg_ses_ka_idle_us[s*28+:28]};
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   logic [127:0] cfg_iss_key;
   logic [31:0] cfg_syn_rto_ns;
   logic [3:0] cfg_syn_retries;
@@ -248,7 +230,6 @@ module tb_con;
 
   // Stimulus helpers
   task automatic cmd(int s, int code);
-    if (code == 1) ses_sync();
     @(negedge clk);
     csr_cmd_valid = 1'b1;
     csr_cmd_session = 6'(s);
@@ -503,7 +484,6 @@ module tb_con;
     $display("con: two opens back to back on overlapping partitions");
     set_session(14, 48, 8, 1);
     set_session(15, 52, 8, 1);
-    ses_sync();
     @(negedge clk);
     csr_cmd_valid = 1'b1;
     csr_cmd_session = 14;
@@ -916,10 +896,8 @@ module tb_con;
     clear_log.delete();
     irq_count = 0;
     evt_count = 0;
-    // Command as soon as the settings are in again after the reset
+    // Command in the first cycle after the reset
     rst_n = 1'b1;
-    ses_sync();
-    @(negedge clk);
     csr_cmd_valid = 1'b1;
     csr_cmd_session = 30;
     csr_cmd_code = 1;

@@ -52,14 +52,6 @@ module tb_vrx;
   logic [5:0] con_clear_session;
   logic [3071:0] cfg_profile_len;
   logic [255:0] cfg_ses_profile;
-
-  // Register words of the session settings, built from the vector above
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    return (w == 5) ? {4'd0, cfg_ses_profile[s*4+:4], 24'd0} : 32'd0;
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   logic [255:0] m_rsp_tdata;
   logic [31:0] m_rsp_tkeep;
   logic m_rsp_tlast;
@@ -567,7 +559,6 @@ module tb_vrx;
     reset_models();
     repeat (5) @(negedge clk);
     rst_n = 1;
-    ses_sync();
     traffic_on = 1;
 
     $display("vrx: split at every byte, one session");
@@ -648,10 +639,9 @@ module tb_vrx;
     con_vrx_evt_valid = 0;
     reset_models();
     repeat (3) @(negedge clk);
-    // first access right after the settings are in again
-    rst_n = 1;
-    ses_sync();
+    // first access right at the reset release
     traffic_on = 1;
+    rst_n = 1;
     fork
       seg_thread(400);
       side_thread(4000);

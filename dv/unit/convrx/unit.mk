@@ -10,23 +10,21 @@ UNIT_RTL_con := \
 	$(BK_ROOT)/rtl/bk_con_next.v \
 	$(BK_ROOT)/rtl/bk_con_hash.v \
 	$(BK_ROOT)/rtl/bk_con_timer.v \
-	$(BK_ROOT)/rtl/bk_con_fifo.v \
-	$(BK_ROOT)/rtl/bk_ses_copy.v
+	$(BK_ROOT)/rtl/bk_con_fifo.v
 UNIT_RTL_vrx := \
 	$(BK_ROOT)/rtl/bk_vrx.v \
 	$(BK_ROOT)/rtl/bk_ram_1p.v \
-	$(BK_ROOT)/rtl/bk_ram_1w1r.v \
-	$(BK_ROOT)/rtl/bk_ses_copy.v
+	$(BK_ROOT)/rtl/bk_ram_1w1r.v
 
 CONVRX_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique --coverage-line --coverage-user \
-	--timescale 1ns/1ps -I$(BK_ROOT)/rtl/include -I$(BK_ROOT) -j $(CONVRX_JOBS)
+	--timescale 1ns/1ps -I$(BK_ROOT)/rtl/include -j $(CONVRX_JOBS)
 
 CONVRX_RUNFLAGS := +verilator+quiet +verilator+rand+reset+2 +verilator+seed+$(CONVRX_SEED)
 
 CONVRX_SRC_con := $(UNIT_RTL_con) $(BK_ROOT)/dv/sva/bk_con_sva.sv $(CONVRX_DIR)/tb_con.sv
 CONVRX_SRC_vrx := $(UNIT_RTL_vrx) $(BK_ROOT)/dv/sva/bk_vrx_sva.sv $(CONVRX_DIR)/tb_vrx.sv
-CONVRX_INC := $(wildcard $(BK_ROOT)/rtl/include/*.vh) $(BK_ROOT)/dv/unit/tb_ses_set.svh
+CONVRX_INC := $(wildcard $(BK_ROOT)/rtl/include/*.vh)
 
 $(CONVRX_BUILD)/con/Vtb_con: $(CONVRX_SRC_con) $(CONVRX_INC)
 	@echo "con: building"

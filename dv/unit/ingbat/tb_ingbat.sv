@@ -101,22 +101,6 @@ module tb_ingbat;
   logic [13:0] ing_cnt_amount;
   logic ing_err_in_malformed, ing_err_in_user_disabled, ing_err_in_session_down;
   logic [63:0] cfg_ses_spec_en;
-
-  // Register words of the session settings, built from the vectors above
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    case (w)
-      0: return {30'd0, cfg_ses_spec_en[s], 1'b0};
-      5: return {4'd0, cfg_ses_profile[s*4+:4], 24'd0};
-      7: return {12'd0, cfg_ses_cutoff_ns[s*20+:20]};
-      8: return {16'd0, cfg_ses_order_limit[s*16+:16]};
-      9: return {13'd0, cfg_ses_queue_limit[s*19+:19]};
-      10: return {17'd0, cfg_ses_part_size[s*7+:7], 2'd0, cfg_ses_part_base[s*6+:6]};
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   logic ing_sch_stg_valid, ing_sch_stg_spec, sch_ing_stg_grant;
   logic [5:0] ing_sch_stg_session;
   logic [8:0] ing_sch_stg_len;
@@ -209,10 +193,10 @@ module tb_ingbat;
       .con_clear_valid         (con_clear_valid),
       .con_clear_session       (con_clear_session),
       .cfg_profile_len         (cfg_profile_len),
-      .csr_set_valid  (csr_set_valid),
-      .csr_set_session(csr_set_session),
-      .csr_set_word   (csr_set_word),
-      .csr_set_data   (csr_set_data),
+      .cfg_ses_profile         (cfg_ses_profile),
+      .cfg_ses_part_base       (cfg_ses_part_base),
+      .cfg_ses_part_size       (cfg_ses_part_size),
+      .cfg_ses_queue_limit     (cfg_ses_queue_limit),
       .ing_cnt_valid           (ing_cnt_valid),
       .ing_cnt_session         (ing_cnt_session),
       .ing_cnt_id              (ing_cnt_id),
@@ -220,6 +204,7 @@ module tb_ingbat;
       .ing_err_in_malformed    (ing_err_in_malformed),
       .ing_err_in_user_disabled(ing_err_in_user_disabled),
       .ing_err_in_session_down (ing_err_in_session_down),
+      .cfg_ses_spec_en         (cfg_ses_spec_en),
       .ing_sch_stg_valid       (ing_sch_stg_valid),
       .ing_sch_stg_spec        (ing_sch_stg_spec),
       .ing_sch_stg_session     (ing_sch_stg_session),
@@ -247,10 +232,8 @@ module tb_ingbat;
       .csr_cmd_valid      (csr_cmd_valid),
       .csr_cmd_session    (csr_cmd_session),
       .csr_cmd_code       (csr_cmd_code),
-      .csr_set_valid  (csr_set_valid),
-      .csr_set_session(csr_set_session),
-      .csr_set_word   (csr_set_word),
-      .csr_set_data   (csr_set_data),
+      .cfg_ses_cutoff_ns  (cfg_ses_cutoff_ns),
+      .cfg_ses_order_limit(cfg_ses_order_limit),
       .con_mss            (con_mss),
       .con_init_valid     (con_init_valid),
       .con_init_session   (con_init_session),
@@ -1201,7 +1184,6 @@ module tb_ingbat;
     @(negedge clk);
     rst_n = 1'b1;
     clk_n(3);
-    ses_sync();
     for (int s = 0; s < 64; s++) con_init(s, iss1[s] + 32'h1000_0000);
   endtask
 
@@ -1271,7 +1253,6 @@ module tb_ingbat;
     @(negedge clk);
     rst_n = 1'b1;
     clk_n(5);
-    ses_sync();
     $display("[%0d] reset released, loading the user table", cycle);
     for (int s = 0; s < 64; s++) con_init(s, iss1[s]);
     for (int i = 0; i < NUSERS; i++) begin
@@ -1350,7 +1331,6 @@ module tb_ingbat;
     qlimit[3] = 1024;
     @(negedge clk);
     apply_cfg();
-    ses_sync();
     for (int i = 0; i < 24; i++) begin
       if (find_user(3, 16, u, t)) send(make_msg(0, u, 3, t, 128, 0));
       send_good(i % 3, 0);
@@ -1368,7 +1348,6 @@ module tb_ingbat;
     qlimit[3] = 0;
     @(negedge clk);
     apply_cfg();
-    ses_sync();
     for (int s = 0; s < NSES; s++) free_all(s);
     settle("queue full");
 
@@ -1507,7 +1486,6 @@ module tb_ingbat;
       end
       @(negedge clk);
       apply_cfg();
-      ses_sync();
       @(negedge clk);
       for (int s = 8; s < 16; s++) begin
         d_valid   = 1'b1;
@@ -1544,7 +1522,6 @@ module tb_ingbat;
     olimit[19] = 3;
     @(negedge clk);
     apply_cfg();
-    ses_sync();
     for (int s = 16; s < 24; s++) con_init(s, 32'h4000_0000 * (s % 4) + 32'(s));
     begin
       automatic int rel, len, req0, lat0, tm0, d;
@@ -1667,7 +1644,6 @@ module tb_ingbat;
       cutoff[22] = 1;
       @(negedge clk);
       apply_cfg();
-      ses_sync();
       req0 = n_erl_req;
       for (int k = 0; k < 8; k++) begin
         bat_event(22, 0, 64, longint'(time_clock_ns) - 2 * k);
@@ -1692,7 +1668,6 @@ module tb_ingbat;
     $display("[%0d] staging frames", cycle);
     stg_grant_pct = 60;
     cfg_ses_spec_en = 64'h0000_0000_0000_00F5;
-    ses_sync();
     venue_bad[6] = 1'b1;
     for (int i = 0; i < 400; i++) begin
       send_random();

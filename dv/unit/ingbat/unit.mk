@@ -5,8 +5,7 @@ UNIT_RTL_ingbat := \
 	$(BK_ROOT)/rtl/bk_ing_drain.v \
 	$(BK_ROOT)/rtl/bk_bat.v \
 	$(BK_ROOT)/rtl/bk_ram_1p.v \
-	$(BK_ROOT)/rtl/bk_ram_1w1r.v \
-	$(BK_ROOT)/rtl/bk_ses_copy.v
+	$(BK_ROOT)/rtl/bk_ram_1w1r.v
 
 INGBAT_BUILD := $(BUILD)/ingbat
 INGBAT_TB := \
@@ -18,13 +17,13 @@ INGBAT_SEED ?= 1
 # Loop unrolling is capped because the testbench's loops over 64 sessions
 # otherwise turn into megabytes of C++ and minutes of compile time.
 $(INGBAT_BUILD)/Vtb_ingbat: $(UNIT_RTL_ingbat) $(INGBAT_TB) $(BK_ROOT)/rtl/include/bk_defs.vh \
-		$(BK_ROOT)/rtl/include/bk_msg.vh $(BK_ROOT)/rtl/include/bk_ing_defs.vh $(BK_ROOT)/dv/unit/tb_ses_set.svh
+		$(BK_ROOT)/rtl/include/bk_msg.vh $(BK_ROOT)/rtl/include/bk_ing_defs.vh
 	@echo "ingbat: building the testbench"
 	@mkdir -p $(INGBAT_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique --coverage-line --coverage-user \
 		--unroll-count 4 --output-split 3000 --output-split-cfuncs 300 -CFLAGS -O1 \
-		-I$(BK_ROOT)/rtl/include -I$(BK_ROOT) --timescale 1ps/1ps --top-module tb_ingbat \
+		-I$(BK_ROOT)/rtl/include --timescale 1ps/1ps --top-module tb_ingbat \
 		--Mdir $(INGBAT_BUILD)/obj -o ../Vtb_ingbat -j $(JOBS) \
 		$(UNIT_RTL_ingbat) $(INGBAT_TB) >$(INGBAT_BUILD)/build.log 2>&1 \
 		|| (tail -40 $(INGBAT_BUILD)/build.log; exit 1)

@@ -27,19 +27,6 @@ module tb_rtx;
   logic [447:0] cfg_ses_part_size;
   logic [2047:0] cfg_ses_min_rto_ns;
   logic [2047:0] cfg_ses_max_rto_ns;
-
-  // Register words of the session settings, built from the vectors above
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    case (w)
-      10: return {17'd0, cfg_ses_part_size[7*s+:7], 2'd0, cfg_ses_part_base[6*s+:6]};
-      11: return cfg_ses_min_rto_ns[32*s+:32];
-      12: return cfg_ses_max_rto_ns[32*s+:32];
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   logic [7:0] cfg_data_retries;
   logic [2047:0] trx_snd_wnd;
   logic ing_rtx_wr_valid;
@@ -546,9 +533,6 @@ module tb_rtx;
   task automatic init_now(input int s, input int base, input int size, input int unsigned iss1);
     part_base[s] = base;
     part_size[s] = size;
-    ses_sync();
-    @(negedge clk);
-    #0.1;
     open_m[s] = 1;
     iss1_m[s] = iss1;
     stream_m[s].delete();
@@ -996,7 +980,6 @@ module tb_rtx;
 
     // Restart on a partial ACK, then expire from the restart
     max_rto[s] = 300_000;
-    ses_sync();
     sent = now + 10;
     set_time(sent);
     commit_new(s, 100);

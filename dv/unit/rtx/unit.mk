@@ -4,8 +4,7 @@ UNIT_RTL_rtx := \
 	$(BK_ROOT)/rtl/bk_rtx.v \
 	$(BK_ROOT)/rtl/bk_rtx_rd.v \
 	$(BK_ROOT)/rtl/bk_rtx_tmr.v \
-	$(BK_ROOT)/rtl/bk_ram_1p.v \
-	$(BK_ROOT)/rtl/bk_ses_copy.v
+	$(BK_ROOT)/rtl/bk_ram_1p.v
 
 RTX_TB := \
 	$(BK_ROOT)/dv/sva/bk_rtx_sva.sv \
@@ -20,11 +19,11 @@ test-rtx: $(RTX_BUILD)/Vtb_rtx
 		+verilator+quiet
 
 $(RTX_BUILD)/Vtb_rtx: $(UNIT_RTL_rtx) $(RTX_TB) $(BK_ROOT)/rtl/include/bk_defs.vh \
-		$(BK_ROOT)/rtl/include/bk_rtx_defs.vh $(BK_ROOT)/rtl/include/bk_csum.vh $(BK_ROOT)/dv/unit/tb_ses_set.svh
+		$(BK_ROOT)/rtl/include/bk_rtx_defs.vh $(BK_ROOT)/rtl/include/bk_csum.vh
 	mkdir -p $(RTX_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique --timescale 1ns/1ps \
-		-I$(BK_ROOT)/rtl/include -I$(BK_ROOT) --top-module tb_rtx \
+		-I$(BK_ROOT)/rtl/include --top-module tb_rtx \
 		-Mdir $(RTX_BUILD)/obj -o ../Vtb_rtx -j $(JOBS) \
 		$(UNIT_RTL_rtx) $(RTX_TB)
 

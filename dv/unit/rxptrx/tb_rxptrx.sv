@@ -53,21 +53,6 @@ module tb_rxptrx;
   logic [     63:0] cfg_ses_cc_en;
   logic [64*24-1:0] cfg_ses_delack_ns;
   logic [64*32-1:0] cfg_ses_rcv_wnd;
-
-  // Register words of the session settings, built from the vectors above
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    case (w)
-      0: return {31'd0, cfg_ses_cc_en[s]};
-      1: return cfg_ses_remote_ip[s*32+:32];
-      2: return {cfg_ses_remote_port[s*16+:16], cfg_ses_local_port[s*16+:16]};
-      6: return cfg_ses_rcv_wnd[s*32+:32];
-      13: return {8'd0, cfg_ses_delack_ns[s*24+:24]};
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   logic [64*32-1:0] sch_snd_max;
   logic [     63:0] rtx_sch_probe;
   logic             rtx_sch_rewind_valid;
@@ -170,10 +155,9 @@ module tb_rxptrx;
       .mac_rx_status       (mac_rx_status),
       .cfg_mac_addr        (OUR_MAC),
       .cfg_ip_addr         (OUR_IP),
-      .csr_set_valid  (csr_set_valid),
-      .csr_set_session(csr_set_session),
-      .csr_set_word   (csr_set_word),
-      .csr_set_data   (csr_set_data),
+      .cfg_ses_remote_ip   (cfg_ses_remote_ip),
+      .cfg_ses_local_port  (cfg_ses_local_port),
+      .cfg_ses_remote_port (cfg_ses_remote_port),
       .con_state           (con_state),
       .rxp_trx_valid       (rxp_trx_valid),
       .trx_rxp_ready       (trx_rxp_ready),
@@ -247,10 +231,9 @@ module tb_rxptrx;
       .con_init_snd_wnd      (con_init_snd_wnd),
       .con_clear_valid       (con_clear_valid),
       .con_clear_session     (con_clear_session),
-      .csr_set_valid  (csr_set_valid),
-      .csr_set_session(csr_set_session),
-      .csr_set_word   (csr_set_word),
-      .csr_set_data   (csr_set_data),
+      .cfg_ses_cc_en         (cfg_ses_cc_en),
+      .cfg_ses_delack_ns     (cfg_ses_delack_ns),
+      .cfg_ses_rcv_wnd       (cfg_ses_rcv_wnd),
       .sch_snd_max           (sch_snd_max),
       .rtx_sch_probe         (rtx_sch_probe),
       .rtx_sch_rewind_valid  (rtx_sch_rewind_valid),
@@ -1060,7 +1043,6 @@ module tb_rxptrx;
   endtask
 
   task automatic init_session(int s, logic [31:0] iss1, logic [31:0] irs1, logic [15:0] wnd);
-    ses_sync();
     @(negedge clk);
     con_init_valid = 1;
     con_init_session = 6'(s);
@@ -1321,7 +1303,6 @@ module tb_rxptrx;
     repeat (5) @(negedge clk);
     rst_n = 1;
     repeat (5) @(negedge clk);
-    ses_sync();
 
     // Open sessions 0 to 7; session 3 wraps its sequence space soon
     for (int s = 0; s < 8; s++) begin
@@ -1634,7 +1615,6 @@ module tb_rxptrx;
 
     // Delayed ACK after the configured time on the free-running clock
     ses_delack[5] = 24'd3000;
-    ses_sync();
     begin
       logic [63:0] sent_at;
       logic [63:0] seen_at;
@@ -1649,7 +1629,6 @@ module tb_rxptrx;
     end
     ackd(5, m_rn[5], time_clock_ns[31:0] + 32'd10);
     ses_delack[5] = 24'd200000;
-    ses_sync();
 
     // Duplicate ACKs, fast retransmit and NewReno recovery
     ses_smax[5]   = m_una[5] + 32'd14600;

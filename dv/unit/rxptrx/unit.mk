@@ -4,7 +4,7 @@ UNIT_RTL_rxptrx := $(BK_ROOT)/rtl/bk_rxp.v $(BK_ROOT)/rtl/bk_rxp_parse.v $(BK_RO
 	$(BK_ROOT)/rtl/bk_rxp_match.v $(BK_ROOT)/rtl/bk_rxp_ring.v $(BK_ROOT)/rtl/bk_rxp_rst.v \
 	$(BK_ROOT)/rtl/bk_rxp_opt.v $(BK_ROOT)/rtl/bk_rxp_buf.v \
 	$(BK_ROOT)/rtl/bk_trx.v $(BK_ROOT)/rtl/bk_trx_seg.v \
-	$(BK_ROOT)/rtl/bk_ram_1w1r.v $(BK_ROOT)/rtl/bk_ses_copy.v
+	$(BK_ROOT)/rtl/bk_ram_1w1r.v
 RXPTRX_BUILD := $(BUILD)/rxptrx
 RXPTRX_SRC := $(UNIT_RTL_rxptrx) $(BK_ROOT)/dv/sva/bk_rxp_sva.sv $(BK_ROOT)/dv/sva/bk_trx_sva.sv \
 	$(BK_ROOT)/dv/unit/rxptrx/tb_rxptrx.sv
@@ -16,7 +16,7 @@ test-rxptrx:
 	@mkdir -p $(RXPTRX_BUILD)
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --coverage \
 		--x-assign unique --x-initial unique -j $(JOBS) \
-		-I$(BK_ROOT)/rtl/include -I$(BK_ROOT) --top-module tb_rxptrx --Mdir $(RXPTRX_BUILD)/obj \
+		-I$(BK_ROOT)/rtl/include --top-module tb_rxptrx --Mdir $(RXPTRX_BUILD)/obj \
 		-o tb_rxptrx $(RXPTRX_SRC) > $(RXPTRX_BUILD)/build.log 2>&1 \
 		|| (tail -40 $(RXPTRX_BUILD)/build.log; exit 1)
 	@echo "rxptrx: running"

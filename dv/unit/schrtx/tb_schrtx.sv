@@ -11,17 +11,6 @@ module tb_schrtx;
 
   `include "dv/unit/schtx/tb_sch_ports.svh"
 
-  // Register words of the session settings, built from the vectors of the ports
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    case (w)
-      0: return {31'd0, cfg_ses_cc_en[s]};
-      7: return {12'd0, cfg_ses_cutoff_ns[20*s+:20]};
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   bk_sch dut (.*);
 
   // Results
@@ -390,7 +379,6 @@ module tb_schrtx;
     wait_cycles(4);
     rst_n = 1'b1;
     wait_cycles(4);
-    ses_sync();
     test_ack_at_rewind();
     test_one_after_rewind();
     test_fin_again();

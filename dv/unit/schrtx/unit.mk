@@ -1,10 +1,9 @@
 # Scheduler retransmission unit test
 
 UNIT_RTL_schrtx := $(BK_ROOT)/rtl/bk_sch.v $(BK_ROOT)/rtl/bk_sch_win.v $(BK_ROOT)/rtl/bk_sch_state.v \
-  $(BK_ROOT)/rtl/bk_sch_pick.v $(BK_ROOT)/rtl/bk_sch_ctrl.v $(BK_ROOT)/rtl/bk_sch_done.v \
-  $(BK_ROOT)/rtl/bk_ses_copy.v
+  $(BK_ROOT)/rtl/bk_sch_pick.v $(BK_ROOT)/rtl/bk_sch_ctrl.v $(BK_ROOT)/rtl/bk_sch_done.v
 SCHRTX_TB := $(BK_ROOT)/dv/unit/schrtx/tb_schrtx.sv
-SCHRTX_TB_PORTS := $(BK_ROOT)/dv/unit/schtx/tb_sch_ports.svh $(BK_ROOT)/dv/unit/tb_ses_set.svh
+SCHRTX_TB_PORTS := $(BK_ROOT)/dv/unit/schtx/tb_sch_ports.svh
 SCHRTX_SVA := $(BK_ROOT)/dv/sva/bk_sch_sva.sv $(BK_ROOT)/dv/sva/bk_sch_done_sva.sv \
   $(BK_ROOT)/dv/sva/bk_sch_state_sva.sv
 SCHRTX_BUILD := $(BUILD)/schrtx

@@ -63,22 +63,6 @@ module tb_schtx;
   logic [ 895:0] cfg_ses_mss_cap;
   logic [ 255:0] cfg_ses_rcv_wscale;
   logic [2047:0] cfg_ses_rcv_wnd;
-
-  // Register words of the session settings, built from the vectors above
-  function automatic logic [31:0] tb_ses_word(int s, int w);
-    case (w)
-      0: return {31'd0, cfg_ses_cc_en[s]};
-      1: return cfg_ses_remote_ip[32*s+:32];
-      2: return {cfg_ses_remote_port[16*s+:16], cfg_ses_local_port[16*s+:16]};
-      5: return {12'd0, cfg_ses_rcv_wscale[4*s+:4], 2'd0, cfg_ses_mss_cap[14*s+:14]};
-      6: return cfg_ses_rcv_wnd[32*s+:32];
-      7: return {12'd0, cfg_ses_cutoff_ns[20*s+:20]};
-      default: return 32'd0;
-    endcase
-  endfunction
-
-  `include "dv/unit/tb_ses_set.svh"
-
   logic [3071:0] con_nexthop_mac;
   logic [ 255:0] con_rcv_wscale;
 
@@ -967,7 +951,6 @@ module tb_schtx;
     opened[s] = 1;
     auto_ack[s] = 1;
     boundary_hist[s].delete();
-    ses_sync();
     @(posedge clk);
     con_init_valid <= 1'b1;
     con_init_session <= 6'(s);
@@ -1299,7 +1282,6 @@ module tb_schtx;
     @(negedge clk);
     rst_n = 1'b1;
     cycles(5);
-    ses_sync();
 
     // Basic streams: wrap, odd MSS, window scale 0 and 14
     $display("schtx: phase 1, basic streams with sequence wrap and odd segment starts");
@@ -1410,7 +1392,6 @@ module tb_schtx;
     $display("schtx: phase 5, RTO rewind with segments in flight");
     open_session(8, 32'hFFFF_FC00, 14'd1000, 32'd100000);
     cfg_ses_cc_en[8] = 1'b1;
-    ses_sync();
     cwnd[8] = 32'd10000;
     auto_ack[8] = 0;
     lose[8] = 1;
@@ -1434,7 +1415,6 @@ module tb_schtx;
     $display("schtx: phase 6, resend with eight segments in flight");
     open_session(9, 32'h0000_9000, 14'd1000, 32'd100000);
     cfg_ses_cc_en[9] = 1'b1;
-    ses_sync();
     cwnd[9] = 32'd8000;
     auto_ack[9] = 0;
     add_data(9, 8000);
@@ -1576,7 +1556,6 @@ module tb_schtx;
       set_session(s, m, 4'($urandom % 15), 32'd400000);
       open_session(s, $urandom, m, 32'd2000 + ($urandom % 100000));
       cfg_ses_cc_en[s] = $urandom % 2;
-      ses_sync();
       cwnd[s] = 32'(2 * m) + ($urandom % 50000);
       last_una[s] = una[s];
       stall[s] = 0;
@@ -1678,11 +1657,9 @@ module tb_schtx;
       stg_request(51, 256, 0, g, fb);
       check(!g, "a 256-byte order at MSS 88 is not a staging frame");
       cfg_ses_cutoff_ns[20*52+:20] = 20'd500;
-      ses_sync();
       stg_request(52, 64, 0, g, fb);
       check(!g, "no staging frame with a nonzero cutoff");
       cfg_ses_cutoff_ns[20*52+:20] = 20'd0;
-      ses_sync();
       bat_con_empty[52] = 1'b0;
       stg_request(52, 64, 0, g, fb);
       check(!g, "no staging frame behind an open batch");
@@ -1856,14 +1833,12 @@ module tb_schtx;
       wait_acked(50, 2000);
       cycles(10);
       cfg_ses_cutoff_ns[20*52+:20] = 20'd500;
-      ses_sync();
       fork
         stg_request(52, 64, 0, g2, fb);
         erl_request(55, g);
       join
       check(!g2 && g, "a refused staging request does not hold up an early start");
       cfg_ses_cutoff_ns[20*52+:20] = 20'd0;
-      ses_sync();
       cycles(2);
       erl_latch(55, 64, 0);
       wait_quiet(2000);
@@ -1889,7 +1864,7 @@ module tb_schtx;
     check(!tx_sch_ready && !sch_con_ctrl_ready && !tx_rtx_row_ready,
           "no ready port while in reset");
 
-    // Open a session as soon as its settings are in after reset
+    // Open a session in the first cycle after reset
     set_session(23, 14'd700, 4'd2, 32'd500000);
     iss1[23] = 32'hFFFF_FF01;
     closed[23] = iss1[23];
@@ -1903,8 +1878,6 @@ module tb_schtx;
     boundary_hist[23].delete();
     @(negedge clk);
     rst_n = 1'b1;
-    ses_sync();
-    @(negedge clk);
     con_init_valid = 1'b1;
     con_init_session = 6'd23;
     con_init_iss1 = iss1[23];
