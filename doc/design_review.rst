@@ -21,7 +21,8 @@ RTL was settled, added R-45 to R-53. R-46, R-48, R-49 and R-53 concern a
 bk_trx that keeps its session state in one table behind a segment pipeline,
 which was described and built but not merged, so the bk_trx of this design
 still keeps that state in registers per session and was not checked against
-them. Each row gives the failing
+them. R-50 and DR-19's fix concern the session settings sent as events,
+which were built and then taken out of this design. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -193,7 +194,10 @@ list in the README names it.
      - serious
      - The open sends the session's whole settings row, reset values
        included, and the command follows two cycles after the last word.
-       The copies reset to 0 with ``rst_n``.
+       The copies reset to 0 with ``rst_n``. This design does not send
+       settings as events yet: every unit reads bk_csr's registers, which a
+       core reset sets to their reset values, so the case cannot arise, and
+       the fix goes in with the events.
      - top-level test ``reset-defaults`` (cutoff, order limit, queue limit,
        minimum RTO and delayed-ACK timeout at their reset value; the
        maximum RTO is written) and ``make gate-reset`` from unknown values
@@ -854,9 +858,9 @@ list in the README names it.
      - The specification gives t + 3, or the description names the fields
        that are registered behind their copies and keeps them out of
        decisions taken on a live session.
-     - top-level test ``settings-live`` (known to fail), whose tolerances
-       do not resolve one cycle, so the cycle is not yet covered
-       (``settings-live-cycle``)
+     - concerns the settings events, which are not in this design. The
+       top-level test ``settings-live`` does not resolve one cycle, so the
+       cycle is not yet covered (``settings-live-cycle``)
    * - R-51
      - A frame read from bk_rtx that is aborted between its beat 0 (G+2)
        and its beat 1 (G+9) is described in bk_tx as sent padded to 60 bytes.

@@ -1707,19 +1707,16 @@ inputs that select among 64 sessions in the same clock (bk_rtx, bk_sch).
 Units on their own branches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units changed for the shorter retransmission path and the settings events
-were synthesized alone on their own branches, before they were merged. The
-merged RTL differs from these runs by the settings copies added to bk_rxp,
-bk_tx, bk_sch and bk_rtx, and it was not synthesized. Slacks in ps, ``core``
-between registers, ``ports`` with the port budget above.
+The units changed for the shorter retransmission path were synthesized alone,
+each before the others' changes were merged with it. The merged RTL was not
+synthesized. Slacks in ps, ``core`` between registers, ``ports`` with the
+port budget above.
 
 ======== ============ ============ ====================================================
 Unit     ``core``     ``ports``    Notes
 ======== ============ ============ ====================================================
 bk_mac   +319.3       +75.9        ``mac_clk`` +594.3 and +650.0, 2,885 flops
                                    (3,452 before)
-bk_csr   +152.2       +90.2        42,798 cells and 10,730 flops against 129,318 and
-                                   33,798 before, settings in a RAM
 bk_rxp   +0.7         +63.6        descriptor in the third cycle after the last beat
 bk_tx    +182.4       -94.9        from inputs, the rotation of a first row by
                                    ``rtx_tx_row_skip``; outputs +205.4

@@ -30,16 +30,8 @@ stream are little-endian in every data bus: byte ``j`` of a beat or row is bits
 ``8j+7:8j``. Ones'-complement sums are the TCP sum of 16-bit words whose first
 byte is the high byte, taken from the first byte of the range.
 
-Each per-session value has one owner unit. The owner sends every change as an
-event from a register (a valid, the session and the new fields), and a unit
-that reads the value keeps a copy of its own, written by the event
-(``bk_ses_copy``, 64 entries with one write port). Only 64-bit masks of one
-flag per session cross between units as vectors. The session settings of
-bk_csr travel this way. bk_trx's state (snd_una, snd_wnd, cwnd, rcv_nxt),
-bk_sch's snd_max and bk_con's (connection state, MSS, window scales, next-hop
-MAC) still cross as flat vectors of 64 entries, entry ``s`` at bits
-``W*s +: W``, and a unit that copies an owner's value still reads its copy
-as such a vector where its logic is built once per session.
+Per-session values that several units read are flat vectors of 64 entries,
+entry ``s`` at bits ``W*s +: W``.
 
 Settings from bk_csr
 --------------------

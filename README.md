@@ -121,11 +121,7 @@ where the known issues say otherwise.
   on is received, and one that started earlier is dropped and counted once in
   MAC_RX_OVERFLOW.
 - A register block with counters, interrupts and indirect table access, and a
-  C header in `sw/bk_toe_regs.h`. Session settings live in a RAM of the
-  register block, and every write goes to the units as an event (session,
-  register word, value), each unit keeping its own fields. An open command
-  first sends the session's whole row, reset values included, so that it
-  reaches the connection unit 19 cycles after its write.
+  C header in `sw/bk_toe_regs.h`.
 - A receive path that hands a segment to the receive state 3 core cycles
   after its last beat, and a segment builder that sends a frame's first beat
   2 cycles after its grant, with no path from an input to an output of
@@ -310,18 +306,19 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   request are aborted, sent again once and leave the resend within 100 ns.
   The cause was not found.
 - The move of per-session state into tables with events between units is
-  only begun. The session settings leave bk_csr as events, and each unit
-  keeps its own fields in copies of 64 entries. bk_trx's state (snd_una,
+  not yet built. Session settings sent from bk_csr as events, with a copy of
+  each unit's fields inside the unit and the whole row sent at open, were
+  built, but with them the scheduler testbench failed on the seed of the
+  coverage run (rd passed the closed boundary in random traffic with loss),
+  the cause was not found, and they were taken out again. The units still
+  read bk_csr's settings as arrays of 64 entries, bk_trx's state (snd_una,
   snd_wnd, cwnd, rcv_nxt), bk_sch's snd_max and bk_con's state, MSS, window
-  scales and next-hop MAC still cross between units as arrays of 64 entries,
-  bk_sch still evaluates every session's window in parallel, and bk_rtx's
-  pointers and timers are still built once per session. Each unit's copies
-  still read out in parallel, so the settings now take about 37,600 flops in
-  the units against the 23,068 that bk_csr gave up (a count from the field
-  widths, not from synthesis). `make synth` was not run on this RTL, so the
-  core clock figure above is that of `13bda74`.
-- Files of more than about 600 lines of logic: bk_con, bk_ing, bk_rtx,
-  bk_rtx_tmr, bk_trx and bk_vrx.
+  scales and next-hop MAC still cross between units as such arrays, bk_sch
+  still evaluates every session's window in parallel, and bk_rtx's pointers
+  and timers are still built once per session. `make synth` was not run on
+  this RTL, so the core clock figure above is that of `13bda74`.
+- Files of more than about 600 lines of logic: bk_con, bk_csr, bk_ing,
+  bk_rtx, bk_rtx_tmr, bk_trx and bk_vrx.
 - bk_sch still has paths from its inputs to its outputs (`sch_tx_valid`,
   `sch_ing_stg_grant`, `sch_bat_erl_grant` and `sch_rxp_rst_ready` from
   `tx_sch_ready`, `con_init_*`, `con_clear_*` and `trx_snd_una`, -791.3 ps
