@@ -153,9 +153,13 @@ tests and the coverage run alike. Each part logs to `build/ci`,
 and the run ends with the verdict lines of every check.
 
 On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, when the
-deliberate test bugs ran two at a time and ended last. The present `make ci`
-has not been timed on an idle machine. From the CPU time of its steps it is
-expected to take about 25 minutes on 8 cores and about 100 minutes on 2.
+deliberate test bugs ran two at a time and ended last. With the present
+schedule it took 69 minutes (4,140 s) on commit `bfe428d`, on an otherwise
+idle machine, and failed there: the scheduler testbench failed on the
+coverage run's seed with the session settings events, which have been taken
+out since, and the equivalence proof of deliberate test bug 13 ran out of its
+900 s budget, which is now 1,800 s. The top-level tests ended last, after
+4,140 s. The later commits were not run through `.ci/run` as a whole.
 
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
 recovery, link and connections, scale and range ends). Tests that fail on the
@@ -342,10 +346,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   37.20 and 37.31 ns. In those rounds the batch closes one or two cycles
   before the early-start window opens and goes by the partition route, which
   the tests hold to the early bound.
-- `.ci/run` took 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
-  of about half an hour. `make ci` now runs the proofs first and every other
-  check side by side, and is expected to take about 25 minutes, but it has
-  not been timed on an idle machine since.
+- `.ci/run` is over its aim of about half an hour: 69 minutes on 8 cores on
+  commit `bfe428d` (Building and testing), against 38.6 minutes on
+  `e8e7c27`. The suite grew by the preemption and settings tests, and the
+  schedule that runs every check side by side did not shorten it.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
