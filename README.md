@@ -188,10 +188,10 @@ order-to-wire path and the retransmission start.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
-| Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
+| Order latency, speculation off | at most 45 ns | 42.35 ns worst over 24 orders, 12 in each phase of the decision cycle (24.4 core cycles), met | `make measure-latency` |
+| Order latency, speculation on | at most 32 ns | 26.62 ns worst over 24 orders (15.3 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 87.04 ns on seed 1 (126 samples), after the third duplicate ACK behind a new-data frame, met. The test does not sample the placement that misses by construction (known issues) | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 96.00 ns on seed 1 (126 samples), after the RTO expiry behind a control frame, met. The test takes the RTO trigger as the original's start character plus the RTO, earlier than the timer's deadline by the time from that start to the commit, so its RTO samples are longer than the cycle table counts. `retx-behind-ack` and `rst-retx-abort` pass, and five of the six `preempt-*` tests keep their resends within 100 ns | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
@@ -204,30 +204,30 @@ order-to-wire path and the retransmission start.
 | Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived, none open, met | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
-The latency, line, bucket and retransmission figures and the soak seeds were
-measured by the make targets named, on seed 1 unless stated, on commit
-`13bda74`, and `.ci/run` on `e8e7c27` gave the same test results. The
-coverage, cover points and deliberate test bugs are those of that `.ci/run`.
-The synthesis, netlist and layout figures name their commits, whose unit RTL
-is that of `13bda74` (see `doc/implementation.rst`). The commits after
-`13bda74` change the testbench's shared helpers, the counter proof's wrapper,
-the layout settings and the documents, not the RTL. The unit testbenches print their own figures, for
-example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
-(`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
+The order latency, line and retransmission figures were measured on seed 1 by
+`make test-top` on the RTL of commit `4f8a211`, whose later commits change only
+documents. The bucket figures, the soak seeds 4 to 16, the coverage, the
+cover points and the deliberate test bugs are those of commit `13bda74` and
+`.ci/run` on `e8e7c27`, and were not measured again. The synthesis, netlist
+and layout figures name their commits, whose unit RTL is that of `13bda74`
+(see `doc/implementation.rst`), and no synthesis or layout was run on the
+present RTL. The unit testbenches print their own figures, for example the
+MAC's transmit latency of 4.72 to 5.61 MAC cycles (`make test-mac`) and 7.76
+bytes a cycle through `bk_vrx` (`make test-vrx`).
 
 ## Release status
 
 Release 1.0 is not declared. The release runs were made on the RTL of commit
-`13bda74`: `.ci/run` on `e8e7c27`, `make soak` on seeds 1 to 16, `make
-model`, `make synth` and the layout of each unit by `make pnr-UNIT` (on RTL
-equal to that of `13bda74`, see the table above). Every test of the suite but
-three passes, but the core clock misses 575 MHz in synthesis by 169.2 ps, nine
-of the twelve units miss timing in their layouts, and the retransmission start
-misses 100 ns by construction in three placements after the third duplicate
-ACK, which `retx-behind-ack` and `rst-retx-abort` show. A RST for a segment of
-no session can be lost at a MAC reset (`rst-mac-reset-retx`). None of the
-known issues corrupts or loses order or response data or hangs a session. Each miss is
-in the known issues below.
+`13bda74`, and the present RTL, which shortens the retransmission path and
+preempts every frame but a retransmission, has had none of them but the
+top-level and unit tests: no synthesis, layout, netlist run or soak beyond
+seeds 1 to 3. The core clock missed 575 MHz on `13bda74` by 169.2 ps, nine of
+the twelve units missed timing in their layouts, and the restructure of
+per-session state that both need is not built. A RST for a segment of no
+session can be lost at a MAC reset (`rst-mac-reset-retx`), and an ARP reply
+can be cut twice by resends (`preempt-arp-reply`). None of the known issues
+corrupts or loses order or response data or hangs a session. Each miss is in
+the known issues below.
 
 ## Known issues
 
