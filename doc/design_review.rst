@@ -14,15 +14,7 @@ as proposed, added R-31 to R-35, a review of the pipelined deadline compares
 of the batch unit added R-36 and R-37, and a review of the cycle table of the
 retransmission start, worked before the preemption was built, added R-38 to
 R-43. A trace of the failing rounds of the top-level test ``rst-retx-abort``
-added R-44. A review of the plan's restructure of per-session state and the
-retransmission path added DR-17 to DR-21, and a review of the restructured
-units as described, worked cycle by cycle through concrete cases before their
-RTL was settled, added R-45 to R-53. R-46, R-48, R-49 and R-53 concern a
-bk_trx that keeps its session state in one table behind a segment pipeline,
-which was described and built but not merged, so the bk_trx of this design
-still keeps that state in registers per session and was not checked against
-them. R-50 and DR-19's fix concern the session settings sent as events,
-which were built and then taken out of this design. Each row gives the failing
+added R-44. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -155,78 +147,35 @@ list in the README names it.
      - moderate
      - The plan states the read share only, and no target depends on it.
      - no test needed
-   * - DR-17
-     - Session 1's third duplicate ACK asks for a resend while a SYN and an
-       ARP reply wait and one of them is on its way to the line. The request
-       aborts the frame in bk_tx, but control frames ranked above
-       retransmissions, so both are granted again ahead of the resend, which
-       then starts about 113 ns after the trigger.
-     - serious
-     - A resend or rewind request ranks first, and while one waits bk_sch
-       grants nothing but a retransmission. Every frame but a retransmission
-       is aborted and queued again behind it.
-     - top-level tests ``preempt-syn``, ``preempt-arp-reply``,
-       ``preempt-arp-request``, ``preempt-ack``, ``preempt-fin`` and
-       ``preempt-rst`` (one waiting frame each, all known to fail) and
-       ``make measure-retx-rows`` (a pure ACK queued behind a long frame).
-       Two control frames waiting at once with one of them in bk_tx are not
-       yet covered (``preempt-two-ctrl``).
    * - DR-18
-     - A session in NewReno recovery with cwnd of 20 segments loses its
-       resend and its RTO fires. bk_rtx rewinds rd, but cwnd, ssthresh and
-       recover live in bk_trx's table and change only on a segment, so the
-       whole window goes out again and every later ACK below recover counts
-       as partial and draws a resend with no loss injected.
+     - An RTO in NewReno recovery rewound the read pointer, but cwnd,
+       ssthresh and recover changed only on the next segment, so the whole
+       window went out again and later ACKs drew resends with no loss.
      - serious
-     - Each expiry passes through bk_trx as an event that sets cwnd to one
-       MSS, ssthresh from the flight and recover to snd_max, ends recovery
-       and updates bk_sch's copy. The first go-back grant waits for that
-       update (see R-48).
-     - top-level test ``newreno``, episode "RTO during recovery": one data
-       segment after the RTO resend before the next ACK, and resends only
-       at the injected losses
+     - Each expiry reaches the owner of cwnd as an event that ends recovery
+       with cwnd of one MSS, and the first go-back grant waits for it.
+     - top-level test ``newreno``: an RTO during recovery, where the RTO resend
+       is the only data segment until the next ACK and tshark finds
+       retransmissions only at the injected losses
    * - DR-19
-     - After a core reset the host writes session 0's addresses and
-       partition and opens it with the RTO range, the delayed-ACK timeout
-       and the order limit at their defaults. Only writes went out as
-       events, so the copies in bk_rtx, bk_trx and bk_bat kept the values of
-       the earlier session, or unknown ones after power-up.
+     - The units' copies of the session settings kept the values of a
+       session from before a core reset, because only register writes went
+       out as events.
      - serious
-     - The open sends the session's whole settings row, reset values
-       included, and the command follows two cycles after the last word.
-       The copies reset to 0 with ``rst_n``. This design does not send
-       settings as events yet: every unit reads bk_csr's registers, which a
-       core reset sets to their reset values, so the case cannot arise, and
-       the fix goes in with the events.
-     - top-level test ``reset-defaults`` (cutoff, order limit, queue limit,
-       minimum RTO and delayed-ACK timeout at their reset value; the
-       maximum RTO is written) and ``make gate-reset`` from unknown values
+     - The open command sends the session's whole settings row first,
+       defaults included.
+     - top-level test ``reset-defaults``: a session opened after a core reset
+       with its cutoff, order limit, queue limit, RTO floor and delayed-ACK
+       timeout left at their reset value acts at those values
    * - DR-20
-     - bk_tx builds a 1,466-byte frame's header with ack = rcv_nxt, and its
-       last beat leaves about 450 ns later. A venue message taken in between
-       moves rcv_nxt and arms the delayed ACK, and the commit clears both, so
-       the message stays unacknowledged until the venue retransmits.
+     - A commit cleared an ACK that its frame did not carry, when a venue
+       message was taken while the session's long frame was on the line.
      - serious
-     - The done returns the ACK that the frame carried, and the pending ACK
-       clears only while it still equals rcv_nxt and no ACK was requested
-       after the header was built. The restructure keeps the compare (but
-       see R-46).
-     - top-level test ``delack-long-frame``: venue messages during the
-       session's long frame, each acknowledged within the delayed-ACK
-       timeout
-   * - DR-21
-     - Units laid out alone met a port budget with a maximum arrival time
-       only, and hold was checked at BC alone. A short path from one unit's
-       event flop into the next unit's first stage, between clock trees
-       built apart, can fail hold at WC and pass every run.
-     - serious
-     - Every port of a unit laid out alone gets a minimum and a maximum
-       delay, setup and hold are met at both corners, and the netlist runs
-       from unknown values and a top-level test.
-     - ``make pnr-UNIT`` at WC and BC against the port budget's minimum and
-       maximum delays, ``make gate-reset`` and ``make gate-test``. bk_ing,
-       bk_rtx and bk_sch still miss hold on their inputs at WC, a known
-       issue.
+     - The commit returns the frame's ACK number, and the pending ACK clears
+       only if it still equals rcv_nxt (as R-2).
+     - top-level test ``delack-long-frame``: a venue message during the
+       session's 8,960-byte segment, then nothing more to send, is
+       acknowledged within the delayed-ACK timeout
    * - R-1
      - A speculative frame that waited for the line read a staging slot that
        other orders had reused.
@@ -716,199 +665,3 @@ list in the README names it.
        deadline now take the resend's first beat after a rewind (R+19),
        64.05 ns instead of 60.91 and 62.65 ns.
      - top-level test ``rst-retx-abort`` (known to fail)
-   * - R-45
-     - The two depths of bk_mac's transmit FIFO rest on different pointer
-       crossings. The 6-beat loop takes the read pointer to the core at most
-       one core cycle after the pop and the write pointer to the MAC at the
-       first MAC edge after the write, so the slot is written by
-       t + 6.96 ns and read at t + 15.36 ns, 6 MAC cycles, with 0.72 ns to
-       spare before the MAC edge at t + 7.68 ns. The 8-beat loop adds a late
-       edge on top of that worst phase, which cannot happen, because an edge
-       one whole cycle after the change does not sample a changing bit. The
-       timing constraints, however, allow each crossing one core period
-       (1.739 ns). With both pointer paths that long, the read pointer
-       reaches the core's first flop at t + 1.74 ns, is taken by t + 3.48 ns,
-       the slot is written by t + 8.70 ns, the write pointer reaches the
-       MAC's first flop by t + 10.44 ns and is taken at t + 12.80 ns, and the
-       beat is read at t + 20.48 ns, 8 MAC cycles. A 6-beat FIFO then runs
-       empty in a long frame. An 8-beat FIFO keeps the line full, but lets
-       three frames wait ahead of an abort. At R+2 the FIFO holds the last
-       beat of a 6-beat frame A (read in the cycle that begins 3.48 ns after
-       R, its padding ending in the cycle that begins 8.60 ns after R), a
-       whole ARP frame B and beat 0 of a pure ACK C, whose beat 1 is held and cut. B
-       starts at R + 21.40 ns, C at R + 49.56 ns, padded to 60 bytes, and
-       the resend at R + 77.72 ns, 108.83 ns after the third duplicate ACK
-       and 91.63 ns after the RTO deadline.
-     - serious
-     - Keep 8 beats, which the constraints need, and write a frame's beat 0
-       only while the write side counts at most 5 beats in the FIFO. The
-       count lags the reads, so at most 5 beats of one frame's tail lie
-       ahead of any cut frame, as with 6 beats, and the cycle table's rows
-       stand. The table then takes 8 MAC cycles from a pop to the reuse of
-       its slot, and the row of a long frame already on the line becomes
-       8 beats, the held one and the poisoned one, line free at
-       R + 39.32 ns (70.43 ns after the third duplicate ACK). A 6-beat FIFO
-       would instead need a maximum delay on the four Gray pointer paths
-       that leaves the flops' clock-to-output and setup inside 0.72 ns for
-       the two crossings together.
-     - built as the fix says. ``make test-mac``: frames of 1 to 8 beats back
-       to back keep the minimum gap, and the bound checker asserts that no
-       beat 0 is written with more than 5 beats waiting. Not yet covered: a
-       MAC testbench run with the pointer crossings at their constrained
-       maximum (``mac-crossing-max``), and a resend behind two short frames
-       and a cut third (``retx-behind-short-pair``)
-   * - R-46
-     - Session 5's long frame, its header built with ack = X, is on the line
-       when a venue message arrives. bk_trx takes the message in cycle 0 of
-       a pass, which writes rcv_nxt = Y and the ACK request's stamp in cycle
-       6 and raises the pending ACK. The frame's done brings the carried ACK
-       X in cycle 4 or 5. Worked from the description alone, the
-       carried-ACK port reads rcv_nxt and the stamp before the write-back,
-       finds X and an older request, and clears the pending ACK four cycles
-       later, after the message raised it, so the message stays
-       unacknowledged as in DR-20. The description orders nothing between
-       the carried-ACK port and a pass of the same session. The RTL of
-       bk_trx drops a carried ACK whose session is written back in any of
-       its three stages, which closes the case.
-     - minor
-     - The description of the carried ACKs states that a write-back of the
-       same session drops a carried ACK in flight.
-     - not yet covered: neither ``delack-long-frame``, whose messages end
-       hundreds of nanoseconds before the done, nor the receive unit
-       testbench, whose carried ACKs meet no pass, places the two within a
-       few cycles (``delack-done-race`` in the receive unit testbench)
-   * - R-47
-     - The cycle table takes 3 cycles from a grant to the resend's first
-       beat and one beat a cycle after it, so beat 1 comes at G+4. bk_tx
-       sends beat 1 of a frame read from bk_rtx at G+9, and bk_mac starts a
-       frame only at its beat 1. The resend's own start is therefore 5
-       cycles (8.70 ns) later than the table gives: 36.23 ns after R on an
-       idle session, 46.66 ns after a rewind, 44.92 and 57.10 ns behind the
-       session's own aborted frame. The rows become, after the third
-       duplicate ACK and after the RTO deadline: idle line 67.34 and
-       60.57 ns, a frame cut after its first beat or an early frame before
-       its latch 67.34 and 60.57 ns, a long frame on the line 67.34 and
-       60.57 ns, the session's own staging or early frame 78.11 and 71.01 ns.
-       The other rows stand, because the line decides them (78.11 and
-       60.91 ns for a frame cut behind its beat 1, 85.79 and 68.59 ns behind
-       a long frame, 90.91 and 73.71 ns behind a short frame). The text also
-       has the resending session's own aborted frame taken by bk_mac in R+4,
-       which fails when that frame waits behind a long frame's tail in a
-       full FIFO. Its poisoned beat needs the slot of the second read after
-       R+2, at most 8.60 ns after R, and is written at the end of R+8. The
-       resend's beat 1 then comes in R+20 (82.99 ns, and 85.79 ns with the
-       line), and after a rewind in R+27 (77.96 ns after the RTO deadline).
-       A second session's resend behind a first one of 1,514 bytes starts
-       about 562 ns after its trigger, where the specification gives about
-       553 ns. Every row still holds 95 ns.
-     - moderate
-     - The cycle table takes bk_tx's stages (beat 1 at G+9), the done of
-       an own aborted frame after its poisoned beat's write, and the
-       specification gives about 562 ns for the second resend.
-     - ``make measure-retx-rows`` samples the rows against 100 ns, not
-       against these figures; the placement of an own staging frame behind
-       a long frame is not yet covered (``retx-own-staging-full``)
-   * - R-48
-     - Session 2 is in recovery, and its RTO fires in cycle 0, the cycle in
-       which bk_trx takes a partial ACK of session 2 (una from U0 to U1).
-       The pass raises a resend of U1 in cycle 4 while the rewind is
-       pending, and the first go-back segment leaves from U0 or U1, so bytes
-       that the peer holds or the segment at U1 go out again with no loss.
-       The RTO pass waits for the segment's hand-off in cycle 7, so its
-       update event leaves in cycle 12
-       and bk_sch's copy holds it from cycle 13, after the first go-back
-       grant in cycle 8, which reads cwnd and the recovery flag of the
-       partial ACK. When that hand-off waits for bk_vrx, the RTO pass waits
-       with it, up to 1,125 cycles for a 9,000-byte segment. The
-       description says the copy holds the new cwnd before the first
-       go-back grant, which is true only with bk_trx idle, and nothing makes
-       the grant wait, as DR-18 asks.
-     - moderate
-     - bk_sch drops a resend request of a session whose rewind is pending.
-       The rewind sets a per-session wait that the RTO pass's update event
-       clears, and the first go-back grant waits for it. Only one go-back
-       segment leaves before una moves, so the late update costs no extra
-       segment.
-     - not yet covered: ``newreno`` places its RTO away from any ACK. A
-       partial ACK taken in the rewind's cycle is needed
-       (``newreno-rto-meets-ack``).
-   * - R-49
-     - bk_trx's row read in cycle 0 needs the session of the next
-       descriptor from a register one cycle ahead of ``rxp_trx_valid``,
-       because ``rxp_trx_session`` into the row select misses the clock by
-       141.7 ps. bk_rxp's stages give no such output. A descriptor that waits
-       in the descriptor FIFO, as the second of two segments does while a
-       pass waits for its hand-off to bk_vrx, reaches a register only when
-       the RAM word is loaded into the output register, in the cycle in
-       which its valid rises.
-     - moderate
-     - bk_rxp registers the next session a cycle ahead of the valid: from
-       the 4-tuple hits registered by T+1 for a descriptor that goes
-       straight to the output register, and from a RAM read issued a cycle
-       earlier for one that waits. Otherwise bk_trx adds a cycle, and R
-       moves to 32.85 ns after the third duplicate ACK.
-     - bk_trx's ports run of ``make synth-units``, which fails today
-   * - R-50
-     - A setting written to a live session in cycle t reaches the copies in
-       t + 2, and the specification says it takes effect for decisions from
-       t + 2. The open waits two cycles after the last word because some
-       units register values from their copies, and a decision that reads
-       such a value still uses the old word in t + 2.
-     - minor
-     - The specification gives t + 3, or the description names the fields
-       that are registered behind their copies and keeps them out of
-       decisions taken on a live session.
-     - concerns the settings events, which are not in this design. The
-       top-level test ``settings-live`` does not resolve one cycle, so the
-       cycle is not yet covered (``settings-live-cycle``)
-   * - R-51
-     - A frame read from bk_rtx that is aborted between its beat 0 (G+2)
-       and its beat 1 (G+9) is described in bk_tx as sent padded to 60 bytes.
-       bk_mac drops such a frame whole, and the cycle table counts it as
-       dropped (line free at R + 30.82 ns).
-     - minor
-     - The text of bk_tx says that bk_mac drops the frame.
-     - no test needed, the RTL of bk_mac decides
-   * - R-52
-     - After a core reset the host opens session 0 with every setting but
-       the addresses and the partition at its reset value of 0. The open
-       now sends MIN_RTO = MAX_RTO = 0 to bk_rtx, which clamps the initial
-       1 s RTO to the ceiling of 0 ns, as the RTL of its timer does today.
-       The first data segment's timer expires as it starts, every expiry
-       rewinds again at 0 ns, and after the 8 expiries of RETRIES' reset
-       value the session sends a RST and closes with cause 4, a few
-       microseconds after its first order. The specification gives MIN_RTO
-       a range of 10 us to 1 s and MAX_RTO none, but neither refuses the
-       open nor says what 0 does.
-     - moderate
-     - The specification says what an RTO range of 0 means (for example the
-       10 us floor and no ceiling) and bk_rtx follows it, or an open with
-       MIN_RTO out of its range is refused with cause 9 like a bad
-       partition.
-     - not yet covered: ``reset-defaults`` writes MAX_RTO as 1 s. A run
-       that leaves both RTO settings at 0 is needed
-       (``reset-defaults-rto``).
-   * - R-53
-     - Session 2 is closing and its FIN, its only unacknowledged sequence,
-       is lost. Its RTO fires in the cycle in which session 1's third
-       duplicate ACK reaches bk_trx, and the RTO pass goes first, as it
-       goes ahead of the next segment. It writes back in cycle 6, so session
-       1's pass reads its row in cycle 7 and the resend request comes 7
-       cycles (12.17 ns) later than the cycle table counts. Session 2's
-       rewind sends no retransmission, because the FIN goes again as a
-       frame that the resend aborts, so the exception of a resend behind
-       another does not apply. With a frame cut behind a short frame ahead
-       (line free 59.80 ns after R) the resend starts 31.11 + 12.17 +
-       59.80 = 103.08 ns after the third duplicate ACK. Each further RTO
-       pass queued ahead adds 7 cycles.
-     - serious
-     - A segment already waiting at bk_rxp when an RTO is noted goes ahead
-       of the RTO pass. The RTO update then reaches bk_sch's copy by R+13,
-       and the first go-back grant waits for it (R-48), 5 cycles after R+8
-       on an idle session. With bk_tx's stages the resend then starts at most
-       R + 55.36 ns, so every row after the RTO deadline whose line is free
-       earlier comes to at most 69.27 ns, below the row of a frame cut
-       behind a short frame (73.71 ns).
-     - not yet covered: a third duplicate ACK in the cycle of another
-       session's RTO expiry, inside the samples of ``make measure-retx-rows``
-       (``retx-behind-rto-pass``)

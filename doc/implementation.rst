@@ -130,12 +130,13 @@ Resets                     ``rst_n`` and ``mac_rst_n`` false paths
 
 The top's own ports (the streams, the register port and the interrupt) give
 the logic outside 60 percent of the period each way. A port between two units
-follows the registered boundaries: every unit output leaves a flop and must
-reach the next unit by 40 percent of the period, so a unit input arrives at
-40 percent and a path from an input straight to an output has no time left.
-Each synthesis run also reports such paths on their own (``in_out`` in its
-summary, ``slack_through.txt``), and ``make synth-units`` fails when a unit
-has one. Because every
+follows the registered boundaries that the units are to have: every unit
+output leaves a flop and must reach the next unit by 40 percent of the
+period, so a unit input arrives at 40 percent and a path from an input
+straight to an output has no time left. Each synthesis run reports such
+paths on their own (``in_out`` in its summary, ``slack_through.txt``), and
+``make synth-units`` fails when a unit has one. The unit runs recorded below
+were made with the earlier budget, which gave every port 60 percent outside. Because every
 crossing goes through a Gray-coded FIFO or a synchronizer, it is held to one
 core period so that a Gray pointer settles before the next edge of either
 clock. Reset paths are left to the layout, which buffers the resets.
@@ -1703,29 +1704,6 @@ input port to an output port (ready signals in bk_ing, bk_sch, bk_trx and
 bk_vrx), which a budget of 60 percent outside on each side cannot meet, and
 inputs that select among 64 sessions in the same clock (bk_rtx, bk_sch).
 
-
-Units on their own branches
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The units changed for the shorter retransmission path were synthesized alone,
-each before the others' changes were merged with it. The merged RTL was not
-synthesized. Slacks in ps, ``core`` between registers, ``ports`` with the
-port budget above.
-
-======== ============ ============ ====================================================
-Unit     ``core``     ``ports``    Notes
-======== ============ ============ ====================================================
-bk_mac   +319.3       +75.9        ``mac_clk`` +594.3 and +650.0, 2,885 flops
-                                   (3,452 before)
-bk_rxp   +0.7         +63.6        descriptor in the third cycle after the last beat
-bk_tx    +182.4       -94.9        from inputs, the rotation of a first row by
-                                   ``rtx_tx_row_skip``; outputs +205.4
-bk_sch   -31.6        -798.9       after the preemption change; paths from inputs to
-                                   outputs remain (``sch_tx_valid`` from
-                                   ``trx_snd_una``)
-bk_rtx   -11.7        not run      with the RTO range clamp in the timer scan; the
-                                   worst path is in ``u_rd`` (-57.1 before)
-======== ============ ============ ====================================================
 
 Layout
 ------

@@ -242,8 +242,7 @@ the 25GMII start in lane 0 with a preamble and SFD, carry a CRC-32 FCS, and are
 separated by at least 12 characters counted from the terminate character. A
 frame that the engine aborts ends with the complement of its correct FCS and
 consumes no sequence space, so its bytes appear again later in a frame with a
-good FCS. A frame aborted before its first 16 bytes have reached the MAC
-never appears on the line. The receive side accepts a start in lane 0 or lane 4 and frames of 64
+good FCS. The receive side accepts a start in lane 0 or lane 4 and frames of 64
 to 9,058 bytes.
 
 Initial sequence number
@@ -273,10 +272,8 @@ Every session keeps one retransmission timer (RFC 6298). It starts at 1 s,
 clamped to the session's MIN_RTO and MAX_RTO, and runs while any byte or our
 FIN is unacknowledged. An RTT sample is taken from new data only, never from a
 segment that was sent again (Karn's rule). Each expiry doubles the RTO up to
-MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s.
-Every deadline decision reads MIN_RTO and MAX_RTO, so a written range applies
-at once, to a running timer too, and the next expiry doubles the clamped RTO.
-An expiry sends one segment again from snd_una, and the rest of the data waits
+MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s. An
+expiry sends one segment again from snd_una, and the rest of the data waits
 for an ACK that moves snd_una, with congestion control on or off. When
 RETRIES bits 15:8 expiries come in a row without an ACK that moves snd_una,
 the engine sends an RST, closes the session with cause 4 and raises
@@ -308,37 +305,14 @@ never limits the send window.
 
 A segment sent again starts on the line within 100 ns of the third duplicate
 ACK (its last byte on the receive 25GMII) or of the RTO expiry. To meet this,
-it aborts every frame that is on its way to the line, of any session, except
-another retransmission: new data, an order sent alone with a cutoff of 0
-(speculative or not), a window probe, a keepalive probe, a pure ACK, a SYN, a
-FIN or a RST of a session, the ACK of a SYN-ACK, an ARP request or reply, and
-a RST for a segment of no session. While a retransmission is pending no other
-frame starts. An aborted frame consumes no sequence space and is sent again
-after the retransmission. On the line it ends with a poisoned FCS and its
-terminate, padded to 60 bytes, or it never appears when the abort comes before
-its second beat reaches the MAC:
-
-=============================== ===================================================
-Aborted frame                   What the peer sees next
-=============================== ===================================================
-new data, probe                 its bytes from the session's partition, in stream
-                                order
-pure ACK                        an ACK of the same or a later rcv_nxt, because the
-                                pending or duplicate ACK that it carried is cleared
-                                only by a frame sent whole
-FIN                             the FIN with the same sequence number, after any
-                                data that is sent again first
-SYN, ACK of a SYN-ACK, RST      the same segment
-ARP request, ARP reply          the same frame, a reply to its requester
-keepalive probe, RST for a      as given under Keepalive and Segments for no
-segment of no session           session
-=============================== ===================================================
-
-For you on the host, an aborted frame changes nothing: no counter moves until
-the frame is sent whole, a SYN sent again is not one of the SYN retries of
-RETRIES bits 3:0 and does not restart the SYN timer, and a session that is
-reset with an aborted RST reports CLOSED only after the RST sent again has
-been taken by the MAC. A retransmission never aborts another one, so when two sessions
+it aborts a frame that is on its way to the line for another purpose: new
+data, an order sent alone with a cutoff of 0 (speculative or not), a window
+probe, a keepalive probe and a RST for a segment of no session. Such a frame
+ends with a poisoned FCS and its terminate and consumes no sequence space. Its
+bytes leave later from the session's partition in stream order, and a probe
+or RST is sent again after the retransmission. Pure ACKs, ARP frames and the
+other control segments are not aborted, and wait while a retransmission is
+pending. A retransmission never aborts another one, so when two sessions
 retransmit within a few nanoseconds of each other the second waits for the
 first to leave the line. This is the one case in which the 100 ns does not
 hold: behind a first retransmission of 1,460 bytes the second starts up to
@@ -460,13 +434,11 @@ held gets no RST and is only counted, and the peer's next retransmission is
 answered instead. A RST waits while any retransmission is pending and is sent
 ahead of new data and pure ACKs. A retransmission can abort a RST on its way
 to the line, like a new-data frame, and the RST is then sent again after it.
-A core reset drops the RSTs held. A MAC reset leaves them, and a RST that had
-not started on the line when ``mac_rst_n`` fell is sent once the MAC is up,
-also when the engine had already handed it to the MAC. A RST that had started
-ends with a poisoned FCS like any frame cut by the reset, and it can be sent
-again once the MAC is up. A RST that waits in the MAC behind a frame that the
-reset cuts can be lost, and the peer's next retransmission is answered
-instead.
+A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
+once the MAC is up, except a RST whose first beat had already been handed to
+the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
+is not sent again, unless a retransmission aborts it while the engine still
+holds its later beats, in which case it is sent again once the MAC is up.
 
 No RST is sent for a segment that fails a check before the match (see Errors),
 for a frame addressed to another IP address (counted in RX_UNMATCHED), or for

@@ -321,15 +321,12 @@ mac_rx_bytes        4
 mac_rx_status       4     FCS, length, error character, overflow
 =================== ===== ====================================================
 
-bk_mac also drives ``mac_up`` to bk_csr and bk_sch (high once the MAC domain
-is out of reset and both FIFOs are flushed; ``mac_tx_ready`` is low while it is
-low) and the
+bk_mac also drives ``mac_up`` (high once the MAC domain is out of reset and
+both FIFOs are flushed; ``mac_tx_ready`` is low while it is low) and the
 one-cycle core-domain pulses ``mac_err_rx_fcs``, ``mac_err_rx_length``,
 ``mac_err_rx_char``, ``mac_err_rx_overflow`` and ``mac_err_tx_underrun``. A
 transmit frame starts on the line once the MAC side holds two beats or a last
-beat, about five MAC cycles after the core's first beat, and a frame whose
-abort shows by then is dropped without reaching the line (see bk_mac under
-Units). The only crossings are
+beat, about five MAC cycles after the core's first beat. The only crossings are
 the two FIFOs' Gray pointers, the flush handshake and a toggle that carries
 the underrun event.
 
@@ -397,8 +394,7 @@ again.
 rxp_sch_rst_valid      1     a RST is waiting for its grant
 sch_rxp_rst_ready      1     the RST was granted, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
-sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted or lost
-                             at a MAC reset
+sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
 rxp_sch_rst_seq        32    SEG.ACK, or 0 when the segment has no ACK
 rxp_sch_rst_ack_en     1     the segment has no ACK, so the RST carries one
 rxp_sch_rst_ack        32    SEG.SEQ + SEG.LEN when ``ack_en`` is set, else 0
@@ -574,15 +570,6 @@ when the action wrote in its own cycle, and a commit in that cycle sees the
 mode the action writes. ``rtx_sch_probe`` therefore rises and falls one cycle
 later than the act step, and no other outcome moves.
 
-The compare step uses the stored RTO clamped to the session's MIN_RTO and
-MAX_RTO as they stand, so a written range reaches a running timer at once and
-no RTT sample is needed to apply it. The stored RTO of the next group is
-compared with its range in 16-bit halves a cycle before the compare, beside
-the start times, and the compare step only selects the floor, the ceiling or
-the stored RTO. An RTO written in that cycle touches its session and drops the
-scan, and a range written in that cycle is seen a cycle late. An expiry
-doubles the clamped RTO and clamps the result again.
-
 An RTT sample takes eight registered stages from the ACK to the estimate
 write, so that every stage holds at most one 16-bit carry chain.
 
@@ -607,50 +594,12 @@ Retransmission start
 
 The retransmission target counts from the third duplicate ACK (its last byte
 on the receive 25GMII) or from the RTO deadline to the start character of the
-resent frame on the transmit 25GMII, and it is 100 ns. The figures in this
-section are budgets that the RTL is built to, not measurements. Each is a
-bound counted in cycles at the worst placement against both clocks (core
-cycles of 1.739 ns, MAC cycles of 2.560 ns), and every row of the table below
-must come to at most 95 ns, which leaves room for one stage that timing may
-add. Cycle R is the core cycle in which the resend request
-(``trx_sch_resend_valid``) or the rewind (``rtx_sch_rewind_valid``) is high at
-bk_sch, and times after R count from the start of that cycle.
+resent frame on the transmit 25GMII, and it is 100 ns. Cycle R below is the
+core cycle in which the resend request (``trx_sch_resend_valid``) or the
+rewind (``rtx_sch_rewind_valid``) is high at bk_sch. Core cycles are 1.739 ns
+and MAC cycles 2.560 ns.
 
-Crossings
-^^^^^^^^^
-
-Both async FIFOs of bk_mac carry each pointer across in three stages. The
-first stage takes a new pointer at the first edge of the reading clock after
-the write, which can come up to one cycle later, or at the edge after that
-when the first one falls inside its setup window. The reader can use the entry
-in the cycle in which the third stage holds it, which begins at most four
-cycles of the reading clock after the write edge.
-
-The transmit FIFO holds 8 beats. A slot is refilled through both crossings.
-bk_mac pops a beat at a MAC edge t, the core side sees the new read pointer
-through its two synchronizer stages and its registered full flag and writes
-the freed slot, and the MAC side sees the new write pointer through its two
-stages and its seen register before it pops the beat. With short pointer
-paths the slot is popped again 6 MAC cycles after t, with a margin of 0.72 ns
-(four core cycles, 6.96 ns, against three MAC cycles, 7.68 ns). The
-constraints allow each crossing a full core period, and with both pointer
-paths that long the freed slot is written by t + 8.70 ns and popped again at
-t + 20.48 ns, 8 MAC cycles after t. A FIFO of 6 beats would then run empty
-in a long frame, so the FIFO holds 8.
-
-Eight beats could hold the tails of three frames ahead of an abort: the last
-beat of a 6-beat frame, a whole ARP frame and the first beat of a pure ACK
-cut behind it, which would put the resend 108.83 ns after the third duplicate
-ACK. bk_mac therefore takes a frame's first beat only while at most 5 beats
-wait in the FIFO. Every frame that bk_tx builds has at least 6 beats, so the
-beats ahead of a first beat belong to one frame, which has already started,
-and at most two frames take part in an abort: that frame's tail and the cut
-frame. The counts below use these rules. A slot is reused at most 8 MAC
-cycles after its pop, which only moves the row of a long frame already on
-the line.
-
-Trigger to request
-^^^^^^^^^^^^^^^^^^
+From the trigger to the request:
 
 .. list-table::
    :header-rows: 1
@@ -664,30 +613,41 @@ Trigger to request
      - 4 MAC
      - 10.24 ns
    * - receive FIFO crossing and bk_mac's output register
-     - up to 5 core
+     - 4 to 5 core
      - 8.70 ns
-   * - bk_rxp, last beat out of bk_mac to the segment's descriptor at bk_trx
-     - 3 core
-     - 5.22 ns
-   * - bk_trx, descriptor to the resend request
-     - 4 core
-     - 6.96 ns
+   * - bk_rxp, last beat to the segment at bk_trx
+     - 10 core
+     - 17.39 ns
+   * - bk_trx, segment taken to the resend request
+     - 6 core
+     - 10.43 ns
    * - third duplicate ACK to R
-     - 12 core and 4 MAC
-     - 31.11 ns
-   * - RTO deadline to the rewind, with the phase of the deadline within its
-       core cycle
-     - up to 8 core
+     - 20 to 21 core and 4 MAC
+     - 46.76 ns
+   * - phase of the RTO deadline within its core cycle
+     - up to 1 core
+     - 1.74 ns
+   * - bk_rtx, clock at the deadline to the rewind
+     - 4 to 7 core
+     - 12.17 ns
+   * - RTO deadline to R
+     - 4 to 8 core
      - 13.91 ns
 
-``make measure-retx`` takes the third duplicate ACK at the edge that samples
-its last byte, as this table counts. It takes the RTO trigger as the
+The crossing takes 3 or 4 core cycles through the three pointer stages of the
+FIFO, depending on where the write falls against the core clock, and one more
+for the output register. ``make measure-retx`` (seed 1) puts R 42.47 to
+44.18 ns after its trigger for the third duplicate ACK, which it takes at the
+edge that samples the word after the last byte (the terminate of a 64-byte
+frame), one MAC cycle late. It takes the RTO trigger as the
 original's start character plus the RTO, which is earlier than the timer's
-deadline by the time from that start to the commit that starts the timer, so
-its RTO samples are longer than the counts of this section by that time.
+deadline by the time from that start to the commit that starts the timer, and
+puts R 21.4 to 27.3 ns after it. In traces of two rounds of
+``rst-retx-abort`` (seed 1) the timer's deadline falls 14.4 and 15.3 ns after
+the original's start character plus the RTO, and R 12.3 and 13.1 ns after the
+timer's deadline.
 
-Request to the resend's first beat
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+From R to the resend's first beat at bk_mac (``tx_mac_valid``):
 
 .. list-table::
    :header-rows: 1
@@ -702,231 +662,214 @@ Request to the resend's first beat
    * - rewind to the first go-back grant, session idle
      - 8
      - ``sch_tx_valid``
-   * - grant to the first beat at bk_mac, with the header beats taken from
-       the template while the payload read is in flight
-     - 3
-     - ``tx_mac_valid``
    * - request to the abort
      - 1
      - ``sch_tx_abort``
-   * - abort to the poisoned last beat at bk_mac, when bk_mac takes the beat
-       held in the cycle of the abort
+   * - abort to the poisoned last beat at bk_mac, when bk_mac takes the
+       beat held in the cycle of the abort
      - 1
      - ``tx_mac_abort``
    * - registered done of the session's own aborted frame to the resend's
        grant
      - 2
      - ``sch_tx_valid``
+   * - grant of a frame read from bk_rtx to its first beat
+     - 11
+     - ``tx_mac_valid``
 
-The transmit side is counted with these rules:
+On the transmit side, the resend's first beat at bk_mac is followed by its
+second beat one core cycle later, which crosses the transmit FIFO in 3 to 4
+MAC cycles, and the start character follows 2 MAC cycles after that: 14.5 to
+17.1 ns (``make measure-retx`` gave 14.8 to 16.9 ns on an idle line). A frame
+ahead of the resend holds the line until its end, and the start character of
+the next frame comes at the earliest after the frame's FCS, its terminate and
+12 idle characters. Two bounds follow from this:
 
-* bk_tx presents at most one beat a core cycle, and a beat presented in core
-  cycle P is written into the transmit FIFO at the edge that ends P when the
-  FIFO has room. A beat that waits for room can be used by bk_mac at most
-  6 MAC cycles after the pop that frees its slot, by the loop above.
-* bk_mac starts a frame once it can use the frame's second beat or its last.
-  The start character is on the line two MAC cycles after the cycle in which
-  bk_mac starts the frame, so a frame whose second beat is presented in cycle
-  P starts at most 1.739 + 6 x 2.56 = 17.10 ns after P begins.
-* A frame of at most 8 beats, padded to 60 bytes where it is shorter, holds
-  the line for 11 MAC cycles (28.16 ns) from its start character to the next
-  one. When the last beat of a longer frame is popped in MAC cycle Q, the
-  next start character is on the line 5 MAC cycles after Q begins (FCS,
-  terminate, 12 idle characters and the start).
-* The abort reaches bk_tx in R+1. The beat presented in R+1 leaves
-  unpoisoned, and the poisoned last beat follows in R+2, or right after the
-  beat held in R+1 when bk_mac does not take it. A frame that has presented
-  no beat by R+1 leaves without one, and a frame that has presented only its
-  first beat is dropped whole by bk_mac and never reaches the line. A frame
-  that has presented its second beat is sent with a poisoned FCS.
-* bk_mac pops a beat in every MAC cycle from a frame's first beat to its
-  last, and at the start of R+2 the FIFO holds at most 8 beats ahead of the
-  held beat and the poisoned one.
+* A long frame fills the transmit FIFO, because bk_tx writes a beat every core
+  cycle and the MAC reads one every MAC cycle. Its last beat, presented to
+  bk_mac in cycle P, is written within one MAC cycle, has at most 16 beats of
+  the FIFO to leave ahead of and with it, and the FCS, terminate and gap take
+  3 MAC cycles more. The next start character is at most 20 MAC cycles
+  (51.20 ns) after cycle P begins. bk_tx holds a beat that bk_mac has not
+  taken unchanged, so when the FIFO is full in the cycle of the abort, the
+  poisoned beat follows the held beat k instead. k is written at most one MAC
+  cycle after R+1 begins, and the poisoned beat is read right after it, at
+  most 17 reads later, so the line is free at most R + 1.74 + 2.56 + 51.20 =
+  R + 55.50 ns. This is the bound of the long-frame rows.
+* A short frame of at most 62 bytes, whose first beat is presented in cycle
+  F, starts at most 17.1 ns after cycle F, and with its FCS, preamble and
+  gap holds the line for 11 MAC cycles (28.16 ns), so the next start
+  character is at most 45.26 ns after cycle F.
 
-The resend's own start follows from its first beat:
-
-* A resend on an idle session presents its first beat in R+5 and its second
-  in R+6, and starts 6 x 1.739 + 17.10 = 27.53 ns after R.
-* After a rewind the first go-back beat comes in R+11, and the frame starts
-  12 x 1.739 + 17.10 = 37.97 ns after R.
-* When the resending session has an aborted frame of its own, bk_mac takes
-  that frame's poisoned beat by R+4, its done is registered in R+5 and the
-  resend is granted in R+7, so the resend's first beat comes in R+10 and it
-  starts 11 x 1.739 + 17.10 = 36.23 ns after R. A rewind is taken in the cycle
-  after the registered done, its first go-back beat comes in R+17 and it
-  starts 18 x 1.739 + 17.10 = 48.40 ns after R.
-
-A frame ahead of the resend frees the line at these times after R:
-
-* A frame cut after its first beat has its poisoned beat written at the end of
-  R+2 (5.22 ns). bk_mac can use it 4 MAC cycles later, pops both beats by the
-  next cycle and keeps the gap after them, so the next start character comes
-  at most 5.22 + 10 x 2.56 = 30.82 ns after R.
-* A frame whose second beat is presented in R+1 starts at most
-  1.739 + 17.10 = 18.84 ns after R, is cut behind that beat and padded, and
-  holds the line up to 18.84 + 28.16 = 47.00 ns after R. This is the worst
-  placement of every kind of frame alone, because a frame that started earlier
-  frees the line earlier and a frame that starts later is dropped.
-* A long frame already on the line has at most 8 beats in the FIFO at the
-  start of R+2, then the held beat and the poisoned one. With each slot
-  refilled 8 MAC cycles after its pop, the poisoned beat is popped and the
-  line is free at most 39.32 ns after R.
-* A frame cut behind the tail of a long frame has its first beat in the FIFO
-  at the start of R+2 behind at most 5 beats of the tail, and its second beat
-  held. The tail's last beat is popped in a cycle that begins at most
-  3.48 + 4 x 2.56 = 13.72 ns after R, the cut frame starts 12.80 ns later at
-  26.52 ns and holds the line up to 26.52 + 28.16 = 54.68 ns.
-* A frame cut behind the tail of a frame of at most 8 beats has, in the worst
-  placement, 5 beats of a 6-beat frame ahead of it. Their frame pads to 8 beat
-  cycles, which end in a cycle that begins at most 3.48 + 6 x 2.56 = 18.84 ns
-  after R. The cut frame starts at 18.84 + 12.80 = 31.64 ns and holds the line
-  up to 31.64 + 28.16 = 59.80 ns.
-* A whole frame of 6 or more beats that has not started fills the FIFO, so the
-  frame behind it has no beat there at R+2 and is dropped. The whole frame
-  frees the line no later than a frame cut after its second beat.
-
-The resend starts at the later of its own start and the time the line is
-free. After the third duplicate ACK R comes at most 31.11 ns after the
-trigger, and after the RTO deadline at most 13.91 ns after it. The table gives
-every kind of frame that can hold the line at its worst placement.
+The resend starts at the later of the two times: its own first beat plus
+17.1 ns, and the end of the line held by the frame ahead. The table gives
+each kind of frame that can hold the line at R in its worst placement, with
+the request at its worst (46.76 ns after the third duplicate ACK, 13.91 ns
+after the RTO deadline).
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 36 16 12 12
+   :widths: 22 38 10 10 10 10
 
-   * - Frame ahead of the resend
-     - Worst placement
-     - Line free or resend start (ns after R)
+   * - Frame held at R
+     - What the resend waits for
+     - First beat of the resend
+     - Line free (ns after R)
      - After the third duplicate ACK (ns)
      - After the RTO deadline (ns)
    * - none
-     - the resend's own beats
-     - 27.53, 37.97 after a rewind
-     - 58.64
-     - 51.88
-   * - new data of another session
-     - second beat presented in R+1, cut behind it and padded
-     - 47.00
-     - 78.11
-     - 60.91
-   * - early frame of another session before its latch
-     - only its first beat presented, dropped whole
-     - 30.82
-     - 61.93
-     - 51.88
-   * - early frame of another session after its latch
-     - as new data
-     - 47.00
-     - 78.11
-     - 60.91
+     - its grant and read
+     - R+13, R+19 after a rewind
+     -
+     - 86.47
+     - 64.05
+   * - new data, early frame after its latch or zero-window probe of another
+       session
+     - the FIFO: the frame is aborted, its poisoned beat is at bk_mac in R+2
+       or behind the held beat, and its read is cancelled (R+4) before the
+       resend's read
+     - R+16
+     - 55.50
+     - 102.26
+     - 69.41
    * - staging frame of another session
-     - as new data, with its rows drained beside the resend's read
-     - 47.00
-     - 78.11
-     - 60.91
+     - the FIFO: aborted as new data, its staging rows drain beside the
+       resend's read
+     - R+13
+     - 55.50
+     - 102.26
+     - 69.41
    * - staging or early frame of the resending session
-     - as new data, with the resend granted two cycles after the frame's
-       registered done, or the rewind taken in the cycle after it
-     - 47.00, own start 36.23 or 48.40 after a rewind
-     - 78.11
-     - 62.31
-   * - window probe (55 bytes) or keepalive probe (54 or 55 bytes)
-     - as new data
+     - the FIFO, and the frame's done (at most R+5, its poisoned beat taken
+       at most two cycles after R+2), then a grant two cycles after the
+       registered done, or the rewind in the cycle after it
+     - R+19, R+25 after a rewind
+     - 55.50
+     - 102.26
+     - 74.49
+   * - early frame of another session before its latch
+     - the poisoned beat, behind its beat 0 in the FIFO
+     - R+13, R+19 after a rewind
+     - 48.74
+     - 95.50
+     - 64.05
+   * - pure ACK (54 bytes, 7 beats)
+     - granted in R at the latest, its last beat leaves bk_tx's header slot
+       in R+8
+     - R+19
+     - 48.74
+     - 96.90
+     - 64.05
+   * - control frame of bk_con or ARP (up to 62 bytes, 8 beats)
+     - granted in R at the latest, its last beat leaves the header slot in
+       R+9
+     - R+20
+     - 48.74
+     - 98.64
+     - 65.79
+   * - RST for a segment of no session, keepalive probe
+     - aborted, it leaves the header slot by R+2 without a beat or with a
+       poisoned one
+     - R+13, R+19 after a rewind
      - 47.00
-     - 78.11
-     - 60.91
-   * - pure ACK (54 bytes)
-     - as new data
-     - 47.00
-     - 78.11
-     - 60.91
-   * - SYN (62 bytes), FIN or RST of a session (54 bytes)
-     - as new data
-     - 47.00
-     - 78.11
-     - 60.91
-   * - ARP request or reply (42 bytes)
-     - as new data
-     - 47.00
-     - 78.11
-     - 60.91
-   * - RST for a segment of no session (54 bytes)
-     - as new data
-     - 47.00
-     - 78.11
-     - 60.91
-   * - any frame cut after its first beat
-     - first beat presented in R+1 or earlier, poisoned beat in R+2,
-       dropped whole
-     - 30.82
-     - 61.93
-     - 51.88
-   * - a long frame already on the line
-     - 8 beats in the FIFO at R+2 and one held, each slot refilled 8 MAC
-       cycles after its pop
-     - 39.32
-     - 70.43
-     - 51.88
-   * - any frame queued behind a long one
-     - 5 beats of the long frame's tail and the frame's first beat in the
-       FIFO at R+2, its second beat held, cut behind it and padded
-     - 54.68
-     - 85.79
-     - 68.59
-   * - any frame queued behind a frame of at most 8 beats
-     - 5 beats of a 6-beat frame and the frame's first beat in the FIFO at
-       R+2, its second beat held, cut behind it and padded
-     - 59.80
-     - 90.91
-     - 73.71
+     - 93.76
+     - 64.05
+   * - RST for a segment of no session or keepalive probe in bk_tx's header
+       slot behind a long frame whose last beat bk_mac takes in R at the
+       latest
+     - the long frame's tail, which is not aborted, then the cut RST or
+       probe: its beat 0 is presented in R+1 at the latest and held while
+       the FIFO is full, so the poisoned beat follows it and the frame,
+       padded to 60 bytes, holds the line for 11 MAC cycles
+     - R+13, R+19 after a rewind
+     - 79.36
+     - 126.12
+     - 93.27
+   * - pure ACK, control frame or ARP frame in bk_tx's next slot behind a
+       long abortable frame, or in the FIFO behind a long frame's tail
+     - the long frame's line time as above, then the short frame, which is
+       not aborted and holds the line for 11 MAC cycles
+     - R+20
+     - 83.66
+     - 130.42
+     - 97.57
    * - retransmission of another session
-     - not aborted
+     - not aborted (R-32)
+     - after it
      - see below
      - see below
      - see below
 
-The worst row is a frame queued behind a short one, 90.91 ns after the third
-duplicate ACK, of which 31.11 ns lie in the receive path, 3.48 ns in bk_sch
-and bk_tx, and the rest in the transmit FIFO, two padded frames and the
-MAC's gaps.
+The line-free column is measured from the start of cycle R. The long-frame
+rows come to R + 55.50 ns, as derived above. A short frame granted in cycle R
+presents its first beat in R+2 (R + 3.48 ns + 45.26 ns). A RST or keepalive
+probe that has started presents its poisoned beat in R+1 and is padded to 60
+bytes on the line. No frame but a retransmission is granted from R+1 on while
+a retransmission is pending (see below), so the short frames can be granted
+in cycle R at the latest, because their decision was made in R-1 before the
+request was seen. After a rewind the resend's own first beat comes in R+19,
+so no row is below 64.05 ns after the RTO deadline.
 
-bk_tx as built presents the second beat of a frame read from bk_rtx seven
-cycles after bk_rtx accepts its read (grant plus 9 cycles, where the counts
-above take grant plus 4), so that beat 6 follows it within what the transmit
-FIFO covers. The resend's own start therefore comes 8.70 ns later than
-counted above: 36.23 ns after R on an idle session (67.34 ns after the third
-duplicate ACK, 60.57 ns after the RTO deadline) and up to 47.00 ns after R
-behind the resending session's own staging or early frame (78.11 and
-71.01 ns). The rows in which a frame ahead decides the start are unchanged,
-and no row passes 95 ns (review row R-47).
+A RST or keepalive probe that waits in bk_tx's header slot behind a long frame
+is not always aborted before it starts. When bk_mac takes the long frame's
+last beat in cycle R or earlier, bk_tx has registered the RST's beat 0 before
+``sch_tx_abort`` comes in R+1, and holds it while the FIFO is full. The abort
+poisons the beat after it, and the long frame has no beat left to abort. The
+long frame's last beat is presented in R at the latest, so its tail frees the
+line at most R + 51.20 ns, and the cut frame, padded to 60 bytes, holds it
+for 11 MAC cycles more, up to R + 79.36 ns. When bk_mac takes the long
+frame's last beat in R+1 or later, beat 0 would be sent in the cycle of the
+abort, so the RST leaves without a beat. ``rst-retx-abort`` (seed 1) meets
+this placement in rounds 28 and 33. In round 28 bk_mac takes the long frame's
+last beat in R and the RST's beat 0 in R+2, the resend's first beat comes in
+R+19, the cut RST starts R + 46.92 ns and the resend R + 75.08 ns, which is
+87.4 ns after the timer's deadline and 101.76 ns after the test's own
+deadline. Round 33 takes the last beat in R-1 and gives R + 73.33 ns, 86.4 ns
+after the timer's deadline.
+
+The 100 ns does not hold by construction after the third duplicate ACK for a
+long frame ahead of the resend (102.26 ns), for a RST or keepalive probe cut
+after its beat 0 behind a long frame (126.12 ns), and for a short frame that
+is not aborted queued behind a long one (130.42 ns). Of the long-frame figure,
+46.76 ns lie in the receive path and 51.20 ns in the transmit FIFO and the
+MAC, and bk_sch and bk_tx add the cycle of the abort and at most one held
+beat. After the RTO deadline every row holds, the worst being 97.57 ns, and
+the cut RST or probe behind a long frame comes to 93.27 ns. All three
+misses come from the 16 beats that the transmit FIFO takes ahead of an abort,
+41 ns of line time, which no abort in bk_tx can shorten. A limit of about 8
+on the beats that bk_mac takes ahead of the line would bring the long-frame
+row to about 82 ns, and is left to the MAC. A short frame behind a long one
+would still come to about 110 ns with it, as would a cut RST or probe,
+because a started frame is padded to 60 bytes, so such a frame must also wait
+to be granted until the long frame's tail has left the FIFO.
+``make measure-retx`` samples neither worst placement, because its new-data
+frames are early frames of one length and its short frames come alone. The
+rows that hold are 98.64 ns (a control frame of bk_con alone at R), 96.90 ns
+(a pure ACK alone at R) and 86.47 ns on an idle line.
+
+bk_sch and bk_tx make two cuts on these paths. bk_tx applies the abort to the
+beat it sends in the cycle of ``sch_tx_abort`` rather than a cycle later,
+which saves a core cycle whenever bk_mac takes the beat held in that cycle.
+For the resending session's own aborted frame, the resend no longer waits the
+7 cycles of the stale mask after the done: the registered done of the
+session's aborted frame makes its pending resend a candidate of the next
+cycle, as a resend request is in the cycle it arrives, because the resend
+reads una and snd_max, which the aborted frame leaves alone. Without it the
+resend's own first beat would come at R+23 (103.86 ns). The rows of the short
+frames alone at R rely on the hold of every grant but a retransmission's from
+R+1 on: without it a control frame decided in R would be granted in R+1 and
+put the resend at 100.38 ns. A staging frame of another session relies on
+bk_tx taking the rows of an aborted staging frame beside the read port, so
+that the resend's read does not wait for them.
 
 A retransmission never aborts another one. When two sessions ask within a few
-cycles of each other, the second resend waits until the first has left the
-line. A first resend of 1,514 bytes (MSS 1,460) is 190 beats and holds the
-line for 193 MAC cycles (494.08 ns), so the second starts up to
-58.64 + 494.08 = 552.72 ns after its trigger. This is the one placement in
-which the 100 ns does not hold, and the specification names it.
+cycles of each other, the second resend starts after the first has left the
+line, up to about 560 ns after its trigger for a first resend of 1,514 bytes
+at MSS 1,460. This is the one case in which the 100 ns does not hold.
 
-These budgets rely on the following:
-
-* bk_sch counts a resend or rewind request toward ``sch_tx_abort`` in the
-  cycle it arrives, and grants nothing but a retransmission while the request
-  waits, so a frame aborted for it cannot go out again ahead of it.
-* The registered done of the resending session's own aborted frame makes its
-  pending resend a candidate of the next cycle, because the resend reads una
-  and snd_max, which the aborted frame leaves alone.
-* bk_tx takes the rows of an aborted staging frame beside the read port, so
-  the resend's read does not wait for them.
-* bk_tx sends a resend's header beats from the template while the payload
-  read and its prefix sum are in flight, and then keeps one beat a core cycle
-  until the frame's end, because bk_mac starts the frame at its second beat.
-* bk_mac drops a frame cut after its first beat, its transmit FIFO holds
-  8 beats, and it takes a frame's first beat only while at most 5 wait.
-
-``make measure-retx`` samples the rows of an idle line, new data of another
-session, a staging frame of another session, a pure ACK and an ARP reply, at
-the placements its stimulus gives rather than at each row's worst. ``make
-measure-retx-rows`` samples every row of the table from both triggers.
+bk_trx drives the resend request from its write-back stage rather than from a
+register behind it, and bk_sch counts a resend or rewind request toward
+``sch_tx_abort`` in the cycle it arrives.
 
 bk_sch picks a session of each class in two registered levels. The first
 level picks one session in each group of eight and registers it, and the
@@ -952,8 +895,7 @@ bk_sch           decision register and grant, staging and early-start grants,
                  early-frame latch, abort, status toward bk_con
 bk_sch_pick      registered level requests, candidates, the two-level pick and
                  the choice of class, round-robin pointers
-bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again,
-                 the copy of the last control frame granted
+bk_sch_ctrl      sequence numbers of bk_con's control frames, the FIN sent again
 bk_sch_state     per-session state (rd, snd_max, closed boundary, counts and
                  flags) and the flags the pick reads
 bk_sch_done      registered done event, commits, carried ACKs and counters
@@ -985,102 +927,13 @@ also when the FIN is sent again. A control frame that takes rd waits until
 its session is open and settled. An ARP request or reply has no sequence number
 and is granted whatever the state of its session, because a request goes out
 before the session opens and a reply uses session 0 only as its channel.
-bk_tx starts a frame without payload two cycles after its grant. A staging
-frame starts at its grant, as described under the order-to-wire path, and holds
-its last beat until its verdict is in. A frame read from bk_rtx (new data, a
-retransmission, a zero-window probe) also sends its beat 0 two cycles after its
-grant, and sends its header beats while the segment read and its payload sum
-are in flight, as described below. The done event of a frame comes one cycle
-after its last beat and carries the ack field and its time stamp.
-
-bk_tx is built from the modules below, one for each stage of a frame.
-
-================ ==============================================================
-Module           Contents
-================ ==============================================================
-bk_tx            header slot, grant, abort and latch, the stage modules
-bk_tx_hdr        header fields of the granted frame, both header sums, the
-                 header beats
-bk_tx_pay        payload slot, segment read of bk_rtx, staging rows, row
-                 alignment and the emitter row
-bk_tx_out        output register toward bk_mac and the fields of the frame
-                 whose beat it holds
-bk_tx_done       done event and reject event toward bk_sch
-================ ==============================================================
-
-The table gives the stages of a frame read from bk_rtx on an idle bk_rtx,
-which accepts the read in the cycle after the grant. Cycle G is the grant.
-
-================================== ======== ============== ==========================
-Step                               Unit     Cycle          Signal
-================================== ======== ============== ==========================
-grant, header fields and read      bk_sch   G              ``sch_tx_valid``
-registered
-segment read accepted              bk_rtx   G+1            ``tx_rtx_seg_valid``
-beat 0 to bk_mac                   bk_tx    G+2            ``tx_mac_valid``
-IP header checksum ready           bk_tx    G+4
-payload sum                        bk_rtx   G+9            ``rtx_tx_sum_valid``
-beat 1 to bk_mac                   bk_tx    G+9            ``tx_mac_valid``
-TCP checksum ready                 bk_tx    G+11
-beats 2 to 5 to bk_mac             bk_tx    G+10 to G+13   ``tx_mac_valid``
-first row at bk_tx                 bk_rtx   G+12           ``rtx_tx_row_valid``
-beat 5 registered, payload slot    bk_tx    G+12
-loaded
-beat 6 to bk_mac                   bk_tx    G+15 to G+16   ``tx_mac_valid``
-================================== ======== ============== ==========================
-
-bk_tx holds beat 1 until ``BK_TX_BEAT1_WAIT`` (7) cycles after bk_rtx has
-accepted the read. The count starts at the acceptance, so a read that bk_rtx
-accepts late delays beat 1 with it. bk_rtx returns the sum exactly
-``BK_RTX_SUM_LATENCY`` (8) cycles after the acceptance and issues the first
-row read in the same cycle. The row leaves the lane RAM one cycle later and
-the row queue one more, so it is at bk_tx three cycles after the sum. These
-cycles are the same for every start byte and length, because bk_rtx reads the
-two rows of the sum and swaps the bytes of an odd start in fixed stages.
-
-Beat 6 holds the TCP checksum (frame bytes 50 and 51) and the first two payload
-bytes (frame bytes 54 and 55). The sum is at bk_tx in G+9 and is registered
-before it is added, so the TCP checksum is ready in G+11, one cycle before the
-payload slot takes the frame over with beat 5 in G+12. The first row arrives
-in G+12 and is loaded into the emitter row in G+13, the cycle after it
-arrives, with no cycle to spare, so beat 6 is at bk_mac in G+15. The slowest
-case is a payload that starts at byte 31 of its row, an odd byte: beat 6 then
-needs the second row too, which bk_tx takes in G+14, one cycle after the first
-row leaves its waiting register, and beat 6 is at bk_mac in G+16. A partial
-last row changes no cycle, and a payload of one byte has a single row.
-
-The line does not wait for beat 6. bk_mac starts a frame once its FIFO holds
-two beats and then reads one beat per MAC cycle, and the crossing of two beats
-differs by at most one MAC cycle, so beat k must be at bk_mac at most k MAC
-cycles after beat 1. For beat 6 that is 15.36 ns. Beat 6 follows beat 1 by 6
-core cycles (10.43 ns), or by 7 (12.17 ns) for a payload from byte 31 of its
-row, which leaves 3.19 ns in the slowest case. Beat 1 is held for this reason:
-sent right after beat 0, it would come 12 or 13 core cycles (up to 22.6 ns)
-ahead of beat 6, and bk_mac would run out of beats. A row one cycle late moves
-beat 6 by one cycle, which still leaves 1.45 ns in the slowest case. From beat
-6 on, the payload beats follow at one per core cycle, faster than the line
-reads them.
-
-An early frame keeps its beat 0 at the grant and takes the same wait for beat
-1 from its read at the latch (see Early header emission). A frame read from
-bk_rtx that is aborted after beat 0 ends with a poisoned beat 1, and bk_mac
-sends it padded to 60 bytes, as it does an early frame cut before its latch.
-
-No path runs from an input of bk_tx to one of its outputs. Every output is a
-flop, except ``tx_sch_ready``, ``tx_idle``, ``tx_rtx_seg_cancel``,
-``tx_rtx_row_ready`` and ``tx_ing_row_ready``, which are gates of flops only.
-The reject event of a staging frame (``tx_sch_rej_valid`` with
-``tx_sch_rej_session``) is registered, so it reaches bk_sch one cycle after
-the verdict is at bk_tx. It only feeds the
-``SPEC_ABORTS`` count, and the frame is still poisoned by the verdict in its
-own cycle, so no step of the order-to-wire table moves.
-
-These stages were timed by synthesis of bk_tx alone (``make synth-units``, core
-and ports runs at the slow corner). bk_tx meets the clock between registers
-with 182.4 ps to spare, and its outputs with 205.4 ps, where the reject event
-missed by 439.6 ps before it was registered. From its inputs it misses by
-94.9 ps, on the rotation of a first row by ``rtx_tx_row_skip``, which these
-stages leave as it was.
+bk_tx starts a frame without payload two cycles after its
+grant. A frame with payload from bk_rtx starts once its payload sum is in, two
+cycles after the sum, so that the MAC is never left without a beat between the
+header and the payload. A staging frame starts at its grant, as described under
+the order-to-wire path, and holds its last beat until its verdict is in. The
+done event of a frame comes one cycle after its last beat and carries the ack
+field and its time stamp.
 
 bk_sch raises ``sch_con_ctrl_ready`` from a flop in the cycle after it grants
 a control frame, and takes no control frame in that cycle, so bk_con holds
@@ -1091,60 +944,20 @@ check are taken in the cycle before, so the frame of bk_con reaches the
 decision register through its kind and valid only. A FIN whose session
 receives a close notice is therefore granted a cycle later than before.
 
-A retransmission preempts every other frame that bk_tx holds.
-``sch_tx_abort`` is a one-cycle pulse that ends every frame that bk_tx holds
-in either slot, in the cycle of the pulse, except a retransmission:
+A retransmission preempts the frames that bk_tx holds for other purposes.
+``sch_tx_abort`` is a one-cycle pulse that ends every frame of these kinds that
+bk_tx holds in either slot, in the cycle of the pulse:
 
 * new data, a zero-window probe and an early frame, before or after its latch,
 * a staging frame, of the resending session or another,
-* a pure ACK, a duplicate ACK included,
-* a control frame of a session (SYN, the ACK of the SYN-ACK, FIN, RST and
-  keepalive probe),
-* an ARP request or reply,
-* a RST for a segment of no session.
+* a RST for a segment of no session and a keepalive probe.
 
-bk_tx decides which of the frames it holds the pulse ends
-(``tx_hdr_abortable``), and bk_sch counts the same kinds. A retransmission is
-never aborted. bk_tx sends a poisoned last beat in place of the beat that the
-frame would have sent in that cycle, or drops a frame that has not sent its
-beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle after
-the pulse. A frame whose last beat has already gone is not touched and
+Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
+are never aborted. bk_tx sends a poisoned last beat in place of the beat that
+the frame would have sent in that cycle, or drops a frame that has not sent
+its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
+after the pulse. A frame whose last beat has already gone is not touched and
 commits.
-
-An aborted frame consumes no sequence space and leaves no commit, so nothing
-that a commit clears or moves is touched. Each kind is queued again as
-follows:
-
-================================ ==============================================
-Aborted frame                    Queued again by
-================================ ==============================================
-new data, probe, staging, early  rollback of rd, the bytes leave from the
-                                 partition
-pure or duplicate ACK            bk_trx, whose pending ACK or duplicate ACK
-                                 count stays as it was, so the pick offers the
-                                 ACK again
-FIN                              bk_sch, the FIN sent again at the closed
-                                 boundary with the same sequence number
-keepalive probe                  bk_sch, the probe sent again (R-34)
-SYN, ACK of the SYN-ACK, RST,    bk_sch, from a copy of the frame taken at its
-ARP request, ARP reply           grant
-RST for a segment of no session  bk_rxp, which offers it until a commit
-================================ ==============================================
-
-bk_con lets a control frame go at its grant, so bk_sch keeps a copy of the
-last control frame that it granted (kind, session, sequence number, ack,
-and the ARP target's MAC and IP address). Only the newest grant can be in
-bk_tx's header slot, and a control frame carries no payload, so the frame
-that an abort ends is always the one in the copy. The done of an aborted
-SYN, ACK, RST or ARP frame marks the copy pending, and the pending copy is
-offered as a control frame ahead of bk_con's next one, with its sequence
-number, ack and ARP target unchanged. An ARP reply therefore goes to its
-requester, and a SYN sent again is not a retry of bk_con, whose timer and
-retry count run from the first grant. A pending copy of a session keeps
-``sch_con_busy`` of that session high and ``sch_con_drained`` low, so bk_con
-does not clear the session before its RST has left. A clear of the session
-drops a pending copy of a SYN, an ACK, a RST or an ARP request, and a pending
-ARP reply, which uses session 0 only as its channel, is never dropped.
 
 bk_sch raises the pulse in the cycle after a resend or rewind request arrives,
 or in any later cycle while one is pending, when bk_tx holds an abortable frame
@@ -1155,19 +968,15 @@ the ones already ended, so it never raises the pulse while bk_tx holds none.
 After a pulse it raises no other until bk_tx holds no abortable frame.
 Without that wait, the random traffic of ``make test-schtx`` with 3 percent
 loss was resent without end, because every resend also ended the frames
-granted since the one before.
-
-Retransmissions rank first. From the cycle after a request arrives until no
-request is pending, bk_sch grants retransmissions only. A rewind stays
-pending until its first go-back segment is granted, as long as the window
-lets that segment go, so that no staging or new-data frame is granted in the
-cycles between the rewind and the go-back. Every other frame waits: a
-control frame of bk_con, a pending copy, the FIN and keepalive probe sent
-again, a RST for a segment of no session, a pure ACK, and staging and early
-frames. One that was decided in the arrival cycle is withdrawn at its grant.
-The pulse therefore ends exactly the frames that were granted before it, a
-frame in bk_tx's next slot cannot go whole ahead of the resend, and an
-aborted SYN or ARP reply cannot go out again ahead of it.
+granted since the one before. From the
+cycle after a request arrives until no request is pending, bk_sch grants
+retransmissions only. A rewind stays pending until its first go-back segment
+is granted, as long as the window lets that segment go, so that no staging or
+new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
+ACK included, waits, and one that was decided in the arrival cycle is
+withdrawn at its grant. The pulse therefore ends exactly the frames that were
+granted before it, and a new-data frame in bk_tx's next slot cannot go whole
+ahead of the resend.
 
 A resend or rewind of a session that has a frame in bk_tx waits for that
 frame's done, as before, so a frame that rolls back never has bytes sent
@@ -1188,8 +997,8 @@ of no session is offered again by bk_rxp.
 
 A RST for a segment that matches no session is granted as a frame of kind
 ``BK_FR_REPLY`` under a scheduler class of its own. It ranks below the
-retransmission classes (resend and go-back) and below a pending copy or a
-frame of bk_con that can be granted in the same cycle, and above the FIN and keepalive probe sent
+retransmission classes (resend and go-back) and below a frame of bk_con that
+can be granted in the same cycle, and above the FIN and keepalive probe sent
 again, pure ACKs, data and probes. The retransmission classes rank above the
 control frames of bk_con, which wait while a retransmission is pending. It waits behind
 retransmissions because a RST for a stranger has no deadline, while a
@@ -1210,32 +1019,7 @@ never goes to the line ahead of the retransmission that preempts that frame.
 A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
 and that a retransmission then aborts, has a done with ``commit`` low and is
 offered again once the MAC is up (R-35).
-
-bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``, from a
-register. A done with ``commit`` low goes on in the cycle after it reaches
-bk_sch. bk_mac can drop a RST at a MAC reset while bk_tx still reports a
-commit, in two ways. The flush of the transmit FIFO drops the beats that
-bk_mac took before ``mac_up`` fell, and bk_mac drops the rest of a frame cut
-this way when the MAC is up again. bk_sch therefore hands a committed RST
-back as aborted in these cases:
-
-* ``mac_up`` fell before the RST's done but at least four cycles after its
-  grant and after the done of every frame granted ahead of it, by which time
-  bk_mac holds its beat 0,
-* ``mac_up`` falls in the ``BK_SCH_RST_SETTLE`` (10) cycles after its done.
-
-Otherwise the done goes on with ``commit`` high after those 10 cycles. bk_rxp
-offers a RST handed back as aborted again, and bk_sch grants it once a resend
-allows and bk_tx sends it once the MAC is up. A RST granted while the MAC is
-down, or still waiting in bk_tx behind a frame that the reset cuts, goes
-whole once the MAC is up and is not handed back. In
-``rst-mac-reset-retx`` (seed 1) a RST whose done came up to 10 cycles before
-``mac_up`` fell was never on the line, one whose done came 10 to 12 cycles
-before was cut, and one whose done came 12 or more cycles before was sent
-whole, so the hold of 10 cycles sends no RST twice whole. A RST that waits in
-the FIFO behind another frame starts later than this and can still be lost.
-The next RST of bk_rxp waits for the hold, so two RSTs back to back leave 10
-cycles further apart than before.
+bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
 addresses and ports of bk_rxp in place of the session's settings. It is 54
@@ -1273,77 +1057,6 @@ bk_sch.
 bk_rxp and bk_trx
 ~~~~~~~~~~~~~~~~~
 
-bk_rxp is built of five stages, one module each: the parser (input register,
-header fields, option capture and ARP), the checks (frame checks and both
-checksums), the match, the ring and descriptor write, and the RST reply. Every
-output comes from a register, and every input goes into a register or into
-the first stage's logic.
-
-The work of a frame is spread over its beats, so that little is left when its
-last beat arrives. Both checksums are accumulated beat by beat in carry-save
-form, ones'-complement, with the carry out of bit 15 rotated into bit 0, so
-the accumulator needs no carry chain. The sum is zero modulo 65,535 exactly
-when the two halves are complements of each other or both all ones, which is
-a compare without an add. The pseudo-header words take the place of the total
-length and the IP checksum in the TCP sum. The source IP is compared with every
-session as soon as it has landed, and the ports in the cycle after the TCP
-header's first beat, from their registers. The header's first beat comes
-before the last beat, so these hits are registered by cycle T+1, and the
-verdict takes the hit and its session from them and the sessions that are not
-CLOSED. The end of the
-frame's IP datagram is kept as a beat index and a byte index, so the length
-check needs no add on the last beat. Payload words take their ring address
-when their beat is in s1, so the write pointer already counts every word of
-the frame, its tail included, when the verdict comes.
-
-Cycle T is the cycle in which bk_rxp takes a frame's last beat at its port.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
-   * - Cycle
-     - Work
-   * - T
-     - The last beat enters the input register (s1).
-   * - T+1
-     - The last beat's words go into both checksum accumulators. The frame
-       checks (MAC status, length, headers, fragment, protocol, destination,
-       TCP header, ring space) are registered. The 4-tuple hits are
-       registered. The ring write pointer takes the last payload word and the
-       tail word.
-   * - T+2
-     - The verdict: both checksum compares, the frame checks, the match of
-       an open session and the descriptor FIFO's room. A good segment's descriptor is loaded into
-       the output register when that register and the FIFO behind it are
-       empty, and waits in the FIFO otherwise. The validated ring pointer moves to the write pointer. A bad
-       frame returns the write pointer to the validated one and cancels its
-       tail word.
-   * - T+3
-     - ``rxp_trx_valid`` is high with the descriptor, and the error pulse of
-       a bad frame is out. The tail word is written into the ring.
-
-A descriptor is therefore visible to bk_trx at most 3 cycles after its last
-beat is taken, unless descriptors ahead of it are still waiting. The option
-walker is the exception to this. It starts on the beat of the last option
-byte and takes up to five cycles, so the options of a segment can still be in
-the walk at its verdict. A segment with SYN set, whose MSS and window scale
-bk_trx uses, is then held until the walk ends and is published in cycle T+7
-at the latest. A segment without SYN is never held, because bk_trx ignores
-its option fields.
-
-The descriptor FIFO keeps its entries in a RAM behind the output register.
-A read of the RAM is issued when the output register is empty, and the word
-read is loaded into the output register in the next cycle, so a waiting
-descriptor follows the one taken by three cycles. A new descriptor goes
-straight into the output register only while the register is empty and the
-RAM holds no entry and no read is in flight, which keeps the order. Every
-descriptor is also written into the RAM, and the read pointer skips one that
-went straight to the output register. bk_trx's ready, which arrives late in
-the cycle, then only clears the output's valid. The FIFO's full
-flag is registered, which is safe because two descriptors are never written
-less than two cycles apart.
-
 The option walker reads eight bytes of TCP options per cycle and finishes in
 at most five cycles, before the next minimum frame's options arrive. Its
 start flag is registered a cycle ahead, when the beat entering s1 is the beat
@@ -1377,8 +1090,7 @@ before, and a pure ACK that pays off the count clears it under the usual
 rule, so one dropped segment gives one ACK.
 
 bk_rxp holds the RSTs for up to two segments that match no session in a
-reply queue. It takes a segment two cycles after its verdict when all of
-these hold:
+reply queue. It takes a segment in its verdict cycle when all of these hold:
 
 * the frame passed every check up to the match (station MAC and IP, IP and TCP
   checksums, no fragment, a well-formed TCP header) and matched no session
@@ -1399,24 +1111,19 @@ answered, because the second is taken while the first is on the line. The
 source MAC and source IP are copied
 into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
-verdict, while its TCP fields cannot. The TCP header's last fields can
-arrive with the last beat, so SEG.LEN is summed from the payload length and
-the SYN and FIN flags in the cycle after the verdict, and SEG.SEQ + SEG.LEN is
-added in the next, when the queue takes the segment. The next frame's TCP
-fields land five cycles after the verdict at the earliest.
+verdict, while its TCP fields cannot. SEG.LEN is summed from the payload
+length and the SYN and FIN flags, and SEG.SEQ + SEG.LEN is added in the next
+cycle, both from TCP fields that have settled at least five cycles before the
+verdict, so that neither add is behind the verdict's checks.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
 with 2.3 ps to spare, on the final add of the TCP checksum. bk_sch misses by
 0.1 ps on ``sch_dec_stale_s5``, whose logic the RSTs leave as it was. The same
 run on bk_sch before the RSTs gave 4.8 ps to spare on that endpoint, and two
-earlier versions of the RST logic gave -10.1 ps and +54.4 ps.
-
-bk_rxp with its three-cycle path to bk_trx meets the clock in both runs of
-its unit synthesis at the slow corner: 0.7 ps to spare between registers,
-on the option walker's decode, and 63.6 ps with the ports timed, where the
-worst path runs from ``sch_rxp_rst_done`` to the RST head register. The
-outputs have 311.2 ps to spare.
+earlier versions of the RST logic gave -10.1 ps and +54.4 ps. bk_rxp misses
+by 81.1 ps, and its ten worst endpoints all lie in the option walker, which the
+RSTs do not touch.
 
 The receive ring holds 32 KiB (4,096 words of 64 bits, one word always kept
 free), so that a second 9,000-byte segment is taken while bk_vrx still drains
@@ -1554,117 +1261,6 @@ bk_mac
 
 See the paragraph on bk_mac under the receive path. An RX FIFO overflow at a
 frame's last beat loses that frame without a status.
-
-The transmit FIFO holds 8 beats (``BK_MAC_TX_FIFO_DEPTH``), the fewest that
-keep the line full across the crossing. In a long frame the core writes
-faster than the line reads (575 MHz against 390.625 MHz), so the FIFO runs
-full and every beat that leaves must be replaced before the reader runs out.
-The replacement takes one round trip of the Gray pointers:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Step, from the MAC edge that moves the read pointer
-     - Edges
-   * - read pointer through the two synchronizer flops in the core domain,
-       then the registered full flag, then the write
-     - 4 core, the first within one core cycle
-   * - write pointer through the two synchronizer flops in the MAC domain,
-       then the seen register, then the read of the new beat
-     - 4 MAC, the first within one MAC cycle of the write
-
-Four core edges are at most 6.96 ns, which ends inside the third MAC cycle
-after the read, so the new beat is read at most 6 MAC cycles after the one it
-replaces. A synchronizer whose first flop samples a changing bit can resolve
-to the old value, so each crossing can take one edge more. The write then
-lands at most 8.70 ns after the read, inside the fourth MAC cycle, and the new
-beat is read at most 8 MAC cycles after the old one. The reader takes a beat
-every MAC cycle, so the FIFO must hold as many beats as the round trip has MAC
-cycles, and a Gray pointer must wrap at a power of two. Both give 8. The
-receive FIFO keeps 16 entries, because the core empties it faster than the
-line fills it and its depth sets no latency.
-
-bk_mac starts a frame (its start character) only once the MAC side sees the
-frame's second beat or its last one. The FIFO keeps the entry behind its head
-in a second prefetch register, so the engine sees the second beat's last and
-abort flags in the same cycle as the head. A frame whose visible last beat
-carries the abort flag (a one-beat frame, or a frame cut after its first beat)
-is dropped whole: the engine pops its beats without sending a character, and
-the line stays idle. A frame cut after its second beat or later has already
-started and ends with a poisoned FCS, padded to 60 bytes. Normal frames start
-in the same cycle as before, because the engine already waited for two beats.
-An underrun still needs a frame on the line, so MAC_TX_UNDERRUN and the bound
-checker's claim that it never happens at the stated clocks are unchanged.
-
-The write side takes a frame's first beat (the first beat after a last beat,
-or the first after a reset or flush) only while it counts at most 5 beats in
-the FIFO (``BK_MAC_TX_START_MAX``). Every other beat may fill all 8 entries,
-so a long frame still keeps the line full. ``mac_tx_ready`` stays a
-registered flag: the flop takes the full test of the next pointer values
-inside a frame and the test against 5 between frames, and bk_tx already holds
-a beat while the flag is low.
-
-Every frame that bk_tx builds has at least 6 beats (an ARP frame of 42
-bytes). The 5 beats that a first beat may find ahead of it are therefore the
-tail of one frame that has already been read from, and so already started on
-the line. Ahead of an abort lie at most that tail and the cut frame's own
-beats, two frames in all. Without the rule the FIFO could hold the last beat
-of a 6-beat frame, a whole ARP frame and the first beat of a pure ACK that is
-then cut after its second beat, so the resend waited for three frames and
-started at R + 77.72 ns, 108.83 ns after the third duplicate ACK. With the
-rule the ACK's first beat is written only once the ARP frame is on the line,
-so one padded frame (11 MAC cycles, 28.16 ns) drops out of that placement,
-which then frees the line at R + 49.56 ns. That is before the resend's own
-first beat has crossed, so the resend starts as on an idle line, 86.47 ns
-after the third duplicate ACK.
-
-The rule costs no line time between back-to-back frames at the 6-cycle loop
-of the table above. A first beat waits for the read that brings the count to
-5 and is then read at most 6 MAC cycles after that read, and the frame's
-second beat, written one core cycle later, at most 7. The engine starts the
-next frame 3 MAC cycles after a frame's last beat, popped or padded (two gap
-cycles, then the start character). The table gives the cycle, counted from the pop of
-beat 0 of a frame of N beats in cycle 0, in which the next frame's second
-beat is first seen and in which its start character is due:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24 24
-
-   * - Frame ahead
-     - Read that leaves 5 beats
-     - Next frame's second beat seen
-     - Start due
-   * - 6 beats or fewer
-     - none or 0
-     - 7 at the latest
-     - 10 (padded to 8 beats)
-   * - 7 beats
-     - 1
-     - 8
-     - 10 (padded to 8 beats)
-   * - N of 8 or more
-     - N - 6
-     - N + 1
-     - N + 2
-
-Short frames (a 64-byte frame is 8 beats) and long frames alike leave at
-least one MAC cycle to spare, so the line idles between back-to-back frames
-exactly as long as without the rule. The order frames of ``measure-line``
-(1,466 bytes, 184 beats) are the last row. Only when both crossings take
-their extra edge (8 MAC cycles) does the start behind a frame of 8 beats or
-more slip by one MAC cycle.
-
-With 8 beats the FIFO holds at most 20.48 ns of line ahead of an abort,
-against 40.96 ns with the 16 entries it had before. Synthesis of bk_mac alone
-(``make synth-units``, slow corner) meets both clocks. Between registers
-``clk`` has 319.3 ps to spare and ``mac_clk`` 594.3 ps. With the ports timed
-``clk`` has 75.9 ps, on the path from ``tx_mac_valid`` to the FIFO's entries,
-and ``mac_clk`` 650.0 ps. The FIFO's write enable takes a second copy of the
-ready flag with the skipped tail of a flushed frame already folded in, so
-``tx_mac_valid`` meets one gate before the entry decode. With the ready flag
-and the skip term combined there, the same path missed by 29.8 ps.
 
 Each FIFO registers its full flag from the next values of both pointers, so
 ``mac_tx_ready`` comes from two flops and bk_tx's output stage no longer sits
@@ -1867,9 +1463,9 @@ latch event                        bk_bat   D+1            ``bat_sch_lat_valid``
 window check, latch at bk_tx       bk_sch   D+2            ``sch_tx_lat_valid``
 segment read accepted              bk_tx    D+3            ``tx_rtx_seg_valid``
 payload sum                        bk_rtx   D+11           ``rtx_tx_sum_valid``
-beat 1 to bk_mac                   bk_tx    D+11           ``tx_mac_valid``
-beats 2 to 5 to bk_mac             bk_tx    D+12 to D+15   ``tx_mac_valid``
-beat 6 to bk_mac                   bk_tx    D+17 to D+18   ``tx_mac_valid``
+beat 1 to bk_mac                   bk_tx    D+13           ``tx_mac_valid``
+beats 2 to 5 to bk_mac             bk_tx    D+14 to D+17   ``tx_mac_valid``
+beat 6 to bk_mac                   bk_tx    D+20           ``tx_mac_valid``
 ================================== ======== ============== ==============================
 
 For a close before D the latch event and every later step move with the close
@@ -1888,8 +1484,8 @@ both header sums again from them.
 The payload sum comes from the prefix lookup of the segment read, not from a
 sum kept by bk_bat. Beat 6 needs the first payload row as well as the TCP
 checksum, and bk_rtx returns the rows after the sum, so a sum from bk_bat
-would not let beat 6 leave any earlier. The TCP checksum is ready in D+13,
-the cycle before the payload slot takes the frame over with beat 5.
+would not let beat 6 leave any earlier. The TCP checksum is ready in D+12,
+several cycles before beat 6.
 
 bk_bat requests the early start for a batch when all of these hold:
 
@@ -1974,8 +1570,7 @@ These rules hold while an early frame is open:
 If at the latch the batch no longer fits the usable window (the peer's window
 or cwnd has shrunk since the grant), bk_sch leaves rd where it is and sends the
 latch with ``sch_tx_lat_ok`` low. bk_tx then ends the frame after beat 0 with a
-poisoned FCS, and no read is issued. bk_mac drops the frame without sending
-it, because it has not started a frame that holds only beat 0. The frame
+poisoned FCS, bk_mac pads it to 60 bytes, and no read is issued. The frame
 consumes no sequence space and is not counted in any counter. Once it is done,
 the batch is sent from its partition as window-limited data.
 
@@ -1992,15 +1587,15 @@ A clear of the session while its early frame waits for the latch drops the
 batch in bk_bat. bk_sch then sends bk_tx a latch with ``sch_tx_lat_ok`` low, so
 the frame ends with a poisoned FCS and bk_tx is free again.
 
-From the deadline to the start character, an early frame takes 11 core cycles
+From the deadline to the start character, an early frame takes 13 core cycles
 to beat 1 at bk_mac, plus up to one cycle for the phase of the deadline within
 D. bk_mac starts the frame on beat 1, because beat 0 is already in its FIFO, so
 its side is one core cycle shorter than the 4.69 to 5.67 MAC cycles that
 ``make test-mac`` counts from a first beat with the second one behind it, which
-leaves 10.3 to 12.8 ns. This comes to 29.5 to 33.5 ns, against 32.8 to 36.8 ns
-for the same batch sent through the partition route, a gain of 2 core cycles. The
-top-level tests early-emit-after-latch and early-emit-mss measured 23.6 to
-34.2 ns over 117 batches on seed 1 (``make test-top``). The
+leaves 10.3 to 12.8 ns. This comes to 33 to 37 ns, against 38 to 42 ns for the
+same batch sent through the partition route, a gain of 3 core cycles. The
+top-level tests early-emit-after-latch and early-emit-mss measured 33.6 to
+36.1 ns over 115 batches on seed 1 (``make test-top``). The
 early frame holds bk_tx from D-L+1 to its end, about 14 cycles longer than the
 same frame sent through the partition route would.
 

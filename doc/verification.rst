@@ -75,13 +75,10 @@ runs on a fixed seed from a random initial state with the bound checkers of
 Target         Units                Main checks
 ============== ==================== ===============================================
 test-mac       bk_mac               every FCS against zlib's crc32, byte counts 1 to
-                                    8, lengths 64 to 9,058, aborts, no start
-                                    character for a frame cut after its first
-                                    beat, a poisoned FCS for one cut after its
-                                    second, lane-4 starts, error characters,
-                                    minimum gap, either reset, a frame starting in
-                                    each of the first four MAC cycles after a MAC
-                                    reset
+                                    8, lengths 64 to 9,058, aborts, lane-4 starts,
+                                    error characters, minimum gap, either reset, a
+                                    frame starting in each of the first four MAC
+                                    cycles after a MAC reset
 test-thr       bk_thr               every decision against exact integer arithmetic,
                                     the bucket bound at both ends of the rate and
                                     burst ranges with time-base jumps, forwarding at
@@ -107,10 +104,7 @@ test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated r
                                     RSTs for segments of no session (every flag
                                     mix, source filters, two held, a refill at a
                                     done, aborts, back-to-back frames, reset),
-                                    the owed duplicate ACKs and their bound, the
-                                    cycles from a segment's last beat to its
-                                    descriptor at bk_trx (3 at most with nothing
-                                    ahead, in the log)
+                                    the owed duplicate ACKs and their bound
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,
@@ -155,15 +149,6 @@ Coverage
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
-
-Under ``make ci`` the tests and the coverage run share their work. The top
-level is built once with coverage on, ``test-top`` runs every test on that
-build, and the coverage run takes the data of its sixteen tests from that run,
-each of which must have passed there. The coverage run's unit testbenches,
-built with the options and seeds of the unit tests, stand in for those unit
-tests with a check of their tally and exit status, so each runs once. The
-exception is ``schtx``, which makes 210,834 checks on seed 11 with coverage on
-against 219,179 without, so ``test-schtx`` still runs on its own.
 
 The range ends of the specification are cover points of
 ``dv/sva/bk_toe_cover_sva.sv``, bound to the top:
@@ -763,12 +748,8 @@ Deliberate test bugs
 with shuf across the units, half in control logic, each with its old and new
 text and the test that must catch it. ``make mutants`` applies each fault to a
 copy of the tree and runs that test. A fault counts as caught only when the
-test reports a failure or a checker fires. A build error or a time-out is not a
-catch, and a row whose fault does not build leaves the table. Faults run side
-by side on three quarters of the jobs, and on at least two, each copy building
-with two jobs, and the rows of ``test-csr``, which build the top level, start
-first. A row still running after 30 minutes has timed out, a limit that only a
-hang reaches.
+test reports a failure or a checker fires. A build error or a time-out is not
+a catch, and a row whose fault does not build leaves the table.
 
 bk_csr has no unit testbench, so its rows run ``make test-csr``, which runs
 the top-level tests ``registers`` and ``resets``. Its three rows were drawn
@@ -835,14 +816,11 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of ``dv/formal`` at small sizes and
-fails if one that is not listed as a known issue does not pass. Each proof is a
-make target of its own, so ``make -j`` runs the long proofs side by side.
-``make ci`` starts them first, on up to half its jobs, at a higher priority
-than the other checks, so the bounded proof with resets, the longest single
-step, keeps a core of its own. The unbounded proof with resets is stopped after
-thirty minutes, and a proof stopped that way has failed. Each property is also
-written as a concurrent assertion, and ``make formal-sim`` runs those in the
-simulator.
+fails if one that is not listed as a known issue does not pass. Each proof is
+a make target of its own, so ``make -j`` runs the long proofs side by side. The
+unbounded proof with resets is stopped after thirty minutes, and a proof
+stopped that way has failed. Each property is also written as a concurrent
+assertion, and ``make formal-sim`` runs those in the simulator.
 
 ================================ ========================== ===================
 Proof                            Property                   Result
@@ -850,17 +828,13 @@ Proof                            Property                   Result
 async FIFO, ``steady``           flags match the fill, two  passes, bounded at
                                  marked words are read in   depth 28
                                  place, in order and once,
-                                 and show behind the head
-                                 only in place, Gray
-                                 pointers step one bit
+                                 Gray pointers step one bit
 async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake
                                  of bk_mac_flush
-async FIFO, ``resets``           the same but the entry     passes, unbounded
-                                 behind the head,
-                                 unbounded, on a FIFO of
-                                 two entries
+async FIFO, ``resets``           the same, unbounded, on a  passes, unbounded
+                                 FIFO of two entries
 counter pipeline                 a chosen counter always    passes, unbounded
                                  equals the count of its
                                  events, through the two
@@ -870,11 +844,10 @@ counter pipeline                 a chosen counter always    passes, unbounded
 
 The unbounded proof with resets runs on a FIFO of two entries, because on
 four entries it was not decided within ten minutes. Two entries are enough
-for what it checks, and so are four for the bounded proofs, although bk_mac
-builds its FIFOs with 8 and 16 entries. The pointer logic of bk_async_fifo is
-the same at every width (binary and Gray pointers one bit wider than the
-address, full from the top bit of their difference, empty from their
-equality), and bk_mac_flush does not depend on the width at all. With two entries each pointer still
+for what it checks. The pointer logic of bk_async_fifo is the same at every
+width (binary and Gray pointers one bit wider than the address, full from the
+top bit of their difference, empty from their equality), and bk_mac_flush
+does not depend on the width at all. With two entries each pointer still
 wraps in both its bits, the FIFO fills and drains, and a flush or reset jumps
 a pointer back to 0 from each of its values, including the value two Gray
 bits away. The four-entry FIFO with resets is covered to 48 steps by
@@ -1010,9 +983,9 @@ early-emit-after-latch The same with a lone 32-byte order after the   As early-e
                        first
 early-emit-flush       A flush message at every cycle from 24 before  One frame for both orders, start within 37 or
                        to 6 after the deadline of a 96-byte batch     42 ns as above
-early-emit-window      The peer shrinks its window to 128 bytes under No aborted frame on the line, because an
-                       a 192-byte batch, every 8 cycles from 96       early frame aborted at the latch is cut after
-                       before to 8 after the deadline, then at every  beat 0 and never starts, the next good data
+early-emit-window      The peer shrinks its window to 128 bytes under At least one early frame aborted at the latch,
+                       a 192-byte batch, every 8 cycles from 96       at least 64 bytes long with the complement of
+                       before to 8 after the deadline, then at every  zlib's crc32 as its FCS, the next good data
                        cycle where the outcome changes, and restores  frame at the old end of the stream,
                        it 1.5 µs later                                SPEC_ABORTS unchanged, TX_SEGMENTS equal to
                                                                       the good TCP frames, and tshark takes exactly

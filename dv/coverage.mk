@@ -13,12 +13,6 @@ COVERAGE_BASE     := --binary --timing --assert -Wno-fatal --x-assign unique --x
 	-I$(BK_ROOT)/rtl/include
 COVERAGE_QUIET    := -Wno-lint -Wno-style
 COVERAGE_RUN      := +verilator+rand+reset+2 +verilator+quiet
-# With COVERAGE_SHARED=1 the tests and the coverage run share their builds and
-# runs. The top-level data comes from test-top, built with TOP_COVERAGE=1 on
-# the same seed, and the unit testbenches of the coverage run stand in for the
-# unit tests of the same seeds whose checks they repeat.
-COVERAGE_SHARED ?= 0
-COVERAGE_TOP_DATA := $(if $(filter 1,$(COVERAGE_SHARED)),$(TOP_DIR),$(COVERAGE_DIR)/top)
 
 # Unit builds, with the options and seeds of each unit's own fragment
 COVERAGE_SRC_mac    := $(MAC_SRC)
@@ -85,73 +79,38 @@ endef
 
 $(foreach unit,$(COVERAGE_UNITS),$(eval $(call coverage_unit,$(unit))))
 
-# Units whose coverage run makes the same checks as their unit test. schtx
-# makes 210,834 checks with coverage on against 219,179 without, so
-# test-schtx still runs on its own.
-COVERAGE_SHARED_UNITS ?= mac thr ingbat rtx rxptrx con vrx
-
-ifeq ($(COVERAGE_SHARED),1)
-UNIT_TESTS := $(filter-out $(addprefix test-,$(COVERAGE_SHARED_UNITS)),$(UNIT_TESTS)) \
-	$(addprefix coverage-,$(COVERAGE_SHARED_UNITS))
-endif
-
-ifeq ($(COVERAGE_SHARED),1)
-# Take the tests from test-top's run, each of which must have passed there
-coverage-top: test-top
-	@grep -q 'VM_COVERAGE = 1' $(TOP_OBJ)/Vbk_toe_classes.mk \
-		|| { echo "coverage: test-top was built without coverage, set TOP_COVERAGE=1"; exit 1; }
-	@[ "$(TOP_SEED)" = "$(COVERAGE_TOP_SEED)" ] \
-		|| { echo "coverage: test-top ran seed $(TOP_SEED), the coverage run needs $(COVERAGE_TOP_SEED)"; exit 1; }
-	@echo "coverage: taking $(words $(COVERAGE_TOP_NAMES)) top-level tests from test-top, seed $(TOP_SEED)"
-	@for name in $(COVERAGE_TOP_NAMES); do \
-		grep -qx "PASS $$name" $(TOP_DIR)/test-top.log \
-		|| { echo "coverage: top-level test $$name did not pass in test-top"; exit 1; }; \
-		test -s $(TOP_DIR)/coverage_$$name.dat \
-		|| { echo "coverage: top-level test $$name wrote no coverage file"; exit 1; }; done
-else
 # Build the top level through its own fragment, with the build folder moved into ours
 coverage-top:
 	@echo "coverage: building the top level with coverage on"
 	$(MAKE) --no-print-directory -f $(BK_ROOT)/Makefile BUILD=$(COVERAGE_DIR) TOP_COVERAGE=1 top-build
-	@grep -q 'VM_COVERAGE = 1' $(COVERAGE_DIR)/top/obj-coverage/Vbk_toe_classes.mk \
+	@grep -q 'VM_COVERAGE = 1' $(COVERAGE_DIR)/top/obj/Vbk_toe_classes.mk \
 		|| { echo "coverage: the top level was built without coverage, remove $(COVERAGE_DIR)/top"; exit 1; }
 	@echo "coverage: running $(words $(COVERAGE_TOP_NAMES)) top-level tests, seed $(COVERAGE_TOP_SEED)"
 	@rm -f $(COVERAGE_DIR)/top/coverage_*.dat
-	@cd $(COVERAGE_DIR)/top && { ./obj-coverage/Vbk_toe +verilator+rand+reset+2 +verilator+seed+$(COVERAGE_TOP_SEED) \
+	@cd $(COVERAGE_DIR)/top && { ./obj/Vbk_toe +verilator+rand+reset+2 +verilator+seed+$(COVERAGE_TOP_SEED) \
 		--seed $(COVERAGE_TOP_SEED) --out $(COVERAGE_DIR)/top --jobs $(COVERAGE_JOBS) $(COVERAGE_TOP_NAMES); \
 		echo $$? >status; } 2>&1 | tee run.log | { grep -E '^(top: |PASS|FAIL)' || true; }
 	@[ "$$(cat $(COVERAGE_DIR)/top/status)" -eq 0 ] || { echo "coverage: a top-level test failed, see $(COVERAGE_DIR)/top/run.log"; exit 1; }
 	@for name in $(COVERAGE_TOP_NAMES); do test -s $(COVERAGE_DIR)/top/coverage_$$name.dat \
 		|| { echo "coverage: top-level test $$name wrote no coverage file"; exit 1; }; done
-endif
 
 coverage-data: coverage-top $(addprefix coverage-,$(COVERAGE_UNITS))
 
 # Merge every run, then annotate and judge
-define coverage_merge
-@echo "coverage: merging"
-@rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/coverage.info
-verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
-		$(foreach unit,$(COVERAGE_UNITS),$(COVERAGE_DIR)/$(unit)/coverage.dat) \
-		$(foreach name,$(COVERAGE_TOP_NAMES),$(COVERAGE_TOP_DATA)/coverage_$(name).dat)
-verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat
-verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-points $(COVERAGE_DIR)/merged.dat \
-		> $(COVERAGE_DIR)/annotate.log
-cd $(BK_ROOT) && python3 dv/coverage/report.py --root $(BK_ROOT) --info $(COVERAGE_DIR)/coverage.info \
-		--data $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt --filelist rtl/bk_toe.f \
-		--minimum 90
-endef
-
-ifeq ($(COVERAGE_SHARED),1)
-coverage: coverage-data
-	@echo "coverage: $(words $(COVERAGE_UNITS)) unit testbenches and $(words $(COVERAGE_TOP_NAMES)) top-level tests, $(COVERAGE_JOBS) jobs"
-	$(coverage_merge)
-else
 coverage:
 	@echo "coverage: $(words $(COVERAGE_UNITS)) unit testbenches and $(words $(COVERAGE_TOP_NAMES)) top-level tests, $(COVERAGE_JOBS) jobs"
 	@$(MAKE) --no-print-directory -f $(BK_ROOT)/Makefile -j $(COVERAGE_JOBS) coverage-data
-	$(coverage_merge)
-endif
+	@echo "coverage: merging"
+	@rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/coverage.info
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat \
+		$(foreach unit,$(COVERAGE_UNITS),$(COVERAGE_DIR)/$(unit)/coverage.dat) \
+		$(foreach name,$(COVERAGE_TOP_NAMES),$(COVERAGE_DIR)/top/coverage_$(name).dat)
+	verilator_coverage --write-info $(COVERAGE_DIR)/coverage.info $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-points $(COVERAGE_DIR)/merged.dat \
+		> $(COVERAGE_DIR)/annotate.log
+	cd $(BK_ROOT) && python3 dv/coverage/report.py --root $(BK_ROOT) --info $(COVERAGE_DIR)/coverage.info \
+		--data $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt --filelist rtl/bk_toe.f \
+		--minimum 90
 
 coverage-clean:
 	rm -rf $(COVERAGE_DIR)

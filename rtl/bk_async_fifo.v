@@ -13,7 +13,6 @@ module bk_async_fifo #(
     input  wire [WIDTH-1:0] wr_data,
     output wire             wr_full,
     output wire [ ADDR_W:0] wr_free,
-    output wire [ ADDR_W:0] wr_used_hold,
     output wire [ ADDR_W:0] wr_ptr_gray,
     output wire [ ADDR_W:0] wr_rd_ptr_gray,
     // Read side
@@ -22,7 +21,6 @@ module bk_async_fifo #(
     input  wire             rd_flush,
     input  wire             rd_en,
     output wire [WIDTH-1:0] rd_data,
-    output wire [WIDTH-1:0] rd_next_data,
     output wire             rd_empty,
     output wire [ ADDR_W:0] rd_count,
     output wire [ ADDR_W:0] rd_ptr_gray,
@@ -32,7 +30,7 @@ module bk_async_fifo #(
   localparam integer PTR_W = ADDR_W + 1;
 
   // Keep the entries in flops written on wr_clk and read on rd_clk. The
-  // one-clock RAM wrapper cannot serve two clocks, and the FIFOs are small.
+  // one-clock RAM wrapper cannot serve two clocks, and 16 entries are small.
   reg  [WIDTH-1:0] mem_q                                           [0:DEPTH-1];
 
   // Advance the write pointer
@@ -77,26 +75,18 @@ module bk_async_fifo #(
     end
   end
 
-  // Prefetch the head entry and the one behind it into registers, so the
-  // read mux stays off the reader's paths. An entry is stable for two cycles
-  // before its pointer is seen, so the copy taken in that cycle is good. The
-  // second copy is valid while rd_count is at least 2.
+  // Prefetch the head entry into a register, so the read mux stays off the
+  // reader's paths. An entry is stable for two cycles before its pointer is
+  // seen, so the copy taken in that cycle is good.
   reg [WIDTH-1:0] rd_head_q;
-  reg [WIDTH-1:0] rd_next_q;
   wire [ADDR_W-1:0] rd_fetch = rd_flush ? {ADDR_W{1'b0}} :
       rd_en ? rd_bin_next[ADDR_W-1:0] : rd_bin_q[ADDR_W-1:0];
-  /* verilator lint_off UNUSEDSIGNAL */  // the carry wraps around the ring
-  wire [PTR_W-1:0] rd_fetch_step = {1'b0, rd_fetch} + {{ADDR_W{1'b0}}, 1'b1};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ADDR_W-1:0] rd_fetch_next = rd_fetch_step[ADDR_W-1:0];
 
   always @(posedge rd_clk) begin
     rd_head_q <= mem_q[rd_fetch];
-    rd_next_q <= mem_q[rd_fetch_next];
   end
 
   assign rd_data = rd_head_q;
-  assign rd_next_data = rd_next_q;
 
   // Carry each pointer across in three stages. The flush handshake uses two,
   // so a reset of one side is always seen before its pointer jump arrives.
@@ -178,7 +168,6 @@ module bk_async_fifo #(
   end
 
   assign wr_full = wr_flush || wr_full_q;
-  assign wr_used_hold = (wr_flush ? {PTR_W{1'b0}} : wr_bin_q) - gray_to_bin(rd_sync_gray);
   assign wr_ptr_gray = wr_gray_q;
   assign wr_rd_ptr_gray = rd_seen_gray_q;
 

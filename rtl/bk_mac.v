@@ -37,8 +37,7 @@ module bk_mac (
   /* verilator lint_on UNUSEDPARAM */
 
   // Clock crossings, all of them:
-  //   TX FIFO entries, clk to mac_clk, read only below the seen write pointer,
-  //     the head and the entry behind it
+  //   TX FIFO entries, clk to mac_clk, read only below the seen write pointer
   //   TX FIFO write pointer, Gray, clk to mac_clk, three stages
   //   TX FIFO read pointer, Gray, mac_clk to clk, three stages
   //   RX FIFO entries, mac_clk to clk, read only below the seen write pointer
@@ -51,8 +50,7 @@ module bk_mac (
   // reset or flushed is seen to stop before its pointer jump arrives, and the
   // other side is already ignoring that pointer.
 
-  localparam integer TX_PTR_W = BK_MAC_TX_FIFO_ADDR_W + 1;
-  localparam integer RX_PTR_W = BK_MAC_RX_FIFO_ADDR_W + 1;
+  localparam integer PTR_W = BK_MAC_FIFO_ADDR_W + 1;
   localparam [BK_RXST_W-1:0] RX_CUT_STATUS = 1 << BK_RXST_OVERFLOW;
 
   // Run the flush handshake
@@ -86,27 +84,22 @@ module bk_mac (
   wire mac_tx_rst_n = tx_rst_delay_q[BK_MAC_TX_RST_DELAY-1];
 
   // Write TX beats, core side
-  reg                 tx_open_q;
-  reg                 tx_skip_q;
+  reg              tx_open_q;
+  reg              tx_skip_q;
+  wire             tx_fifo_full;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire                tx_fifo_full;
+  wire [PTR_W-1:0] tx_fifo_free;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [TX_PTR_W-1:0] tx_fifo_free;
+  wire [PTR_W-1:0] tx_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [TX_PTR_W-1:0] tx_wr_gray;
+  wire [PTR_W-1:0] tx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [TX_PTR_W-1:0] tx_wr_rd_gray;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [TX_PTR_W-1:0] tx_used_hold;
-  reg                 tx_room_q;
-  reg                 tx_write_q;
-  wire                tx_accept = tx_mac_valid && mac_tx_ready;
-  wire                tx_fifo_wr = tx_mac_valid && core_run && tx_write_q;
+  wire             tx_accept = tx_mac_valid && mac_tx_ready;
+  wire             tx_fifo_wr = tx_accept && !tx_skip_q;
 
-  assign mac_tx_ready = core_run && tx_room_q;
+  assign mac_tx_ready = core_run && !tx_fifo_full;
 
   // Drop the tail of a frame cut by a flush, up to its last beat
   always @(posedge clk or negedge rst_n) begin
@@ -125,53 +118,24 @@ module bk_mac (
     end
   end
 
-  // Take a frame's first beat only while at most BK_MAC_TX_START_MAX beats
-  // wait, so that a cut frame has one frame's tail ahead of it. The flags are
-  // registered from the next pointer values like the full flag, and the
-  // tests are made for both outcomes of the write so that tx_mac_valid
-  // only selects at the end of the path. tx_write_q repeats the ready flag
-  // without the skipped tail, to keep the FIFO's write enable short.
-  wire tx_full_hold = (tx_used_hold == BK_MAC_TX_FIFO_DEPTH[TX_PTR_W-1:0]);
-  wire tx_full_step = (tx_used_hold == BK_MAC_TX_FIFO_DEPTH[TX_PTR_W-1:0] - 1'b1);
-  wire tx_low_hold = (tx_used_hold <= BK_MAC_TX_START_MAX[TX_PTR_W-1:0]);
-  wire tx_low_step = (tx_used_hold < BK_MAC_TX_START_MAX[TX_PTR_W-1:0]);
-  wire tx_room_idle = tx_open_q ? !tx_full_hold : tx_low_hold;
-  wire tx_room_skip = tx_mac_last ? tx_low_hold : !tx_full_hold;
-  wire tx_room_write = tx_mac_last ? tx_low_step : !tx_full_step;
-  wire tx_room_next = !tx_accept ? tx_room_idle : tx_skip_q ? tx_room_skip : tx_room_write;
-  wire tx_skip_next = !core_run ? tx_open_q : !(tx_accept && tx_mac_last) && tx_skip_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_room_q  <= 1'b0;
-      tx_write_q <= 1'b0;
-    end else begin
-      tx_room_q  <= tx_room_next;
-      tx_write_q <= tx_room_next && !tx_skip_next;
-    end
-  end
-
   // Cross TX beats to the MAC
   wire                        tx_fifo_rd;
   wire [BK_MAC_TX_FIFO_W-1:0] tx_fifo_rdata;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the flags of the second beat are used
-  wire [BK_MAC_TX_FIFO_W-1:0] tx_fifo_next;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        tx_fifo_empty;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        TX_PTR_W-1:0] tx_fifo_count;
+  wire [           PTR_W-1:0] tx_fifo_count;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        TX_PTR_W-1:0] tx_rd_gray;
+  wire [           PTR_W-1:0] tx_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        TX_PTR_W-1:0] tx_rd_wr_gray;
+  wire [           PTR_W-1:0] tx_rd_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bk_async_fifo #(
       .WIDTH (BK_MAC_TX_FIFO_W),
-      .DEPTH (BK_MAC_TX_FIFO_DEPTH),
-      .ADDR_W(BK_MAC_TX_FIFO_ADDR_W)
+      .DEPTH (BK_MAC_FIFO_DEPTH),
+      .ADDR_W(BK_MAC_FIFO_ADDR_W)
   ) u_tx_fifo (
       .wr_clk        (clk),
       .wr_rst_n      (rst_n),
@@ -180,7 +144,6 @@ module bk_mac (
       .wr_data       ({tx_mac_abort, tx_mac_last, tx_mac_bytes, tx_mac_data}),
       .wr_full       (tx_fifo_full),
       .wr_free       (tx_fifo_free),
-      .wr_used_hold  (tx_used_hold),
       .wr_ptr_gray   (tx_wr_gray),
       .wr_rd_ptr_gray(tx_wr_rd_gray),
       .rd_clk        (mac_clk),
@@ -188,7 +151,6 @@ module bk_mac (
       .rd_flush      (!mac_run),
       .rd_en         (tx_fifo_rd),
       .rd_data       (tx_fifo_rdata),
-      .rd_next_data  (tx_fifo_next),
       .rd_empty      (tx_fifo_empty),
       .rd_count      (tx_fifo_count),
       .rd_ptr_gray   (tx_rd_gray),
@@ -207,8 +169,6 @@ module bk_mac (
       .tx_run            (mac_run),
       .tx_fifo_count     (tx_fifo_count),
       .tx_fifo_data      (tx_fifo_rdata),
-      .tx_next_abort     (tx_fifo_next[BK_MAC_TX_FIFO_W-1]),
-      .tx_next_last      (tx_fifo_next[BK_MAC_TX_FIFO_W-2]),
       .tx_fifo_pop       (tx_fifo_rd),
       .xgmii_txd         (xgmii_txd),
       .xgmii_txc         (xgmii_txc),
@@ -238,10 +198,7 @@ module bk_mac (
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        rx_fifo_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        RX_PTR_W-1:0] rx_fifo_free;
-  /* verilator lint_off UNUSEDSIGNAL */  // the engine reads the free count
-  wire [        RX_PTR_W-1:0] rx_fifo_used_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           PTR_W-1:0] rx_fifo_free;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire                        rx_frame_open;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,30 +218,27 @@ module bk_mac (
   // Cross RX beats to the core
   wire                        rx_fifo_rd;
   wire [BK_MAC_RX_FIFO_W-1:0] rx_fifo_rdata;
-  /* verilator lint_off UNUSEDSIGNAL */  // the core reads one beat at a time
-  wire [BK_MAC_RX_FIFO_W-1:0] rx_fifo_next;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                        rx_fifo_empty;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        RX_PTR_W-1:0] rx_fifo_count;
+  wire [           PTR_W-1:0] rx_fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        RX_PTR_W-1:0] rx_wr_gray;
+  wire [           PTR_W-1:0] rx_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        RX_PTR_W-1:0] rx_wr_rd_gray;
+  wire [           PTR_W-1:0] rx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        RX_PTR_W-1:0] rx_rd_gray;
+  wire [           PTR_W-1:0] rx_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
-  wire [        RX_PTR_W-1:0] rx_rd_wr_gray;
+  wire [           PTR_W-1:0] rx_rd_wr_gray;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bk_async_fifo #(
       .WIDTH (BK_MAC_RX_FIFO_W),
-      .DEPTH (BK_MAC_RX_FIFO_DEPTH),
-      .ADDR_W(BK_MAC_RX_FIFO_ADDR_W)
+      .DEPTH (BK_MAC_FIFO_DEPTH),
+      .ADDR_W(BK_MAC_FIFO_ADDR_W)
   ) u_rx_fifo (
       .wr_clk        (mac_clk),
       .wr_rst_n      (mac_rst_n),
@@ -293,7 +247,6 @@ module bk_mac (
       .wr_data       (rx_fifo_wdata),
       .wr_full       (rx_fifo_full),
       .wr_free       (rx_fifo_free),
-      .wr_used_hold  (rx_fifo_used_hold),
       .wr_ptr_gray   (rx_wr_gray),
       .wr_rd_ptr_gray(rx_wr_rd_gray),
       .rd_clk        (clk),
@@ -301,7 +254,6 @@ module bk_mac (
       .rd_flush      (!core_run),
       .rd_en         (rx_fifo_rd),
       .rd_data       (rx_fifo_rdata),
-      .rd_next_data  (rx_fifo_next),
       .rd_empty      (rx_fifo_empty),
       .rd_count      (rx_fifo_count),
       .rd_ptr_gray   (rx_rd_gray),

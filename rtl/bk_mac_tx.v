@@ -4,10 +4,8 @@ module bk_mac_tx (
     input  wire        mac_clk,
     input  wire        mac_rst_n,
     input  wire        tx_run,
-    input  wire [ 3:0] tx_fifo_count,
+    input  wire [ 4:0] tx_fifo_count,
     input  wire [69:0] tx_fifo_data,
-    input  wire        tx_next_abort,
-    input  wire        tx_next_last,
     output reg         tx_fifo_pop,
     output reg  [63:0] xgmii_txd,
     output reg  [ 7:0] xgmii_txc,
@@ -22,7 +20,7 @@ module bk_mac_tx (
   /* verilator lint_on UNUSEDPARAM */
 
   // Split the head beat
-  wire        head_valid = (tx_fifo_count != 4'd0);
+  wire        head_valid = (tx_fifo_count != 5'd0);
   wire        head_abort = tx_fifo_data[69];
   wire        head_last = tx_fifo_data[68];
   wire [ 3:0] head_bytes = tx_fifo_data[67:64];
@@ -63,14 +61,8 @@ module bk_mac_tx (
   reg beat_last;
   reg beat_poison;
 
-  // Start a frame on its second beat or its last. A frame whose abort shows
-  // by then is dropped unsent, also during the gap, so it never holds the line.
-  wire next_valid = (tx_fifo_count >= BK_MAC_TX_START_BEATS[3:0]);
-  wire head_cut = head_valid && head_last && head_abort;
-  wire next_cut = next_valid && !head_last && tx_next_last && tx_next_abort;
-  wire cut_seen = tx_run && (head_cut || next_cut);
-  wire       start_ok = tx_run && (gap_q == 2'd0) && !head_cut && !next_cut &&
-      (next_valid || (head_valid && head_last));
+  wire       start_ok = tx_run && (gap_q == 2'd0) &&
+      ((tx_fifo_count >= BK_MAC_TX_START_BEATS[4:0]) || (head_valid && head_last));
   wire [3:0] beats_inc = (beats_q == BK_MAC_MIN_BEATS[3:0]) ? beats_q : beats_q + 4'd1;
 
   always @* begin
@@ -89,10 +81,7 @@ module bk_mac_tx (
 
     case (state_q)
       BK_MAC_TX_IDLE: begin
-        if (cut_seen) begin
-          tx_fifo_pop = 1'b1;
-          state_next  = next_cut ? BK_MAC_TX_DROP : BK_MAC_TX_IDLE;
-        end else if (start_ok) begin
+        if (start_ok) begin
           beat_kind  = BK_MAC_BEAT_START;
           gap_next   = 2'd0;
           beats_next = 4'd0;
@@ -158,7 +147,7 @@ module bk_mac_tx (
       end
 
       default: begin
-        // Discard the rest of an underrun frame or of one cut after beat 0
+        // Discard the rest of an underrun frame
         if (!tx_run) begin
           state_next = BK_MAC_TX_IDLE;
         end else if (head_valid) begin

@@ -60,31 +60,15 @@ module bk_rxp_buf (
     end
   end
 
-  // Descriptor FIFO: a RAM behind the output register. A descriptor goes
-  // straight into the output register only while the RAM is empty and no
-  // read is in flight, so the order is kept.
+  // Descriptor FIFO; the write pointer is the validated one, since an entry
+  // is written only for a frame that passed every check
   reg [BK_RXD_ADDR_W:0] rxp_desc_valwr_q;
-  reg [BK_RXD_ADDR_W:0] rxp_desc_valwr_inc_q;
   reg [BK_RXD_ADDR_W:0] rxp_desc_rd_q;
-  reg [BK_RXD_ADDR_W:0] rxp_desc_rd_inc_q;
   reg rxp_desc_pending_q;
   reg rxp_desc_out_q;
-  reg rxp_desc_full_q;
-  reg [BK_RXD_W-1:0] rxp_desc_out_data_q;
-  wire [BK_RXD_W-1:0] rxp_desc_ram_data;
+  wire rxp_desc_issue = !rxp_desc_out_q && !rxp_desc_pending_q && rxp_desc_rd_q != rxp_desc_valwr_q;
 
-  // Keep bk_trx's ready, which arrives late, off everything but the output's
-  // valid: a descriptor enters the output register only while it is empty.
-  // Every descriptor is written into the RAM, and the read pointer skips one
-  // that goes straight to the output register. Each pointer keeps its
-  // successor in a register of its own, so no adder follows the decision.
-  wire rxp_desc_empty = rxp_desc_rd_q == rxp_desc_valwr_q;
-  wire rxp_desc_open = rxp_desc_empty && !rxp_desc_pending_q;
-  wire rxp_desc_can_issue = !rxp_desc_empty && !rxp_desc_pending_q;
-  wire rxp_desc_bypass = rxp_desc_we && rxp_desc_open && !rxp_desc_out_q;
-  wire rxp_desc_issue = rxp_desc_can_issue && !rxp_desc_out_q;
-
-  assign rxp_desc_full = rxp_desc_full_q;
+  assign rxp_desc_full = rxp_desc_valwr_q - rxp_desc_rd_q == BK_RXD_DEPTH[BK_RXD_ADDR_W:0];
 
   bk_ram_1w1r #(
       .WIDTH (BK_RXD_W),
@@ -97,47 +81,32 @@ module bk_rxp_buf (
       .ram_wr_data(rxp_desc_data),
       .ram_rd_en  (rxp_desc_issue),
       .ram_rd_addr(rxp_desc_rd_q[BK_RXD_ADDR_W-1:0]),
-      .ram_rd_data(rxp_desc_ram_data)
+      .ram_rd_data(rxp_desc_out)
   );
 
-  // Flag full a cycle late, which is safe because writes are at least two cycles apart
+  // Hold the read word in the RAM output until it is taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxp_desc_valwr_q <= {(BK_RXD_ADDR_W + 1) {1'b0}};
-      rxp_desc_valwr_inc_q <= {{BK_RXD_ADDR_W{1'b0}}, 1'b1};
       rxp_desc_rd_q <= {(BK_RXD_ADDR_W + 1) {1'b0}};
-      rxp_desc_rd_inc_q <= {{BK_RXD_ADDR_W{1'b0}}, 1'b1};
       rxp_desc_pending_q <= 1'b0;
       rxp_desc_out_q <= 1'b0;
-      rxp_desc_full_q <= 1'b0;
     end else begin
       if (rxp_desc_we) begin
-        rxp_desc_valwr_q <= rxp_desc_valwr_inc_q;
-        rxp_desc_valwr_inc_q <= rxp_desc_valwr_q + {{(BK_RXD_ADDR_W - 1) {1'b0}}, 2'd2};
+        rxp_desc_valwr_q <= rxp_desc_valwr_q + 1'b1;
       end
       rxp_desc_pending_q <= rxp_desc_issue;
-      if (rxp_desc_issue || rxp_desc_bypass) begin
-        rxp_desc_rd_q <= rxp_desc_rd_inc_q;
-        rxp_desc_rd_inc_q <= rxp_desc_rd_q + {{(BK_RXD_ADDR_W - 1) {1'b0}}, 2'd2};
+      if (rxp_desc_issue) begin
+        rxp_desc_rd_q <= rxp_desc_rd_q + 1'b1;
       end
-      if (rxp_desc_bypass || rxp_desc_pending_q) begin
+      if (rxp_desc_pending_q) begin
         rxp_desc_out_q <= 1'b1;
       end else if (rxp_desc_ready) begin
         rxp_desc_out_q <= 1'b0;
       end
-      rxp_desc_full_q <= rxp_desc_valwr_q - rxp_desc_rd_q == BK_RXD_DEPTH[BK_RXD_ADDR_W:0];
-    end
-  end
-
-  // Load the output register whenever it is empty. What it takes while it
-  // stays empty is never shown.
-  always @(posedge clk) begin
-    if (!rxp_desc_out_q) begin
-      rxp_desc_out_data_q <= rxp_desc_pending_q ? rxp_desc_ram_data : rxp_desc_data;
     end
   end
 
   assign rxp_desc_valid = rxp_desc_out_q;
-  assign rxp_desc_out   = rxp_desc_out_data_q;
 
 endmodule

@@ -11,7 +11,6 @@ module bk_rxp_opt (
     // The view never reaches the first six or last two captured bytes
     input  wire [447:0] rxp_opt_raw,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire         rxp_opt_walking,
     output reg  [ 15:0] rxp_opt_mss,
     output reg          rxp_opt_mss_ok,
     output reg  [  3:0] rxp_opt_wscale,
@@ -28,8 +27,6 @@ module bk_rxp_opt (
   localparam integer STEP_BYTES = 11;
 
   reg rxp_opt_busy;
-
-  assign rxp_opt_walking = rxp_opt_busy;
   reg [2:0] rxp_opt_step_q;
   reg [POS_W-1:0] rxp_opt_next_q;
   reg rxp_opt_shift6_q;

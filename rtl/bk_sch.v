@@ -123,8 +123,11 @@ module bk_sch (
   // Kinds of frame that an abort ends
   function automatic abortable;
     input [2:0] kind;
+    input [2:0] ctrl;
     begin
-      abortable = (kind != BK_FR_RETX);
+      abortable = (kind == BK_FR_DATA) || (kind == BK_FR_PROBE) || (kind == BK_FR_SPEC) ||
+          (kind == BK_FR_EARLY) || (kind == BK_FR_REPLY) ||
+          ((kind == BK_FR_CTRL) && (ctrl == BK_CTRL_KEEPALIVE));
     end
   endfunction
 
@@ -242,16 +245,6 @@ module bk_sch (
   wire sch_done_kap_abort;
   wire [31:0] sch_fin_seq_q;
   wire [31:0] sch_fin_ack_q;
-  wire sch_again_taken;
-  wire sch_done_ctrl_abort;
-  wire sch_again_q;
-  wire [5:0] sch_again_ses_q;
-  wire [2:0] sch_again_ctrl_q;
-  wire [31:0] sch_again_seq_q;
-  wire [31:0] sch_again_ack_q;
-  wire [47:0] sch_again_arp_mac_q;
-  wire [31:0] sch_again_arp_ip_q;
-  wire [N-1:0] sch_again_busy;
 
   bk_sch_ctrl u_ctrl (
       .clk                 (clk),
@@ -287,13 +280,6 @@ module bk_sch (
       .sch_tx_session      (sch_tx_session),
       .sch_done_kap_abort  (sch_done_kap_abort),
       .sch_done_session_d1 (sch_done_session_d1),
-      .sch_again_taken     (sch_again_taken),
-      .sch_done_ctrl_abort (sch_done_ctrl_abort),
-      .sch_tx_ctrl         (sch_tx_ctrl),
-      .sch_tx_seq          (sch_tx_seq),
-      .sch_tx_ctrl_ack     (sch_tx_ctrl_ack),
-      .sch_tx_arp_mac      (sch_tx_arp_mac),
-      .sch_tx_arp_ip       (sch_tx_arp_ip),
       .sch_ctrl_req        (sch_ctrl_req),
       .sch_ctrl_uses_rd    (sch_ctrl_uses_rd),
       .sch_ctrl_seq_q      (sch_ctrl_seq_q),
@@ -301,15 +287,7 @@ module bk_sch (
       .sch_fin_kap_f2      (sch_fin_kap_f2),
       .sch_fin_ses_f2      (sch_fin_ses_f2),
       .sch_fin_seq_q       (sch_fin_seq_q),
-      .sch_fin_ack_q       (sch_fin_ack_q),
-      .sch_again_q         (sch_again_q),
-      .sch_again_ses_q     (sch_again_ses_q),
-      .sch_again_ctrl_q    (sch_again_ctrl_q),
-      .sch_again_seq_q     (sch_again_seq_q),
-      .sch_again_ack_q     (sch_again_ack_q),
-      .sch_again_arp_mac_q (sch_again_arp_mac_q),
-      .sch_again_arp_ip_q  (sch_again_arp_ip_q),
-      .sch_again_busy      (sch_again_busy)
+      .sch_fin_ack_q       (sch_fin_ack_q)
   );
 
   // Two-level pick of the next frame
@@ -323,9 +301,7 @@ module bk_sch (
   wire sch_pick_touched;
   wire sch_l2_retx;
 
-  // A retransmission ranks above bk_con's control frames and the copy of an aborted one, which
-  // wait while one is pending
-  wire sch_again_go = sch_again_q && sch_run_q && !sch_block_new;
+  // A retransmission ranks above bk_con's control frames, which wait while one is pending
   wire sch_ctrl_go = sch_ctrl_req && !sch_block_new;
   wire sch_fin_go = sch_fin_cand && !sch_block_new;
 
@@ -364,9 +340,6 @@ module bk_sch (
       .sch_win_probe_ok      (sch_win_probe_ok),
       .sch_win_len           (sch_win_len),
       .sch_win_resend_len    (sch_win_resend_len),
-      .sch_again_req         (sch_again_go),
-      .sch_again_ses         (sch_again_ses_q),
-      .sch_again_seq         (sch_again_seq_q),
       .sch_ctrl_req          (sch_ctrl_go),
       .sch_ctrl_uses_rd      (sch_ctrl_uses_rd),
       .con_sch_ctrl_session  (con_sch_ctrl_session),
@@ -391,10 +364,9 @@ module bk_sch (
   // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
   // channel: its grant and done leave every session's frame counts alone. The grant ignores
   // the stale flag for a reply, which reads no session state.
-  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_again_go && !sch_ctrl_go &&
-      !sch_l2_retx && !sch_block_new;
-  wire sch_pick_fin_again = !sch_again_go && !sch_ctrl_go && !sch_l2_retx && !sch_pick_reply &&
-      sch_fin_go;
+  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_go && !sch_l2_retx &&
+      !sch_block_new;
+  wire sch_pick_fin_again = !sch_ctrl_go && !sch_l2_retx && !sch_pick_reply && sch_fin_go;
 
   // Events that change a session's state this cycle
   wire sch_done_ev = sch_done_valid_d1;
@@ -407,11 +379,9 @@ module bk_sch (
   wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
-      ((sch_dec_class_s5 != BK_SCH_CL_CTRL) && (sch_dec_class_s5 != BK_SCH_CL_AGAIN) &&
-          (sch_dec_class_s5 != BK_SCH_CL_REPLY) &&
+      ((sch_dec_class_s5 != BK_SCH_CL_CTRL) && (sch_dec_class_s5 != BK_SCH_CL_REPLY) &&
           (sch_una_moved[sch_tx_session] || sch_una_moving[sch_tx_session])) ||
-      (!sch_dec_retx && sch_block_new) ||
-      ((sch_dec_class_s5 == BK_SCH_CL_CTRL) && sch_again_q);
+      (!sch_dec_retx && sch_block_new);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
   assign sch_tx_valid = sch_dec_valid_s5 &&
@@ -420,7 +390,6 @@ module bk_sch (
   assign sch_grant = sch_tx_valid;
   wire sch_grant_reply = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_REPLY);
   assign sch_ctrl_taken = sch_tx_valid && (sch_dec_class_s5 == BK_SCH_CL_CTRL);
-  assign sch_again_taken = sch_tx_valid && (sch_dec_class_s5 == BK_SCH_CL_AGAIN);
 
   assign sch_rxp_rst_ready = sch_grant_reply;
   assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_STAGE);
@@ -462,7 +431,7 @@ module bk_sch (
   wire [31:0] sch_stg_rd = sch_rd[32*sch_stg_ses+:32];
   wire [8:0] sch_stg_cap_low = sch_win_cap[14*sch_stg_ses+:9];
   wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
-      !con_sch_ctrl_valid && !sch_again_q && !sch_block_new && !con_init_valid && !con_clear_valid &&
+      !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
       sch_stg_able[sch_stg_ses] && !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) &&
       (sch_stg_roomy[sch_stg_ses] || (ing_sch_stg_len <= sch_stg_cap_low)) &&
       (ing_sch_stg_len != 9'd0);
@@ -470,9 +439,8 @@ module bk_sch (
   // Take an early start on the same terms with a full MSS of window. A staging frame granted in
   // the same cycle takes precedence in the decision register.
   wire [5:0] sch_erl_ses = bat_sch_erl_session;
-  wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q && tx_idle &&
-      !sch_dec_valid_s5 && !con_sch_ctrl_valid && !sch_again_q && !sch_block_new &&
-      !con_init_valid &&
+  wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
+      tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
       !con_clear_valid && sch_erl_able[sch_erl_ses] &&
       !(bat_sch_valid && (bat_sch_session == sch_erl_ses));
 
@@ -567,17 +535,12 @@ module bk_sch (
         sch_tx_ctrl <= rxp_sch_rst_ack_en ? BK_CTRL_RST_ACK : BK_CTRL_RST;
         sch_tx_ctrl_ack <= rxp_sch_rst_ack;
       end else begin
-        if (sch_again_go) begin
-          sch_tx_ctrl <= sch_again_ctrl_q;
-          sch_tx_ctrl_ack <= sch_again_ack_q;
-        end else begin
-          sch_tx_ctrl <= !sch_pick_fin_again ? con_sch_ctrl_kind :
-              (sch_fin_kap_f2 ? BK_CTRL_KEEPALIVE : BK_CTRL_FIN);
-          sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
-        end
+        sch_tx_ctrl <= !sch_pick_fin_again ? con_sch_ctrl_kind :
+            (sch_fin_kap_f2 ? BK_CTRL_KEEPALIVE : BK_CTRL_FIN);
+        sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
       end
-      sch_tx_arp_mac <= sch_again_q ? sch_again_arp_mac_q : con_sch_ctrl_arp_mac;
-      sch_tx_arp_ip  <= sch_again_q ? sch_again_arp_ip_q : con_sch_ctrl_arp_ip;
+      sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
+      sch_tx_arp_ip  <= con_sch_ctrl_arp_ip;
     end
   end
 
@@ -588,7 +551,7 @@ module bk_sch (
       (sch_dec_class_s5 == BK_SCH_CL_FIN)) && (sch_tx_ctrl == BK_CTRL_FIN);
   assign sch_kap_taken = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_FIN) &&
       (sch_tx_ctrl == BK_CTRL_KEEPALIVE);
-  wire sch_grant_pre = sch_grant && !sch_grant_reply && abortable(sch_tx_kind);
+  wire sch_grant_pre = sch_grant && !sch_grant_reply && abortable(sch_tx_kind, sch_tx_ctrl);
 
   bk_sch_state u_state (
       .clk                   (clk),
@@ -690,7 +653,6 @@ module bk_sch (
       .sch_rollback_ev       (sch_rollback_ev),
       .sch_advance_max       (sch_advance_max),
       .sch_done_kap_abort    (sch_done_kap_abort),
-      .sch_done_ctrl_abort   (sch_done_ctrl_abort),
       .sch_done_pre          (sch_done_pre),
       .sch_rxp_rst_done      (sch_rxp_rst_done),
       .sch_rxp_rst_commit    (sch_rxp_rst_commit),
@@ -732,8 +694,8 @@ module bk_sch (
     end
   end
 
-  wire sch_abt_grant = sch_grant && abortable(sch_tx_kind);
-  wire sch_abt_done = tx_sch_done_valid && abortable(tx_sch_done_kind);
+  wire sch_abt_grant = sch_grant && abortable(sch_tx_kind, sch_tx_ctrl);
+  wire sch_abt_done = tx_sch_done_valid && abortable(tx_sch_done_kind, tx_sch_done_ctrl);
   reg sch_abt_wait_q;
   reg [1:0] sch_abt_held_q;
   reg [1:0] sch_abt_ended_q;
@@ -779,9 +741,9 @@ module bk_sch (
   genvar u;
   generate
     for (u = 0; u < N; u = u + 1) begin : g_status
-      assign sch_con_busy[u] = !sch_idle[u] || sch_again_busy[u];
+      assign sch_con_busy[u] = !sch_idle[u];
       assign sch_con_drained[u] = sch_open[u] && sch_win_drained[u] && sch_idle[u] &&
-          !sch_again_busy[u] && (sch_stale[3*u+:3] == 3'd0);
+          (sch_stale[3*u+:3] == 3'd0);
     end
   endgenerate
 

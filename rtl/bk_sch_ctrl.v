@@ -38,14 +38,6 @@ module bk_sch_ctrl (
     // aborted keepalive probe
     input  wire          sch_done_kap_abort,
     input  wire [   5:0] sch_done_session_d1,
-    // granted control frame, and the done of an aborted one that is sent again from its copy
-    input  wire          sch_again_taken,
-    input  wire          sch_done_ctrl_abort,
-    input  wire [   2:0] sch_tx_ctrl,
-    input  wire [  31:0] sch_tx_seq,
-    input  wire [  31:0] sch_tx_ctrl_ack,
-    input  wire [  47:0] sch_tx_arp_mac,
-    input  wire [  31:0] sch_tx_arp_ip,
     // bk_con's frame
     output wire          sch_ctrl_req,
     output wire          sch_ctrl_uses_rd,
@@ -55,16 +47,7 @@ module bk_sch_ctrl (
     output reg           sch_fin_kap_f2,
     output reg  [   5:0] sch_fin_ses_f2,
     output reg  [  31:0] sch_fin_seq_q,
-    output reg  [  31:0] sch_fin_ack_q,
-    // copy of the last control frame granted, pending once the frame was aborted
-    output reg           sch_again_q,
-    output reg  [   5:0] sch_again_ses_q,
-    output reg  [   2:0] sch_again_ctrl_q,
-    output reg  [  31:0] sch_again_seq_q,
-    output reg  [  31:0] sch_again_ack_q,
-    output reg  [  47:0] sch_again_arp_mac_q,
-    output reg  [  31:0] sch_again_arp_ip_q,
-    output wire [  63:0] sch_again_busy
+    output reg  [  31:0] sch_fin_ack_q
 );
 
   `include "bk_defs.vh"
@@ -121,7 +104,7 @@ module bk_sch_ctrl (
     end
   end
 
-  assign sch_ctrl_req = con_sch_ctrl_valid && sch_run_q && !sch_ctrl_ready_q && !sch_again_q &&
+  assign sch_ctrl_req = con_sch_ctrl_valid && sch_run_q && !sch_ctrl_ready_q &&
       (!sch_ctrl_uses_rd || sch_ctrl_seq_ok_q) &&
       ((con_sch_ctrl_kind != BK_CTRL_FIN) || (sch_ctrl_drained_q && sch_ctrl_seq_ok_q));
 
@@ -135,41 +118,6 @@ module bk_sch_ctrl (
   end
 
   assign sch_con_ctrl_ready = sch_ctrl_ready_q;
-
-  // Copy each control frame at its grant, since bk_con lets it go. Only the newest grant sits in
-  // bk_tx's header slot, where an abort can end a frame without payload, so an aborted control
-  // frame is always the one in the copy.
-  wire sch_again_clear = con_clear_valid && (con_clear_session == sch_again_ses_q) &&
-      (sch_again_ctrl_q != BK_CTRL_ARP_REPLY);
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_again_q <= 1'b0;
-      sch_again_ses_q <= 6'd0;
-      sch_again_ctrl_q <= BK_CTRL_SYN;
-      sch_again_seq_q <= 32'd0;
-      sch_again_ack_q <= 32'd0;
-      sch_again_arp_mac_q <= 48'd0;
-      sch_again_arp_ip_q <= 32'd0;
-    end else begin
-      if (sch_ctrl_taken || sch_again_taken) begin
-        sch_again_ses_q <= sch_tx_session;
-        sch_again_ctrl_q <= sch_tx_ctrl;
-        sch_again_seq_q <= sch_tx_seq;
-        sch_again_ack_q <= sch_tx_ctrl_ack;
-        sch_again_arp_mac_q <= sch_tx_arp_mac;
-        sch_again_arp_ip_q <= sch_tx_arp_ip;
-      end
-      if (sch_done_ctrl_abort) begin
-        sch_again_q <= 1'b1;
-      end else if (sch_again_taken || sch_again_clear) begin
-        sch_again_q <= 1'b0;
-      end
-    end
-  end
-
-  // Keep a session busy while its aborted frame waits to be sent again
-  wire sch_again_own = sch_again_q && (sch_again_ctrl_q != BK_CTRL_ARP_REPLY);
-  assign sch_again_busy = {{(N - 1) {1'b0}}, sch_again_own} << sch_again_ses_q;
 
   // Hold a keepalive probe that a retransmission aborted, since bk_con has let it go
   reg [N-1:0] sch_kap_again_q;

@@ -32,7 +32,6 @@ module bk_sch_done (
     output wire          sch_rollback_ev,
     output wire          sch_advance_max,
     output wire          sch_done_kap_abort,
-    output wire          sch_done_ctrl_abort,
     output wire          sch_done_pre,
     // reply RST done
     output wire          sch_rxp_rst_done,
@@ -145,11 +144,8 @@ module bk_sch_done (
   // An aborted keepalive probe sits below rd by design and rolls nothing back
   wire sch_done_kap = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_KEEPALIVE);
   assign sch_done_kap_abort = sch_done_live && !sch_done_commit_d1 && sch_done_kap;
-  assign sch_done_pre = (sch_done_kind_d1 != BK_FR_RETX);
-  // Control frames that bk_sch sends again from its copy, also of a session not yet open. The
-  // FIN and the keepalive probe are sent again by their own paths.
-  assign sch_done_ctrl_abort = sch_done_valid_d1 && !sch_done_commit_d1 &&
-      (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 != BK_CTRL_FIN) && !sch_done_kap;
+  assign sch_done_pre = (sch_done_kind_d1 == BK_FR_DATA) || (sch_done_kind_d1 == BK_FR_PROBE) ||
+      sch_done_spec || sch_done_early || sch_done_kap;
   assign sch_rollback_ev = sch_done_live && !sch_done_commit_d1 && sch_seq_below_rd && !sch_done_kap;
   assign sch_advance_max = sch_commit_ev && (sch_done_pay || sch_done_fin) && !sch_end_below_max;
 

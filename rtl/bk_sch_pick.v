@@ -39,10 +39,7 @@ module bk_sch_pick (
     input  wire [  63:0] sch_win_probe_ok,
     input  wire [ 895:0] sch_win_len,
     input  wire [ 895:0] sch_win_resend_len,
-    // copy of an aborted control frame, bk_con's frame and the FIN sent again, ahead of the pick
-    input  wire          sch_again_req,
-    input  wire [   5:0] sch_again_ses,
-    input  wire [  31:0] sch_again_seq,
+    // bk_con's frame and the FIN sent again, ahead of the pick
     input  wire          sch_ctrl_req,
     input  wire          sch_ctrl_uses_rd,
     input  wire [   5:0] con_sch_ctrl_session,
@@ -306,12 +303,7 @@ module bk_sch_pick (
     sch_pick_seq = con_sch_ctrl_seq;
     sch_pick_len = 14'd0;
     sch_pick_touched = sch_touched[con_sch_ctrl_session];
-    if (sch_again_req) begin
-      sch_pick_class = BK_SCH_CL_AGAIN;
-      sch_pick_session = sch_again_ses;
-      sch_pick_seq = sch_again_seq;
-      sch_pick_touched = 1'b0;
-    end else if (sch_ctrl_req) begin
+    if (sch_ctrl_req) begin
       if (sch_ctrl_uses_rd) begin
         sch_pick_seq = sch_ctrl_seq_q;
       end

@@ -1,7 +1,6 @@
 rtl/bk_toe.v
 rtl/bk_rst_sync.v
 rtl/bk_sync2.v
-rtl/bk_ses_copy.v
 rtl/bk_ram_1p.v
 rtl/bk_ram_1w1r.v
 rtl/bk_async_fifo.v
@@ -29,18 +28,10 @@ rtl/bk_sch_ctrl.v
 rtl/bk_sch_done.v
 rtl/bk_tx.v
 rtl/bk_tx_hdr.v
-rtl/bk_tx_pay.v
-rtl/bk_tx_out.v
-rtl/bk_tx_done.v
 rtl/bk_rtx.v
 rtl/bk_rtx_rd.v
 rtl/bk_rtx_tmr.v
 rtl/bk_rxp.v
-rtl/bk_rxp_parse.v
-rtl/bk_rxp_chk.v
-rtl/bk_rxp_match.v
-rtl/bk_rxp_ring.v
-rtl/bk_rxp_rst.v
 rtl/bk_rxp_opt.v
 rtl/bk_rxp_buf.v
 rtl/bk_trx.v

@@ -43,6 +43,7 @@ module bk_tx_hdr (
     output wire [  47:0] tx_hdr_pay_lead,
     output wire          tx_hdr_ip_ok,
     output wire          tx_hdr_csum_ok,
+    output wire          tx_hdr_psum_ok,
     // frame description
     output reg  [   2:0] tx_hdr_kind,
     output reg  [   2:0] tx_hdr_ctrl,
@@ -110,36 +111,31 @@ module bk_tx_hdr (
   localparam [15:0] IP_TCP_BYTES = IP_BYTES + BK_TX_TCP_BYTES[15:0];
   localparam [13:0] HDR_END = BK_TX_HDR_BYTES[13:0] - 14'd1;
   localparam [13:0] SYN_OPT_BYTES = BK_TX_SYN_OPT_BYTES[13:0];
-  // Add the length ahead of the kind decode, which selects among the sums. A SYN never has
-  // payload.
-  wire [15:0] tx_pay_ip_len = IP_TCP_BYTES + {2'b00, sch_tx_len};
-  wire [13:0] tx_pay_frame_end = HDR_END + sch_tx_len;
-  wire [15:0] tx_grant_ip_len = tx_grant_has_pay ? tx_pay_ip_len : (tx_grant_syn ? IP_TCP_BYTES +
-      {2'b00, SYN_OPT_BYTES} : IP_TCP_BYTES);
-  wire [13:0] tx_grant_frame_end = tx_grant_has_pay ? tx_pay_frame_end : (tx_grant_syn ? HDR_END +
-      SYN_OPT_BYTES : HDR_END);
+  wire [13:0] tx_grant_opt_bytes = tx_grant_syn ? SYN_OPT_BYTES : 14'd0;
+  wire [15:0] tx_grant_ip_len = IP_TCP_BYTES + {2'b00, tx_grant_opt_bytes} + {2'b00, tx_grant_len};
+  wire [13:0] tx_grant_frame_end = HDR_END + tx_grant_opt_bytes + tx_grant_len;
   wire [13:0] tx_latch_frame_end = HDR_END + tx_hdr_latch_len;
 
   // Header registers
-  reg tx_hdr_is_arp;
-  reg [47:0] tx_hdr_dst_mac;
-  reg [31:0] tx_hdr_remote_ip;
-  reg [15:0] tx_hdr_local_port;
-  reg [15:0] tx_hdr_remote_port;
-  reg [13:0] tx_hdr_mss;
-  reg [3:0] tx_hdr_wscale_opt;
-  reg [31:0] tx_hdr_rcv_wnd;
-  reg [3:0] tx_hdr_wscale;
-  reg [7:0] tx_hdr_flags;
-  reg tx_hdr_syn;
-  reg tx_hdr_arp_reply;
-  reg [47:0] tx_hdr_arp_mac;
-  reg [31:0] tx_hdr_arp_ip;
-  reg [15:0] tx_hdr_ip_len;
-  reg [15:0] tx_hdr_ip_id;
-  reg [15:0] tx_ip_id_next;
-  reg tx_ip_id_step_q;
-  reg [2:0] tx_hdr_age;
+  reg         tx_hdr_is_arp;
+  reg  [47:0] tx_hdr_dst_mac;
+  reg  [31:0] tx_hdr_remote_ip;
+  reg  [15:0] tx_hdr_local_port;
+  reg  [15:0] tx_hdr_remote_port;
+  reg  [13:0] tx_hdr_mss;
+  reg  [ 3:0] tx_hdr_wscale_opt;
+  reg  [31:0] tx_hdr_rcv_wnd;
+  reg  [ 3:0] tx_hdr_wscale;
+  reg  [ 7:0] tx_hdr_flags;
+  reg         tx_hdr_syn;
+  reg         tx_hdr_arp_reply;
+  reg  [47:0] tx_hdr_arp_mac;
+  reg  [31:0] tx_hdr_arp_ip;
+  reg  [15:0] tx_hdr_ip_len;
+  reg  [15:0] tx_hdr_ip_id;
+  reg  [15:0] tx_ip_id_next;
+  reg         tx_ip_id_step_q;
+  reg  [ 2:0] tx_hdr_age;
 
   // Count the IP ID a cycle after a frame takes it, so that the grant, which
   // arrives late, only sets the step flag. A frame taken in that cycle gets
@@ -199,7 +195,9 @@ module bk_tx_hdr (
       tx_hdr_ack <= tx_grant_ctrl ? sch_tx_ctrl_ack : tx_sel_rcv_nxt;
       tx_hdr_stamp <= tx_time_low;
       tx_hdr_has_pay <= tx_grant_has_pay;
-      tx_hdr_abortable <= (sch_tx_kind != BK_FR_RETX);
+      tx_hdr_abortable <= (sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_PROBE) ||
+          (sch_tx_kind == BK_FR_SPEC) || tx_grant_reply || tx_grant_early ||
+          ((sch_tx_kind == BK_FR_CTRL) && (sch_tx_ctrl == BK_CTRL_KEEPALIVE));
       tx_hdr_is_arp <= tx_grant_arp;
       tx_hdr_last_beat <= tx_grant_arp ? ARP_LAST_BEAT : tx_grant_frame_end[3+:BK_TX_BEAT_IDX_W];
       tx_hdr_last_bytes <= tx_grant_arp ? 4'd2 : {1'b0, tx_grant_frame_end[2:0]} + 4'd1;
@@ -320,26 +318,25 @@ module bk_tx_hdr (
     end
   end
 
-  // Add the payload sum once both halves are in. Register the sum first to keep the port off
-  // the carry chain, and the checksum is still ready a cycle before beat 5 of a frame read
-  // from bk_rtx hands the frame over.
+  // Add the payload sum once both halves are in, straight from the port when it is late
   reg         tx_psum_ok;
   reg  [15:0] tx_psum_q;
   reg         tx_csum_ok;
-  reg  [16:0] tx_final_q;
-  reg  [15:0] tx_final_inc_q;
+  reg  [15:0] tx_tcp_csum;
   wire        tx_hsum_ok = (tx_hdr_age >= 3'd4);
   wire        tx_psum_now = tx_hdr_psum_valid && !tx_psum_ok;
+  wire [15:0] tx_psum_use = tx_psum_ok ? tx_psum_q : tx_hdr_psum;
+  // Take the end-around carry by a select between the sum and the sum plus one
+  wire [16:0] tx_final_a = {1'b0, tx_tcp_hsum} + {1'b0, tx_psum_use};
+  wire [15:0] tx_final_a1 = tx_tcp_hsum + tx_psum_use + 16'd1;
+  wire [15:0] tx_final_b = tx_final_a[16] ? tx_final_a1 : tx_final_a[15:0];
 
-  // Register the sum and the sum plus one, and take the end-around carry by a select behind
-  // the registers, which keeps the select and the inversion off the adder's stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_psum_ok <= 1'b0;
-      tx_psum_q <= 16'd0;
-      tx_csum_ok <= 1'b0;
-      tx_final_q <= 17'd0;
-      tx_final_inc_q <= 16'd0;
+      tx_psum_ok  <= 1'b0;
+      tx_psum_q   <= 16'd0;
+      tx_csum_ok  <= 1'b0;
+      tx_tcp_csum <= 16'd0;
     end else if (tx_hdr_load) begin
       tx_psum_ok <= !tx_grant_has_pay;
       tx_psum_q  <= 16'd0;
@@ -349,17 +346,16 @@ module bk_tx_hdr (
         tx_psum_ok <= 1'b1;
         tx_psum_q  <= tx_hdr_psum;
       end
-      if (tx_hsum_ok && tx_psum_ok && !tx_csum_ok) begin
-        tx_csum_ok <= 1'b1;
-        tx_final_q <= {1'b0, tx_tcp_hsum} + {1'b0, tx_psum_q};
-        tx_final_inc_q <= tx_tcp_hsum + tx_psum_q + 16'd1;
+      if (tx_hsum_ok && (tx_psum_ok || tx_psum_now) && !tx_csum_ok) begin
+        tx_csum_ok  <= 1'b1;
+        tx_tcp_csum <= ~tx_final_b;
       end
     end
   end
-  wire [15:0] tx_tcp_csum = ~(tx_final_q[16] ? tx_final_inc_q : tx_final_q[15:0]);
 
   assign tx_hdr_ip_ok   = tx_hdr_is_arp || (tx_hdr_age >= 3'd3);
   assign tx_hdr_csum_ok = tx_csum_ok;
+  assign tx_hdr_psum_ok = tx_psum_ok;
 
   // Lay out the first 64 frame bytes
   reg [7:0] tx_frame_byte[0:63];

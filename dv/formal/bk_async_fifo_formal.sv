@@ -11,9 +11,8 @@ module bk_async_fifo_formal (
 );
 
   // Run the unbounded proof on two entries, where it closes in minutes. The
-  // pointer logic is the same at every power of two, the 8 and 16 entries of
-  // the MAC included, and two entries already wrap both pointer bits, fill,
-  // drain and jump back from every pointer value.
+  // pointer logic is the same at every width, and two entries already wrap
+  // both pointer bits, fill, drain and jump back from every pointer value.
   localparam integer WIDTH = 2;
 `ifdef BK_FORMAL_TWO_ENTRIES
   localparam integer DEPTH = 2;
@@ -81,7 +80,6 @@ module bk_async_fifo_formal (
   wire             wr_full;
   wire             rd_empty;
   wire [WIDTH-1:0] rd_data;
-  wire [WIDTH-1:0] rd_next_data;
   wire             wr_en = wr_want_q && !wr_full;
   wire             rd_en = rd_want_q && !rd_empty;
 
@@ -120,7 +118,6 @@ module bk_async_fifo_formal (
       .rd_flush      (!rd_run),
       .rd_en         (rd_en),
       .rd_data       (rd_data),
-      .rd_next_data  (rd_next_data),
       .rd_empty      (rd_empty),
       .rd_count      (rd_count),
       .rd_ptr_gray   (rd_ptr_gray),
@@ -206,13 +203,6 @@ module bk_async_fifo_formal (
   wire first_due = first_live && !first_read_q && rd_bin == first_index_q;
   wire second_due = second_live && !second_read_q && rd_bin == second_index_q;
 
-  // Note the entry behind the head, which the reader may look at from a
-  // count of two
-  wire [PTR_W-1:0] rd_bin_after = rd_bin + {{ADDR_W{1'b0}}, 1'b1};
-  wire rd_next_seen = rd_count >= 2;
-  wire first_next_due = first_live && !first_read_q && rd_bin_after == first_index_q;
-  wire second_next_due = second_live && !second_read_q && rd_bin_after == second_index_q;
-
   wire [PTR_W-1:0] wr_gray_step = wr_ptr_gray ^ wr_gray_last_q;
   wire [PTR_W-1:0] rd_gray_step = rd_ptr_gray ^ rd_gray_last_q;
 
@@ -263,20 +253,6 @@ module bk_async_fifo_formal (
     assert property (!(rd_en && second_due) || rd_data == MARK_SECOND);
     assert property (!(rd_en && rd_data == MARK_SECOND && first_live) || first_read_q);
   end
-
-  // Show each marked entry behind the head only in its own place. The
-  // unbounded proof on two entries leaves these to the bounded proofs, because
-  // they more than double its run time.
-`ifndef BK_FORMAL_TWO_ENTRIES
-  always @(posedge rd_clk) begin
-    assert property (!(rd_next_seen && rd_next_data == MARK_FIRST) ||
-                     (first_written_q && !first_read_q && rd_bin_after == first_index_q));
-    assert property (!(rd_next_seen && rd_next_data == MARK_SECOND) ||
-                     (second_written_q && !second_read_q && rd_bin_after == second_index_q));
-    assert property (!(rd_next_seen && first_next_due) || rd_next_data == MARK_FIRST);
-    assert property (!(rd_next_seen && second_next_due) || rd_next_data == MARK_SECOND);
-  end
-`endif
 
   // Step each Gray pointer one bit per cycle of its own clock
   always @* begin

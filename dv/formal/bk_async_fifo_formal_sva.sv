@@ -13,9 +13,6 @@ module bk_async_fifo_formal_sva #(
     input logic             wr_en,
     input logic             rd_en,
     input logic [      1:0] rd_data,
-    input logic [      1:0] rd_next_data,
-    input logic             rd_next_seen,
-    input logic [PTR_W-1:0] rd_bin_after,
     input logic [PTR_W-1:0] wr_ptr_gray,
     input logic [PTR_W-1:0] rd_ptr_gray,
     input logic [PTR_W-1:0] rd_bin,
@@ -30,8 +27,6 @@ module bk_async_fifo_formal_sva #(
     input logic [PTR_W-1:0] second_index_q,
     input logic             second_read_q,
     input logic             second_due,
-    input logic             first_next_due,
-    input logic             second_next_due,
     input logic             wr_jump_q,
     input logic             rd_jump_q
 );
@@ -63,21 +58,6 @@ module bk_async_fifo_formal_sva #(
 
   a_first_before_second :
   assert property (@(posedge rd_clk) rd_en && rd_data == MARK_SECOND && first_live |-> first_read_q);
-
-  // Marked entries behind the head in place
-  a_first_next_in_place :
-  assert property (@(posedge rd_clk) rd_next_seen && rd_next_data == MARK_FIRST
-                   |-> first_written_q && !first_read_q && rd_bin_after == first_index_q);
-
-  a_second_next_in_place :
-  assert property (@(posedge rd_clk) rd_next_seen && rd_next_data == MARK_SECOND
-                   |-> second_written_q && !second_read_q && rd_bin_after == second_index_q);
-
-  a_first_next_shown :
-  assert property (@(posedge rd_clk) rd_next_seen && first_next_due |-> rd_next_data == MARK_FIRST);
-
-  a_second_next_shown :
-  assert property (@(posedge rd_clk) rd_next_seen && second_next_due |-> rd_next_data == MARK_SECOND);
 
   // Own Gray pointers step one bit a cycle
   a_wr_gray_step :

@@ -4,11 +4,9 @@
 import argparse
 import concurrent.futures
 import csv
-import os
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
 
@@ -27,21 +25,6 @@ def classify(returncode, output):
     if SUMMARY_FAILED.search(output) or RUNTIME_FAILURE.search(output):
         return "killed"
     return "no-build"
-
-
-def run_make(command, timeout):
-    """Run one make in a process group of its own and return its exit code and
-    output, or None when it times out. The whole group is killed then, so that
-    no simulator or solver it started is left running."""
-    process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return None
-    return process.returncode, output
 
 
 def check_lines(table):
@@ -73,8 +56,6 @@ def main():
     parser.add_argument("--proofs", help="rows proved equivalent instead of tested, with the module to prove")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=1)
-    parser.add_argument("--make-jobs", type=int, default=0, help="JOBS of each mutant's build; its make's own if 0")
-    parser.add_argument("--first", default="", help="space-separated tests whose rows start first")
     parser.add_argument("--check-lines", action="store_true",
                         help="only check that every row's line holds its text, and exit")
     args = parser.parse_args()
@@ -103,12 +84,6 @@ def main():
     if not rows:
         sys.exit("mutants: no rows for the units given")
 
-    # Start the rows of the slowest tests first, so that none of them is left
-    # running alone at the end
-    first = args.first.split()
-    order = sorted(rows, key=lambda row: first.index(row["test"]) if row["test"] in first else len(first))
-    make_jobs = [f"JOBS={args.make_jobs}"] if args.make_jobs > 0 else []
-
     def run_one(row):
         """Build and test one mutant copy, returning its status."""
         copy = build / ("mutant" + row["id"])
@@ -134,26 +109,27 @@ def main():
         if row["id"] in proofs:
             module = proofs[row["id"]]
             print(f"mutant {row['id']}: {row['file']}:{number} proved at {module}", flush=True)
-            run = run_make(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}", *make_jobs,
-                            f"EQUIV_TOP={module}", f"EQUIV_CANDIDATE={copy / 'tree' / 'rtl'}",
-                            f"EQUIV_DIR={copy / 'equiv'}"], args.timeout)
-            if run is None:
+            try:
+                run = subprocess.run(["make", "-C", str(root), "equiv-tree", f"BUILD={copy / 'build'}",
+                                      f"EQUIV_TOP={module}", f"EQUIV_CANDIDATE={copy / 'tree' / 'rtl'}",
+                                      f"EQUIV_DIR={copy / 'equiv'}"],
+                                     capture_output=True, text=True, timeout=args.timeout)
+                (copy / "equiv.log").write_text(run.stdout + run.stderr)
+                status = "proved" if run.returncode == 0 else "unproved"
+            except subprocess.TimeoutExpired:
                 status = "timeout"
-            else:
-                (copy / "equiv.log").write_text(run[1])
-                status = "proved" if run[0] == 0 else "unproved"
             print(f"mutant {row['id']}: {status}", flush=True)
             return status
 
         # Run the row's test on the copy
         print(f"mutant {row['id']}: {row['file']}:{number} under {row['test']}", flush=True)
-        run = run_make(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}", *make_jobs],
-                       args.timeout)
-        if run is None:
+        try:
+            run = subprocess.run(["make", "-C", str(copy / "tree"), row["test"], f"BUILD={copy / 'build'}"],
+                                 capture_output=True, text=True, timeout=args.timeout)
+            status = classify(run.returncode, run.stdout + run.stderr)
+            (copy / "test.log").write_text(run.stdout + run.stderr)
+        except subprocess.TimeoutExpired:
             status = "timeout"
-        else:
-            status = classify(run[0], run[1])
-            (copy / "test.log").write_text(run[1])
         if status == "survived" and row["id"] in waived:
             status = "waived"
         elif status == "survived" and row["id"] in still_open:
@@ -164,8 +140,7 @@ def main():
         return status
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        statuses = dict(zip((row["id"] for row in order), pool.map(run_one, order)))
-    results = [(row, statuses[row["id"]]) for row in rows]
+        results = list(zip(rows, pool.map(run_one, rows)))
 
     with open(build / "results.tsv", "w") as handle:
         for row, status in results:

@@ -29,43 +29,28 @@ module bk_mac_sva (
     input logic        mac_run,
     input logic        tx_fifo_wr,
     input logic        tx_fifo_full,
-    input logic [ 3:0] tx_fifo_free,
-    input logic        tx_open_q,
     input logic        tx_fifo_rd,
     input logic        tx_fifo_empty,
-    input logic [ 3:0] tx_fifo_count,
+    input logic [ 4:0] tx_fifo_count,
     input logic        rx_fifo_wr,
     input logic        rx_fifo_full,
     input logic        rx_fifo_rd,
     input logic        rx_fifo_empty,
-    input logic [ 3:0] tx_wr_gray,
-    input logic [ 3:0] tx_rd_gray,
-    input logic [ 3:0] tx_wr_rd_gray,
-    input logic [ 3:0] tx_rd_wr_gray,
+    input logic [ 4:0] tx_wr_gray,
+    input logic [ 4:0] tx_rd_gray,
+    input logic [ 4:0] tx_wr_rd_gray,
+    input logic [ 4:0] tx_rd_wr_gray,
     input logic [ 4:0] rx_wr_gray,
     input logic [ 4:0] rx_rd_gray,
     input logic [ 4:0] rx_wr_rd_gray,
     input logic [ 4:0] rx_rd_wr_gray,
     input logic        tx_underrun_toggle,
-    input logic        tx_frame_open,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the flags are checked
-    input logic [69:0] tx_fifo_rdata,
-    input logic [69:0] tx_fifo_next
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        tx_frame_open
 );
 
   // Core-domain FIFO sides
   a_tx_write_not_full :
   assert property (@(posedge clk) disable iff (!rst_n) tx_fifo_wr |-> !tx_fifo_full);
-
-  // A frame's first beat enters with at most 5 beats waiting
-  a_tx_start_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   tx_fifo_wr && !tx_open_q |-> 4'd8 - tx_fifo_free <= 4'd5);
-
-  c_tx_start_at_room :
-  cover property (@(posedge clk) disable iff (!rst_n)
-                  tx_fifo_wr && !tx_open_q && tx_fifo_free == 4'd3);
 
   a_rx_read_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rx_fifo_rd |-> !rx_fifo_empty);
@@ -78,18 +63,7 @@ module bk_mac_sva (
   assert property (@(posedge mac_clk) disable iff (!mac_rst_n) rx_fifo_wr |-> !rx_fifo_full);
 
   a_tx_count_bound :
-  assert property (@(posedge mac_clk) disable iff (!mac_rst_n) tx_fifo_count <= 4'd8);
-
-  // Never start a frame whose second beat is its aborted last one
-  a_tx_cut_not_started :
-  assert property (@(posedge mac_clk) disable iff (!mac_rst_n)
-                   !tx_frame_open && tx_fifo_count >= 4'd2 && !tx_fifo_rdata[68] &&
-                   tx_fifo_next[69] && tx_fifo_next[68] |=> !tx_frame_open);
-
-  c_tx_cut_dropped :
-  cover property (@(posedge mac_clk) disable iff (!mac_rst_n)
-                  !tx_frame_open && tx_fifo_count >= 4'd2 && !tx_fifo_rdata[68] &&
-                  tx_fifo_next[69] && tx_fifo_next[68]);
+  assert property (@(posedge mac_clk) disable iff (!mac_rst_n) tx_fifo_count <= 5'd16);
 
   // Own Gray pointers step one bit at a time unless flushed
   a_tx_wr_gray_step :
@@ -132,13 +106,8 @@ module bk_mac_sva (
     return 5'(gray_to_bin(now) - gray_to_bin(previous)) <= 5'd3;
   endfunction
 
-  // Take the TX pointers, one bit narrower, modulo their own wrap
-  function automatic logic tx_seen_step_ok(input logic [3:0] now, input logic [3:0] previous);
-    return 4'(gray_to_bin({1'b0, now}) - gray_to_bin({1'b0, previous})) <= 4'd3;
-  endfunction
-
   a_tx_rd_seen_step :
-  assert property (@(posedge clk) disable iff (!rst_n) core_run |-> tx_seen_step_ok(
+  assert property (@(posedge clk) disable iff (!rst_n) core_run |-> seen_step_ok(
       tx_wr_rd_gray, $past(tx_wr_rd_gray)
   ));
 
@@ -148,7 +117,7 @@ module bk_mac_sva (
   ));
 
   a_tx_wr_seen_step :
-  assert property (@(posedge mac_clk) disable iff (!mac_rst_n) mac_run |-> tx_seen_step_ok(
+  assert property (@(posedge mac_clk) disable iff (!mac_rst_n) mac_run |-> seen_step_ok(
       tx_rd_wr_gray, $past(tx_rd_wr_gray)
   ));
 

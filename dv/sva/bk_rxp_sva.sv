@@ -34,7 +34,6 @@ module bk_rxp_sva (
     input wire [15:0] rxp_tx_rst_remote_port,
     // Internal
     input wire        rxp_ring_we,
-    input wire        rxp_ring_alloc_s1,
     input wire [12:0] rxp_ring_wr_q,
     input wire [12:0] rxp_ring_valwr_q,
     input wire [12:0] rxp_ring_rd_q,
@@ -42,11 +41,7 @@ module bk_rxp_sva (
     input wire        rxp_tail_en_s3,
     input wire        rxp_end_v,
     input wire        rxp_good_v,
-    input wire        rxp_desc_full_q,
-    input wire        rxp_desc_we,
-    input wire        rxp_syn_wait_v,
-    input wire        rxp_hold_q,
-    input wire [31:0] rxp_seq_q,
+    input wire        rxp_desc_full_v,
     input wire        rxp_reply_take_v,
     input wire [ 1:0] rxp_reply_count_q,
     input wire        rxp_reply_granted_q,
@@ -75,49 +70,9 @@ module bk_rxp_sva (
   a_ring_validated :
   assert property (@(posedge clk) disable iff (!rst_n) ring_valid <= ring_used);
 
-  // The descriptor FIFO is never written when full, and its registered full
-  // flag holds because writes are at least two cycles apart
-  a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_desc_we |-> !rxp_desc_full_q);
-  a_desc_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_desc_we |=> !rxp_desc_we);
-
-  // Count last beats taken and descriptors waiting for bk_trx
-  reg [1:0] last_taken_q;
-  reg [8:0] desc_waiting_q;
-  reg [2:0] hold_age_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_taken_q <= 2'd0;
-      desc_waiting_q <= 9'd0;
-      hold_age_q <= 3'd0;
-    end else begin
-      last_taken_q <= {last_taken_q[0], mac_rx_valid && mac_rx_last};
-      desc_waiting_q <= desc_waiting_q + {8'd0, rxp_desc_we} -
-          {8'd0, rxp_trx_valid && trx_rxp_ready};
-      hold_age_q <= rxp_hold_q ? hold_age_q + 3'd1 : 3'd0;
-    end
-  end
-
-  wire desc_none_ahead = desc_waiting_q == 9'd0;
-
-  // The verdict comes two cycles after the last beat is taken, and a good
-  // segment with nothing ahead of it is at bk_trx in the next cycle
-  a_verdict_two :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_end_v == last_taken_q[1]);
-  a_desc_three :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      last_taken_q[1] && rxp_good_v && !rxp_syn_wait_v && desc_none_ahead |=>
-      rxp_trx_valid && rxp_trx_seq == $past(rxp_seq_q) && rxp_trx_ptr[14:3] == $past(
-      rxp_ring_valwr_q[11:0]
-  ));
-
-  // A segment with SYN waits for its option walk five cycles at most
-  a_hold_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_age_q <= 3'd5);
-  a_hold_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_syn_wait_v |-> !rxp_hold_q);
+  // The descriptor FIFO is never written when full
+  a_desc_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_end_v && rxp_good_v |-> !rxp_desc_full_v);
 
   // Nothing becomes visible except through a good verdict
   a_ring_validate_only_good :
@@ -127,9 +82,9 @@ module bk_rxp_sva (
       rxp_end_v && rxp_good_v
   ));
 
-  // No payload word takes its address in a verdict cycle, so a rollback loses no later frame
+  // A verdict never meets a payload write, so a rollback loses no later frame
   a_verdict_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rxp_end_v && rxp_ring_alloc_s1));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rxp_end_v && rxp_ring_we));
   a_one_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(rxp_wr_en_s2 && rxp_tail_en_s3));
 
@@ -188,9 +143,7 @@ module bk_rxp_sva (
       rxp_tx_rst_remote_port
   ));
   a_reply_unmatched :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v |-> $past(
-      rxp_err_unmatched
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v |=> rxp_err_unmatched);
   a_reply_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rxp_reply_take_v |-> rxp_reply_count_q != 2'd2 || (sch_rxp_rst_done && sch_rxp_rst_commit));
@@ -226,11 +179,6 @@ module bk_rxp_sva (
   c_rollback_with_data :
   cover property (@(posedge clk) disable iff (!rst_n)
       rxp_end_v && !rxp_good_v && rxp_ring_wr_q != rxp_ring_valwr_q);
-  c_syn_hold :
-  cover property (@(posedge clk) disable iff (!rst_n) rxp_syn_wait_v);
-  c_desc_three :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      last_taken_q[1] && rxp_good_v && !rxp_syn_wait_v && desc_none_ahead);
   c_desc_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) rxp_trx_valid && !trx_rxp_ready);
 

@@ -46,11 +46,7 @@ module bk_sch_sva (
     input wire          sch_tx_lat_ok,
     input wire [  13:0] sch_tx_lat_len,
     input wire [   3:0] sch_dec_class_s5,
-    input wire          sch_reply_held_q,
-    input wire [   2:0] tx_sch_done_ctrl,
-    input wire          sch_again_q,
-    input wire [   5:0] sch_again_ses_q,
-    input wire [   2:0] sch_again_ctrl_q
+    input wire          sch_reply_held_q
 );
 
   `include "bk_defs.vh"
@@ -188,22 +184,6 @@ module bk_sch_sva (
     sch_tx_lat_valid && sch_tx_lat_ok |-> (sch_tx_lat_len != 14'd0) &&
         (sch_tx_lat_len <= con_mss[14*fifo_session[wr_ptr-2'd1]+:14]));
 
-  // An aborted control frame that bk_sch sends again is the one in its copy, and no copy is
-  // pending when it ends. The done is registered once in bk_sch before the copy is marked, so
-  // the copy is pending two cycles after the done.
-  wire ctrl_again_done = tx_sch_done_valid && !tx_sch_done_commit &&
-      (tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl != BK_CTRL_FIN) &&
-      (tx_sch_done_ctrl != BK_CTRL_KEEPALIVE);
-  a_again_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ctrl_again_done |=> ##1 sch_again_q && (sch_again_ses_q == $past(
-      tx_sch_done_session, 2
-  )) && (sch_again_ctrl_q == $past(
-      tx_sch_done_ctrl, 2
-  )));
-  a_again_single :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_again_done |-> !sch_again_q);
-
   // Coverage of the classes
   c_retx :
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_RETX));
@@ -213,8 +193,6 @@ module bk_sch_sva (
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_abort);
   c_erl_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_lat_valid && !sch_tx_lat_ok);
-  c_ctrl_again :
-  cover property (@(posedge clk) disable iff (!rst_n) ctrl_again_done);
   c_fin_again :
   cover property (@(posedge clk) disable iff (!rst_n)
     sch_rtx_commit_valid && sch_rtx_commit_fin && sch_rtx_commit_retx);

@@ -154,7 +154,10 @@ module bk_tx_sva (
         (tx_sch_done_ctrl == fifo_ctrl[rd_ptr]));
   a_done_aborted_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tx_sch_done_valid && !tx_sch_done_commit |-> tx_sch_done_kind != BK_FR_RETX);
+    tx_sch_done_valid && !tx_sch_done_commit |-> (tx_sch_done_kind == BK_FR_DATA) ||
+        (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC) ||
+        (tx_sch_done_kind == BK_FR_REPLY) || (tx_sch_done_kind == BK_FR_EARLY) ||
+        ((tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_KEEPALIVE)));
 
   // Bytes of each frame against what its done reports
   reg [13:0] frame_bytes;

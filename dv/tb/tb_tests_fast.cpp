@@ -577,19 +577,11 @@ void rto_during_speculation(Bench& bench, bool admit) {
                      "user rate", rounds, index);
             TB_CHECK(after - before == speculative.size(), "round %u: SPEC_ABORTS moved by %u, %zu frames aborted",
                      rounds, after - before, speculative.size());
-            // A frame cut inside its sequence number and padded to the minimum keeps only the leading bytes
-            auto seq_kept = [](const SeenFrame& frame, u32 want) {
-                if (frame.seq == want) return true;
-                if (frame.size > 64) return false;
-                for (int kept = 0; kept < 4; kept++)
-                    if (frame.seq == (kept ? want & (0xFFFFFFFFu << (8 * (4 - kept))) : 0u)) return true;
-                return false;
-            };
             for (size_t aborted : speculative)
                 TB_CHECK(!log.frames[aborted].tcp || log.frames[aborted].session < 0 ||
-                             seq_kept(log.frames[aborted], seq + 64) || seq_kept(log.frames[aborted], seq),
-                         "round %u: aborted frame of %zu bytes at seq %u, stream end %u", rounds,
-                         log.frames[aborted].size, log.frames[aborted].seq, seq + 64);
+                             log.frames[aborted].seq == seq + 64 ||
+                             log.frames[aborted].seq == seq,
+                         "round %u: aborted frame at seq %u, stream end %u", rounds, log.frames[aborted].seq, seq + 64);
         }
     }
     Report::get().note("%u of %u rounds had the speculative frame on the line just before the resend", overlapped,
@@ -1427,11 +1419,9 @@ void test_early_emit_window(Bench& bench) {
     log.on_frame = [&](const SeenFrame& frame) { tx_frames += !frame.aborted && frame.tcp && frame.session == 0; };
     u64 stream_bytes = 0;
     unsigned counts[3] = {0, 0, 0};
-    unsigned aborted_on_line = 0;
-    const char* names[3] = {"held by the window or aborted at the latch", "", "sent whole"};
+    const char* names[3] = {"held by the window", "aborted at the latch", "sent whole"};
 
-    // Returns 0 when the window held the batch back or its early frame was aborted at the latch, which the MAC
-    // drops because it is cut after beat 0, and 2 when the batch was sent whole
+    // Returns 0 when the window held the batch back, 1 when its early frame was aborted, 2 when sent whole
     auto run_round = [&](int offset) -> int {
         quiet(bench, 4);
         Peer::Connection* connection = bench.peer->current(0);
@@ -1466,9 +1456,10 @@ void test_early_emit_window(Bench& bench) {
         for (size_t i = from; i < log.frames.size(); i++) {
             const SeenFrame& frame = log.frames[i];
             if (frame.aborted) {
-                aborted_on_line++;
-                Report::get().fail("offset %+d: aborted frame of %zu bytes on the line, an early frame cut at the "
-                                   "latch after beat 0 must not start", offset, frame.size);
+                kind = 1;
+                TB_CHECK(frame.size >= 64, "offset %+d: aborted frame of %zu bytes", offset, frame.size);
+                TB_CHECK(frame.session < 0 || frame.session == 0, "offset %+d: aborted frame of session %d", offset,
+                         frame.session);
                 continue;
             }
             if (frame.session == 0 && frame.payload && first_good < 0) first_good = long(i);
@@ -1507,8 +1498,9 @@ void test_early_emit_window(Bench& bench) {
                            first_whole);
     }
     quiet(bench, 20);
-    Report::get().note("%u batches held by the window or aborted at the latch, %u sent whole, %u aborted frames "
-                       "on the line", counts[0], counts[2], aborted_on_line);
+    Report::get().note("%u batches held by the window, %u aborted at the latch, %u sent whole", counts[0],
+                       counts[1], counts[2]);
+    TB_CHECK(counts[1] > 0, "no round shrank the window between the early request and the latch");
     u32 spec_after = counter(bench, 0, kSpecAborts);
     u32 tx_after = counter(bench, 0, kTxSegments);
     TB_CHECK(spec_after == spec_before, "SPEC_ABORTS moved by %u for early frames", spec_after - spec_before);

@@ -208,7 +208,4 @@ localparam integer BK_THR_CHK_DELAY = 4;     // bk_ing check result after the de
 localparam integer BK_THR_LATENCY   = 10;    // verdict after the decision start
 localparam integer BK_RTX_SUM_LATENCY = 8;   // payload sum after a segment read is accepted
 localparam integer BK_RING_RD_LATENCY = 2;   // receive ring read data after the address
-// Session settings events from bk_csr: one register word of one session's
-// block, indexed by its byte offset / 4 (BK_SES_* in bk_regs.vh)
-localparam integer BK_SET_WORD_W    = 4;
 /* verilator lint_on UNUSEDPARAM */

@@ -5,19 +5,16 @@ localparam [31:0] BK_MAC_CRC_POLY = 32'hEDB88320;
 localparam [31:0] BK_MAC_CRC_INIT = 32'hFFFFFFFF;
 localparam [31:0] BK_MAC_CRC_RESIDUE = 32'hDEBB20E3;  // register after data and a good FCS
 
-// Async FIFOs. The transmit FIFO holds the pointer round trip of 8 MAC
-// cycles and no more, because every beat in it is line time ahead of an abort.
-localparam integer BK_MAC_TX_FIFO_DEPTH = 8;
-localparam integer BK_MAC_TX_FIFO_ADDR_W = 3;
-localparam integer BK_MAC_TX_START_MAX = 5;  // most beats waiting when a frame's first is taken
-localparam integer BK_MAC_RX_FIFO_DEPTH = 16;
-localparam integer BK_MAC_RX_FIFO_ADDR_W = 4;
+// Async FIFOs, both directions
+localparam integer BK_MAC_FIFO_DEPTH = 16;
+localparam integer BK_MAC_FIFO_ADDR_W = 4;
 localparam integer BK_MAC_TX_FIFO_W = 70;  // abort, last, bytes[3:0], data[63:0]
 localparam integer BK_MAC_RX_FIFO_W = 73;  // status[3:0], last, bytes[3:0], data[63:0]
 
-// Start a TX frame once its second beat is seen, or its last. The second
-// beat also covers a pointer capture that resolves a cycle late, and its
-// flags tell a frame cut after its first beat, which is dropped unsent.
+// Start a TX frame once this many beats are seen, or at once if the head
+// beat is a last beat. A core writing one beat per core cycle outruns the
+// line, so one beat would do; the second covers a pointer capture that
+// resolves a cycle late and costs at most one MAC cycle of latency.
 localparam integer BK_MAC_TX_START_BEATS = 2;
 
 // Frame geometry in 64-bit beats

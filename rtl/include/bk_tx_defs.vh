@@ -10,7 +10,6 @@ localparam integer BK_TX_SYN_OPT_BYTES = 8;
 localparam integer BK_TX_HDR_BYTES = 54;
 localparam integer BK_TX_PAY_BEAT = 6;  // first beat holding payload
 localparam integer BK_TX_BEAT_IDX_W = 11;  // beats of a 9,054-byte frame
-localparam integer BK_TX_BEAT1_WAIT = 7;  // cycles from an accepted segment read to beat 1
 
 // Ethernet and IP constants
 localparam [15:0] BK_TX_ETYPE_IP = 16'h0800;
@@ -47,5 +46,4 @@ localparam [3:0] BK_SCH_CL_FIN = 4'd6;
 localparam [3:0] BK_SCH_CL_STAGE = 4'd7;
 localparam [3:0] BK_SCH_CL_EARLY = 4'd8;
 localparam [3:0] BK_SCH_CL_REPLY = 4'd9;
-localparam [3:0] BK_SCH_CL_AGAIN = 4'd10;  // copy of an aborted control frame
 /* verilator lint_on UNUSEDPARAM */

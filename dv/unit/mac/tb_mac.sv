@@ -23,7 +23,6 @@ module tb_mac;
   class Frame;
     byte unsigned data[$];
     bit abort;
-    bit dropped;
     bit may_lose;
     bit stall;
     int stall_beat;
@@ -262,10 +261,8 @@ module tb_mac;
         tx_current = tx_pending.pop_front();
         tx_beat = 0;
         tx_stall_left = tx_current.stall_cycles;
-        // An aborted frame of at most two beats never reaches the line
-        tx_current.dropped = tx_current.abort && tx_current.data.size() <= 16;
-        if (!tx_current.dropped) tx_expect.push_back(tx_current);
-        if (tx_current.loop && !tx_current.dropped) begin
+        tx_expect.push_back(tx_current);
+        if (tx_current.loop) begin
           Frame echo;
           echo = new();
           padded(tx_current, echo.data);
@@ -306,7 +303,6 @@ module tb_mac;
   bit           gap_exact = 1'b0;
   bit           gap_skip = 1'b0;
   int           gap_checked = 0;
-  int           line_starts = 0;
   int           line_good = 0;
   int           line_poisoned = 0;
   int           line_cut = 0;
@@ -448,7 +444,6 @@ module tb_mac;
           end
         end else if (control && value == 8'hFB) begin
           check(lane == 0, "TX start outside lane 0");
-          line_starts++;
           check(xgmii_txd == 64'hD5555555555555FB && xgmii_txc == 8'h01, "TX preamble and SFD");
           if (line_gap >= 0) begin
             check(line_gap >= 12, $sformatf("TX gap of %0d characters", line_gap));
@@ -703,8 +698,7 @@ module tb_mac;
     wait_idle();
     expect_drained("TX lengths");
     check(dut.u_bk_mac_sva.underrun_count == 0, "no underrun in normal TX traffic");
-    $display("mac: TX lengths done, %0d good FCS on the line, %0d underruns", line_good,
-             dut.u_bk_mac_sva.underrun_count);
+    $display("mac: TX lengths done, %0d good FCS on the line", line_good);
 
     // Aborted frames
     $display("mac: TX aborts");
@@ -715,56 +709,6 @@ module tb_mac;
     end
     wait_idle();
     expect_drained("TX aborts");
-
-    // Send a lone aborted beat and frames cut after their first and second
-    // beats, some behind a good frame. The first two must leave no start
-    // character, with the aborted beat late or at once. A frame cut after its
-    // second beat must end with a poisoned FCS, padded to 60 bytes.
-    $display("mac: TX frames cut after their first and second beats");
-    for (int round = 0; round < 12; round++) begin
-      int   cut_beats = 1 + round % 3;
-      Frame ahead = new_frame(rnd_range(60, 400));
-      Frame cut = new_frame(8 * (cut_beats - 1) + rnd_range(1, 8));
-      Frame after = new_frame(rnd_range(60, 200));
-      int   starts_before;
-      int   ends_before;
-      cut.abort = 1'b1;
-      // Delay the aborted beat of a frame that must not start; a started
-      // frame would underrun instead
-      if (round >= 6 && cut_beats < 3) begin
-        cut.stall = 1'b1;
-        cut.stall_beat = cut_beats - 1;
-        cut.stall_cycles = rnd_range(1, 30);
-      end
-      wait_idle();
-      starts_before = line_starts;
-      ends_before = line_ends.size();
-      if (round % 2 == 0) tx_pending.push_back(ahead);
-      tx_pending.push_back(cut);
-      tx_pending.push_back(after);
-      wait_idle();
-      expect_drained("TX cut frames");
-      if (cut_beats < 3) begin
-        check(line_starts - starts_before == 1 + (round % 2 == 0), $sformatf(
-              "%0d-beat aborted frame (stall %0b) sent no start character, %0d starts",
-              cut_beats, cut.stall, line_starts - starts_before));
-      end else begin
-        check(line_starts - starts_before == 2 + (round % 2 == 0), $sformatf(
-              "frame cut after its second beat (stall %0b) started, %0d starts", cut.stall,
-              line_starts - starts_before));
-        if (line_ends.size() - ends_before == 2 + (round % 2 == 0)) begin
-          LineEnd cut_end = line_ends[ends_before+(round%2==0)];
-          check(cut_end.poisoned && !cut_end.good && cut_end.size == MIN_FRAME, $sformatf(
-                "frame cut after its second beat ends with a poisoned FCS at %0d bytes",
-                cut_end.size));
-        end else begin
-          check(1'b0, $sformatf("%0d line frames around a frame cut after its second beat",
-                                line_ends.size() - ends_before));
-        end
-      end
-      check(after.sent && dut.u_bk_mac_sva.underrun_count == 0,
-            "frame behind a cut frame sent without an underrun");
-    end
 
     // Back-to-back frames at the minimum gap
     $display("mac: TX back-to-back frames");
@@ -779,25 +723,6 @@ module tb_mac;
     expect_drained("TX back-to-back");
     check(gap_checked >= 40, $sformatf("%0d back-to-back gaps checked", gap_checked));
     check(dut.u_bk_mac_sva.underrun_count == 0, "no underrun in back-to-back traffic");
-    $display("mac: TX back-to-back done, %0d gaps checked, %0d underruns", gap_checked,
-             dut.u_bk_mac_sva.underrun_count);
-
-    // Short frames back to back, which the FIFO takes a first beat of only
-    // with room behind it, must still leave the minimum gap
-    $display("mac: TX back-to-back frames of 1 to 8 beats");
-    gap_exact = 1'b1;
-    gap_skip = 1'b1;
-    gap_checked = 0;
-    for (int i = 0; i < 96; i++) begin
-      tx_pending.push_back(new_frame(length_with_last(1 + (i / 3) % 8, rnd_range(1, 8))));
-    end
-    wait_idle();
-    gap_exact = 1'b0;
-    expect_drained("TX short back-to-back");
-    check(gap_checked >= 90, $sformatf("%0d short back-to-back gaps checked", gap_checked));
-    check(dut.u_bk_mac_sva.underrun_count == 0, "no underrun in short back-to-back traffic");
-    $display("mac: TX short back-to-back done, %0d gaps checked, %0d underruns", gap_checked,
-             dut.u_bk_mac_sva.underrun_count);
 
     // Latency from the first core beat to the start character
     $display("mac: TX latency on an idle line");

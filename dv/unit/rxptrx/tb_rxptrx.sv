@@ -938,59 +938,6 @@ module tb_rxptrx;
   int cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
 
-  // Measure cycles from a good segment's last beat to its descriptor at bk_trx, apart for the
-  // segments that found no descriptor ahead of them
-  typedef struct {
-    int  last_at;
-    bit  none_ahead;
-    bit  held;
-  } rxp_lat_t;
-  int rxp_last_at[$];
-  rxp_lat_t rxp_good_at[$];
-  int rxp_lat_min = 1 << 30;
-  int rxp_lat_max = 0;
-  int rxp_lat_count = 0;
-  int rxp_lat_free_min = 1 << 30;
-  int rxp_lat_free_max = 0;
-  int rxp_lat_free_count = 0;
-  int rxp_lat_held_max = 0;
-  int rxp_lat_held_count = 0;
-  logic rxp_desc_shown_q = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rxp_last_at.delete();
-      rxp_good_at.delete();
-      rxp_desc_shown_q <= 1'b0;
-    end else begin
-      rxp_lat_t entry;
-      int lat;
-      if (mac_rx_valid && mac_rx_last) rxp_last_at.push_back(cyc);
-      if (rxp_trx_valid && !rxp_desc_shown_q && rxp_good_at.size() != 0) begin
-        entry = rxp_good_at.pop_front();
-        lat = cyc - entry.last_at;
-        rxp_lat_count++;
-        if (lat < rxp_lat_min) rxp_lat_min = lat;
-        if (lat > rxp_lat_max) rxp_lat_max = lat;
-        if (entry.held) begin
-          if (entry.none_ahead) rxp_lat_held_count++;
-          if (entry.none_ahead && lat > rxp_lat_held_max) rxp_lat_held_max = lat;
-        end else if (entry.none_ahead) begin
-          rxp_lat_free_count++;
-          if (lat < rxp_lat_free_min) rxp_lat_free_min = lat;
-          if (lat > rxp_lat_free_max) rxp_lat_free_max = lat;
-        end
-      end
-      if (u_rxp.rxp_end_v && rxp_last_at.size() != 0) begin
-        entry.last_at = rxp_last_at.pop_front();
-        entry.none_ahead = rxp_good_at.size() == 0 && !rxp_trx_valid;
-        entry.held = u_rxp.rxp_syn_wait_v;
-        if (u_rxp.rxp_good_v) rxp_good_at.push_back(entry);
-      end
-      rxp_desc_shown_q <= rxp_trx_valid && !trx_rxp_ready;
-    end
-  end
-
   // Pulse an RTO rewind and check the congestion state it leaves
   task automatic rto_in_recovery(int s, bit busy);
     logic [31:0] mss = {18'd0, ses_mss[s]};
@@ -1134,11 +1081,11 @@ module tb_rxptrx;
   reply_t reply_sent[$];
   int reply_done_at[$];
 
-  // When asked, end the granted head in the cycle the next unmatched segment is offered to the
-  // queue, so that a full register takes it in the cycle its head leaves
+  // When asked, end the granted head in the verdict cycle of the next unmatched segment, so
+  // that a full register takes it in the cycle its head leaves
   assign sch_rxp_rst_ready = reply_ready_q;
   assign sch_rxp_rst_done = reply_done_q ||
-      (reply_done_at_verdict && u_rxp.rxp_reply_granted_q && u_rxp.rxp_reply_cand_v);
+      (reply_done_at_verdict && u_rxp.rxp_reply_granted_q && u_rxp.rxp_bad_unmatched_v);
 
   // RFC 9293 section 3.10.7.1, CLOSED state
   function automatic void expect_reply(seg_c sg);
@@ -2193,16 +2140,6 @@ module tb_rxptrx;
     end
 
     compare_counts("phase 7");
-
-    $display("rxptrx: last beat taken to descriptor at bk_trx: %0d to %0d cycles over %0d segments",
-             rxp_lat_min, rxp_lat_max, rxp_lat_count);
-    $display("rxptrx: with no descriptor ahead and no option walk to wait for: %0d to %0d cycles over %0d segments",
-             rxp_lat_free_min, rxp_lat_free_max, rxp_lat_free_count);
-    $display("rxptrx: with SYN held for the option walk and nothing ahead: at most %0d cycles over %0d segments",
-             rxp_lat_held_max, rxp_lat_held_count);
-    check(rxp_lat_free_count > 100 && rxp_lat_free_max <= 3, $sformatf(
-          "a segment with nothing ahead reaches bk_trx within 3 cycles of its last beat (%0d to %0d, %0d)",
-          rxp_lat_free_min, rxp_lat_free_max, rxp_lat_free_count));
 
     $display("rxptrx: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "rxptrx: failures");

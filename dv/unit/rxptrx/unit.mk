@@ -1,8 +1,6 @@
 # Receive parser and receive state unit test
 
-UNIT_RTL_rxptrx := $(BK_ROOT)/rtl/bk_rxp.v $(BK_ROOT)/rtl/bk_rxp_parse.v $(BK_ROOT)/rtl/bk_rxp_chk.v \
-	$(BK_ROOT)/rtl/bk_rxp_match.v $(BK_ROOT)/rtl/bk_rxp_ring.v $(BK_ROOT)/rtl/bk_rxp_rst.v \
-	$(BK_ROOT)/rtl/bk_rxp_opt.v $(BK_ROOT)/rtl/bk_rxp_buf.v \
+UNIT_RTL_rxptrx := $(BK_ROOT)/rtl/bk_rxp.v $(BK_ROOT)/rtl/bk_rxp_opt.v $(BK_ROOT)/rtl/bk_rxp_buf.v \
 	$(BK_ROOT)/rtl/bk_trx.v $(BK_ROOT)/rtl/bk_trx_seg.v \
 	$(BK_ROOT)/rtl/bk_ram_1w1r.v
 RXPTRX_BUILD := $(BUILD)/rxptrx

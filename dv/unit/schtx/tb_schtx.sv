@@ -335,6 +335,7 @@ module tb_schtx;
   int frames_seen = 0;
   int aborted_seen = 0;
   int last_first_beat = 0;
+  bit cur_early = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -343,16 +344,16 @@ module tb_schtx;
       cur_frame.bytes.delete();
     end else begin
       if (tx_mac_valid && mac_tx_ready) begin
-        // Beat 1 of a frame read from bk_rtx waits for its read, and of an early frame for
-        // the latch, by design, so that gap is not a stall
+        // Beat 0 of an early frame waits for the latch by design, so that gap is not a stall
         if (in_frame && mac_ready_pct == 100 && cycle - last_beat_cycle - 1 > max_gap &&
-            cur_frame.bytes.size() != 8) begin
+            !(cur_early && cur_frame.bytes.size() == 8)) begin
           max_gap = cycle - last_beat_cycle - 1;
         end
         last_beat_cycle = cycle;
         if (!in_frame) begin
           cur_frame.bytes.delete();
           cur_frame.first_cycle = cycle;
+          cur_early = (cycle == erl_grant_cycle + 1);
           last_first_beat = cycle;
           in_frame = 1;
         end
@@ -1303,25 +1304,16 @@ module tb_schtx;
     lat = cycle - t0;
     $display("schtx: closed batch to grant on an idle session: %0d cycles", lat);
     check(lat <= 4, "scheduler latency within 4 cycles");
-    // Beat 0 of a frame read from bk_rtx leaves while its read is in flight, and beat 1
-    // waits for the read to be accepted for BK_TX_BEAT1_WAIT cycles
+    // A frame with payload starts once its payload sum is in, so that the line
+    // never waits between header and payload; count from that sum
     t0 = cycle;
-    t1 = -1;
-    while (!(tx_mac_valid && mac_tx_ready)) begin
-      @(posedge clk);
-      if (tx_rtx_seg_valid && rtx_tx_seg_ready) t1 = cycle;
-    end
-    lat = cycle - t0;
-    $display("schtx: grant to first beat: %0d cycles", lat);
-    check(lat <= 3, "beat 0 of a frame read from bk_rtx within 3 cycles of its grant");
-    while (t1 < 0) begin
-      @(posedge clk);
-      if (tx_rtx_seg_valid && rtx_tx_seg_ready) t1 = cycle;
-    end
-    @(posedge clk);
+    while (!rtx_tx_sum_valid) @(posedge clk);
+    t1 = cycle;
     while (!(tx_mac_valid && mac_tx_ready)) @(posedge clk);
-    $display("schtx: read accepted to beat 1: %0d cycles", cycle - t1);
-    check(cycle - t1 == BK_TX_BEAT1_WAIT + 1, "beat 1 follows the accepted read by the set wait");
+    lat = cycle - t1;
+    $display("schtx: grant to first beat: %0d cycles, payload sum to first beat: %0d cycles", cycle - t0,
+             lat);
+    check(lat <= 2, "segment builder latency within 2 cycles of the payload sum");
     wait_quiet(2000);
 
     for (int r = 0; r < 40; r++) begin
@@ -1718,10 +1710,9 @@ module tb_schtx;
       check(erl_txlat_cycle == d + 2, "latch reaches bk_tx at D+2");
       check(erl_read_cycle == d + 3, $sformatf("segment read accepted at D+3 (D+%0d)", erl_read_cycle - d));
       check(erl_sum_cycle == d + 3 + BK_RTX_SUM_LATENCY, "payload sum at D+11");
-      check(erl_beat_cycle[1] == d + 3 + BK_TX_BEAT1_WAIT + 1,
-            $sformatf("beat 1 at D+11 (D+%0d)", erl_beat_cycle[1] - d));
-      check(erl_beat_cycle[6] != -1 && erl_beat_cycle[6] <= d + 18,
-            $sformatf("beat 6 by D+18 (D+%0d)", erl_beat_cycle[6] - d));
+      check(erl_beat_cycle[1] == d + 13, $sformatf("beat 1 at D+13 (D+%0d)", erl_beat_cycle[1] - d));
+      check(erl_beat_cycle[6] != -1 && erl_beat_cycle[6] <= d + 20,
+            $sformatf("beat 6 by D+20 (D+%0d)", erl_beat_cycle[6] - d));
       for (int k = 2; k < 6; k++)
         check(erl_beat_cycle[k] == erl_beat_cycle[k-1] + 1, "header beats 1 to 5 back to back");
       check(erl_committed == 1 && erl_other_grants == 0, "early frame committed alone");

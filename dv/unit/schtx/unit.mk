@@ -2,7 +2,7 @@
 
 UNIT_RTL_schtx := $(BK_ROOT)/rtl/bk_sch.v $(BK_ROOT)/rtl/bk_sch_win.v $(BK_ROOT)/rtl/bk_sch_state.v \
   $(BK_ROOT)/rtl/bk_sch_pick.v $(BK_ROOT)/rtl/bk_sch_ctrl.v $(BK_ROOT)/rtl/bk_sch_done.v $(BK_ROOT)/rtl/bk_tx.v \
-  $(BK_ROOT)/rtl/bk_tx_hdr.v $(BK_ROOT)/rtl/bk_tx_pay.v $(BK_ROOT)/rtl/bk_tx_out.v $(BK_ROOT)/rtl/bk_tx_done.v
+  $(BK_ROOT)/rtl/bk_tx_hdr.v
 SCHTX_TB := $(BK_ROOT)/dv/unit/schtx/tb_schtx.sv
 SCHTX_TB_PORTS := $(BK_ROOT)/dv/unit/schtx/tb_sch_ports.svh
 SCHTX_SVA := $(BK_ROOT)/dv/sva/bk_sch_sva.sv $(BK_ROOT)/dv/sva/bk_sch_done_sva.sv \

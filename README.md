@@ -64,13 +64,13 @@ where the known issues say otherwise.
   data and probe classes, round-robin across 64 sessions in a two-level pick,
   a send window of min(peer window, cwnd), and commits at the last unaborted
   beat. Retransmissions rank above every other class.
-- Retransmission preemption: a resend or rewind request aborts every frame on
-  its way to the line but another retransmission, the resending session's own
+- Retransmission preemption: a resend or rewind request aborts a new-data,
+  early, staging or window-probe frame, a keepalive probe and a RST for a
+  segment of no session on its way to the line, the resending session's own
   staging frame included. The aborted frame ends with a poisoned FCS and its
   terminate and consumes no sequence space. Its bytes leave later from the
-  partition in stream order, and an aborted pure ACK, probe, control frame,
-  ARP frame or RST is sent again. Nothing else is granted while a
-  retransmission waits. A retransmission never aborts another one.
+  partition in stream order, and an aborted probe or RST is sent again. A
+  retransmission never aborts another one.
 - Segments built from header fields with both checksums, and payload sums from
   16-bit prefix sums per 32-byte row of the retransmission buffer.
 - A 256 KiB retransmission buffer with 4 KiB to 256 KiB partitions, ACKs at
@@ -112,20 +112,12 @@ where the known issues say otherwise.
 - A 25G MAC with the shared-register CRC and async FIFOs. The flush handshake
   between the clock domains (bk_mac_flush) restarts in both domains on a reset
   of either, and a frame cut by either reset is padded to 60 bytes and ends
-  with a poisoned FCS and its terminate, as does a transmit underrun. The
-  transmit FIFO holds 8 beats, the pointer round trip, and takes a frame's
-  first beat only while at most 5 beats wait, so one frame's tail at most lies
-  ahead of a cut frame. A frame cut after its first beat is dropped without
-  reaching the line. After
+  with a poisoned FCS and its terminate, as does a transmit underrun. After
   a MAC reset a frame whose start character arrives from the third MAC cycle
   on is received, and one that started earlier is dropped and counted once in
   MAC_RX_OVERFLOW.
 - A register block with counters, interrupts and indirect table access, and a
   C header in `sw/bk_toe_regs.h`.
-- A receive path that hands a segment to the receive state 3 core cycles
-  after its last beat, and a segment builder that sends a frame's first beat
-  2 cycles after its grant, with no path from an input to an output of
-  either.
 
 ## Building and testing
 
@@ -137,29 +129,12 @@ packages it needs. It runs:
 | `make lint` | Verilator `-Wall` and slang on the shipped file list `rtl/bk_toe.f` |
 | `make test` | the unit testbenches, then the top-level harness with its measurements |
 | `make elab` | the synthesis front end reads the design under chip rules: no latch, loop, undriven or multiply driven net |
-| `make coverage` | line and branch coverage of the unit testbenches and sixteen top-level tests, merged, and the cover points |
+| `make coverage` | the unit and top-level tests again with line and branch coverage, merged, and the cover points |
 | `make formal` | proofs of the async FIFO, with and without resets (unbounded with resets on two entries, bounded at 48 steps on four), and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
-`make ci` starts the proofs first, on up to half its jobs and at normal
-priority, because the bounded FIFO proof with resets (1,155 s) is the longest
-single step. The other checks run side by side below them at nice 10, the
-deliberate test bugs first, on three quarters of the jobs with the top-level
-rows ahead of the rest. The top level is built once, with coverage on:
-`test-top` runs every test on that build, and the coverage run takes its
-sixteen tests from that run. Each unit testbench but that of `schtx`, whose
-checks differ with coverage on, also runs once, with coverage on, for the
-tests and the coverage run alike. Each part logs to `build/ci`,
-and the run ends with the verdict lines of every check.
-
-On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, when the
-deliberate test bugs ran two at a time and ended last. With the present
-schedule it took 69 minutes (4,140 s) on commit `bfe428d`, on an otherwise
-idle machine, and failed there: the scheduler testbench failed on the
-coverage run's seed with the session settings events, which have been taken
-out since, and the equivalence proof of deliberate test bug 13 ran out of its
-900 s budget, which is now 1,800 s. The top-level tests ended last, after
-4,140 s. The later commits were not run through `.ci/run` as a whole.
+On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, with the four
+formal proofs running side by side, over the aim of about half an hour.
 
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
 recovery, link and connections, scale and range ends). Tests that fail on the
@@ -188,10 +163,10 @@ order-to-wire path and the retransmission start.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Order latency, speculation off | at most 45 ns | 42.35 ns worst over 24 orders, 12 in each phase of the decision cycle (24.4 core cycles), met | `make measure-latency` |
-| Order latency, speculation on | at most 32 ns | 26.62 ns worst over 24 orders (15.3 core cycles), met | `make measure-latency` |
+| Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
+| Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 96.00 ns on seed 1 (126 samples), after the RTO expiry behind a control frame, met. The test takes the RTO trigger as the original's start character plus the RTO, earlier than the timer's deadline by the time from that start to the commit, so its RTO samples are longer than the cycle table counts. `retx-behind-ack` and `rst-retx-abort` pass, and five of the six `preempt-*` tests keep their resends within 100 ns | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame, met. The test does not sample the three placements that miss by construction (known issues) | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
@@ -204,30 +179,30 @@ order-to-wire path and the retransmission start.
 | Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived, none open, met | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
-The order latency, line and retransmission figures were measured on seed 1 by
-`make test-top` on the RTL of commit `4f8a211`, whose later commits change only
-documents. The bucket figures, the soak seeds 4 to 16, the coverage, the
-cover points and the deliberate test bugs are those of commit `13bda74` and
-`.ci/run` on `e8e7c27`, and were not measured again. The synthesis, netlist
-and layout figures name their commits, whose unit RTL is that of `13bda74`
-(see `doc/implementation.rst`), and no synthesis or layout was run on the
-present RTL. The unit testbenches print their own figures, for example the
-MAC's transmit latency of 4.72 to 5.61 MAC cycles (`make test-mac`) and 7.76
-bytes a cycle through `bk_vrx` (`make test-vrx`).
+The latency, line, bucket and retransmission figures and the soak seeds were
+measured by the make targets named, on seed 1 unless stated, on commit
+`13bda74`, and `.ci/run` on `e8e7c27` gave the same test results. The
+coverage, cover points and deliberate test bugs are those of that `.ci/run`.
+The synthesis, netlist and layout figures name their commits, whose unit RTL
+is that of `13bda74` (see `doc/implementation.rst`). The commits after
+`13bda74` change the testbench's shared helpers, the counter proof's wrapper,
+the layout settings and the documents, not the RTL. The unit testbenches print their own figures, for
+example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
+(`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
 
 ## Release status
 
 Release 1.0 is not declared. The release runs were made on the RTL of commit
-`13bda74`, and the present RTL, which shortens the retransmission path and
-preempts every frame but a retransmission, has had none of them but the
-top-level and unit tests: no synthesis, layout, netlist run or soak beyond
-seeds 1 to 3. The core clock missed 575 MHz on `13bda74` by 169.2 ps, nine of
-the twelve units missed timing in their layouts, and the restructure of
-per-session state that both need is not built. A RST for a segment of no
-session can be lost at a MAC reset (`rst-mac-reset-retx`), and an ARP reply
-can be cut twice by resends (`preempt-arp-reply`). None of the known issues
-corrupts or loses order or response data or hangs a session. Each miss is in
-the known issues below.
+`13bda74`: `.ci/run` on `e8e7c27`, `make soak` on seeds 1 to 16, `make
+model`, `make synth` and the layout of each unit by `make pnr-UNIT` (on RTL
+equal to that of `13bda74`, see the table above). Every test of the suite but
+three passes, but the core clock misses 575 MHz in synthesis by 169.2 ps, nine
+of the twelve units miss timing in their layouts, and the retransmission start
+misses 100 ns by construction in three placements after the third duplicate
+ACK, which `retx-behind-ack` and `rst-retx-abort` show. A RST for a segment of
+no session can be lost at a MAC reset (`rst-mac-reset-retx`). None of the
+known issues corrupts or loses order or response data or hangs a session. Each miss is
+in the known issues below.
 
 ## Known issues
 
@@ -253,13 +228,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   budget of the constraints only bk_mac, bk_rxp, bk_trx, bk_vrx and bk_csr
   meet. bk_sch (-801.6 ps), bk_ing (-445.5 ps) and bk_tx (-439.6 ps) miss on
   paths from port to port, and bk_bat (-314.1 ps), bk_rtx (-148.6 ps),
-  bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path was
+  bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path is
   its reject event of a speculative order, `tx_sch_rej_valid`, which a gate
-  drove from the input `ing_tx_vrd_valid`. With no path from an input of
-  bk_tx to its outputs, bk_tx alone (its two runs of `make synth-units`, on `f3e74da`)
-  meets between registers (+182.4 ps) and to its outputs (+205.4 ps), and
-  misses by 94.9 ps from its inputs, on the rotation of a first row by
-  `rtx_tx_row_skip`.
+  drives from the input `ing_tx_vrd_valid`.
 - Layout, unit by unit (`make pnr-UNIT`, on RTL equal to that of `13bda74`):
   every unit routes with every net routed and no router violation, but only
   bk_mac, bk_vrx and bk_trx meet setup and hold at both corners. The
@@ -279,77 +250,56 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   bk_ing, bk_rtx and bk_con only one way (each power-up of the netlist acts as one of
   the RTL), because the check from reset found a constant or unreset bit or
   gave no answer within 1,800 s.
-- The retransmission start is counted cycle by cycle in Retransmission start
-  in `doc/microarchitecture.rst`, for every kind of frame that can hold the
-  line, and every row comes to at most 95 ns but a second session's resend
-  behind a first one. Those counts are budgets worked by hand. `make
-  measure-retx` samples the rows of an idle line, new data, staging frames,
-  pure ACKs and control frames. `make measure-retx-rows`, which samples
-  every row from both triggers with the trigger swept across both clocks'
-  phases on seeds 1 to 4, takes about 50 minutes a seed and was not run on
-  this RTL. It is not part of CI.
+- The retransmission start does not hold 100 ns by construction after the
+  third duplicate ACK in three placements (Retransmission start in
+  `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
+  the MAC's transmit FIFO takes ahead of an abort. A long frame of another
+  session that the abort cannot shorten puts the resend at up to 102.26 ns, a
+  RST or keepalive probe cut after its first beat behind such a frame at up
+  to 126.12 ns, and a pure ACK, control frame or ARP frame queued behind it,
+  which is not aborted, at up to 130.42 ns. After the RTO deadline every
+  placement holds, the worst at 97.57 ns. `make measure-retx` samples none of
+  the three. `retx-behind-ack` fails on the third, with resends 107.52 to
+  128.00 ns after the third duplicate ACK in each of its 26 rounds (seed 1).
 - A retransmission never aborts another one, so when two sessions retransmit
-  within a few nanoseconds of each other the second starts up to about 562 ns
-  after its trigger behind a first resend of 1,460 bytes (review row R-47). The interface gives
+  within a few nanoseconds of each other the second starts up to about 560 ns
+  after its trigger behind a first resend of 1,460 bytes. The interface gives
   this as the one case in which the 100 ns does not hold.
-- `rst-mac-reset-retx` fails. A RST for no session due 7.5 or 10 ns after
-  `mac_rst_n` falls, with session 0's resend due, is never sent, in 3 of the
+- `rst-retx-abort` fails. In 2 of its 34 rounds (seed 1) the resend starts
+  101.76 ns after the RTO deadline as the harness takes it (the original's
+  start character plus the RTO). A RST for no session waits behind a long
+  frame whose last beat bk_mac takes just before the rewind, so bk_tx has
+  already sent the RST's first beat when the abort comes, and the cut RST
+  holds the line for 28.16 ns after the long frame's tail. A trace of those
+  rounds puts the timer's own deadline 14.4 to 15.3 ns after the harness's,
+  and the resend 86.4 to 87.4 ns after it. The cycle table gives this
+  placement at most 93.27 ns after the RTO deadline and 126.12 ns after the
+  third duplicate ACK (review row R-44), which misses for the reason of the
+  long-frame rows above. The harness also cannot see the timer's deadline,
+  and counts a RST cut after its first beat as one that waited. The test's
+  other checks pass.
+- `rst-mac-reset-retx` fails. A RST for no session due 7.5 ns after
+  `mac_rst_n` falls, with session 0's resend due, is never sent, in 2 of the
   9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
   interface says it is sent once the MAC is up (review row R-35). The SYN is
   counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
-  The cause is known: bk_mac takes the RST's beats between the fall of
-  `mac_rst_n` and the fall of the MAC's up flag, the flush drops them, and
-  bk_tx still reports a commit. A fix in bk_sch that hands the RST back to
-  bk_rxp when the up flag falls within 10 cycles of its done passed this
-  test, but its wait let long frames go ahead of the next RST reply, which
-  `rst-unmatched` caught, so it was taken out.
-- `preempt-arp-reply` fails. In 4 of its rounds (seed 1) the ARP reply is
-  cut twice, by the resend's request and again later, and in one round the
-  resend starts 101.76 ns after the RTO deadline. The other five `preempt-*`
-  tests pass, so a pure ACK, a SYN, FIN or RST of a session and an ARP
-  request are aborted, sent again once and leave the resend within 100 ns.
-  The cause was not found.
-- The move of per-session state into tables with events between units is
-  not yet built. Session settings sent from bk_csr as events, with a copy of
-  each unit's fields inside the unit and the whole row sent at open, were
-  built, but with them the scheduler testbench failed on the seed of the
-  coverage run (rd passed the closed boundary in random traffic with loss),
-  the cause was not found, and they were taken out again. The units still
-  read bk_csr's settings as arrays of 64 entries, bk_trx's state (snd_una,
-  snd_wnd, cwnd, rcv_nxt), bk_sch's snd_max and bk_con's state, MSS, window
-  scales and next-hop MAC still cross between units as such arrays, bk_sch
-  still evaluates every session's window in parallel, and bk_rtx's pointers
-  and timers are still built once per session. `make synth` was not run on
-  this RTL, so the core clock figure above is that of `13bda74`.
-- Files of more than about 600 lines of logic: bk_con, bk_csr, bk_ing,
-  bk_rtx, bk_rtx_tmr, bk_trx and bk_vrx.
-- bk_sch still has paths from its inputs to its outputs (`sch_tx_valid`,
-  `sch_ing_stg_grant`, `sch_bat_erl_grant` and `sch_rxp_rst_ready` from
-  `tx_sch_ready`, `con_init_*`, `con_clear_*` and `trx_snd_una`, -791.3 ps
-  in its `ports` run), which `make synth-units` now reports as a failure.
-  Five outputs of bk_tx (`tx_sch_ready`, `tx_idle`, `tx_rtx_seg_cancel`,
-  `tx_rtx_row_ready`, `tx_ing_row_ready`) are gates of flops with no path
-  from an input.
-- Review findings with no fix or no test yet (`doc/design_review.rst`):
-  R-48 and R-53 (an RTO of one session meeting a partial ACK of the same
-  session, or a third duplicate ACK of another, in bk_trx's pipeline) were
-  found in the table-based bk_trx, which has not landed, and the present
-  bk_trx was not checked for them. R-52: a session opened with MIN_RTO and
-  MAX_RTO at their reset value of 0 has an RTO of 0 and resends without end
-  until its retry limit resets it. R-46, R-50 and R-51 ask for wording in the
-  documents. The tests named for R-45 to R-53 and DR-17 (`mac-crossing-max`,
-  `retx-behind-short-pair`, `delack-done-race`, `retx-own-staging-full`,
-  `newreno-rto-meets-ack`, `settings-live-cycle`, `reset-defaults-rto`,
-  `retx-behind-rto-pass`, `preempt-two-ctrl`) are not written.
-- `early-emit-count` and `early-emit-flush` hold their 37 ns bound on this
-  RTL, but with the receive path alone shortened one round of each came to
-  37.20 and 37.31 ns. In those rounds the batch closes one or two cycles
-  before the early-start window opens and goes by the partition route, which
-  the tests hold to the early bound.
-- `.ci/run` is over its aim of about half an hour: 69 minutes on 8 cores on
-  commit `bfe428d` (Building and testing), against 38.6 minutes on
-  `e8e7c27`. The suite grew by the preemption and settings tests, and the
-  schedule that runs every check side by side did not shorten it.
+- The six `preempt-*` tests fail, because a retransmission does not yet abort
+  a pure ACK, a SYN, FIN or RST of a session, or an ARP request or reply on
+  its way to the line: such a frame granted before the resend request goes
+  whole, and no round of the sweep cuts one (27 rounds each on seed 1).
+  Every other check of these tests passes. They come off the list when the
+  RTL aborts these frames.
+- `settings-live` fails: MIN_RTO and MAX_RTO written while the session is
+  ESTABLISHED do not reach the retransmission timer of the next segment.
+  With both written to 15 us after a loss at 30 us, the next lost segment is
+  resent 30.07 us after its original (seed 1). The interface clamps every RTO
+  to the session's range, and an unlocked setting takes effect for the next
+  decision that reads it. The test's checks of CUTOFF, ORDER_LIMIT,
+  QUEUE_LIMIT, DELACK and KEEPALIVE pass.
+- `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
+  of about half an hour. The four proofs already run side by side, and the
+  bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
+  last.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
