@@ -62,7 +62,7 @@ synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summa
 	@echo "synth-units: ports timed, inputs from other units at 40 percent of the period, top ports and outputs at 60 percent outside"
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/ports.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/ports/summary.txt) | tee -a $(SYNTH_DIR)/units/ports.txt
-	@awk '$$NF != "none" { print "synth-units: " $$1 " has a path from an input to an output, worst slack " $$NF; bad = 1 } \
+	@awk 'NR > 1 && $$NF != "none" { print "synth-units: " $$1 " has a path from an input to an output, worst slack " $$NF; bad = 1 } \
 	  END { exit bad }' $(SYNTH_DIR)/units/ports.txt
 
 # Every failing endpoint of the full design, grouped by start and end unit
