@@ -59,7 +59,7 @@ synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summa
 	@echo "synth-units: logic between registers alone (slack in ps)"
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/core.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/core/summary.txt) | tee -a $(SYNTH_DIR)/units/core.txt
-	@echo "synth-units: ports timed, inputs from other units at 40 percent of the period, top ports and outputs at 60 percent outside"
+	@echo "synth-units: ports timed, unit outputs by 30 percent of the period and inputs at 40 percent, top ports at 60 percent outside"
 	@echo "$(SYNTH_HEAD)" | tee $(SYNTH_DIR)/units/ports.txt
 	@cat $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/ports/summary.txt) | tee -a $(SYNTH_DIR)/units/ports.txt
 	@awk 'NR > 1 && $$NF != "none" { print "synth-units: " $$1 " has a path from an input to an output, worst slack " $$NF; bad = 1 } \
