@@ -9,14 +9,16 @@ from pathlib import Path
 PERIODS = {"clk": 1739.0, "mac_clk": 2560.0}
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+CLEAR_CHECKS = ("recovery", "removal")
 
-SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+) ends ([0-9]+)$"
+SLACK_LINE = re.compile(r"^(WC|BC) (setup|hold|recovery|removal) wns (-?[0-9.]+|none) tns (-?[0-9.]+) ends ([0-9]+)$"
                         r"|^(WC|BC) register wns (-?[0-9.]+|none)$")
 PORT_LINE = re.compile(r"^ports ([0-9]+)$")
+CLEAR_LINE = re.compile(r"^(?:clear pins ([0-9]+) untimed ([0-9]+)|untimed (\S+))$")
 PORT_DECLARATION = re.compile(r"^\s*(input|output)\s+(?:\[([0-9]+):([0-9]+)\]\s+)?([^;]+);", re.MULTILINE)
 PORT_DELAY = re.compile(r"^set_(input|output)_delay (-?[0-9.]+) -clock \[get_clocks \{(\w+)\}\] "
                         r"(-min|-max) -add_delay \[get_ports \{([^}]+)\}\]$")
-UNTIMED_PORTS = {"clk", "mac_clk", "rst_n", "mac_rst_n"}
+UNTIMED_PORTS = {"clk", "mac_clk"}
 ROUTING_LINE = re.compile(r"^(unrouted [0-9]+|open \S+)$")
 DESIGN_LINE = re.compile(r"^(cells|macros) ([0-9]+)$")
 ELAPSED = re.compile(r"^Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\.")
@@ -82,14 +84,29 @@ def check_unit(unit, work):
         if register_corner:
             register[register_corner] = register_wns
         else:
-            slack[(corner, check)] = (float(wns), float(tns), int(ends))
+            slack[(corner, check)] = (wns, float(tns), int(ends))
     for corner in CORNERS:
-        for check in CHECKS:
+        for check in CHECKS + CLEAR_CHECKS:
             if (corner, check) not in slack:
                 raise CheckError(f"{corner_path}: no {check} slack at {corner}")
             wns, tns, ends = slack[(corner, check)]
+            # A unit with clear pins and no timed path to them has lost its reset's budget
+            if wns == "none":
+                raise CheckError(f"{corner_path}: no timed {check} path at {corner}")
+            wns = float(wns)
+            slack[(corner, check)] = (wns, tns, ends)
             if wns < 0 or tns < 0 or ends > 0:
                 faults.append(f"{check} at {corner}: wns {wns:.1f} ps, tns {tns:.1f} ps, {ends} failing ends")
+
+    # Every clear pin that a signal drives must be timed
+    clears = [match for match in section_lines(found, "clears", CLEAR_LINE, corner_path) if match.group(1)]
+    if len(clears) != 1:
+        raise CheckError(f"{corner_path}: no count of clear pins")
+    clear_count, untimed_count = int(clears[0].group(1)), int(clears[0].group(2))
+    if clear_count == 0:
+        raise CheckError(f"{corner_path}: no clear pin driven by a signal")
+    if untimed_count > 0:
+        faults.append(f"{untimed_count} of {clear_count} clear pins without a timed recovery path")
 
     ports = section_lines(found, "ports", PORT_LINE, corner_path)
     if len(ports) != 1:
@@ -193,7 +210,7 @@ def check_unit(unit, work):
 
     row = [unit, str(design["cells"]), str(design["macros"]), area, utilization]
     for corner in CORNERS:
-        for check in CHECKS:
+        for check in CHECKS + CLEAR_CHECKS:
             wns, tns, _ = slack[(corner, check)]
             row += [f"{wns:.1f}", f"{tns:.1f}"]
     # Between registers alone, where the report has it
@@ -220,7 +237,8 @@ def main():
         return 1
 
     head = ["unit", "cells", "macros", "area", "util"]
-    head += [f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS for kind in ("wns", "tns")]
+    head += [f"{corner}_{check}_{kind}" for corner in CORNERS for check in CHECKS + CLEAR_CHECKS
+             for kind in ("wns", "tns")]
     head += ["WC_register_wns", "drc", "minutes", "commit"]
     row.append(args.commit)
     print(" ".join(head))
