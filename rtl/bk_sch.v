@@ -21,6 +21,7 @@ module bk_sch (
     output wire [  63:0] sch_con_drained,
     // RST for a segment of no session, from bk_rxp
     input  wire          rxp_sch_rst_valid,
+    input  wire          rxp_sch_rst_wait,
     output wire          sch_rxp_rst_ready,
     input  wire [  31:0] rxp_sch_rst_seq,
     input  wire          rxp_sch_rst_ack_en,
@@ -81,6 +82,7 @@ module bk_sch (
     output reg  [  47:0] sch_tx_arp_mac,
     output reg  [  31:0] sch_tx_arp_ip,
     output reg           sch_tx_abort,
+    output reg           sch_tx_drop,
     // frame done from bk_tx
     input  wire          tx_sch_done_valid,
     input  wire          tx_sch_done_commit,
@@ -187,6 +189,8 @@ module bk_sch (
 
   // Window pipelines
   wire [   N-1:0] sch_win_data_ok;
+  wire [   N-1:0] sch_win_goback_ok;
+  wire [   N-1:0] sch_win_below_max_s1;
   wire [   N-1:0] sch_win_below_max;
   wire [   N-1:0] sch_win_below_una;
   wire [   N-1:0] sch_win_probe_ok;
@@ -196,6 +200,38 @@ module bk_sch (
   wire [14*N-1:0] sch_win_cap;
 
   assign sch_snd_max = sch_max;
+
+  // Register the sessions that bk_con is resetting. The state leads the RST through bk_con's
+  // control queue by at least two cycles.
+  reg [N-1:0] sch_clearing_q;
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_clearing_q <= {N{1'b0}};
+    end else begin
+      for (c = 0; c < N; c = c + 1) begin
+        sch_clearing_q[c] <= (con_state[4*c+:4] == BK_ST_CLEARING);
+      end
+    end
+  end
+
+  // Offer nothing of a resetting session but bk_con's own frames, its RST among them
+  wire [N-1:0] sch_live = sch_open & ~sch_clearing_q;
+  wire [N-1:0] sch_live_fresh = sch_fresh & ~sch_clearing_q;
+  wire [N-1:0] sch_live_fresh_next = sch_fresh_next & ~sch_clearing_q;
+
+  // Tick the silly-window override of every session
+  reg [BK_SCH_SWS_TICK_W-1:0] sch_sws_count_q;
+  reg sch_sws_tick_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_sws_count_q <= {BK_SCH_SWS_TICK_W{1'b0}};
+      sch_sws_tick_q <= 1'b0;
+    end else begin
+      sch_sws_count_q <= sch_sws_count_q + {{(BK_SCH_SWS_TICK_W - 1) {1'b0}}, 1'b1};
+      sch_sws_tick_q <= &sch_sws_count_q;
+    end
+  end
 
   genvar s;
   generate
@@ -215,22 +251,26 @@ module bk_sch (
           .sch_win_cwnd         (trx_cwnd[32*s+:32]),
           .sch_win_cc_en        (cfg_ses_cc_en[s]),
           .sch_win_mss          (sch_mss[14*s+:14]),
+          .sch_win_sws_tick     (sch_sws_tick_q),
           .sch_win_data_ok_s4   (sch_win_data_ok[s]),
+          .sch_win_goback_ok_s4 (sch_win_goback_ok[s]),
           .sch_win_len_s4       (sch_win_len[14*s+:14]),
           .sch_win_below_max_s4 (sch_win_below_max[s]),
           .sch_win_below_una_s4 (sch_win_below_una[s]),
           .sch_win_probe_ok_s4  (sch_win_probe_ok[s]),
           .sch_win_resend_len_s4(sch_win_resend_len[14*s+:14]),
           .sch_win_drained_s4   (sch_win_drained[s]),
-          .sch_win_cap_s3       (sch_win_cap[14*s+:14])
+          .sch_win_cap_s3       (sch_win_cap[14*s+:14]),
+          .sch_win_below_max_s1 (sch_win_below_max_s1[s])
       );
     end
   endgenerate
 
   // Preemption: a pending retransmission holds every other grant and aborts what bk_tx holds. A
   // rewind stays pending until its first go-back segment is granted, while that one can go.
-  wire [N-1:0] sch_goback_owed = sch_rto_one & ~sch_rto_sent & sch_win_below_max & sch_win_data_ok;
-  wire [N-1:0] sch_retx_wait = (sch_resend | sch_rewind | sch_goback_owed) & sch_open;
+  wire [N-1:0] sch_goback_owed = sch_rto_one & ~sch_rto_sent & sch_win_below_max &
+      sch_win_goback_ok;
+  wire [N-1:0] sch_retx_wait = (sch_resend | sch_rewind | sch_goback_owed) & sch_live;
   wire sch_block_new = |sch_retx_wait;
 
   // Control frames and the FIN sent again
@@ -264,17 +304,19 @@ module bk_sch (
       .con_clear_valid     (con_clear_valid),
       .con_clear_session   (con_clear_session),
       .sch_rd              (sch_rd),
+      .sch_max             (sch_max),
       .sch_closed          (sch_closed),
       .sch_fin_sent        (sch_fin_sent),
       .sch_rewind          (sch_rewind),
       .sch_resend          (sch_resend),
-      .sch_fresh           (sch_fresh),
+      .sch_fresh           (sch_live_fresh),
       .sch_fresh_next      (sch_fresh_next),
       .sch_idle            (sch_idle),
       .sch_held            (sch_held),
       .sch_touched         (sch_touched),
       .sch_win_drained     (sch_win_drained),
       .sch_win_below_una   (sch_win_below_una),
+      .sch_win_below_max_s1(sch_win_below_max_s1),
       .sch_ctrl_taken      (sch_ctrl_taken),
       .sch_kap_taken       (sch_kap_taken),
       .sch_tx_session      (sch_tx_session),
@@ -318,13 +360,14 @@ module bk_sch (
       .sch_done_session_d1   (sch_done_session_d1),
       .sch_done_reply        (sch_done_reply),
       .sch_rd                (sch_rd),
+      .sch_max               (sch_max),
       .sch_una               (sch_una),
-      .sch_open              (sch_open),
+      .sch_open              (sch_live),
       .sch_rewind            (sch_rewind),
       .sch_resend            (sch_resend),
       .sch_rto_sent          (sch_rto_sent),
-      .sch_fresh             (sch_fresh),
-      .sch_fresh_next        (sch_fresh_next),
+      .sch_fresh             (sch_live_fresh),
+      .sch_fresh_next        (sch_live_fresh_next),
       .sch_idle              (sch_idle),
       .sch_held              (sch_held),
       .sch_held_next         (sch_held_next),
@@ -336,6 +379,7 @@ module bk_sch (
       .sch_una_moving        (sch_una_moving),
       .sch_block_new         (sch_block_new),
       .sch_win_data_ok       (sch_win_data_ok),
+      .sch_win_goback_ok     (sch_win_goback_ok),
       .sch_win_below_max     (sch_win_below_max),
       .sch_win_probe_ok      (sch_win_probe_ok),
       .sch_win_len           (sch_win_len),
@@ -366,6 +410,9 @@ module bk_sch (
   // the stale flag for a reply, which reads no session state.
   wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_go && !sch_l2_retx &&
       !sch_block_new;
+  // Hold every other pick while a reply waits behind the one granted, so that both go ahead
+  // of the new data and pure ACKs decided after them
+  wire sch_reply_wait = rxp_sch_rst_wait && !sch_ctrl_go && !sch_l2_retx && !sch_block_new;
   wire sch_pick_fin_again = !sch_ctrl_go && !sch_l2_retx && !sch_pick_reply && sch_fin_go;
 
   // Events that change a session's state this cycle
@@ -376,12 +423,39 @@ module bk_sch (
   // cycle the request arrived, so that a single abort ends every frame granted before it
   wire sch_dec_retx = (sch_dec_class_s5 == BK_SCH_CL_RESEND) ||
       (sch_dec_class_s5 == BK_SCH_CL_GOBACK);
+  wire sch_dec_own = (sch_dec_class_s5 != BK_SCH_CL_CTRL) && (sch_dec_class_s5 != BK_SCH_CL_REPLY);
+
+  // Withdraw a decision that a waiting reply goes ahead of, also one decided in the cycle the
+  // reply was held
+  wire sch_dec_yields = !sch_dec_retx && sch_dec_own;
+
+  // Hold back a session whose frame an abort ended until that frame is done, so that no later
+  // frame of it starts beyond the hole. A resend starts at una and may go.
+  reg [N-1:0] sch_cut_q;
+  integer h;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cut_q <= {N{1'b0}};
+    end else begin
+      for (h = 0; h < N; h = h + 1) begin
+        sch_cut_q[h] <= (sch_tx_abort || sch_cut_q[h]) && (sch_pframes[3*h+:3] != 3'd0);
+      end
+    end
+  end
+
+  // An aborted done at the port rolls rd back a cycle later, so it withdraws its session's
+  // grant already, as the registered done does in the next cycle
+  wire sch_done_cut = tx_sch_done_valid && !tx_sch_done_commit &&
+      (tx_sch_done_kind != BK_FR_REPLY) && (tx_sch_done_session == sch_tx_session);
+  wire [N-1:0] sch_ses_stop = sch_una_moved | sch_una_moving | sch_clearing_q;
   wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
+      sch_done_cut ||
       (sch_init_ev && (con_init_session == sch_tx_session)) ||
       (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
-      ((sch_dec_class_s5 != BK_SCH_CL_CTRL) && (sch_dec_class_s5 != BK_SCH_CL_REPLY) &&
-          (sch_una_moved[sch_tx_session] || sch_una_moving[sch_tx_session])) ||
-      (!sch_dec_retx && sch_block_new);
+      (sch_dec_own && sch_ses_stop[sch_tx_session]) ||
+      (sch_dec_own && (sch_dec_class_s5 != BK_SCH_CL_RESEND) && sch_cut_q[sch_tx_session]) ||
+      (!sch_dec_retx && sch_block_new) ||
+      (sch_dec_yields && rxp_sch_rst_wait);
   // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
   // without withdrawing a valid that was already shown.
   assign sch_tx_valid = sch_dec_valid_s5 &&
@@ -411,7 +485,7 @@ module bk_sch (
   // lags a close notice by a cycle, so a notice of the session in this cycle also refuses.
   // Combine the session terms of both checks before the session select, so that the requests
   // of bk_ing and bk_bat pass one select each rather than a select and a compare.
-  wire [N-1:0] sch_quiet = sch_fresh & sch_idle & ~sch_una_moved & ~sch_rewind & ~sch_resend &
+  wire [N-1:0] sch_quiet = sch_live_fresh & sch_idle & ~sch_una_moved & ~sch_rewind & ~sch_resend &
       ~sch_dupack_q & sch_win_drained;
   reg [N-1:0] sch_stg_able;
   reg [N-1:0] sch_stg_roomy;
@@ -430,8 +504,9 @@ module bk_sch (
   wire [5:0] sch_stg_ses = ing_sch_stg_session;
   wire [31:0] sch_stg_rd = sch_rd[32*sch_stg_ses+:32];
   wire [8:0] sch_stg_cap_low = sch_win_cap[14*sch_stg_ses+:9];
-  wire sch_stg_ok = ing_sch_stg_valid && sch_run_q && tx_idle && !sch_dec_valid_s5 &&
-      !con_sch_ctrl_valid && !sch_block_new && !con_init_valid && !con_clear_valid &&
+  wire sch_stg_ok = ing_sch_stg_valid && !rxp_sch_rst_wait && sch_run_q && tx_idle &&
+      !sch_dec_valid_s5 && !con_sch_ctrl_valid && !sch_block_new && !con_init_valid &&
+      !con_clear_valid &&
       sch_stg_able[sch_stg_ses] && !(bat_sch_valid && (bat_sch_session == sch_stg_ses)) &&
       (sch_stg_roomy[sch_stg_ses] || (ing_sch_stg_len <= sch_stg_cap_low)) &&
       (ing_sch_stg_len != 9'd0);
@@ -439,7 +514,7 @@ module bk_sch (
   // Take an early start on the same terms with a full MSS of window. A staging frame granted in
   // the same cycle takes precedence in the decision register.
   wire [5:0] sch_erl_ses = bat_sch_erl_session;
-  wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_valid && sch_run_q &&
+  wire sch_erl_ok = bat_sch_erl_valid && !rxp_sch_rst_wait && sch_run_q &&
       tx_idle && !sch_dec_valid_s5 && !con_sch_ctrl_valid && !con_init_valid &&
       !con_clear_valid && sch_erl_able[sch_erl_ses] &&
       !(bat_sch_valid && (bat_sch_session == sch_erl_ses));
@@ -523,7 +598,7 @@ module bk_sch (
         sch_tx_seq <= rxp_sch_rst_seq;
         sch_tx_len <= {BK_LEN_W{1'b0}};
       end else begin
-        sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q;
+        sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q && !sch_reply_wait;
         sch_dec_stale_s5 <= sch_pick_touched;
         sch_dec_class_s5 <= sch_pick_class;
         sch_tx_kind <= sch_pick_kind;
@@ -682,7 +757,7 @@ module bk_sch (
       ({{(N - 1) {1'b0}}, rtx_sch_rewind_valid} << rtx_sch_rewind_session);
   wire [N-1:0] sch_retx_gone = ({{(N - 1) {1'b0}}, con_init_valid} << con_init_session) |
       ({{(N - 1) {1'b0}}, con_clear_valid} << con_clear_session);
-  wire [N-1:0] sch_retx_soon = sch_retx_wait | (sch_retx_in & sch_open & ~sch_retx_gone);
+  wire [N-1:0] sch_retx_soon = sch_retx_wait | (sch_retx_in & sch_live & ~sch_retx_gone);
 
   // Abort only for a session that waits for nothing but frames an abort ends, so that a
   // retransmission that must wait anyway for its own does not cut every other session's frames
@@ -719,6 +794,43 @@ module bk_sch (
       end
       sch_abt_held_q  <= sch_abt_held;
       sch_abt_ended_q <= sch_abt_ended;
+    end
+  end
+
+  // Watch a go-back frame while it waits in bk_tx's header slot, and end it there once an ACK has
+  // passed its first byte, so that no byte below the new una goes on the line. Its done rolls rd
+  // back, and rd is then lifted to una. A resend is left to go, because a rollback to the old una
+  // would send every byte in flight again.
+  reg sch_gb_held_q;
+  reg sch_gb_armed_q;
+  reg [5:0] sch_gb_ses_q;
+  reg [31:0] sch_gb_seq_q;
+  reg [31:0] sch_gb_una_q;
+  // Only the sign of the difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] sch_gb_ahead = sch_gb_seq_q - sch_gb_una_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_gb_held_q <= 1'b0;
+      sch_gb_armed_q <= 1'b0;
+      sch_gb_ses_q <= 6'd0;
+      sch_gb_seq_q <= 32'd0;
+      sch_gb_una_q <= 32'd0;
+      sch_tx_drop <= 1'b0;
+    end else begin
+      if (sch_grant) begin
+        sch_gb_held_q <= (sch_dec_class_s5 == BK_SCH_CL_GOBACK);
+        sch_gb_ses_q <= sch_tx_session;
+        sch_gb_seq_q <= sch_tx_seq;
+      end else if (tx_sch_ready || sch_tx_drop) begin
+        sch_gb_held_q <= 1'b0;
+      end
+      sch_gb_armed_q <= sch_gb_held_q && !sch_grant;
+      sch_gb_una_q <= trx_snd_una[32*sch_gb_ses_q+:32];
+      sch_tx_drop <= sch_gb_held_q && sch_gb_armed_q && !tx_sch_ready && !sch_tx_drop &&
+          sch_gb_ahead[31];
     end
   end
 

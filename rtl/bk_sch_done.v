@@ -154,7 +154,8 @@ module bk_sch_done (
 
   // Commits, carried ACKs and counters
   wire sch_retx_ev = sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;
-  wire sch_seg_cnt = sch_commit_ev && !sch_done_arp;
+  // Count every committed segment of a session, also the SYNs sent before it opens
+  wire sch_seg_cnt = sch_done_valid_d1 && sch_done_commit_d1 && !sch_done_reply && !sch_done_arp;
 
   // Hold a reject of a speculative frame of an open session until the queue is free of a
   // retransmission count in the same cycle. One staging frame is out at a time.

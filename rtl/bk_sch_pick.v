@@ -16,6 +16,7 @@ module bk_sch_pick (
     input  wire          sch_done_reply,
     // session state
     input  wire [2047:0] sch_rd,
+    input  wire [2047:0] sch_max,
     input  wire [2047:0] sch_una,
     input  wire [  63:0] sch_open,
     input  wire [  63:0] sch_rewind,
@@ -35,6 +36,7 @@ module bk_sch_pick (
     input  wire          sch_block_new,
     // window pipelines
     input  wire [  63:0] sch_win_data_ok,
+    input  wire [  63:0] sch_win_goback_ok,
     input  wire [  63:0] sch_win_below_max,
     input  wire [  63:0] sch_win_probe_ok,
     input  wire [ 895:0] sch_win_len,
@@ -92,22 +94,22 @@ module bk_sch_pick (
     end
   end
 
-  // A pending ACK rides on data when the session has some. An owed duplicate ACK never does, and
-  // holds back the session's new data until it has gone.
-  wire [N-1:0] sch_ack_want = (sch_ack_pend_q & ~sch_win_data_ok) | sch_dupack_pend_q;
-  wire [N-1:0] sch_ack_want_next = (trx_ack_pend & ~sch_win_data_ok) | trx_dupack_pend;
-
   // Candidates of each class
   wire [N-1:0] sch_resend_req = sch_resend & sch_fresh & sch_idle & ~sch_resend_empty;
-  wire [N-1:0] sch_goback_req = sch_win_data_ok & sch_win_below_max & sch_fresh & ~sch_rewind &
+  wire [N-1:0] sch_goback_req = sch_win_goback_ok & sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_rto_sent;
-  // Offer nothing but retransmissions while one is pending, so that no decision that would be
-  // withdrawn keeps a session from its rewind. A session that owes a duplicate ACK sends it ahead
-  // of its new data.
-  wire [N-1:0] sch_ack_req = sch_ack_want & sch_fresh & sch_idle & ~sch_held & {N{!sch_block_new}};
   wire [N-1:0] sch_new_ok = {N{!sch_block_new}} & ~sch_dupack_pend_q;
   wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_resend & sch_new_ok;
+
+  // A due ACK rides on the session's data only while that data is a candidate, and such a data
+  // frame ranks above the other sessions' data. An owed duplicate ACK never rides, and holds back
+  // the session's new data until it has gone.
+  wire [N-1:0] sch_ack_want = (sch_ack_pend_q & ~(sch_data_req | sch_goback_req)) |
+      sch_dupack_pend_q;
+  // Offer nothing but retransmissions while one is pending, so that no decision that would be
+  // withdrawn keeps a session from its rewind.
+  wire [N-1:0] sch_ack_req = sch_ack_want & sch_fresh & sch_idle & ~sch_held & {N{!sch_block_new}};
   wire [N-1:0] sch_probe_req = sch_win_probe_ok & sch_probe_q & sch_fresh & sch_idle & ~sch_held &
       sch_new_ok;
 
@@ -115,13 +117,16 @@ module bk_sch_pick (
   // last cycle of its stale count, and the second level checks the picked session against this
   // cycle's candidates.
   wire [N-1:0] sch_resend_next = sch_resend & sch_fresh_next & sch_idle & ~sch_resend_empty;
-  wire [N-1:0] sch_goback_next = sch_win_data_ok & sch_win_below_max & sch_fresh_next &
+  wire [N-1:0] sch_goback_next = sch_win_goback_ok & sch_win_below_max & sch_fresh_next &
       ~sch_rewind & ~sch_rto_sent;
-  wire [N-1:0] sch_ack_next = sch_ack_want_next & sch_fresh_next & sch_idle & ~sch_held_next &
-      {N{!sch_block_new}};
   wire [N-1:0] sch_new_ok_next = {N{!sch_block_new}} & ~trx_dupack_pend;
   wire [N-1:0] sch_data_next = sch_win_data_ok & ~sch_win_below_max & sch_fresh_next &
       ~sch_rewind & ~sch_resend & sch_new_ok_next;
+  wire [N-1:0] sch_ack_want_next = (trx_ack_pend & ~(sch_data_next | sch_goback_next)) |
+      trx_dupack_pend;
+  wire [N-1:0] sch_ack_next = sch_ack_want_next & sch_fresh_next & sch_idle & ~sch_held_next &
+      {N{!sch_block_new}};
+  wire [N-1:0] sch_ack_data_next = trx_ack_pend & sch_data_next;
   wire [N-1:0] sch_probe_next = sch_win_probe_ok & rtx_sch_probe & sch_fresh_next & sch_idle &
       ~sch_held_next & sch_new_ok_next;
 
@@ -145,6 +150,10 @@ module bk_sch_pick (
       sch_l1_class = PK_ACK;
       sch_l1_req   = sch_ack_next;
       sch_l1_ptr   = sch_ptr_ack_q;
+    end else if (|sch_ack_data_next) begin
+      sch_l1_class = PK_DATA;
+      sch_l1_req   = sch_ack_data_next;
+      sch_l1_ptr   = sch_ptr_data_q;
     end else if (|sch_data_next) begin
       sch_l1_class = PK_DATA;
       sch_l1_req   = sch_data_next;
@@ -250,7 +259,8 @@ module bk_sch_pick (
       assign sch_l2_ok[g] = sch_l1_valid_q[g] && sch_l2_req[sch_ses];
       assign sch_l2_resend[g] = sch_resend_req[sch_ses];
       assign sch_l2_seq[g] = ((sch_l1_class_q == PK_RETX) && sch_resend_req[sch_ses]) ?
-          sch_una[32*sch_ses+:32] : sch_rd[32*sch_ses+:32];
+          sch_una[32*sch_ses+:32] : (((sch_l1_class_q == PK_ACK) && sch_win_below_max[sch_ses]) ?
+          sch_max[32*sch_ses+:32] : sch_rd[32*sch_ses+:32]);
       assign sch_l2_len[g] = (sch_l1_class_q == PK_PROBE) ? 14'd1 :
           ((sch_l1_class_q == PK_ACK) ? 14'd0 : (((sch_l1_class_q == PK_RETX) &&
           sch_resend_req[sch_ses]) ? sch_win_resend_len[14*sch_ses+:14] :

@@ -16,8 +16,10 @@ module bk_sch_win #(
     input  wire [      31:0] sch_win_cwnd,
     input  wire              sch_win_cc_en,
     input  wire [      13:0] sch_win_mss,
+    input  wire              sch_win_sws_tick,
     // eligibility, one cycle after the closed boundary
     output reg               sch_win_data_ok_s4,
+    output reg               sch_win_goback_ok_s4,
     output reg  [      13:0] sch_win_len_s4,
     output reg               sch_win_below_max_s4,
     output reg               sch_win_below_una_s4,
@@ -25,7 +27,9 @@ module bk_sch_win #(
     output reg  [      13:0] sch_win_resend_len_s4,
     output reg               sch_win_drained_s4,
     // largest segment the window and the MSS allow, for an immediate grant
-    output wire [      13:0] sch_win_cap_s3
+    output wire [      13:0] sch_win_cap_s3,
+    // rd below snd_max, one cycle behind rd
+    output wire              sch_win_below_max_s1
 );
 
   `include "bk_tx_defs.vh"
@@ -110,6 +114,8 @@ module bk_sch_win #(
       sch_wnd_zero_s1 <= sch_wnd_zero_s0;
     end
   end
+
+  assign sch_win_below_max_s1 = sch_below_max_s1;
 
   // Track half the largest window for the silly-window rule
   always @(posedge clk or negedge rst_n) begin
@@ -219,9 +225,28 @@ module bk_sch_win #(
   wire         sch_full_seg = sch_full_s3 && !sch_closed_minus_mss[W-1];
   wire         sch_half_seg = sch_half_ok_s3 && !sch_closed_minus_half[W-1];
 
+  // Let new data into a short window once it has waited two override ticks, so that a peer whose
+  // window stays below both thresholds still gets the data (RFC 9293 section 3.8.6.2.1)
+  wire         sch_sws_wait = sch_queued_pos && (sch_cap_s3 != 14'd0) && !sch_below_una_s3 &&
+      !(sch_fits_all || sch_full_seg || sch_half_seg);
+  reg  [  1:0] sch_sws_age_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_sws_age_q <= 2'd0;
+    end else if (sch_win_init || !sch_sws_wait) begin
+      sch_sws_age_q <= 2'd0;
+    end else if (sch_win_sws_tick && (sch_sws_age_q != 2'd2)) begin
+      sch_sws_age_q <= sch_sws_age_q + 2'd1;
+    end
+  end
+
+  wire sch_sws_over = (sch_sws_age_q == 2'd2);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_win_data_ok_s4 <= 1'b0;
+      sch_win_goback_ok_s4 <= 1'b0;
       sch_win_len_s4 <= 14'd0;
       sch_win_below_max_s4 <= 1'b0;
       sch_win_below_una_s4 <= 1'b0;
@@ -230,7 +255,9 @@ module bk_sch_win #(
       sch_win_drained_s4 <= 1'b0;
     end else begin
       sch_win_data_ok_s4 <= sch_queued_pos && (sch_cap_s3 != 14'd0) && !sch_below_una_s3 &&
-          (sch_fits_all || sch_full_seg || sch_half_seg);
+          (sch_fits_all || sch_full_seg || sch_half_seg || sch_sws_over);
+      // Send old data again into any usable window, which the silly-window rule does not hold
+      sch_win_goback_ok_s4 <= sch_queued_pos && (sch_cap_s3 != 14'd0) && !sch_below_una_s3;
       sch_win_len_s4 <= sch_fits_all ? sch_queued[13:0] : sch_cap_s3;
       sch_win_below_max_s4 <= sch_below_max_s3;
       sch_win_below_una_s4 <= sch_below_una_s3;

@@ -10,6 +10,7 @@ module bk_sch_sva (
     input wire          sch_con_ctrl_ready,
     input wire [   5:0] con_sch_ctrl_session,
     input wire [   2:0] con_sch_ctrl_kind,
+    input wire          con_sch_ctrl_seq_set,
     input wire          con_init_valid,
     input wire [   5:0] con_init_session,
     input wire [  31:0] con_init_iss1,
@@ -41,12 +42,17 @@ module bk_sch_sva (
     input wire [  63:0] sch_con_busy,
     input wire [  63:0] sch_con_drained,
     input wire [2047:0] sch_rd,
+    input wire [2047:0] sch_max,
     input wire [2047:0] sch_closed,
     input wire          sch_tx_lat_valid,
     input wire          sch_tx_lat_ok,
     input wire [  13:0] sch_tx_lat_len,
     input wire [   3:0] sch_dec_class_s5,
-    input wire          sch_reply_held_q
+    input wire          sch_reply_held_q,
+    input wire          con_clear_valid,
+    input wire [   5:0] con_clear_session,
+    input wire [  63:0] sch_open,
+    input wire [  63:0] sch_clearing_q
 );
 
   `include "bk_defs.vh"
@@ -74,6 +80,7 @@ module bk_sch_sva (
 
   // The control ready follows the grant of bk_con's frame by exactly one cycle
   localparam [3:0] CL_CTRL = 4'd0;
+  localparam [3:0] CL_GOBACK = 4'd2;
   wire ctrl_grant = sch_tx_valid && (sch_dec_class_s5 == CL_CTRL);
   a_ctrl_ready_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_grant |=> sch_con_ctrl_ready);
@@ -87,13 +94,40 @@ module bk_sch_sva (
         !sch_con_busy[sch_tx_session]);
 
   // A grant that moves rd starts at rd
-  localparam [3:0] CL_GOBACK = 4'd2;
   localparam [3:0] CL_DATA = 4'd4;
   localparam [3:0] CL_STAGE = 4'd7;
   a_advance_from_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_valid && ((sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
         (sch_dec_class_s5 == CL_STAGE)) |-> sch_tx_seq == sch_rd[32*sch_tx_session+:32]);
+
+  // A pure ACK and a RST of the session carry snd_nxt, the larger of rd and snd_max
+  wire [31:0] grant_rd = sch_rd[32*sch_tx_session+:32];
+  wire [31:0] grant_max = sch_max[32*sch_tx_session+:32];
+  wire [31:0] grant_nxt = seq_lt(grant_rd, grant_max) ? grant_max : grant_rd;
+  wire grant_bare = (sch_dec_class_s5 == CL_CTRL) && !con_sch_ctrl_seq_set &&
+      ((sch_tx_ctrl == BK_CTRL_RST) || (sch_tx_ctrl == BK_CTRL_RST_ACK) ||
+          (sch_tx_ctrl == BK_CTRL_ACK));
+  a_no_data_at_nxt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && ((sch_tx_kind == BK_FR_ACK) || grant_bare) |-> sch_tx_seq == grant_nxt);
+
+  // A go-back segment fits the usable window once the window has settled
+  wire [31:0] goback_una = trx_snd_una[32*sch_tx_session+:32];
+  wire [31:0] goback_wnd = trx_snd_wnd[32*sch_tx_session+:32];
+  wire [31:0] goback_cwnd = trx_cwnd[32*sch_tx_session+:32];
+  wire [31:0] goback_limit = (cfg_ses_cc_en[sch_tx_session] && (goback_cwnd < goback_wnd)) ?
+      goback_cwnd : goback_wnd;
+  wire [32:0] goback_used = {1'b0, sch_tx_seq - goback_una} + {19'd0, sch_tx_len};
+  a_goback_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && (sch_dec_class_s5 == CL_GOBACK) && ($past(
+      trx_snd_wnd, 7
+  ) == trx_snd_wnd) && ($past(
+      trx_cwnd, 7
+  ) == trx_cwnd) && ($past(
+      trx_snd_una, 7
+  ) == trx_snd_una) |-> goback_used <= {1'b0, goback_limit});
 
   // Grants in order, each committed frame matching its grant
   localparam integer DEPTH = 4;
@@ -183,6 +217,55 @@ module bk_sch_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_lat_valid && sch_tx_lat_ok |-> (sch_tx_lat_len != 14'd0) &&
         (sch_tx_lat_len <= con_mss[14*fifo_session[wr_ptr-2'd1]+:14]));
+
+  // Nothing of a session follows its RST until the session is cleared, and nothing but bk_con's
+  // own frames is granted while bk_con resets it. ARP frames only use the session as a channel.
+  localparam [3:0] CL_REPLY = 4'd9;
+  wire grant_own = sch_tx_valid && (sch_dec_class_s5 != CL_CTRL) && (sch_dec_class_s5 != CL_REPLY);
+  wire grant_arp = (sch_tx_kind == BK_FR_CTRL) &&
+      ((sch_tx_ctrl == BK_CTRL_ARP_REQ) || (sch_tx_ctrl == BK_CTRL_ARP_REPLY));
+  wire grant_rst = sch_tx_valid && (sch_tx_kind == BK_FR_CTRL) && sch_open[gs] &&
+      ((sch_tx_ctrl == BK_CTRL_RST) || (sch_tx_ctrl == BK_CTRL_RST_ACK));
+  reg [63:0] rst_sent;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_sent <= 64'd0;
+    end else begin
+      if (grant_rst) begin
+        rst_sent[gs] <= 1'b1;
+      end
+      if (con_clear_valid) begin
+        rst_sent[con_clear_session] <= 1'b0;
+      end
+    end
+  end
+  a_nothing_after_rst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && (sch_dec_class_s5 != CL_REPLY) && !grant_arp |-> !rst_sent[gs]);
+  a_clearing_own_only :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_own |-> !sch_clearing_q[gs]);
+
+  // A committed frame with payload never starts beyond the session's highest byte sent, so an
+  // aborted frame leaves no hole behind a later one
+  wire [5:0] ds = tx_sch_done_session;
+  wire done_pay = (tx_sch_done_kind == BK_FR_DATA) || (tx_sch_done_kind == BK_FR_RETX) ||
+      (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC) ||
+      (tx_sch_done_kind == BK_FR_EARLY);
+  a_commit_no_hole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid && tx_sch_done_commit && done_pay && sch_open[ds] |->
+        !seq_lt(sch_max[32*ds+:32], tx_sch_done_seq));
+
+  // A frame with payload is never granted below una
+  localparam [3:0] CL_RESEND = 4'd1;
+  localparam [3:0] CL_PROBE = 4'd5;
+  localparam [3:0] CL_EARLY = 4'd8;
+  wire grant_bytes = sch_tx_valid && ((sch_dec_class_s5 == CL_RESEND) ||
+      (sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
+      (sch_dec_class_s5 == CL_PROBE) || (sch_dec_class_s5 == CL_STAGE) ||
+      (sch_dec_class_s5 == CL_EARLY));
+  a_grant_above_una :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_bytes |-> !seq_lt(sch_tx_seq, una));
 
   // Coverage of the classes
   c_retx :

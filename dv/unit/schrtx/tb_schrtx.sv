@@ -52,6 +52,7 @@ module tb_schrtx;
     logic [13:0] len;
     logic [31:0] ack;
     logic [31:0] una;
+    bit ended;
   } grant_t;
   grant_t in_flight[$];
   grant_t granted[$];
@@ -65,11 +66,48 @@ module tb_schrtx;
   } commit_t;
   commit_t commits[$];
 
+  // An abort ends every abortable frame held, but not one granted in the cycle of the pulse.
+  // The first byte of the earliest ended frame of each session must be sent again before any
+  // frame of that session starts beyond it.
+  bit hole_set[64];
+  logic [31:0] hole[64];
+  int ended_frames = 0;
+  function automatic bit abortable_kind(input logic [2:0] kind, input logic [2:0] ctrl);
+    return (kind == BK_FR_DATA) || (kind == BK_FR_PROBE) || (kind == BK_FR_SPEC) ||
+        (kind == BK_FR_EARLY) || (kind == BK_FR_REPLY) ||
+        ((kind == BK_FR_CTRL) && (ctrl == BK_CTRL_KEEPALIVE));
+  endfunction
+
   always @(posedge clk) begin
+    if (rst_n && sch_tx_abort) begin
+      foreach (in_flight[i]) begin
+        if (!in_flight[i].ended && abortable_kind(in_flight[i].kind, in_flight[i].ctrl)) begin
+          logic [31:0] earlier;
+          earlier = in_flight[i].seq - hole[in_flight[i].session];
+          in_flight[i].ended = 1'b1;
+          ended_frames++;
+          if (!hole_set[in_flight[i].session] || earlier[31]) begin
+            hole[in_flight[i].session] = in_flight[i].seq;
+          end
+          hole_set[in_flight[i].session] = 1'b1;
+        end
+      end
+    end
     if (rst_n && sch_tx_valid && tx_sch_ready) begin
       grant_t g;
       g = '{cycle, sch_tx_session, sch_tx_kind, sch_tx_ctrl, sch_tx_seq, sch_tx_len, sch_tx_ctrl_ack,
-            una[sch_tx_session]};
+            una[sch_tx_session], 1'b0};
+      if (hole_set[sch_tx_session] && (sch_tx_len != 14'd0)) begin
+        logic [31:0] beyond;
+        logic [31:0] covers;
+        beyond = hole[sch_tx_session] - sch_tx_seq;
+        covers = sch_tx_seq + 32'(sch_tx_len) - hole[sch_tx_session];
+        check(!beyond[31], $sformatf("session %0d: frame at %08x granted beyond the aborted frame at %08x",
+                                     sch_tx_session, sch_tx_seq, hole[sch_tx_session]));
+        if (!covers[31] && (covers != 32'd0)) begin
+          hole_set[sch_tx_session] = 1'b0;
+        end
+      end
       in_flight.push_back(g);
       granted.push_back(g);
     end
@@ -83,7 +121,7 @@ module tb_schrtx;
     tx_sch_done_valid = 1'b0;
     if (in_flight.size() > 0 && cycle - in_flight[0].at >= DONE_DELAY) begin
       tx_sch_done_valid = 1'b1;
-      tx_sch_done_commit = 1'b1;
+      tx_sch_done_commit = !in_flight[0].ended;
       tx_sch_done_session = in_flight[0].session;
       tx_sch_done_kind = in_flight[0].kind;
       tx_sch_done_ctrl = in_flight[0].ctrl;
@@ -372,6 +410,44 @@ module tb_schrtx;
     commits.delete();
   endtask
 
+  // A rewind of one session aborts the data frames of another that are on their way. No frame of
+  // that session may then start beyond the first aborted one, also when it is granted in the
+  // cycle of the aborted frame's done, before the done has rolled rd back.
+  task automatic test_abort_no_skip();
+    logic [31:0] iss0;
+    logic [31:0] iss1;
+    int ended_start;
+    $display("schrtx: a rewind of one session aborts the frames of another, which resumes at its hole");
+    ended_start = ended_frames;
+    for (int offset = 0; offset < 16; offset++) begin
+      iss0 = 32'h4000_0000 + 32'(offset * 104729);
+      iss1 = 32'hC000_0000 + 32'(offset * 15485863);
+      open_session(3, iss1);
+      close_batch(3, iss1 + 32'd1000);
+      settle();
+      open_session(0, iss0);
+      close_batch(0, iss0 + 32'd16000);
+      wait_cycles(8 + offset);
+      pulse_rewind(3);
+      settle();
+      una[3] = iss1 + 32'd1000;
+      una[0] = iss0 + 32'd16000;
+      wait_cycles(10);
+      settle();
+      check(!hole_set[0], $sformatf("offset %0d: the aborted bytes of session 0 were sent again", offset));
+      check(dut.u_state.sch_max_q[0] == iss0 + 32'd16000,
+            $sformatf("offset %0d: session 0 sent its stream to the end", offset));
+      close_session(0);
+      close_session(3);
+      hole_set[0] = 1'b0;
+      hole_set[3] = 1'b0;
+      granted.delete();
+      commits.delete();
+    end
+    $display("schrtx:   %0d frames ended by aborts", ended_frames - ended_start);
+    check(ended_frames > ended_start, "the rewinds aborted frames of the other session");
+  endtask
+
   initial begin
     $display("schrtx: start");
     idle_inputs();
@@ -382,6 +458,7 @@ module tb_schrtx;
     test_ack_at_rewind();
     test_one_after_rewind();
     test_fin_again();
+    test_abort_no_skip();
     $display("schrtx: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "schrtx: failures");
     $finish;

@@ -29,6 +29,9 @@
   logic [  31:0] rxp_sch_rst_seq;
   logic          rxp_sch_rst_ack_en;
   logic [  31:0] rxp_sch_rst_ack;
+  // The benches hold one reply at a time, which waits exactly while it is offered
+  logic          rxp_sch_rst_wait;
+  assign rxp_sch_rst_wait = rxp_sch_rst_valid;
 
   // Session events and per-session state
   logic          con_init_valid;
@@ -81,6 +84,7 @@
   logic [  47:0] sch_tx_arp_mac;
   logic [  31:0] sch_tx_arp_ip;
   logic          sch_tx_abort;
+  logic          sch_tx_drop;
   logic          tx_sch_done_valid;
   logic          tx_sch_done_commit;
   logic [   5:0] tx_sch_done_session;

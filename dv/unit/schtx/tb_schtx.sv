@@ -385,6 +385,7 @@ module tb_schtx;
     bit [47:0] arp_mac;
     bit [31:0] arp_ip;
     int        cycle;
+    bit        dropped;
   } grant_t;
   grant_t grant_q[$];
   int grants_by_session[N];
@@ -395,6 +396,16 @@ module tb_schtx;
     foreach (boundary_hist[s][k]) if (boundary_hist[s][k] == e) return 1;
     return 0;
   endfunction
+
+  // A drop ends the newest frame, which holds bk_tx's header slot. Only a go-back frame whose
+  // first byte una has passed is dropped.
+  always @(posedge clk) begin
+    if (rst_n && sch_tx_drop && u_tx.tx_head_valid && (grant_q.size() != 0)) begin
+      check(grant_q[$].kind == BK_FR_RETX && seq_lt(grant_q[$].seq, trx_snd_una[32*grant_q[$].s+:32]),
+            "only a go-back frame that una has passed is dropped");
+      grant_q[$].dropped = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && sch_tx_valid && tx_sch_ready) begin
@@ -413,6 +424,7 @@ module tb_schtx;
       g.arp_mac = sch_tx_arp_mac;
       g.arp_ip = sch_tx_arp_ip;
       g.cycle = cycle;
+      g.dropped = 1'b0;
       grant_q.push_back(g);
       grants_by_session[g.s]++;
       grant_count++;
@@ -597,6 +609,7 @@ module tb_schtx;
         if (tx_sch_done_commit) begin
           frame_t fr;
           commits++;
+          check(!g.dropped, "a dropped frame never commits");
           check(mac_q.size() != 0 && !mac_q[0].aborted, "a committed frame reached the MAC whole");
           if (mac_q.size() != 0 && !mac_q[0].aborted) begin
             fr = mac_q.pop_front();
@@ -628,8 +641,8 @@ module tb_schtx;
         end else begin
           aborts++;
           check(g.kind == BK_FR_DATA || g.kind == BK_FR_PROBE || g.kind == BK_FR_SPEC ||
-                g.kind == BK_FR_REPLY || g.kind == BK_FR_EARLY,
-                "only new data, probes, staging frames, replies and early frames are aborted");
+                g.kind == BK_FR_REPLY || g.kind == BK_FR_EARLY || g.dropped,
+                "only new data, probes, staging frames, replies, early frames and dropped go-back frames are aborted");
           if (mac_q.size() != 0 && mac_q[0].aborted) void'(mac_q.pop_front());
           else dropped++;
         end
