@@ -11,6 +11,7 @@ module bk_con (
     input  wire          csr_cmd_valid,
     input  wire [   5:0] csr_cmd_session,
     input  wire [   2:0] csr_cmd_code,
+    output reg           con_cmd_ready,
     // verilator lint_off UNUSEDSIGNAL
     // The station MAC of ARP frames is filled in by bk_tx
     input  wire [  47:0] cfg_mac_addr,
@@ -36,6 +37,7 @@ module bk_con (
     input  wire [  31:0] cfg_arp_timeout_ns,
     // published session state
     output wire [ 255:0] con_state,
+    output wire [ 255:0] con_rx_state,
     output wire [  63:0] con_gen,
     output wire [ 895:0] con_mss,
     output wire [ 255:0] con_snd_wscale,
@@ -77,6 +79,10 @@ module bk_con (
     input  wire          trx_con_evt_wscale_ok,
     input  wire          trx_con_rx_valid,
     input  wire [   5:0] trx_con_rx_session,
+    input  wire          rxp_con_seg_valid,
+    input  wire [   5:0] rxp_con_seg_session,
+    input  wire          trx_con_done_valid,
+    input  wire [   5:0] trx_con_done_session,
     input  wire [2047:0] trx_rcv_nxt,
     input  wire [2047:0] trx_snd_una,
     input  wire [2047:0] sch_snd_max,
@@ -184,11 +190,15 @@ module bk_con (
   reg [BK_SESSIONS-1:0] giveup_pend_q;
   reg [BK_SESSIONS-1:0] bad_pend_q;
   reg [BK_SESSIONS-1:0] resolved_pend_q;
+  reg [BK_SESSIONS-1:0] rx_closing_q;
 
+  // The receive parser matches no segment to a session whose last SYN has
+  // timed out, so that a late SYN-ACK draws a RST as for no session
   genvar g;
   generate
     for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_publish
       assign con_state[g*4+:4] = state_q[g];
+      assign con_rx_state[g*4+:4] = rx_closing_q[g] ? BK_ST_CLOSED : state_q[g];
       assign con_mss[g*14+:14] = mss_q[g];
       assign con_snd_wscale[g*4+:4] = snd_wscale_q[g];
       assign con_rcv_wscale[g*4+:4] = rcv_wscale_q[g];
@@ -215,10 +225,10 @@ module bk_con (
   wire [CON_CMD_ENTRY_W-1:0] cmd_head;
   wire cmd_empty;
   wire cmd_pop;
+  wire [CON_CMD_PTR_W:0] cmd_count;
   // verilator lint_off UNUSEDSIGNAL
   // Status read only by the bound checker
   wire cmd_full;
-  wire [CON_CMD_PTR_W:0] cmd_count;
   // verilator lint_on UNUSEDSIGNAL
 
   bk_con_fifo #(
@@ -273,6 +283,49 @@ module bk_con (
       .fifo_full(trx_full),
       .fifo_count(trx_count)
   );
+
+  // Offer room for a command only while the queue keeps a free entry with
+  // this cycle's command in, because bk_csr cannot drop a write it has taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      con_cmd_ready <= 1'b0;
+    end else begin
+      con_cmd_ready <= (cmd_count + {{CON_CMD_PTR_W{1'b0}}, csr_cmd_valid}) < CON_CMD_DEPTH[CON_CMD_PTR_W:0];
+    end
+  end
+
+  // Count each session's segments from the receive parser's queue to the end
+  // of the bk_trx pass
+  reg [CON_RX_COUNT_W-1:0] rx_count_q[0:BK_SESSIONS-1];
+  reg [CON_RX_COUNT_W-1:0] rx_count_next[0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] rx_busy_q;
+  wire [BK_SESSIONS-1:0] rx_in_oh = {{(BK_SESSIONS - 1) {1'b0}}, rxp_con_seg_valid} << rxp_con_seg_session;
+  wire [BK_SESSIONS-1:0] rx_out_oh = {{(BK_SESSIONS - 1) {1'b0}}, trx_con_done_valid} << trx_con_done_session;
+
+  always @(*) begin
+    for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+      rx_count_next[s] = rx_count_q[s];
+      if (rx_in_oh[s] && !rx_out_oh[s]) begin
+        rx_count_next[s] = rx_count_q[s] + 1'b1;
+      end else if (!rx_in_oh[s] && rx_out_oh[s]) begin
+        rx_count_next[s] = rx_count_q[s] - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        rx_count_q[s] <= {CON_RX_COUNT_W{1'b0}};
+      end
+      rx_busy_q <= {BK_SESSIONS{1'b0}};
+    end else begin
+      for (s = 0; s < BK_SESSIONS; s = s + 1) begin
+        rx_count_q[s] <= rx_count_next[s];
+        rx_busy_q[s]  <= (rx_count_next[s] != {CON_RX_COUNT_W{1'b0}});
+      end
+    end
+  end
 
   wire [5:0] cmd_head_session = cmd_head[8:3];
   wire [2:0] cmd_head_code = cmd_head[2:0];
@@ -601,6 +654,7 @@ module bk_con (
   wire nx_open_done;
   wire nx_peer_fin;
   wire nx_activity_clear;
+  wire nx_rx_close;
 
   bk_con_next u_next (
       .ex_src_q(ex_src_q),
@@ -628,6 +682,8 @@ module bk_con (
       .ex_empty(bat_con_empty[xs]),
       .ex_drained(sch_con_drained[xs]),
       .ex_busy(sch_con_busy[xs] || !ctrl_quiet_q),
+      .ex_rx_closing(rx_closing_q[xs]),
+      .ex_rx_busy(rx_busy_q[xs] || !trx_empty || trx_con_evt_valid),
       .nx_state(nx_state),
       .nx_cause(nx_cause),
       .nx_retry(nx_retry),
@@ -645,7 +701,8 @@ module bk_con (
       .nx_hash(nx_hash),
       .nx_open_done(nx_open_done),
       .nx_peer_fin(nx_peer_fin),
-      .nx_activity_clear(nx_activity_clear)
+      .nx_activity_clear(nx_activity_clear),
+      .nx_rx_close(nx_rx_close)
   );
 
   wire ex_changed = ex_valid_q && (nx_state != ex_state);
@@ -661,6 +718,7 @@ module bk_con (
   reg wb_peer_fin_q;
   reg wb_gen_flip_q;
   reg wb_activity_clear_q;
+  reg wb_rx_close_q;
   reg wb_init_q;
   reg [13:0] wb_mss_cap_q;
   reg [15:0] wb_peer_mss_q;
@@ -695,6 +753,7 @@ module bk_con (
       wb_peer_fin_q <= 1'b0;
       wb_gen_flip_q <= 1'b0;
       wb_activity_clear_q <= 1'b0;
+      wb_rx_close_q <= 1'b0;
       wb_init_q <= 1'b0;
       wb_mss_cap_q <= 14'd0;
       wb_peer_mss_q <= 16'd0;
@@ -727,6 +786,7 @@ module bk_con (
       wb_peer_fin_q <= nx_peer_fin;
       wb_gen_flip_q <= (ex_state == BK_ST_ESTABLISHED) && (nx_state != BK_ST_ESTABLISHED);
       wb_activity_clear_q <= nx_activity_clear;
+      wb_rx_close_q <= nx_rx_close;
       wb_init_q <= ex_valid_q && nx_init;
       wb_mss_cap_q <= cfg_ses_mss_cap[xs*14+:14];
       wb_peer_mss_q <= ex_peer_mss;
@@ -761,12 +821,13 @@ module bk_con (
   wire [13:0] wb_mss = ({2'd0, wb_mss_cap_q} < wb_peer_mss_q) ? wb_mss_cap_q : wb_peer_mss_q[13:0];
 
   // Check the order path once more at write-back, because a frame granted in
-  // the execute cycle must still hold the clear, and an order admitted in the
-  // execute cycle must still hold the FIN. A cancelled item is picked again.
-  // The session is selected by a one-hot mask registered in execute, so the
-  // order path status reaches the cancel through an AND-OR only.
+  // the execute cycle must still hold the clear, and an order admitted, a
+  // pure ACK granted or an ACK that leaves the session stale in the execute
+  // cycle must still hold the FIN. A cancelled item is picked again. The
+  // session is selected by a one-hot mask registered in execute, so the order
+  // path status reaches the cancel through an AND-OR only.
   wire wb_cancel = (|(wb_clear_sel_q & (~ing_con_idle | sch_con_busy))) ||
-      (|(wb_fin_sel_q & ~ing_con_idle));
+      (|(wb_fin_sel_q & (~ing_con_idle | ~bat_con_empty | ~sch_con_drained)));
   wire wb_go = wb_valid_q && !wb_cancel;
 
   // Output queues
@@ -922,6 +983,7 @@ module bk_con (
       giveup_pend_q <= {BK_SESSIONS{1'b0}};
       bad_pend_q <= {BK_SESSIONS{1'b0}};
       resolved_pend_q <= {BK_SESSIONS{1'b0}};
+      rx_closing_q <= {BK_SESSIONS{1'b0}};
       iss_valid_q <= 1'b0;
       iss_session_q <= 6'd0;
       open_busy_q <= 1'b0;
@@ -966,6 +1028,11 @@ module bk_con (
         state_q[ws] <= wb_state_q;
         cause_q[ws] <= wb_cause_q;
         retry_q[ws] <= wb_retry_q;
+        if (wb_rx_close_q) begin
+          rx_closing_q[ws] <= 1'b1;
+        end else if (wb_state_q != BK_ST_SYN_SENT) begin
+          rx_closing_q[ws] <= 1'b0;
+        end
         if (wb_event_q) begin
           con_irq_valid   <= 1'b1;
           con_irq_session <= ws;

@@ -26,6 +26,8 @@ module bk_con_next (
     input  wire        ex_empty,
     input  wire        ex_drained,
     input  wire        ex_busy,
+    input  wire        ex_rx_closing,
+    input  wire        ex_rx_busy,
     output reg  [ 3:0] nx_state,
     output reg  [ 3:0] nx_cause,
     output reg  [ 3:0] nx_retry,
@@ -43,7 +45,8 @@ module bk_con_next (
     output reg         nx_hash,
     output reg         nx_open_done,
     output reg         nx_peer_fin,
-    output reg         nx_activity_clear
+    output reg         nx_activity_clear,
+    output reg         nx_rx_close
 );
 
   `include "bk_defs.vh"
@@ -98,6 +101,7 @@ module bk_con_next (
     nx_open_done = 1'b0;
     nx_peer_fin = ex_peer_fin;
     nx_activity_clear = 1'b0;
+    nx_rx_close = 1'b0;
 
     case (ex_src_q)
       CON_SRC_ISS: begin
@@ -310,8 +314,19 @@ module bk_con_next (
               end
             end
             BK_ST_SYN_SENT: begin
+              // Close after the last SYN in two steps. The first stops the
+              // match of new segments, the second closes once the segments
+              // already matched have been handled. The timer stays on in
+              // between, so its expiry comes back on the next lap of the scan.
               if (ex_retry == cfg_syn_retries) begin
-                close_now(BK_CAUSE_SYN_RETRIES);
+                if (!ex_rx_closing) begin
+                  nx_stop = 1'b0;
+                  nx_rx_close = 1'b1;
+                end else if (ex_rx_busy) begin
+                  nx_stop = 1'b0;
+                end else begin
+                  close_now(BK_CAUSE_SYN_RETRIES);
+                end
               end else begin
                 nx_retry = ex_retry + 4'd1;
                 nx_ctrl = 1'b1;

@@ -74,6 +74,7 @@ module bk_csr (
     output reg       csr_cmd_valid,
     output reg [5:0] csr_cmd_session,
     output reg [2:0] csr_cmd_code,
+    input  wire      con_cmd_ready,
 
     // User table
     output reg         csr_ut_req,
@@ -308,8 +309,6 @@ module bk_csr (
   assign s_axil_awready = csr_up_q && !csr_aw_held_q;
   assign s_axil_wready  = csr_up_q && !csr_w_held_q;
 
-  wire csr_wr_fire = csr_aw_held_q && csr_w_held_q && !s_axil_bvalid;
-
   // Decode the write address
   wire [15:0] csr_wr_addr = csr_aw_addr_q;
   wire [5:0] csr_wr_session = csr_wr_addr[11:6];
@@ -318,6 +317,15 @@ module bk_csr (
   wire csr_wr_in_tables = (csr_wr_addr[15:8] == 8'h01);
   wire csr_wr_in_profile = (csr_wr_addr[15:9] == 7'b0000_001);
   wire csr_wr_in_session = (csr_wr_addr[15:12] == 4'h1);
+
+  // Hold a command write and its response until bk_con has room. The ready
+  // does not count the command that bk_csr presents in the same cycle, so a
+  // write also waits while one is out.
+  wire csr_wr_cmd = csr_wr_in_session && (csr_wr_ses_reg == BK_SES_CMD);
+  wire csr_cmd_room = con_cmd_ready && !csr_cmd_valid;
+  wire csr_wr_fire = csr_aw_held_q && csr_w_held_q && !s_axil_bvalid && (!csr_wr_cmd || csr_cmd_room);
+
+  // Check the write
   wire csr_wr_session_closed = csr_closed_q[csr_wr_session];
   wire csr_wr_ses_locked = (csr_wr_ses_reg == BK_SES_REMOTE_IP) || (csr_wr_ses_reg == BK_SES_PORTS) ||
                        (csr_wr_ses_reg == BK_SES_NEXTHOP_LO) || (csr_wr_ses_reg == BK_SES_NEXTHOP_HI) ||

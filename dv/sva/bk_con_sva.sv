@@ -4,6 +4,7 @@ module bk_con_sva (
     input logic         clk,
     input logic         rst_n,
     input logic [255:0] con_state,
+    input logic [255:0] con_rx_state,
     input logic [ 63:0] con_gen,
     input logic [ 63:0] con_ing_accept,
     input logic [ 63:0] ing_con_idle,
@@ -26,6 +27,7 @@ module bk_con_sva (
     input logic [  3:0] con_vrx_evt_state,
     input logic [  3:0] con_vrx_evt_cause,
     input logic         csr_cmd_valid,
+    input logic         con_cmd_ready,
     input logic         trx_con_evt_valid,
     input logic         cmd_full,
     input logic         trx_full,
@@ -44,11 +46,15 @@ module bk_con_sva (
     input logic [  3:0] arpq_hit,
     input logic [  3:0] arpq_match,
     input logic         arpq_pop,
+    input logic         trx_con_done_valid,
+    input logic [  5:0] trx_con_done_session,
+    input logic [ 63:0] rx_busy_q,
     input logic         arpq_drop,
     input logic         con_arp_drop
 );
 
   localparam logic [3:0] ST_CLOSED = 4'd0;
+  localparam logic [3:0] ST_SYN_SENT = 4'd2;
   localparam logic [3:0] ST_ESTABLISHED = 4'd3;
   localparam logic [3:0] ST_DRAINING = 4'd10;
   localparam logic [3:0] ST_CLEARING = 4'd11;
@@ -72,6 +78,8 @@ module bk_con_sva (
   // Valid-only inputs are never dropped, and queues never overflow
   a_cmd_room :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cmd_valid |-> !cmd_full);
+  a_cmd_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cmd_valid |-> con_cmd_ready);
   a_trx_room :
   assert property (@(posedge clk) disable iff (!rst_n) trx_con_evt_valid |-> !trx_full);
   a_ctrl_room :
@@ -79,19 +87,42 @@ module bk_con_sva (
   a_evq_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_event_q && !wb_cancel |-> !evq_full);
 
+  // An order that bk_ing takes while its session accepts orders can be
+  // admitted, and it is counted until it leaves bk_ing. Once the session's
+  // order path has been idle with admissions stopped, every order still in
+  // bk_ing was refused and is rejected whatever the state of the session.
+  logic [63:0] admitted;
+  logic [63:0] admitted_q;
+
+  always_comb admitted = ~ing_con_idle & (con_ing_accept | admitted_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) admitted_q <= '0;
+    else admitted_q <= admitted;
+  end
+
   // Last cycle's view, indexed by session below
   logic [ 63:0] empty_prev_q;
+  logic [ 63:0] idle_prev_q;
   logic [255:0] state_prev_q;
 
   always_ff @(posedge clk) begin
-    empty_prev_q <= ing_con_idle & ~sch_con_busy;
+    empty_prev_q <= ~admitted & ~sch_con_busy;
+    idle_prev_q  <= ing_con_idle;
     state_prev_q <= con_state;
   end
 
-  // A clear only when no order or frame of the session is left
+  // A clear only when no admitted order and no frame of the session is left
   a_clear_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       con_clear_valid |-> empty_prev_q[con_clear_session]);
+
+  // A clear out of CLEARING waits for every order of the session, refused
+  // ones included
+  a_clearing_clear_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      con_clear_valid && state_prev_q[con_clear_session*4+:4] == ST_CLEARING |->
+      idle_prev_q[con_clear_session]);
 
   // Init only on the way into ESTABLISHED
   a_init_established :
@@ -126,6 +157,12 @@ module bk_con_sva (
           con_state[s*4+:4] != ST_CLEARING |-> $past(
           ing_con_idle[s] && bat_con_empty[s] && sch_con_drained[s]
       ));
+
+      // The receive side stops matching a session only while it is in SYN_SENT
+      a_rx_state :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          con_rx_state[s*4+:4] == con_state[s*4+:4] ||
+          con_rx_state[s*4+:4] == ST_CLOSED && con_state[s*4+:4] == ST_SYN_SENT);
 
       // CLEARING ends only in CLOSED, with a clear
       a_clearing_exit :
@@ -188,6 +225,11 @@ module bk_con_sva (
       arpq_drop |-> (&arpq_valid_q) && !arpq_pop && !(|arpq_hit));
   a_arpq_drop_count :
   assert property (@(posedge clk) disable iff (!rst_n) con_arp_drop == $past(arpq_drop));
+
+  // Every segment leaving bk_trx was counted when the receive parser queued it
+  a_rx_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trx_con_done_valid |-> rx_busy_q[trx_con_done_session]);
 
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !con_sch_ctrl_valid && !con_vrx_evt_valid);

@@ -17,6 +17,8 @@ module bk_csr_sva (
     input logic        s_axil_rready,
     input logic [31:0] s_axil_rdata,
     input logic [ 1:0] s_axil_rresp,
+    input logic        csr_cmd_valid,
+    input logic        con_cmd_ready,
     input logic        csr_ut_req,
     input logic        ing_ut_ack,
     input logic        csr_bkt_req,
@@ -40,6 +42,11 @@ module bk_csr_sva (
   // No response without a request in flight
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+
+  // A session command goes to bk_con only into a queue with room for it
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    csr_cmd_valid |-> $past(con_cmd_ready && !csr_cmd_valid));
 
   // Table acknowledges only answer a request
   a_ut_ack_has_req :

@@ -61,6 +61,10 @@ localparam integer CON_EVQ_DEPTH = 16;
 localparam integer CON_EVQ_PTR_W = 4;
 localparam integer CON_ARPQ_DEPTH = 4;
 
+// Segments of one session between the receive parser and bk_con: the
+// descriptor queue of bk_rxp, its output register and the bk_trx pass
+localparam integer CON_RX_COUNT_W = 8;
+
 // Queue entry widths
 localparam integer CON_CMD_ENTRY_W = 9;
 localparam integer CON_TRX_ENTRY_W = 111;

@@ -27,6 +27,7 @@ module tb_con;
   logic csr_cmd_valid;
   logic [5:0] csr_cmd_session;
   logic [2:0] csr_cmd_code;
+  logic con_cmd_ready;
   logic [47:0] cfg_mac_addr;
   logic [31:0] cfg_ip_addr;
   logic [2047:0] cfg_ses_remote_ip;
@@ -86,6 +87,11 @@ module tb_con;
   logic trx_con_evt_wscale_ok;
   logic trx_con_rx_valid;
   logic [5:0] trx_con_rx_session;
+  logic rxp_con_seg_valid;
+  logic [5:0] rxp_con_seg_session;
+  logic trx_con_done_valid;
+  logic [5:0] trx_con_done_session;
+  logic [255:0] con_rx_state;
   logic [2047:0] trx_rcv_nxt;
   logic [2047:0] trx_snd_una;
   logic [2047:0] sch_snd_max;
@@ -231,6 +237,7 @@ module tb_con;
   // Stimulus helpers
   task automatic cmd(int s, int code);
     @(negedge clk);
+    while (!con_cmd_ready) @(negedge clk);
     csr_cmd_valid = 1'b1;
     csr_cmd_session = 6'(s);
     csr_cmd_code = 3'(code);
@@ -350,6 +357,39 @@ module tb_con;
     expect_clear(s);
   endtask
 
+  // A segment queued by the receive parser, and its end of the bk_trx pass
+  task automatic rx_queued(int s);
+    @(negedge clk);
+    rxp_con_seg_valid   = 1'b1;
+    rxp_con_seg_session = 6'(s);
+    @(negedge clk);
+    rxp_con_seg_valid = 1'b0;
+  endtask
+
+  task automatic rx_done(int s);
+    @(negedge clk);
+    trx_con_done_valid   = 1'b1;
+    trx_con_done_session = 6'(s);
+    @(negedge clk);
+    trx_con_done_valid = 1'b0;
+  endtask
+
+  // Wait for the last SYN of a session to time out while a segment is on its way
+  task automatic syn_timeout_held(int s);
+    ctrl_t c;
+    int n = 0;
+    for (int r = 0; r < 3; r++) expect_ctrl(s, K_SYN, c, 20000);
+    while (con_rx_state[s*4+:4] != CLOSED && n < 20000) begin
+      @(negedge clk);
+      n++;
+    end
+    check(n < 20000 && con_state[s*4+:4] == SYN_SENT,
+          "last SYN timed out: no match for new segments, session still SYN_SENT");
+    expect_quiet(s, 500);
+    check(con_state[s*4+:4] == SYN_SENT && clear_log.size() == 0,
+          "close held by a segment on its way through the receive side");
+  endtask
+
   task automatic peer_segment(int s);
     @(negedge clk);
     trx_con_rx_valid   = 1'b1;
@@ -437,6 +477,10 @@ module tb_con;
     csr_cmd_valid = 0;
     trx_con_evt_valid = 0;
     trx_con_rx_valid = 0;
+    rxp_con_seg_valid = 0;
+    rxp_con_seg_session = 0;
+    trx_con_done_valid = 0;
+    trx_con_done_session = 0;
     rxp_con_arp_valid = 0;
     rtx_con_giveup_valid = 0;
     vrx_con_bad_valid = 0;
@@ -485,10 +529,12 @@ module tb_con;
     set_session(14, 48, 8, 1);
     set_session(15, 52, 8, 1);
     @(negedge clk);
+    while (!con_cmd_ready) @(negedge clk);
     csr_cmd_valid = 1'b1;
     csr_cmd_session = 14;
     csr_cmd_code = 1;
     @(negedge clk);
+    check(con_cmd_ready, "room for a second command");
     csr_cmd_session = 15;
     @(negedge clk);
     csr_cmd_valid = 1'b0;
@@ -498,6 +544,37 @@ module tb_con;
     cmd(14, 3);
     expect_evt(14, CLOSED, C_COMMAND);
     expect_clear(14);
+
+    $display("con: commands offered every cycle wait for room in the queue");
+    for (int s = 40; s < 46; s++) set_session(s, s - 20, 1, 1);
+    begin
+      int held = 0;
+      int next = 40;
+      @(negedge clk);
+      while (next < 46) begin
+        if (con_cmd_ready) begin
+          csr_cmd_valid = 1'b1;
+          csr_cmd_session = 6'(next);
+          csr_cmd_code = 1;
+          next++;
+        end else begin
+          csr_cmd_valid = 1'b0;
+          held++;
+        end
+        @(negedge clk);
+      end
+      csr_cmd_valid = 1'b0;
+      check(held > 0, "a full queue holds the next command");
+    end
+    for (int s = 40; s < 46; s++) begin
+      expect_evt(s, SYN_SENT, C_COMMAND);
+      expect_ctrl(s, K_SYN, c);
+    end
+    for (int s = 40; s < 46; s++) cmd(s, 3);
+    for (int s = 40; s < 46; s++) begin
+      expect_evt(s, CLOSED, C_COMMAND);
+      expect_clear(s);
+    end
 
     $display("con: close from our side through TIME_WAIT");
     expect_evt(1, DRAINING, C_COMMAND);
@@ -624,6 +701,32 @@ module tb_con;
       check(time_clock_ns - last >= 16000, "give-up after the last backoff");
       expect_clear(22);
     end
+
+    $display("con: segment on its way through the receive side when the last SYN times out");
+    cmd(22, 1);
+    expect_evt(22, SYN_SENT, C_COMMAND);
+    expect_ctrl(22, K_SYN, c);
+    rx_queued(22);
+    syn_timeout_held(22);
+    rx_done(22);
+    expect_evt(22, CLOSED, C_SYN, 4000);
+    expect_clear(22);
+    check(con_rx_state[22*4+:4] == CLOSED, "closed for the receive side too");
+    cmd(22, 1);
+    expect_evt(22, SYN_SENT, C_COMMAND);
+    expect_ctrl(22, K_SYN, c);
+    iss_v = c.seq;
+    check(con_rx_state[22*4+:4] == SYN_SENT, "a new open is matched again");
+    rx_queued(22);
+    syn_timeout_held(22);
+    fork
+      rx_done(22);
+      trx_evt(22, E_SYN_ACK, 500, 32'(iss_v + 1), 1000, 0, 0, 0, 0);
+    join
+    expect_ctrl(22, K_ACK, c);
+    expect_evt(22, ESTABLISHED, C_PEER);
+    check(con_rx_state[22*4+:4] == ESTABLISHED, "a late SYN-ACK opens the session");
+    giveup_reset(22, c);
 
     $display("con: open through ARP, retries, replies and give-up");
     set_session(23, 32, 4, 0);
@@ -843,6 +946,31 @@ module tb_con;
     expect_evt(29, FIN_WAIT_1, C_COMMAND);
     giveup_reset(29, c);
 
+    $display("con: frame granted or session stale between the FIN decision and its write-back");
+    for (int k = 0; k < 2; k++) begin
+      int n = 0;
+      open_static(29, 1, 1460, 1, 4, iss_v);
+      drain_ok(29, 0);
+      cmd(29, 2);
+      expect_evt(29, DRAINING, C_COMMAND);
+      drain_ok(29, 1);
+      // Wait for the FIN pick in execute, then take drained or empty away at its write-back
+      while (!(dut.ex_valid_q && dut.ex_src_q == 4'd7 && dut.ex_session_q == 6'd29) && n < 200) begin
+        @(negedge clk);
+        n++;
+      end
+      check(n < 200, "FIN picked with the session drained");
+      @(posedge clk);
+      if (k == 0) sch_con_drained[29] <= 1'b0;
+      else bat_con_empty[29] <= 1'b0;
+      expect_quiet(29, 200);
+      check(con_state[29*4+:4] == DRAINING, "FIN held by a session no longer drained at its write-back");
+      drain_ok(29, 1);
+      expect_ctrl(29, K_FIN, c);
+      expect_evt(29, FIN_WAIT_1, C_COMMAND);
+      giveup_reset(29, c);
+    end
+
     $display("con: frame granted between the clear decision and its write-back");
     set_session(32, 60, 4, 1);
     open_static(32, 1, 1460, 1, 4, iss_v);
@@ -889,15 +1017,17 @@ module tb_con;
     repeat (30) @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
-    check(con_state == '0 && !con_sch_ctrl_valid && !con_vrx_evt_valid,
-          "everything CLOSED in reset");
+    check(con_state == '0 && !con_sch_ctrl_valid && !con_vrx_evt_valid && !con_cmd_ready,
+          "everything CLOSED and no command taken in reset");
     ctrl_log.delete();
     evt_log.delete();
     clear_log.delete();
     irq_count = 0;
     evt_count = 0;
-    // Command in the first cycle after the reset
+    // Command in the first cycle that has room after the reset
     rst_n = 1'b1;
+    @(negedge clk);
+    check(con_cmd_ready, "room for a command one cycle after the reset");
     csr_cmd_valid = 1'b1;
     csr_cmd_session = 30;
     csr_cmd_code = 1;
