@@ -33,6 +33,8 @@ module bk_vrx (
     input  wire [   3:0] con_vrx_evt_cause,
     output reg           vrx_con_bad_valid,
     output reg  [   5:0] vrx_con_bad_session,
+    input  wire          con_init_valid,
+    input  wire [   5:0] con_init_session,
     input  wire          con_clear_valid,
     input  wire [   5:0] con_clear_session,
     // settings
@@ -71,6 +73,11 @@ module bk_vrx (
       vrx_run_q <= 1'b1;
     end
   end
+
+  // End of a connection: its clear, or the init of the next one. Both come
+  // from bk_con's write-back of one session, so at most one session a cycle.
+  wire ses_end_valid = con_clear_valid || con_init_valid;
+  wire [5:0] ses_end_session = con_clear_valid ? con_clear_session : con_init_session;
 
   // Segment control
 
@@ -115,11 +122,17 @@ module bk_vrx (
   reg [5:0] desc_session_q;
   reg [14:0] desc_end_q;
   reg desc_empty_q;
+  reg desc_stale_q;
+  reg port_stale_q;
   reg [BK_SESSIONS-1:0] ses_bad_d1_q;
 
   assign vrx_trx_ready = vrx_run_q && ctl_idle && !desc_valid_q;
   wire desc_load = trx_vrx_valid && vrx_trx_ready;
   wire load_empty = (trx_vrx_len == 14'd0);
+
+  // Mark a descriptor whose connection ends while it waits at the port or
+  // loads. Its bytes belong to the old connection and must not be framed.
+  wire port_end = ses_end_valid && trx_vrx_valid && (ses_end_session == trx_vrx_session);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,6 +140,8 @@ module bk_vrx (
       desc_session_q <= 6'd0;
       desc_end_q <= 15'd0;
       desc_empty_q <= 1'b0;
+      desc_stale_q <= 1'b0;
+      port_stale_q <= 1'b0;
       ses_bad_d1_q <= {BK_SESSIONS{1'b0}};
     end else begin
       desc_valid_q <= desc_load;
@@ -134,7 +149,9 @@ module bk_vrx (
         desc_session_q <= trx_vrx_session;
         desc_end_q <= trx_vrx_end;
         desc_empty_q <= load_empty;
+        desc_stale_q <= port_stale_q || port_end;
       end
+      port_stale_q <= (port_stale_q || port_end) && !desc_load;
       ses_bad_d1_q <= ses_bad_q;
     end
   end
@@ -142,12 +159,12 @@ module bk_vrx (
   // Descriptor accept. The bad flags are taken as they stood in the load
   // cycle, so that a clear in that cycle does not revive the segment.
   wire seg_accept = desc_valid_q && ctl_idle;
-  wire desc_skip = desc_empty_q || ses_bad_d1_q[desc_session_q];
+  wire desc_skip = desc_empty_q || desc_stale_q || ses_bad_d1_q[desc_session_q];
   wire rd_cancel = seg_accept && desc_skip;
 
   // A clear in the accept cycle rules out the buffered context
-  wire clear_desc = con_clear_valid && (con_clear_session == desc_session_q);
-  wire clear_buf = con_clear_valid && (con_clear_session == buf_session_q);
+  wire clear_desc = ses_end_valid && (ses_end_session == desc_session_q);
+  wire clear_buf = ses_end_valid && (ses_end_session == buf_session_q);
   wire desc_hit = buf_valid_q && (buf_session_q == desc_session_q) && !clear_desc;
 
   // Profile of the segment, and its row of type lengths a cycle later
@@ -254,7 +271,8 @@ module bk_vrx (
             seg_end_q <= desc_end_q;
             seg_drop_q <= 1'b0;
             if (desc_skip) begin
-              // Free at once: empty segment, or a session that waits for its clear
+              // Free at once: empty segment, a session that waits for its clear,
+              // or a segment of a connection that has ended
               vrx_rxp_free_valid <= 1'b1;
               vrx_rxp_free_ptr   <= desc_end_q;
             end else if (desc_hit) begin
@@ -315,11 +333,11 @@ module bk_vrx (
         default: ctl_state_q <= VRX_CTL_IDLE;
       endcase
 
-      // Drop the session's partial message on a clear. The ring read of a
-      // descriptor in the register has started, so a clear of its session
-      // drops it as it would a segment under way.
-      if (con_clear_valid) begin
-        if (!ctl_idle && (con_clear_session == seg_session_q)) begin
+      // Drop the session's partial message on a clear or init. The ring read
+      // of a descriptor in the register has started, so the end of its
+      // connection drops it as it would a segment under way.
+      if (ses_end_valid) begin
+        if (!ctl_idle && (ses_end_session == seg_session_q)) begin
           seg_drop_q <= 1'b1;
         end
         if (seg_accept && clear_desc) begin
@@ -583,9 +601,9 @@ module bk_vrx (
         end
       end
 
-      if (con_clear_valid) begin
-        ses_fill_q[con_clear_session] <= 8'd0;
-        ses_bad_q[con_clear_session]  <= 1'b0;
+      if (ses_end_valid) begin
+        ses_fill_q[ses_end_session] <= 8'd0;
+        ses_bad_q[ses_end_session]  <= 1'b0;
       end
     end
   end

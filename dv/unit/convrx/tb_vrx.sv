@@ -48,6 +48,8 @@ module tb_vrx;
   logic [3:0] con_vrx_evt_cause;
   logic vrx_con_bad_valid;
   logic [5:0] vrx_con_bad_session;
+  logic con_init_valid;
+  logic [5:0] con_init_session;
   logic con_clear_valid;
   logic [5:0] con_clear_session;
   logic [3071:0] cfg_profile_len;
@@ -95,7 +97,7 @@ module tb_vrx;
   int max_seg = 1460;
   int rej_rate = 0;
   int evt_rate = 0;
-  int ready_mode = 0;  // 0 always, 1 random, 2 long stalls
+  int ready_mode = 0;  // 0 always, 1 random, 2 long stalls, 3 held low
   int drop_rate = 5;
   bit traffic_on = 1'b0;
   int ses_span = SESSIONS;
@@ -347,6 +349,7 @@ module tb_vrx;
     case (ready_mode)
       0: m_rsp_tready <= 1'b1;
       1: m_rsp_tready <= ($urandom_range(0, 99) < 60);
+      3: m_rsp_tready <= 1'b0;
       default: begin
         if (stall_left > 0) begin
           stall_left--;
@@ -480,6 +483,48 @@ module tb_vrx;
     con_clear_valid = 1'b0;
   endtask
 
+  // Forget the messages whose bytes were not all sent
+  task automatic drop_tail(int s);
+    int remaining = strm[s].size();
+    while (remaining > 0 && exp_q[s].size() > 0) begin
+      Msg m = exp_q[s].pop_back();
+      remaining -= m.len;
+    end
+    strm[s].delete();
+  endtask
+
+  // The init of a new connection ends the old one as its clear does
+  task automatic init_session(int s);
+    drop_tail(s);
+    con_init_valid   = 1'b1;
+    con_init_session = 6'(s);
+    @(negedge clk);
+    con_init_valid = 1'b0;
+  endtask
+
+  // Offer one segment of a session's stream at the port, fixed length
+  task automatic offer_segment(int s, int len);
+    int base;
+    base = wr_ptr;
+    while (strm[s].size() < len) gen_msg(s);
+    for (int i = 0; i < len; i++) ring[(base+i)%RING] = strm[s].pop_front();
+    wr_ptr = (base + ((len + 7) / 8) * 8) % RING;
+    trx_vrx_valid = 1'b1;
+    trx_vrx_session = 6'(s);
+    trx_vrx_ptr = 15'(base);
+    trx_vrx_len = 14'(len);
+    trx_vrx_end = 15'((base + len) % RING);
+    free_end_q.push_back((base + len) % RING);
+    free_ses_q.push_back(s);
+    outstanding[s]++;
+  endtask
+
+  task automatic take_segment();
+    wait_ready(0);
+    @(negedge clk);
+    trx_vrx_valid = 1'b0;
+  endtask
+
   task automatic reset_models();
     for (int s = 0; s < SESSIONS; s++) begin
       strm[s].delete();
@@ -548,6 +593,7 @@ module tb_vrx;
     ing_vrx_rej_valid = 0;
     con_vrx_evt_valid = 0;
     con_clear_valid = 0;
+    con_init_valid = 0;
     trx_vrx_session = 0;
     trx_vrx_ptr = 0;
     trx_vrx_len = 0;
@@ -647,6 +693,60 @@ module tb_vrx;
       side_thread(4000);
     join
     wait_drained(50000);
+    $display("vrx: %0d messages so far, %0d checks passed", delivered, passed);
+
+    // A segment of an ended connection, held at the port or loading as the
+    // connection ends, must not reach the next connection of its session
+    $display("vrx: connection ends with its segment at the port");
+    rej_rate = 0;
+    evt_rate = 0;
+    for (int r = 0; r < 8; r++) begin
+      int a;
+      int x;
+      a = 20 + r;
+      x = 40 + r;
+      clear_session(x);
+      ready_mode = 3;
+      repeat (2) @(negedge clk);
+      offer_segment(a, 1460);
+      take_segment();
+      gen_msg(x);
+      offer_segment(x, strm[x].size() - 8);
+      repeat (20) @(negedge clk);
+      check(trx_vrx_valid && !vrx_trx_ready, "segment held at the port behind a stalled stream");
+      if (r < 4) begin
+        // end the connection while the segment waits
+        if (r % 2 == 0) clear_session(x);
+        else begin
+          @(negedge clk);
+          init_session(x);
+        end
+        ready_mode = 0;
+      end else begin
+        // end the connection in the cycle the segment loads
+        ready_mode = 0;
+        do @(negedge clk); while (!vrx_trx_ready);
+        if (r % 2 == 0) begin
+          con_clear_valid = 1'b1;
+          con_clear_session = 6'(x);
+        end else begin
+          con_init_valid = 1'b1;
+          con_init_session = 6'(x);
+        end
+        drop_tail(x);
+      end
+      take_segment();
+      con_clear_valid = 1'b0;
+      con_init_valid = 1'b0;
+      repeat (3) begin
+        offer_segment(x, 97);
+        take_segment();
+      end
+      offer_segment(x, strm[x].size());
+      take_segment();
+      wait_drained(50000);
+      check(exp_q[x].size() == 0, $sformatf("every message of the new connection of session %0d", x));
+    end
     $display("vrx: %0d messages so far, %0d checks passed", delivered, passed);
 
     $display("vrx: throughput, 1460-byte segments of 64-byte messages");
