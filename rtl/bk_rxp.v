@@ -51,8 +51,13 @@ module bk_rxp (
     output reg [31:0] rxp_con_arp_spa,
     output reg [31:0] rxp_con_arp_tpa,
 
+    // Segments queued for bk_trx
+    output reg        rxp_con_seg_valid,
+    output reg [ 5:0] rxp_con_seg_session,
+
     // RST for a segment of no session
     output wire        rxp_sch_rst_valid,
+    output wire        rxp_sch_rst_wait,
     input  wire        sch_rxp_rst_ready,
     input  wire        sch_rxp_rst_done,
     input  wire        sch_rxp_rst_commit,
@@ -859,6 +864,9 @@ module bk_rxp (
   end
 
   assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q;
+
+  // A reply that no grant covers: the head before its grant, or the second one behind it
+  assign rxp_sch_rst_wait = rxp_reply_count_q[1] || (rxp_reply_count_q[0] && !rxp_reply_granted_q);
   assign {rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port, rxp_tx_rst_remote_port,
           rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head;
 
@@ -926,6 +934,17 @@ module bk_rxp (
   assign rxp_trx_mss_ok = rxp_desc_rd_data[BK_RXD_MSS_OK_BIT];
   assign rxp_trx_wscale = rxp_desc_rd_data[BK_RXD_WSCALE_LSB+:4];
   assign rxp_trx_wscale_ok = rxp_desc_rd_data[BK_RXD_WSCALE_OK_BIT];
+
+  // Report each segment queued for a session
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxp_con_seg_valid <= 1'b0;
+      rxp_con_seg_session <= 6'd0;
+    end else begin
+      rxp_con_seg_valid <= rxp_end_v && rxp_good_v;
+      rxp_con_seg_session <= rxp_match_session_q;
+    end
+  end
 
   // ARP, passed on at the last beat
   wire rxp_arp_s1 = rxp_valid_s1 && rxp_last_s1 && !rxp_chk_s1[CHK_SILENT] && rxp_chk_s1[CHK_ARP];

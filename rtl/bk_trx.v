@@ -94,7 +94,11 @@ module bk_trx #(
 
     // Every segment taken, for the keepalive idle timer
     output reg       trx_con_rx_valid,
-    output reg [5:0] trx_con_rx_session
+    output reg [5:0] trx_con_rx_session,
+
+    // Every segment out of the pipeline, killed ones included
+    output reg       trx_con_done_valid,
+    output reg [5:0] trx_con_done_session
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -369,6 +373,17 @@ module bk_trx #(
       trx_seg_rto_q <= 1'b0;
     end else if (trx_accept || trx_rto_start) begin
       trx_seg_rto_q <= trx_rto_start;
+    end
+  end
+
+  // Report each segment leaving the pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trx_con_done_valid   <= 1'b0;
+      trx_con_done_session <= 6'd0;
+    end else begin
+      trx_con_done_valid   <= trx_stage_q[6] && !trx_seg_rto_q;
+      trx_con_done_session <= trx_sid;
     end
   end
 

@@ -368,9 +368,10 @@ module bk_trx_seg #(
           trx_fin_in_s4  = trx_seg_fin;
           trx_imm_ack_s4 = trx_seg_fin;
         end else if (trx_data_ok_s4) begin
-          trx_imm_ack_s4 = 1'b1;
-          trx_drop_s4 = 1'b1;
-          // Owe a pure duplicate ACK only for data or a FIN
+          // Drop and owe a duplicate ACK only for data or a FIN; a bare ACK
+          // beyond rcv_nxt is acceptable and counts as a segment
+          trx_imm_ack_s4 = !trx_seglen_zero_s4;
+          trx_drop_s4 = !trx_seglen_zero_s4;
           trx_ooo_s4 = !trx_seglen_zero_s4;
         end else begin
           trx_drop_s4 = trx_seg_len_q != 14'd0;

@@ -81,6 +81,10 @@ module tb_rxptrx;
   wire  [     47:0] rxp_con_arp_sha;
   wire  [     31:0] rxp_con_arp_spa;
   wire  [     31:0] rxp_con_arp_tpa;
+  wire              rxp_con_seg_valid;
+  wire  [      5:0] rxp_con_seg_session;
+  wire              trx_con_done_valid;
+  wire  [      5:0] trx_con_done_session;
   wire              rxp_err_ip_checksum;
   wire              rxp_err_tcp_checksum;
   wire              rxp_err_unmatched;
@@ -89,6 +93,7 @@ module tb_rxptrx;
   wire              rxp_err_ring_full;
   wire              rxp_err_arp;
   wire              rxp_sch_rst_valid;
+  wire              rxp_sch_rst_wait;
   wire              sch_rxp_rst_ready;
   wire              sch_rxp_rst_done;
   logic             reply_done_q = 1'b0;
@@ -182,7 +187,10 @@ module tb_rxptrx;
       .rxp_con_arp_sha     (rxp_con_arp_sha),
       .rxp_con_arp_spa     (rxp_con_arp_spa),
       .rxp_con_arp_tpa     (rxp_con_arp_tpa),
+      .rxp_con_seg_valid   (rxp_con_seg_valid),
+      .rxp_con_seg_session (rxp_con_seg_session),
       .rxp_sch_rst_valid   (rxp_sch_rst_valid),
+      .rxp_sch_rst_wait    (rxp_sch_rst_wait),
       .sch_rxp_rst_ready   (sch_rxp_rst_ready),
       .sch_rxp_rst_done    (sch_rxp_rst_done),
       .sch_rxp_rst_commit  (sch_rxp_rst_commit),
@@ -273,6 +281,8 @@ module tb_rxptrx;
       .trx_cnt_valid         (trx_cnt_valid),
       .trx_cnt_session       (trx_cnt_session),
       .trx_cnt_id            (trx_cnt_id),
+      .trx_con_done_valid    (trx_con_done_valid),
+      .trx_con_done_session  (trx_con_done_session),
       .trx_cnt_amount        (trx_cnt_amount)
   );
 
@@ -347,6 +357,27 @@ module tb_rxptrx;
   int exp_resend = 0;
   int act_resend = 0;
   int act_desc = 0;
+
+  // Segments reported to bk_con as queued and as out of the bk_trx pass
+  int seg_queued = 0;
+  int seg_inflight[64];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_queued = act_desc;
+      foreach (seg_inflight[i]) seg_inflight[i] = 0;
+    end else begin
+      if (rxp_con_seg_valid) begin
+        seg_queued++;
+        seg_inflight[rxp_con_seg_session]++;
+      end
+      if (trx_con_done_valid) begin
+        check(seg_inflight[trx_con_done_session] > 0, $sformatf(
+              "session %0d: segment out of bk_trx that bk_rxp did not report", trx_con_done_session));
+        seg_inflight[trx_con_done_session]--;
+      end
+    end
+  end
 
   typedef struct {
     int ses;
@@ -475,8 +506,9 @@ module tb_rxptrx;
           imm = fin;
           full = off == 0 && d.len >= int'(ses_mss[s]);
         end else if (data_state(st)) begin
-          imm  = 1;
-          drop = 1;
+          // A bare ACK from beyond a gap is acceptable, counted and not answered
+          imm  = seglen != 0;
+          drop = seglen != 0;
         end else begin
           drop = d.len != 0;
         end
@@ -1041,6 +1073,12 @@ module tb_rxptrx;
     check(exp_resend == act_resend, $sformatf(
           "%s: %0d resends, expected %0d", phase, act_resend, exp_resend));
     check(exp_arp.size() == 0, $sformatf("%s: ARP events all seen", phase));
+    check(seg_queued == act_desc, $sformatf(
+          "%s: %0d segments reported queued, %0d descriptors taken", phase, seg_queued, act_desc));
+    foreach (seg_inflight[i]) begin
+      check(seg_inflight[i] == 0, $sformatf(
+            "%s: session %0d has %0d segments left in flight", phase, i, seg_inflight[i]));
+    end
     $display("rxptrx: %s done, %0d checks so far", phase, passed + failed);
   endtask
 
@@ -1137,6 +1175,7 @@ module tb_rxptrx;
 
   // Check each reply at its grant, and count it once its frame is done whole
   always @(posedge clk) begin
+    if (rst_n && rxp_sch_rst_valid && !rxp_sch_rst_wait) check(0, "an offered reply counts as waiting");
     if (rst_n && sch_rxp_rst_done) begin
       check(reply_sent.size() != 0, "reply done after a grant");
       if (reply_sent.size() != 0) begin
@@ -1175,6 +1214,7 @@ module tb_rxptrx;
     end
     check(exp_reply.size() == 0 && reply_sent.size() == 0 && !rxp_sch_rst_valid, $sformatf(
           "%s: every expected reply taken, %0d left", phase, exp_reply.size()));
+    check(!rxp_sch_rst_wait, $sformatf("%s: no reply waits once all are sent", phase));
   endtask
 
   // Unmatched segment from a source that is not any session's
@@ -1528,6 +1568,22 @@ module tb_rxptrx;
       check(trx_ack_pend[0], "carried ACK with an old ack value keeps it");
       ackd(0, m_rn[0], time_clock_ns[31:0]);
       check(!trx_ack_pend[0], "newer carried ACK clears it");
+    end
+
+    // A pure ACK from beyond the gap counts as a segment and asks for no ACK
+    begin
+      automatic seg_c o = new(0);
+      automatic int segments_before = act_cnt[BK_CNT_RX_SEGMENTS];
+      automatic int dropped_before = act_cnt[BK_CNT_RX_DROPPED];
+      o.seq = peer_seq[0] + 32'd600;
+      o.ack = m_una[0];
+      o.len = 0;
+      send_good(o);
+      wait_idle();
+      check(!trx_ack_pend[0] && !last_imm, "pure ACK beyond the gap asks for no ACK");
+      repeat (4) @(negedge clk);
+      check(act_cnt[BK_CNT_RX_SEGMENTS] == segments_before + 1 &&
+            act_cnt[BK_CNT_RX_DROPPED] == dropped_before, "pure ACK beyond the gap is not a drop");
     end
 
     // Old prefix trimmed
@@ -1989,7 +2045,11 @@ module tb_rxptrx;
       mac_rx_last  = 0;
       repeat (40) @(negedge clk);
       check(rxp_sch_rst_valid && act_reply == replies_before, "the first reply waits while held");
+      check(rxp_sch_rst_wait, "both replies wait while held");
       reply_hold = 0;
+      @(posedge clk iff sch_rxp_rst_ready);
+      @(negedge clk);
+      check(!rxp_sch_rst_valid && rxp_sch_rst_wait, "the second reply waits behind the granted one");
       wait_replies("phase 6 full");
       check(act_reply == replies_before + 2, "two replies for four segments while the first waited");
 
@@ -2099,6 +2159,8 @@ module tb_rxptrx;
         send_good(o);
         wait_idle();
       end
+      // Clear the ACK request, so that the empty segment shows it asks for none
+      ackd(0, m_rn[0], time_clock_ns[31:0]);
       o = new(0);
       o.seq = peer_seq[0] + 32'd900;
       o.ack = m_una[0];
