@@ -158,23 +158,54 @@ module bk_mac (
   );
 
   // Build frames on the 25GMII
-  wire tx_underrun_toggle;
+  wire tx_underrun;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire tx_frame_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bk_mac_tx u_tx (
-      .mac_clk           (mac_clk),
-      .mac_rst_n         (mac_tx_rst_n),
-      .tx_run            (mac_run),
-      .tx_fifo_count     (tx_fifo_count),
-      .tx_fifo_data      (tx_fifo_rdata),
-      .tx_fifo_pop       (tx_fifo_rd),
-      .xgmii_txd         (xgmii_txd),
-      .xgmii_txc         (xgmii_txc),
-      .tx_underrun_toggle(tx_underrun_toggle),
-      .tx_frame_open     (tx_frame_open)
+      .mac_clk      (mac_clk),
+      .mac_rst_n    (mac_tx_rst_n),
+      .tx_run       (mac_run),
+      .tx_fifo_count(tx_fifo_count),
+      .tx_fifo_data (tx_fifo_rdata),
+      .tx_fifo_pop  (tx_fifo_rd),
+      .xgmii_txd    (xgmii_txd),
+      .xgmii_txc    (xgmii_txc),
+      .tx_underrun  (tx_underrun),
+      .tx_frame_open(tx_frame_open)
   );
+
+  // Clear the underrun toggle and its core-side copies together on a reset of
+  // either domain, so that the clear is never taken for an underrun. The
+  // toggle stays out of the engine's reset, which comes 12 MAC cycles late,
+  // when the core side may be running again.
+  wire underrun_both_rst_n = rst_n & mac_rst_n;
+  wire underrun_core_rst_n;
+  wire underrun_mac_rst_n;
+
+  bk_rst_sync u_underrun_core_rst (
+      .clk      (clk),
+      .rst_in_n (underrun_both_rst_n),
+      .rst_out_n(underrun_core_rst_n)
+  );
+
+  bk_rst_sync u_underrun_mac_rst (
+      .clk      (mac_clk),
+      .rst_in_n (underrun_both_rst_n),
+      .rst_out_n(underrun_mac_rst_n)
+  );
+
+  // Toggle on each underrun
+  reg tx_underrun_toggle;
+
+  always @(posedge mac_clk or negedge underrun_mac_rst_n) begin
+    if (!underrun_mac_rst_n) begin
+      tx_underrun_toggle <= 1'b0;
+    end else begin
+      tx_underrun_toggle <= tx_underrun_toggle ^ tx_underrun;
+    end
+  end
 
   // Watch the line from the end of a MAC reset rather than from the end of
   // the flush, so that a frame starting at once is found at its start
@@ -323,13 +354,13 @@ module bk_mac (
       .WIDTH(1)
   ) u_underrun_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (underrun_core_rst_n),
       .sync_in (tx_underrun_toggle),
       .sync_out(underrun_sync)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge underrun_core_rst_n) begin
+    if (!underrun_core_rst_n) begin
       underrun_seen_q     <= 1'b0;
       underrun_ref_q      <= 1'b0;
       mac_err_tx_underrun <= 1'b0;

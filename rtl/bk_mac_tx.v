@@ -9,7 +9,7 @@ module bk_mac_tx (
     output reg         tx_fifo_pop,
     output reg  [63:0] xgmii_txd,
     output reg  [ 7:0] xgmii_txc,
-    output reg         tx_underrun_toggle,
+    output wire        tx_underrun,
     output wire        tx_frame_open
 );
 
@@ -162,23 +162,22 @@ module bk_mac_tx (
 
   always @(posedge mac_clk or negedge mac_rst_n) begin
     if (!mac_rst_n) begin
-      state_q            <= BK_MAC_TX_IDLE;
-      gap_q              <= 2'd0;
-      beats_q            <= 4'd0;
-      poison_q           <= 1'b0;
-      drop_q             <= 1'b0;
-      tx_underrun_toggle <= 1'b0;
+      state_q  <= BK_MAC_TX_IDLE;
+      gap_q    <= 2'd0;
+      beats_q  <= 4'd0;
+      poison_q <= 1'b0;
+      drop_q   <= 1'b0;
     end else begin
-      state_q            <= state_next;
-      gap_q              <= gap_next;
-      beats_q            <= beats_next;
-      poison_q           <= poison_next;
-      drop_q             <= drop_next;
-      tx_underrun_toggle <= tx_underrun_toggle ^ underrun;
+      state_q  <= state_next;
+      gap_q    <= gap_next;
+      beats_q  <= beats_next;
+      poison_q <= poison_next;
+      drop_q   <= drop_next;
     end
   end
 
   assign tx_frame_open = (state_q == BK_MAC_TX_DATA) || (state_q == BK_MAC_TX_PAD);
+  assign tx_underrun   = underrun;
 
   // Feed the CRC with the head beat before the pop is decided. Padding needs
   // the lanes past a last beat's count zeroed and an unpadded last beat does

@@ -44,6 +44,7 @@ module bk_mac_sva (
     input logic [ 4:0] rx_rd_gray,
     input logic [ 4:0] rx_wr_rd_gray,
     input logic [ 4:0] rx_rd_wr_gray,
+    input logic        underrun_mac_rst_n,
     input logic        tx_underrun_toggle,
     input logic        tx_frame_open
 );
@@ -171,13 +172,26 @@ module bk_mac_sva (
 
   always_ff @(posedge mac_clk or negedge mac_rst_n) begin
     if (!mac_rst_n) begin
-      underrun_toggle_q <= 1'b0;
-      underrun_count    <= 0;
-    end else begin
-      underrun_toggle_q <= tx_underrun_toggle;
-      if (tx_underrun_toggle != underrun_toggle_q) underrun_count <= underrun_count + 1;
+      underrun_count <= 0;
+    end else if (tx_underrun_toggle != underrun_toggle_q) begin
+      underrun_count <= underrun_count + 1;
     end
   end
+
+  // Follow the toggle under its own reset, which also clears it on a core
+  // reset, so that only a flip in running counts
+  always_ff @(posedge mac_clk or negedge underrun_mac_rst_n) begin
+    if (!underrun_mac_rst_n) begin
+      underrun_toggle_q <= 1'b0;
+    end else begin
+      underrun_toggle_q <= tx_underrun_toggle;
+    end
+  end
+
+  // Flip the toggle only for an underrun of a running engine
+  a_underrun_in_run :
+  assert property (@(posedge mac_clk) disable iff (!underrun_mac_rst_n)
+                   tx_underrun_toggle != underrun_toggle_q |-> $past(mac_run));
 
   c_tx_underrun :
   cover property (@(posedge mac_clk) disable iff (!mac_rst_n)

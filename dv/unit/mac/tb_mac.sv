@@ -794,6 +794,40 @@ module tb_mac;
       end
     end
 
+    // Reset the MAC for 1 to 4 cycles after an underrun. Each round has one
+    // underrun, so the toggle is set at every other reset, and a clear of it
+    // must never be counted as a second underrun.
+    $display("mac: short MAC reset after an underrun");
+    for (int round = 0; round < 8; round++) begin
+      Frame frame = new_frame(rnd_range(200, 600));
+      int pulses_before = tx_underrun_pulses;
+      int reset_cycles = 1 + round % 4;
+      int checker_after_reset;
+      frame.stall = 1'b1;
+      frame.stall_beat = 10;
+      frame.stall_cycles = 40;
+      tx_pending.push_back(frame);
+      wait_idle();
+      wait_core(20);
+      expect_drained("underrun before a MAC reset");
+      check(tx_underrun_pulses - pulses_before == 1, $sformatf(
+            "underrun before a MAC reset raised %0d pulses, expected 1",
+            tx_underrun_pulses - pulses_before));
+      mac_reset_raw_n = 1'b0;
+      wait_mac(reset_cycles);
+      mac_reset_raw_n = 1'b1;
+      @(posedge mac_rst_n);
+      checker_after_reset = dut.u_bk_mac_sva.underrun_count;
+      wait_up();
+      wait_core(200);
+      check(tx_underrun_pulses - pulses_before == 1, $sformatf(
+            "%0d-cycle MAC reset after an underrun raised %0d more pulses", reset_cycles,
+            tx_underrun_pulses - pulses_before - 1));
+      check(dut.u_bk_mac_sva.underrun_count == checker_after_reset, $sformatf(
+            "%0d-cycle MAC reset after an underrun counted %0d more by the checker", reset_cycles,
+            dut.u_bk_mac_sva.underrun_count - checker_after_reset));
+    end
+
     // RX good frames, lane 0 and lane 4, every length remainder
     $display("mac: RX good frames, lane 0 and lane 4");
     for (int i = 0; i < 96; i++) begin
