@@ -222,6 +222,12 @@ module bk_rtx_tmr (
   // Scanner
   reg [GroupW-1:0] rtx_group_q;
   reg [ScanW*BK_TIME_W-1:0] rtx_scan_start_t1;
+  reg [ScanW-1:0] rtx_ceiling_high_lt_t1;
+  reg [ScanW-1:0] rtx_ceiling_high_eq_t1;
+  reg [ScanW-1:0] rtx_ceiling_low_lt_t1;
+  reg [ScanW-1:0] rtx_floor_high_lt_t1;
+  reg [ScanW-1:0] rtx_floor_high_eq_t1;
+  reg [ScanW-1:0] rtx_floor_low_lt_t1;
   reg rtx_scan_v_t1;
   reg rtx_scan_v_t2;
   reg [GroupW-1:0] rtx_group_t2;
@@ -349,6 +355,8 @@ module bk_rtx_tmr (
   reg [BK_SEQ_W-1:0] scan_queued;
   reg [BK_RTX_RETRY_W:0] scan_tries;
   reg [BK_TIME_W-1:0] scan_start;
+  reg scan_over;
+  reg scan_under;
   wire [BK_TIME_W-BK_RTO_W-1:0] rtx_time_high_less1 = rtx_time_q[BK_TIME_W-1:BK_RTO_W] -
       {{(BK_TIME_W - BK_RTO_W - 1) {1'b0}}, 1'b1};
   always @(*) begin
@@ -367,9 +375,22 @@ module bk_rtx_tmr (
       rtx_high_eq0_t1[scan_slot] = rtx_time_q[BK_TIME_W-1:BK_RTO_W] == scan_start[BK_TIME_W-1:BK_RTO_W];
       rtx_high_eq1_t1[scan_slot] = rtx_time_high_less1 == scan_start[BK_TIME_W-1:BK_RTO_W];
 
-      rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = rtx_rto_q[scan_ses];
       rtx_ceiling_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_max_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
       rtx_floor_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_min_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
+
+      // Clamp the stored RTO to the range as rtx_clamp does, from the halves compared a cycle
+      // ahead, so a written range reaches a running timer without an RTT sample
+      scan_over = rtx_ceiling_high_lt_t1[scan_slot] ||
+          (rtx_ceiling_high_eq_t1[scan_slot] && rtx_ceiling_low_lt_t1[scan_slot]);
+      scan_under = rtx_floor_high_lt_t1[scan_slot] ||
+          (rtx_floor_high_eq_t1[scan_slot] && rtx_floor_low_lt_t1[scan_slot]);
+      if (scan_over ? rtx_range_bad[scan_ses] : scan_under) begin
+        rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_min_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
+      end else if (scan_over) begin
+        rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = cfg_ses_max_rto_ns[BK_RTO_W*scan_ses+:BK_RTO_W];
+      end else begin
+        rtx_rto_t1[BK_RTO_W*scan_slot+:BK_RTO_W] = rtx_rto_q[scan_ses];
+      end
       rtx_mode_t1[BK_RTX_MODE_W*scan_slot+:BK_RTX_MODE_W] = rtx_mode_q[scan_ses];
       rtx_probe_t1[scan_slot] = rtx_probe_q[scan_ses];
       rtx_open_t1[scan_slot] = rtx_ses_active[scan_ses] && (trx_snd_wnd[BK_WND_W*scan_ses+:BK_WND_W] != 0);
@@ -751,6 +772,44 @@ module bk_rtx_tmr (
         rtx_group_q+{{(GroupW-1) {1'b0}}, 1'b1}, ahead_slot[SlotW-1:0]
       }];
     end
+  end
+
+  // Compare the next group's stored RTO with its range a cycle ahead, in 16-bit halves behind
+  // the port budget. A range written meanwhile is seen a cycle late, and an RTO written
+  // meanwhile touches its session, which drops the scan.
+  integer range_slot;
+  reg [BK_SESSION_W-1:0] range_ses_t0;
+  reg [BK_RTO_W-1:0] range_rto_t0;
+  reg [BK_RTO_W-1:0] range_floor_t0;
+  reg [BK_RTO_W-1:0] range_ceiling_t0;
+  reg [ScanW-1:0] rtx_ceiling_high_lt_t0;
+  reg [ScanW-1:0] rtx_ceiling_high_eq_t0;
+  reg [ScanW-1:0] rtx_ceiling_low_lt_t0;
+  reg [ScanW-1:0] rtx_floor_high_lt_t0;
+  reg [ScanW-1:0] rtx_floor_high_eq_t0;
+  reg [ScanW-1:0] rtx_floor_low_lt_t0;
+  always @(*) begin
+    for (range_slot = 0; range_slot < ScanW; range_slot = range_slot + 1) begin
+      range_ses_t0 = {rtx_group_q + {{(GroupW - 1) {1'b0}}, 1'b1}, range_slot[SlotW-1:0]};
+      range_rto_t0 = rtx_rto_q[range_ses_t0];
+      range_floor_t0 = cfg_ses_min_rto_ns[BK_RTO_W*range_ses_t0+:BK_RTO_W];
+      range_ceiling_t0 = cfg_ses_max_rto_ns[BK_RTO_W*range_ses_t0+:BK_RTO_W];
+      rtx_ceiling_high_lt_t0[range_slot] = range_ceiling_t0[BK_RTO_W-1:HalfW] < range_rto_t0[BK_RTO_W-1:HalfW];
+      rtx_ceiling_high_eq_t0[range_slot] = range_ceiling_t0[BK_RTO_W-1:HalfW] == range_rto_t0[BK_RTO_W-1:HalfW];
+      rtx_ceiling_low_lt_t0[range_slot] = range_ceiling_t0[HalfW-1:0] < range_rto_t0[HalfW-1:0];
+      rtx_floor_high_lt_t0[range_slot] = range_rto_t0[BK_RTO_W-1:HalfW] < range_floor_t0[BK_RTO_W-1:HalfW];
+      rtx_floor_high_eq_t0[range_slot] = range_rto_t0[BK_RTO_W-1:HalfW] == range_floor_t0[BK_RTO_W-1:HalfW];
+      rtx_floor_low_lt_t0[range_slot] = range_rto_t0[HalfW-1:0] < range_floor_t0[HalfW-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    rtx_ceiling_high_lt_t1 <= rtx_ceiling_high_lt_t0;
+    rtx_ceiling_high_eq_t1 <= rtx_ceiling_high_eq_t0;
+    rtx_ceiling_low_lt_t1  <= rtx_ceiling_low_lt_t0;
+    rtx_floor_high_lt_t1   <= rtx_floor_high_lt_t0;
+    rtx_floor_high_eq_t1   <= rtx_floor_high_eq_t0;
+    rtx_floor_low_lt_t1    <= rtx_floor_low_lt_t0;
   end
 
   // Sample: elapsed time, saturated to 32 bits

@@ -114,6 +114,7 @@ module bk_toe (
   wire                    csr_cmd_valid;
   wire [             5:0] csr_cmd_session;
   wire [             2:0] csr_cmd_code;
+  wire                    con_cmd_ready;
 
   // Unit interconnect
   wire [BK_ERR_COUNT-1:0] err_pulse;
@@ -165,6 +166,7 @@ module bk_toe (
   wire                    con_sch_ctrl_valid;
   wire [           255:0] con_snd_wscale;
   wire [           255:0] con_state;
+  wire [           255:0] con_rx_state;
   wire [             3:0] con_vrx_evt_cause;
   wire [             5:0] con_vrx_evt_session;
   wire [             3:0] con_vrx_evt_state;
@@ -249,9 +251,12 @@ module bk_toe (
   wire [            47:0] rxp_con_arp_sha;
   wire [            31:0] rxp_con_arp_spa;
   wire [            31:0] rxp_con_arp_tpa;
+  wire                    rxp_con_seg_valid;
+  wire [             5:0] rxp_con_seg_session;
   wire                    rxp_con_arp_valid;
   wire                    rxp_err_arp;
   wire                    rxp_sch_rst_valid;
+  wire                    rxp_sch_rst_wait;
   wire                    sch_rxp_rst_ready;
   wire                    sch_rxp_rst_done;
   wire                    sch_rxp_rst_commit;
@@ -301,6 +306,7 @@ module bk_toe (
   wire                    sch_trx_ackd_pure;
   wire                    sch_trx_ackd_valid;
   wire                    sch_tx_abort;
+  wire                    sch_tx_drop;
   wire                    bat_sch_erl_valid;
   wire [             5:0] bat_sch_erl_session;
   wire                    sch_bat_erl_grant;
@@ -348,6 +354,8 @@ module bk_toe (
   wire                    trx_con_evt_wscale_ok;
   wire [             5:0] trx_con_rx_session;
   wire                    trx_con_rx_valid;
+  wire                    trx_con_done_valid;
+  wire [             5:0] trx_con_done_session;
   wire [          2047:0] trx_cwnd;
   wire [          2047:0] trx_rcv_nxt;
   wire [            31:0] trx_rtx_ack_seq;
@@ -489,6 +497,7 @@ module bk_toe (
       .csr_cmd_valid         (csr_cmd_valid),
       .csr_cmd_session       (csr_cmd_session),
       .csr_cmd_code          (csr_cmd_code),
+      .con_cmd_ready         (con_cmd_ready),
       .csr_ut_req            (csr_ut_req),
       .csr_ut_we             (csr_ut_we),
       .csr_ut_index          (csr_ut_index),
@@ -805,6 +814,7 @@ module bk_toe (
       .sch_con_busy(sch_con_busy),
       .sch_con_drained(sch_con_drained),
       .rxp_sch_rst_valid(rxp_sch_rst_valid),
+      .rxp_sch_rst_wait(rxp_sch_rst_wait),
       .sch_rxp_rst_ready(sch_rxp_rst_ready),
       .rxp_sch_rst_seq(rxp_sch_rst_seq),
       .rxp_sch_rst_ack_en(rxp_sch_rst_ack_en),
@@ -858,6 +868,7 @@ module bk_toe (
       .sch_tx_arp_mac(sch_tx_arp_mac),
       .sch_tx_arp_ip(sch_tx_arp_ip),
       .sch_tx_abort(sch_tx_abort),
+      .sch_tx_drop(sch_tx_drop),
       .tx_sch_done_valid(tx_sch_done_valid),
       .tx_sch_done_commit(tx_sch_done_commit),
       .tx_sch_done_session(tx_sch_done_session),
@@ -902,6 +913,7 @@ module bk_toe (
       .sch_tx_arp_mac(sch_tx_arp_mac),
       .sch_tx_arp_ip(sch_tx_arp_ip),
       .sch_tx_abort(sch_tx_abort),
+      .sch_tx_drop(sch_tx_drop),
       .sch_tx_lat_valid(sch_tx_lat_valid),
       .sch_tx_lat_ok(sch_tx_lat_ok),
       .sch_tx_lat_len(sch_tx_lat_len),
@@ -978,7 +990,7 @@ module bk_toe (
       .cfg_ses_remote_ip(cfg_ses_remote_ip),
       .cfg_ses_local_port(cfg_ses_local_port),
       .cfg_ses_remote_port(cfg_ses_remote_port),
-      .con_state(con_state),
+      .con_state(con_rx_state),
       .rxp_trx_valid(rxp_trx_valid),
       .trx_rxp_ready(trx_rxp_ready),
       .rxp_trx_session(rxp_trx_session),
@@ -1002,7 +1014,10 @@ module bk_toe (
       .rxp_con_arp_sha(rxp_con_arp_sha),
       .rxp_con_arp_spa(rxp_con_arp_spa),
       .rxp_con_arp_tpa(rxp_con_arp_tpa),
+      .rxp_con_seg_valid(rxp_con_seg_valid),
+      .rxp_con_seg_session(rxp_con_seg_session),
       .rxp_sch_rst_valid(rxp_sch_rst_valid),
+      .rxp_sch_rst_wait(rxp_sch_rst_wait),
       .sch_rxp_rst_ready(sch_rxp_rst_ready),
       .sch_rxp_rst_done(sch_rxp_rst_done),
       .sch_rxp_rst_commit(sch_rxp_rst_commit),
@@ -1096,7 +1111,9 @@ module bk_toe (
       .trx_cnt_id(trx_cnt_id),
       .trx_cnt_amount(trx_cnt_amount),
       .trx_con_rx_valid(trx_con_rx_valid),
-      .trx_con_rx_session(trx_con_rx_session)
+      .trx_con_rx_session(trx_con_rx_session),
+      .trx_con_done_valid(trx_con_done_valid),
+      .trx_con_done_session(trx_con_done_session)
   );
 
   // Venue responses
@@ -1129,6 +1146,8 @@ module bk_toe (
       .con_vrx_evt_cause(con_vrx_evt_cause),
       .vrx_con_bad_valid(vrx_con_bad_valid),
       .vrx_con_bad_session(vrx_con_bad_session),
+      .con_init_valid(con_init_valid),
+      .con_init_session(con_init_session),
       .con_clear_valid(con_clear_valid),
       .con_clear_session(con_clear_session),
       .cfg_profile_len(cfg_profile_len),
@@ -1155,6 +1174,7 @@ module bk_toe (
       .csr_cmd_valid(csr_cmd_valid),
       .csr_cmd_session(csr_cmd_session),
       .csr_cmd_code(csr_cmd_code),
+      .con_cmd_ready(con_cmd_ready),
       .cfg_mac_addr(cfg_mac_addr),
       .cfg_ip_addr(cfg_ip_addr),
       .cfg_ses_remote_ip(cfg_ses_remote_ip),
@@ -1176,6 +1196,7 @@ module bk_toe (
       .cfg_time_wait_ns(cfg_time_wait_ns),
       .cfg_arp_timeout_ns(cfg_arp_timeout_ns),
       .con_state(con_state),
+      .con_rx_state(con_rx_state),
       .con_gen(con_gen),
       .con_mss(con_mss),
       .con_snd_wscale(con_snd_wscale),
@@ -1214,6 +1235,10 @@ module bk_toe (
       .trx_con_evt_wscale_ok(trx_con_evt_wscale_ok),
       .trx_con_rx_valid(trx_con_rx_valid),
       .trx_con_rx_session(trx_con_rx_session),
+      .rxp_con_seg_valid(rxp_con_seg_valid),
+      .rxp_con_seg_session(rxp_con_seg_session),
+      .trx_con_done_valid(trx_con_done_valid),
+      .trx_con_done_session(trx_con_done_session),
       .trx_rcv_nxt(trx_rcv_nxt),
       .trx_snd_una(trx_snd_una),
       .sch_snd_max(sch_snd_max),

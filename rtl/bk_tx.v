@@ -15,6 +15,7 @@ module bk_tx (
     input  wire [  47:0] sch_tx_arp_mac,
     input  wire [  31:0] sch_tx_arp_ip,
     input  wire          sch_tx_abort,
+    input  wire          sch_tx_drop,
     input  wire          sch_tx_lat_valid,
     input  wire          sch_tx_lat_ok,
     input  wire [  13:0] sch_tx_lat_len,
@@ -117,6 +118,7 @@ module bk_tx (
   wire                  tx_grant_spec = tx_grant && (sch_tx_kind == BK_FR_SPEC);
   wire                  tx_grant_early = tx_grant && (sch_tx_kind == BK_FR_EARLY);
   wire                  tx_abort_req = sch_tx_abort && tx_run_q;
+  wire                  tx_drop_req = sch_tx_drop && tx_run_q;
   assign tx_sch_ready = tx_run_q && !tx_head_valid;
 
   wire [                 2:0] tx_hdr_kind;
@@ -140,7 +142,7 @@ module bk_tx (
 
   // Apply an abort to the beat sent in the cycle of the request, which saves a cycle on the
   // retransmission start
-  wire tx_head_abort_now = tx_head_abort || (tx_abort_req && tx_hdr_abortable);
+  wire tx_head_abort_now = tx_head_abort || (tx_abort_req && tx_hdr_abortable) || tx_drop_req;
 
   // Take the latched length of an early frame that is still live
   reg tx_head_early;
@@ -375,7 +377,7 @@ module bk_tx (
         if (tx_emit_head) begin
           tx_head_beat <= tx_head_beat + 3'd1;
         end
-        if ((tx_abort_req && tx_head_valid && tx_hdr_abortable) ||
+        if ((tx_abort_req && tx_head_valid && tx_hdr_abortable) || (tx_drop_req && tx_head_valid) ||
             (tx_vrd_kill && tx_head_valid && tx_head_spec) || tx_lat_kill) begin
           tx_head_abort <= 1'b1;
         end

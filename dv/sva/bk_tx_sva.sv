@@ -11,6 +11,7 @@ module bk_tx_sva (
     input wire [13:0] sch_tx_len,
     input wire [ 2:0] sch_tx_ctrl,
     input wire        sch_tx_abort,
+    input wire        sch_tx_drop,
     input wire        tx_sch_done_valid,
     input wire        tx_sch_done_commit,
     input wire [ 5:0] tx_sch_done_session,
@@ -116,6 +117,7 @@ module bk_tx_sva (
   reg  [31:0] fifo_seq                             [0:DEPTH-1];
   reg  [13:0] fifo_len                             [0:DEPTH-1];
   reg  [ 2:0] fifo_ctrl                            [0:DEPTH-1];
+  reg         fifo_drop                            [0:DEPTH-1];
   reg  [ 1:0] wr_ptr;
   reg  [ 1:0] rd_ptr;
   reg  [ 2:0] count;
@@ -132,7 +134,12 @@ module bk_tx_sva (
         fifo_seq[wr_ptr] <= sch_tx_seq;
         fifo_len[wr_ptr] <= sch_tx_len;
         fifo_ctrl[wr_ptr] <= sch_tx_ctrl;
+        fifo_drop[wr_ptr] <= 1'b0;
         wr_ptr <= wr_ptr + 2'd1;
+      end
+      // A drop ends the newest frame, which holds the header slot
+      if (sch_tx_drop && tx_head_valid) begin
+        fifo_drop[wr_ptr-2'd1] <= 1'b1;
       end
       if (tx_sch_done_valid) begin
         rd_ptr <= rd_ptr + 2'd1;
@@ -157,7 +164,11 @@ module bk_tx_sva (
     tx_sch_done_valid && !tx_sch_done_commit |-> (tx_sch_done_kind == BK_FR_DATA) ||
         (tx_sch_done_kind == BK_FR_PROBE) || (tx_sch_done_kind == BK_FR_SPEC) ||
         (tx_sch_done_kind == BK_FR_REPLY) || (tx_sch_done_kind == BK_FR_EARLY) ||
-        ((tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_KEEPALIVE)));
+        ((tx_sch_done_kind == BK_FR_CTRL) && (tx_sch_done_ctrl == BK_CTRL_KEEPALIVE)) ||
+        fifo_drop[rd_ptr]);
+  a_drop_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_sch_done_valid && fifo_drop[rd_ptr] |-> !tx_sch_done_commit);
 
   // Bytes of each frame against what its done reports
   reg [13:0] frame_bytes;

@@ -33,6 +33,7 @@ localparam integer BK_TX_ID_W = 2;
 localparam integer BK_SCH_SPAN_W = 21;
 localparam integer BK_SCH_STALE = 4;  // cycles a session is masked after a change
 localparam integer BK_SCH_HOLD = 6;  // cycles a level request is ignored after a commit
+localparam integer BK_SCH_SWS_TICK_W = 13;  // silly-window override tick, 2^13 cycles (14.2 us)
 
 // Scheduler classes of the decided frame
 localparam integer BK_SCH_CL_W = 4;
