@@ -32,15 +32,20 @@ TOP_TESTS_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-ar
 
 TOP_TESTS_SETTINGS := settings-live reset-defaults delack-long-frame
 
+TOP_TESTS_SEND     := no-data-after-rst abort-no-skip abort-no-skip-placed rst-seq-after-rto goback-above-una ack-during-backoff rto-small-window syn-counted delack-under-load staging-rsp-held retx-own-data
+
+TOP_TESTS_CONN     := cmd-back-to-back clear-with-order close-meets-ack bad-length-reopen ack-beyond-gap rst-two-held syn-ack-at-timeout mac-reset-after-underrun
+
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE) \
-	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS)
+	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS) $(TOP_TESTS_SEND) $(TOP_TESTS_CONN)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
 TOP_CXX      ?= g++
 
 TOP_MODEL_SOURCES := $(addprefix $(TOP_TB)/,tb_packet.cpp tb_line.cpp tb_tcp.cpp tb_peer.cpp tb_model.cpp tb_score.cpp)
 TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_tests_fast.cpp \
-	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_tests_preempt.cpp tb_tests_settings.cpp tb_main.cpp)
+	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_tests_preempt.cpp tb_tests_settings.cpp tb_tests_send.cpp tb_tests_conn.cpp \
+	tb_main.cpp)
 TOP_HEADERS       := $(wildcard $(TOP_TB)/*.h)
 
 # Split the model into small functions and compile them at -O1: one huge
@@ -95,11 +100,14 @@ KNOWN_SCALE    :=
 # Pure ACKs, control and ARP frames are not yet aborted by a retransmission
 KNOWN_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-arp-request preempt-arp-reply
 
-# An RTO range written to an open session reaches its timer only at the next RTT sample
-KNOWN_SETTINGS := settings-live
+KNOWN_SETTINGS :=
+
+KNOWN_SEND     := delack-under-load staging-rsp-held retx-own-data
+
+KNOWN_CONN     :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
-	$(KNOWN_SETTINGS)
+	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN)
 
 test-top: top-selftest $(TOP_BIN)
 	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)

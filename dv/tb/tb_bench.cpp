@@ -84,6 +84,7 @@ Bench::~Bench() {
 }
 
 void Bench::step() {
+    if (!core_high_ && next_core_ps_ < core_hold_until_ps) next_core_ps_ = core_hold_until_ps;
     bool core_next = next_core_ps_ <= next_mac_ps_;
     now_ps = core_next ? next_core_ps_ : next_mac_ps_;
     context->time(now_ps);

@@ -70,6 +70,8 @@ public:
     bool run_until(const std::function<bool()>& done, double timeout_us, const char* what);
     void run_ns(double ns);
     u64 watchdog_cycles = 20000000;
+    // No rising edge of clk before this time, as from a core clock slower than mac_clk
+    u64 core_hold_until_ps = 0;
     u64 progress_cycle = 0;
 
     // Resets of each domain

@@ -102,13 +102,16 @@ bool settle(Bench& bench, double timeout_us, double quiet_us) {
             }
 
             // Wait for the engine's own recovery too. Its RTO can reach MAX_RTO, far longer than the
-            // quiet time, so a lost segment leaves the line quiet with bytes still undelivered.
+            // quiet time, so a lost segment leaves the line quiet with bytes still undelivered. Data
+            // seen beyond a hole counts as undelivered, as a frame cut by a MAC reset leaves the
+            // peer and the monitor level at the hole until the RTO sends the cut bytes again.
             for (auto& entry : bench.monitor.sessions) {
                 Peer::Connection* connection = bench.peer->current(entry.first);
                 if (!entry.second.open || !connection || connection->aborted) continue;
                 auto state = connection->tcp->state;
                 if (state == TcpEndpoint::kClosed || state == TcpEndpoint::kListen) continue;
                 if (connection->tcp->stream.size() < entry.second.stream.size()) peer_idle = false;
+                if (!entry.second.ahead.empty()) peer_idle = false;
             }
             return peer_idle && bench.now_ps - quiet_since > u64(quiet_us * 1e6);
         },
@@ -1482,6 +1485,17 @@ static void harness_loopback(Bench& bench) {
     bench.on_engine_frame = nullptr;
 }
 
+// Run until a session event of a state has come since an event index
+bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us) {
+    return bench.run_until(
+        [&] {
+            for (size_t i = since; i < bench.events.size(); i++)
+                if (bench.events[i].session == session && bench.events[i].state == state) return true;
+            return false;
+        },
+        timeout_us, "a session event");
+}
+
 // Tests of this file, then those of the other test files
 const std::vector<TestEntry>& test_list() {
     static std::vector<TestEntry> tests = {
@@ -1504,7 +1518,8 @@ const std::vector<TestEntry>& test_list() {
     static bool joined = false;
     if (!joined) {
         for (auto* more :
-             {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests, &preempt_tests, &settings_tests})
+             {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests, &preempt_tests, &settings_tests,
+              &send_tests, &conn_tests})
             for (auto& entry : (*more)()) tests.push_back(entry);
         joined = true;
     }

@@ -17,6 +17,7 @@ void setup_common(Bench& bench, int sessions, int users_per_session, bool venue_
 u16 random_user(Bench& bench, int session, int users_per_session);
 void push_random_orders(Bench& bench, int count, int sessions, int users_per_session);
 bool settle(Bench& bench, double timeout_us, double quiet_us = 60);
+bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us);
 u32 counter(Bench& bench, int session, int index);
 unsigned count_rejects(Bench& bench, int reason, int session = -1);
 std::vector<Beat> truncate_beats(const Bytes& bytes, size_t keep_beats);
@@ -248,3 +249,5 @@ const std::vector<TestEntry>& link_tests();
 const std::vector<TestEntry>& scale_tests();
 const std::vector<TestEntry>& preempt_tests();
 const std::vector<TestEntry>& settings_tests();
+const std::vector<TestEntry>& send_tests();
+const std::vector<TestEntry>& conn_tests();

@@ -149,16 +149,6 @@ void push_orders(Bench& bench, int count, u16 user) {
     for (int i = 0; i < count; i++) bench.push_order(user, 2, 256);
 }
 
-bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us) {
-    return bench.run_until(
-        [&] {
-            for (size_t i = since; i < bench.events.size(); i++)
-                if (bench.events[i].session == session && bench.events[i].state == state) return true;
-            return false;
-        },
-        timeout_us, "a session event");
-}
-
 bool saw_state(Bench& bench, int session, int state, size_t since) {
     for (size_t i = since; i < bench.events.size(); i++)
         if (bench.events[i].session == session && bench.events[i].state == state) return true;
