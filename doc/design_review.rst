@@ -14,7 +14,18 @@ as proposed, added R-31 to R-35, a review of the pipelined deadline compares
 of the batch unit added R-36 and R-37, and a review of the cycle table of the
 retransmission start, worked before the preemption was built, added R-38 to
 R-43. A trace of the failing rounds of the top-level test ``rst-retx-abort``
-added R-44. Each row gives the failing
+added R-44. A review of the repairs to command flow control, the SYN-retries
+close, the scheduler and the reassembly reset worked five cases in full
+through the RTL and the
+microarchitecture (a CMD write held at a full command queue across a core
+reset, an ACK and a batch of a session in the cycle it enters CLEARING, a due
+ACK beside new data held by the silly-window rule up to the override, a
+SYN-ACK still queued at the last SYN timeout with an abort in the same cycle,
+and a session cleared and opened again while bk_vrx loads a descriptor of the
+old connection).
+Each came out as the interface requires, so it added no row. A review of the
+constraints of the units laid out alone, worked through the timing of routed
+units, added DR-21. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -176,6 +187,37 @@ list in the README names it.
      - top-level test ``delack-long-frame``: a venue message during the
        session's 8,960-byte segment, then nothing more to send, is
        acknowledged within the delayed-ACK timeout
+   * - DR-21
+     - Units laid out alone met a port budget with only a maximum arrival
+       time at 40 percent on both sides of a connection and hold checked at
+       one side, and the reset release untimed. A short path from one
+       unit's output flop into the next unit's first stage, between two
+       clock trees built apart, could fail hold at WC and pass every run.
+     - serious
+     - A unit output must reach its port by 30 percent of the period and
+       hold until 50 ps after the edge, the wire between two units gets 10
+       percent, and a unit input arrives at 40 percent and no earlier than
+       50 ps after the edge. A unit alone times the release of its own
+       domain's reset like a unit input, to every clear pin, and leaves the
+       other domain's reset, which reaches it only through a synchronizer,
+       untimed against that clock. The top keeps both resets as false paths
+       into its synchronizers. The two budgets of a connection then add up
+       whatever the latency of each unit's own tree, as long as the top
+       brings the clock to the receiving unit no more than 20 ps after the
+       driving one.
+     - The report check of ``make pnr-UNIT``, which fails a unit that lacks
+       a minimum and a larger maximum delay on any port but the clocks, or
+       a timed recovery and removal path at WC and BC, or that leaves a
+       driven clear pin untimed. ``make pnr-bk_mac``,
+       ``make pnr-bk_vrx`` and ``make pnr-bk_trx`` on the split budget (see
+       Implementation, Layout results): bk_mac meets setup, hold, recovery
+       and removal with 154.6, 42.4, 854.2 and 42.4 ps at WC and 314.5,
+       14.3, 937.3 and 16.5 ps at BC, and bk_vrx with 70.5, 51.6, 240.5 and
+       86.7 ps at WC and 256.7, 11.3, 654.7 and 46.0 ps at BC. bk_trx meets
+       hold, recovery and removal at both corners (37.6, 10.2 and 102.8 ps
+       at WC, 11.5, 508.9 and 62.2 ps at BC) but misses setup at WC by
+       106.9 ps on 3,160 outputs, which are now due at 30 percent of the
+       period, and fails.
    * - R-1
      - A speculative frame that waited for the line read a staging slot that
        other orders had reused.

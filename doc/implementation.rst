@@ -118,28 +118,60 @@ Item                       Value
 ``clk``                    1,739 ps
 ``mac_clk``                2,560 ps
 Clock uncertainty          50 ps setup, 10 ps hold
-Top-level ports            60 percent of the period outside, 50 ps hold
-Ports between units        inputs at 40 percent of the period, outputs
-                           at 60 percent outside, 50 ps hold
+Top-level ports            60 percent of the period outside, changes
+                           from 50 ps after the edge
+Ports between units        outputs by 30 percent of the period, 10
+                           percent for the wire, inputs at 40 percent,
+                           changes from 50 ps after the edge
 25GMII ports               50 percent of the ``mac_clk`` period outside
 Port drive and load        BUFx2_ASAP7_75t_R, 2 fF
 Fan-out limit              20
 Clock crossings            1,739 ps without clock latency, no hold check
-Resets                     ``rst_n`` and ``mac_rst_n`` false paths
+Resets at the top          ``rst_n`` and ``mac_rst_n`` false paths into
+                           their synchronizers
+Resets of a unit alone     the synchronized release, at 40 percent of its
+                           domain's period, timed to every clear pin
 ========================== ===============================================
 
 The top's own ports (the streams, the register port and the interrupt) give
 the logic outside 60 percent of the period each way. A port between two units
-follows the registered boundaries that the units are to have: every unit
-output leaves a flop and must reach the next unit by 40 percent of the
-period, so a unit input arrives at 40 percent and a path from an input
-straight to an output has no time left. Each synthesis run reports such
-paths on their own (``in_out`` in its summary, ``slack_through.txt``), and
-``make synth-units`` fails when a unit has one. The unit runs recorded below
-were made with the earlier budget, which gave every port 60 percent outside. Because every
-crossing goes through a Gray-coded FIFO or a synchronizer, it is held to one
-core period so that a Gray pointer settles before the next edge of either
-clock. Reset paths are left to the layout, which buffers the resets.
+follows the registered boundaries that the units are to have. The period is
+split so that the two units and the wire between them add up to one period:
+a unit output leaves a flop and must be at its port by 30 percent of the
+period, the wire takes 10 percent, and a unit input arrives at 40 percent.
+A path from an input straight to an output has no time left. Each synthesis
+run reports such paths on their own (``in_out`` in its summary,
+``slack_through.txt``), and ``make synth-units`` fails when a unit has one.
+For hold, every port changes no earlier than 50 ps after the clock edge: an
+input may count on that (a minimum input delay of 50 ps), and an output must
+hold that long (a minimum output delay of -50 ps), so the two budgets of a
+connection between two units meet.
+
+Each unit alone is timed against the edge at its own clock port, and its own
+clock tree's latency falls inside its budgets: it delays the output of the
+driving unit and the capture of the receiving one. The two budgets therefore
+add up whatever the latencies of the two trees, as long as the top brings the
+clock to both units' clock ports together. Taking the uncertainties into
+account, the receiving unit's clock port may see the edge up to 20 ps after
+the driving unit's (the 10 ps by which an output holds longer than an input
+expects, and the receiver's own 10 ps of hold uncertainty) and up to 100 ps
+before it (the 50 ps of setup uncertainty that each side keeps).
+
+The unit runs recorded under Layout results were made with earlier budgets,
+which gave every port 60 percent outside, and then unit inputs 40 percent with
+outputs at 40 percent and no wire, except the runs under "Split port budget",
+which use the budgets above.
+
+Because every crossing goes through a Gray-coded FIFO or a synchronizer, it
+is held to one core period so that a Gray pointer settles before the next
+edge of either clock. At the top, each reset port is asynchronous and enters
+a synchronizer, so it is a false path. A unit laid out alone gets the
+synchronized release of its own domain's reset instead, which drives every
+clear pin of the unit. Its reset port therefore gets an input delay like a
+unit input, and the layout reports and checks recovery and removal at both
+corners. The other domain's reset reaches a unit only through a
+synchronizer and is not timed against that domain's clock. The reset paths
+are judged in the layout, which buffers the resets.
 
 Running synthesis
 -----------------
@@ -1794,18 +1826,26 @@ Sign-off check
 
 After the final report, ``syn/pnr/corners.tcl`` writes ``6_corners.rpt``
 beside the flow's reports: the worst and total negative setup and hold slack
-at each corner, the worst setup slack between registers, the port count, the
-signal nets that have pins but no wire, and the cell and macro counts.
+at each corner, the same for recovery and removal at the clear pins alone,
+the worst setup slack between registers, the number of clear pins that a
+signal drives and how many of them no timed path reaches, the port count, the
+signal nets that have pins but no wire, and the cell and macro counts. The
+setup and hold figures cover every endpoint, so a clear pin that sets the
+worst removal slack sets the worst hold slack too. Clear pins tied to a
+constant (the unused set or reset of a flop) are not counted.
 ``syn/pnr/check_reports.py`` then fails the unit on any of these:
 
 * a missing report, section or figure, or a line it cannot parse,
 * a signal net left without wire,
 * a violation left by the detailed router, or any entry in its DRC report,
-* negative setup or hold slack at ``WC`` or ``BC``,
+* negative setup, hold, recovery or removal slack at ``WC`` or ``BC``, or no
+  timed path for one of them,
+* a clear pin driven by a signal that no timed path reaches,
 * a clock at another period than 1,739 ps (``clk``) or 2,560 ps
   (``mac_clk``),
-* a port of the routed netlist, other than a clock or reset, without a
-  minimum and a larger maximum delay in the routed constraints.
+* a port of the routed netlist, other than a clock, without a minimum and a
+  larger maximum delay in the routed constraints. The reset ports are
+  included, so the check fails a unit whose reset is a false path.
 
 It prints the unit's row, and ``make pnr`` collects the rows of the units that
 pass in ``build/pnr/rows.txt``. Run time is the sum of the elapsed times of
@@ -2185,6 +2225,69 @@ and bk_csr. In the full design both ends of such a path lie under trees of
 similar latency. The layout settings cannot take this out, and the
 constraints are not eased here.
 
+Split port budget
+~~~~~~~~~~~~~~~~~
+
+These runs use the budgets of the Constraints section: a unit output is due at
+its port by 30 percent of the period and held until 50 ps after the edge, a
+unit input arrives at 40 percent, and the release of the unit's own reset is
+timed to its clear pins. Their netlists are synthesized from the RTL of the
+release, bk_mac from commit ``1e1dea1`` and bk_vrx and bk_trx from
+``9763764``, whose RTL and constraints are those of ``1e1dea1``. Run 3 of
+bk_mac was laid out on ``1e1dea1``, and run 4 laid out the same netlist again
+on ``9763764``, whose report also counts the clear pins that no timed path
+reaches. Both gave the same figures, so the table shows run 4. Each ran as
+``make pnr-UNIT PNR_CORES=2``, one layout at a time, beside other jobs.
+
+====== === ======= ======= ====== ====== ==== === ======= ===========
+Unit   Run Commit  Cells   Macros Area   Util DRC Minutes Equivalence
+====== === ======= ======= ====== ====== ==== === ======= ===========
+bk_mac 4   1e1dea1 19,624  0      2,784  43 % 0   1.2     proved
+bk_vrx 4   9763764 35,434  9      11,040 44 % 0   1.9     proved
+bk_trx 3   9763764 184,497 0      25,280 54 % 0   15.9    proved
+====== === ======= ======= ====== ====== ==== === ======= ===========
+
+Worst slack in ps. The total negative slack is zero wherever the worst slack
+is positive.
+
+====== === ====== ==== ======== ======= ====== ==== ======== ======= ======
+Unit   Run WC     WC   WC       WC      BC     BC   BC       BC      WC reg
+           setup  hold recovery removal setup  hold recovery removal
+====== === ====== ==== ======== ======= ====== ==== ======== ======= ======
+bk_mac 4   154.6  42.4 854.2    42.4    314.5  14.3 937.3    16.5    497.3
+bk_vrx 4   70.5   51.6 240.5    86.7    256.7  11.3 654.7    46.0    288.2
+bk_trx 3   -106.9 37.6 10.2     102.8   162.0  11.5 508.9    62.2    25.4
+====== === ====== ==== ======== ======= ====== ==== ======== ======= ======
+
+bk_mac and bk_vrx pass every check of the report, and their routed netlists
+are proved equal to the RTL one way. Every clear pin that a signal drives has a
+timed recovery path (497 in bk_mac, 2,081 in bk_vrx). In bk_mac, ``rst_n``
+reaches the clear pins of 72 ``clk`` registers and of the two stages of the
+``mac_clk`` reset synchronizer of the flush handshake, and ``mac_rst_n``
+reaches those of 185 ``mac_clk`` registers and of the two stages of the
+``clk`` synchronizer, so the false path of each reset to the other clock
+covers exactly those synchronizers. The worst setup path of both units at
+``WC`` now ends at an output, whose budget fell from 40 to 30 percent of the
+period (``u_flush.core_run_q[1]`` to ``mac_tx_ready`` in bk_mac,
+``vrx_run_q`` to ``vrx_trx_ready`` in bk_vrx). bk_vrx had 136.1 ps in run 3.
+The worst removal slack of bk_mac at ``WC`` is also its worst hold slack, from
+``rst_n`` into ``underrun_seen_q``.
+
+bk_trx routes without a violation, meets hold, recovery and removal at both
+corners with a timed path to all of its 23,311 driven clear pins, and is proved
+equal one way, but it misses setup at ``WC`` by 106.9 ps on 3,160 endpoints
+(-162,520.4 ps in all), so it fails. Every failing endpoint is an output
+port, in 11 buses, 2,048 of them bits of ``trx_rcv_nxt``. The worst path runs
+from ``trx_seg_session_q[5]`` through five gates to ``trx_sch_resend_valid``.
+Its register sees the clock 286 ps after the edge, and the output is due by
+471.7 ps (30 percent of the period less the setup uncertainty), which leaves
+186 ps for the register and the gates. Due at 40 percent, as under the
+earlier budgets, the same path would meet by about 67 ps. Between registers
+bk_trx meets by 25.4 ps, and its synthesis run already estimated a miss of
+86 ps at the same output. Its recovery slack at ``WC`` (10.2 ps, from
+``rst_n`` into ``trx_snd_wnd_q[47][25]``) is the least of the three units.
+The whole target took 1,121 s.
+
 What was not run
 ----------------
 
@@ -2207,6 +2310,11 @@ What was not run
   change after ``c5fd93e``.
 * The top-level tests other than ``first``, ``measure-latency-on`` and
   ``resets`` on the netlist of the eighth run.
+* Layouts on the split port budget of every unit but bk_mac, bk_vrx and
+  bk_trx. The figures of the other units are from the earlier budgets.
+* A layout of the top with the report check. The top's reset ports are
+  false paths, which the check, written for units, would count as ports
+  without delays.
 * Layouts on ``13bda74`` of every unit but bk_vrx. The layouts of the other
   units are on RTL that equals that of ``13bda74`` (``c5fd93e`` for bk_sch,
   bk_tx, bk_ing, bk_rtx, bk_bat, bk_con and bk_trx, ``726ae09`` for bk_mac and

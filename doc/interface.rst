@@ -69,6 +69,18 @@ block. The ingress stream is taken into a two-entry register slice, and an
 order's arrival time is the free-running clock in the cycle its last beat is
 accepted at the port.
 
+You can hold ``m_rsp_tready`` low for any time. Local rejects that cannot
+leave then wait in the engine, at most eight of them. The next reject stops
+the staging buffer from draining, so later messages of every session wait
+there in arrival order, admitted ones included, and ``s_ord_tready`` falls once
+its 128 rows of 32 bytes (one row per beat) are full, at the latest after 141
+rejects in all. Received segments of every session wait in the same way behind
+venue data that cannot be delivered, so the ACKs and windows they carry are
+applied late. They wait in a receive ring of 32,760 bytes, in which each
+segment's payload takes whole 8-byte words, and in a queue of 128 segments. A
+segment that finds either full is dropped, counted in RX_RING_FULL and not
+acknowledged.
+
 Messages
 --------
 
@@ -137,7 +149,8 @@ Bytes  Content
 4      reason code (below), bytes 5-7 zero
 8-15   client order ID of the rejected message, 0 if beat 0 did not hold
        bytes 0 to 15
-16     session, or 0 when the order's user is not enabled
+16     session, or 0 when the order's user is not enabled and for a kind-3
+       message
 17     type of the rejected message
 18-31  zero
 ====== =====================================================================
@@ -148,7 +161,9 @@ Code  Reason            Cause
 1     malformed         tkeep, tlast, kind or length check failed
 2     user disabled     the user table entry is not enabled
 3     session down      the session is not ESTABLISHED
-4     queue full        the session's partition or queue limit has no room
+4     queue full        the session's partition or queue limit has no room,
+                        with acknowledged bytes freed only by whole 32-byte
+                        rows (see QUEUE_LIMIT)
 5     user rate         the user's bucket holds no token
 6     venue rate        the session's venue bucket holds no token
 7     session closed    the session was closed or reset while the order was
@@ -188,13 +203,24 @@ State Name         Cause Name
 11    CLEARING
 ===== ============ ===== ===============
 
+A close command moves an ESTABLISHED or CLOSE_WAIT session to DRAINING, where
+it admits nothing and sends the bytes it has admitted. Once they have all been
+sent, the session sends its FIN and moves to FIN_WAIT_1, or to LAST_ACK when
+the venue's FIN has arrived, also one that arrives in DRAINING.
+
 A session that the engine resets with an RST (an abort, the RTO or keepalive
-retry limit, or a forbidden venue message length) reports CLEARING first. It
-reports CLOSED only after the MAC has taken the whole RST, which can then still
-wait in the MAC behind earlier frames. The last byte of the RST is therefore on
-the 25GMII at most 300 ns after the first beat of the CLOSED event is valid on
-the response stream. A MAC reset in that time aborts the RST like any other
-frame.
+retry limit, or a forbidden venue message length) reports CLEARING first. An
+abort in CLOSING or LAST_ACK sends the RST as well, and an abort in TIME_WAIT
+sends none (RFC 9293 section 3.10.4) but also passes through CLEARING. The
+session reports CLOSED only after the MAC has taken the whole RST, which can
+then still wait in the MAC behind earlier frames. The last byte of the RST is
+therefore on the 25GMII at most 300 ns after the first beat of the CLOSED event
+is valid on the response stream. A MAC reset in that time aborts the RST like
+any other frame.
+
+After a peer reset, a frame of the session that the MAC had already taken when
+the CLOSED event went can still start on the 25GMII after the event, at most
+34 ns (13 MAC cycles) after the event's first beat is valid.
 
 Venue messages
 ~~~~~~~~~~~~~~
@@ -208,7 +234,10 @@ not allow, cannot be resynchronized: the engine resets the session (RST), the
 event carries cause 6 and IRQ_STATUS.SESSION is raised. Messages of one session
 leave in stream order. Messages of different sessions, local rejects and events
 are interleaved in an order that is free, but each message is whole and
-contiguous on the stream.
+contiguous on the stream. Each connection starts with an empty reassembly.
+Bytes of an earlier connection that the engine still holds when the session is
+reset, closed or opened again are dropped, so a forbidden message is counted
+once in RSP_BAD_LENGTH and never reaches the next connection.
 
 Throttle
 --------
@@ -245,6 +274,16 @@ consumes no sequence space, so its bytes appear again later in a frame with a
 good FCS. The receive side accepts a start in lane 0 or lane 4 and frames of 64
 to 9,058 bytes.
 
+The SYN carries the MSS cap (TCP bits 13:0) as its MSS option, TCP bits 19:16
+as its window-scale option and min(RCV_WND, 65,535), unscaled, as its window.
+Every pure ACK, every duplicate ACK and every RST with which the engine resets
+a session carries snd_nxt, the next new byte of the session, as its sequence
+number, also after a rewind. A keepalive probe carries snd_nxt - 1 instead
+(see Keepalive). A RST from the venue that is inside the receive window but not
+at rcv_nxt is answered with a challenge ACK <SEQ=snd_nxt><ACK=rcv_nxt>, and the
+session stays in its state (RFC 5961 section 3, which RFC 9293 section 3.10.7.4
+allows).
+
 Initial sequence number
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -270,11 +309,18 @@ Retransmission and congestion control
 
 Every session keeps one retransmission timer (RFC 6298). It starts at 1 s,
 clamped to the session's MIN_RTO and MAX_RTO, and runs while any byte or our
-FIN is unacknowledged. An RTT sample is taken from new data only, never from a
+FIN is unacknowledged. A segment starts or restarts the timer at its commit,
+when its last beat is handed to the MAC, rather than when the frame starts on
+the line, which for a 9,018-byte frame is about 2.9 us earlier. An RTT sample
+is taken from new data only, never from a
 segment that was sent again (Karn's rule). Each expiry doubles the RTO up to
-MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s. An
-expiry sends one segment again from snd_una, and the rest of the data waits
-for an ACK that moves snd_una, with congestion control on or off. When
+MAX_RTO, and MIN_RTO is held as a floor in every case, from 10 us to 1 s.
+Every deadline decision reads MIN_RTO and MAX_RTO, so a written range applies
+at once, to a running timer too, and the next expiry doubles the clamped RTO.
+An expiry sends one segment again from snd_una, and the rest of the data waits
+for an ACK that moves snd_una, with congestion control on or off. A segment
+sent again after an expiry that has not started on the line when an ACK covers
+its first byte is not sent, and the data from the new snd_una follows. When
 RETRIES bits 15:8 expiries come in a row without an ACK that moves snd_una,
 the engine sends an RST, closes the session with cause 4 and raises
 IRQ_STATUS.SESSION instead.
@@ -324,6 +370,14 @@ when that data is still unacknowledged, and after an expiry the data from
 snd_una goes first and the FIN follows it. This holds in FIN_WAIT_1, CLOSING and
 LAST_ACK, and the retry limit applies as for data. A FIN sent again counts as a
 retransmission (RETRANSMITS).
+
+A session whose peer window is 0 while every byte sent is acknowledged and
+data waits sends a zero-window probe one RTO later. The probe carries one byte
+of new data and counts in TX_SEGMENTS and TX_BYTES like any data segment, and
+the RTO is doubled when it goes, within MIN_RTO and MAX_RTO. The probe's byte
+is then covered by the retransmission timer, so later probes follow the
+backed-off RTO. Each of them sends the byte again and counts in RTO_EXPIRIES
+and RETRANSMITS, and the retry limit applies as for data.
 
 Out-of-order segments
 ~~~~~~~~~~~~~~~~~~~~~
@@ -422,7 +476,12 @@ options and no payload, and the TOS and TTL of IP_CONFIG. It is not counted in
 any session counter.
 
 A session that has not reached CLOSED handles its own segments in every other
-state, TIME_WAIT included. Once it is CLOSED, its old 4-tuple matches nothing.
+state, TIME_WAIT included. A FIN that the venue sends again in TIME_WAIT is
+acknowledged, and TIME_WAIT is not restarted. Once it is CLOSED, or once its
+last SYN has timed out, its old 4-tuple matches nothing. After the last SYN
+timeout the session closes with cause 3 once the segments matched before the
+timeout have been handled, so a SYN-ACK that reached the engine before the
+timeout opens the session and a later one draws a RST.
 For example, when the engine's last ACK was lost and the peer, still in
 LAST-ACK, sends its FIN again after the engine's TIME-WAIT has ended, the FIN
 is answered with <SEQ=SEG.ACK><CTL=RST> and the peer closes. A later open of
@@ -450,7 +509,10 @@ Registers
 ---------
 
 The register port is AXI4-Lite with 32-bit data and 16-bit byte addresses.
-Reads and writes are independent and each gets one response. Bits that a
+Reads and writes are independent and each gets one response. A write to a
+session's CMD register is held while the engine still holds four commands:
+its response waits, and awready and wready stay low for the next write, so
+every command written is taken, in write order. Bits that a
 register does not define read 0. Values outside a field's stated range are
 stored as written, and the engine's behaviour is defined only for values in
 range. A write to an unmapped or unaligned address, or to a read-only
@@ -509,7 +571,8 @@ Index Name                    Counts
 ===== ======================= ================================================
 0     MAC_RX_FCS              received frames with a bad FCS
 1     MAC_RX_LENGTH           received frames under 64 or over 9,058 bytes
-2     MAC_RX_CHAR             received frames with an error character
+2     MAC_RX_CHAR             received frames with an error character,
+                              also counted in MAC_RX_FCS
 3     MAC_RX_OVERFLOW         received frames cut by a full receive FIFO,
                               and frames on the line as a MAC reset ends
                               (see Resets)
@@ -574,13 +637,15 @@ base. A bucket read returns rate, burst and the whole tokens after a refill to
 the current time base. The 4 ns of refill that the cap allows is always less
 than one token, so the whole tokens never exceed the burst. Writing a new command while busy is ignored with SLVERR.
 
-A table access waits at most one decision pair (2 cycles) for its decision
+A bucket access waits at most one decision pair (2 cycles) for its decision
 slot and completes 10 cycles after it. Decisions whose slot comes before the
 write's slot see the old bucket, and later ones see the new rate, burst,
 tokens and last. A core reset clears the venue buckets to rate 0 and burst 0,
 so a session admits nothing until its venue bucket is written, and leaves the
 user buckets' RAM as it was, so software writes every bucket it uses after a
-reset.
+reset. A user table access takes one cycle of the table RAM, which the lookups
+of arriving orders take first, at most three cycles in a row, so USER_CMD reads
+busy for at most 5 cycles after the command write (2 without lookups).
 
 Profiles
 ~~~~~~~~
@@ -611,7 +676,11 @@ Offset  Name          Lock Fields
                            a session with several closed batches waiting can
                            carry more than one batch, up to the MSS.
 0x24    QUEUE_LIMIT   no   18:0 bytes the session may hold in its partition,
-                           queued or unacknowledged, 0 for the partition size
+                           queued or unacknowledged, 0 for the partition size.
+                           Acknowledged bytes come back to the limit, as to
+                           the partition, only by whole 32-byte rows (snd_una
+                           rounded down to its row), so an order that fits by
+                           the bytes can be rejected with reason 4.
 0x28    PARTITION     yes  5:0 base and 14:8 size, in 4 KiB units
 0x2C    MIN_RTO       no   RTO floor in ns, 10,000 to 1,000,000,000
 0x30    MAX_RTO       no   RTO ceiling in ns
@@ -626,7 +695,11 @@ next decision that reads them. An open needs a partition that overlaps no
 other session that is not CLOSED, a size of 1 to 64 units with base + size at
 most 64, and a remote address. Otherwise the open is refused with an event
 (state CLOSED, cause 9 refused). A command the session's state does not allow
-(open when not CLOSED, close when CLOSED) is ignored with no event.
+(open when not CLOSED, close when CLOSED) is ignored with no event. A flush
+command closes the batch that is open when the command is taken. It is not
+ordered with the admission pipeline, so an order accepted at the port but not
+yet written to the partition at that time goes into the next batch. A flush of
+ingress kind 2 is the one ordered with the order stream.
 
 A session without the static entry (NEXTHOP_HI bit 16) resolves its next hop
 when it opens. It sends an ARP request for REMOTE_IP and waits in ARP_WAIT for
@@ -675,14 +748,16 @@ Session counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Counter k of session s is read at 0x2000 + 64 s + 4 k (RO, 32 bits, wrapping,
-cleared when the session opens). The status of session s is at 0x3000 + 4 s:
-3:0 state, 4 generation.
+cleared when the open command is taken). The status of session s is at
+0x3000 + 4 s: 3:0 state, 4 generation.
 
 ===== =================== =========================================
 k     Counter             Counts
 ===== =================== =========================================
-0     TX_SEGMENTS         TCP segments sent with a good FCS, pure ACKs and
-                          control segments included
+0     TX_SEGMENTS         TCP segments whose last beat was handed to the MAC
+                          without an abort, pure ACKs and control segments
+                          included, also when a MAC reset or an underrun
+                          then cuts the frame on the line
 1     TX_BYTES            payload bytes of those segments
 2     RETRANSMITS         segments sent again
 3     RTO_EXPIRIES        retransmission timeouts
@@ -720,8 +795,11 @@ responses not yet delivered. The register port opens once every session
 counter has been cleared, about 1,030 cycles after ``rst_n`` rises. The user
 table and the user buckets are RAMs that a reset leaves as they were, so you
 must write every user entry and every bucket you use before you open a
-session. A frame that was on the line ends with a poisoned
-FCS, after zero padding if it held fewer than 60 bytes, so it is never a runt.
+session. The reset reaches the MAC's transmit engine at the second rising edge
+of ``mac_clk`` after ``rst_n`` falls. A frame whose last data beat is on the
+25GMII by the third rising edge still ends with its good FCS. Any other frame
+that was on the line ends with a poisoned FCS, after zero padding if it held
+fewer than 60 bytes, so it is never a runt.
 Both FIFOs between the domains are flushed, and the MAC sends idles until
 the core sends again. Segments that the peers send after the reset match no
 session and are answered with a RST (see Segments for no session). While ``rst_n`` is
@@ -735,7 +813,10 @@ FCS and its terminate character in the same way, then sends idles. For this,
 FIFOs between the domains are flushed from both sides through an acknowledged
 handshake. The core keeps its sessions. Frames granted while the MAC is in
 reset are aborted and consume no sequence space, so the session resends their
-bytes later. STATUS.MAC_UP is 0 until the MAC is out of reset and flushed.
+bytes later. A data frame that is on the line when ``mac_rst_n`` falls has
+committed its sequence space, and its bytes go again by the session's recovery
+(duplicate ACKs or the RTO). STATUS.MAC_UP is 0 until the MAC is out of reset
+and flushed.
 
 The receive side leaves reset with the second rising edge of ``mac_clk``
 after ``mac_rst_n`` rises, and it watches the line from then on, before the
@@ -785,7 +866,8 @@ throttle or staging buffer           throttle or staging buffer are rejected wit
                                      segment a retransmission aborted is held in
                                      its partition like any unsent byte, and is
                                      lost with the session if the session is reset
-                                     before it leaves.
+                                     before it leaves. No segment of the
+                                     connection follows its RST.
 Two commands to one session          Handled in register write order.
 ==================================== ===================================================
 
@@ -809,6 +891,7 @@ Transmit underrun              Frame poisoned, resent by recovery     MAC_TX_UND
 Bad IP or TCP checksum         Frame dropped                          RX_*_CHECKSUM
 Segment for no session         Frame dropped, RST sent                RX_UNMATCHED
 Segment for another IP address Frame dropped                          RX_UNMATCHED
+Unicast frame to another MAC   Frame dropped                          not counted
 IPv4 fragment                  Frame dropped                          RX_FRAGMENT
 Receive ring full              Segment dropped, not acknowledged      RX_RING_FULL
 Out-of-order segment           Dropped, duplicate ACK sent at once    RX_DROPPED

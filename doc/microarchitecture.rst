@@ -77,6 +77,15 @@ csr_cmd_session           6          its session
 csr_cmd_code              3          open, close, abort or flush
 ========================= ========== =============================================
 
+The session commands have a ready from bk_con. ``con_cmd_ready`` is high in a
+cycle where a command on ``csr_cmd_valid`` is taken, so bk_csr issues a CMD
+write only with ``con_cmd_ready`` high and no command of its own in the
+``csr_cmd_*`` register. Until then it holds the write and its B response, and
+``s_axil_awready`` and ``s_axil_wready`` stay low for the next write. bk_con
+keeps four commands, and the ready counts this cycle's command but not the
+head that leaves, so a full queue holds the next write for a cycle longer than
+needed. The ready is low in reset.
+
 Settings that define a connection (remote address, ports, next hop, MSS cap,
 window, profile, partition) are locked while the session is not CLOSED, so
 units may sample them at any time. The others apply from the cycle after the
@@ -343,7 +352,12 @@ other side held before its reset, and a pointer from before a flush could
 arrive after the reading side had started again. The transmit engine is held
 out of a MAC reset for 12 MAC cycles (``BK_MAC_TX_RST_DELAY``), in which it
 pads an open frame to 60 bytes if it is shorter and ends it with a poisoned FCS
-and its terminate.
+and its terminate. The underrun toggle is kept out of that delayed reset. The
+toggle and its copies in the core domain are cleared by a reset of either
+domain, through a reset synchronizer in each domain fed by both resets, so
+the clear is never taken for an underrun and ``mac_err_tx_underrun`` is known
+from the first reset on. The engine raises no underrun while the MAC side is
+not running.
 
 After a MAC reset the receive engine watches the line at once, before the
 flush ends, and a frame whose start character it sees is received whole,
@@ -392,6 +406,8 @@ again.
 
 ====================== ===== =================================================
 rxp_sch_rst_valid      1     a RST is waiting for its grant
+rxp_sch_rst_wait       1     a RST no grant covers is held, also the second
+                             one behind a granted RST
 sch_rxp_rst_ready      1     the RST was granted, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
 sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
@@ -421,10 +437,14 @@ bk_trx to bk_sch and bk_tx, per-session vectors: ``trx_snd_una``,
 ``trx_snd_wnd`` (scaled), ``trx_cwnd``, ``trx_rcv_nxt`` (each 64x32),
 ``trx_ack_pend`` (64) and ``trx_dupack_pend`` (64, a duplicate ACK is owed
 for a dropped out-of-order segment). bk_sch sends a pure ACK for
-``trx_ack_pend`` only while the session has no data to carry it, and for
-``trx_dupack_pend`` in every case. While ``trx_dupack_pend`` is set, bk_sch
-grants the session no data, probe, staging or early frame, so the pure ACK is
-taken as soon as the session's frames in flight are done. With nothing else
+``trx_ack_pend`` unless the session's next new-data or go-back segment is a
+candidate of the pick to carry it, and for ``trx_dupack_pend`` in every case.
+A new-data segment of a session with ``trx_ack_pend`` set ranks above the
+new data of sessions without it, so the ACK does not wait for the session's
+turn in the round robin. A session whose go-back is held after a rewind, or
+whose window stops its data, sends the ACK alone. While ``trx_dupack_pend`` is
+set, bk_sch grants the session no data, probe, staging or early frame, so the
+pure ACK is taken as soon as the session's frames in flight are done. With nothing else
 to send it is granted in the third cycle after bk_trx's write-back.
 bk_sch publishes ``sch_snd_max`` (64x32) for
 bk_trx's duplicate-ACK rule. ``trx_sch_resend_valid`` with ``trx_sch_resend_session``
@@ -442,6 +462,13 @@ acknowledged, challenge), ``trx_con_evt_seq``, ``trx_con_evt_ack``,
 ``trx_con_evt_wnd`` (16), ``trx_con_evt_mss`` (16), ``trx_con_evt_mss_ok``,
 ``trx_con_evt_wscale`` (4), ``trx_con_evt_wscale_ok``. In SYN-SENT bk_trx passes
 every segment to bk_con this way.
+
+bk_rxp and bk_trx to bk_con, segment counts (valid only): ``rxp_con_seg_valid``
+and ``rxp_con_seg_session`` for every segment that bk_rxp queues for bk_trx,
+and ``trx_con_done_valid`` and ``trx_con_done_session`` for every segment at
+the end of its bk_trx pass, killed passes included. bk_rxp matches segments
+against ``con_rx_state`` (64x4) from bk_con, which is ``con_state`` except for
+a session whose last SYN has timed out, shown as CLOSED.
 
 bk_vrx to bk_con: ``vrx_con_bad_valid``, ``vrx_con_bad_session``, a message
 length that the profile forbids.
@@ -569,6 +596,15 @@ the session in the cycle of the write is applied after the action, as it was
 when the action wrote in its own cycle, and a commit in that cycle sees the
 mode the action writes. ``rtx_sch_probe`` therefore rises and falls one cycle
 later than the act step, and no other outcome moves.
+
+The compare step uses the stored RTO clamped to the session's MIN_RTO and
+MAX_RTO as they stand, so a written range reaches a running timer at once and
+no RTT sample is needed to apply it. The stored RTO of the next group is
+compared with its range in 16-bit halves a cycle before the compare, beside
+the start times, and the compare step only selects the floor, the ceiling or
+the stored RTO. An RTO written in that cycle touches its session and drops the
+scan, and a range written in that cycle is seen a cycle late. An expiry
+doubles the clamped RTO and clamps the result again.
 
 An RTT sample takes eight registered stages from the ACK to the estimate
 write, so that every stage holds at most one 16-bit carry chain.
@@ -921,10 +957,13 @@ bk_rtx changes it. A move of una still masks the session until its window has
 caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
 ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
 number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
-SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: rd for an abort
-RST and a pure ACK, rd - 1 for a keepalive, and the end of the data for a FIN,
-also when the FIN is sent again. A control frame that takes rd waits until
-its session is open and settled. An ARP request or reply has no sequence number
+SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: snd_nxt for an
+abort RST and a pure ACK, snd_nxt - 1 for a keepalive, and the end of the data
+for a FIN, also when the FIN is sent again. snd_nxt is the larger of rd and
+snd_max, because a rewind sets rd back to una. The pure ACKs of the pick take
+the same snd_nxt. The choice between rd and snd_max uses the window's
+registered rd-below-snd_max flag, which is settled once the session is. A
+control frame that takes snd_nxt waits until its session is open and settled. An ARP request or reply has no sequence number
 and is granted whatever the state of its session, because a request goes out
 before the session opens and a reply uses session 0 only as its channel.
 bk_tx starts a frame without payload two cycles after its
@@ -953,7 +992,7 @@ bk_tx holds in either slot, in the cycle of the pulse:
 * a RST for a segment of no session and a keepalive probe.
 
 Retransmissions, pure ACKs, ARP frames and the other control frames of bk_con
-are never aborted. bk_tx sends a poisoned last beat in place of the beat that
+are never aborted, although a go-back frame can be dropped (see below). bk_tx sends a poisoned last beat in place of the beat that
 the frame would have sent in that cycle, or drops a frame that has not sent
 its beat 0 without a beat, so the poisoned beat is at bk_mac in the cycle
 after the pulse. A frame whose last beat has already gone is not touched and
@@ -986,10 +1025,37 @@ as an arriving request is, and the stale mask is not waited for, because the
 resend reads una and snd_max, which the aborted frame leaves alone. A rewind
 still starts in the cycle after the done.
 
+No frame of a session starts beyond one of its frames that an abort ended.
+A session that holds an abortable frame in bk_tx at the pulse gets no grant
+but a resend until its count of abortable frames is back at zero, that is
+until the ended frames are done and rd has rolled back. The done at bk_tx's
+port also withdraws a grant of its session in the same cycle when the frame
+was aborted, because the registered done that moves rd comes a cycle later.
+
+``sch_tx_drop`` is a one-cycle pulse that ends the frame in bk_tx's header
+slot, of any kind, as an abort does: without a beat if it has not sent beat 0,
+else with a poisoned beat. bk_sch raises it for a go-back frame that still
+waits in the header slot when una has passed its first byte, two cycles after
+bk_trx moves una at the earliest. Its done rolls rd back to the frame's start,
+and rd is then lifted to una, so no byte below the new una goes on the line
+after the ACK. A resend is not dropped, because the rollback would set rd back
+to the old una and send every byte in flight again.
+
+A session that ``con_state`` shows in CLEARING is registered as resetting, and
+from the next cycle on bk_sch offers none of its frames but the control frames
+of bk_con: no new-data, staging or early frame, go-back, resend, probe or pure
+ACK, and no FIN or keepalive probe sent again. A decision of the session is
+withdrawn at its grant. The state leads the RST through bk_con's control
+queue by at least two cycles, so every frame of the session granted before
+that goes ahead of the RST, and none follows it. A pending retransmission of
+a resetting session holds no other grant and raises no abort. Orders already
+admitted into the partition stay there and are lost with the session at the
+clear.
+
 An aborted keepalive probe is sent again by bk_sch, because bk_con has already
 let it go. The done of the aborted probe sets a flag of the session, and the
 probe is offered again once the session is fresh and idle with no
-retransmission pending, as the FIN is sent again, with rd - 1 as its
+retransmission pending, as the FIN is sent again, with snd_nxt - 1 as its
 sequence number and rcv_nxt as its ack. The flag is offered only while
 ``con_state`` shows the session ESTABLISHED, and a grant of the probe or an
 init or clear of the session clears it (R-34). An aborted RST for a segment
@@ -1011,6 +1077,12 @@ grant carries session 0, ``sch_tx_seq`` = ``rxp_sch_rst_seq``,
 Session 0 is only the number the grant carries. The RST's grant and done leave
 every session's frame counts, stale and hold timers alone, and its done
 changes no session's state, sends no commit or carried ACK and counts nothing.
+
+bk_rxp offers one RST at a time, the second only after the first one's done.
+While ``rxp_sch_rst_wait`` is set, bk_sch decides and grants nothing that the
+RST ranks above, and takes no staging frame or early start, so that both RSTs
+held go ahead of every new-data frame and pure ACK decided after them. A
+decision of such a frame made in the cycle the RST was held is withdrawn.
 
 A RST is not picked while any session has a resend or rewind pending, and
 ``sch_tx_abort`` aborts a RST that bk_tx holds, like a new-data frame. A RST
@@ -1043,7 +1115,19 @@ Checksums                 IP header, and TCP with its pseudo-header
 After a rewind, bk_sch grants one go-back segment and then holds the session's
 go-back until una moves, so that bytes the peer already holds are not sent
 again before its ACK arrives. The hold applies with congestion control on or
-off.
+off. A go-back segment is offered whenever the usable window is positive and
+is cut to it (and to the MSS), because the silly-window rule of the sender
+(RFC 9293 section 3.8.6.2.1) holds back new data only. Old data from una
+therefore goes again into a window smaller than the MSS or half the largest
+window seen. New data that the silly-window rule holds back (the usable window
+is positive but holds neither all the queued bytes, nor a full MSS, nor half
+the largest window seen) is let go after an override time, so that a peer
+whose window stays small still gets the stream. A counter shared by every
+session ticks every 2^13 cycles (14.2 us), and a session's wait is overridden
+at its second tick, after 14.2 to 28.5 us. The segment is then cut to the
+usable window. The override time is far below the 0.1 to 1 s that
+RFC 9293 section 3.8.6.2.1 suggests, because the engine's RTO runs from 10 us
+and a venue session must not stall for longer than its RTO.
 
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
@@ -1165,8 +1249,10 @@ bk_con, and a give-up from bk_rtx resets the session in FIN_WAIT_1, CLOSING
 and LAST_ACK as in ESTABLISHED. Admissions stop whenever a session leaves ESTABLISHED.
 
 A FIN and a clear are decided in the execute stage on ``ing_con_idle`` (and
-for a clear on ``sch_con_busy``), and the write-back checks the same inputs
-again, because an order can enter stage 1 of bk_ing's check between the two
+for a FIN on ``bat_con_empty`` and ``sch_con_drained``, for a clear on
+``sch_con_busy``), and the write-back checks the same inputs again, because
+an order can enter stage 1 of bk_ing's check, and a pure ACK or an ACK that
+leaves the session stale can take ``sch_con_drained`` away, between the two
 cycles. When the session is no longer idle at write-back, the state, control
 entry and event are dropped, and the session is picked again once it is idle.
 
@@ -1190,6 +1276,21 @@ two cycles before, which is the same clock for both, so no deadline moves.
 The clock and the duration's low half are summed one stage ahead of the
 keepalive term, and every later sum of the arm is taken in 12-bit pieces, so
 an arm writes its deadline six cycles after the write-back that asked for it.
+
+The last SYN of a session times out in two steps, so that a SYN-ACK is
+either taken or answered as a segment for no session. At the first expiry
+with the retries used up, bk_con shows the session CLOSED on ``con_rx_state``
+and leaves the timer running, and bk_rxp matches no new segment to it from
+the second cycle on. bk_con counts each session's segments from bk_rxp's
+queue to the end of the bk_trx pass (``rxp_con_seg_valid``,
+``trx_con_done_valid``), and the expiry comes back on the next lap of the
+timer scan, 64 cycles later. The session closes (cause 3) at the first lap on
+which none of its segments is counted and bk_con's event queue from bk_trx is
+empty, and until then it stays in SYN_SENT, where a SYN-ACK that was matched
+before the first expiry opens it. A SYN-ACK that arrives later draws the RST
+of bk_rxp and counts in RX_UNMATCHED. The close therefore comes 64 to 131
+cycles after the deadline, later still while bk_trx holds a segment of the
+session.
 
 A clear changes only the state and sends ``con_clear_valid``. The session's
 timer has been stopped since it entered CLEARING, because every way in (an
@@ -1241,14 +1342,19 @@ session leaves no later. The register adds one cycle to these cases:
 
 * a segment of another session starts its writeback or reload one cycle
   later,
-* an empty segment, or one of a session marked bad, frees its ring space two
-  cycles after the handshake instead of one. Its ring read, already started,
-  is cancelled before its first word is tagged.
+* an empty segment, one of a session marked bad or one of an ended
+  connection frees its ring space two cycles after the handshake instead of
+  one. Its ring read, already started, is cancelled before its first word is
+  tagged.
 
-A clear of the segment's session in the handshake cycle acts as a clear
-before the segment, and one in the next cycle drops the segment, as a clear
-while it runs does. The ready to bk_trx comes from flops and bk_vrx still
-takes one segment at a time.
+A connection ends at the clear of its session or at the init of the
+session's next connection, and bk_vrx handles both alike. It drops the
+session's partial message and bad mark, and every segment of the session it
+holds: the one under way, the one in the descriptor register, and the one
+offered at the port, which is marked stale and later freed without being
+framed. The next connection therefore starts with an empty reassembly, and a
+forbidden message is counted once. The ready to bk_trx comes from flops and
+bk_vrx still takes one segment at a time.
 
 The response output is a two-entry buffer. The arbiter writes the entry that
 is free at the start of the cycle, and the port shows the entry at a

@@ -96,7 +96,8 @@ test-schtx     bk_sch, bk_tx        every header field and both checksums, paylo
                                     resends, probes, preemption, control frames,
                                     RSTs for segments of no session against bk_con's
                                     frames, new data and a resend that aborts them,
-                                    owed duplicate ACKs as pure ACKs ahead of data
+                                    owed duplicate ACKs as pure ACKs ahead of data,
+                                    go-back frames dropped once una passes them
 test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated ring,
                                     sequence acceptance, duplicate ACKs, NewReno,
                                     an RTO in recovery with the pipeline idle and
@@ -108,7 +109,9 @@ test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated r
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,
-                                    the FIN sent again behind the unacknowledged data
+                                    the FIN sent again behind the unacknowledged data,
+                                    a session whose frames a rewind of another
+                                    aborted resuming at its first aborted byte
 test-con       bk_con               open with ARP and static next hop, SYN retries,
                                     options, ISS, close from both ends, abort, reset,
                                     keepalive probes timed from the last segment and
@@ -633,6 +636,109 @@ MAX_RTO 0, so ``reset-defaults`` writes those it needs and leaves MIN_RTO at
 0. A lost segment then only has to be resent within 100 us, far below the
 1 s floor the session had before the reset. On seed 1 it is resent 0.21 us
 after the original, so the engine takes the floor of 0 as written.
+
+The tests of ``dv/tb/tb_tests_conn.cpp`` (``TOP_TESTS_CONN``) place session
+commands, closes, resets and segments for no session against the events they
+meet. Each sweeps its placement over fixed steps and ends with the final
+checks.
+
+======================== =======================================================
+Test                     Stimulus and checks
+======================== =======================================================
+cmd-back-to-back         CMD writes to 16 sessions, each after the previous
+                         write response or 20 to 40 ns apart: opens, aborts, and
+                         closes with orders waiting. Every write returns OKAY and
+                         every session reaches ESTABLISHED or CLOSED.
+clear-with-order         A 32-byte order of session 0 reaches the ingress from
+                         40 ns before to 80 ns after TIME-WAIT (3 us) runs out,
+                         and from 0 to 120 ns after our FIN in LAST-ACK leaves the
+                         line with the peer acknowledging it at once. The order is
+                         rejected with reason 3 or 7 and the session closes.
+close-meets-ack          CMD close 10 to 69 ns after the peer's pure ACK of the
+                         last order, and again 26 to 46 ns in half-nanosecond
+                         steps (congestion control off, CUTOFF 0), and 2,112 to
+                         2,187 ns after venue data that arrives as our own
+                         segment starts (congestion control on, DELACK 2,111 ns).
+                         The FIN follows the last byte and the session closes.
+bad-length-reopen        A 208-byte venue message whose profile allows 200 bytes,
+                         in two segments with the second holding its last 2, 10
+                         or 40 bytes, sent back to back by the peer or 0 to 150
+                         ns apart, with the response stream held 0 to 500 ns. The
+                         session closes with cause 6 and RSP_BAD_LENGTH moves by
+                         1, and after the next open six venue messages are
+                         delivered with the session still ESTABLISHED.
+ack-beyond-gap           After a venue segment is lost, pure ACKs from the peer at
+                         its next sequence number, inside RCV_WND, move
+                         RX_SEGMENTS by one each and RX_DROPPED not at all, and
+                         draw no ACK until the peer resends the lost bytes.
+rst-two-held             A SYN and an ACK for no session from two hosts, 28 ns
+                         apart, at five points of a 9,000-byte data frame. Both
+                         are answered by one RST each with no data frame of the
+                         session between them, and RX_UNMATCHED moves by 2.
+syn-ack-at-timeout       No SYN retry, SYN_RTO 3 us, and the peer's SYN-ACK held
+                         so that it arrives 2.89 to 3.2 us after the SYN, one
+                         fresh session per 10 ns step. The session opens, or it
+                         closes with cause 3 and the SYN-ACK draws one
+                         <SEQ=SEG.ACK><CTL=RST> and one RX_UNMATCHED count. Both
+                         outcomes must occur in the sweep.
+mac-reset-after-underrun One underrun is made by holding the core clock for
+                         1.5 us in a 9,000-byte frame, with assertions off for
+                         the hold. Then 12 MAC resets of 0.9 to 9 ns on an idle
+                         line each leave MAC_TX_UNDERRUN and
+                         IRQ_STATUS.TX_UNDERRUN as they were.
+======================== =======================================================
+
+The tests of ``dv/tb/tb_tests_send.cpp`` (``TOP_TESTS_SEND``) check the order
+of the segments a session sends, their sequence numbers and the timing of its
+ACKs and resends at the 25GMII. Each sweeps its placement over fixed steps and
+ends with the final checks.
+
+===================== ==========================================================
+Test                  Stimulus and checks
+===================== ==========================================================
+no-data-after-rst     An abort 0 to 30 ns after one order's last beat and 0.2
+                      to 1.7 us after 40 queued orders, the RTO retry limit,
+                      a forbidden venue length and the keepalive limit, each
+                      with orders arriving around the reset, CUTOFF 0 or 100
+                      to 400 ns, speculation off and on (130 rounds). No
+                      segment of the connection follows its RST but a RST
+                      answering a later peer segment.
+abort-no-skip         Fifteen sessions, three streaming short orders and
+                      twelve losing 30 percent of their first transmissions,
+                      so that resends abort other sessions' frames. No frame
+                      of a session starts beyond bytes it has not sent.
+abort-no-skip-placed  Session B's RTO resend aborts a long frame of session C
+                      while session A's orders arrive across the expiry in
+                      3.5 ns steps (64 rounds). A's next frame starts at its
+                      aborted frame's first byte.
+rst-seq-after-rto     The RST at the retry limit and after an abort, both
+                      after one RTO resend with the venue's ACKs lost, and
+                      duplicate ACKs after an RTO resend. Each carries snd_nxt.
+goback-above-una      Congestion control off and on, first transmissions lost
+                      in six patterns, the venue acknowledging up to the next
+                      hole. No frame starts below una more than 100 ns after
+                      the ACK that moved it.
+ack-during-backoff    Congestion control off, every data segment lost at the
+                      venue, five in-order venue messages during the RTO
+                      backoff. Each is acknowledged within DELACK + 1 us.
+rto-small-window      The venue's window falls to 512 bytes with a segment
+                      lost and 2,560 bytes waiting. The bytes from snd_una go
+                      again within the window at the RTO, and the stream
+                      completes within 600 us.
+syn-counted           An open whose first three SYNs are dropped, after traffic
+                      and a close. TX_SEGMENTS reads 3 after the third SYN.
+delack-under-load     64 sessions, short orders of random sessions at five
+                      rates, a venue message every 1.5 to 2.5 us (147 in all).
+                      Each is acknowledged within DELACK + 1 us.
+staging-rsp-held      ``m_rsp_tready`` held low, 6 to 30 local rejects, then an
+                      order for an idle session with CUTOFF 0, speculation off
+                      and on. MAC_TX_UNDERRUN stays 0 and the order's frame
+                      goes out whole once.
+retx-own-data         The third duplicate ACK placed from 0 to about 100 ns
+                      after the start of the session's own next new-data
+                      frame, in 6 ns steps. The resend starts within 100 ns
+                      of the ACK's last byte on the receive 25GMII.
+===================== ==========================================================
 
 Full scale, range ends and the random soak
 ------------------------------------------

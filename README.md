@@ -63,7 +63,12 @@ where the known issues say otherwise.
 - A scheduler with retransmission, control, RST-reply, staging, pure-ACK,
   data and probe classes, round-robin across 64 sessions in a two-level pick,
   a send window of min(peer window, cwnd), and commits at the last unaborted
-  beat. Retransmissions rank above every other class.
+  beat. Retransmissions rank above every other class. Nothing of a session
+  that is being reset is granted but its RST, no frame of a session starts
+  beyond one that a retransmission aborted until the bytes between have gone,
+  and every segment without data carries snd_nxt, also after a rewind. New
+  data that the sender's silly-window rule holds back goes after 14.2 to
+  28.5 us.
 - Retransmission preemption: a resend or rewind request aborts a new-data,
   early, staging or window-probe frame, a keepalive probe and a RST for a
   segment of no session on its way to the line, the resending session's own
@@ -76,8 +81,11 @@ where the known issues say otherwise.
 - A 256 KiB retransmission buffer with 4 KiB to 256 KiB partitions, ACKs at
   any byte, RFC 6298 timers with Karn's rule and backoff, an RTO floor from
   10 µs to 1 s and a retry limit that resets the session. After an RTO one
-  segment is resent and the rest waits for an ACK that moves una. Our FIN is
-  covered by the same timer in FIN-WAIT-1, CLOSING and LAST-ACK.
+  segment is resent, cut to the usable window however small, and the rest
+  waits for an ACK that moves una. A resent segment that an ACK passes before
+  it starts on the line is dropped. A written RTO range applies to a running
+  timer at once. Our FIN is covered by the same timer in FIN-WAIT-1, CLOSING
+  and LAST-ACK.
 - NewReno fast recovery (RFC 6582 with RFC 5681): fast retransmit on the third
   duplicate ACK, one resend per partial ACK from any byte, cwnd set to
   ssthresh on the full ACK, and an RTO that ends recovery with a cwnd of one
@@ -104,7 +112,8 @@ where the known issues say otherwise.
   MAC, and the RST is on the line at most 300 ns after the event.
 - A RST for every TCP segment that matches no session and carries no RST
   (RFC 9293 section 3.10.7.1), sent to the segment's source MAC, address and
-  port. Two are held at a time, a pending retransmission goes first and aborts
+  port. Two are held at a time, both ahead of new data, pure ACKs, staging
+  frames and early starts, a pending retransmission goes first and aborts
   one on its way to the line, which is then sent again, and RX_UNMATCHED
   counts every such segment.
 - Venue messages reframed across segments and routed to their users, and
@@ -117,7 +126,8 @@ where the known issues say otherwise.
   on is received, and one that started earlier is dropped and counted once in
   MAC_RX_OVERFLOW.
 - A register block with counters, interrupts and indirect table access, and a
-  C header in `sw/bk_toe_regs.h`.
+  C header in `sw/bk_toe_regs.h`. A CMD write is held until the engine has
+  room for the command.
 
 ## Building and testing
 
@@ -166,12 +176,12 @@ order-to-wire path and the retransmission start.
 | Order latency, speculation off | at most 45 ns | 42.32 ns worst over 24 orders, 12 in each phase of the decision cycle (24.3 core cycles), met | `make measure-latency` |
 | Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
-| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame, met. The test does not sample the three placements that miss by construction (known issues) | `make measure-retx` |
+| Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame. The test does not sample the placements that miss, up to 130.42 ns by the cycle table and 128.00 ns in `retx-behind-ack` (known issues); missed | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | bk_mac, bk_vrx and bk_trx pass. The other nine route every net with no router violation but miss timing at `WC`: bk_con -31.1 ps, bk_csr -74.5 ps and bk_bat -143.3 ps setup from their inputs, bk_thr -178.8 ps and bk_rxp -211.8 ps to their outputs, bk_ing -452.9 ps and bk_tx -477.9 ps on paths from port to port, bk_rtx -453.0 ps and bk_sch -1,108.9 ps, and bk_ing, bk_rtx and bk_sch also miss hold on their inputs; missed (Layout results in `doc/implementation.rst`, each on RTL equal to that of `13bda74`) | `make pnr-UNIT` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | With the split port budget and the reset release timed (Constraints in `doc/implementation.rst`), on the RTL of `98d9052`: bk_mac and bk_vrx pass, with recovery and removal met at both corners, and bk_trx routes and is proved equal but misses setup at WC by 106.9 ps on 3,160 outputs; the other nine units were not laid out again. With the earlier budget: bk_mac, bk_vrx and bk_trx pass. The other nine route every net with no router violation but miss timing at `WC`: bk_con -31.1 ps, bk_csr -74.5 ps and bk_bat -143.3 ps setup from their inputs, bk_thr -178.8 ps and bk_rxp -211.8 ps to their outputs, bk_ing -452.9 ps and bk_tx -477.9 ps on paths from port to port, bk_rtx -453.0 ps and bk_sch -1,108.9 ps, and bk_ing, bk_rtx and bk_sch also miss hold on their inputs; missed (Layout results in `doc/implementation.rst`, each on RTL equal to that of `13bda74`) | `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `13bda74`, met | `make gate-reset` |
 | Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` pass on the netlist of commit `13bda74` with the project's macro models, met | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.1% of branches, no exclusions, met | `make coverage` |
@@ -179,9 +189,11 @@ order-to-wire path and the retransmission start.
 | Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived, none open, met | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
-The latency, line, bucket and retransmission figures and the soak seeds were
-measured by the make targets named, on seed 1 unless stated, on commit
-`13bda74`, and `.ci/run` on `e8e7c27` gave the same test results. The
+The latency, line, bucket and retransmission figures were measured again by
+the make targets named, on seed 1, on the RTL of this release's repairs
+(commit `2e872cf`), and are the same as on commit `13bda74`. The soak seeds
+beyond 3 were run on `13bda74`, and `.ci/run` on `e8e7c27` gave the test
+results of that RTL. The
 coverage, cover points and deliberate test bugs are those of that `.ci/run`.
 The synthesis, netlist and layout figures name their commits, whose unit RTL
 is that of `13bda74` (see `doc/implementation.rst`). The commits after
@@ -195,14 +207,21 @@ example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 Release 1.0 is not declared. The release runs were made on the RTL of commit
 `13bda74`: `.ci/run` on `e8e7c27`, `make soak` on seeds 1 to 16, `make
 model`, `make synth` and the layout of each unit by `make pnr-UNIT` (on RTL
-equal to that of `13bda74`, see the table above). Every test of the suite but
-three passes, but the core clock misses 575 MHz in synthesis by 169.2 ps, nine
-of the twelve units miss timing in their layouts, and the retransmission start
-misses 100 ns by construction in three placements after the third duplicate
-ACK, which `retx-behind-ack` and `rst-retx-abort` show. A RST for a segment of
-no session can be lost at a MAC reset (`rst-mac-reset-retx`). None of the
-known issues corrupts or loses order or response data or hangs a session. Each miss is
-in the known issues below.
+equal to that of `13bda74`, see the table above). Since then the faults that
+lost or misordered data at the ports have been repaired: segments after a
+session's RST, commands dropped by a full queue, a sequence hole after an
+aborted frame, go-back segments below una, venue messages lost after a reset
+for a forbidden length, and the sequence numbers of RSTs and ACKs after an
+RTO. Each has a top-level test. Synthesis and layout have not been run again
+on the repaired RTL. The core clock misses 575 MHz in synthesis by
+169.2 ps on `13bda74`, nine of the twelve units miss timing in their
+layouts, and the retransmission start misses 100 ns in the placements that
+`retx-behind-ack`, `rst-retx-abort` and `retx-own-data` show. Of the known
+issues, a staging frame behind a held response stream underruns the MAC and
+its order reaches the venue only by recovery (`staging-rsp-held`), and a RST
+for a segment of no session can be lost at a MAC reset
+(`rst-mac-reset-retx`). None of them corrupts or loses order or response
+data or hangs a session. Each miss is in the known issues below.
 
 ## Known issues
 
@@ -231,7 +250,24 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path is
   its reject event of a speculative order, `tx_sch_rej_valid`, which a gate
   drives from the input `ing_tx_vrd_valid`.
-- Layout, unit by unit (`make pnr-UNIT`, on RTL equal to that of `13bda74`):
+- The constraints now split the period between two units into 30 percent for
+  the driving unit's output, 10 percent for the wire and 60 percent for the
+  receiving unit's input, with an output held 50 ps after the edge to match
+  the input's hold budget, and a unit laid out alone times its own reset
+  release to every clear pin, with recovery and removal checked at both
+  corners. With this budget `make synth-units` on the RTL of `98d9052`
+  meets for bk_mac, bk_rxp, bk_vrx, bk_con and bk_csr, and misses for bk_sch
+  (-642.6 ps), bk_ing (-295.0 ps) and bk_tx (-265.7 ps) on paths from an
+  input to an output, bk_rtx (-190.9 ps) and bk_bat (-164.0 ps) from their
+  inputs, and bk_trx (-68.5 ps) and bk_thr (-44.7 ps) between registers.
+  Laid out with it (`make pnr-UNIT`, same RTL), bk_mac and bk_vrx meet every
+  check, and bk_trx misses setup at WC by 106.9 ps on 3,160 output endpoints
+  (from `trx_seg_session_q` to `trx_sch_resend_valid`, of which its clock
+  tree takes 286 ps of the 471.7 ps an output is allowed). The other nine
+  units have not been laid out with it, and none has been laid out on the
+  RTL with this release's repairs.
+- Layout, unit by unit with the earlier port budget (`make pnr-UNIT`, on RTL
+  equal to that of `13bda74`):
   every unit routes with every net routed and no router violation, but only
   bk_mac, bk_vrx and bk_trx meet setup and hold at both corners. The
   constraints time each port against the ideal clock edge, while in a unit
@@ -283,19 +319,55 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
   interface says it is sent once the MAC is up (review row R-35). The SYN is
   counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
+  A trace of the two rounds shows the cause. In one, all seven beats of the
+  RST were in the MAC's transmit FIFO, and in the other all but its last,
+  when the reset flushed the FIFO before the MAC had started the frame, so
+  nothing reached the line, not even a poisoned frame. bk_tx still reported
+  the RST's done as sent, and bk_rxp let it go. The repair needs bk_mac to
+  report which frame ends its flush dropped, which changes the commits of
+  every frame at a MAC reset and is not made yet.
 - The six `preempt-*` tests fail, because a retransmission does not yet abort
   a pure ACK, a SYN, FIN or RST of a session, or an ARP request or reply on
   its way to the line: such a frame granted before the resend request goes
   whole, and no round of the sweep cuts one (27 rounds each on seed 1).
   Every other check of these tests passes. They come off the list when the
   RTL aborts these frames.
-- `settings-live` fails: MIN_RTO and MAX_RTO written while the session is
-  ESTABLISHED do not reach the retransmission timer of the next segment.
-  With both written to 15 us after a loss at 30 us, the next lost segment is
-  resent 30.07 us after its original (seed 1). The interface clamps every RTO
-  to the session's range, and an unlocked setting takes effect for the next
-  decision that reads it. The test's checks of CUTOFF, ORDER_LIMIT,
-  QUEUE_LIMIT, DELACK and KEEPALIVE pass.
+- `retx-own-data` fails: a resend that aborts the session's own new-data
+  frame starts 102.40 ns after the third duplicate ACK in 2 of 9 placed
+  rounds (seed 1), and 107.52 ns with a second session's frame cut after its
+  first beat. It has the cause of the long-frame rows above, the beats that
+  the MAC's transmit FIFO takes ahead of the abort, and the figure of
+  99.84 ns that `make measure-retx` gives for this placement is the worst of
+  its own samples only.
+- `delack-under-load` fails: with 64 sessions sending short frames in turn,
+  6 of 148 delayed ACKs go later than DELACK + 1 us, the worst 3.47 us after
+  the venue's data with DELACK 2 us (seed 1). A session with a due ACK now
+  ranks its own new data above other sessions' data, and the ACK goes alone
+  when no data of the session can be granted, but the frame carrying it
+  still waits for the frame on the line and the one already granted to
+  bk_tx. Closing the gap needs a due ACK to preempt a granted new-data frame.
+- A fast-retransmit resend that an ACK passes while it waits in bk_tx is
+  still sent. Only a segment sent again after an RTO is dropped there,
+  because dropping a resend would roll rd back to the old una and send every
+  byte in flight again.
+- A CMD close or abort in SYN_SENT closes the session at once. A SYN-ACK
+  that was matched just before is then dropped without a RST, and the
+  venue's next SYN-ACK draws one. After the last SYN timeout the session
+  closes 64 to 131 cycles after the deadline, or later while a segment of it
+  is still in the receive path.
+- The sender's silly-window override releases held-back new data after 14.2
+  to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
+  suggests, so that a window smaller than the MSS and half the largest window
+  seen cannot hold a stream for longer than the shortest RTO.
+- The transmit engine of bk_mac is reset by the last of 12 flops that delay
+  `mac_rst_n` and have no reset of their own, so after a MAC reset of fewer
+  than 12 `mac_clk` cycles at power-up the engine's state is unknown for up
+  to 12 cycles. The underrun event is known from reset.
+- Three repairs add paths from a unit input to a unit output, which the
+  registered unit boundaries forbid: in bk_sch, `rxp_sch_rst_wait` and bk_tx's
+  done reach `sch_tx_valid` and the grants to bk_rxp, bk_ing and bk_bat, and
+  in bk_tx, `sch_tx_drop` reaches the header slot's handover. They have not
+  been synthesized (review of the repairs in `doc/design_review.rst`).
 - `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
   of about half an hour. The four proofs already run side by side, and the
   bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
@@ -304,9 +376,20 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
   the bounded proof covers it to 48 steps (`make formal`).
-- MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause cannot move at the
-  stated clocks, and a receive FIFO overflow happens only at a MAC reset. A
-  bound checker asserts both in every top-level test, and
+- `staging-rsp-held` fails: a staging frame underruns the MAC at the stated
+  clocks when it is granted while 10 or more local rejects wait for a held
+  response stream (`m_rsp_tready` low). The staging rows are read through the
+  drain's read port, which stops behind the rejects it cannot hand to the
+  response stream after bk_tx has started the frame. The frame ends poisoned,
+  MAC_TX_UNDERRUN counts it and the bound checker's `a_tx_no_underrun` fires,
+  and the order reaches the venue only by the session's recovery. A register
+  for the stalled drain row alone let the frame go before the order was
+  written to its partition, which a resend could then read unwritten, so the
+  repair needs the staged message to get a partition write of its own or the
+  reject queue to hold every reject the staging buffer can, and is not made
+  yet. Otherwise MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause stay 0
+  at the stated clocks, and a receive FIFO overflow happens only at a MAC
+  reset. A bound checker asserts both in every top-level test, and
   `mac-overflow-underrun` saturates both directions, but neither is proved.
   An underrun below the stated clock ends its frame as an abort does (padded,
   poisoned FCS, terminate), which `make test-mac` checks with the core side
