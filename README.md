@@ -143,8 +143,8 @@ packages it needs. It runs:
 | `make formal` | proofs of the async FIFO, with and without resets (unbounded with resets on two entries, bounded at 48 steps on four), and of the counter pipeline at small sizes |
 | `make mutants` | the drawn deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 
-On 8 cores `.ci/run` took 38.6 minutes on commit `e8e7c27`, with the four
-formal proofs running side by side, over the aim of about half an hour.
+On 8 cores `.ci/run` took 24.8 minutes on commit `01f5ea6`, with the four
+formal proofs running side by side, within the aim of about half an hour.
 
 The top-level tests are grouped by area in `dv/top.mk` (core, fast path, loss
 recovery, link and connections, scale and range ends). Tests that fail on the
@@ -192,9 +192,9 @@ order-to-wire path and the retransmission start.
 The latency, line, bucket and retransmission figures were measured again by
 the make targets named, on seed 1, on the RTL of this release's repairs
 (commit `2e872cf`), and are the same as on commit `13bda74`. The soak seeds
-beyond 3 were run on `13bda74`, and `.ci/run` on `e8e7c27` gave the test
-results of that RTL. The
-coverage, cover points and deliberate test bugs are those of that `.ci/run`.
+beyond 3 were run on `13bda74`. The coverage, cover points and deliberate test
+bugs are those of `.ci/run` on `01f5ea6`, the repaired RTL, which also passed
+its top-level tests (105 passed, the 12 failures all listed known issues).
 The synthesis, netlist and layout figures name their commits, whose unit RTL
 is that of `13bda74` (see `doc/implementation.rst`). The commits after
 `13bda74` change the testbench's shared helpers, the counter proof's wrapper,
@@ -368,10 +368,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   done reach `sch_tx_valid` and the grants to bk_rxp, bk_ing and bk_bat, and
   in bk_tx, `sch_tx_drop` reaches the header slot's handover. They have not
   been synthesized (review of the repairs in `doc/design_review.rst`).
-- `.ci/run` takes 38.6 minutes on 8 cores (commit `e8e7c27`), over the aim
-  of about half an hour. The four proofs already run side by side, and the
-  bounded FIFO proof with resets (1,155 s) and the deliberate test bugs end
-  last.
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
