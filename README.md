@@ -189,16 +189,18 @@ order-to-wire path and the retransmission start.
 | Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived, none open, met | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
-The latency, line, bucket and retransmission figures were measured again by
-the make targets named, on seed 1, on the RTL of this release's repairs
-(commit `2e872cf`), and are the same as on commit `13bda74`. The soak seeds
-beyond 3 were run on `13bda74`. The coverage, cover points and deliberate test
-bugs are those of `.ci/run` on `01f5ea6`, the repaired RTL, which also passed
-its top-level tests (105 passed, the 12 failures all listed known issues).
-The synthesis, netlist and layout figures name their commits, whose unit RTL
-is that of `13bda74` (see `doc/implementation.rst`). The commits after
-`13bda74` change the testbench's shared helpers, the counter proof's wrapper,
-the layout settings and the documents, not the RTL. The unit testbenches print their own figures, for
+The latency, line, bucket and retransmission figures were measured again on
+seed 1 by the top-level tests of the make targets named, in `.ci/run` on the
+repaired RTL (commit `01f5ea6`), and are the same as on commit `13bda74`. The
+soak seeds beyond 3 were run on `13bda74`. The coverage, cover points and
+deliberate test bugs are those of the same `.ci/run`, which also passed its
+top-level tests (105 passed, the 12 failures all listed known issues). The
+synthesis, netlist and layout figures name their commits, whose unit RTL is
+that of `13bda74` or, for the unit layouts with the split port budget, of
+`98d9052` (see `doc/implementation.rst`). The repairs after `98d9052` change
+the RTL of bk_sch, bk_con, bk_csr, bk_vrx, bk_rxp, bk_trx, bk_mac, bk_tx,
+bk_rtx and the top, and none of these figures has been measured on them.
+The unit testbenches print their own figures, for
 example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 (`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
 
