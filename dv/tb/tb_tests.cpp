@@ -1485,6 +1485,33 @@ static void harness_loopback(Bench& bench) {
     bench.on_engine_frame = nullptr;
 }
 
+// First good data frame of a port, or nullptr
+const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port) {
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port &&
+            !frame.parsed.tcp.payload.empty())
+            return &frame;
+    }
+    return nullptr;
+}
+
+// Every good data frame of a port at a sequence number, the original first
+std::vector<const EngineFrame*> data_copies(const EngineLog& log, size_t from, u16 port, u32 seq) {
+    std::vector<const EngineFrame*> copies;
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_data(log.frames[i], port, seq)) copies.push_back(&log.frames[i]);
+    return copies;
+}
+
+// Whether the first data frame of a port has gone again, with its sequence number once it is seen
+bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_seq) {
+    const EngineFrame* first = first_data_frame(log, from, port);
+    if (!first) return false;
+    first_seq = first->parsed.tcp.seq;
+    return data_copies(log, from, port, first_seq).size() >= 2;
+}
+
 // Run until a session event of a state has come since an event index
 bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us) {
     return bench.run_until(

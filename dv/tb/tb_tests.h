@@ -128,6 +128,11 @@ inline bool is_tcp_data(const EngineFrame& frame, u16 port, u32 seq) {
            frame.parsed.tcp.seq == seq && !frame.parsed.tcp.payload.empty();
 }
 
+// Scans of the engine's data frames of a port from a log position on
+const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port);
+std::vector<const EngineFrame*> data_copies(const EngineLog& log, size_t from, u16 port, u32 seq);
+bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_seq);
+
 // Frame from the line side, queued behind the peer's own frames
 inline void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
     append_fcs(frame);

@@ -110,6 +110,14 @@ int event_cause(Bench& bench, int session, int state, size_t since) {
     return -1;
 }
 
+// Close session 0 by command and wait for CLOSED
+void close_session(Bench& bench) {
+    size_t since = bench.events.size();
+    bench.command(0, 2);
+    wait_event(bench, 0, kStateClosed, since, 200);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+}
+
 // No segment of a connection after its RST, for an abort, the RTO limit, a forbidden venue length and
 // the keepalive limit, on the staging and the batch paths
 void test_no_data_after_rst(Bench& bench) {
@@ -147,6 +155,17 @@ void test_no_data_after_rst(Bench& bench) {
     };
     char label[160];
 
+    // Abort a set time after the first or the last beat of an order has entered
+    auto abort_after = [&](size_t order, bool first_beat, int delay_ns, const char* what) {
+        bool entered = bench.run_until(
+            [&] { return first_beat ? bench.orders[order].first_ps != 0 : bench.orders[order].accepted; }, 20, what);
+        if (!entered) return false;
+        u64 at = (first_beat ? bench.orders[order].first_ps : bench.orders[order].last_ps) + u64(delay_ns) * 1000;
+        bench.run_until([&] { return bench.now_ps >= at; }, 1, "the abort time");
+        bench.command(0, 3);
+        return true;
+    };
+
     // Abort 0 to 30 ns (10 to 20 ns in the item) after the last beat of one 64-byte order, CUTOFF 0, speculation off and on
     for (int spec = 0; spec < 2; spec++)
         for (int delay = 0; delay <= 30; delay += 2) {
@@ -156,11 +175,7 @@ void test_no_data_after_rst(Bench& bench) {
             snprintf(label, sizeof label, "abort %d ns after one order, speculation %s", delay, spec ? "on" : "off");
             round(label, settings, 0, [&](size_t first) {
                 bench.push_order(1, 0, 64);
-                if (!bench.run_until([&] { return bench.orders[first].accepted; }, 20, "the order")) return false;
-                u64 at = bench.orders[first].last_ps + u64(delay) * 1000;
-                bench.run_until([&] { return bench.now_ps >= at; }, 1, "the abort time");
-                bench.command(0, 3);
-                return true;
+                return abort_after(first, false, delay, "the order");
             });
         }
 
@@ -188,11 +203,7 @@ void test_no_data_after_rst(Bench& bench) {
             snprintf(label, sizeof label, "batch, CUTOFF %u ns, abort %d ns after a burst of 12 orders", cutoff, delay);
             round(label, settings, 0, [&](size_t first) {
                 for (int i = 0; i < 12; i++) bench.push_order(1, 0, 64);
-                if (!bench.run_until([&] { return bench.orders[first + 11].accepted; }, 20, "the burst")) return false;
-                u64 at = bench.orders[first + 11].last_ps + u64(delay) * 1000;
-                bench.run_until([&] { return bench.now_ps >= at; }, 1, "the abort time");
-                bench.command(0, 3);
-                return true;
+                return abort_after(first + 11, false, delay, "the burst");
             });
         }
 
@@ -205,11 +216,7 @@ void test_no_data_after_rst(Bench& bench) {
                      cutoff, delay);
             round(label, settings, 0, [&](size_t first) {
                 for (int i = 0; i < 12; i++) bench.push_order(1, 0, 64);
-                if (!bench.run_until([&] { return bench.orders[first].first_ps != 0; }, 20, "the burst")) return false;
-                u64 at = bench.orders[first].first_ps + u64(delay) * 1000;
-                bench.run_until([&] { return bench.now_ps >= at; }, 1, "the abort time");
-                bench.command(0, 3);
-                return true;
+                return abort_after(first, true, delay, "the burst");
             });
         }
 
@@ -231,14 +238,8 @@ void test_no_data_after_rst(Bench& bench) {
             size_t before = log.frames.size();
             bench.push_order(1, 0, 64);
             const EngineFrame* original = nullptr;
-            bench.run_until(
-                [&] {
-                    for (size_t i = before; i < log.frames.size() && !original; i++)
-                        if (is_tcp_of(log.frames[i], port) && !log.frames[i].parsed.tcp.payload.empty())
-                            original = &log.frames[i];
-                    return original != nullptr;
-                },
-                20, "the order's segment");
+            bench.run_until([&] { return (original = first_data_frame(log, before, port)) != nullptr; }, 20,
+                            "the order's segment");
             if (!original) return false;
             u64 start_ps = original->start_ps;
             if (step < 0) {
@@ -356,6 +357,15 @@ struct Contiguity {
     std::map<u16, u32> end;          // by port, the end of the contiguous bytes sent
     std::map<u16, bool> known;
     unsigned skips = 0, frames = 0, resends = 0;
+    // Start from the bytes each session has sent so far
+    void start(Bench& bench, int sessions) {
+        for (int s = 0; s < sessions; s++) {
+            u16 port = bench.session_port(s);
+            auto& state = bench.monitor.sessions[s];
+            end[port] = state.iss + 1 + u32(state.stream.size());
+            known[port] = true;
+        }
+    }
     void take(const EngineFrame& frame) {
         if (!frame.good || frame.parsed.kind != ParsedFrame::kTcp) return;
         const TcpSegment& tcp = frame.parsed.tcp;
@@ -425,13 +435,7 @@ void test_abort_no_skip(Bench& bench) {
     };
     log.attach(bench);
 
-    // The contiguous end of each session's stream so far
-    for (int s = 0; s < sessions; s++) {
-        u16 port = bench.session_port(s);
-        auto& state = bench.monitor.sessions[s];
-        contiguity.end[port] = state.iss + 1 + u32(state.stream.size());
-        contiguity.known[port] = true;
-    }
+    contiguity.start(bench, sessions);
 
     // Lose about three in ten first transmissions of the lossy sessions' data, which their RTO resends,
     // while the streaming sessions send short frames of orders arriving one by one
@@ -547,21 +551,8 @@ void test_rst_seq_after_rto(Bench& bench) {
         }
         // Wait for the resend from snd_una
         u32 first_seq = 0;
-        bool resent = bench.run_until(
-            [&] {
-                u32 lowest = 0;
-                bool have = false;
-                int copies = 0;
-                for (size_t i = from; i < log.frames.size(); i++) {
-                    const EngineFrame& frame = log.frames[i];
-                    if (!is_tcp_of(frame, port) || frame.parsed.tcp.payload.empty()) continue;
-                    if (!have) lowest = frame.parsed.tcp.seq, have = true;
-                    if (frame.parsed.tcp.seq == lowest) copies++;
-                }
-                first_seq = lowest;
-                return copies >= 2;
-            },
-            40, "the RTO resend from snd_una");
+        bool resent = bench.run_until([&] { return first_data_resent(log, from, port, first_seq); }, 40,
+                                      "the RTO resend from snd_una");
         TB_CHECK(resent, "%s: no RTO resend", label);
         if (abort) {
             bench.run_ns(500);
@@ -607,19 +598,8 @@ void test_rst_seq_after_rto(Bench& bench) {
         record_fault(bench, 0, "data lost at the venue");
         for (int i = 0; i < 12; i++) bench.push_order(1, 0, 64);
         u32 first_seq = 0;
-        bool resent = bench.run_until(
-            [&] {
-                bool have = false;
-                int copies = 0;
-                for (size_t i = from; i < log.frames.size(); i++) {
-                    const EngineFrame& frame = log.frames[i];
-                    if (!is_tcp_of(frame, port) || frame.parsed.tcp.payload.empty()) continue;
-                    if (!have) first_seq = frame.parsed.tcp.seq, have = true;
-                    if (frame.parsed.tcp.seq == first_seq) copies++;
-                }
-                return copies >= 2;
-            },
-            40, "the RTO resend");
+        bool resent = bench.run_until([&] { return first_data_resent(log, from, port, first_seq); }, 40,
+                                      "the RTO resend");
         TB_CHECK(resent, "%s: no RTO resend", label);
         bench.run_ns(1500);
         u32 snd_max = 0;
@@ -653,10 +633,7 @@ void test_rst_seq_after_rto(Bench& bench) {
         TB_CHECK(duplicates == 4, "%s: %u duplicate ACKs for four out-of-order segments", label, duplicates);
         bench.to_peer.clear_matches();
         settle(bench, 800, 5);
-        size_t since = bench.events.size();
-        bench.command(0, 2);
-        wait_event(bench, 0, kStateClosed, since, 200);
-        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        close_session(bench);
         settle(bench, 200, 3);
     }
     finish(bench);
@@ -734,10 +711,7 @@ void test_goback_above_una(Bench& bench) {
         bool cc = round >= first_cc_round;
         if (round == first_cc_round) {
             settle(bench, 400, 3);
-            size_t since = bench.events.size();
-            bench.command(0, 2);
-            wait_event(bench, 0, kStateClosed, since, 200);
-            bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+            close_session(bench);
             settle(bench, 200, 3);
             settings.ctrl = kCtrlCongestion;
             if (!bench.open_session(0, settings)) return;
@@ -869,19 +843,7 @@ void test_ack_during_backoff(Bench& bench) {
         for (int i = 0; i < 10 + 2 * round; i++) bench.push_order(1, 0, 64);
         // Wait for the first RTO resend, also lost, then send venue messages during the backoff
         u32 first_seq = 0;
-        bench.run_until(
-            [&] {
-                bool have = false;
-                int copies = 0;
-                for (size_t i = from; i < log.frames.size(); i++) {
-                    const EngineFrame& frame = log.frames[i];
-                    if (!is_tcp_of(frame, port) || frame.parsed.tcp.payload.empty()) continue;
-                    if (!have) first_seq = frame.parsed.tcp.seq, have = true;
-                    if (frame.parsed.tcp.seq == first_seq) copies++;
-                }
-                return copies >= 2;
-            },
-            400, "the first RTO resend");
+        bench.run_until([&] { return first_data_resent(log, from, port, first_seq); }, 400, "the first RTO resend");
         for (int k = 0; k < 5; k++) {
             bench.run_ns(1500 + 2000.0 * k + 300.0 * round);
             Peer::Connection* connection = bench.peer->current(0);
@@ -960,14 +922,8 @@ void test_rto_small_window(Bench& bench) {
         for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
         // The original and the first RTO resend of the lost bytes
         std::vector<const EngineFrame*> copies;
-        bench.run_until(
-            [&] {
-                copies.clear();
-                for (size_t i = from; i < log.frames.size(); i++)
-                    if (is_tcp_data(log.frames[i], port, lost_seq)) copies.push_back(&log.frames[i]);
-                return copies.size() >= 2;
-            },
-            4.5 * rto_ns / 1000.0, "the RTO resend of the lost bytes");
+        bench.run_until([&] { return (copies = data_copies(log, from, port, lost_seq)).size() >= 2; },
+                        4.5 * rto_ns / 1000.0, "the RTO resend of the lost bytes");
         u32 sent_end = 0;
         snd_max_of(log, from, port, sent_end);
         double waited = copies.size() >= 2 ? (double(copies[1]->start_ps) - double(copies[0]->start_ps)) / 1e6 : -1;
@@ -1020,10 +976,7 @@ void test_syn_counted(Bench& bench) {
         for (int i = 0; i < 8; i++) bench.push_order(1, 3, 32);
         settle(bench, 400, 3);
         u32 before = counter(bench, 0, kTxSegments);
-        size_t since = bench.events.size();
-        bench.command(0, 2);
-        wait_event(bench, 0, kStateClosed, since, 200);
-        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        close_session(bench);
         settle(bench, 200, 3);
 
         // Open again with the venue silent for the first three SYNs; round 2 gives up after three
@@ -1031,7 +984,7 @@ void test_syn_counted(Bench& bench) {
         bench.write(kRetries, give_up ? ((kRetriesDefault & ~0xFu) | 2u) : kRetriesDefault);
         bench.to_peer.drop_matching(0, [](const TcpSegment& segment) { return (segment.flags & kTcpSyn) != 0; }, 3);
         size_t from = log.frames.size();
-        since = bench.events.size();
+        size_t since = bench.events.size();
         bench.write_session(0, settings);
         bench.command(0, 1);
         auto syns = [&] {
@@ -1059,10 +1012,7 @@ void test_syn_counted(Bench& bench) {
             bool open = wait_event(bench, 0, kStateEstablished, since, 50);
             TB_CHECK(open, "round %d: the fourth SYN did not open the session", round);
             settle(bench, 200, 3);
-            size_t close_since = bench.events.size();
-            bench.command(0, 2);
-            wait_event(bench, 0, kStateClosed, close_since, 200);
-            bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+            close_session(bench);
         }
         bench.to_peer.clear_matches();
         settle(bench, 200, 3);
@@ -1300,10 +1250,12 @@ void test_retx_own_data(Bench& bench) {
         const EngineFrame* resend = nullptr;
         bench.run_until(
             [&] {
-                for (size_t i = from; i < log.frames.size() && !resend; i++)
-                    if (is_tcp_data(log.frames[i], port, una) && log.frames[i].start_ps > push_ps)
-                        resend = &log.frames[i];
-                return resend != nullptr;
+                for (const EngineFrame* frame : data_copies(log, from, port, una))
+                    if (frame->start_ps > push_ps) {
+                        resend = frame;
+                        return true;
+                    }
+                return false;
             },
             20, "the resend after the third duplicate ACK");
         u64 third_ps = 0;
@@ -1379,11 +1331,7 @@ void test_abort_no_skip_placed(Bench& bench) {
     Contiguity contiguity;
     log.also = [&](const EngineFrame& frame) { contiguity.take(frame); };
     log.attach(bench);
-    for (int s = 0; s < 3; s++) {
-        auto& state = bench.monitor.sessions[s];
-        contiguity.end[bench.session_port(s)] = state.iss + 1 + u32(state.stream.size());
-        contiguity.known[bench.session_port(s)] = true;
-    }
+    contiguity.start(bench, 3);
     bench.ingress_gap = 0;
     double expiry_ns = -1;   // from the lost segment's start to its resend's start
     unsigned rounds = 0, aborted_rounds = 0;
@@ -1397,12 +1345,7 @@ void test_abort_no_skip_placed(Bench& bench) {
         record_fault(bench, b, "data lost at the venue");
         bench.push_order(u16(1 + b), 0, 64);
         std::vector<const EngineFrame*> copies;
-        auto find_copies = [&] {
-            copies.clear();
-            for (size_t i = from; i < log.frames.size(); i++)
-                if (is_tcp_data(log.frames[i], port_b, lost_seq)) copies.push_back(&log.frames[i]);
-            return copies.size();
-        };
+        auto find_copies = [&] { return (copies = data_copies(log, from, port_b, lost_seq)).size(); };
         if (!bench.run_until([&] { return find_copies() >= 1; }, 20, "session B's segment")) return;
         u64 original_ps = copies[0]->start_ps;
         if (step >= 0 && expiry_ns > 0) {
