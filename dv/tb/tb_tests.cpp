@@ -1512,6 +1512,72 @@ bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_s
     return data_copies(log, from, port, first_seq).size() >= 2;
 }
 
+// Program a quiet peer and the users, open the sessions in turn and let the line settle
+bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session,
+                const std::function<void()>& before_open, double settle_us, double quiet_us) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, int(sessions.size()), users_per_session);
+    if (before_open) before_open();
+    for (size_t session = 0; session < sessions.size(); session++)
+        if (!bench.open_session(int(session), sessions[session])) return false;
+    settle(bench, settle_us, quiet_us);
+    return true;
+}
+
+// Session of 9,000-byte segments over sixteen partitions, batched for up to 20 us
+SessionSettings jumbo_session() {
+    SessionSettings settings;
+    settings.mss = 9000;
+    settings.cutoff = 20000;
+    settings.partition_size = 16;
+    return settings;
+}
+
+// Segment of a host that has no session with the engine, with random payload bytes
+TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t length, Random& random,
+                            u32 source_ip) {
+    TcpSegment segment;
+    segment.source_ip = source_ip;
+    segment.dest_ip = kEngineIp;
+    segment.source_port = source_port;
+    segment.dest_port = u16(source_port + 15000);
+    segment.seq = seq;
+    segment.ack = ack;
+    segment.flags = flags;
+    segment.window = 4096;
+    segment.payload.resize(length);
+    for (auto& byte : segment.payload) byte = u8(random.next());
+    return segment;
+}
+
+// Answers to one segment: engine TCP frames back to its source port from its destination port
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                           bool poisoned) {
+    std::vector<const EngineFrame*> list;
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        bool usable = poisoned ? frame.poisoned : frame.good;
+        if (!usable || frame.parsed.kind != ParsedFrame::kTcp) continue;
+        const TcpSegment& tcp = frame.parsed.tcp;
+        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
+            tcp.dest_ip == segment.source_ip)
+            list.push_back(&frame);
+    }
+    return list;
+}
+
+// Wait for an engine frame to be a number of MAC cycles on the line
+bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles, double timeout_us) {
+    u64 start_cycle = 0, start_ps = 0;
+    bench.phy_rx.on_start = [&](u64 time_ps, u64 cycle) { start_cycle = cycle, start_ps = time_ps; };
+    bool found = bench.run_until(
+        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + cycles; }, timeout_us,
+        "a long engine frame");
+    bench.phy_rx.on_start = nullptr;
+    frame_start_ps = start_ps;
+    return found;
+}
+
 // Run until a session event of a state has come since an event index
 bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us) {
     return bench.run_until(

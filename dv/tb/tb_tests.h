@@ -133,6 +133,16 @@ const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port)
 std::vector<const EngineFrame*> data_copies(const EngineLog& log, size_t from, u16 port, u32 seq);
 bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_seq);
 
+// Quiet peer, sessions opened in turn, segments for no session and their answers, and long frames on the line
+bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session = 2,
+                const std::function<void()>& before_open = nullptr, double settle_us = 200, double quiet_us = 60);
+SessionSettings jumbo_session();
+TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t length, Random& random,
+                            u32 source_ip = venue_ip(1));
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                           bool poisoned = false);
+bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100, double timeout_us = 200);
+
 // Frame from the line side, queued behind the peer's own frames
 inline void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
     append_fcs(frame);

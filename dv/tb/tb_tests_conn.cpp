@@ -37,34 +37,6 @@ bool wait_either(Bench& bench, int session, int first, int second, double timeou
         timeout_us, "a session state");
 }
 
-// Segment of a host that has no session with the engine
-TcpSegment stranger(u32 source_ip, u16 source_port, u8 flags, u32 seq, u32 ack) {
-    TcpSegment segment;
-    segment.source_ip = source_ip;
-    segment.dest_ip = kEngineIp;
-    segment.source_port = source_port;
-    segment.dest_port = u16(source_port + 15000);
-    segment.seq = seq;
-    segment.ack = ack;
-    segment.flags = flags;
-    segment.window = 4096;
-    return segment;
-}
-
-// Engine TCP frames back to a segment's source, from a log position on
-std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment) {
-    std::vector<const EngineFrame*> list;
-    for (size_t i = from; i < log.frames.size(); i++) {
-        const EngineFrame& frame = log.frames[i];
-        if (!is_tcp(frame)) continue;
-        const TcpSegment& tcp = frame.parsed.tcp;
-        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
-            tcp.dest_ip == segment.source_ip)
-            list.push_back(&frame);
-    }
-    return list;
-}
-
 // Push one 32-byte order and clear its way through the ingress at once
 size_t push_now(Bench& bench, u16 user) {
     double gap = bench.ingress_gap;
@@ -407,17 +379,16 @@ void test_close_meets_ack(Bench& bench) {
 // length. A round that fails resets the connection before the next one.
 void test_bad_length_reopen(Bench& bench) {
     const u16 allowed = 200, sent = 208;
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 1);
-    u16 lengths[32];
-    standard_profile(lengths);
-    lengths[23] = allowed;
-    bench.program_profile(1, lengths);
     SessionSettings settings;
     settings.cutoff = 0;
     settings.receive_profile = 1;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 100, 5);
+    auto program = [&] {
+        u16 lengths[32];
+        standard_profile(lengths);
+        lengths[23] = allowed;
+        bench.program_profile(1, lengths);
+    };
+    if (!open_quiet(bench, {settings}, 1, program, 100, 5)) return;
     const unsigned tails[] = {2, 10, 40};
     unsigned rounds = 0, lost_rounds = 0;
 
@@ -532,12 +503,9 @@ void test_bad_length_reopen(Bench& bench) {
 // Pure ACKs from the peer whose sequence number lies beyond a gap in its data, inside the receive window. They
 // are acceptable, so each counts in RX_SEGMENTS and none in RX_DROPPED, and none draws an ACK.
 void test_ack_beyond_gap(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 1);
     SessionSettings settings;
     settings.cutoff = 0;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 100, 5);
+    if (!open_quiet(bench, {settings}, 1, nullptr, 100, 5)) return;
     const u16 port = bench.session_port(0);
     EngineLog log;
     log.attach(bench);
@@ -623,15 +591,8 @@ void test_ack_beyond_gap(Bench& bench) {
 // frame is on the line and no retransmission is pending. The pair is placed at five points of the frame. Both
 // RSTs must go ahead of every new-data frame granted after they were held.
 void test_rst_two_held(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.tcp.mss = 9000;
-    setup_common(bench, 1, 2);
-    SessionSettings settings;
-    settings.mss = 9000;
-    settings.cutoff = 20000;
-    settings.partition_size = 16;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 100, 5);
+    if (!open_quiet(bench, {jumbo_session()}, 2, nullptr, 100, 5)) return;
     bench.queue_may_fill[0] = true;
     const u16 port = bench.session_port(0);
     EngineLog log;
@@ -645,18 +606,14 @@ void test_rst_two_held(Bench& bench) {
         for (int i = 0; i < 150; i++) bench.push_order(u16(1 + i % 2), 2, 256);
 
         // Wait for a long frame to be a set number of MAC cycles on the line
-        u64 start_cycle = 0;
-        bench.phy_rx.on_start = [&](u64, u64 cycle) { start_cycle = cycle; };
-        bool found = bench.run_until(
-            [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + places[round]; },
-            200, "a long data frame");
-        bench.phy_rx.on_start = nullptr;
-        if (!found) return;
+        u64 long_start_ps = 0;
+        if (!in_long_frame(bench, long_start_ps, places[round])) return;
 
         // Send the pair back to back
-        TcpSegment pair[2] = {stranger(0x0A0101C1u, u16(6300 + 2 * round), kTcpSyn, 0x31000000u + u32(round), 0),
-                              stranger(0x0A0101C2u, u16(6301 + 2 * round), kTcpAck, 0x32000000u + u32(round),
-                                       0x33000000u + u32(round))};
+        TcpSegment pair[2] = {stranger_segment(u16(6300 + 2 * round), kTcpSyn, 0x31000000u + u32(round), 0, 0,
+                                               bench.random, 0x0A0101C1u),
+                              stranger_segment(u16(6301 + 2 * round), kTcpAck, 0x32000000u + u32(round),
+                                               0x33000000u + u32(round), 0, bench.random, 0x0A0101C2u)};
         u32 unmatched = error_counter(bench, kRxUnmatched);
         size_t first = log.frames.size(), arrived_from = arrivals.frames.size();
         for (auto& segment : pair) inject(bench, tcp_to_engine(segment));
@@ -807,17 +764,11 @@ void test_syn_ack_at_timeout(Bench& bench) {
 // checkers assume the stated clocks, so assertions are off from the hold until 1 us after it. Each later MAC
 // reset holds mac_rst_n low for 0.5 to 9 ns and must count no underrun and leave IRQ_STATUS.TX_UNDERRUN clear.
 void test_mac_reset_after_underrun(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
     bench.peer->config.tcp.mss = 9000;
-    setup_common(bench, 1, 2);
-    SessionSettings settings;
-    settings.mss = 9000;
-    settings.cutoff = 20000;
-    settings.partition_size = 16;
+    SessionSettings settings = jumbo_session();
     settings.min_rto = 10000;
     settings.max_rto = 20000;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 100, 5);
+    if (!open_quiet(bench, {settings}, 2, nullptr, 100, 5)) return;
     bench.queue_may_fill[0] = true;
     EngineLog log;
     log.attach(bench);
@@ -826,13 +777,8 @@ void test_mac_reset_after_underrun(Bench& bench) {
 
     // Hold the core clock in the middle of a long frame
     for (int i = 0; i < 40; i++) bench.push_order(u16(1 + i % 2), 2, 256);
-    u64 start_cycle = 0;
-    bench.phy_rx.on_start = [&](u64, u64 cycle) { start_cycle = cycle; };
-    bool found = bench.run_until(
-        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 200; }, 200,
-        "a long data frame");
-    bench.phy_rx.on_start = nullptr;
-    if (!found) return;
+    u64 long_start_ps = 0;
+    if (!in_long_frame(bench, long_start_ps, 200)) return;
     FaultRecord record;
     record.session = -1;
     record.time_ps = bench.now_ps;

@@ -70,18 +70,6 @@ bool irq_settled(Bench& bench, bool level) {
     return bool(bench.top->irq) == level;
 }
 
-// Program a quiet peer and the users, open the sessions in turn and let the line settle
-bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session = 2,
-                const std::function<void()>& before_open = nullptr) {
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, int(sessions.size()), users_per_session);
-    if (before_open) before_open();
-    for (size_t session = 0; session < sessions.size(); session++)
-        if (!bench.open_session(int(session), sessions[session])) return false;
-    settle(bench, 200);
-    return true;
-}
-
 // Drop the line hooks and run the final checks
 void finish(Bench& bench) {
     bench.on_engine_frame = nullptr;
@@ -108,37 +96,6 @@ Bytes unmatched_frame(const UnmatchedCase& item) {
                                   item.bad_tcp_checksum);
     if (item.bad_ip_checksum) frame[14 + 10] ^= 0x01;
     return frame;
-}
-
-TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t length, Random& random) {
-    TcpSegment segment;
-    segment.source_ip = venue_ip(1);
-    segment.dest_ip = kEngineIp;
-    segment.source_port = source_port;
-    segment.dest_port = u16(source_port + 15000);
-    segment.seq = seq;
-    segment.ack = ack;
-    segment.flags = flags;
-    segment.window = 4096;
-    segment.payload.resize(length);
-    for (auto& byte : segment.payload) byte = u8(random.next());
-    return segment;
-}
-
-// Answers to one segment: engine TCP frames back to its source port from its destination port
-std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
-                                           bool poisoned = false) {
-    std::vector<const EngineFrame*> list;
-    for (size_t i = from; i < log.frames.size(); i++) {
-        const EngineFrame& frame = log.frames[i];
-        bool usable = poisoned ? frame.poisoned : frame.good;
-        if (!usable || frame.parsed.kind != ParsedFrame::kTcp) continue;
-        const TcpSegment& tcp = frame.parsed.tcp;
-        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
-            tcp.dest_ip == segment.source_ip)
-            list.push_back(&frame);
-    }
-    return list;
 }
 
 // Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
@@ -177,18 +134,6 @@ void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& s
              reset.ip_checksum_ok, reset.tcp_checksum_ok, reset.ttl, reset.tos, ttl, tos);
 }
 
-// Wait for a long engine frame to be on the line, so that a RST for a stranger has to wait
-bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100) {
-    u64 start_cycle = 0, start_ps = 0;
-    bench.phy_rx.on_start = [&](u64 time_ps, u64 cycle) { start_cycle = cycle, start_ps = time_ps; };
-    bool found = bench.run_until(
-        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + cycles; }, 200,
-        "a long engine frame");
-    bench.phy_rx.on_start = nullptr;
-    frame_start_ps = start_ps;
-    return found;
-}
-
 }  // namespace
 
 // RST for segments that match no open session (RFC 9293 section 3.10.7.1)
@@ -197,11 +142,7 @@ static void test_rst_unmatched(Bench& bench) {
     bench.peer->config.tcp.mss = 9000;
     bench.peer->config.expected_ttl = ttl;
     bench.peer->config.expected_tos = tos;
-    SessionSettings settings;
-    settings.mss = 9000;
-    settings.cutoff = 20000;
-    settings.partition_size = 16;
-    if (!open_quiet(bench, {settings}, 2, [&] { bench.write(0x0004, u32(ttl) | (u32(tos) << 8)); })) return;
+    if (!open_quiet(bench, {jumbo_session()}, 2, [&] { bench.write(0x0004, u32(ttl) | (u32(tos) << 8)); })) return;
     EngineLog log;
     log.attach(bench);
     ArrivalLog arrivals;
@@ -900,14 +841,8 @@ static void test_mac_reset_frame(Bench& bench) {
     for (int i = 0; i < 300; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
 
     // Cut a frame 30 MAC cycles after its start
-    u64 start_cycle = 0;
-    bench.phy_rx.on_start = [&](u64, u64 cycle) { start_cycle = cycle; };
-    bool found = bench.run_until(
-        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 30; }, 400,
-        "an engine frame 30 MAC cycles long");
-    bench.phy_rx.on_start = nullptr;
-    if (!found) return;
-    u64 cut_ps = bench.phy_rx.last_start_ps;
+    u64 cut_ps = 0;
+    if (!in_long_frame(bench, cut_ps, 30, 400)) return;
     unsigned violations = bench.phy_rx.violations;
     Report::get().note("MAC reset 30 MAC cycles into the frame started at %.3f us", cut_ps / 1e6);
     bench.mac_reset(12);
@@ -1068,14 +1003,8 @@ static void test_link_resets(Bench& bench) {
     u32 admitted = counter(bench, 0, 6);
     for (int i = 0; i < 300; i++) bench.push_order(random_user(bench, 0, 4), 2, 256);
     bench.run_until([&] { return bench.ingress_idle(); }, 400, "the orders before the core reset");
-    u64 start_cycle = 0;
-    bench.phy_rx.on_start = [&](u64, u64 cycle) { start_cycle = cycle; };
-    bool found = bench.run_until(
-        [&] { return start_cycle && bench.phy_rx.in_frame() && bench.mac_cycle >= start_cycle + 20; }, 400,
-        "an engine frame 20 MAC cycles long");
-    bench.phy_rx.on_start = nullptr;
-    if (!found) return;
-    u64 cut_ps = bench.phy_rx.last_start_ps;
+    u64 cut_ps = 0;
+    if (!in_long_frame(bench, cut_ps, 20, 400)) return;
     unsigned violations = bench.phy_rx.violations;
     unsigned rst_before = bench.monitor.rst_frames;
     ArrivalLog arrivals;
@@ -1146,11 +1075,7 @@ static void test_rx_jumbo(Bench& bench) {
     bench.peer->config.tcp.mss = 9000;
     bench.peer->config.fill_probability = 0.9;
     bench.response_backpressure = 0;
-    SessionSettings settings;
-    settings.mss = 9000;
-    settings.cutoff = 20000;
-    settings.partition_size = 16;
-    if (!bench.open_session(0, settings)) return;
+    if (!bench.open_session(0, jumbo_session())) return;
     u32 ring_full = error_counter(bench, kRxRingFull);
     u32 dropped = counter(bench, 0, 14);
     ArrivalLog arrivals;
@@ -2591,11 +2516,7 @@ static void test_retx_behind_ack(Bench& bench) {
 static void test_arp_burst(Bench& bench) {
     const u16 arp_drops = 0x0064;
     bench.peer->config.tcp.mss = 9000;
-    SessionSettings settings;
-    settings.mss = 9000;
-    settings.cutoff = 20000;
-    settings.partition_size = 16;
-    if (!open_quiet(bench, {settings})) return;
+    if (!open_quiet(bench, {jumbo_session()})) return;
     bench.queue_may_fill[0] = true;
     EngineLog log;
     log.attach(bench);
@@ -2753,11 +2674,8 @@ static void test_mac_overflow_underrun(Bench& bench) {
     SessionSettings staged;
     staged.cutoff = 0;
     staged.partition_size = 16;
-    SessionSettings jumbo;
-    jumbo.mss = 9000;
-    jumbo.cutoff = 20000;
+    SessionSettings jumbo = jumbo_session();
     jumbo.partition_base = 16;
-    jumbo.partition_size = 16;
     if (!open_quiet(bench, {staged, jumbo})) return;
     EngineLog log;
     log.attach(bench);
