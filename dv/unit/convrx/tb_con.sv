@@ -15,6 +15,7 @@ module tb_con;
   localparam int K_SYN = 0, K_FIN = 1, K_RST = 2, K_ACK = 3, K_KEEPALIVE = 4, K_ARP_REQ = 5;
   localparam int K_ARP_REPLY = 6;
   localparam int E_SYN_ACK = 0, E_FIN = 1, E_RST = 2, E_FIN_ACKED = 3;
+  localparam int HOLD_IDLE = 0, HOLD_DRAINED = 1, HOLD_EMPTY = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -344,6 +345,44 @@ module tb_con;
     if (idx >= 0) clear_log.delete(idx);
   endtask
 
+  task automatic expect_closed(int s, int cause, int limit = 4000);
+    expect_evt(s, CLOSED, cause, limit);
+    expect_clear(s);
+  endtask
+
+  // RST of a session, then CLEARING and CLOSED with one cause and the clear broadcast
+  task automatic expect_reset(int s, int cause, output ctrl_t c, input int limit = 4000);
+    expect_ctrl(s, K_RST, c, limit);
+    expect_evt(s, CLEARING, cause);
+    expect_closed(s, cause);
+  endtask
+
+  // Open command up to the first SYN
+  task automatic open_to_syn(int s, output ctrl_t c);
+    cmd(s, 1);
+    expect_evt(s, SYN_SENT, C_COMMAND);
+    expect_ctrl(s, K_SYN, c);
+  endtask
+
+  // Close command of a drained session up to its FIN
+  task automatic close_to_fin(int s, int state);
+    ctrl_t c;
+    cmd(s, 2);
+    expect_evt(s, DRAINING, C_COMMAND);
+    expect_ctrl(s, K_FIN, c);
+    expect_evt(s, state, C_COMMAND);
+  endtask
+
+  // Wait for the execute stage to pick a source of a session
+  task automatic wait_pick(int s, int source, string what);
+    int n = 0;
+    while (!(dut.ex_valid_q && dut.ex_src_q == 4'(source) && dut.ex_session_q == 6'(s)) && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    check(n < 200, what);
+  endtask
+
   // Retry limit from the retransmission timer, ending in a reset with cause 4
   task automatic giveup_reset(int s, output ctrl_t c);
     @(negedge clk);
@@ -351,10 +390,7 @@ module tb_con;
     rtx_con_giveup_session = 6'(s);
     @(negedge clk);
     rtx_con_giveup_valid = 1'b0;
-    expect_ctrl(s, K_RST, c);
-    expect_evt(s, CLEARING, C_RTO);
-    expect_evt(s, CLOSED, C_RTO);
-    expect_clear(s);
+    expect_reset(s, C_RTO, c);
   endtask
 
   // A segment queued by the receive parser, and its end of the bk_trx pass
@@ -405,9 +441,7 @@ module tb_con;
     longint unsigned t0, t1;
     longint unsigned irs = 64'h1234_0000 + s * 977;
     t0 = time_clock_ns;
-    cmd(s, 1);
-    expect_evt(s, SYN_SENT, C_COMMAND);
-    expect_ctrl(s, K_SYN, c);
+    open_to_syn(s, c);
     t1  = time_clock_ns;
     iss = c.seq;
     check(c.seq_set, "SYN carries its own sequence number");
@@ -441,6 +475,25 @@ module tb_con;
     ing_con_idle[s] = idle;
     bat_con_empty[s] = idle;
     sch_con_drained[s] = idle;
+  endtask
+
+  // Drain a closing session and take one drain input away in the write-back cycle of its FIN pick
+  task automatic fin_held_at_writeback(int s, int held_input, string picked, string held);
+    ctrl_t c;
+    drain_ok(s, 1);
+    wait_pick(s, 7, picked);
+    @(posedge clk);
+    case (held_input)
+      HOLD_IDLE: ing_con_idle[s] <= 1'b0;
+      HOLD_DRAINED: sch_con_drained[s] <= 1'b0;
+      default: bat_con_empty[s] <= 1'b0;
+    endcase
+    expect_quiet(s, 200);
+    check(con_state[s*4+:4] == DRAINING, held);
+    drain_ok(s, 1);
+    expect_ctrl(s, K_FIN, c);
+    expect_evt(s, FIN_WAIT_1, C_COMMAND);
+    giveup_reset(s, c);
   endtask
 
   task automatic reset_everything();
@@ -542,8 +595,7 @@ module tb_con;
     expect_ctrl(14, K_SYN, c);
     expect_evt(15, CLOSED, C_REFUSED);
     cmd(14, 3);
-    expect_evt(14, CLOSED, C_COMMAND);
-    expect_clear(14);
+    expect_closed(14, C_COMMAND);
 
     $display("con: commands offered every cycle wait for room in the queue");
     for (int s = 40; s < 46; s++) set_session(s, s - 20, 1, 1);
@@ -571,10 +623,7 @@ module tb_con;
       expect_ctrl(s, K_SYN, c);
     end
     for (int s = 40; s < 46; s++) cmd(s, 3);
-    for (int s = 40; s < 46; s++) begin
-      expect_evt(s, CLOSED, C_COMMAND);
-      expect_clear(s);
-    end
+    for (int s = 40; s < 46; s++) expect_closed(s, C_COMMAND);
 
     $display("con: close from our side through TIME_WAIT");
     expect_evt(1, DRAINING, C_COMMAND);
@@ -600,27 +649,19 @@ module tb_con;
     $display("con: peer close, then ours");
     trx_evt(2, E_FIN, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(2, CLOSE_WAIT, C_PEER);
-    cmd(2, 2);
-    expect_evt(2, DRAINING, C_COMMAND);
-    expect_ctrl(2, K_FIN, c);
-    expect_evt(2, LAST_ACK, C_COMMAND);
+    close_to_fin(2, LAST_ACK);
     trx_evt(2, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
-    expect_evt(2, CLOSED, C_PEER);
-    expect_clear(2);
+    expect_closed(2, C_PEER);
 
     $display("con: simultaneous close, with the FIN sent once");
-    cmd(3, 2);
-    expect_evt(3, DRAINING, C_COMMAND);
-    expect_ctrl(3, K_FIN, c);
-    expect_evt(3, FIN_WAIT_1, C_COMMAND);
+    close_to_fin(3, FIN_WAIT_1);
     // Resends of the FIN belong to the retransmission timer, not to this unit
     expect_quiet(3, 4000);
     trx_evt(3, E_FIN, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(3, CLOSING, C_PEER);
     trx_evt(3, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(3, TIME_WAIT, C_PEER);
-    expect_evt(3, CLOSED, C_TIMEOUT);
-    expect_clear(3);
+    expect_closed(3, C_TIMEOUT);
 
     $display("con: abort waits for the order path before clearing");
     gen_before = con_gen[4];
@@ -638,8 +679,7 @@ module tb_con;
     repeat (100) @(negedge clk);
     check(clear_log.size() == 0, "clear waits for the frame in flight");
     sch_con_busy[4] = 1'b0;
-    expect_evt(4, CLOSED, C_COMMAND);
-    expect_clear(4);
+    expect_closed(4, C_COMMAND);
 
     $display("con: peer reset with the order path busy");
     set_session(20, 16, 8, 1);
@@ -656,8 +696,7 @@ module tb_con;
     repeat (50) @(negedge clk);
     check(clear_log.size() == 0, "no clear while a frame is granted");
     sch_con_busy[20] = 1'b0;
-    expect_evt(20, CLOSED, C_PEER_RESET);
-    expect_clear(20);
+    expect_closed(20, C_PEER_RESET);
 
     $display("con: retransmission give-up and bad venue length");
     set_session(21, 24, 4, 1);
@@ -669,16 +708,11 @@ module tb_con;
     vrx_con_bad_session = 21;
     @(negedge clk);
     vrx_con_bad_valid = 1'b0;
-    expect_ctrl(21, K_RST, c);
-    expect_evt(21, CLEARING, C_BAD);
-    expect_evt(21, CLOSED, C_BAD);
-    expect_clear(21);
+    expect_reset(21, C_BAD, c);
 
     $display("con: SYN retries with backoff, give-up, bad SYN-ACK");
     set_session(22, 28, 4, 1);
-    cmd(22, 1);
-    expect_evt(22, SYN_SENT, C_COMMAND);
-    expect_ctrl(22, K_SYN, c);
+    open_to_syn(22, c);
     iss_v = c.seq;
     t_syn = c.t;
     trx_evt(22, E_SYN_ACK, 77, 32'(iss_v + 5), 100, 0, 0, 0, 0);
@@ -703,18 +737,13 @@ module tb_con;
     end
 
     $display("con: segment on its way through the receive side when the last SYN times out");
-    cmd(22, 1);
-    expect_evt(22, SYN_SENT, C_COMMAND);
-    expect_ctrl(22, K_SYN, c);
+    open_to_syn(22, c);
     rx_queued(22);
     syn_timeout_held(22);
     rx_done(22);
-    expect_evt(22, CLOSED, C_SYN, 4000);
-    expect_clear(22);
+    expect_closed(22, C_SYN);
     check(con_rx_state[22*4+:4] == CLOSED, "closed for the receive side too");
-    cmd(22, 1);
-    expect_evt(22, SYN_SENT, C_COMMAND);
-    expect_ctrl(22, K_SYN, c);
+    open_to_syn(22, c);
     iss_v = c.seq;
     check(con_rx_state[22*4+:4] == SYN_SENT, "a new open is matched again");
     rx_queued(22);
@@ -740,14 +769,12 @@ module tb_con;
     expect_ctrl(23, K_SYN, c);
     check(con_nexthop_mac[23*48+:48] == 48'h0AAB_BCCD_DEEF, "next hop from the ARP reply");
     cmd(23, 3);
-    expect_evt(23, CLOSED, C_COMMAND);
-    expect_clear(23);
+    expect_closed(23, C_COMMAND);
     set_session(24, 36, 4, 0);
     cmd(24, 1);
     expect_evt(24, ARP_WAIT, C_COMMAND);
     for (int r = 0; r < 3; r++) expect_ctrl(24, K_ARP_REQ, c, 8000);
-    expect_evt(24, CLOSED, C_ARP, 8000);
-    expect_clear(24);
+    expect_closed(24, C_ARP, 8000);
     pulse_arp(1, 48'h0011_2233_4455, 32'h0A00_0063, cfg_ip_addr);
     expect_ctrl(0, K_ARP_REPLY, c);
     check(c.mac == 48'h0011_2233_4455 && c.ip == 32'h0A00_0063, "ARP reply to the requester");
@@ -842,35 +869,25 @@ module tb_con;
     t_rx = c.t;
     expect_ctrl(26, K_KEEPALIVE, c, 8000);
     check(c.t >= t_rx + 3000, $sformatf("unanswered probes %0d ns apart", c.t - t_rx));
-    expect_ctrl(26, K_RST, c, 8000);
-    expect_evt(26, CLEARING, C_KEEPALIVE);
-    expect_evt(26, CLOSED, C_KEEPALIVE);
-    expect_clear(26);
+    expect_reset(26, C_KEEPALIVE, c, 8000);
 
     $display("con: close and reset in the opening states");
     set_session(27, 56, 4, 1);
-    cmd(27, 1);
-    expect_evt(27, SYN_SENT, C_COMMAND);
-    expect_ctrl(27, K_SYN, c);
+    open_to_syn(27, c);
     iss_v = c.seq;
     trx_evt(27, E_RST, 0, 32'(iss_v + 9), 0, 0, 0, 0, 0);
     expect_quiet(27, 100);
     trx_evt(27, E_RST, 0, 32'(iss_v + 1), 0, 0, 0, 0, 0);
-    expect_evt(27, CLOSED, C_PEER_RESET);
-    expect_clear(27);
-    cmd(27, 1);
-    expect_evt(27, SYN_SENT, C_COMMAND);
-    expect_ctrl(27, K_SYN, c);
+    expect_closed(27, C_PEER_RESET);
+    open_to_syn(27, c);
     cmd(27, 2);
-    expect_evt(27, CLOSED, C_COMMAND);
-    expect_clear(27);
+    expect_closed(27, C_COMMAND);
     cfg_ses_nexthop_static[27] = 1'b0;
     cmd(27, 1);
     expect_evt(27, ARP_WAIT, C_COMMAND);
     expect_ctrl(27, K_ARP_REQ, c);
     cmd(27, 2);
-    expect_evt(27, CLOSED, C_COMMAND);
-    expect_clear(27);
+    expect_closed(27, C_COMMAND);
     expect_quiet(27, 4000);
 
     $display("con: peer FIN while draining, abort in TIME_WAIT, give-up after our FIN");
@@ -886,37 +903,26 @@ module tb_con;
     expect_ctrl(28, K_FIN, c);
     expect_evt(28, LAST_ACK, C_COMMAND);
     trx_evt(28, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
-    expect_evt(28, CLOSED, C_PEER);
-    expect_clear(28);
+    expect_closed(28, C_PEER);
     open_static(28, 1, 1460, 1, 4, iss_v);
-    cmd(28, 2);
-    expect_evt(28, DRAINING, C_COMMAND);
-    expect_ctrl(28, K_FIN, c);
-    expect_evt(28, FIN_WAIT_1, C_COMMAND);
+    close_to_fin(28, FIN_WAIT_1);
     trx_evt(28, E_FIN_ACKED, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(28, FIN_WAIT_2, C_PEER);
     trx_evt(28, E_FIN, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(28, TIME_WAIT, C_PEER);
     cmd(28, 3);
     expect_evt(28, CLEARING, C_COMMAND);
-    expect_evt(28, CLOSED, C_COMMAND);
-    expect_clear(28);
+    expect_closed(28, C_COMMAND);
     check(ctrl_log.size() == 0, "no RST for an abort in TIME_WAIT");
     open_static(28, 1, 1460, 1, 4, iss_v);
-    cmd(28, 2);
-    expect_evt(28, DRAINING, C_COMMAND);
-    expect_ctrl(28, K_FIN, c);
-    expect_evt(28, FIN_WAIT_1, C_COMMAND);
+    close_to_fin(28, FIN_WAIT_1);
     expect_quiet(28, 20000);
     giveup_reset(28, c);
     check(!c.seq_set && c.ack == 32'h5000_001C, "give-up RST after the FIN carries rcv_nxt");
     open_static(28, 1, 1460, 1, 4, iss_v);
     trx_evt(28, E_FIN, 0, 0, 0, 0, 0, 0, 0);
     expect_evt(28, CLOSE_WAIT, C_PEER);
-    cmd(28, 2);
-    expect_evt(28, DRAINING, C_COMMAND);
-    expect_ctrl(28, K_FIN, c);
-    expect_evt(28, LAST_ACK, C_COMMAND);
+    close_to_fin(28, LAST_ACK);
     expect_quiet(28, 20000);
     giveup_reset(28, c);
 
@@ -927,48 +933,17 @@ module tb_con;
     cmd(29, 2);
     expect_evt(29, DRAINING, C_COMMAND);
     expect_quiet(29, 50);
-    drain_ok(29, 1);
-    begin
-      int n = 0;
-      // Wait for the FIN pick in execute, then drop idle in its write-back cycle
-      while (!(dut.ex_valid_q && dut.ex_src_q == 4'd7 && dut.ex_session_q == 6'd29) && n < 200) begin
-        @(negedge clk);
-        n++;
-      end
-      check(n < 200, "FIN picked with the order path idle");
-      @(posedge clk);
-      ing_con_idle[29] <= 1'b0;
-    end
-    expect_quiet(29, 200);
-    check(con_state[29*4+:4] == DRAINING, "FIN held by an order admitted at its write-back");
-    drain_ok(29, 1);
-    expect_ctrl(29, K_FIN, c);
-    expect_evt(29, FIN_WAIT_1, C_COMMAND);
-    giveup_reset(29, c);
+    fin_held_at_writeback(29, HOLD_IDLE, "FIN picked with the order path idle",
+                          "FIN held by an order admitted at its write-back");
 
     $display("con: frame granted or session stale between the FIN decision and its write-back");
     for (int k = 0; k < 2; k++) begin
-      int n = 0;
       open_static(29, 1, 1460, 1, 4, iss_v);
       drain_ok(29, 0);
       cmd(29, 2);
       expect_evt(29, DRAINING, C_COMMAND);
-      drain_ok(29, 1);
-      // Wait for the FIN pick in execute, then take drained or empty away at its write-back
-      while (!(dut.ex_valid_q && dut.ex_src_q == 4'd7 && dut.ex_session_q == 6'd29) && n < 200) begin
-        @(negedge clk);
-        n++;
-      end
-      check(n < 200, "FIN picked with the session drained");
-      @(posedge clk);
-      if (k == 0) sch_con_drained[29] <= 1'b0;
-      else bat_con_empty[29] <= 1'b0;
-      expect_quiet(29, 200);
-      check(con_state[29*4+:4] == DRAINING, "FIN held by a session no longer drained at its write-back");
-      drain_ok(29, 1);
-      expect_ctrl(29, K_FIN, c);
-      expect_evt(29, FIN_WAIT_1, C_COMMAND);
-      giveup_reset(29, c);
+      fin_held_at_writeback(29, k == 0 ? HOLD_DRAINED : HOLD_EMPTY, "FIN picked with the session drained",
+                            "FIN held by a session no longer drained at its write-back");
     end
 
     $display("con: frame granted between the clear decision and its write-back");
@@ -981,18 +956,12 @@ module tb_con;
     expect_evt(32, CLEARING, C_COMMAND);
     check(!dut.u_timer.on_q[32], "no timer runs in CLEARING");
     begin
-      int n;
       logic [2:0] tag_before;
-      n = 0;
       tag_before = dut.u_timer.tag_q[32];
       @(negedge clk);
       sch_con_busy[32] = 1'b0;
-      // Wait for the clear in execute, then grant a frame in its write-back cycle
-      while (!(dut.ex_valid_q && dut.ex_src_q == 4'd6 && dut.ex_session_q == 6'd32) && n < 200) begin
-        @(negedge clk);
-        n++;
-      end
-      check(n < 200, "clear picked with the order path empty");
+      // Grant a frame in the write-back cycle of the clear
+      wait_pick(32, 6, "clear picked with the order path empty");
       @(posedge clk);
       sch_con_busy[32] <= 1'b1;
       repeat (50) @(negedge clk);
@@ -1003,8 +972,7 @@ module tb_con;
     end
     expect_quiet(32, 50);
     sch_con_busy[32] = 1'b0;
-    expect_evt(32, CLOSED, C_COMMAND);
-    expect_clear(32);
+    expect_closed(32, C_COMMAND);
     open_static(32, 1, 1460, 1, 4, iss_v);
     giveup_reset(32, c);
 
