@@ -1485,6 +1485,97 @@ static void harness_loopback(Bench& bench) {
     bench.on_engine_frame = nullptr;
 }
 
+u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
+
+// Segment of a host that has no session with the engine
+TcpSegment stranger(u32 source_ip, u16 source_port, u8 flags, u32 seq, u32 ack) {
+    TcpSegment segment;
+    segment.source_ip = source_ip;
+    segment.dest_ip = kEngineIp;
+    segment.source_port = source_port;
+    segment.dest_port = u16(source_port + 15000);
+    segment.seq = seq;
+    segment.ack = ack;
+    segment.flags = flags;
+    segment.window = 4096;
+    return segment;
+}
+
+// Answers to one segment: engine TCP frames back to its source port from its destination port
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                           bool poisoned) {
+    std::vector<const EngineFrame*> list;
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        bool usable = poisoned ? frame.poisoned : frame.good;
+        if (!usable || frame.parsed.kind != ParsedFrame::kTcp) continue;
+        const TcpSegment& tcp = frame.parsed.tcp;
+        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
+            tcp.dest_ip == segment.source_ip)
+            list.push_back(&frame);
+    }
+    return list;
+}
+
+// Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
+void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& segment, u64 source_mac, u8 ttl,
+                 u8 tos) {
+    const TcpSegment& reset = frame.parsed.tcp;
+    Report::get().note("%s: answer flags %02x seq %08x ack %08x window %u", name, reset.flags, reset.seq, reset.ack,
+                       reset.window);
+    TB_CHECK(frame.parsed.dest.value() == source_mac && frame.parsed.source.value() == kEngineMac,
+             "%s: RST from %012llx to %012llx, expected from the station to %012llx", name,
+             (unsigned long long)frame.parsed.source.value(), (unsigned long long)frame.parsed.dest.value(),
+             (unsigned long long)source_mac);
+    TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
+                 reset.source_port == segment.dest_port && reset.dest_port == segment.source_port,
+             "%s: RST addressed from %s:%u to %s:%u", name, ip_text(reset.source_ip).c_str(), reset.source_port,
+             ip_text(reset.dest_ip).c_str(), reset.dest_port);
+    if (segment.flags & kTcpAck) {
+        TB_CHECK(reset.flags == kTcpRst && reset.seq == segment.ack && reset.ack == 0,
+                 "%s: expected <SEQ=%08x><CTL=RST> with ack field 0, seen flags %02x seq %08x ack %08x", name,
+                 segment.ack, reset.flags, reset.seq, reset.ack);
+    } else {
+        u32 expected_ack = segment.seq + segment.seq_length();
+        TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
+                 "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", name, expected_ack,
+                 reset.flags, reset.seq, reset.ack);
+    }
+    const Bytes& bytes = frame.bytes;
+    unsigned ip_length = bytes.size() >= 54 ? get16be(&bytes[14 + 2]) : 0;
+    unsigned data_offset = bytes.size() >= 54 ? bytes[14 + 20 + 12] >> 4 : 0;
+    TB_CHECK(reset.window == 0 && reset.payload.empty() && ip_length == 40 && data_offset == 5 &&
+                 reset.mss_option < 0 && reset.wscale_option < 0,
+             "%s: RST with window %u, %zu payload bytes, IP length %u, data offset %u", name, reset.window,
+             reset.payload.size(), ip_length, data_offset);
+    TB_CHECK(reset.ip_checksum_ok && reset.tcp_checksum_ok && reset.ttl == ttl && reset.tos == tos,
+             "%s: RST checksums IP %d TCP %d, TTL %u TOS %u, IP_CONFIG gives TTL %u TOS %u", name,
+             reset.ip_checksum_ok, reset.tcp_checksum_ok, reset.ttl, reset.tos, ttl, tos);
+}
+
+// First good frame of a port from a log position on that acknowledges a sequence number
+const EngineFrame* acknowledging(const EngineLog& log, size_t from, u16 port, u32 ack) {
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port &&
+            (frame.parsed.tcp.flags & kTcpAck) && seq_ge(frame.parsed.tcp.ack, ack))
+            return &frame;
+    }
+    return nullptr;
+}
+
+// Last byte of the last venue data segment of a port that reached the engine, from an arrival position on
+u64 venue_data_ps(const ArrivalLog& arrivals, size_t from, u16 port) {
+    u64 found = 0;
+    for (size_t i = from; i < arrivals.frames.size(); i++) {
+        const auto& entry = arrivals.frames[i];
+        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port &&
+            !entry.parsed.tcp.payload.empty())
+            found = entry.last_byte_ps;
+    }
+    return found;
+}
+
 // Run until a session event of a state has come since an event index
 bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us) {
     return bench.run_until(
@@ -1519,7 +1610,7 @@ const std::vector<TestEntry>& test_list() {
     if (!joined) {
         for (auto* more :
              {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests, &preempt_tests, &settings_tests,
-              &send_tests, &conn_tests})
+              &send_tests, &conn_tests, &probe_tests})
             for (auto& entry : (*more)()) tests.push_back(entry);
         joined = true;
     }

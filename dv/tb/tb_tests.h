@@ -242,6 +242,26 @@ inline DuplicateAcks inject_two_duplicate_acks(Bench& bench, PeerAck& peer_ack, 
     return dup;
 }
 
+// Global error counter by index
+u32 error_counter(Bench& bench, int index);
+
+// Segment of a host that has no session with the engine
+TcpSegment stranger(u32 source_ip, u16 source_port, u8 flags, u32 seq, u32 ack);
+
+// Engine TCP frames back to a segment's source from its destination port, good or poisoned, from a log position on
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                           bool poisoned = false);
+
+// Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
+void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& segment, u64 source_mac, u8 ttl,
+                 u8 tos);
+
+// First good frame of a port from a log position on that acknowledges a sequence number
+const EngineFrame* acknowledging(const EngineLog& log, size_t from, u16 port, u32 ack);
+
+// Last byte of the last venue data segment of a port that reached the engine, from an arrival position on
+u64 venue_data_ps(const ArrivalLog& arrivals, size_t from, u16 port);
+
 // Test lists of the other test files, joined into test_list()
 const std::vector<TestEntry>& fast_path_tests();
 const std::vector<TestEntry>& recovery_tests();
@@ -251,3 +271,4 @@ const std::vector<TestEntry>& preempt_tests();
 const std::vector<TestEntry>& settings_tests();
 const std::vector<TestEntry>& send_tests();
 const std::vector<TestEntry>& conn_tests();
+const std::vector<TestEntry>& probe_tests();

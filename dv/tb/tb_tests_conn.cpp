@@ -14,8 +14,6 @@ constexpr int kMacTxUnderrun = 4, kRxUnmatched = 7, kRspBadLength = 14;
 constexpr int kRxSegments = 12, kRxDropped = 14;
 constexpr int kClosed = 0, kEstablished = 3, kTimeWaitState = 7, kCloseWait = 8;
 
-u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
-
 u16 command_address(int session) { return u16(0x1000 + 64 * session + 0x3C); }
 
 bool is_tcp(const EngineFrame& frame) { return frame.good && frame.parsed.kind == ParsedFrame::kTcp; }
@@ -35,34 +33,6 @@ bool wait_either(Bench& bench, int session, int first, int second, double timeou
             return event && (event->state == first || event->state == second);
         },
         timeout_us, "a session state");
-}
-
-// Segment of a host that has no session with the engine
-TcpSegment stranger(u32 source_ip, u16 source_port, u8 flags, u32 seq, u32 ack) {
-    TcpSegment segment;
-    segment.source_ip = source_ip;
-    segment.dest_ip = kEngineIp;
-    segment.source_port = source_port;
-    segment.dest_port = u16(source_port + 15000);
-    segment.seq = seq;
-    segment.ack = ack;
-    segment.flags = flags;
-    segment.window = 4096;
-    return segment;
-}
-
-// Engine TCP frames back to a segment's source, from a log position on
-std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment) {
-    std::vector<const EngineFrame*> list;
-    for (size_t i = from; i < log.frames.size(); i++) {
-        const EngineFrame& frame = log.frames[i];
-        if (!is_tcp(frame)) continue;
-        const TcpSegment& tcp = frame.parsed.tcp;
-        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
-            tcp.dest_ip == segment.source_ip)
-            list.push_back(&frame);
-    }
-    return list;
 }
 
 // Push one 32-byte order and clear its way through the ingress at once

@@ -28,8 +28,6 @@ constexpr u16 kSessionEventHigh = 0x003C;
 constexpr u32 kSilentIp = 0x0A0101F0;
 constexpr u64 kIdleWord = 0x0707070707070707ull;
 
-u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
-
 void read_errors(Bench& bench, u32 values[16]) {
     for (int i = 0; i < 16; i++) values[i] = error_counter(bench, i);
 }
@@ -123,58 +121,6 @@ TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t 
     segment.payload.resize(length);
     for (auto& byte : segment.payload) byte = u8(random.next());
     return segment;
-}
-
-// Answers to one segment: engine TCP frames back to its source port from its destination port
-std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
-                                           bool poisoned = false) {
-    std::vector<const EngineFrame*> list;
-    for (size_t i = from; i < log.frames.size(); i++) {
-        const EngineFrame& frame = log.frames[i];
-        bool usable = poisoned ? frame.poisoned : frame.good;
-        if (!usable || frame.parsed.kind != ParsedFrame::kTcp) continue;
-        const TcpSegment& tcp = frame.parsed.tcp;
-        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
-            tcp.dest_ip == segment.source_ip)
-            list.push_back(&frame);
-    }
-    return list;
-}
-
-// Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
-void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& segment, u64 source_mac, u8 ttl,
-                 u8 tos) {
-    const TcpSegment& reset = frame.parsed.tcp;
-    Report::get().note("%s: answer flags %02x seq %08x ack %08x window %u", name, reset.flags, reset.seq, reset.ack,
-                       reset.window);
-    TB_CHECK(frame.parsed.dest.value() == source_mac && frame.parsed.source.value() == kEngineMac,
-             "%s: RST from %012llx to %012llx, expected from the station to %012llx", name,
-             (unsigned long long)frame.parsed.source.value(), (unsigned long long)frame.parsed.dest.value(),
-             (unsigned long long)source_mac);
-    TB_CHECK(reset.source_ip == kEngineIp && reset.dest_ip == segment.source_ip &&
-                 reset.source_port == segment.dest_port && reset.dest_port == segment.source_port,
-             "%s: RST addressed from %s:%u to %s:%u", name, ip_text(reset.source_ip).c_str(), reset.source_port,
-             ip_text(reset.dest_ip).c_str(), reset.dest_port);
-    if (segment.flags & kTcpAck) {
-        TB_CHECK(reset.flags == kTcpRst && reset.seq == segment.ack && reset.ack == 0,
-                 "%s: expected <SEQ=%08x><CTL=RST> with ack field 0, seen flags %02x seq %08x ack %08x", name,
-                 segment.ack, reset.flags, reset.seq, reset.ack);
-    } else {
-        u32 expected_ack = segment.seq + segment.seq_length();
-        TB_CHECK(reset.flags == (kTcpRst | kTcpAck) && reset.seq == 0 && reset.ack == expected_ack,
-                 "%s: expected <SEQ=0><ACK=%08x><CTL=RST,ACK>, seen flags %02x seq %08x ack %08x", name, expected_ack,
-                 reset.flags, reset.seq, reset.ack);
-    }
-    const Bytes& bytes = frame.bytes;
-    unsigned ip_length = bytes.size() >= 54 ? get16be(&bytes[14 + 2]) : 0;
-    unsigned data_offset = bytes.size() >= 54 ? bytes[14 + 20 + 12] >> 4 : 0;
-    TB_CHECK(reset.window == 0 && reset.payload.empty() && ip_length == 40 && data_offset == 5 &&
-                 reset.mss_option < 0 && reset.wscale_option < 0,
-             "%s: RST with window %u, %zu payload bytes, IP length %u, data offset %u", name, reset.window,
-             reset.payload.size(), ip_length, data_offset);
-    TB_CHECK(reset.ip_checksum_ok && reset.tcp_checksum_ok && reset.ttl == ttl && reset.tos == tos,
-             "%s: RST checksums IP %d TCP %d, TTL %u TOS %u, IP_CONFIG gives TTL %u TOS %u", name,
-             reset.ip_checksum_ok, reset.tcp_checksum_ok, reset.ttl, reset.tos, ttl, tos);
 }
 
 // Wait for a long engine frame to be on the line, so that a RST for a stranger has to wait

@@ -812,28 +812,6 @@ void test_goback_above_una(Bench& bench) {
     finish(bench);
 }
 
-// First good frame of a port from a log position on that acknowledges a sequence number
-const EngineFrame* acknowledging(const EngineLog& log, size_t from, u16 port, u32 ack) {
-    for (size_t i = from; i < log.frames.size(); i++) {
-        const EngineFrame& frame = log.frames[i];
-        if (is_tcp_of(frame, port) && (frame.parsed.tcp.flags & kTcpAck) && seq_ge(frame.parsed.tcp.ack, ack))
-            return &frame;
-    }
-    return nullptr;
-}
-
-// Last byte of the last venue data segment of a port that reached the engine, from an arrival position on
-u64 venue_data_ps(const ArrivalLog& arrivals, size_t from, u16 port) {
-    u64 found = 0;
-    for (size_t i = from; i < arrivals.frames.size(); i++) {
-        const auto& entry = arrivals.frames[i];
-        if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port &&
-            !entry.parsed.tcp.payload.empty())
-            found = entry.last_byte_ps;
-    }
-    return found;
-}
-
 // With congestion control off, venue data taken during an RTO backoff is acknowledged within DELACK
 void test_ack_during_backoff(Bench& bench) {
     const u32 delack_ns = 3760;
