@@ -740,6 +740,65 @@ retx-own-data         The third duplicate ACK placed from 0 to about 100 ns
                       of the ACK's last byte on the receive 25GMII.
 ===================== ==========================================================
 
+The tests of ``dv/tb/tb_tests_probe.cpp`` (``TOP_TESTS_PROBE``) sweep the
+placements around three rules of the specification that single placements of
+the tests above sample: held RSTs at a MAC reset, the transmit FIFO behind a
+held response stream, and the delayed ACK under load. Each reports its rounds
+and how often it reached its premise, fails when the premise was reached too
+seldom, and ends with the final checks.
+
+===================== ==========================================================
+Test                  Stimulus and checks
+===================== ==========================================================
+rst-mac-reset-sweep   One or two segments for no session (a SYN, and an ACK
+                      from a second host) with their RSTs due 100 ns before
+                      to 200 ns after ``mac_rst_n`` falls, behind a
+                      1,338-byte frame of another session or on an idle line,
+                      with and without session 0's RTO deadline within 8 ns
+                      of the fall, and resets of 12 to 150 MAC cycles (72
+                      rounds). Every segment that RX_UNMATCHED counts draws a
+                      RST with the fields of rst-unmatched, sent whole at
+                      most once and never starting while the MAC is in reset,
+                      or cut by the reset and then not sent again unless a
+                      resend was due. At least 16 RSTs must be held at a
+                      fall. A session's SYN, FIN and ARP request due 40 ns
+                      before to 150 ns after a fall (18 rounds) are sent again
+                      by their timeouts with the same sequence number, and
+                      the session reaches ESTABLISHED or CLOSED.
+staging-rsp-sweep     ``m_rsp_tready`` held low or toggled, 0 to 32 local
+                      rejects (disabled user, session down, empty user bucket,
+                      kind 3) with one to three orders for idle sessions
+                      among them, CUTOFF 0 and 40 ns, speculation off and on
+                      (64 rounds). MAC_TX_UNDERRUN and TX_UNDERRUN stay 0,
+                      every poisoned frame is counted in SPEC_ABORTS, each
+                      order reaches the peer once, and each reject is
+                      delivered once after the stream is released. The last
+                      order of a round follows every reject, and in at least
+                      8 rounds an order must enter behind more than eight
+                      undelivered rejects with the stream held.
+delack-load-sweep     64 sessions, half with an MSS of 536 and half of 1,460,
+                      six loads of 8 to 64 sessions with a short or 256-byte
+                      order every 12 to 40 ns, congestion control on and off,
+                      DELACK 2 to 3 us, and a venue message every 0.4 to
+                      1.2 us. Each is acknowledged within the bound below. For
+                      at least a quarter of them the line must be busy at the
+                      deadline or carry data of other sessions before the ACK.
+===================== ==========================================================
+
+The bound of ``delack-load-sweep`` follows from DELACK as the delayed-ACK
+timeout and from the pure-ACK class ranking above data. The ACK may wait for
+the frame that is on the line when DELACK has run from the last byte of the
+venue data, and for one more frame that was granted before the deadline, but
+not for data frames granted after it. The ACK must therefore start by the end
+of the frame on the line at the deadline (or the deadline on an idle line),
+plus 492 ns for one frame of 1,518 bytes with its preamble and gap, plus
+200 ns for the receive path, the timer and the frame's way to the line. For
+the RSTs, the specification does not give the time a segment takes through
+the MAC, so a segment that reached the port less than 200 ns before the fall
+and is neither counted nor answered is taken as dropped with the reset.
+Pure ACKs at a MAC reset are not checked, because the specification gives no
+rule for them.
+
 Full scale, range ends and the random soak
 ------------------------------------------
 

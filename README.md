@@ -374,6 +374,18 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
   the bounded proof covers it to 48 steps (`make formal`).
+- The three placement sweeps fail on seeds 1 to 3 and are listed in
+  `KNOWN_PROBE`. `rst-mac-reset-sweep` finds 15 or 16 of its 72 rounds in
+  which RX_UNMATCHED counts a segment for no session and its RST never
+  reaches the line, neither whole nor cut, with the RST due from 31 ns before
+  to 14 ns after the fall of `mac_rst_n` on an idle line, and 25 ns before or
+  12.5 ns after it behind a long frame, with and without a resend due.
+  `staging-rsp-sweep` finds a MAC underrun in 4 to 7 of its 64 rounds, with 9
+  to 32 local rejects behind a held response stream, CUTOFF 0 and
+  speculation off or on. `delack-load-sweep` finds 99 to 121 of about 300
+  delayed ACKs later than its bound, the worst 21.5 us after the venue data
+  with DELACK 3 us. The late ACKs that the logs print wait behind 2 to 23
+  data frames of other sessions that started after the deadline.
 - `staging-rsp-held` fails: a staging frame underruns the MAC at the stated
   clocks when it is granted while 10 or more local rejects wait for a held
   response stream (`m_rsp_tready` low). The staging rows are read through the
