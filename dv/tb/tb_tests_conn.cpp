@@ -14,8 +14,6 @@ constexpr int kMacTxUnderrun = 4, kRxUnmatched = 7, kRspBadLength = 14;
 constexpr int kRxSegments = 12, kRxDropped = 14;
 constexpr int kClosed = 0, kEstablished = 3, kTimeWaitState = 7, kCloseWait = 8;
 
-u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
-
 u16 command_address(int session) { return u16(0x1000 + 64 * session + 0x3C); }
 
 bool is_tcp(const EngineFrame& frame) { return frame.good && frame.parsed.kind == ParsedFrame::kTcp; }
