@@ -314,6 +314,7 @@ tx_mac_data         64    byte 0 in bits 7:0
 tx_mac_last         1
 tx_mac_bytes        4     valid bytes, 1 to 8, on the last beat (8 otherwise)
 tx_mac_abort        1     with the last beat: poison the FCS
+tx_mac_mark         1     with beat 0 of a RST for a segment of no session
 =================== ===== ====================================================
 
 Receive path
@@ -369,6 +370,24 @@ that bk_rxp drops it and MAC_RX_OVERFLOW counts it once. A frame that the core
 side cuts when its side of the handshake stops is closed with the overflow
 status but without an error pulse, to avoid counting the same frame twice.
 
+bk_mac to bk_rxp, the fate of a marked frame (valid only, core domain). bk_mac
+holds at most one mark, the FIFO position of a beat 0 written with
+``tx_mac_mark``, and reports it once:
+
+====================== ===== =================================================
+mac_rxp_mark_taken     1     the MAC side has popped the marked beat, so the
+                             frame is on the line, whole or cut
+mac_rxp_mark_lost      1     a flush dropped the marked beat before that, so
+                             nothing of the frame reached the line
+====================== ===== =================================================
+
+The core side sees the MAC side's pops through the synchronized read pointer,
+which is the pointer of about one core cycle before ``mac_rst_n`` fell when the
+core side stops. A marked frame that the MAC started in the last two MAC
+cycles before the fall is therefore reported lost after a cut copy has gone
+out. A marked frame whose last beat comes with ``tx_mac_abort`` clears the mark
+without a report, because its done already has ``commit`` low.
+
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.
 
@@ -402,12 +421,14 @@ bk_rxp to bk_sch and bk_tx, the RST for a segment that matches no session
 the flags into its grant, as for a control frame of bk_con, and bk_tx loads
 the addresses and ports in the grant cycle. The fields are held until the
 RST's done event. After a done with ``commit`` low, bk_rxp offers the same RST
-again.
+again. After a done with ``commit`` high, it keeps the RST until bk_mac reports
+the frame's mark, and offers it again when the mark was lost.
 
 ====================== ===== =================================================
 rxp_sch_rst_valid      1     a RST is waiting for its grant
 rxp_sch_rst_wait       1     a RST no grant covers is held, also the second
-                             one behind a granted RST
+                             one behind a granted RST or one that waits for
+                             its mark
 sch_rxp_rst_ready      1     the RST was granted, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
 sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
@@ -1090,7 +1111,10 @@ that was granted into bk_tx's next slot behind a new-data frame therefore
 never goes to the line ahead of the retransmission that preempts that frame.
 A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
 and that a retransmission then aborts, has a done with ``commit`` low and is
-offered again once the MAC is up (R-35).
+offered again once the MAC is up (R-35). bk_tx marks beat 0 of every RST with
+``tx_mac_mark``, so a RST that a MAC reset flushes from the transmit FIFO
+before the line takes its beat 0 is reported lost by bk_mac and offered again
+by bk_rxp, also when its done had ``commit`` high.
 bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
@@ -1186,8 +1210,15 @@ reply queue. It takes a segment in its verdict cycle when all of these hold:
   in the same cycle.
 
 A segment that finds the queue full is only counted. The head is offered to
-bk_sch and stays until its done event with ``commit`` high, so a RST that a
-retransmission aborts is offered again. The queue is built of three entries
+bk_sch and stays until its done event with ``commit`` high and the report
+``mac_rxp_mark_taken`` of its frame, so a RST that a retransmission aborts or
+a MAC reset flushes is offered again. Between the done and the report the
+head is not offered and counts as covered in ``rxp_sch_rst_wait``. A report
+that comes before the done, because the line took beat 0 while bk_tx still
+held later beats, is kept until the done. The head leaves once both are in,
+and it is offered again when the done has ``commit`` low or the report is
+``mac_rxp_mark_lost``. A second RST is therefore offered a few cycles later
+than the first one's done, once the line has taken the first one's beat 0. The queue is built of three entries
 with read and write pointers. A new RST goes to the entry at the write
 pointer, which is free even when the head leaves in the same cycle, so the
 done event reaches only the pointers and the count. Two segments back to back are both
