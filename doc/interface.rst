@@ -494,10 +494,12 @@ answered instead. A RST waits while any retransmission is pending and is sent
 ahead of new data and pure ACKs. A retransmission can abort a RST on its way
 to the line, like a new-data frame, and the RST is then sent again after it.
 A core reset drops the RSTs held. A MAC reset leaves them, and they are sent
-once the MAC is up, except a RST whose first beat had already been handed to
-the MAC. That one ends with a poisoned FCS like any frame cut by the reset and
-is not sent again, unless a retransmission aborts it while the engine still
-holds its later beats, in which case it is sent again once the MAC is up.
+once the MAC is up, also a RST that was waiting in the MAC and had not started
+on the 25GMII. A RST that had started on the 25GMII ends with a poisoned FCS
+like any frame cut by the reset and is not sent again, unless a retransmission
+aborts it while the engine still holds its later beats, in which case it is
+sent again once the MAC is up. A RST that started less than 5 ns before
+``mac_rst_n`` fell can be sent again after its cut copy.
 
 No RST is sent for a segment that fails a check before the match (see Errors),
 for a frame addressed to another IP address (counted in RX_UNMATCHED), or for

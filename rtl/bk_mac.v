@@ -10,6 +10,7 @@ module bk_mac (
     input  wire        tx_mac_last,
     input  wire [ 3:0] tx_mac_bytes,
     input  wire        tx_mac_abort,
+    input  wire        tx_mac_mark,
     output reg         mac_rx_valid,
     output reg  [63:0] mac_rx_data,
     output reg         mac_rx_last,
@@ -21,6 +22,8 @@ module bk_mac (
     output reg         mac_err_rx_overflow,
     output reg         mac_err_tx_underrun,
     output wire        mac_up,
+    output reg         mac_rxp_mark_taken,
+    output reg         mac_rxp_mark_lost,
     // MAC domain
     input  wire        mac_clk,
     input  wire        mac_rst_n,
@@ -114,6 +117,71 @@ module bk_mac (
         tx_skip_q <= tx_open_q;
       end else if (tx_accept && tx_mac_last) begin
         tx_skip_q <= 1'b0;
+      end
+    end
+  end
+
+  // Track the marked beat 0 against the MAC side's read pointer. The writer
+  // may reuse a slot before the pointer seen here has passed it, so the mark
+  // keeps its full pointer rather than a flag per slot.
+  reg              mark_valid_q;
+  reg              mark_open_q;
+  reg  [PTR_W-1:0] mark_ptr_q;
+  reg              mark_run_q;
+  reg  [PTR_W-1:0] tx_wr_ptr_q;
+  reg  [PTR_W-1:0] tx_seen_bin;
+  integer          bit_index;
+
+  always @* begin
+    tx_seen_bin[PTR_W-1] = tx_wr_rd_gray[PTR_W-1];
+    for (bit_index = PTR_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
+      tx_seen_bin[bit_index] = tx_seen_bin[bit_index+1] ^ tx_wr_rd_gray[bit_index];
+    end
+  end
+
+  wire [PTR_W-1:0] mark_distance = tx_seen_bin - mark_ptr_q;
+  wire             mark_passed = mark_distance != {PTR_W{1'b0}} &&
+      (!mark_distance[PTR_W-1] || mark_distance[PTR_W-2:0] == {(PTR_W - 1) {1'b0}});
+  wire             mark_write_v = tx_fifo_wr && tx_mac_mark && !tx_open_q &&
+      !(tx_mac_last && tx_mac_abort);
+  wire             mark_cut_v = tx_fifo_wr && tx_mac_last && tx_mac_abort && mark_open_q;
+  wire             mark_taken_v = core_run && mark_valid_q && mark_passed && !mark_cut_v;
+  wire             mark_lost_v = mark_run_q && !core_run && mark_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q       <= 1'b0;
+      mark_open_q        <= 1'b0;
+      mark_ptr_q         <= {PTR_W{1'b0}};
+      mark_run_q         <= 1'b0;
+      tx_wr_ptr_q        <= {PTR_W{1'b0}};
+      mac_rxp_mark_taken <= 1'b0;
+      mac_rxp_mark_lost  <= 1'b0;
+    end else begin
+      mark_run_q         <= core_run;
+      mac_rxp_mark_taken <= mark_taken_v;
+      mac_rxp_mark_lost  <= mark_lost_v;
+
+      // Follow the write pointer of the FIFO's core side
+      if (!core_run) begin
+        tx_wr_ptr_q <= {PTR_W{1'b0}};
+      end else if (tx_fifo_wr) begin
+        tx_wr_ptr_q <= tx_wr_ptr_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
+      end
+
+      // Set, report or drop the mark
+      if (!core_run) begin
+        mark_valid_q <= 1'b0;
+      end else if (mark_write_v) begin
+        mark_valid_q <= 1'b1;
+        mark_ptr_q   <= tx_wr_ptr_q;
+      end else if (mark_taken_v || mark_cut_v) begin
+        mark_valid_q <= 1'b0;
+      end
+      if (!core_run || (tx_fifo_wr && tx_mac_last)) begin
+        mark_open_q <= 1'b0;
+      end else if (mark_write_v) begin
+        mark_open_q <= 1'b1;
       end
     end
   end

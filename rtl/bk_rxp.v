@@ -61,6 +61,8 @@ module bk_rxp (
     input  wire        sch_rxp_rst_ready,
     input  wire        sch_rxp_rst_done,
     input  wire        sch_rxp_rst_commit,
+    input  wire        mac_rxp_mark_taken,
+    input  wire        mac_rxp_mark_lost,
     output wire [31:0] rxp_sch_rst_seq,
     output wire        rxp_sch_rst_ack_en,
     output wire [31:0] rxp_sch_rst_ack,
@@ -808,7 +810,8 @@ module bk_rxp (
     rxp_seg_ack_v ? 32'd0 : rxp_seg_end_q
   };
 
-  // Keep two replies, the head until bk_tx has sent it whole. An aborted head is offered again.
+  // Keep two replies, the head until the MAC has taken its beat 0 after a done with commit. An
+  // aborted head, or one that a MAC reset flushed, is offered again.
   // The queue has three entries and the new reply goes to the one at the write pointer,
   // which is always free, so that the done event reaches only the pointers and the count.
   // Both pointers are one-hot.
@@ -817,8 +820,17 @@ module bk_rxp (
   reg [        2:0] rxp_reply_wr_q;
   reg [        1:0] rxp_reply_count_q;
   reg               rxp_reply_granted_q;
+  reg               rxp_reply_sent_q;
+  reg               rxp_reply_taken_q;
+  reg               rxp_reply_lost_q;
 
-  wire rxp_reply_pop = sch_rxp_rst_done && sch_rxp_rst_commit;
+  // Hold a report of the mark that comes before the done, because the line can take beat 0
+  // while bk_tx still holds later beats
+  wire rxp_reply_taken_v = mac_rxp_mark_taken || rxp_reply_taken_q;
+  wire rxp_reply_lost_v = mac_rxp_mark_lost || rxp_reply_lost_q;
+  wire rxp_reply_commit_v = sch_rxp_rst_done && sch_rxp_rst_commit;
+  wire rxp_reply_pop = (rxp_reply_sent_q && mac_rxp_mark_taken) ||
+                       (rxp_reply_commit_v && rxp_reply_taken_v);
   wire rxp_reply_cand_v = rxp_bad_unmatched_v && (rxp_flags_q & BK_TCP_RST) == 8'd0 &&
                           rxp_reply_src_ok_q;
   wire rxp_reply_take_v = rxp_reply_cand_v && (rxp_reply_count_q != 2'd2 || rxp_reply_pop);
@@ -829,6 +841,9 @@ module bk_rxp (
       rxp_reply_wr_q <= 3'b001;
       rxp_reply_count_q <= 2'd0;
       rxp_reply_granted_q <= 1'b0;
+      rxp_reply_sent_q <= 1'b0;
+      rxp_reply_taken_q <= 1'b0;
+      rxp_reply_lost_q <= 1'b0;
     end else begin
       if (rxp_reply_pop) begin
         rxp_reply_rd_q <= {rxp_reply_rd_q[1:0], rxp_reply_rd_q[2]};
@@ -842,6 +857,12 @@ module bk_rxp (
       end else if (sch_rxp_rst_done) begin
         rxp_reply_granted_q <= 1'b0;
       end
+
+      // Wait for the mark after a done with commit
+      rxp_reply_sent_q <= rxp_reply_sent_q ? !mac_rxp_mark_taken && !mac_rxp_mark_lost :
+          rxp_reply_commit_v && !rxp_reply_taken_v && !rxp_reply_lost_v;
+      rxp_reply_taken_q <= rxp_reply_granted_q && !sch_rxp_rst_done && rxp_reply_taken_v;
+      rxp_reply_lost_q <= rxp_reply_granted_q && !sch_rxp_rst_done && rxp_reply_lost_v;
     end
   end
 
@@ -863,10 +884,11 @@ module bk_rxp (
     end
   end
 
-  assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q;
+  assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q && !rxp_reply_sent_q;
 
   // A reply that no grant covers: the head before its grant, or the second one behind it
-  assign rxp_sch_rst_wait = rxp_reply_count_q[1] || (rxp_reply_count_q[0] && !rxp_reply_granted_q);
+  assign rxp_sch_rst_wait = rxp_reply_count_q[1] ||
+      (rxp_reply_count_q[0] && !rxp_reply_granted_q && !rxp_reply_sent_q);
   assign {rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port, rxp_tx_rst_remote_port,
           rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head;
 

@@ -372,6 +372,9 @@ module bk_toe (
   wire [             5:0] trx_vrx_session;
   wire                    trx_vrx_valid;
   wire                    tx_mac_abort;
+  wire                    tx_mac_mark;
+  wire                    mac_rxp_mark_taken;
+  wire                    mac_rxp_mark_lost;
   wire [             3:0] tx_mac_bytes;
   wire [            63:0] tx_mac_data;
   wire                    tx_mac_last;
@@ -564,6 +567,7 @@ module bk_toe (
       .tx_mac_last(tx_mac_last),
       .tx_mac_bytes(tx_mac_bytes),
       .tx_mac_abort(tx_mac_abort),
+      .tx_mac_mark(tx_mac_mark),
       .mac_rx_valid(mac_rx_valid),
       .mac_rx_data(mac_rx_data),
       .mac_rx_last(mac_rx_last),
@@ -575,6 +579,8 @@ module bk_toe (
       .mac_err_rx_overflow(mac_err_rx_overflow),
       .mac_err_tx_underrun(mac_err_tx_underrun),
       .mac_up(mac_up),
+      .mac_rxp_mark_taken(mac_rxp_mark_taken),
+      .mac_rxp_mark_lost(mac_rxp_mark_lost),
       .mac_clk(mac_clk),
       .mac_rst_n(mac_core_rst_n),
       .xgmii_txd(xgmii_txd),
@@ -960,6 +966,7 @@ module bk_toe (
       .tx_mac_last(tx_mac_last),
       .tx_mac_bytes(tx_mac_bytes),
       .tx_mac_abort(tx_mac_abort),
+      .tx_mac_mark(tx_mac_mark),
       .cfg_mac_addr(cfg_mac_addr),
       .cfg_ip_addr(cfg_ip_addr),
       .cfg_ip_tos(cfg_ip_tos),
@@ -1021,6 +1028,8 @@ module bk_toe (
       .sch_rxp_rst_ready(sch_rxp_rst_ready),
       .sch_rxp_rst_done(sch_rxp_rst_done),
       .sch_rxp_rst_commit(sch_rxp_rst_commit),
+      .mac_rxp_mark_taken(mac_rxp_mark_taken),
+      .mac_rxp_mark_lost(mac_rxp_mark_lost),
       .rxp_sch_rst_seq(rxp_sch_rst_seq),
       .rxp_sch_rst_ack_en(rxp_sch_rst_ack_en),
       .rxp_sch_rst_ack(rxp_sch_rst_ack),

@@ -67,6 +67,7 @@ module bk_tx (
     output reg           tx_mac_last,
     output reg  [   3:0] tx_mac_bytes,
     output reg           tx_mac_abort,
+    output reg           tx_mac_mark,
     // settings
     input  wire [  47:0] cfg_mac_addr,
     input  wire [  31:0] cfg_ip_addr,
@@ -650,6 +651,7 @@ module bk_tx (
       tx_mac_last <= 1'b0;
       tx_mac_bytes <= 4'd8;
       tx_mac_abort <= 1'b0;
+      tx_mac_mark <= 1'b0;
       tx_out_commit <= 1'b0;
       tx_out_session <= {BK_SESSION_W{1'b0}};
       tx_out_kind <= BK_FR_DATA;
@@ -664,6 +666,7 @@ module bk_tx (
       tx_mac_last <= tx_pay_end;
       tx_mac_bytes <= (tx_pay_end && !tx_pay_poison) ? tx_pay_last_bytes : 4'd8;
       tx_mac_abort <= tx_pay_poison;
+      tx_mac_mark <= 1'b0;
       tx_out_commit <= !tx_pay_poison;
       tx_out_session <= tx_pay_session;
       tx_out_kind <= tx_pay_kind;
@@ -678,12 +681,14 @@ module bk_tx (
       tx_mac_last <= 1'b0;
       tx_mac_bytes <= 4'd8;
       tx_mac_abort <= 1'b0;
+      tx_mac_mark <= 1'b0;
     end else if (tx_emit_head) begin
       tx_mac_valid <= 1'b1;
       tx_mac_data <= tx_head_poison ? 64'd0 : tx_hdr_beat_data;
       tx_mac_last <= tx_head_end;
       tx_mac_bytes <= (tx_head_end && !tx_head_poison) ? tx_hdr_last_bytes : 4'd8;
       tx_mac_abort <= tx_head_poison;
+      tx_mac_mark <= (tx_hdr_kind == BK_FR_REPLY) && (tx_head_beat == 3'd0) && !tx_head_end;
       tx_out_commit <= !tx_head_poison;
       tx_out_session <= tx_hdr_session;
       tx_out_kind <= tx_hdr_kind;

@@ -46,8 +46,32 @@ module bk_mac_sva (
     input logic [ 4:0] rx_rd_wr_gray,
     input logic        underrun_mac_rst_n,
     input logic        tx_underrun_toggle,
-    input logic        tx_frame_open
+    input logic        tx_frame_open,
+    input logic        tx_mac_mark,
+    input logic        mac_rxp_mark_taken,
+    input logic        mac_rxp_mark_lost,
+    input logic        mark_valid_q,
+    input logic        mark_write_v,
+    input logic        mark_taken_v,
+    input logic [ 4:0] tx_wr_ptr_q,
+    input logic [ 4:0] tx_seen_bin
 );
+
+  // One mark at a time, reported once, and kept inside the FIFO's window
+  a_mark_one :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_write_v |-> !mark_valid_q || mark_taken_v);
+  a_mark_one_report :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mac_rxp_mark_taken && mac_rxp_mark_lost));
+  a_mark_beat0 :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_mac_valid && tx_mac_mark |-> !tx_mac_last);
+  a_mark_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_run |-> 5'(tx_wr_ptr_q - tx_seen_bin) <= 5'd16);
+
+  c_mark_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) mac_rxp_mark_taken);
+  c_mark_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) mac_rxp_mark_lost);
 
   // Core-domain FIFO sides
   a_tx_write_not_full :

@@ -45,6 +45,10 @@ module bk_rxp_sva (
     input wire        rxp_reply_take_v,
     input wire [ 1:0] rxp_reply_count_q,
     input wire        rxp_reply_granted_q,
+    input wire        rxp_reply_sent_q,
+    input wire        rxp_reply_pop,
+    input wire        mac_rxp_mark_taken,
+    input wire        mac_rxp_mark_lost,
     input wire        rxp_valid_s1,
     input wire        rxp_opt_start_s1,
     input wire        rxp_opt_pending_q,
@@ -146,7 +150,13 @@ module bk_rxp_sva (
   assert property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v |=> rxp_err_unmatched);
   a_reply_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rxp_reply_take_v |-> rxp_reply_count_q != 2'd2 || (sch_rxp_rst_done && sch_rxp_rst_commit));
+      rxp_reply_take_v |-> rxp_reply_count_q != 2'd2 || rxp_reply_pop);
+  a_reply_mark_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mac_rxp_mark_taken || mac_rxp_mark_lost |-> rxp_reply_granted_q || rxp_reply_sent_q);
+  a_reply_sent_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxp_reply_sent_q |-> !rxp_reply_granted_q && rxp_reply_count_q != 2'd0);
   a_reply_done_granted :
   assert property (@(posedge clk) disable iff (!rst_n) sch_rxp_rst_done |-> rxp_reply_granted_q);
   a_reply_ready_valid :
@@ -172,6 +182,10 @@ module bk_rxp_sva (
   cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v && rxp_reply_count_q == 2'd2);
   c_reply_second :
   cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_take_v && rxp_reply_count_q == 2'd1);
+  c_reply_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_sent_q && mac_rxp_mark_lost);
+  c_reply_taken_early :
+  cover property (@(posedge clk) disable iff (!rst_n) rxp_reply_granted_q && mac_rxp_mark_taken);
   c_reply_again :
   cover property (@(posedge clk) disable iff (!rst_n) sch_rxp_rst_done && !sch_rxp_rst_commit);
   c_ring_full :

@@ -105,6 +105,9 @@ module tb_mac;
   logic        tx_mac_last = 1'b0;
   logic [ 3:0] tx_mac_bytes = 4'd8;
   logic        tx_mac_abort = 1'b0;
+  logic        tx_mac_mark = 1'b0;
+  logic        mac_rxp_mark_taken;
+  logic        mac_rxp_mark_lost;
   logic        mac_rx_valid;
   logic [63:0] mac_rx_data;
   logic        mac_rx_last;
@@ -136,6 +139,9 @@ module tb_mac;
       .tx_mac_last        (tx_mac_last),
       .tx_mac_bytes       (tx_mac_bytes),
       .tx_mac_abort       (tx_mac_abort),
+      .tx_mac_mark        (tx_mac_mark),
+      .mac_rxp_mark_taken (mac_rxp_mark_taken),
+      .mac_rxp_mark_lost  (mac_rxp_mark_lost),
       .mac_rx_valid       (mac_rx_valid),
       .mac_rx_data        (mac_rx_data),
       .mac_rx_last        (mac_rx_last),
@@ -239,9 +245,37 @@ module tb_mac;
     end
   endfunction
 
+  // Mark beat 0 of every other frame while no mark is out, and expect one report per mark
+  // that a frame poisoned by the core does not clear
+  bit mark_out = 1'b0;
+  bit mark_reset_seen = 1'b0;
+  bit mark_want = 1'b0;
+  int marks_taken = 0;
+  int marks_lost = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_out = 1'b0;
+    end else begin
+      if (!mac_up) mark_reset_seen = 1'b1;
+      if (mac_rxp_mark_taken || mac_rxp_mark_lost) begin
+        check(mark_out, "a mark report comes only for a mark that is out");
+        check(!(mac_rxp_mark_taken && mac_rxp_mark_lost), "a mark is reported once");
+        if (mac_rxp_mark_lost) begin
+          check(mark_reset_seen, "a mark is lost only at a reset");
+          marks_lost++;
+        end else begin
+          marks_taken++;
+        end
+        mark_out = 1'b0;
+      end
+    end
+  end
+
   always @(negedge clk) begin
     if (!rst_n) begin
       tx_mac_valid = 1'b0;
+      tx_mac_mark  = 1'b0;
       tx_current   = null;
       tx_will_move = 1'b0;
     end else begin
@@ -249,7 +283,13 @@ module tb_mac;
         if (tx_beat == 0) begin
           tx_first_accept = last_core_edge;
           tx_first_seen   = 1'b1;
+          if (tx_mac_mark) begin
+            mark_out = 1'b1;
+            mark_reset_seen = !mac_up;
+          end
         end
+        if (tx_mac_last && tx_mac_abort && mark_want) mark_out = 1'b0;
+        if (tx_mac_last) mark_want = 1'b0;
         tx_beat++;
         if (tx_beat * 8 >= tx_current.data.size()) begin
           tx_current.sent = 1'b1;
@@ -286,6 +326,8 @@ module tb_mac;
           tx_mac_last = (remaining <= 8);
           tx_mac_bytes = 4'(remaining >= 8 ? 8 : remaining);
           tx_mac_abort = tx_current.abort && (remaining <= 8);
+          if (tx_beat == 0) mark_want = !mark_out && !tx_mac_last && rnd() % 2 == 0;
+          tx_mac_mark = tx_beat == 0 && mark_want;
           for (int i = 0; i < 8; i++) begin
             tx_mac_data[8*i+:8] = (i < remaining) ? tx_current.data[tx_beat*8+i] : 8'(rnd());
           end
@@ -634,6 +676,7 @@ module tb_mac;
     foreach (tx_expect[i]) if (!tx_expect[i].may_lose) lost++;
     foreach (rx_expect[i]) if (!rx_expect[i].may_lose && !rx_expect[i].may_overflow) lost++;
     check(lost == 0, $sformatf("%s: %0d expected frames never seen", phase, lost));
+    check(!mark_out, $sformatf("%s: every mark reported", phase));
     tx_expect.delete();
     rx_expect.delete();
   endtask
@@ -1107,6 +1150,8 @@ module tb_mac;
     $display("mac: line frames good %0d, poisoned %0d (%0d at a MAC reset), cut %0d; RX frames %0d",
              line_good, line_poisoned, mac_reset_poisoned, line_cut, rx_frames);
     check(mac_reset_poisoned >= 8, "every MAC reset in mid-frame ended its frame poisoned");
+    $display("mac: marks taken %0d, lost %0d, out at the end %0d", marks_taken, marks_lost, mark_out);
+    check(marks_taken > 0 && marks_lost > 0, "marks were both taken and lost");
     $finish;
   endtask
 

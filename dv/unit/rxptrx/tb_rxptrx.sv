@@ -98,6 +98,8 @@ module tb_rxptrx;
   wire              sch_rxp_rst_done;
   logic             reply_done_q = 1'b0;
   logic             sch_rxp_rst_commit = 1'b0;
+  logic             mac_rxp_mark_taken = 1'b0;
+  logic             mac_rxp_mark_lost = 1'b0;
   wire  [     31:0] rxp_sch_rst_seq;
   wire              rxp_sch_rst_ack_en;
   wire  [     31:0] rxp_sch_rst_ack;
@@ -194,6 +196,8 @@ module tb_rxptrx;
       .sch_rxp_rst_ready   (sch_rxp_rst_ready),
       .sch_rxp_rst_done    (sch_rxp_rst_done),
       .sch_rxp_rst_commit  (sch_rxp_rst_commit),
+      .mac_rxp_mark_taken  (mac_rxp_mark_taken),
+      .mac_rxp_mark_lost   (mac_rxp_mark_lost),
       .rxp_sch_rst_seq     (rxp_sch_rst_seq),
       .rxp_sch_rst_ack_en  (rxp_sch_rst_ack_en),
       .rxp_sch_rst_ack     (rxp_sch_rst_ack),
@@ -1173,14 +1177,57 @@ module tb_rxptrx;
     end
   end
 
+  // Report the mark of a committed reply 0 to 5 cycles after its done, lost when asked, or
+  // taken while the reply is still granted in early mode
+  bit reply_early_taken = 0;
+  int reply_lost_pct = 0;
+  int reply_losses = 0;
+  bit mark_early_given = 0;
+  int mark_at = -1;
+  bit mark_lost = 0;
+  reply_t reply_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_rxp_mark_taken <= 1'b0;
+      mac_rxp_mark_lost <= 1'b0;
+      mark_early_given = 0;
+      mark_at = -1;
+    end else begin
+      mac_rxp_mark_taken <= 1'b0;
+      mac_rxp_mark_lost <= 1'b0;
+      if (sch_rxp_rst_done) begin
+        if (sch_rxp_rst_commit && !mark_early_given) begin
+          mark_at = cyc + int'($urandom % 6);
+          mark_lost = int'($urandom % 100) < reply_lost_pct;
+        end
+        mark_early_given = 0;
+      end else if (reply_early_taken && u_rxp.rxp_reply_granted_q && !mark_early_given) begin
+        mac_rxp_mark_taken <= 1'b1;
+        mark_early_given = 1;
+      end
+      if (mark_at >= 0 && mark_at <= cyc) begin
+        mac_rxp_mark_taken <= !mark_lost;
+        mac_rxp_mark_lost <= mark_lost;
+        mark_at = -1;
+      end
+    end
+  end
+
   // Check each reply at its grant, and count it once its frame is done whole
   always @(posedge clk) begin
+    if (rst_n && mac_rxp_mark_lost) begin
+      check(u_rxp.rxp_reply_sent_q, "a lost mark reports a reply that waits for it");
+      act_reply--;
+      reply_losses++;
+      exp_reply.push_front(reply_last);
+    end
     if (rst_n && rxp_sch_rst_valid && !rxp_sch_rst_wait) check(0, "an offered reply counts as waiting");
     if (rst_n && sch_rxp_rst_done) begin
       check(reply_sent.size() != 0, "reply done after a grant");
       if (reply_sent.size() != 0) begin
         if (sch_rxp_rst_commit) begin
-          void'(reply_sent.pop_front());
+          reply_last = reply_sent.pop_front();
           act_reply++;
         end else begin
           reply_aborts++;
@@ -1208,7 +1255,8 @@ module tb_rxptrx;
 
   task automatic wait_replies(string phase);
     int guard = 0;
-    while ((exp_reply.size() != 0 || reply_sent.size() != 0 || rxp_sch_rst_valid) && guard < 1000) begin
+    while ((exp_reply.size() != 0 || reply_sent.size() != 0 || rxp_sch_rst_valid || mark_at >= 0 ||
+            u_rxp.rxp_reply_sent_q) && guard < 1000) begin
       @(negedge clk);
       guard++;
     end
@@ -2063,6 +2111,7 @@ module tb_rxptrx;
       end
       repeat (20) @(negedge clk);
       reply_done_at_verdict = 1;
+      reply_early_taken = 1;
       reply_hold = 0;
       repeat (10) @(negedge clk);
       check(u_rxp.rxp_reply_granted_q && act_reply == replies_before, $sformatf(
@@ -2076,6 +2125,7 @@ module tb_rxptrx;
       send_bad(sg, ERR_UNMATCHED);
       repeat (10) @(negedge clk);
       reply_done_at_verdict = 0;
+      reply_early_taken = 0;
       reply_hold = 0;
       check(act_reply == replies_before + 1, "the head was done as the third segment was taken");
       wait_replies("phase 6 done cycle");
@@ -2094,6 +2144,23 @@ module tb_rxptrx;
       reply_abort_pct = 0;
       check(act_reply == replies_before + 16 && reply_aborts > 0, $sformatf(
             "16 replies sent whole after %0d aborts", reply_aborts));
+
+      // Replies that a MAC reset flushed are offered again and sent once, also when the line
+      // took beat 0 before the done
+      replies_before = act_reply;
+      reply_lost_pct = 40;
+      for (int i = 0; i < 16; i++) begin
+        sg = stranger(90 + i, 8'h02, 32'h9000_0000 + i, 32'd0, 0);
+        expect_reply(sg);
+        reply_early_taken = (i % 4) == 3;
+        send_bad(sg, ERR_UNMATCHED);
+        repeat (30) @(negedge clk);
+      end
+      wait_replies("phase 6 lost marks");
+      reply_lost_pct = 0;
+      reply_early_taken = 0;
+      check(act_reply == replies_before + 16 && reply_losses > 0, $sformatf(
+            "16 replies sent whole after %0d lost marks", reply_losses));
 
       // Back to back with prompt grants: every segment gets its own reply, and a short
       // frame behind one does not disturb its addresses

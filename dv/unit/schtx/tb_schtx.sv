@@ -51,6 +51,7 @@ module tb_schtx;
   logic          tx_mac_last;
   logic [   3:0] tx_mac_bytes;
   logic          tx_mac_abort;
+  logic          tx_mac_mark;
 
   // Settings
   logic [  47:0] cfg_mac_addr;
@@ -350,6 +351,7 @@ module tb_schtx;
           max_gap = cycle - last_beat_cycle - 1;
         end
         last_beat_cycle = cycle;
+        check(!tx_mac_mark || (!in_frame && !tx_mac_last), "a mark only on beat 0 of a frame of several beats");
         if (!in_frame) begin
           cur_frame.bytes.delete();
           cur_frame.first_cycle = cycle;
