@@ -262,8 +262,8 @@ tx_sch_done_ack      32    ack field the frame carried
 ==================== ===== ===================================================
 
 bk_tx to bk_sch, reject of a speculative staging frame: ``tx_sch_rej_valid``
-(one cycle, with the verdict) and ``tx_sch_rej_session`` (6). bk_sch counts it
-in ``SPEC_ABORTS``. bk_con to bk_sch: ``con_state`` (64 x 4), for the keepalive
+(one cycle, registered in the cycle after the verdict) and
+``tx_sch_rej_session`` (6). bk_sch counts it in ``SPEC_ABORTS``. bk_con to bk_sch: ``con_state`` (64 x 4), for the keepalive
 probe sent again.
 
 bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,

@@ -58,8 +58,8 @@ module bk_tx (
     input  wire          ing_tx_vrd_valid,
     input  wire          ing_tx_vrd_admit,
     output wire          tx_idle,
-    output wire          tx_sch_rej_valid,
-    output wire [   5:0] tx_sch_rej_session,
+    output reg           tx_sch_rej_valid,
+    output reg  [   5:0] tx_sch_rej_session,
     // frames to bk_mac
     output reg           tx_mac_valid,
     input  wire          mac_tx_ready,
@@ -705,9 +705,17 @@ module bk_tx (
   assign tx_idle = tx_run_q && !tx_head_valid && !tx_pay_valid && !tx_mac_valid &&
       (tx_read_state == RD_IDLE) && !tx_row_valid && !tx_vrd_wait_q && !tx_stg_drain_q;
 
-  // Tell bk_sch of a rejected staging frame, which it counts once whatever ended the frame
-  assign tx_sch_rej_valid = ing_tx_vrd_valid && !ing_tx_vrd_admit;
-  assign tx_sch_rej_session = tx_stg_session_q;
+  // Tell bk_sch of a rejected staging frame, which it counts once whatever ended the frame. The
+  // report leaves from a register a cycle after the verdict, so no input reaches it through gates.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_sch_rej_valid <= 1'b0;
+      tx_sch_rej_session <= 6'd0;
+    end else begin
+      tx_sch_rej_valid <= tx_vrd_kill;
+      tx_sch_rej_session <= tx_stg_session_q;
+    end
+  end
 
   // Report each frame once its last beat is taken
   wire tx_out_done = tx_mac_valid && mac_tx_ready && tx_mac_last;
