@@ -1171,7 +1171,10 @@ start flag is registered a cycle ahead, when the beat entering s1 is the beat
 of the last option byte and the walk is pending. That beat always follows the
 header beat that sets the pending flag, so the start falls on the same beat as
 a start decoded in s1. The walker sees the beat in s1 in its slot whether or
-not the beat is valid, which changes only bytes past the options. The station
+not the beat is valid, which changes only bytes past the options. The bytes of
+each step after the first are chosen by a one-hot select of the step and the
+option start's lane shift, registered with the step, because a single shift
+flag in front of the step's mux was the unit's worst path in unit synthesis. The station
 MAC address is compared as a beat enters s1. Frames
 with a bad MAC status, for another MAC address, or broadcast frames that are
 not ARP are dropped without a count. Every well-formed ARP frame goes to
@@ -1228,8 +1231,11 @@ into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
 verdict, while its TCP fields cannot. SEG.LEN is summed from the payload
 length and the SYN and FIN flags, and SEG.SEQ + SEG.LEN is added in the next
-cycle, both from TCP fields that have settled at least five cycles before the
-verdict, so that neither add is behind the verdict's checks.
+two cycles, the low 16 bits with their carry and then the high 16 bits. All
+three steps take TCP fields that have settled at least five cycles before the
+verdict, so that no add is behind the verdict's checks. The add took a single
+cycle until unit synthesis (``make synth-units``) showed it as bk_rxp's worst
+path between registers.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock

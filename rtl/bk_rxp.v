@@ -790,15 +790,17 @@ module bk_rxp (
 
   wire rxp_seg_ack_v = (rxp_flags_q & BK_TCP_ACK) != 8'd0;
   reg [31:0] rxp_seg_end_q;
-
+  reg [16:0] rxp_seg_end_low_q;
   reg [14:0] rxp_seg_len_q;
 
-  // Add SEG.SEQ and SEG.LEN two cycles ahead, off the verdict's path. The TCP fields settle
-  // at least five cycles before the verdict, and the next frame's land after it.
+  // Add SEG.SEQ and SEG.LEN in three steps ahead of the verdict: the length, the low half with
+  // its carry, then the high half. The TCP fields settle at least five cycles before the
+  // verdict, and the next frame's land after it.
   always @(posedge clk) begin
     rxp_seg_len_q <= {1'b0, rxp_pay_len_q} + {14'd0, (rxp_flags_q & BK_TCP_SYN) != 8'd0} +
                      {14'd0, (rxp_flags_q & BK_TCP_FIN) != 8'd0};
-    rxp_seg_end_q <= rxp_seq_q + {17'd0, rxp_seg_len_q};
+    rxp_seg_end_low_q <= {1'b0, rxp_seq_q[15:0]} + {2'b00, rxp_seg_len_q};
+    rxp_seg_end_q <= {rxp_seq_q[31:16] + {15'd0, rxp_seg_end_low_q[16]}, rxp_seg_end_low_q[15:0]};
   end
   wire [REPLY_W-1:0] rxp_reply_new_v = {
     rxp_reply_mac_q,

@@ -22,29 +22,27 @@ module bk_rxp_opt (
   `include "bk_rxp_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VIEW_BYTES = 43;
   localparam integer POS_W = 9;
   localparam integer STEP_BYTES = 11;
 
   reg rxp_opt_busy;
   reg [2:0] rxp_opt_step_q;
   reg [POS_W-1:0] rxp_opt_next_q;
-  reg rxp_opt_shift6_q;
+  reg [7:0] rxp_opt_later_sel_q;
   reg [5:0] rxp_opt_len_q;
 
   // Realign the captured beats so option byte 0 is byte 0 of the view, the
   // first step's bytes apart from those of the later steps
-  localparam integer LATER_BYTES = VIEW_BYTES - 8;
   wire [STEP_BYTES*8-1:0] rxp_opt_view_first = rxp_opt_shift6 ? rxp_opt_raw[80+:STEP_BYTES*8] :
                                                           rxp_opt_raw[48+:STEP_BYTES*8];
-  wire [LATER_BYTES*8-1:0] rxp_opt_view_later = rxp_opt_shift6_q ?
-      rxp_opt_raw[144+:LATER_BYTES*8] : rxp_opt_raw[112+:LATER_BYTES*8];
 
   // Fetch the bytes of the next step a cycle ahead. The port carries the
   // captured beats as they will stand after this edge, so the first step can
   // load while its last beat is still arriving. The start comes late, so the
   // first step and the step after the current one are decoded side by side
-  // and the start only picks between them.
+  // and the start only picks between them. The later step's bytes pass one
+  // AND-OR level under a one-hot select of step and shift, registered with the
+  // step, to keep a shift flag of high fanout off the walk.
   wire [2:0] rxp_opt_later_step = rxp_opt_step_q + 3'd1;
   reg [STEP_BYTES*8-1:0] rxp_opt_bytes_x[0:1];
   reg [STEP_BYTES*8-1:0] rxp_opt_bytes_q;
@@ -53,17 +51,16 @@ module bk_rxp_opt (
   wire [6:0] rxp_opt_room_diff = {1'b0, rxp_opt_len_q} - {1'b0, rxp_opt_later_step, 3'd0};
   reg [5:0] rxp_opt_room_x[0:1];
   reg [5:0] rxp_opt_room_q;
+  integer sel;
 
   always @* begin
     rxp_opt_bytes_x[0] = rxp_opt_view_first;
     rxp_opt_room_x[0]  = rxp_opt_len;
-    case (rxp_opt_later_step)
-      3'd1: rxp_opt_bytes_x[1] = rxp_opt_view_later[0+:STEP_BYTES*8];
-      3'd2: rxp_opt_bytes_x[1] = rxp_opt_view_later[64+:STEP_BYTES*8];
-      3'd3: rxp_opt_bytes_x[1] = rxp_opt_view_later[128+:STEP_BYTES*8];
-      3'd4: rxp_opt_bytes_x[1] = rxp_opt_view_later[192+:STEP_BYTES*8];
-      default: rxp_opt_bytes_x[1] = {STEP_BYTES * 8{1'b0}};
-    endcase
+    rxp_opt_bytes_x[1] = {STEP_BYTES * 8{1'b0}};
+    for (sel = 0; sel < 8; sel = sel + 1) begin
+      rxp_opt_bytes_x[1] = rxp_opt_bytes_x[1] |
+          ({STEP_BYTES * 8{rxp_opt_later_sel_q[sel]}} & rxp_opt_raw[112+32*(sel%2)+64*(sel/2)+:STEP_BYTES*8]);
+    end
     rxp_opt_room_x[1] = rxp_opt_room_diff[6] ? 6'd0 : rxp_opt_room_diff[5:0];
   end
 
@@ -280,7 +277,7 @@ module bk_rxp_opt (
       rxp_opt_busy <= 1'b0;
       rxp_opt_step_q <= 3'd0;
       rxp_opt_next_q <= {POS_W{1'b0}};
-      rxp_opt_shift6_q <= 1'b0;
+      rxp_opt_later_sel_q <= 8'b0000_0001;
       rxp_opt_len_q <= 6'd0;
       rxp_opt_mss <= 16'd0;
       rxp_opt_mss_ok <= 1'b0;
@@ -290,7 +287,7 @@ module bk_rxp_opt (
       rxp_opt_busy <= 1'b1;
       rxp_opt_step_q <= 3'd0;
       rxp_opt_next_q <= {POS_W{1'b0}};
-      rxp_opt_shift6_q <= rxp_opt_shift6;
+      rxp_opt_later_sel_q <= rxp_opt_shift6 ? 8'b0000_0010 : 8'b0000_0001;
       rxp_opt_len_q <= rxp_opt_len;
       rxp_opt_mss_ok <= 1'b0;
       rxp_opt_wscale_ok <= 1'b0;
@@ -300,6 +297,7 @@ module bk_rxp_opt (
       rxp_opt_wscale_ok <= 1'b0;
     end else if (rxp_opt_busy) begin
       rxp_opt_step_q <= rxp_opt_step_q + 3'd1;
+      rxp_opt_later_sel_q <= {rxp_opt_later_sel_q[5:0], 2'b00};
       rxp_opt_next_q <= rxp_opt_next_d;
       if (rxp_opt_stop_d || rxp_opt_step_q == 3'd4) begin
         rxp_opt_busy <= 1'b0;
