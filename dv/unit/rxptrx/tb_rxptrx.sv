@@ -1177,9 +1177,12 @@ module tb_rxptrx;
     end
   end
 
-  // Report the mark of a committed reply 0 to 5 cycles after its done, lost when asked, or
-  // taken while the reply is still granted in early mode
-  bit reply_early_taken = 0;
+  // Report the mark of a committed reply taken while the reply is still granted, as a line
+  // that takes beat 0 before the last beat is handed does, which keeps the queue's timing of
+  // the phases that fill it. In slow mode report it 0 to 5 cycles after the done instead, and
+  // lost when asked.
+  bit reply_early_taken = 1;
+  bit reply_mark_slow = 0;
   int reply_lost_pct = 0;
   int reply_losses = 0;
   bit mark_early_given = 0;
@@ -1202,7 +1205,8 @@ module tb_rxptrx;
           mark_lost = int'($urandom % 100) < reply_lost_pct;
         end
         mark_early_given = 0;
-      end else if (reply_early_taken && u_rxp.rxp_reply_granted_q && !mark_early_given) begin
+      end else if (reply_early_taken && !reply_mark_slow && u_rxp.rxp_reply_granted_q &&
+                   !mark_early_given) begin
         mac_rxp_mark_taken <= 1'b1;
         mark_early_given = 1;
       end
@@ -2111,7 +2115,6 @@ module tb_rxptrx;
       end
       repeat (20) @(negedge clk);
       reply_done_at_verdict = 1;
-      reply_early_taken = 1;
       reply_hold = 0;
       repeat (10) @(negedge clk);
       check(u_rxp.rxp_reply_granted_q && act_reply == replies_before, $sformatf(
@@ -2125,7 +2128,6 @@ module tb_rxptrx;
       send_bad(sg, ERR_UNMATCHED);
       repeat (10) @(negedge clk);
       reply_done_at_verdict = 0;
-      reply_early_taken = 0;
       reply_hold = 0;
       check(act_reply == replies_before + 1, "the head was done as the third segment was taken");
       wait_replies("phase 6 done cycle");
@@ -2152,13 +2154,13 @@ module tb_rxptrx;
       for (int i = 0; i < 16; i++) begin
         sg = stranger(90 + i, 8'h02, 32'h9000_0000 + i, 32'd0, 0);
         expect_reply(sg);
-        reply_early_taken = (i % 4) == 3;
+        reply_mark_slow = (i % 4) != 3;
         send_bad(sg, ERR_UNMATCHED);
         repeat (30) @(negedge clk);
       end
       wait_replies("phase 6 lost marks");
       reply_lost_pct = 0;
-      reply_early_taken = 0;
+      reply_mark_slow = 0;
       check(act_reply == replies_before + 16 && reply_losses > 0, $sformatf(
             "16 replies sent whole after %0d lost marks", reply_losses));
 
