@@ -498,8 +498,9 @@ once the MAC is up, also a RST that was waiting in the MAC and had not started
 on the 25GMII. A RST that had started on the 25GMII ends with a poisoned FCS
 like any frame cut by the reset and is not sent again, unless a retransmission
 aborts it while the engine still holds its later beats, in which case it is
-sent again once the MAC is up. A RST that started less than 5 ns before
-``mac_rst_n`` fell can be sent again after its cut copy.
+sent again once the MAC is up. A RST whose start character went out less
+than 2 ns before ``mac_rst_n`` fell, or after it, can be sent again after its
+cut copy.
 
 No RST is sent for a segment that fails a check before the match (see Errors),
 for a frame addressed to another IP address (counted in RX_UNMATCHED), or for

@@ -381,11 +381,12 @@ mac_rxp_mark_lost      1     a flush dropped the marked beat before that, so
                              nothing of the frame reached the line
 ====================== ===== =================================================
 
-The core side sees the MAC side's pops through the synchronized read pointer,
-which is the pointer of about one core cycle before ``mac_rst_n`` fell when the
-core side stops. A marked frame that the MAC started in the last two MAC
-cycles before the fall is therefore reported lost after a cut copy has gone
-out. A marked frame whose last beat comes with ``tx_mac_abort`` clears the mark
+The core side sees the MAC side's pops through the synchronized read pointer.
+When the core side stops, that pointer is the one sampled at the last core
+clock edge before ``mac_rst_n`` fell. The MAC side pops beat 0 at the edge
+that puts the start character on the line, so a marked frame whose start
+character went out less than one core cycle (1.74 ns) before the fall, or
+after it, is reported lost after a cut copy has gone out. A marked frame whose last beat comes with ``tx_mac_abort`` clears the mark
 without a report, because its done already has ``commit`` low.
 
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
