@@ -93,7 +93,7 @@ KNOWN_FAST     :=
 
 KNOWN_RECOVERY :=
 
-KNOWN_LINK     := rst-retx-abort rst-mac-reset-retx retx-behind-ack
+KNOWN_LINK     := rst-retx-abort retx-behind-ack
 
 KNOWN_SCALE    :=
 
