@@ -1210,8 +1210,8 @@ reply queue. It takes a segment in its verdict cycle when all of these hold:
 * the segment has no RST flag,
 * its source MAC has bit 0 of its first byte clear, and its source IP is not
   0.0.0.0, 255.255.255.255 or in 224.0.0.0/4,
-* the queue holds fewer than two RSTs, or its head is done with ``commit``
-  in the same cycle.
+* the queue holds fewer than two RSTs, or its head leaves in the same cycle.
+  A head that waits for the report of its mark is still held.
 
 A segment that finds the queue full is only counted. The head is offered to
 bk_sch and stays until its done event with ``commit`` high and the report
