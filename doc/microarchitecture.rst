@@ -262,8 +262,8 @@ tx_sch_done_ack      32    ack field the frame carried
 ==================== ===== ===================================================
 
 bk_tx to bk_sch, reject of a speculative staging frame: ``tx_sch_rej_valid``
-(one cycle, with the verdict) and ``tx_sch_rej_session`` (6). bk_sch counts it
-in ``SPEC_ABORTS``. bk_con to bk_sch: ``con_state`` (64 x 4), for the keepalive
+(one cycle, registered in the cycle after the verdict) and
+``tx_sch_rej_session`` (6). bk_sch counts it in ``SPEC_ABORTS``. bk_con to bk_sch: ``con_state`` (64 x 4), for the keepalive
 probe sent again.
 
 bk_sch to bk_rtx, commits: ``sch_rtx_commit_valid``, ``sch_rtx_commit_session``,
@@ -314,6 +314,7 @@ tx_mac_data         64    byte 0 in bits 7:0
 tx_mac_last         1
 tx_mac_bytes        4     valid bytes, 1 to 8, on the last beat (8 otherwise)
 tx_mac_abort        1     with the last beat: poison the FCS
+tx_mac_mark         1     with beat 0 of a RST for a segment of no session
 =================== ===== ====================================================
 
 Receive path
@@ -369,6 +370,25 @@ that bk_rxp drops it and MAC_RX_OVERFLOW counts it once. A frame that the core
 side cuts when its side of the handshake stops is closed with the overflow
 status but without an error pulse, to avoid counting the same frame twice.
 
+bk_mac to bk_rxp, the fate of a marked frame (valid only, core domain). bk_mac
+holds at most one mark, the FIFO position of a beat 0 written with
+``tx_mac_mark``, and reports it once:
+
+====================== ===== =================================================
+mac_rxp_mark_taken     1     the MAC side has popped the marked beat, so the
+                             frame is on the line, whole or cut
+mac_rxp_mark_lost      1     a flush dropped the marked beat before that, so
+                             nothing of the frame reached the line
+====================== ===== =================================================
+
+The core side sees the MAC side's pops through the synchronized read pointer.
+When the core side stops, that pointer is the one sampled at the last core
+clock edge before ``mac_rst_n`` fell. The MAC side pops beat 0 at the edge
+that puts the start character on the line, so a marked frame whose start
+character went out less than one core cycle (1.74 ns) before the fall, or
+after it, is reported lost after a cut copy has gone out. A marked frame whose last beat comes with ``tx_mac_abort`` clears the mark
+without a report, because its done already has ``commit`` low.
+
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
 receive ring from ``ptr``, which is 8-byte aligned.
 
@@ -402,12 +422,14 @@ bk_rxp to bk_sch and bk_tx, the RST for a segment that matches no session
 the flags into its grant, as for a control frame of bk_con, and bk_tx loads
 the addresses and ports in the grant cycle. The fields are held until the
 RST's done event. After a done with ``commit`` low, bk_rxp offers the same RST
-again.
+again. After a done with ``commit`` high, it keeps the RST until bk_mac reports
+the frame's mark, and offers it again when the mark was lost.
 
 ====================== ===== =================================================
 rxp_sch_rst_valid      1     a RST is waiting for its grant
 rxp_sch_rst_wait       1     a RST no grant covers is held, also the second
-                             one behind a granted RST
+                             one behind a granted RST or one that waits for
+                             its mark
 sch_rxp_rst_ready      1     the RST was granted, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
 sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
@@ -1090,7 +1112,10 @@ that was granted into bk_tx's next slot behind a new-data frame therefore
 never goes to the line ahead of the retransmission that preempts that frame.
 A RST that bk_mac cuts at a MAC reset while bk_tx still holds its later beats,
 and that a retransmission then aborts, has a done with ``commit`` low and is
-offered again once the MAC is up (R-35).
+offered again once the MAC is up (R-35). bk_tx marks beat 0 of every RST with
+``tx_mac_mark``, so a RST that a MAC reset flushes from the transmit FIFO
+before the line takes its beat 0 is reported lost by bk_mac and offered again
+by bk_rxp, also when its done had ``commit`` high.
 bk_sch passes the RST's done event to bk_rxp as ``sch_rxp_rst_done``.
 
 bk_tx builds the RST like a control frame of bk_con without payload, with the
@@ -1147,7 +1172,10 @@ start flag is registered a cycle ahead, when the beat entering s1 is the beat
 of the last option byte and the walk is pending. That beat always follows the
 header beat that sets the pending flag, so the start falls on the same beat as
 a start decoded in s1. The walker sees the beat in s1 in its slot whether or
-not the beat is valid, which changes only bytes past the options. The station
+not the beat is valid, which changes only bytes past the options. The bytes of
+each step after the first are chosen by a one-hot select of the step and the
+option start's lane shift, registered with the step, because a single shift
+flag in front of the step's mux was the unit's worst path in unit synthesis. The station
 MAC address is compared as a beat enters s1. Frames
 with a bad MAC status, for another MAC address, or broadcast frames that are
 not ARP are dropped without a count. Every well-formed ARP frame goes to
@@ -1182,12 +1210,19 @@ reply queue. It takes a segment in its verdict cycle when all of these hold:
 * the segment has no RST flag,
 * its source MAC has bit 0 of its first byte clear, and its source IP is not
   0.0.0.0, 255.255.255.255 or in 224.0.0.0/4,
-* the queue holds fewer than two RSTs, or its head is done with ``commit``
-  in the same cycle.
+* the queue holds fewer than two RSTs, or its head leaves in the same cycle.
+  A head that waits for the report of its mark is still held.
 
 A segment that finds the queue full is only counted. The head is offered to
-bk_sch and stays until its done event with ``commit`` high, so a RST that a
-retransmission aborts is offered again. The queue is built of three entries
+bk_sch and stays until its done event with ``commit`` high and the report
+``mac_rxp_mark_taken`` of its frame, so a RST that a retransmission aborts or
+a MAC reset flushes is offered again. Between the done and the report the
+head is not offered and counts as covered in ``rxp_sch_rst_wait``. A report
+that comes before the done, because the line took beat 0 while bk_tx still
+held later beats, is kept until the done. The head leaves once both are in,
+and it is offered again when the done has ``commit`` low or the report is
+``mac_rxp_mark_lost``. A second RST is therefore offered a few cycles later
+than the first one's done, once the line has taken the first one's beat 0. The queue is built of three entries
 with read and write pointers. A new RST goes to the entry at the write
 pointer, which is free even when the head leaves in the same cycle, so the
 done event reaches only the pointers and the count. Two segments back to back are both
@@ -1197,8 +1232,11 @@ into holding registers when the TCP header starts, because the next frame's
 Ethernet and IP fields can overwrite the parser's own registers before the
 verdict, while its TCP fields cannot. SEG.LEN is summed from the payload
 length and the SYN and FIN flags, and SEG.SEQ + SEG.LEN is added in the next
-cycle, both from TCP fields that have settled at least five cycles before the
-verdict, so that neither add is behind the verdict's checks.
+two cycles, the low 16 bits with their carry and then the high 16 bits. All
+three steps take TCP fields that have settled at least five cycles before the
+verdict, so that no add is behind the verdict's checks. The add took a single
+cycle until unit synthesis (``make synth-units``) showed it as bk_rxp's worst
+path between registers.
 
 The logic added for these RSTs was timed by synthesis of each unit alone
 (``make synth-units``, core runs at the slow corner). bk_tx meets the clock
