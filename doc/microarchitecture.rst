@@ -130,14 +130,18 @@ ing_ut_ack          1     one-cycle acknowledge
 ing_ut_rdata        11    entry read, with the acknowledge
 =================== ===== ====================================================
 
-bk_ing to bk_thr. A decision starts when an order's last beat has been
-accepted, and only in a cycle where ``thr_ing_slot`` is high. The check result
+bk_ing to bk_thr. bk_ing offers a decision on ``ing_thr_start`` once an
+order's last beat has been accepted, and holds the offer and ``ing_thr_user``
+until a cycle where ``thr_ing_slot`` is high. The decision starts in that
+cycle, so a start is ``ing_thr_start`` and ``thr_ing_slot`` together. The offer
+comes from registers alone, because a start that waited for the slot in the
+same cycle would be a path from a unit input to a unit output. The check result
 follows exactly ``BK_THR_CHK_DELAY`` cycles after the start, and the verdict
 exactly ``BK_THR_LATENCY`` cycles after it. Verdicts come in start order.
 
 =================== ===== ====================================================
 thr_ing_slot        1     a decision may start this cycle
-ing_thr_start       1     decision start
+ing_thr_start       1     decision offered, taken with thr_ing_slot
 ing_thr_user        14    user tag
 ing_thr_chk_valid   1     BK_THR_CHK_DELAY cycles after the start
 ing_thr_chk_ok      1     every bk_ing check passed; 0 charges nothing
@@ -197,8 +201,9 @@ rtx_ing_free_seq     32    una, or the start of a frame still reading if lower,
                            rounded down to its 32-byte row
 ==================== ===== ===================================================
 
-bk_ing to bk_bat, written orders. One event per order or session message when
-its last word is written, and per flush in stream order.
+bk_ing to bk_bat, written orders. One event per order or session message in
+the cycle after its last word is written, and per flush in stream order. The
+event is registered in bk_ing, so it never follows ``rtx_ing_wr_ready``.
 
 =================== ===== ====================================================
 ing_bat_valid       1
@@ -519,11 +524,21 @@ reservation, return, clear or init that lands on that session at the end of
 stage 2 forwarded, so the 64-session select is a cycle ahead of the add. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
-``ing_bat_valid`` rises in the cycle of the message's last write handshake,
-three cycles after the verdict when the write port is free. The rows of a
+``ing_bat_valid`` rises in the cycle after the message's last write handshake,
+four cycles after the verdict when the write port is free, and the message
+leaves the session's busy count one cycle later still, so bk_bat holds its
+batch before bk_con sees the session idle. The rows of a
 granted staging frame are read from the staging buffer ahead of the drain, and
 the buffer accepts no message into those rows until they have been read. Admission counters
-and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
+and error pulses fire when a message drains.
+
+The staging data RAM has one read port, shared by the drain and by staging
+frames, and a staging read takes it first. While the drain's stage 1 waits
+(the write port is busy, or the reject queue is full behind a held response
+stream), its row is copied from the RAM output into a register in the first
+cycle of the wait and taken from there. A staging read therefore never waits
+for the drain, and once bk_tx has the first beat of a staging frame its rows
+follow at the rate bk_tx takes them, whatever holds the drain. ``ing_vrx_rej_session_msg``
 marks the reject of a session message or a flush, which bk_vrx routes by
 session.
 
@@ -1405,7 +1420,7 @@ first beat to bk_mac                 bk_tx  15 to 16          6 to 7
 verdict (``thr_vrd_valid``)          bk_thr 12 to 13          12 to 13
 verdict at bk_tx                     bk_ing 14 to 15          13 to 14
 last row written to the partition    bk_ing 16 to 17          16 to 17
-close notice (``bat_sch_valid``)     bk_bat 19 to 20          19 to 20
+close notice (``bat_sch_valid``)     bk_bat 20 to 21          20 to 21
 ==================================== ====== ================= ================
 
 The worst cases are 16 core cycles with speculation off and 7 with speculation
@@ -1423,7 +1438,7 @@ from the grant itself, so the first beat reaches bk_mac one cycle after the
 grant, and it needs no read of bk_rtx. Its payload sum comes from bk_ing three
 cycles after the grant at the latest, well before the TCP checksum is needed,
 and its rows come from the staging buffer, whose read port serves them ahead of
-the drain. Beat 6, which holds the TCP checksum and the first payload bytes,
+the drain and never waits for it. Beat 6, which holds the TCP checksum and the first payload bytes,
 leaves seven cycles after the grant.
 
 The logic added for staging frames was timed by synthesis of each unit alone
