@@ -1475,8 +1475,15 @@ tx_idle             1     bk_tx holds no frame
 
 bk_ing requests a staging frame for an order (``tuser`` 0) or a session
 message when bk_ing holds no other message of its session from the check to
-the end of the drain. bk_sch grants it only when all of these hold in the
-cycle of the request:
+the end of the drain, and when the reject queue has a free entry for every
+message ahead of it in the drain (past its verdict, with its first row not yet
+out of the drain's output stage). Any of those messages may still end as a
+local reject, and a reject that finds the queue full holds the drain until
+bk_vrx takes one, which the user can put off for as long as it holds
+``m_rsp_tready`` low. Without this rule the venue could acknowledge the frame
+before its message is written into the partition. A message refused for this
+reason takes the partition route. bk_sch grants the request only when all of
+these hold in the cycle of the request:
 
 * the session's cutoff is 0 and bk_bat holds no open or unannounced batch of it,
 * rd is at the closed boundary, and the session has no granted or uncommitted
