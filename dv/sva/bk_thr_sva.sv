@@ -62,8 +62,9 @@ module bk_thr_sva (
   end
 
   // Slots
-  a_start_in_slot :
-  assert property (@(posedge clk) disable iff (thr_off) ing_thr_start |-> thr_ing_slot);
+  a_start_held :
+  assert property (@(posedge clk) disable iff (thr_off)
+      ing_thr_start && !thr_ing_slot |=> ing_thr_start && $stable(ing_thr_user));
   a_slot_pair :
   assert property (@(posedge clk) disable iff (thr_off) thr_ing_slot |=> !thr_ing_slot);
 
