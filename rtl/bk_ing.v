@@ -441,7 +441,9 @@ module bk_ing (
   wire [BK_ING_PTR_W-1:0] ing_free_ptr = ing_stg_busy_q ? ing_hold_q : ing_rp;
   wire [BK_ING_PTR_W-1:0] ing_used_next = ing_wp_next - ing_free_ptr;
 
-  assign ing_thr_start = ing_issue & ing_head_thr;
+  // Offer the head from registers and let bk_thr take it in its slot, so that no
+  // output of the unit follows thr_ing_slot
+  assign ing_thr_start = ing_head_v & !ing_issued_q & ing_head_thr;
   assign ing_thr_user  = ing_iq_user_q[ing_iq_rd_q];
 
   always @(posedge clk or negedge rst_n) begin
@@ -521,10 +523,11 @@ module bk_ing (
   reg ing_sg_s[4:BK_ING_CHK_STAGES];
 
   // Keep stage 1 fields
+  reg [5:0] ing_ses_s1;
   reg ing_bad_s1;
   reg [4:0] ing_type_s1;
   reg [5:0] ing_dest_s1;
-  reg [UT_W-1:0] ing_ut_s1;
+  reg [UT_W-1:6] ing_ut_s1;
 
   // Keep reservation state per session
   reg [BK_ING_RESV_W-1:0] ing_resv_q[0:BK_SESSIONS-1];
@@ -532,7 +535,6 @@ module bk_ing (
 
   // Select session, profile and queue state in stage 1
   wire ing_order_s1 = ing_kind_s[1] == BK_IN_ORDER;
-  wire [5:0] ing_ses_s1 = ing_order_s1 ? ing_ut_s1[5:0] : ing_dest_s1;
   wire ing_hasses_s1 = ing_order_s1 ? (ing_hdr_s[1] & ing_ut_s1[10]) :
       (ing_kind_s[1] != BK_IN_RESERVED);
   wire [BK_PROFILE_W-1:0] ing_prof_s1 = ing_order_s1 ? ing_ut_s1[9:6] :
@@ -731,7 +733,8 @@ module bk_ing (
       ing_bad_s1    <= 1'b0;
       ing_type_s1   <= 5'd0;
       ing_dest_s1   <= 6'd0;
-      ing_ut_s1     <= {UT_W{1'b0}};
+      ing_ses_s1    <= 6'd0;
+      ing_ut_s1     <= {(UT_W - 6) {1'b0}};
       ing_bad_s2    <= 1'b0;
       ing_type_s2   <= 5'd0;
       ing_uten_s2   <= 1'b0;
@@ -769,7 +772,10 @@ module bk_ing (
       ing_bad_s1     <= ing_iq_bad_q[ing_iq_rd_q];
       ing_type_s1    <= ing_iq_type_q[ing_iq_rd_q];
       ing_dest_s1    <= ing_iq_dest_q[ing_iq_rd_q];
-      ing_ut_s1      <= ing_head_ut;
+      // Select the session as stage 1 loads, so that its 64-way selects start from a register
+      ing_ses_s1     <= (ing_iq_kind_q[ing_iq_rd_q] == BK_IN_ORDER) ? ing_head_ut[5:0] :
+                        ing_iq_dest_q[ing_iq_rd_q];
+      ing_ut_s1      <= ing_head_ut[UT_W-1:6];
       ing_slot_s1    <= ing_iq_rd_q;
 
       // Fold the message sum, which is filed at least four cycles after the last beat.
@@ -892,20 +898,30 @@ module bk_ing (
       ing_hasses_s[V] & !ing_sg_s[V] &
       (ing_busy_q[ing_ses_s[V]] == {{(BK_ING_BUSY_W - 1) {1'b0}}, 1'b1});
 
+  // Request only while the reject queue can take every message ahead in the drain,
+  // so that a held response stream never keeps the message out of its partition
+  // after its frame has gone out
   reg ing_stg_wait_q;
-  wire ing_req_late = ing_late_sv & !ing_stg_busy_q;
-  assign ing_req_spec = ing_spec_s1 & !ing_stg_busy_q & !ing_req_late;
+  wire ing_drn_rej_room;
+  wire ing_req_late = ing_late_sv & !ing_stg_busy_q & ing_drn_rej_room;
+  assign ing_req_spec = ing_spec_s1 & !ing_stg_busy_q & !ing_req_late & ing_drn_rej_room;
   wire ing_req = ing_req_late | ing_req_spec;
 
   // A message whose staging frame may go out on its admit is written whatever happens after
   // the verdict, so that the frame and the partition agree
   assign ing_final_sv = ing_vrd_admit & !ing_stale_sv & (ing_req_late | ing_sg_s[V]);
 
-  // Hold the first row of the message, which the drain may already have passed
+  // Hold the first row of the message, which the drain may already have passed.
+  // Form the hold for both requests and select it last, because the late request
+  // settles after the generation check.
   wire [BK_ING_ROW_W-1:0] ing_req_row = ing_req_late ? ing_start_s[V] : ing_start_s[1];
-  wire [BK_ING_ROW_W-1:0] ing_behind = ing_rp[BK_ING_ROW_W-1:0] - ing_req_row;
-  wire [BK_ING_PTR_W-1:0] ing_req_hold = (ing_behind < 7'd16) ?
-      ing_rp - {1'b0, ing_behind} : ing_rp;
+  wire [BK_ING_ROW_W-1:0] ing_behind_sv = ing_rp[BK_ING_ROW_W-1:0] - ing_start_s[V];
+  wire [BK_ING_ROW_W-1:0] ing_behind_s1 = ing_rp[BK_ING_ROW_W-1:0] - ing_start_s[1];
+  wire [BK_ING_PTR_W-1:0] ing_hold_sv = (ing_behind_sv < 7'd16) ?
+      ing_rp - {1'b0, ing_behind_sv} : ing_rp;
+  wire [BK_ING_PTR_W-1:0] ing_hold_s1 = (ing_behind_s1 < 7'd16) ?
+      ing_rp - {1'b0, ing_behind_s1} : ing_rp;
+  wire [BK_ING_PTR_W-1:0] ing_req_hold = ing_req_late ? ing_hold_sv : ing_hold_s1;
 
   // Read the granted frame's rows ahead of the drain
   reg [BK_ING_BEAT_W-1:0] ing_stg_left_q;
@@ -920,12 +936,11 @@ module bk_ing (
   reg ing_ob_wr_q;
   reg ing_ob_rd_q;
   reg [1:0] ing_ob_cnt_q;
-  wire ing_drn_p1_stall;
   wire ing_ob_pop = ing_tx_row_valid & tx_ing_row_ready;
   wire [1:0] ing_ob_claim = ing_ob_cnt_q + {1'b0, ing_stg_rd_q};
 
   assign ing_stg_rd = ing_stg_run_q & (ing_stg_left_q != {BK_ING_BEAT_W{1'b0}}) &
-      (ing_ob_claim < 2'd2) & !ing_drn_p1_stall;
+      (ing_ob_claim < 2'd2);
   assign ing_tx_row_valid = ing_ob_cnt_q != 2'd0;
   assign ing_tx_row_data = ing_ob_data_q[ing_ob_rd_q];
   assign ing_tx_row_last = ing_ob_last_q[ing_ob_rd_q];
@@ -1043,7 +1058,7 @@ module bk_ing (
       .ing_rp                  (ing_rp),
       .ing_drn_rd_en           (ing_drn_rd_en),
       .ing_drn_hold            (ing_stg_rd),
-      .ing_drn_p1_stall        (ing_drn_p1_stall),
+      .ing_drn_rej_room        (ing_drn_rej_room),
       .ing_drn_rd_addr         (ing_drn_rd_addr),
       .ing_drn_row             (ing_drn_row),
       .ing_drn_meta            (ing_drn_meta),

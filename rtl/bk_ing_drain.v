@@ -9,7 +9,7 @@ module bk_ing_drain (
     output wire [  7:0] ing_rp,
     output wire         ing_drn_rd_en,
     input  wire         ing_drn_hold,
-    output wire         ing_drn_p1_stall,
+    output reg          ing_drn_rej_room,
     output wire [  6:0] ing_drn_rd_addr,
     input  wire [255:0] ing_drn_row,
     input  wire [ 29:0] ing_drn_meta,
@@ -28,10 +28,10 @@ module bk_ing_drain (
     output reg  [  2:0] ing_rtx_wr_words,
     output reg  [255:0] ing_rtx_wr_data,
     output wire         ing_bat_valid,
-    output wire [  5:0] ing_bat_session,
-    output wire         ing_bat_flush,
-    output wire [  8:0] ing_bat_len,
-    output wire [ 63:0] ing_bat_arrival_ns,
+    output reg  [  5:0] ing_bat_session,
+    output reg          ing_bat_flush,
+    output reg  [  8:0] ing_bat_len,
+    output reg  [ 63:0] ing_bat_arrival_ns,
     output wire         ing_vrx_rej_valid,
     input  wire         vrx_ing_rej_ready,
     output wire [ 13:0] ing_vrx_rej_user,
@@ -87,8 +87,24 @@ module bk_ing_drain (
   reg                      ing_v_p1;
   reg                      ing_byp_p1;
 
-  // The row in the RAM output must stay there while stage 2 cannot take it
-  assign ing_drn_p1_stall = ing_v_p1 & !ing_adv;
+  // Copy the data row out of the RAM while stage 1 waits. A staging-frame read may
+  // then take the shared data port at once, so its rows never wait for the drain.
+  reg                      ing_kept_q;
+  reg  [  BK_STREAM_W-1:0] ing_keep_q;
+  wire [  BK_STREAM_W-1:0] ing_row_p1 = ing_kept_q ? ing_keep_q : ing_drn_row;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_kept_q <= 1'b0;
+      ing_keep_q <= {BK_STREAM_W{1'b0}};
+    end else begin
+      ing_kept_q <= ing_v_p1 & !ing_adv;
+      if (!ing_kept_q) begin
+        ing_keep_q <= ing_drn_row;
+      end
+    end
+  end
+
   reg  [BK_ING_META_W-1:0] ing_bmeta_q;
   wire [BK_ING_META_W-1:0] ing_meta_in = ing_byp_p1 ? ing_bmeta_q : ing_drn_meta;
   reg  [BK_ING_BEAT_W-1:0] ing_rem_q;
@@ -139,7 +155,7 @@ module bk_ing_drain (
       ing_last_p2  <= ing_rem_p1 == {BK_ING_BEAT_W{1'b0}};
       ing_meta_p2  <= ing_meta_p1;
       ing_arr_p2   <= ing_arr_p1;
-      ing_row_p2   <= ing_drn_row;
+      ing_row_p2   <= ing_row_p1;
     end
   end
 
@@ -160,13 +176,19 @@ module bk_ing_drain (
   wire ing_admit_p2 = ing_admit_m & !ing_stale_p2;
   wire [3:0] ing_rsn_p2 = ing_stale_p2 ? BK_RSN_SESSION_CLOSED : ing_rsn_m;
   wire ing_wr_p2 = ing_admit_p2 & !ing_flush_m;
+
+  // Advance the write offset for an admitted row before the generation check, to keep
+  // con_gen off the offset path. A row that fails the check belongs to a closed session,
+  // which writes nothing more until its init clears the offset, and a staging-frame
+  // message, written after a close, is never behind another message of its session.
+  wire ing_woff_move_p2 = ing_admit_m & !ing_flush_m;
   wire ing_rej_p2 = !ing_admit_p2 & ing_start_p2;
 
   // Place the row at the session's write offset
   reg [BK_ING_WOFF_W-1:0] ing_woff_q[0:BK_SESSIONS-1];
-  wire [BK_ING_WOFF_W-1:0] ing_woff_p2 = ing_woff_q[ing_ses_m];
-  wire [    BK_PART_BASE_W-1:0] ing_base_p2 = cfg_ses_part_base[ing_ses_m*BK_PART_BASE_W+:BK_PART_BASE_W];
-  wire [    BK_PART_SIZE_W-1:0] ing_size_p2 = cfg_ses_part_size[ing_ses_m*BK_PART_SIZE_W+:BK_PART_SIZE_W];
+  reg  [BK_ING_WOFF_W-1:0] ing_woff_p2;
+  reg  [BK_PART_BASE_W-1:0] ing_base_p2;
+  reg  [BK_PART_SIZE_W-1:0] ing_size_p2;
   wire [5:0] ing_unit_p2 = ing_base_p2 + ing_woff_p2[17:12];
   wire [6:0] ing_unit1_p2 = {1'b0, ing_woff_p2[17:12]} + 7'd1;
   wire [BK_RTX_ROW_W-1:0] ing_row_abs_p2 = {ing_unit_p2, ing_woff_p2[11:5]};
@@ -178,6 +200,30 @@ module bk_ing_drain (
   wire [BK_ING_WOFF_W-1:0] ing_wsum_p2 = ing_woff_p2 + {13'd0, ing_words_p2, 3'd0};
   wire [     BK_ING_WOFF_W-1:0] ing_wnext_p2 = (ing_wsum_p2[18:12] == ing_size_p2) ?
       {7'd0, ing_wsum_p2[11:0]} : ing_wsum_p2;
+
+  // Select the session's offset and partition as the row enters stage 2, so that
+  // the offset update starts from a register. The offset written by the row ahead
+  // and the clear of an init are forwarded, which keeps ing_woff_p2 equal to the
+  // stored offset of the stage 2 session in every cycle.
+  wire [5:0] ing_ses_p1 = ing_meta_p1[BK_ING_META_SES+:6];
+  wire ing_wfwd_p1 = ing_v_p2 & ing_woff_move_p2 & (ing_ses_m == ing_ses_p1);
+  wire ing_init_p1 = con_init_valid & (con_init_session == ing_ses_p1);
+  wire ing_init_p2 = con_init_valid & (con_init_session == ing_ses_m);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_woff_p2 <= {BK_ING_WOFF_W{1'b0}};
+      ing_base_p2 <= {BK_PART_BASE_W{1'b0}};
+      ing_size_p2 <= {BK_PART_SIZE_W{1'b0}};
+    end else if (ing_adv) begin
+      ing_woff_p2 <= ing_init_p1 ? {BK_ING_WOFF_W{1'b0}} :
+                     ing_wfwd_p1 ? ing_wnext_p2 : ing_woff_q[ing_ses_p1];
+      ing_base_p2 <= cfg_ses_part_base[ing_ses_p1*BK_PART_BASE_W+:BK_PART_BASE_W];
+      ing_size_p2 <= cfg_ses_part_size[ing_ses_p1*BK_PART_SIZE_W+:BK_PART_SIZE_W];
+    end else if (ing_init_p2) begin
+      ing_woff_p2 <= {BK_ING_WOFF_W{1'b0}};
+    end
+  end
 
   // Take reject fields from the header row
   wire [63:0] ing_coid_p2 = ing_hdr_m ? ing_row_p2[BK_MSG_COID_LSB+:64] : 64'd0;
@@ -192,6 +238,7 @@ module bk_ing_drain (
   };
 
   // Register stage 3
+  reg ing_start_p3;
   reg ing_last_p3;
   reg ing_admit_p3;
   reg ing_flush_p3;
@@ -209,6 +256,7 @@ module bk_ing_drain (
       ing_v_p3            <= 1'b0;
       ing_wr_p3           <= 1'b0;
       ing_rej_p3          <= 1'b0;
+      ing_start_p3        <= 1'b0;
       ing_last_p3         <= 1'b0;
       ing_admit_p3        <= 1'b0;
       ing_flush_p3        <= 1'b0;
@@ -235,6 +283,7 @@ module bk_ing_drain (
           end
           ing_wr_p3           <= ing_wr_p2;
           ing_rej_p3          <= ing_rej_p2;
+          ing_start_p3        <= ing_start_p2;
           ing_last_p3         <= ing_last_p2;
           ing_admit_p3        <= ing_admit_p2;
           ing_flush_p3        <= ing_flush_m;
@@ -249,7 +298,7 @@ module bk_ing_drain (
           ing_rtx_wr_lane     <= ing_woff_p2[4:3];
           ing_rtx_wr_words    <= ing_words_p2;
           ing_rtx_wr_data     <= ing_row_p2;
-          if (ing_wr_p2) begin
+          if (ing_woff_move_p2) begin
             ing_woff_q[ing_ses_m] <= ing_wnext_p2;
           end
         end
@@ -262,16 +311,37 @@ module bk_ing_drain (
 
   // Report a message when its last row leaves
   wire ing_end_p3 = ing_done_p3 & ing_last_p3;
+  reg  ing_end_p4;
+  reg  ing_admit_p4;
+  reg  ing_hasses_p4;
 
-  assign ing_cnt_amount     = 14'd1;
+  assign ing_cnt_amount = 14'd1;
 
-  // Send the event with the last write's handshake, so valid follows rtx_ing_wr_ready.
-  // bk_bat registers it before acting on it.
-  assign ing_bat_valid      = ing_end_p3 & ing_admit_p3;
-  assign ing_bat_session    = ing_rtx_wr_session;
-  assign ing_bat_flush      = ing_flush_p3;
-  assign ing_bat_len        = ing_flush_p3 ? 9'd0 : ing_len_p3;
-  assign ing_bat_arrival_ns = ing_arr_p3;
+  // Send the written-message event in the cycle after the last write's handshake,
+  // so that no output of the unit follows rtx_ing_wr_ready
+  assign ing_bat_valid  = ing_end_p4 & ing_admit_p4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_end_p4         <= 1'b0;
+      ing_admit_p4       <= 1'b0;
+      ing_hasses_p4      <= 1'b0;
+      ing_bat_session    <= 6'd0;
+      ing_bat_flush      <= 1'b0;
+      ing_bat_len        <= 9'd0;
+      ing_bat_arrival_ns <= 64'd0;
+    end else begin
+      ing_end_p4 <= ing_end_p3;
+      if (ing_end_p3) begin
+        ing_admit_p4       <= ing_admit_p3;
+        ing_hasses_p4      <= ing_hasses_p3;
+        ing_bat_session    <= ing_rtx_wr_session;
+        ing_bat_flush      <= ing_flush_p3;
+        ing_bat_len        <= ing_flush_p3 ? 9'd0 : ing_len_p3;
+        ing_bat_arrival_ns <= ing_arr_p3;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,8 +360,9 @@ module bk_ing_drain (
       ing_err_in_malformed <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_MALFORMED);
       ing_err_in_user_disabled <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_USER_DISABLED);
       ing_err_in_session_down <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_SESSION_DOWN);
-      ing_done_valid <= ing_end_p3 & ing_hasses_p3;
-      ing_done_session <= ing_rtx_wr_session;
+      // Clear the busy count a cycle after the event, so bk_bat holds the batch first
+      ing_done_valid <= ing_end_p4 & ing_hasses_p4;
+      ing_done_session <= ing_bat_session;
       case (ing_rsn_p3)
         BK_RSN_QUEUE_FULL:     ing_cnt_id <= BK_CNT_REJ_QUEUE;
         BK_RSN_USER_RATE:      ing_cnt_id <= BK_CNT_REJ_USER_RATE;
@@ -318,6 +389,27 @@ module bk_ing_drain (
   assign ing_vrx_rej_session     = ing_rq_head[13:8];
   assign ing_vrx_rej_type        = ing_rq_head[7:0];
 
+  // Count messages past their verdict whose first row has not left stage 3, any
+  // of which may still need a reject entry. While they all fit in the free entries
+  // the drain cannot wait on the response stream before it reaches the next message.
+  reg [BK_ING_PTR_W-1:0] ing_ahead_q;
+  wire ing_first_out = ing_done_p3 & ing_start_p3;
+  wire [BK_ING_PTR_W-1:0] ing_ahead_next = ing_ahead_q +
+      {{(BK_ING_PTR_W - 1) {1'b0}}, ing_byp_valid} - {{(BK_ING_PTR_W - 1) {1'b0}}, ing_first_out};
+  wire [BK_ING_REJ_PTR_W:0] ing_rq_cnt_next = ing_rq_cnt_q +
+      {{BK_ING_REJ_PTR_W{1'b0}}, ing_rq_push} - {{BK_ING_REJ_PTR_W{1'b0}}, ing_rq_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ahead_q      <= {BK_ING_PTR_W{1'b0}};
+      ing_drn_rej_room <= 1'b1;
+    end else begin
+      ing_ahead_q      <= ing_ahead_next;
+      ing_drn_rej_room <= ({1'b0, ing_ahead_next} + {{(BK_ING_PTR_W - BK_ING_REJ_PTR_W) {1'b0}},
+          ing_rq_cnt_next}) <= BK_ING_REJ_DEPTH[BK_ING_PTR_W:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < BK_ING_REJ_DEPTH; i = i + 1) begin
@@ -334,8 +426,7 @@ module bk_ing_drain (
       if (ing_rq_pop) begin
         ing_rq_rd_q <= ing_rq_rd_q + 1'b1;
       end
-      ing_rq_cnt_q <= ing_rq_cnt_q + {{BK_ING_REJ_PTR_W{1'b0}}, ing_rq_push} -
-          {{BK_ING_REJ_PTR_W{1'b0}}, ing_rq_pop};
+      ing_rq_cnt_q <= ing_rq_cnt_next;
     end
   end
 

@@ -46,7 +46,17 @@ module bk_ing_sva (
     input logic [360:0] ing_pipe_q,
     input logic [360:0] ing_skid_q,
     input logic [ 19:0] ing_resv_rd_s3,
-    input logic [ 19:0] ing_resv_s3_now
+    input logic [ 19:0] ing_resv_s3_now,
+    input logic         ing_tx_row_valid,
+    input logic         tx_ing_row_ready,
+    input logic         ing_tx_row_last,
+    input logic         ing_drn_wr_p2,
+    input logic [ 18:0] ing_drn_woff_p2,
+    input logic [ 18:0] ing_drn_woff_now,
+    input logic [  5:0] ing_drn_base_p2,
+    input logic [  5:0] ing_drn_base_now,
+    input logic [  6:0] ing_drn_size_p2,
+    input logic [  6:0] ing_drn_size_now
 );
 
   `include "bk_defs.vh"
@@ -113,23 +123,27 @@ module bk_ing_sva (
   a_held :
   assert property (ing_chk_v_s2 |-> !ing_held_neg_s2);
 
-  // Start decisions in slots, one every two cycles
-  a_start_slot :
-  assert property (ing_thr_start |-> thr_ing_slot);
+  // Keep an offered decision until its slot, and start one every two cycles
+  wire ing_thr_take = ing_thr_start && thr_ing_slot;
+
+  a_start_hold :
+  assert property (ing_thr_start && !thr_ing_slot |=> ing_thr_start && $stable(ing_thr_user));
+  a_start_issue :
+  assert property (ing_thr_take |-> ing_issue);
   a_issue_rate :
   assert property (ing_issued_q |-> !ing_issue);
 
   // Check result and verdict follow at fixed delays, in start order
   a_chk_delay :
-  assert property (ing_thr_start |-> ##BK_THR_CHK_DELAY ing_thr_chk_valid);
+  assert property (ing_thr_take |-> ##BK_THR_CHK_DELAY ing_thr_chk_valid);
   a_chk_only :
-  assert property (ing_thr_chk_valid |-> $past(ing_thr_start, BK_THR_CHK_DELAY));
+  assert property (ing_thr_chk_valid |-> $past(ing_thr_take, BK_THR_CHK_DELAY));
   a_vrd_delay :
-  assert property (ing_thr_start |-> ##BK_THR_LATENCY thr_vrd_valid && thr_vrd_user == $past(
+  assert property (ing_thr_take |-> ##BK_THR_LATENCY thr_vrd_valid && thr_vrd_user == $past(
       ing_thr_user, BK_THR_LATENCY
   ));
   a_vrd_only :
-  assert property (thr_vrd_valid |-> $past(ing_thr_start, BK_THR_LATENCY));
+  assert property (thr_vrd_valid |-> $past(ing_thr_take, BK_THR_LATENCY));
   a_vrd_session :
   assert property (thr_vrd_valid |-> thr_vrd_session == $past(
       ing_thr_chk_session, BK_THR_LATENCY - BK_THR_CHK_DELAY
@@ -157,6 +171,19 @@ module bk_ing_sva (
   a_resv_ahead :
   assert property (ing_resv_rd_s3 == ing_resv_s3_now);
 
+  // Follow each staging row taken by bk_tx with the next within three cycles,
+  // whatever holds the drain
+  a_stg_follow :
+  assert property (ing_tx_row_valid && tx_ing_row_ready && !ing_tx_row_last |->
+                   ##[1:3] ing_tx_row_valid);
+
+  // The drain's stage 2 holds its session's write offset, and the partition of a row it writes, as they stand
+  a_drn_woff :
+  assert property (ing_drn_woff_p2 == ing_drn_woff_now);
+  a_drn_part :
+  assert property (ing_drn_wr_p2 |-> ing_drn_base_p2 == ing_drn_base_now &&
+                   ing_drn_size_p2 == ing_drn_size_now);
+
   // Refuse transfers in reset
   a_reset_ready :
   assert property (@(posedge clk) !rst_n |-> !s_ord_tready);
@@ -169,5 +196,12 @@ bind bk_ing bk_ing_sva u_bk_ing_sva (
     .ing_vrd_start(ing_start_s[V]),
     .ing_held_neg_s2(ing_held_s2[19]),
     .ing_resv_s3_now(ing_resv_q[ing_ses_s[3]]),
+    .ing_drn_wr_p2(u_drain.ing_v_p2 && u_drain.ing_wr_p2),
+    .ing_drn_woff_p2(u_drain.ing_woff_p2),
+    .ing_drn_woff_now(u_drain.ing_woff_q[u_drain.ing_ses_m]),
+    .ing_drn_base_p2(u_drain.ing_base_p2),
+    .ing_drn_base_now(cfg_ses_part_base[u_drain.ing_ses_m*6+:6]),
+    .ing_drn_size_p2(u_drain.ing_size_p2),
+    .ing_drn_size_now(cfg_ses_part_size[u_drain.ing_ses_m*7+:7]),
     .*
 );
