@@ -102,7 +102,7 @@ KNOWN_PREEMPT  := preempt-ack preempt-syn preempt-fin preempt-rst preempt-arp-re
 
 KNOWN_SETTINGS :=
 
-KNOWN_SEND     := delack-under-load staging-rsp-held retx-own-data
+KNOWN_SEND     := delack-under-load retx-own-data
 
 KNOWN_CONN     :=
 
