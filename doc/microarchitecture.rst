@@ -530,7 +530,9 @@ leaves the session's busy count one cycle later still, so bk_bat holds its
 batch before bk_con sees the session idle. The rows of a
 granted staging frame are read from the staging buffer ahead of the drain, and
 the buffer accepts no message into those rows until they have been read. Admission counters
-and error pulses fire when a message drains.
+and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
+marks the reject of a session message or a flush, which bk_vrx routes by
+session.
 
 The staging data RAM has one read port, shared by the drain and by staging
 frames, and a staging read takes it first. While the drain's stage 1 waits
@@ -538,9 +540,33 @@ frames, and a staging read takes it first. While the drain's stage 1 waits
 stream), its row is copied from the RAM output into a register in the first
 cycle of the wait and taken from there. A staging read therefore never waits
 for the drain, and once bk_tx has the first beat of a staging frame its rows
-follow at the rate bk_tx takes them, whatever holds the drain. ``ing_vrx_rej_session_msg``
-marks the reject of a session message or a flush, which bk_vrx routes by
-session.
+follow at the rate bk_tx takes them, whatever holds the drain.
+
+No output of bk_ing follows a unit input in the same cycle. Besides the
+registered event and decision offer above, the drain selects a row's write
+offset and partition as the row enters stage 2, with the offset written by the
+row ahead and the clear of an init forwarded, and stage 1 registers the
+message's session as it loads, so no cycle is added. The write offset advances
+for every admitted row ahead of the second generation check. A row that fails
+that check belongs to a closed session, whose next init clears the offset, and
+a staging-frame message, which is written after a close, never has another
+message of its session ahead of it. The figures of ``make synth-units`` for
+bk_ing were these:
+
+========= ========================= ============ ============
+Run       Slack                     Before (ps)  After (ps)
+========= ========================= ============ ============
+ports     between registers         -48.1        -7.0
+ports     from inputs               -295.0       -208.2
+ports     to outputs                -295.0       +54.4
+ports     from an input to output   -295.0       none
+core      between registers         +64.8        +47.7
+========= ========================= ============ ============
+
+The worst path between registers in the ports run is the queue-limit select
+of stage 1 (``ing_ses_s1`` to ``ing_efflim_s2``), and the worst from an input
+runs from ``con_gen`` through the generation check at the verdict to the
+staging hold pointer.
 
 bk_thr
 ~~~~~~
