@@ -201,9 +201,8 @@ rtx_ing_free_seq     32    una, or the start of a frame still reading if lower,
                            rounded down to its 32-byte row
 ==================== ===== ===================================================
 
-bk_ing to bk_bat, written orders. One event per order or session message in
-the cycle after its last word is written, and per flush in stream order. The
-event is registered in bk_ing, so it never follows ``rtx_ing_wr_ready``.
+bk_ing to bk_bat, written orders. One event per order or session message when
+its last word is written, and per flush in stream order.
 
 =================== ===== ====================================================
 ing_bat_valid       1
@@ -524,10 +523,8 @@ reservation, return, clear or init that lands on that session at the end of
 stage 2 forwarded, so the 64-session select is a cycle ahead of the add. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
-``ing_bat_valid`` rises in the cycle after the message's last write handshake,
-four cycles after the verdict when the write port is free, and the message
-leaves the session's busy count one cycle later still, so bk_bat holds its
-batch before bk_con sees the session idle. The rows of a
+``ing_bat_valid`` rises in the cycle of the message's last write handshake,
+three cycles after the verdict when the write port is free. The rows of a
 granted staging frame are read from the staging buffer ahead of the drain, and
 the buffer accepts no message into those rows until they have been read. Admission counters
 and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
@@ -542,11 +539,21 @@ cycle of the wait and taken from there. A staging read therefore never waits
 for the drain, and once bk_tx has the first beat of a staging frame its rows
 follow at the rate bk_tx takes them, whatever holds the drain.
 
-No output of bk_ing follows a unit input in the same cycle. Besides the
-registered event and decision offer above, the drain selects a row's write
-offset and partition as the row enters stage 2, with the offset written by the
-row ahead and the clear of an init forwarded, and stage 1 registers the
-message's session as it loads, so no cycle is added. The write offset advances
+The decision offer comes from registers, so ``ing_thr_start`` does not follow
+``thr_ing_slot``. ``ing_bat_valid`` follows ``rtx_ing_wr_ready`` in the cycle
+of the handshake, and it is the one path from an input to an output in
+bk_ing. Registering the event in bk_ing would put a second cycle before a
+batch closes by size, count or flush message, on top of the register at
+bk_bat's input, and the early frames cannot spare that cycle
+(``early-emit-mss``, ``early-emit-count`` and ``early-emit-flush`` then start
+their batches up to 38.3 ns after the deadline, against a bound of 37 ns).
+The path can go once bk_bat takes a registered event without a register of
+its own.
+
+The drain selects a row's write offset and partition as the row enters stage
+2, with the offset written by the row ahead and the clear of an init
+forwarded, and stage 1 registers the message's session as it loads, so no
+cycle is added. The write offset advances
 for every admitted row ahead of the second generation check. A row that fails
 that check belongs to a closed session, whose next init clears the offset, and
 a staging-frame message, which is written after a close, never has another
@@ -1446,7 +1453,7 @@ first beat to bk_mac                 bk_tx  15 to 16          6 to 7
 verdict (``thr_vrd_valid``)          bk_thr 12 to 13          12 to 13
 verdict at bk_tx                     bk_ing 14 to 15          13 to 14
 last row written to the partition    bk_ing 16 to 17          16 to 17
-close notice (``bat_sch_valid``)     bk_bat 20 to 21          20 to 21
+close notice (``bat_sch_valid``)     bk_bat 19 to 20          19 to 20
 ==================================== ====== ================= ================
 
 The worst cases are 16 core cycles with speculation off and 7 with speculation
