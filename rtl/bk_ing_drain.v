@@ -28,10 +28,10 @@ module bk_ing_drain (
     output reg  [  2:0] ing_rtx_wr_words,
     output reg  [255:0] ing_rtx_wr_data,
     output wire         ing_bat_valid,
-    output reg  [  5:0] ing_bat_session,
-    output reg          ing_bat_flush,
-    output reg  [  8:0] ing_bat_len,
-    output reg  [ 63:0] ing_bat_arrival_ns,
+    output wire [  5:0] ing_bat_session,
+    output wire         ing_bat_flush,
+    output wire [  8:0] ing_bat_len,
+    output wire [ 63:0] ing_bat_arrival_ns,
     output wire         ing_vrx_rej_valid,
     input  wire         vrx_ing_rej_ready,
     output wire [ 13:0] ing_vrx_rej_user,
@@ -311,37 +311,17 @@ module bk_ing_drain (
 
   // Report a message when its last row leaves
   wire ing_end_p3 = ing_done_p3 & ing_last_p3;
-  reg  ing_end_p4;
-  reg  ing_admit_p4;
-  reg  ing_hasses_p4;
 
-  assign ing_cnt_amount = 14'd1;
+  assign ing_cnt_amount     = 14'd1;
 
-  // Send the written-message event in the cycle after the last write's handshake,
-  // so that no output of the unit follows rtx_ing_wr_ready
-  assign ing_bat_valid  = ing_end_p4 & ing_admit_p4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_end_p4         <= 1'b0;
-      ing_admit_p4       <= 1'b0;
-      ing_hasses_p4      <= 1'b0;
-      ing_bat_session    <= 6'd0;
-      ing_bat_flush      <= 1'b0;
-      ing_bat_len        <= 9'd0;
-      ing_bat_arrival_ns <= 64'd0;
-    end else begin
-      ing_end_p4 <= ing_end_p3;
-      if (ing_end_p3) begin
-        ing_admit_p4       <= ing_admit_p3;
-        ing_hasses_p4      <= ing_hasses_p3;
-        ing_bat_session    <= ing_rtx_wr_session;
-        ing_bat_flush      <= ing_flush_p3;
-        ing_bat_len        <= ing_flush_p3 ? 9'd0 : ing_len_p3;
-        ing_bat_arrival_ns <= ing_arr_p3;
-      end
-    end
-  end
+  // Send the event with the last write's handshake, so valid follows rtx_ing_wr_ready.
+  // bk_bat registers it before acting on it. Registering it here as well would put a
+  // second cycle before the batch closes, which the early frames cannot spare.
+  assign ing_bat_valid      = ing_end_p3 & ing_admit_p3;
+  assign ing_bat_session    = ing_rtx_wr_session;
+  assign ing_bat_flush      = ing_flush_p3;
+  assign ing_bat_len        = ing_flush_p3 ? 9'd0 : ing_len_p3;
+  assign ing_bat_arrival_ns = ing_arr_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -360,9 +340,8 @@ module bk_ing_drain (
       ing_err_in_malformed <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_MALFORMED);
       ing_err_in_user_disabled <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_USER_DISABLED);
       ing_err_in_session_down <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_SESSION_DOWN);
-      // Clear the busy count a cycle after the event, so bk_bat holds the batch first
-      ing_done_valid <= ing_end_p4 & ing_hasses_p4;
-      ing_done_session <= ing_bat_session;
+      ing_done_valid <= ing_end_p3 & ing_hasses_p3;
+      ing_done_session <= ing_rtx_wr_session;
       case (ing_rsn_p3)
         BK_RSN_QUEUE_FULL:     ing_cnt_id <= BK_CNT_REJ_QUEUE;
         BK_RSN_USER_RATE:      ing_cnt_id <= BK_CNT_REJ_USER_RATE;

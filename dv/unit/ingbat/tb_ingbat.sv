@@ -1704,7 +1704,7 @@ module tb_ingbat;
         lat_min, lat_max, real'(lat_sum) / (lat_n > 0 ? lat_n : 1), lat_n);
     check(lat_min == 2, "two cycles from the last beat at the port to the decision start");
     $display("written order seen by the batch unit %0d cycles after its verdict at best", wlat_min);
-    check(wlat_min <= 4, "written within four cycles of the verdict");
+    check(wlat_min <= 3, "written within three cycles of the verdict");
     $display("batch closes %0d: timer %0d, timer with MSS %0d, split %0d, limit %0d, flush %0d",
              n_closes, n_timer, n_tmr_mss, n_splits, n_limit, n_flush_close);
     if (n_fail != 0) begin
