@@ -563,17 +563,18 @@ bk_ing were these:
 ========= ========================= ============ ============
 Run       Slack                     Before (ps)  After (ps)
 ========= ========================= ============ ============
-ports     between registers         -48.1        -7.0
-ports     from inputs               -295.0       -208.2
-ports     to outputs                -295.0       +54.4
-ports     from an input to output   -295.0       none
-core      between registers         +64.8        +47.7
+ports     between registers         -48.1        +11.0
+ports     from inputs               -295.0       -317.5
+ports     to outputs                -295.0       -317.5
+ports     from an input to output   -295.0       -317.5
+core      between registers         +64.8        +54.2
 ========= ========================= ============ ============
 
-The worst path between registers in the ports run is the queue-limit select
-of stage 1 (``ing_ses_s1`` to ``ing_efflim_s2``), and the worst from an input
-runs from ``con_gen`` through the generation check at the verdict to the
-staging hold pointer.
+The input, output and input-to-output figures of the ports run are all the
+path from ``rtx_ing_wr_ready`` to ``ing_bat_valid``, which no logic can meet
+within the port budgets. The worst input path to a register runs from
+``con_gen`` through the generation check at the verdict to the reservation
+return, with -195.4 ps (``make synth-inputs SYNTH_BLOCK=bk_ing``).
 
 bk_thr
 ~~~~~~
