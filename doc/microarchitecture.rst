@@ -548,7 +548,8 @@ bk_bat's input, and the early frames cannot spare that cycle
 (``early-emit-mss``, ``early-emit-count`` and ``early-emit-flush`` then start
 their batches up to 38.3 ns after the deadline, against a bound of 37 ns).
 The path can go once bk_bat takes a registered event without a register of
-its own.
+its own, and until then the unit check of ``make synth-units`` fails bk_ing on
+it.
 
 The drain selects a row's write offset and partition as the row enters stage
 2, with the offset written by the row ahead and the clear of an init
