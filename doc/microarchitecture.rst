@@ -130,14 +130,18 @@ ing_ut_ack          1     one-cycle acknowledge
 ing_ut_rdata        11    entry read, with the acknowledge
 =================== ===== ====================================================
 
-bk_ing to bk_thr. A decision starts when an order's last beat has been
-accepted, and only in a cycle where ``thr_ing_slot`` is high. The check result
+bk_ing to bk_thr. bk_ing offers a decision on ``ing_thr_start`` once an
+order's last beat has been accepted, and holds the offer and ``ing_thr_user``
+until a cycle where ``thr_ing_slot`` is high. The decision starts in that
+cycle, so a start is ``ing_thr_start`` and ``thr_ing_slot`` together. The offer
+comes from registers alone, because a start that waited for the slot in the
+same cycle would be a path from a unit input to a unit output. The check result
 follows exactly ``BK_THR_CHK_DELAY`` cycles after the start, and the verdict
 exactly ``BK_THR_LATENCY`` cycles after it. Verdicts come in start order.
 
 =================== ===== ====================================================
 thr_ing_slot        1     a decision may start this cycle
-ing_thr_start       1     decision start
+ing_thr_start       1     decision offered, taken with thr_ing_slot
 ing_thr_user        14    user tag
 ing_thr_chk_valid   1     BK_THR_CHK_DELAY cycles after the start
 ing_thr_chk_ok      1     every bk_ing check passed; 0 charges nothing
@@ -548,6 +552,52 @@ the buffer accepts no message into those rows until they have been read. Admissi
 and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
 marks the reject of a session message or a flush, which bk_vrx routes by
 session.
+
+The staging data RAM has one read port, shared by the drain and by staging
+frames, and a staging read takes it first. While the drain's stage 1 waits
+(the write port is busy, or the reject queue is full behind a held response
+stream), its row is copied from the RAM output into a register in the first
+cycle of the wait and taken from there. A staging read therefore never waits
+for the drain, and once bk_tx has the first beat of a staging frame its rows
+follow at the rate bk_tx takes them, whatever holds the drain.
+
+The decision offer comes from registers, so ``ing_thr_start`` does not follow
+``thr_ing_slot``. ``ing_bat_valid`` follows ``rtx_ing_wr_ready`` in the cycle
+of the handshake, and it is the one path from an input to an output in
+bk_ing. Registering the event in bk_ing would put a second cycle before a
+batch closes by size, count or flush message, on top of the register at
+bk_bat's input, and the early frames cannot spare that cycle
+(``early-emit-mss``, ``early-emit-count`` and ``early-emit-flush`` then start
+their batches up to 38.3 ns after the deadline, against a bound of 37 ns).
+The path can go once bk_bat takes a registered event without a register of
+its own, and until then the unit check of ``make synth-units`` fails bk_ing on
+it.
+
+The drain selects a row's write offset and partition as the row enters stage
+2, with the offset written by the row ahead and the clear of an init
+forwarded, and stage 1 registers the message's session as it loads, so no
+cycle is added. The write offset advances
+for every admitted row ahead of the second generation check. A row that fails
+that check belongs to a closed session, whose next init clears the offset, and
+a staging-frame message, which is written after a close, never has another
+message of its session ahead of it. The figures of ``make synth-units`` for
+bk_ing were these:
+
+========= ========================= ============ ============
+Run       Slack                     Before (ps)  After (ps)
+========= ========================= ============ ============
+ports     between registers         -48.1        +11.0
+ports     from inputs               -295.0       -317.5
+ports     to outputs                -295.0       -317.5
+ports     from an input to output   -295.0       -317.5
+core      between registers         +64.8        +54.2
+========= ========================= ============ ============
+
+The input, output and input-to-output figures of the ports run are all the
+path from ``rtx_ing_wr_ready`` to ``ing_bat_valid``, which no logic can meet
+within the port budgets. The worst input path to a register runs from
+``con_gen`` through the generation check at the verdict to the reservation
+return, with -195.4 ps (``make synth-inputs SYNTH_BLOCK=bk_ing``).
 
 bk_thr
 ~~~~~~
@@ -1461,7 +1511,7 @@ from the grant itself, so the first beat reaches bk_mac one cycle after the
 grant, and it needs no read of bk_rtx. Its payload sum comes from bk_ing three
 cycles after the grant at the latest, well before the TCP checksum is needed,
 and its rows come from the staging buffer, whose read port serves them ahead of
-the drain. Beat 6, which holds the TCP checksum and the first payload bytes,
+the drain and never waits for it. Beat 6, which holds the TCP checksum and the first payload bytes,
 leaves seven cycles after the grant.
 
 The logic added for staging frames was timed by synthesis of each unit alone
@@ -1498,8 +1548,15 @@ tx_idle             1     bk_tx holds no frame
 
 bk_ing requests a staging frame for an order (``tuser`` 0) or a session
 message when bk_ing holds no other message of its session from the check to
-the end of the drain. bk_sch grants it only when all of these hold in the
-cycle of the request:
+the end of the drain, and when the reject queue has a free entry for every
+message ahead of it in the drain (past its verdict, with its first row not yet
+out of the drain's output stage). Any of those messages may still end as a
+local reject, and a reject that finds the queue full holds the drain until
+bk_vrx takes one, which the user can put off for as long as it holds
+``m_rsp_tready`` low. Without this rule the venue could acknowledge the frame
+before its message is written into the partition. A message refused for this
+reason takes the partition route. bk_sch grants the request only when all of
+these hold in the cycle of the request:
 
 * the session's cutoff is 0 and bk_bat holds no open or unannounced batch of it,
 * rd is at the closed boundary, and the session has no granted or uncommitted

@@ -459,7 +459,7 @@ module tb_ingbat;
   int wlat_min = 1000;
 
   always @(posedge clk) begin
-    if (rst_n && ing_thr_start) begin
+    if (rst_n && ing_thr_start && thr_ing_slot) begin
       if (lat_q.size() == 0) check(0, "decision start with no order");
       else begin
         automatic Msg m = lat_q.pop_front();
@@ -492,7 +492,7 @@ module tb_ingbat;
       thr_ses_q.delete();
     end else begin
       thr_ing_slot <= !thr_ing_slot && ($urandom_range(99) >= slot_pct);
-      if (ing_thr_start) begin
+      if (ing_thr_start && thr_ing_slot) begin
         thr_start_q.push_back(cycle);
         thr_user_q.push_back(ing_thr_user);
       end
