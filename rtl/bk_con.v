@@ -295,20 +295,34 @@ module bk_con (
   end
 
   // Count each session's segments from the receive parser's queue to the end
-  // of the bk_trx pass
+  // of the bk_trx pass. The sums and the busy flags for each step are formed
+  // from the count alone, so that the session ports only select among them.
   reg [CON_RX_COUNT_W-1:0] rx_count_q[0:BK_SESSIONS-1];
+  reg [CON_RX_COUNT_W-1:0] rx_count_up[0:BK_SESSIONS-1];
+  reg [CON_RX_COUNT_W-1:0] rx_count_down[0:BK_SESSIONS-1];
   reg [CON_RX_COUNT_W-1:0] rx_count_next[0:BK_SESSIONS-1];
   reg [BK_SESSIONS-1:0] rx_busy_q;
+  reg [BK_SESSIONS-1:0] rx_busy_next;
+  reg [BK_SESSIONS-1:0] rx_step_up;
+  reg [BK_SESSIONS-1:0] rx_step_down;
   wire [BK_SESSIONS-1:0] rx_in_oh = {{(BK_SESSIONS - 1) {1'b0}}, rxp_con_seg_valid} << rxp_con_seg_session;
   wire [BK_SESSIONS-1:0] rx_out_oh = {{(BK_SESSIONS - 1) {1'b0}}, trx_con_done_valid} << trx_con_done_session;
 
   always @(*) begin
     for (s = 0; s < BK_SESSIONS; s = s + 1) begin
-      rx_count_next[s] = rx_count_q[s];
-      if (rx_in_oh[s] && !rx_out_oh[s]) begin
-        rx_count_next[s] = rx_count_q[s] + 1'b1;
-      end else if (!rx_in_oh[s] && rx_out_oh[s]) begin
-        rx_count_next[s] = rx_count_q[s] - 1'b1;
+      rx_count_up[s] = rx_count_q[s] + 1'b1;
+      rx_count_down[s] = rx_count_q[s] - 1'b1;
+      rx_step_up[s] = rx_in_oh[s] && !rx_out_oh[s];
+      rx_step_down[s] = !rx_in_oh[s] && rx_out_oh[s];
+      if (rx_step_up[s]) begin
+        rx_count_next[s] = rx_count_up[s];
+        rx_busy_next[s]  = !(&rx_count_q[s]);
+      end else if (rx_step_down[s]) begin
+        rx_count_next[s] = rx_count_down[s];
+        rx_busy_next[s]  = (rx_count_q[s] != {{(CON_RX_COUNT_W - 1) {1'b0}}, 1'b1});
+      end else begin
+        rx_count_next[s] = rx_count_q[s];
+        rx_busy_next[s]  = rx_busy_q[s];
       end
     end
   end
@@ -322,8 +336,8 @@ module bk_con (
     end else begin
       for (s = 0; s < BK_SESSIONS; s = s + 1) begin
         rx_count_q[s] <= rx_count_next[s];
-        rx_busy_q[s]  <= (rx_count_next[s] != {CON_RX_COUNT_W{1'b0}});
       end
+      rx_busy_q <= rx_busy_next;
     end
   end
 
