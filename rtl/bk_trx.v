@@ -430,6 +430,12 @@ module bk_trx #(
   reg [10:0] trx_max_una_lo_s2;
   reg [10:0] trx_seq_wl1_lo_s2;
   reg [10:0] trx_seq_rn_lo_s2;
+  reg [ 6:0] trx_ack_una_mid_s2;
+  reg [ 6:0] trx_seq_wl1_mid_s2;
+  reg [ 6:0] trx_seq_rn_mid_s2;
+  reg        trx_ack_una_mid_eq_s2;
+  reg        trx_seq_wl1_mid_eq_s2;
+  reg        trx_seq_rn_mid_eq_s2;
   reg [BK_DELACK_W-1:0] trx_delack_s2;
 
   always @(posedge clk) begin
@@ -458,6 +464,15 @@ module bk_trx #(
     trx_max_una_lo_s2 <= {1'b0, trx_snd_max_q[trx_sid][9:0]} - {1'b0, trx_snd_una_q[trx_sid][9:0]};
     trx_seq_wl1_lo_s2 <= {1'b0, trx_seg_seq_q[9:0]} - {1'b0, trx_wl1_q[trx_sid][9:0]};
     trx_seq_rn_lo_s2 <= {1'b0, trx_seg_seq_q[9:0]} - {1'b0, trx_rcv_nxt_q[trx_sid][9:0]};
+
+    // Take bits 15 to 10 of three of them beside the low bits, each with its own borrow and
+    // an equal flag, so that the next stage adds only the upper half
+    trx_ack_una_mid_s2 <= {1'b0, trx_seg_ack_q[15:10]} - {1'b0, trx_snd_una_q[trx_sid][15:10]};
+    trx_seq_wl1_mid_s2 <= {1'b0, trx_seg_seq_q[15:10]} - {1'b0, trx_wl1_q[trx_sid][15:10]};
+    trx_seq_rn_mid_s2 <= {1'b0, trx_seg_seq_q[15:10]} - {1'b0, trx_rcv_nxt_q[trx_sid][15:10]};
+    trx_ack_una_mid_eq_s2 <= trx_seg_ack_q[15:10] == trx_snd_una_q[trx_sid][15:10];
+    trx_seq_wl1_mid_eq_s2 <= trx_seg_seq_q[15:10] == trx_wl1_q[trx_sid][15:10];
+    trx_seq_rn_mid_eq_s2 <= trx_seg_seq_q[15:10] == trx_rcv_nxt_q[trx_sid][15:10];
   end
 
   // Stages 2 to 5: compare, decide and compute
@@ -499,6 +514,12 @@ module bk_trx #(
       .trx_max_una_lo_s2(trx_max_una_lo_s2),
       .trx_seq_wl1_lo_s2(trx_seq_wl1_lo_s2),
       .trx_seq_rn_lo_s2(trx_seq_rn_lo_s2),
+      .trx_ack_una_mid_s2(trx_ack_una_mid_s2),
+      .trx_seq_wl1_mid_s2(trx_seq_wl1_mid_s2),
+      .trx_seq_rn_mid_s2(trx_seq_rn_mid_s2),
+      .trx_ack_una_mid_eq_s2(trx_ack_una_mid_eq_s2),
+      .trx_seq_wl1_mid_eq_s2(trx_seq_wl1_mid_eq_s2),
+      .trx_seq_rn_mid_eq_s2(trx_seq_rn_mid_eq_s2),
       .trx_cc_s2(trx_cc_s2),
       .trx_cw_s2(trx_cw_s2),
       .trx_dup_count_s2(trx_dup_count_s2),
@@ -572,18 +593,21 @@ module bk_trx #(
   // cycle is left to bk_sch, which drops the request, so that con_clear_valid does not reach
   // this output.
   // The request starts at a flop of its own rather than at the widely loaded stage flag.
+  // Compare the reopened session a cycle early, from the init stage before, so that the
+  // request is an AND of flops. The session cannot change meanwhile, because no pass
+  // starts while stage 5 is busy.
   reg trx_resend_arm_q;
+  wire trx_init_hit_next = trx_init_s1 && trx_init_session_s1 == trx_sid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trx_resend_arm_q <= 1'b0;
     end else begin
-      trx_resend_arm_q <= trx_stage_q[5] && !trx_seg_rto_q;
+      trx_resend_arm_q <= trx_stage_q[5] && !trx_seg_rto_q && !trx_init_hit_next;
     end
   end
 
-  assign trx_sch_resend_valid = trx_resend_arm_q && !trx_kill_q && !trx_init_hit && trx_sync_s6 &&
-      trx_resend_s6;
+  assign trx_sch_resend_valid = trx_resend_arm_q && !trx_kill_q && trx_sync_s6 && trx_resend_s6;
   assign trx_sch_resend_session = trx_sid;
   wire trx_delivered = trx_deliver_len_s6 != 14'd0 || trx_fin_in_s6;
   wire trx_second_full = trx_full_seg_s6 && trx_full_q[trx_sid];
@@ -632,6 +656,12 @@ module bk_trx #(
   wire trx_ackd_older = !trx_ackd_age_hi[15] &&
       (trx_ackd_age_hi != 16'd0 || trx_ackd_age_lo_d1[15:0] != 16'd0);
   wire trx_ackd_current = trx_ackd_d1 && !(trx_wb_seg && trx_ackd_session_d1 == trx_sid);
+  // Take the lower half of the age in two bytes, the upper one for both borrows of the lower,
+  // because the held stamp arrives late from its session select
+  wire [8:0] trx_ackd_age_byte0 = {1'b0, trx_ackd_stamp_q[7:0]} - {1'b0, trx_ackd_held[7:0]};
+  wire [8:0] trx_ackd_age_keep = {1'b0, trx_ackd_stamp_q[15:8]} - {1'b0, trx_ackd_held[15:8]};
+  wire [8:0] trx_ackd_age_less = {1'b0, trx_ackd_stamp_q[15:8]} + {1'b1, ~trx_ackd_held[15:8]};
+  wire [8:0] trx_ackd_age_byte1 = trx_ackd_age_byte0[8] ? trx_ackd_age_less : trx_ackd_age_keep;
   reg trx_ackd_clear_s1;
   reg trx_ackd_paid_s1;
   reg [5:0] trx_ackd_session_s1;
@@ -656,7 +686,7 @@ module bk_trx #(
   always @(posedge clk) begin
     trx_ackd_session_d1 <= trx_ackd_session_q;
     trx_ackd_pure_d1 <= trx_ackd_pure_q;
-    trx_ackd_age_lo_d1 <= {1'b0, trx_ackd_stamp_q[15:0]} - {1'b0, trx_ackd_held[15:0]};
+    trx_ackd_age_lo_d1 <= {trx_ackd_age_byte1, trx_ackd_age_byte0[7:0]};
     trx_ackd_frame_hi_d1 <= trx_ackd_stamp_q[31:16];
     trx_ackd_held_hi_d1 <= trx_ackd_held[31:16];
   end

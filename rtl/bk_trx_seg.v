@@ -9,6 +9,12 @@ module bk_trx_seg #(
     input  wire [10:0] trx_max_una_lo_s2,
     input  wire [10:0] trx_seq_wl1_lo_s2,
     input  wire [10:0] trx_seq_rn_lo_s2,
+    input  wire [ 6:0] trx_ack_una_mid_s2,
+    input  wire [ 6:0] trx_seq_wl1_mid_s2,
+    input  wire [ 6:0] trx_seq_rn_mid_s2,
+    input  wire        trx_ack_una_mid_eq_s2,
+    input  wire        trx_seq_wl1_mid_eq_s2,
+    input  wire        trx_seq_rn_mid_eq_s2,
     input  wire        trx_cc_s2,
     input  wire [31:0] trx_cw_s2,
     input  wire [ 1:0] trx_dup_count_s2,
@@ -90,6 +96,22 @@ module bk_trx_seg #(
     trx_span_neg_s2 <= trx_seg_len_q == 14'd0 && !trx_seg_syn && !trx_seg_fin;
   end
 
+  // Finish the upper 22 bits of a difference whose bits 15 to 0 came with the
+  // read in two pieces. The borrow into the upper half is formed from the
+  // middle piece's own borrow and equal flag, not from its decrement.
+  function [21:0] trx_sub_upper;
+    input [15:0] minuend;
+    input [15:0] subtrahend;
+    input [6:0] middle;
+    input middle_equal;
+    input borrow;
+    reg upper_borrow;
+    begin
+      upper_borrow = middle[6] || (borrow && middle_equal);
+      trx_sub_upper = {minuend - subtrahend - {15'd0, upper_borrow}, middle[5:0] - {5'd0, borrow}};
+    end
+  endfunction
+
   // Stage 2: differences against the session
   reg [31:0] trx_seq_off_s3;
   reg [16:0] trx_end_low_s3;
@@ -121,7 +143,8 @@ module bk_trx_seg #(
     trx_bsum_lo_s3 <= {1'b0, trx_bacc_s2[9:0]} + {1'b0, trx_ack_una_lo_s2[9:0]};
     trx_csum_lo_s3 <= {1'b0, trx_cw_s2[9:0]} + {1'b0, trx_ack_una_lo_s2[9:0]};
 
-    trx_seq_off_s3 <= {trx_seg_seq_q[31:10] - trx_rn_s2[31:10] - {21'd0, trx_seq_rn_lo_s2[10]},
+    trx_seq_off_s3 <= {trx_sub_upper(trx_seg_seq_q[31:16], trx_rn_s2[31:16], trx_seq_rn_mid_s2,
+                                     trx_seq_rn_mid_eq_s2, trx_seq_rn_lo_s2[10]),
                        trx_seq_rn_lo_s2[9:0]};
 
     // Split the segment end offset at the half; the borrow is taken next stage
@@ -130,11 +153,13 @@ module bk_trx_seg #(
         trx_rn_s2[31:16];
 
     // Finish the upper bits of the differences whose low bits came with the read
-    trx_ack_una_s3 <= {trx_seg_ack_q[31:10] - trx_una_s2[31:10] - {21'd0, trx_ack_una_lo_s2[10]},
+    trx_ack_una_s3 <= {trx_sub_upper(trx_seg_ack_q[31:16], trx_una_s2[31:16], trx_ack_una_mid_s2,
+                                     trx_ack_una_mid_eq_s2, trx_ack_una_lo_s2[10]),
                        trx_ack_una_lo_s2[9:0]};
     trx_max_una_s3 <= {trx_max_s2[31:10] - trx_una_s2[31:10] - {21'd0, trx_max_una_lo_s2[10]},
                        trx_max_una_lo_s2[9:0]};
-    trx_seq_wl1_s3 <= {trx_seg_seq_q[31:10] - trx_wl1_s2[31:10] - {21'd0, trx_seq_wl1_lo_s2[10]},
+    trx_seq_wl1_s3 <= {trx_sub_upper(trx_seg_seq_q[31:16], trx_wl1_s2[31:16], trx_seq_wl1_mid_s2,
+                                     trx_seq_wl1_mid_eq_s2, trx_seq_wl1_lo_s2[10]),
                        trx_seq_wl1_lo_s2[9:0]};
     trx_ack_wl2_neg_s3 <= trx_seg_ack_q - trx_wl2_s2 > 32'h7FFF_FFFF;
     trx_ack_rec_s3 <= trx_seg_ack_q - trx_rec_s2;
