@@ -1228,6 +1228,13 @@ already reads 0 and ``trx_ack_pend`` drops in the cycle after the clear, as
 before. The delayed-ACK deadline and its compare both take the time two cycles
 late, so the timer fires as before.
 
+The read stage of bk_trx also takes bits 15 to 10 of three differences
+(SEG.ACK less snd_una, SEG.SEQ less rcv_nxt and SEG.SEQ less snd_wl1), each
+with its own borrow and an equal flag, so the next stage adds only the upper
+16 bits. The check for a session reopened under the pass is made for the
+resend request from the init stage a cycle ahead, so the request is an AND of
+flops and leaves in the same cycle as before.
+
 An RTO rewind (``rtx_sch_rewind_valid``) is noted per session and passes
 through the segment pipeline as an empty segment ahead of the next segment
 from bk_rxp. It writes ssthresh = max(FlightSize / 2, 2 SMSS), cwnd = 1 SMSS
@@ -1290,7 +1297,9 @@ empty, and until then it stays in SYN_SENT, where a SYN-ACK that was matched
 before the first expiry opens it. A SYN-ACK that arrives later draws the RST
 of bk_rxp and counts in RX_UNMATCHED. The close therefore comes 64 to 131
 cycles after the deadline, later still while bk_trx holds a segment of the
-session.
+session. Each session's count plus one, minus one and the busy flag for
+either step are formed from the count alone, so the session numbers from
+bk_rxp and bk_trx only select among them.
 
 A clear changes only the state and sends ``con_clear_valid``. The session's
 timer has been stopped since it entered CLEARING, because every way in (an
