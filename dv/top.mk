@@ -36,8 +36,11 @@ TOP_TESTS_SEND     := no-data-after-rst abort-no-skip abort-no-skip-placed rst-s
 
 TOP_TESTS_CONN     := cmd-back-to-back clear-with-order close-meets-ack bad-length-reopen ack-beyond-gap rst-two-held syn-ack-at-timeout mac-reset-after-underrun
 
+TOP_TESTS_REVIEW   := open-ignored-counters rto-floor-above-ceiling syn-timeout-reopen cmd-responses-held \
+	rejects-held-count syn-timeout-after-reset
+
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE) \
-	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS) $(TOP_TESTS_SEND) $(TOP_TESTS_CONN)
+	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS) $(TOP_TESTS_SEND) $(TOP_TESTS_CONN) $(TOP_TESTS_REVIEW)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
 TOP_CXX      ?= g++
@@ -45,7 +48,7 @@ TOP_CXX      ?= g++
 TOP_MODEL_SOURCES := $(addprefix $(TOP_TB)/,tb_packet.cpp tb_line.cpp tb_tcp.cpp tb_peer.cpp tb_model.cpp tb_score.cpp)
 TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_tests_fast.cpp \
 	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_tests_preempt.cpp tb_tests_settings.cpp tb_tests_send.cpp tb_tests_conn.cpp \
-	tb_main.cpp)
+	tb_tests_review.cpp tb_main.cpp)
 TOP_HEADERS       := $(wildcard $(TOP_TB)/*.h)
 
 # Split the model into small functions and compile them at -O1: one huge
@@ -106,8 +109,10 @@ KNOWN_SEND     := delack-under-load staging-rsp-held retx-own-data
 
 KNOWN_CONN     :=
 
+KNOWN_REVIEW   := cmd-responses-held
+
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
-	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN)
+	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN) $(KNOWN_REVIEW)
 
 test-top: top-selftest $(TOP_BIN)
 	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)

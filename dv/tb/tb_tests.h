@@ -251,3 +251,4 @@ const std::vector<TestEntry>& preempt_tests();
 const std::vector<TestEntry>& settings_tests();
 const std::vector<TestEntry>& send_tests();
 const std::vector<TestEntry>& conn_tests();
+const std::vector<TestEntry>& review_tests();

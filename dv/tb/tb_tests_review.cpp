@@ -1,0 +1,501 @@
+// Cases of the plan review at the ports
+#include "tb_tests.h"
+
+#include "Vbk_toe.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace {
+
+constexpr u16 kSynRto = 0x0050, kRetries = 0x0054;
+constexpr u32 kRetriesDefault = 0x00000835;
+constexpr int kStateClosed = 0, kStateEstablished = 3;
+constexpr int kTxSegments = 0, kTxBytes = 1, kAdmitted = 6, kRxSegments = 12, kRxMessages = 15;
+constexpr int kRxUnmatched = 7;
+
+u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
+
+u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
+
+bool is_tcp_of(const EngineFrame& frame, u16 port) {
+    return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
+}
+
+void finish(Bench& bench) {
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Latest event of a session since a position in the event list, or nullptr
+const EventRecord* last_event(Bench& bench, int session, size_t since) {
+    for (size_t i = bench.events.size(); i > since; i--)
+        if (bench.events[i - 1].session == session) return &bench.events[i - 1];
+    return nullptr;
+}
+
+unsigned events_of(Bench& bench, int session, size_t since) {
+    unsigned count = 0;
+    for (size_t i = since; i < bench.events.size(); i++) count += bench.events[i].session == session;
+    return count;
+}
+
+// RSTs of a port from a log position on
+unsigned resets_of(const EngineLog& log, size_t from, u16 port) {
+    unsigned count = 0;
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) count++;
+    return count;
+}
+
+// Start times of the good data frames of a port at one sequence number, from a log position on
+std::vector<u64> copies_at(const EngineLog& log, size_t from, u16 port, u32 seq) {
+    std::vector<u64> times;
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_data(log.frames[i], port, seq)) times.push_back(log.frames[i].start_ps);
+    return times;
+}
+
+// First good data frame of a port from a log position on
+const EngineFrame* first_data(const EngineLog& log, size_t from, u16 port) {
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_of(log.frames[i], port) && !log.frames[i].parsed.tcp.payload.empty()) return &log.frames[i];
+    return nullptr;
+}
+
+// A venue message on an open session reaches the host, and the engine sends no RST for it
+bool venue_message_taken(Bench& bench, const EngineLog& log, int session, const char* label) {
+    const u16 port = bench.session_port(session);
+    auto peer_open = [&] {
+        Peer::Connection* current = bench.peer->current(session);
+        return current && current->tcp->state == TcpEndpoint::kEstablished;
+    };
+    bench.run_until(peer_open, 10, "the peer's side of the connection");
+    Peer::Connection* connection = bench.peer->current(session);
+    if (!connection || connection->tcp->state != TcpEndpoint::kEstablished) {
+        Report::get().fail("%s: the peer's connection of session %d is not established (state %d) 10 us after the "
+                           "engine's, engine state %d", label, session, connection ? int(connection->tcp->state) : -1,
+                           bench.session_state(session));
+        return false;
+    }
+    u32 messages = counter(bench, session, kRxMessages);
+    u32 unmatched = error_counter(bench, kRxUnmatched);
+    size_t from = log.frames.size();
+    bench.peer->send_unsolicited(session, 26);
+    bench.run_until([&] { return counter(bench, session, kRxMessages) != messages; }, 10, "the venue message");
+    bench.run_ns(2000);
+    u32 delivered = counter(bench, session, kRxMessages) - messages;
+    u32 counted = error_counter(bench, kRxUnmatched) - unmatched;
+    unsigned resets = resets_of(log, from, port);
+    Report::get().note("%s: venue message on session %d, RX_MESSAGES +%u, RX_UNMATCHED +%u, %u RSTs, state %d", label,
+                       session, delivered, counted, resets, bench.session_state(session));
+    TB_CHECK(delivered == 1 && counted == 0 && resets == 0,
+             "%s: a venue message on ESTABLISHED session %d gave RX_MESSAGES +%u, RX_UNMATCHED +%u and %u RSTs, "
+             "expected +1, +0 and none (the session's 4-tuple must match while it is open)", label, session,
+             delivered, counted, resets);
+    return delivered == 1 && counted == 0 && resets == 0;
+}
+
+// An open command to an ESTABLISHED session is ignored: no event, the state stays, and the session counters
+// keep their values. The counters are cleared only by an open that the session's state allows.
+void test_open_ignored_counters(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    if (!bench.open_session(0, settings)) return;
+    const int indices[] = {kTxSegments, kTxBytes, kAdmitted, kRxSegments};
+    const char* names[] = {"TX_SEGMENTS", "TX_BYTES", "ADMITTED", "RX_SEGMENTS"};
+    for (int round = 0; round < 3; round++) {
+        for (int i = 0; i < 8; i++) bench.push_order(1, 3, 32);
+        settle(bench, 400, 3);
+        u32 before[4], after[4];
+        for (int k = 0; k < 4; k++) before[k] = counter(bench, 0, indices[k]);
+        size_t since = bench.events.size();
+        Report::get().note("round %d: CMD open written to ESTABLISHED session 0", round);
+        bench.command(0, 1);
+        bench.run_ns(3000);
+        for (int k = 0; k < 4; k++) after[k] = counter(bench, 0, indices[k]);
+        for (int k = 0; k < 4; k++) {
+            Report::get().note("round %d: %s %u before the open command, %u after", round, names[k], before[k],
+                               after[k]);
+            TB_CHECK(before[k] > 0 && after[k] >= before[k],
+                     "round %d: %s went from %u to %u at an open command that an ESTABLISHED session ignores", round,
+                     names[k], before[k], after[k]);
+        }
+        unsigned seen = events_of(bench, 0, since);
+        int state = bench.session_state(0);
+        TB_CHECK(seen == 0 && state == kStateEstablished,
+                 "round %d: the ignored open gave %u events and left state %d, expected none and ESTABLISHED", round,
+                 seen, state);
+    }
+    settle(bench, 200, 3);
+    finish(bench);
+}
+
+// MIN_RTO is held as a floor in every case, also above MAX_RTO. Software that moves the RTO range up by
+// writing MIN_RTO first passes through that setting. Round 0 writes MAX_RTO below MIN_RTO before the loss,
+// round 1 while the timer of the lost segment runs. Each connection is fresh, so its RTO has no sample.
+void test_rto_floor_above_ceiling(Bench& bench) {
+    const u32 floor_ns = 40000, ceiling_ns = 20000, tolerance_ns = 1500;
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.tcp.ack_every_segment = true;
+    setup_common(bench, 1, 1);
+    const u16 port = bench.session_port(0);
+    EngineLog log;
+    log.attach(bench);
+    for (int round = 0; round < 2; round++) {
+        SessionSettings settings;
+        settings.cutoff = 0;
+        settings.min_rto = floor_ns;
+        settings.max_rto = 10000000;
+        if (!bench.open_session(0, settings)) return;
+        bench.queue_may_fill[0] = true;
+        settle(bench, 200, 3);
+        if (round == 0) {
+            Report::get().note("round 0: MAX_RTO %u ns written below MIN_RTO %u ns before the loss", ceiling_ns,
+                               floor_ns);
+            bench.write(session_address(0, 0x30), ceiling_ns);
+        }
+        size_t from = log.frames.size();
+        bench.to_peer.drop_next_data(0, 2);
+        record_fault(bench, 0, "data lost at the venue");
+        bench.push_order(1, 3, 32);
+        bench.run_until([&] { return first_data(log, from, port) != nullptr; }, 20, "the first data segment");
+        const EngineFrame* original = first_data(log, from, port);
+        if (!original) return;
+        u32 seq = original->parsed.tcp.seq;
+        if (round == 1) {
+            bench.run_ns(3000);
+            Report::get().note("round 1: MAX_RTO %u ns written below MIN_RTO %u ns while the timer runs", ceiling_ns,
+                               floor_ns);
+            bench.write(session_address(0, 0x30), ceiling_ns);
+        }
+        bench.run_until([&] { return copies_at(log, from, port, seq).size() >= 3; }, 400, "two RTO resends");
+        std::vector<u64> copies = copies_at(log, from, port, seq);
+        if (copies.size() < 3) {
+            Report::get().fail("round %d: the lost segment went %zu times in 400 us, expected 3", round,
+                               copies.size());
+            return;
+        }
+        double first = (double(copies[1]) - double(copies[0])) / 1000.0;
+        double second = (double(copies[2]) - double(copies[1])) / 1000.0;
+        Report::get().note("round %d: resends %.0f ns and %.0f ns after the previous copy, MIN_RTO %u ns, MAX_RTO %u "
+                           "ns", round, first, second, floor_ns, ceiling_ns);
+        TB_CHECK(first >= floor_ns - tolerance_ns && first <= floor_ns + tolerance_ns,
+                 "round %d: first RTO %.0f ns, expected MIN_RTO %u ns, which holds as the floor above MAX_RTO %u ns",
+                 round, first, floor_ns, ceiling_ns);
+        TB_CHECK(second >= floor_ns - tolerance_ns && second <= floor_ns + tolerance_ns,
+                 "round %d: second RTO %.0f ns, expected MIN_RTO %u ns, which holds as the floor above MAX_RTO %u ns",
+                 round, second, floor_ns, ceiling_ns);
+        settle(bench, 400, 3);
+        size_t since = bench.events.size();
+        bench.command(0, 2);
+        bool closed = wait_event(bench, 0, kStateClosed, since, 400);
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        TB_CHECK(closed, "round %d: the session did not close", round);
+        if (!closed) return;
+        settle(bench, 200, 3);
+    }
+    finish(bench);
+}
+
+// A session whose last SYN times out either opens, when the SYN-ACK reached the engine before the timeout, or
+// closes with cause 3. An opened session takes the venue's segments like any other, and a closed one opens again
+// and does the same. The SYN-ACK is placed across the timeout as in syn-ack-at-timeout, and the last session
+// gets no SYN-ACK at all.
+void test_syn_timeout_reopen(Bench& bench) {
+    const int placements = 30;
+    const u32 syn_rto_ns = 3000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, placements + 1, 1);
+    bench.write(kRetries, 0x00000830u);
+    bench.write(kSynRto, syn_rto_ns);
+    EngineLog log;
+    log.attach(bench);
+    unsigned opened = 0, closed = 0, taken = 0, reopened = 0;
+    std::vector<int> closed_sessions;
+
+    for (int session = 0; session <= placements; session++) {
+        bool silent = session == placements;
+        double delay_ns = 2800 + 10.0 * session;
+        bench.peer->config.syn_ack_delay_ps = silent ? 0 : u64(delay_ns * 1000);
+        if (silent)
+            bench.to_peer.drop_matching(session, [](const TcpSegment& segment) { return (segment.flags & kTcpSyn) != 0; },
+                                        1);
+        SessionSettings settings;
+        settings.partition_base = u32(session);
+        settings.partition_size = 1;
+        settings.cutoff = 0;
+        bench.write_session(session, settings);
+        size_t since = bench.events.size();
+        bench.command(session, 1);
+        bench.run_until(
+            [&] {
+                const EventRecord* event = last_event(bench, session, since);
+                return event && (event->state == kStateEstablished || event->state == kStateClosed);
+            },
+            20, "the outcome of the open");
+        const EventRecord* event = last_event(bench, session, since);
+        bench.run_ns(3000);
+        bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps + 2000000});
+        char label[80];
+        if (!event) {
+            Report::get().fail("session %d: no outcome of the open", session);
+            continue;
+        }
+        if (event->state == kStateEstablished) {
+            opened++;
+            snprintf(label, sizeof label, "session %d, SYN-ACK %.0f ns after the SYN", session, delay_ns);
+            taken += venue_message_taken(bench, log, session, label);
+            continue;
+        }
+        closed++;
+        Report::get().note("session %d: %s, closed with cause %d", session,
+                           silent ? "no SYN-ACK" : "SYN-ACK placed late", event->cause);
+        TB_CHECK(event->cause == 3, "session %d closed with cause %d, expected 3", session, event->cause);
+        Peer::Connection* connection = bench.peer->current(session);
+        if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
+            connection->tcp->state = TcpEndpoint::kClosed;
+            connection->aborted = true;
+        }
+        closed_sessions.push_back(session);
+    }
+    bench.peer->config.syn_ack_delay_ps = 0;
+    bench.to_peer.clear_matches();
+    bench.write(kRetries, kRetriesDefault);
+    bench.write(kSynRto, 1000000);
+    settle(bench, 200, 5);
+
+    // Open each closed session again
+    for (int session : closed_sessions) {
+        SessionSettings settings;
+        settings.partition_base = u32(session);
+        settings.partition_size = 1;
+        settings.cutoff = 0;
+        Report::get().note("session %d: opened again after its SYN timeout", session);
+        if (!bench.open_session(session, settings, 50)) continue;
+        char label[80];
+        snprintf(label, sizeof label, "session %d, opened again", session);
+        reopened += venue_message_taken(bench, log, session, label);
+    }
+    Report::get().note("%d placements and one silent open: %u opened (%u took a venue message), %u closed (%u took "
+                       "a venue message once open again)", placements, opened, taken, closed, reopened);
+    TB_CHECK(opened > 0 && closed > 0, "the sweep did not cross the SYN timeout: %u opened, %u closed", opened,
+             closed);
+    settle(bench, 200, 5);
+    finish(bench);
+}
+
+// Session commands while the response stream is held. Every open below is refused with an event (no partition),
+// and those events cannot leave. The interface lets you hold m_rsp_tready low for any time and names what waits
+// then (rejects, the staging buffer, received segments), while reads and writes of the register port stay
+// independent. A write to another register must therefore still be answered.
+void test_cmd_responses_held(Bench& bench) {
+    const int first = 8, count = 40;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    settle(bench, 50, 3);
+    u32 ip_config = bench.read(0x0004);
+    size_t since = bench.events.size();
+    double saved = bench.response_backpressure;
+    bench.response_backpressure = 1.0;
+    Report::get().note("m_rsp_tready held low, CMD open of sessions %d to %d, which have no partition", first,
+                       first + count - 1);
+    std::vector<std::shared_ptr<Bench::AxiWrite>> writes;
+    for (int i = 0; i < count; i++) writes.push_back(bench.post_write(session_address(first + i, 0x3C), 1));
+    auto config = bench.post_write(0x0004, ip_config);
+    auto answered = [&] {
+        unsigned done = 0;
+        for (auto& item : writes) done += item->done;
+        return done;
+    };
+    bench.run_ns(20000);
+    unsigned done = answered();
+    Report::get().note("after 20 us with the response stream held: %u of %d CMD writes answered, the IP_CONFIG write "
+                       "%s", done, count, config->done ? "answered" : "still waiting");
+    TB_CHECK(config->done, "a write to IP_CONFIG waited 20 us behind CMD writes while m_rsp_tready was held low (%u of "
+             "%d CMD writes answered), so holding the response stream stops the register write channel", done, count);
+
+    // Release the stream: every write is answered and every open refused once
+    bench.response_backpressure = saved;
+    bench.run_until([&] { return answered() == unsigned(count) && config->done; }, 200, "every write answered");
+    bench.run_ns(5000);
+    unsigned refused = 0;
+    for (size_t i = since; i < bench.events.size(); i++)
+        refused += bench.events[i].session >= first && bench.events[i].session < first + count &&
+                   bench.events[i].state == kStateClosed && bench.events[i].cause == 9;
+    Report::get().note("stream released: %u of %d CMD writes answered, %u refusals delivered", answered(), count,
+                       refused);
+    TB_CHECK(answered() == unsigned(count) && config->done, "%u of %d CMD writes answered after the stream was released",
+             answered(), count);
+    TB_CHECK(refused == unsigned(count), "%u refusals (state CLOSED, cause 9) for %d opens without a partition",
+             refused, count);
+    settle(bench, 100, 3);
+    finish(bench);
+}
+
+// Local rejects behind a held response stream. The interface lets at most eight of them wait, then stops the
+// staging buffer, whose 128 rows fill with later messages, so s_ord_tready falls after at most 141 rejects.
+void test_rejects_held_count(Bench& bench) {
+    const int offered = 200;
+    const u16 disabled_user = 500;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    bench.write_user(disabled_user, 0, 0, false);
+    settle(bench, 50, 3);
+    unsigned before = count_rejects(bench, 2);
+    double saved = bench.response_backpressure, gap = bench.ingress_gap;
+    bench.response_backpressure = 1.0;
+    bench.ingress_gap = 0;
+    size_t first = bench.orders.size();
+    Report::get().note("m_rsp_tready held low, %d one-beat orders of a disabled user offered back to back", offered);
+    for (int i = 0; i < offered; i++) bench.push_order(disabled_user, 3, 32);
+    auto accepted = [&] {
+        unsigned count = 0;
+        for (size_t i = first; i < bench.orders.size(); i++) count += bench.orders[i].accepted;
+        return count;
+    };
+    bench.run_ns(10000);
+    unsigned early = accepted();
+    bench.run_ns(10000);
+    unsigned held = accepted();
+    Report::get().note("orders accepted at the port: %u after 10 us, %u after 20 us of the held stream", early, held);
+    TB_CHECK(held == early && held < unsigned(offered), "s_ord_tready kept taking orders with the response stream held "
+             "(%u after 10 us, %u after 20 us)", early, held);
+    TB_CHECK(held <= 141, "%u rejects accepted behind a held response stream, the interface allows at most 141", held);
+
+    // Release the stream and take every reject
+    bench.response_backpressure = saved;
+    bench.ingress_gap = gap;
+    bench.run_until([&] { return count_rejects(bench, 2) - before == unsigned(offered); }, 400, "every reject");
+    unsigned rejected = count_rejects(bench, 2) - before;
+    Report::get().note("stream released: %u of %d rejects (reason 2) delivered", rejected, offered);
+    TB_CHECK(rejected == unsigned(offered), "%u of %d rejects delivered after the stream was released", rejected,
+             offered);
+    settle(bench, 100, 3);
+    finish(bench);
+}
+
+// The count of a session's segments between bk_rxp's queue and the end of the bk_trx pass must come back to zero
+// across a connection's end, or a later last-SYN timeout never closes the session. Each round holds the response
+// stream behind a venue message and queues the peer's RST with pure ACKs right behind it, so that some of them are
+// matched before the session is cleared and end their pass near the clear. The session then opens again with no
+// SYN retry while its SYN is lost, and must close with cause 3.
+void test_syn_timeout_after_reset(Bench& bench) {
+    const u32 syn_rto_ns = 3000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    const u16 port = bench.session_port(0);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    unsigned behind = 0;
+    for (int round = 0; round < 4; round++) {
+        unsigned acks = 2 + 3 * unsigned(round);
+        u32 unmatched = error_counter(bench, kRxUnmatched);
+        if (!bench.open_session(0, settings)) return;
+        settle(bench, 200, 3);
+        Peer::Connection* connection = bench.peer->current(0);
+        if (!connection) return;
+
+        // A venue message that cannot be delivered holds bk_trx, and the RST and pure ACKs queue behind it
+        double saved = bench.response_backpressure;
+        bench.response_backpressure = 1.0;
+        size_t arrived = arrivals.frames.size();
+        bench.peer->send_unsolicited(0, 26);
+        bench.run_until(
+            [&] {
+                for (size_t i = arrived; i < arrivals.frames.size(); i++)
+                    if (arrivals.frames[i].parsed.kind == ParsedFrame::kTcp &&
+                        arrivals.frames[i].parsed.tcp.dest_port == port && !arrivals.frames[i].parsed.tcp.payload.empty())
+                        return true;
+                return false;
+            },
+            10, "the venue message");
+        TcpSegment reset = peer_segment(bench, 0, Bytes());
+        reset.flags = kTcpRst | kTcpAck;
+        inject(bench, tcp_to_engine(reset));
+        for (unsigned k = 0; k < acks; k++) {
+            TcpSegment ack = peer_segment(bench, 0, Bytes());
+            ack.ip_id = u16(0x7000 + k);
+            inject(bench, tcp_to_engine(ack));
+        }
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+        record_fault(bench, 0, "peer reset");
+        size_t since = bench.events.size();
+        bench.unstable_since[0] = bench.now_ps;
+        bench.run_ns(1500);
+        Report::get().note("round %d: venue message held, the peer's RST and %u pure ACKs queued behind it", round, acks);
+        bench.response_backpressure = saved;
+        bool closed = wait_event(bench, 0, kStateClosed, since, 50);
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        TB_CHECK(closed, "round %d: the peer's RST did not close session 0", round);
+        if (!closed) return;
+        bench.run_ns(2000);
+        // ACKs that matched nothing arrived after the clear, the others were matched before it
+        unsigned late = error_counter(bench, kRxUnmatched) - unmatched;
+        unsigned matched = acks > late ? acks - late : 0;
+        behind += matched;
+        Report::get().note("round %d: %u of %u pure ACKs matched the session before its clear, %u matched nothing",
+                           round, matched, acks, late);
+
+        // Open again with no SYN retry and the SYN lost
+        bench.write(kRetries, 0x00000830u);
+        bench.write(kSynRto, syn_rto_ns);
+        bench.to_peer.drop_matching(0, [](const TcpSegment& segment) { return (segment.flags & kTcpSyn) != 0; }, 1);
+        since = bench.events.size();
+        u64 open_ps = bench.now_ps;
+        bench.command(0, 1);
+        bool gave_up = bench.run_until(
+            [&] {
+                const EventRecord* event = last_event(bench, 0, since);
+                return event && event->state == kStateClosed;
+            },
+            30, "the SYN timeout");
+        const EventRecord* event = last_event(bench, 0, since);
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        Report::get().note("round %d: reopened, %s %.2f us after the open command (cause %d), state %d", round,
+                           gave_up ? "closed" : "not closed", (double(bench.now_ps) - double(open_ps)) / 1e6,
+                           event ? event->cause : -1, bench.session_state(0));
+        TB_CHECK(gave_up && event && event->cause == 3,
+                 "round %d: the reopened session did not close with cause 3 within 30 us of its open, with SYN_RTO "
+                 "%u ns and no SYN retry (state %d)", round, syn_rto_ns, bench.session_state(0));
+        bench.to_peer.clear_matches();
+        bench.write(kRetries, kRetriesDefault);
+        bench.write(kSynRto, 1000000);
+        if (!gave_up) {
+            size_t abort_since = bench.events.size();
+            bench.command(0, 3);
+            wait_event(bench, 0, kStateClosed, abort_since, 50);
+            bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        }
+        if (Peer::Connection* syn_side = bench.peer->current(0)) {
+            if (syn_side->tcp->state != TcpEndpoint::kClosed) {
+                syn_side->tcp->state = TcpEndpoint::kClosed;
+                syn_side->aborted = true;
+            }
+        }
+        settle(bench, 200, 3);
+    }
+    TB_CHECK(behind > 0, "no pure ACK behind the RST was matched before the clear, so the case was not reached");
+    settle(bench, 200, 5);
+    finish(bench);
+}
+
+}  // namespace
+
+const std::vector<TestEntry>& review_tests() {
+    static std::vector<TestEntry> tests = {
+        {"open-ignored-counters", test_open_ignored_counters},
+        {"rto-floor-above-ceiling", test_rto_floor_above_ceiling},
+        {"syn-timeout-reopen", test_syn_timeout_reopen},
+        {"cmd-responses-held", test_cmd_responses_held},
+        {"rejects-held-count", test_rejects_held_count},
+        {"syn-timeout-after-reset", test_syn_timeout_after_reset},
+    };
+    return tests;
+}
