@@ -468,7 +468,9 @@ and ``rxp_con_seg_session`` for every segment that bk_rxp queues for bk_trx,
 and ``trx_con_done_valid`` and ``trx_con_done_session`` for every segment at
 the end of its bk_trx pass, killed passes included. bk_rxp matches segments
 against ``con_rx_state`` (64x4) from bk_con, which is ``con_state`` except for
-a session whose last SYN has timed out, shown as CLOSED.
+a session in SYN_SENT whose last SYN has timed out, shown as CLOSED. A session
+that a SYN-ACK matched before the timeout opens, and from then on
+``con_rx_state`` follows ``con_state`` again.
 
 bk_vrx to bk_con: ``vrx_con_bad_valid``, ``vrx_con_bad_session``, a message
 length that the profile forbids.
@@ -602,7 +604,9 @@ MAX_RTO as they stand, so a written range reaches a running timer at once and
 no RTT sample is needed to apply it. The stored RTO of the next group is
 compared with its range in 16-bit halves a cycle before the compare, beside
 the start times, and the compare step only selects the floor, the ceiling or
-the stored RTO. An RTO written in that cycle touches its session and drops the
+the stored RTO. The floor takes precedence, so MIN_RTO holds also when it is
+above MAX_RTO, as it is for a moment when you raise the range by writing
+MIN_RTO first. An RTO written in that cycle touches its session and drops the
 scan, and a range written in that cycle is seen a cycle late. An expiry
 doubles the clamped RTO and clamps the result again.
 
@@ -1039,7 +1043,13 @@ waits in the header slot when una has passed its first byte, two cycles after
 bk_trx moves una at the earliest. Its done rolls rd back to the frame's start,
 and rd is then lifted to una, so no byte below the new una goes on the line
 after the ACK. A resend is not dropped, because the rollback would set rd back
-to the old una and send every byte in flight again.
+to the old una and send every byte in flight again. A go-back frame whose last
+beat has left bk_tx by the pulse is sent whole. Measured from the last byte of
+the ACK that covers its first byte, una moves at bk_trx after at most
+46.76 ns, the pulse comes two cycles (3.48 ns) later, and a frame of 7 beats
+whose last beat was handed to bk_mac just before it can wait 13 MAC cycles
+(33.28 ns) behind the tail of another frame, so such a frame can start on the
+line up to about 84 ns after that ACK. ``goback-above-una`` allows 100 ns.
 
 A session that ``con_state`` shows in CLEARING is registered as resetting, and
 from the next cycle on bk_sch offers none of its frames but the control frames
@@ -1127,7 +1137,9 @@ session ticks every 2^13 cycles (14.2 us), and a session's wait is overridden
 at its second tick, after 14.2 to 28.5 us. The segment is then cut to the
 usable window. The override time is far below the 0.1 to 1 s that
 RFC 9293 section 3.8.6.2.1 suggests, because the engine's RTO runs from 10 us
-and a venue session must not stall for longer than its RTO.
+and a venue session must not stall for many RTOs. It is still longer than an
+RTO below 28.5 us, so a session with MIN_RTO and MAX_RTO of 10 us can wait up
+to about three RTOs for the override.
 
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
