@@ -37,7 +37,7 @@ TOP_TESTS_SEND     := no-data-after-rst abort-no-skip abort-no-skip-placed rst-s
 TOP_TESTS_CONN     := cmd-back-to-back clear-with-order close-meets-ack bad-length-reopen ack-beyond-gap rst-two-held syn-ack-at-timeout mac-reset-after-underrun
 
 TOP_TESTS_REVIEW   := open-ignored-counters rto-floor-above-ceiling syn-timeout-reopen cmd-responses-held \
-	rejects-held-count syn-timeout-after-reset
+	rejects-held-count syn-timeout-after-reset stranger-rst-clearing
 
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE) \
 	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS) $(TOP_TESTS_SEND) $(TOP_TESTS_CONN) $(TOP_TESTS_REVIEW)

@@ -64,6 +64,34 @@ const EngineFrame* first_data(const EngineLog& log, size_t from, u16 port) {
     return nullptr;
 }
 
+// Segment of a host that has no session with the engine
+TcpSegment stranger(u32 source_ip, u16 source_port, u8 flags, u32 seq, u32 ack) {
+    TcpSegment segment;
+    segment.source_ip = source_ip;
+    segment.dest_ip = kEngineIp;
+    segment.source_port = source_port;
+    segment.dest_port = u16(source_port + 15000);
+    segment.seq = seq;
+    segment.ack = ack;
+    segment.flags = flags;
+    segment.window = 4096;
+    return segment;
+}
+
+// Engine TCP frames back to a segment's source, from a log position on
+std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment) {
+    std::vector<const EngineFrame*> list;
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kTcp) continue;
+        const TcpSegment& tcp = frame.parsed.tcp;
+        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
+            tcp.dest_ip == segment.source_ip)
+            list.push_back(&frame);
+    }
+    return list;
+}
+
 // A venue message on an open session reaches the host, and the engine sends no RST for it
 bool venue_message_taken(Bench& bench, const EngineLog& log, int session, const char* label) {
     const u16 port = bench.session_port(session);
@@ -486,6 +514,72 @@ void test_syn_timeout_after_reset(Bench& bench) {
     finish(bench);
 }
 
+// A RST for a segment of no session is granted as a frame of session 0, which is only its channel. Session 0 is
+// held in CLEARING here: it is aborted while orders of it wait in the staging buffer behind rejects that a held
+// response stream keeps in the engine. The RST for a stranger's SYN must still go, because nothing in the
+// interface makes it wait for the response stream or for session 0.
+void test_stranger_rst_clearing(Bench& bench) {
+    const u16 disabled_user = 500;
+    const int kStateClearing = 11;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    bench.write_user(disabled_user, 0, 0, false);
+    SessionSettings settings;
+    settings.cutoff = 0;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200, 3);
+    EngineLog log;
+    log.attach(bench);
+    double saved = bench.response_backpressure, gap = bench.ingress_gap;
+    bench.response_backpressure = 1.0;
+    bench.ingress_gap = 0;
+    size_t first = bench.orders.size();
+    for (int i = 0; i < 12; i++) bench.push_order(disabled_user, 3, 32);
+    for (int i = 0; i < 3; i++) bench.push_order(1, 3, 32);
+    bench.run_ns(2000);
+    size_t since = bench.events.size();
+    bench.command(0, 3);
+    bench.run_ns(2000);
+    int state = bench.session_state(0);
+    Report::get().note("response stream held, 12 rejects and 3 orders of session 0 queued, session 0 aborted: state "
+                       "%d", state);
+    TB_CHECK(state == kStateClearing, "session 0 reads state %d after the abort, expected CLEARING while its orders "
+             "wait", state);
+
+    // A SYN of no session on an idle line
+    TcpSegment syn = stranger(0x0A0101C1u, 6400, kTcpSyn, 0x31000000u, 0);
+    size_t from = log.frames.size();
+    u32 unmatched = error_counter(bench, kRxUnmatched);
+    u64 sent_ps = bench.now_ps;
+    inject(bench, tcp_to_engine(syn));
+    bench.run_until([&] { return !answers_to(log, from, syn).empty(); }, 5, "the RST for the stranger");
+    auto answers = answers_to(log, from, syn);
+    u32 counted = error_counter(bench, kRxUnmatched) - unmatched;
+    Report::get().note("SYN of no session: %zu answers, the first %.3f us after the SYN was queued, RX_UNMATCHED +%u, "
+                       "session 0 state %d", answers.size(),
+                       answers.empty() ? -1.0 : (double(answers[0]->start_ps) - double(sent_ps)) / 1e6, counted,
+                       bench.session_state(0));
+    TB_CHECK(answers.size() == 1 && (answers[0]->parsed.tcp.flags & kTcpRst) && counted == 1,
+             "a SYN of no session drew %zu RSTs within 5 us (RX_UNMATCHED +%u) while session 0 was in CLEARING "
+             "behind a held response stream", answers.size(), counted);
+
+    // Release the stream: session 0 closes and every order has its outcome
+    bench.response_backpressure = saved;
+    bench.ingress_gap = gap;
+    bool closed = wait_event(bench, 0, kStateClosed, since, 200);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    // The abort rejects the orders of session 0 that wait behind the held rejects
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].allowed.insert(7);
+    TB_CHECK(closed, "session 0 did not close once the response stream was released");
+    Peer::Connection* connection = bench.peer->current(0);
+    if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+    }
+    settle(bench, 200, 3);
+    finish(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_tests() {
@@ -496,6 +590,7 @@ const std::vector<TestEntry>& review_tests() {
         {"cmd-responses-held", test_cmd_responses_held},
         {"rejects-held-count", test_rejects_held_count},
         {"syn-timeout-after-reset", test_syn_timeout_after_reset},
+        {"stranger-rst-clearing", test_stranger_rst_clearing},
     };
     return tests;
 }
