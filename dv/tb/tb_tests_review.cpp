@@ -580,6 +580,109 @@ void test_stranger_rst_clearing(Bench& bench) {
     finish(bench);
 }
 
+// Pure ACKs and the abort RST of a session whose peer window is 0 while the engine's zero-window probe byte is
+// outstanding. The peer's RCV.NXT is the probe's byte, snd_nxt one beyond it. RFC 9293 section 3.10.7.4 accepts
+// a segment of length 0 in a window of 0 only at SEG.SEQ = RCV.NXT, and a RST only there (RFC 5961 section 3),
+// so a peer that applies the test drops the ACKs of its own data and ignores the RST.
+void test_zero_window_ack_seq(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    const u16 port = bench.session_port(0);
+    bench.peer->receive_buffer_of_session[0] = 1024;
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 20000;
+    settings.max_rto = 80000;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200, 3);
+    EngineLog log;
+    log.attach(bench);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) return;
+    bench.peer->pause(0, true);
+    record_fault(bench, 0, "zero window");
+    FaultRecord toward_peer;
+    toward_peer.direction = 0;
+    toward_peer.session = 0;
+    toward_peer.time_ps = bench.now_ps;
+    toward_peer.kind = "zero window";
+    bench.extra_faults.push_back(toward_peer);
+    bench.queue_may_fill[0] = true;
+    size_t first = bench.orders.size(), from = log.frames.size();
+    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
+
+    // Wait for a probe of one byte at the peer's RCV.NXT with the window closed
+    const EngineFrame* probe = nullptr;
+    bench.run_until(
+        [&] {
+            for (size_t i = from; i < log.frames.size() && !probe; i++) {
+                const EngineFrame& frame = log.frames[i];
+                if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
+                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
+                    probe = &frame;
+            }
+            return probe != nullptr;
+        },
+        400, "a zero-window probe");
+    if (!probe) return;
+    bench.run_ns(2000);
+    Report::get().note("window closed at the peer, probe of one byte at %u sent", probe->parsed.tcp.seq);
+
+    // Venue messages while the window stays closed: each is acknowledged by a pure ACK
+    unsigned wrong = 0, acks = 0;
+    for (int k = 0; k < 3; k++) {
+        size_t ack_from = log.frames.size();
+        bench.peer->send_unsolicited(0, 26);
+        u32 end = connection->tcp->snd_nxt;
+        const EngineFrame* ack = nullptr;
+        bench.run_until(
+            [&] {
+                for (size_t i = ack_from; i < log.frames.size() && !ack; i++) {
+                    const EngineFrame& frame = log.frames[i];
+                    if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.empty() &&
+                        seq_ge(frame.parsed.tcp.ack, end) && !(frame.parsed.tcp.flags & (kTcpRst | kTcpFin | kTcpSyn)))
+                        ack = &frame;
+                }
+                return ack != nullptr;
+            },
+            50, "the ACK of a venue message");
+        if (!ack) continue;
+        acks++;
+        u32 expected = connection->tcp->rcv_nxt;
+        wrong += ack->parsed.tcp.seq != expected;
+        Report::get().note("venue message %d: pure ACK with seq %u, the peer's RCV.NXT is %u and its window %u", k,
+                           ack->parsed.tcp.seq, expected, connection->tcp->advertised_window());
+        bench.run_ns(3000);
+    }
+    TB_CHECK(acks == 3 && wrong == 0, "%u of %u pure ACKs sent to a peer with a window of 0 carried a sequence number "
+             "other than its RCV.NXT, which RFC 9293 section 3.10.7.4 does not accept", wrong, acks);
+
+    // Abort: the RST must reset the peer
+    size_t rst_from = log.frames.size(), since = bench.events.size();
+    u32 expected = connection->tcp->rcv_nxt;
+    bench.command(0, 3);
+    bool closed = wait_event(bench, 0, kStateClosed, since, 100);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    bench.run_ns(2000);
+    const EngineFrame* rst = nullptr;
+    for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
+        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) rst = &log.frames[i];
+    bool peer_reset = connection->tcp->state == TcpEndpoint::kClosed;
+    Report::get().note("abort: %s, RST seq %u, the peer's RCV.NXT %u, the peer's connection %s", closed ? "CLOSED" :
+                       "not closed", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    TB_CHECK(closed && rst && rst->parsed.tcp.seq == expected && peer_reset,
+             "the abort RST carried seq %u while the peer's RCV.NXT was %u with a window of 0, and the peer's "
+             "connection is %s", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    if (!peer_reset) {
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+    }
+    bench.peer->pause(0, false);
+    settle(bench, 200, 3);
+    finish(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_tests() {
@@ -591,6 +694,7 @@ const std::vector<TestEntry>& review_tests() {
         {"rejects-held-count", test_rejects_held_count},
         {"syn-timeout-after-reset", test_syn_timeout_after_reset},
         {"stranger-rst-clearing", test_stranger_rst_clearing},
+        {"zero-window-ack-seq", test_zero_window_ack_seq},
     };
     return tests;
 }
