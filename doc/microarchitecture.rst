@@ -469,7 +469,7 @@ and ``trx_con_done_valid`` and ``trx_con_done_session`` for every segment at
 the end of its bk_trx pass, killed passes included. bk_rxp matches segments
 against ``con_rx_state`` (64x4) from bk_con, which is ``con_state`` except for
 a session in SYN_SENT whose last SYN has timed out, shown as CLOSED. A session
-that a SYN-ACK matched before the timeout opens, and from then on
+whose SYN-ACK was matched before the timeout still opens, and from then on
 ``con_rx_state`` follows ``con_state`` again.
 
 bk_vrx to bk_con: ``vrx_con_bad_valid``, ``vrx_con_bad_session``, a message
