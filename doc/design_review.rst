@@ -25,7 +25,17 @@ and a session cleared and opened again while bk_vrx loads a descriptor of the
 old connection).
 Each came out as the interface requires, so it added no row. A review of the
 constraints of the units laid out alone, worked through the timing of routed
-units, added DR-21. Each row gives the failing
+units, added DR-21. A second review of the plan changes of those repairs,
+worked case by case against the interface, added R-45 to R-50 and R-55. Three more of
+its cases came out as the interface requires and added no row: at most 141
+rejects behind a held response stream (140 in ``rejects-held-count``), a
+session opened again with its SYN lost after a peer reset whose pure ACKs were
+still in the receive path, which closes at the SYN timeout
+(``syn-timeout-after-reset``), and the RST for a stranger's SYN while session
+0, whose number the RST's grant carries, is held in CLEARING behind a held
+response stream (``stranger-rst-clearing``). A review of the plan changes that followed on
+the scheduler and MAC branches added R-51 to R-54, and those on the ingress
+branch added no row. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -707,3 +717,162 @@ list in the README names it.
        deadline now take the resend's first beat after a rewind (R+19),
        64.05 ns instead of 60.91 and 62.65 ns.
      - top-level test ``rst-retx-abort`` (known to fail)
+   * - R-45
+     - The interface says that once a session's last SYN has timed out its
+       4-tuple matches nothing and the session closes with cause 3, and also
+       that a SYN-ACK that reached the engine before the timeout opens the
+       session. The plan defined ``con_rx_state`` as CLOSED for every session
+       whose last SYN has timed out. Read as written, a session opened by a
+       SYN-ACK that was matched just before the first expiry (about 3 us
+       after the SYN with SYN_RTO 3 us and no SYN retry) would then answer
+       each venue segment with a RST and never deliver a message. The design delivers them, and a session closed at its SYN
+       timeout opens again normally.
+     - low
+     - The plan now shows CLOSED only for a session in SYN_SENT whose last
+       SYN has timed out, and ``con_rx_state`` follows ``con_state`` once the
+       session opens. The interface sentence should say the same and is not
+       changed yet.
+     - top-level test ``syn-timeout-reopen``: 16 sessions opened across the
+       timeout each take a venue message with no RST, and 15 closed with
+       cause 3 open again and do the same
+   * - R-46
+     - The compare step of the RTO selects the floor, the ceiling or the
+       stored RTO, and the plan did not say which bound wins when MIN_RTO is
+       above MAX_RTO, although the interface holds MIN_RTO as a floor in
+       every case. With MIN_RTO 40 us on a fresh connection (stored RTO above
+       MAX_RTO) and MAX_RTO written to 20 us before the loss or while the
+       timer runs, a ceiling-first select resends after 20 us.
+     - low
+     - No change to the design, which resends after 40.07 us both times. The
+       plan now states that the floor takes precedence.
+     - top-level test ``rto-floor-above-ceiling``
+   * - R-47
+     - The plan gave the silly-window override (14.2 to 28.5 us) a reason
+       that its own figures contradict: a venue session must not stall for
+       longer than its RTO, which runs from 10 us. With MIN_RTO and MAX_RTO
+       of 10 us, a 512-byte peer window, an MSS of 1,460 and 2 KiB queued
+       with nothing in flight, the data waits up to 28.5 us, about three
+       RTOs. The interface gives no override time, so a test cannot tell a
+       late override from a lost one.
+     - low
+     - The plan now says the override can take up to about three RTOs at the
+       shortest RTO. The known-issues line of the README gives the old reason,
+       and the interface gives no override time. Neither is changed yet.
+     - top-level test ``rto-small-window``, whose stream completes in a
+       512-byte window only through the override; the override time is not
+       measured
+   * - R-48
+     - The interface says that a segment sent again after an expiry that has
+       not started on the line when an ACK covers its first byte is not sent.
+       The plan drops such a go-back frame only while it is in bk_tx's header
+       slot, two cycles after bk_trx moves una, which is up to 46.76 ns after
+       the ACK's last byte. A 7-beat go-back frame whose last beat reaches
+       bk_mac just before the pulse, behind the tail of another frame, starts
+       on the line up to about 84 ns after that ACK and is sent whole.
+     - low
+     - The plan now gives the 84 ns bound. The interface should give the
+       margin that verification uses (100 ns in ``goback-above-una``) and is
+       not changed yet.
+     - top-level test ``goback-above-una``
+   * - R-49
+     - The interface clears a session's counters "when the open command is
+       taken", and ignores an open command that the session's state does not
+       allow. An open written to an ESTABLISHED session after traffic, read
+       literally, clears TX_SEGMENTS, TX_BYTES, ADMITTED and RX_SEGMENTS. The
+       design leaves them, as "ignored" requires.
+     - low
+     - No change to the design or the plan. The interface should say that an
+       open command that the session's state allows clears the counters, and
+       is not changed yet.
+     - top-level test ``open-ignored-counters``
+   * - R-50
+     - With ``m_rsp_tready`` held low, CMD opens of sessions 8 to 47, which
+       have no partition, are each refused with an event that cannot leave.
+       bk_con stops taking commands once its undelivered events fill up, its
+       four-command queue stays full, and bk_csr holds the next CMD write
+       with awready and wready low. A later write to IP_CONFIG waits with it:
+       after 20 us 24 of the 40 CMD writes were answered and the IP_CONFIG
+       write was not. The interface lets you hold the response stream for any
+       time and names what waits then, but not the register write channel,
+       so software that opens its sessions before it reads the response
+       stream hangs on a register write.
+     - serious
+     - Open. bk_con must keep taking commands while their events wait, or
+       the interface must state that a held response stream holds session
+       commands and with them every register write.
+     - top-level test ``cmd-responses-held`` (known to fail)
+   * - R-51
+     - The plan of the MAC branch marks beat 0 of every RST for no session,
+       and bk_rxp offers again a RST that a MAC reset flushed from the
+       transmit FIFO before the line took its beat 0, and also one whose
+       beat 0 the line took in the last two MAC cycles before
+       ``mac_rst_n`` fell, after its cut copy. The interface still says that
+       a RST whose first beat had been handed to the MAC ends with a poisoned
+       FCS and is not sent again.
+     - low
+     - Answered on the MAC branch: the interface is to say that a RST held
+       at a MAC reset is sent once the MAC is up, also one that waited in the
+       MAC and had not started on the 25GMII, that one that had started ends
+       poisoned and is not sent again unless a retransmission aborts it while
+       the engine holds its later beats, and that one that started less than
+       5 ns before ``mac_rst_n`` fell can be sent again after its cut copy.
+       The text of R-35 needs the same wording and is not changed here.
+     - top-level test ``rst-mac-reset-retx`` (known to fail), whose RSTs due
+       7.5 to 13 ns after the fall must be sent whole once the MAC is up
+   * - R-52
+     - The plan of the scheduler branch withdraws a decision by registered
+       terms only, so an event at the ports acts on the grant from the next
+       cycle on, while the text of early header emission still withdraws the
+       early grant when a retransmission is waiting in the grant cycle, or a
+       done, an init, a clear or a move of una falls in it. An early-start
+       request in cycle t and another session's resend request at bk_sch in
+       t+1 give a grant by the first text and none by the second.
+     - low
+     - Answered on the scheduler branch (``eb78351``): the early grant is
+       withdrawn from the cycle after a retransmission request, a done, an
+       init or a clear of the session, or a move of its una.
+     - top-level test ``early-emit-retx``, whose resend falls at every cycle
+       around session 0's deadline
+   * - R-53
+     - The plan of the scheduler branch lets bk_sch change or withdraw its
+       offer on ``sch_tx_valid`` before bk_tx takes it, while Conventions
+       still holds every valid and its fields until the transfer. A pure ACK
+       offered with ``tx_sch_ready`` low and withdrawn a cycle later for a
+       resend breaks a checker written from Conventions.
+     - low
+     - Answered on the scheduler branch (``eb78351``): Conventions names the
+       grant channel as the one exception. The checkers of bk_sch and bk_tx
+       check the transfer, not a held valid, and need no change.
+     - top-level test ``early-emit-retx`` with the checkers of bk_sch and
+       bk_tx bound
+   * - R-54
+     - The plan of the scheduler branch offers a due ACK as a pure ACK once a
+       frame of another session has been granted after it became due, and
+       says the ACK then goes at most one frame after its session's data
+       could have taken it. With 64 sessions that each have data waiting and
+       an ACK due in the same cycle, session 0's data carries its own ACK and
+       the other 63 ACKs are late together. The pure-ACK class serves them in
+       its own round robin, so the last goes after 62 pure ACKs of 28.16 ns
+       each, about 1.75 us after the first late frame.
+     - low
+     - Open.
+     - top-level test ``delack-under-load`` (known to fail), 64 sessions with
+       each venue message acknowledged within DELACK + 1 us
+   * - R-55
+     - Pure ACKs and the RST of an abort carry snd_nxt, the larger of rd and
+       snd_max. Take a venue whose receive window has closed and which has
+       not taken the engine's zero-window probe byte, so its RCV.NXT is una
+       and snd_nxt is una + 1. RFC 9293 section 3.10.7.4 accepts a segment
+       of length 0 in a window of 0 only at SEG.SEQ = RCV.NXT, and RFC 5961
+       section 3 resets only on a RST there. In ``zero-window-ack-seq``
+       (MIN_RTO 20 us, a venue buffer of 1,024 bytes and reading paused)
+       the three pure ACKs of the venue's messages carry una + 1, and after
+       an abort the venue's connection stays open, because the RST carries
+       una + 1 too. Before the rule, rd was back at una only between an RTO
+       rewind and the probe's resend.
+     - moderate
+     - Open. While the peer's window is 0 and only the probe byte lies beyond
+       una, pure ACKs and RSTs should carry una, as 4.4BSD pulls snd_nxt
+       back to snd_una when the window closes. The interface rule needs the
+       same exception.
+     - top-level test ``zero-window-ack-seq`` (known to fail)

@@ -740,6 +740,44 @@ retx-own-data         The third duplicate ACK placed from 0 to about 100 ns
                       of the ACK's last byte on the receive 25GMII.
 ===================== ==========================================================
 
+The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
+cases of the design review, rows R-45 to R-55.
+
+======================= ========================================================
+Test                    Stimulus and checks
+======================= ========================================================
+open-ignored-counters   A CMD open written to ESTABLISHED session 0 after
+                        traffic, three times. TX_SEGMENTS, TX_BYTES, ADMITTED
+                        and RX_SEGMENTS keep their values, and no event goes.
+rto-floor-above-ceiling MIN_RTO 40 us with MAX_RTO written to 20 us on a fresh
+                        connection, before a loss and while its timer runs.
+                        Both resends come within 1.5 us of 40 us after the
+                        copy before.
+syn-timeout-reopen      No SYN retry, SYN_RTO 3 us, the SYN-ACK 2.8 to 3.09 us
+                        after the SYN, one fresh session per 10 ns, and one
+                        session with its SYN lost. Each opened session takes a
+                        venue message with no RST, and each closed one opens
+                        again and does the same.
+cmd-responses-held      ``m_rsp_tready`` held low, CMD open of 40 sessions
+                        without a partition, then a write of IP_CONFIG. The
+                        IP_CONFIG write is answered within 20 us, and after the
+                        release every write is answered and 40 refusals go.
+rejects-held-count      ``m_rsp_tready`` held low, 200 one-beat orders of a
+                        disabled user. The port takes at most 141 and then no
+                        more, and all 200 rejects go after the release.
+syn-timeout-after-reset A venue message held by the response stream, the
+                        peer's RST and 2 to 11 pure ACKs behind it. The session
+                        opens again with its SYN lost and closes with cause 3
+                        within 30 us.
+stranger-rst-clearing   Session 0 held in CLEARING by its orders behind rejects
+                        that the held response stream keeps. A SYN of no
+                        session draws its RST within 5 us.
+zero-window-ack-seq     The venue's window closes with reading paused and the
+                        zero-window probe byte outstanding. The pure ACKs of
+                        three venue messages carry the venue's RCV.NXT, and the
+                        RST of an abort carries it and resets the venue.
+======================= ========================================================
+
 Full scale, range ends and the random soak
 ------------------------------------------
 
