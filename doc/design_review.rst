@@ -34,8 +34,8 @@ still in the receive path, which closes at the SYN timeout
 (``syn-timeout-after-reset``), and the RST for a stranger's SYN while session
 0, whose number the RST's grant carries, is held in CLEARING behind a held
 response stream (``stranger-rst-clearing``). A review of the plan changes that followed on
-the scheduler and MAC branches added R-51 to R-54, and those on the ingress
-branch added no row. Each row gives the failing
+the scheduler, MAC and ingress branches added R-51 to R-54, R-56 and R-57,
+and those on the connection branch added no row. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -799,7 +799,9 @@ list in the README names it.
      - serious
      - Open. bk_con must keep taking commands while their events wait, or
        the interface must state that a held response stream holds session
-       commands and with them every register write.
+       commands and with them every register write. The designer of the
+       connection branch leaves the choice to the lead, because either one
+       changes what is seen at the ports.
      - top-level test ``cmd-responses-held`` (known to fail)
    * - R-51
      - The plan of the MAC branch marks beat 0 of every RST for no session,
@@ -810,8 +812,8 @@ list in the README names it.
        a RST whose first beat had been handed to the MAC ends with a poisoned
        FCS and is not sent again.
      - low
-     - Answered on the MAC branch: the interface is to say that a RST held
-       at a MAC reset is sent once the MAC is up, also one that waited in the
+     - Answered on the MAC branch (``7b9a0ca``): the interface says that a
+       RST held at a MAC reset is sent once the MAC is up, also one that waited in the
        MAC and had not started on the 25GMII, that one that had started ends
        poisoned and is not sent again unless a retransmission aborts it while
        the engine holds its later beats, and that one that started less than
@@ -855,7 +857,10 @@ list in the README names it.
        its own round robin, so the last goes after 62 pure ACKs of 28.16 ns
        each, about 1.75 us after the first late frame.
      - low
-     - Open.
+     - Answered on the scheduler branch (``33a8053``): the bound now counts
+       the session's frames in flight, the frames bk_tx already holds and the
+       pure ACKs ahead in the round robin of the class, which covers the 62
+       pure ACKs of this case. No RTL change for this row.
      - top-level test ``delack-under-load`` (known to fail), 64 sessions with
        each venue message acknowledged within DELACK + 1 us
    * - R-55
@@ -874,5 +879,40 @@ list in the README names it.
      - Open. While the peer's window is 0 and only the probe byte lies beyond
        una, pure ACKs and RSTs should carry una, as 4.4BSD pulls snd_nxt
        back to snd_una when the window closes. The interface rule needs the
-       same exception.
+       same exception. The designer of the scheduler branch reports it to the
+       lead as a change of the interface rule.
      - top-level test ``zero-window-ack-seq`` (known to fail)
+   * - R-56
+     - The interface of the MAC branch lets a RST that started on the 25GMII
+       less than 5 ns before ``mac_rst_n`` fell be sent again after its cut
+       copy, while its plan reports as lost a marked frame that the MAC
+       started in the last two MAC cycles (5.12 ns) before the fall, and
+       bases that on a pointer "of about one core cycle" before the fall. A
+       RST whose start character is 5.06 ns before the fall is not sent again
+       by the interface and can be by the plan.
+     - low
+     - Answered on the MAC branch (``22abb9c``): both texts give one limit.
+       The plan reports as lost a marked frame whose start character went
+       out less than one core cycle (1.74 ns) before the fall, or after it,
+       and the interface lets a RST that started less than 2 ns before the
+       fall, or after it, be sent again after its cut copy. A RST that
+       started 2 ns or more before the fall is never sent again. No test
+       holds the exact edge yet.
+     - top-level test ``rst-mac-reset-retx`` (known to fail), whose RSTs are
+       placed from 20 ns before to 30 ns after the fall
+   * - R-57
+     - The plan of the ingress branch keeps ``ing_bat_valid`` in the cycle of
+       the last write's handshake, so that it follows ``rtx_ing_wr_ready``,
+       and calls it the one path from an input to an output of bk_ing. Its
+       table of unit synthesis figures, from the version that registered the
+       event, still gives no such path, while the unit check of
+       ``make synth-units`` fails a unit that has one.
+     - low
+     - Answered on the ingress branch (``e86a782``, ``1f2b3fa``): the table
+       gives a ports run on the RTL that keeps the path, between registers
+       +11.0 ps and -317.5 ps from inputs, to outputs and from an input to an
+       output, all on ``rtx_ing_wr_ready`` to ``ing_bat_valid``, and the
+       text says the unit check fails bk_ing on it until bk_bat takes a
+       registered event.
+     - ``make synth-units`` on the ingress branch (the ports run of bk_ing,
+       run by its designer, not by this review)
