@@ -34,8 +34,8 @@ still in the receive path, which closes at the SYN timeout
 (``syn-timeout-after-reset``), and the RST for a stranger's SYN while session
 0, whose number the RST's grant carries, is held in CLEARING behind a held
 response stream (``stranger-rst-clearing``). A review of the plan changes that followed on
-the scheduler, MAC and ingress branches added R-51 to R-54, R-56 and R-57,
-and those on the connection branch added no row. Each row gives the failing
+the scheduler, MAC, ingress and batch branches added R-51 to R-54 and R-56 to
+R-58, and those on the connection branch added no row. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -916,3 +916,16 @@ list in the README names it.
        registered event.
      - ``make synth-units`` on the ingress branch (the ports run of bk_ing,
        run by its designer, not by this review)
+   * - R-58
+     - The plan of the batch branch registers the written-message event in
+       bk_ing and removes bk_bat's input register, so bk_bat now selects the
+       session's MSS, cutoff and order limit, makes the MSS compares, forms
+       the whole part and the remainder and decides the join in the cycle the
+       event arrives. The earlier text made the compares ahead of the register
+       for timing, and the plan gives no synthesis figure for bk_bat on the
+       new RTL.
+     - low
+     - Open.
+     - ``make synth-units`` for bk_bat on the batch branch, and the top-level
+       tests ``early-emit-mss``, ``early-emit-count`` and
+       ``early-emit-flush`` for the cycle count; none run by this review
