@@ -280,3 +280,4 @@ const std::vector<TestEntry>& settings_tests();
 const std::vector<TestEntry>& send_tests();
 const std::vector<TestEntry>& conn_tests();
 const std::vector<TestEntry>& probe_tests();
+const std::vector<TestEntry>& review_tests();
