@@ -16,8 +16,6 @@ constexpr int kRxUnmatched = 7;
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
 
-u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
-
 bool is_tcp_of(const EngineFrame& frame, u16 port) {
     return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
 }
@@ -62,34 +60,6 @@ const EngineFrame* first_data(const EngineLog& log, size_t from, u16 port) {
     for (size_t i = from; i < log.frames.size(); i++)
         if (is_tcp_of(log.frames[i], port) && !log.frames[i].parsed.tcp.payload.empty()) return &log.frames[i];
     return nullptr;
-}
-
-// Segment of a host that has no session with the engine
-TcpSegment stranger(u32 source_ip, u16 source_port, u8 flags, u32 seq, u32 ack) {
-    TcpSegment segment;
-    segment.source_ip = source_ip;
-    segment.dest_ip = kEngineIp;
-    segment.source_port = source_port;
-    segment.dest_port = u16(source_port + 15000);
-    segment.seq = seq;
-    segment.ack = ack;
-    segment.flags = flags;
-    segment.window = 4096;
-    return segment;
-}
-
-// Engine TCP frames back to a segment's source, from a log position on
-std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment) {
-    std::vector<const EngineFrame*> list;
-    for (size_t i = from; i < log.frames.size(); i++) {
-        const EngineFrame& frame = log.frames[i];
-        if (!frame.good || frame.parsed.kind != ParsedFrame::kTcp) continue;
-        const TcpSegment& tcp = frame.parsed.tcp;
-        if (tcp.dest_port == segment.source_port && tcp.source_port == segment.dest_port &&
-            tcp.dest_ip == segment.source_ip)
-            list.push_back(&frame);
-    }
-    return list;
 }
 
 // A venue message on an open session reaches the host, and the engine sends no RST for it
@@ -547,7 +517,7 @@ void test_stranger_rst_clearing(Bench& bench) {
              "wait", state);
 
     // A SYN of no session on an idle line
-    TcpSegment syn = stranger(0x0A0101C1u, 6400, kTcpSyn, 0x31000000u, 0);
+    TcpSegment syn = stranger_segment(6400, kTcpSyn, 0x31000000u, 0, 0, bench.random, 0x0A0101C1u);
     size_t from = log.frames.size();
     u32 unmatched = error_counter(bench, kRxUnmatched);
     u64 sent_ps = bench.now_ps;
