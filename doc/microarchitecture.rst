@@ -201,8 +201,9 @@ rtx_ing_free_seq     32    una, or the start of a frame still reading if lower,
                            rounded down to its 32-byte row
 ==================== ===== ===================================================
 
-bk_ing to bk_bat, written orders. One event per order or session message when
-its last word is written, and per flush in stream order.
+bk_ing to bk_bat, written orders. One event per order or session message, in
+the cycle after its last write handshake, and per flush in stream order. Every
+signal comes from a register in bk_ing.
 
 =================== ===== ====================================================
 ing_bat_valid       1
@@ -523,8 +524,8 @@ reservation, return, clear or init that lands on that session at the end of
 stage 2 forwarded, so the 64-session select is a cycle ahead of the add. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
-``ing_bat_valid`` rises in the cycle of the message's last write handshake,
-three cycles after the verdict when the write port is free. The rows of a
+``ing_bat_valid`` rises in the cycle after the message's last write
+handshake, four cycles after the verdict when the write port is free. The rows of a
 granted staging frame are read from the staging buffer ahead of the drain, and
 the buffer accepts no message into those rows until they have been read. Admission counters
 and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
@@ -540,16 +541,11 @@ for the drain, and once bk_tx has the first beat of a staging frame its rows
 follow at the rate bk_tx takes them, whatever holds the drain.
 
 The decision offer comes from registers, so ``ing_thr_start`` does not follow
-``thr_ing_slot``. ``ing_bat_valid`` follows ``rtx_ing_wr_ready`` in the cycle
-of the handshake, and it is the one path from an input to an output in
-bk_ing. Registering the event in bk_ing would put a second cycle before a
-batch closes by size, count or flush message, on top of the register at
-bk_bat's input, and the early frames cannot spare that cycle
-(``early-emit-mss``, ``early-emit-count`` and ``early-emit-flush`` then start
-their batches up to 38.3 ns after the deadline, against a bound of 37 ns).
-The path can go once bk_bat takes a registered event without a register of
-its own, and until then the unit check of ``make synth-units`` fails bk_ing on
-it.
+``thr_ing_slot``. The written-message event (``ing_bat_valid`` and its fields)
+is registered at the output of bk_ing on the last write handshake, so no output
+of bk_ing follows an input. This register takes the place of the one that bk_bat
+had at its input, and the number of cycles from an order to its batch state is
+unchanged.
 
 The drain selects a row's write offset and partition as the row enters stage
 2, with the offset written by the row ahead and the clear of an init
@@ -603,10 +599,14 @@ than the MSS is split into at most two pieces, which holds for an MSS of 86
 bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
 
-bk_bat registers an order's MSS compares with the order and takes the whole
-part and the remainder from them after the register. It decides whether an
-order joins its batch by comparing the batch's bytes with the room the order
-leaves below the MSS, beside the sum rather than after it.
+bk_bat has no input register for the written-message event. It acts on the
+event in the cycle it arrives, because bk_ing registers it, and the batch
+state, the close notice and the early latch see an order in the same cycle as
+before the register moved. The session's MSS, cutoff and order limit are
+selected from the registered session in that cycle. The MSS compares give the
+whole part and the remainder. An order joins its batch when the batch's bytes
+fit in the room the order leaves below the MSS, which is compared beside the
+sum rather than after it.
 
 bk_bat keeps the distance of every deadline from the clock of the cycle
 before and adds the clock's step, taken from the low 16 bits of the clock, to
