@@ -76,66 +76,35 @@ module bk_bat (
   reg [BK_SEQ_W-1:0] bat_closed_q[0:BK_SESSIONS-1];
   reg [BK_SESSIONS-1:0] bat_pend_q;
 
-  // Register the event with its session settings
-  reg bat_v_e1;
-  reg bat_flush_e1;
-  reg [5:0] bat_ses_e1;
-  reg [BK_SESSIONS-1:0] bat_sel_e1;
-  reg [8:0] bat_len_e1;
-  reg [DL_W-1:0] bat_arr_e1;
-  reg [BK_CUTOFF_W-1:0] bat_cut_e1;
-  reg [BK_MSS_W-1:0] bat_mss_e1;
-  reg [BK_OLIMIT_W-1:0] bat_limit_e1;
-  reg bat_one_e1;
-  reg bat_two_e1;
+  // Take the event and its session settings
+  // bk_ing registers the event at its output, so it is used here as it arrives
+  // and the session settings are selected in the same cycle.
+  wire bat_v_e1 = ing_bat_valid;
+  wire bat_flush_e1 = ing_bat_flush;
+  wire [5:0] bat_ses_e1 = ing_bat_session;
+  wire [BK_SESSIONS-1:0] bat_sel_e1 = {{(BK_SESSIONS - 1) {1'b0}}, ing_bat_valid} << ing_bat_session;
+  wire [8:0] bat_len_e1 = ing_bat_len;
+  wire [DL_W-1:0] bat_arr_e1 = ing_bat_arrival_ns[DL_W-1:0];
+  wire [BK_CUTOFF_W-1:0] bat_cut_e1 = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
+  wire [BK_MSS_W-1:0] bat_mss_e1 = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
+  wire [BK_OLIMIT_W-1:0] bat_limit_e1 =
+      cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
 
   // Split an order at whole multiples of the MSS
-  wire [BK_MSS_W-1:0] bat_mss_in = con_mss[ing_bat_session*BK_MSS_W+:BK_MSS_W];
-  wire [BK_MSS_W+1:0] bat_len_x = {7'd0, ing_bat_len};
-  wire [BK_MSS_W+1:0] bat_mss1_x = {2'b00, bat_mss_in};
-  wire [BK_MSS_W+1:0] bat_mss2_x = {1'b0, bat_mss_in, 1'b0};
-  wire bat_one = bat_len_x < bat_mss1_x;
-  wire bat_two = bat_len_x < bat_mss2_x;
+  wire [BK_MSS_W+1:0] bat_len_x = {7'd0, bat_len_e1};
+  wire [BK_MSS_W+1:0] bat_mss1_x = {2'b00, bat_mss_e1};
+  wire [BK_MSS_W+1:0] bat_mss2_x = {1'b0, bat_mss_e1, 1'b0};
+  wire bat_one_e1 = bat_len_x < bat_mss1_x;
+  wire bat_two_e1 = bat_len_x < bat_mss2_x;
 
-  wire [BK_CUTOFF_W-1:0] bat_cut_in = cfg_ses_cutoff_ns[ing_bat_session*BK_CUTOFF_W+:BK_CUTOFF_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bat_v_e1     <= 1'b0;
-      bat_flush_e1 <= 1'b0;
-      bat_ses_e1   <= 6'd0;
-      bat_sel_e1   <= {BK_SESSIONS{1'b0}};
-      bat_len_e1   <= 9'd0;
-      bat_arr_e1   <= {DL_W{1'b0}};
-      bat_cut_e1   <= {BK_CUTOFF_W{1'b0}};
-      bat_mss_e1   <= {BK_MSS_W{1'b0}};
-      bat_limit_e1 <= {BK_OLIMIT_W{1'b0}};
-      bat_one_e1   <= 1'b0;
-      bat_two_e1   <= 1'b0;
-    end else begin
-      bat_v_e1     <= ing_bat_valid;
-      bat_flush_e1 <= ing_bat_flush;
-      bat_ses_e1   <= ing_bat_session;
-      bat_sel_e1   <= {{(BK_SESSIONS - 1) {1'b0}}, ing_bat_valid} << ing_bat_session;
-      bat_len_e1   <= ing_bat_len;
-      bat_arr_e1   <= ing_bat_arrival_ns[DL_W-1:0];
-      bat_cut_e1   <= bat_cut_in;
-      bat_mss_e1   <= bat_mss_in;
-      bat_limit_e1 <= cfg_ses_order_limit[ing_bat_session*BK_OLIMIT_W+:BK_OLIMIT_W];
-      bat_one_e1   <= bat_one;
-      bat_two_e1   <= bat_two;
-    end
-  end
-
-  // Take the whole part and the remainder after the event register, from the
-  // registered compares, so that only the compares follow the MSS select
+  // Take the whole part and the remainder
   wire [8:0] bat_mss1_e1 = bat_mss_e1[8:0];
   wire [8:0] bat_mss2_e1 = {bat_mss_e1[7:0], 1'b0};
   wire [8:0] bat_fullm_e1 = bat_one_e1 ? 9'd0 : bat_two_e1 ? bat_mss1_e1 : bat_mss2_e1;
   wire [8:0] bat_rem_e1 = bat_one_e1 ? bat_len_e1 :
       bat_two_e1 ? bat_len_e1 - bat_mss1_e1 : bat_len_e1 - bat_mss2_e1;
 
-  // Add the cutoff after the event register, off the path from bk_ing
+  // Add the cutoff
   wire [DL_W-1:0] bat_dl_e1 = bat_arr_e1 + {4'd0, bat_cut_e1};
 
   // Keep each deadline's distance from the clock of the cycle before

@@ -27,11 +27,11 @@ module bk_ing_drain (
     output reg  [  1:0] ing_rtx_wr_lane,
     output reg  [  2:0] ing_rtx_wr_words,
     output reg  [255:0] ing_rtx_wr_data,
-    output wire         ing_bat_valid,
-    output wire [  5:0] ing_bat_session,
-    output wire         ing_bat_flush,
-    output wire [  8:0] ing_bat_len,
-    output wire [ 63:0] ing_bat_arrival_ns,
+    output reg          ing_bat_valid,
+    output reg  [  5:0] ing_bat_session,
+    output reg          ing_bat_flush,
+    output reg  [  8:0] ing_bat_len,
+    output reg  [ 63:0] ing_bat_arrival_ns,
     output wire         ing_vrx_rej_valid,
     input  wire         vrx_ing_rej_ready,
     output wire [ 13:0] ing_vrx_rej_user,
@@ -314,14 +314,24 @@ module bk_ing_drain (
 
   assign ing_cnt_amount     = 14'd1;
 
-  // Send the event with the last write's handshake, so valid follows rtx_ing_wr_ready.
-  // bk_bat registers it before acting on it. Registering it here as well would put a
-  // second cycle before the batch closes, which the early frames cannot spare.
-  assign ing_bat_valid      = ing_end_p3 & ing_admit_p3;
-  assign ing_bat_session    = ing_rtx_wr_session;
-  assign ing_bat_flush      = ing_flush_p3;
-  assign ing_bat_len        = ing_flush_p3 ? 9'd0 : ing_len_p3;
-  assign ing_bat_arrival_ns = ing_arr_p3;
+  // Register the written-message event
+  // bk_bat acts on it without a register of its own, so the batch sees the order in
+  // the same cycle as when bk_bat held the input register.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_bat_valid      <= 1'b0;
+      ing_bat_session    <= 6'd0;
+      ing_bat_flush      <= 1'b0;
+      ing_bat_len        <= 9'd0;
+      ing_bat_arrival_ns <= 64'd0;
+    end else begin
+      ing_bat_valid      <= ing_end_p3 & ing_admit_p3;
+      ing_bat_session    <= ing_rtx_wr_session;
+      ing_bat_flush      <= ing_flush_p3;
+      ing_bat_len        <= ing_flush_p3 ? 9'd0 : ing_len_p3;
+      ing_bat_arrival_ns <= ing_arr_p3;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

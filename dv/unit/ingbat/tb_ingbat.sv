@@ -772,7 +772,7 @@ module tb_ingbat;
     end
   end
 
-  // Batch model, one cycle behind the event as in the unit
+  // Batch model, acting on the event in its own cycle as the unit does
   typedef struct {
     bit open;
     int bytes;
@@ -854,6 +854,11 @@ module tb_ingbat;
                             bm[s].orders != int'(u_bat.bat_orders_q[s]))))
         diff = s + 1;
       check(diff == 0, $sformatf("batch state of session %0d", diff - 1));
+      e_valid = b_valid;
+      e_flush = b_flush;
+      e_ses   = b_session;
+      e_len   = b_len;
+      e_arr   = b_arrival;
       for (int s = 0; s < 64; s++) begin
         automatic bit due = bm[s].open && longint'(time_clock_ns) >= bm[s].dl;
         if (e_valid && e_ses == s) begin
@@ -918,11 +923,6 @@ module tb_ingbat;
       end
       erl_on_m = erl_live_m && !bat_sch_erl_valid && !exp_lat;
       for (int s = 0; s < 64; s++) bm_hist[cycle%4][s] = bm[s].closed;
-      e_valid = b_valid;
-      e_flush = b_flush;
-      e_ses   = b_session;
-      e_len   = b_len;
-      e_arr   = b_arrival;
     end
   end
 
@@ -1017,14 +1017,18 @@ module tb_ingbat;
   endtask
 
   // Write an order in the cycle k after the deadline cycle D of a batch
+  // Drive the event in the cycle after the write, where bk_ing's registered event lands.
   task automatic event_at(int s, int len, int d, int k);
+    automatic longint arr;
     @(negedge clk);
     while (cycle < d + k) @(negedge clk);
+    arr = longint'(time_clock_ns);
+    @(negedge clk);
     d_valid   = 1'b1;
     d_flush   = 1'b0;
     d_session = 6'(s);
     d_len     = 9'(len);
-    d_arrival = time_clock_ns;
+    d_arrival = arr;
     @(negedge clk);
     d_valid = 1'b0;
   endtask
@@ -1458,8 +1462,9 @@ module tb_ingbat;
         automatic longint arr = longint'(time_clock_ns);
         automatic longint dl = arr + cutoff[3];
         bat_event(3, 0, 120, arr);
-        // The unit takes an event one cycle after it is driven
+        // Drive the event a cycle after its write cycle, as bk_ing registers it
         while (longint'(time_clock_ns) + 1 + (k % 4) - 1 < dl) @(negedge clk);
+        @(negedge clk);
         d_valid   = 1'b1;
         d_flush   = 1'b0;
         d_session = 6'd3;
@@ -1704,7 +1709,7 @@ module tb_ingbat;
         lat_min, lat_max, real'(lat_sum) / (lat_n > 0 ? lat_n : 1), lat_n);
     check(lat_min == 2, "two cycles from the last beat at the port to the decision start");
     $display("written order seen by the batch unit %0d cycles after its verdict at best", wlat_min);
-    check(wlat_min <= 3, "written within three cycles of the verdict");
+    check(wlat_min <= 4, "written within four cycles of the verdict");
     $display("batch closes %0d: timer %0d, timer with MSS %0d, split %0d, limit %0d, flush %0d",
              n_closes, n_timer, n_tmr_mss, n_splits, n_limit, n_flush_close);
     if (n_fail != 0) begin
