@@ -555,23 +555,23 @@ for every admitted row ahead of the second generation check. A row that fails
 that check belongs to a closed session, whose next init clears the offset, and
 a staging-frame message, which is written after a close, never has another
 message of its session ahead of it. The figures of ``make synth-units`` for
-bk_ing were these:
+bk_ing, before and after the written-message event was registered at its
+output, were these:
 
 ========= ========================= ============ ============
 Run       Slack                     Before (ps)  After (ps)
 ========= ========================= ============ ============
-ports     between registers         -48.1        +11.0
-ports     from inputs               -295.0       -317.5
-ports     to outputs                -295.0       -317.5
-ports     from an input to output   -295.0       -317.5
-core      between registers         +64.8        +54.2
+ports     between registers         +11.0        -31.7
+ports     from inputs               -317.5       -199.8
+ports     to outputs                -317.5       +57.8
+ports     from an input to output   -317.5       none
+core      between registers         +54.2        +64.5
 ========= ========================= ============ ============
 
-The input, output and input-to-output figures of the ports run are all the
-path from ``rtx_ing_wr_ready`` to ``ing_bat_valid``, which no logic can meet
-within the port budgets. The worst input path to a register runs from
-``con_gen`` through the generation check at the verdict to the reservation
-return, with -195.4 ps (``make synth-inputs SYNTH_BLOCK=bk_ing``).
+The worst input path runs from ``con_gen`` through the generation check at the
+verdict to the staging hold. The worst path between registers in the ports
+run (``ing_ses_s1`` through the queue limit select to ``ing_efflim_s2``) is
+logic that the change did not touch.
 
 bk_thr
 ~~~~~~
@@ -613,6 +613,24 @@ before and adds the clock's step, taken from the low 16 bits of the clock, to
 find the deadlines that are due. The compare is exact while the increment
 stays below 65,536 ns per cycle, which covers the 1.739 ns of the core clock
 and the 20,000 ns a cycle at which ``rto-min-1s`` runs the clock.
+
+The figures of ``make synth-units`` for bk_bat, before and after its input
+register moved into bk_ing, were these:
+
+========= ========================= ============ ============
+Run       Slack                     Before (ps)  After (ps)
+========= ========================= ============ ============
+ports     between registers         +17.5        +136.7
+ports     from inputs               -164.0       -170.8
+ports     to outputs                +279.6       +276.3
+ports     from an input to output   none         none
+core      between registers         +14.0        +3.5
+========= ========================= ============ ============
+
+The worst input paths run from ``time_clock_ns`` through the clock's step to
+the early candidates, before and after. The path from ``ing_bat_session``
+through the MSS select and the join to ``bat_closed_q`` is met with 1.6 ps to
+spare by the layout estimate of the ports run.
 
 bk_rtx
 ~~~~~~
