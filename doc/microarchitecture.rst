@@ -1609,14 +1609,15 @@ through the partition route as before.
 The deadline cycle D is the first core cycle in which the free-running clock
 is at or past the batch's deadline (the first order's ``ing_bat_arrival_ns``
 plus the cutoff). The latch is in the cycle in which bk_bat closes the batch.
-This is D for the timer, the cycle of a flush command, and the cycle after the
+This is D for the timer, the cycle of a flush command, and the cycle of the
 ``ing_bat_valid`` of a flush message or of an order that fills the MSS, does
-not fit it or reaches the order-count limit, if that is earlier than D. An
-order whose ``ing_bat_valid`` is high before the latch cycle is in the batch,
-including the order that fills the MSS or reaches the limit. The exception is
-an order that does not fit the MSS, which closes the batch without itself and
-opens the next one. An order that is high in the latch cycle or later goes
-into the next batch. These are the rules of the normal close as well. A timer
+not fit it or reaches the order-count limit, if that is earlier than D. The
+event is registered in bk_ing, so that cycle is the one after the last write
+handshake. An order whose ``ing_bat_valid`` is high in or before the latch
+cycle is in the batch, including the order that fills the MSS or reaches the
+limit. The exception is an order that does not fit the MSS, which closes the
+batch without itself and opens the next one. An order that is high after the
+latch cycle goes into the next batch. These are the rules of the normal close as well. A timer
 close and an MSS or count close in the same cycle are one close and one
 latch.
 
