@@ -203,8 +203,9 @@ rtx_ing_free_seq     32    una, or the start of a frame still reading if lower,
                            rounded down to its 32-byte row
 ==================== ===== ===================================================
 
-bk_ing to bk_bat, written orders. One event per order or session message when
-its last word is written, and per flush in stream order.
+bk_ing to bk_bat, written orders. One event per order or session message, in
+the cycle after its last write handshake, and per flush in stream order. Every
+signal comes from a register in bk_ing.
 
 =================== ===== ====================================================
 ing_bat_valid       1
@@ -564,8 +565,8 @@ reservation, return, clear or init that lands on that session at the end of
 stage 2 forwarded, so the 64-session select is a cycle ahead of the add. The generation bit is
 checked at the verdict and again when an admitted message starts to drain,
 and a message whose first row passed that check is written whole.
-``ing_bat_valid`` rises in the cycle of the message's last write handshake,
-three cycles after the verdict when the write port is free. The rows of a
+``ing_bat_valid`` rises in the cycle after the message's last write
+handshake, four cycles after the verdict when the write port is free. The rows of a
 granted staging frame are read from the staging buffer ahead of the drain, and
 the buffer accepts no message into those rows until they have been read. Admission counters
 and error pulses fire when a message drains. ``ing_vrx_rej_session_msg``
@@ -581,16 +582,11 @@ for the drain, and once bk_tx has the first beat of a staging frame its rows
 follow at the rate bk_tx takes them, whatever holds the drain.
 
 The decision offer comes from registers, so ``ing_thr_start`` does not follow
-``thr_ing_slot``. ``ing_bat_valid`` follows ``rtx_ing_wr_ready`` in the cycle
-of the handshake, and it is the one path from an input to an output in
-bk_ing. Registering the event in bk_ing would put a second cycle before a
-batch closes by size, count or flush message, on top of the register at
-bk_bat's input, and the early frames cannot spare that cycle
-(``early-emit-mss``, ``early-emit-count`` and ``early-emit-flush`` then start
-their batches up to 38.3 ns after the deadline, against a bound of 37 ns).
-The path can go once bk_bat takes a registered event without a register of
-its own, and until then the unit check of ``make synth-units`` fails bk_ing on
-it.
+``thr_ing_slot``. The written-message event (``ing_bat_valid`` and its fields)
+is registered at the output of bk_ing on the last write handshake, so no output
+of bk_ing follows an input. This register takes the place of the one that bk_bat
+had at its input, and the number of cycles from an order to its batch state is
+unchanged.
 
 The drain selects a row's write offset and partition as the row enters stage
 2, with the offset written by the row ahead and the clear of an init
@@ -600,23 +596,23 @@ for every admitted row ahead of the second generation check. A row that fails
 that check belongs to a closed session, whose next init clears the offset, and
 a staging-frame message, which is written after a close, never has another
 message of its session ahead of it. The figures of ``make synth-units`` for
-bk_ing were these:
+bk_ing, before and after the written-message event was registered at its
+output, were these:
 
 ========= ========================= ============ ============
 Run       Slack                     Before (ps)  After (ps)
 ========= ========================= ============ ============
-ports     between registers         -48.1        +11.0
-ports     from inputs               -295.0       -317.5
-ports     to outputs                -295.0       -317.5
-ports     from an input to output   -295.0       -317.5
-core      between registers         +64.8        +54.2
+ports     between registers         +11.0        -31.7
+ports     from inputs               -317.5       -199.8
+ports     to outputs                -317.5       +57.8
+ports     from an input to output   -317.5       none
+core      between registers         +54.2        +64.5
 ========= ========================= ============ ============
 
-The input, output and input-to-output figures of the ports run are all the
-path from ``rtx_ing_wr_ready`` to ``ing_bat_valid``, which no logic can meet
-within the port budgets. The worst input path to a register runs from
-``con_gen`` through the generation check at the verdict to the reservation
-return, with -195.4 ps (``make synth-inputs SYNTH_BLOCK=bk_ing``).
+The worst input path runs from ``con_gen`` through the generation check at the
+verdict to the staging hold. The worst path between registers in the ports
+run (``ing_ses_s1`` through the queue limit select to ``ing_efflim_s2``) is
+logic that the change did not touch.
 
 bk_thr
 ~~~~~~
@@ -644,16 +640,38 @@ than the MSS is split into at most two pieces, which holds for an MSS of 86
 bytes or more. A flush command in the same cycle as an order of its session
 applies after the order.
 
-bk_bat registers an order's MSS compares with the order and takes the whole
-part and the remainder from them after the register. It decides whether an
-order joins its batch by comparing the batch's bytes with the room the order
-leaves below the MSS, beside the sum rather than after it.
+bk_bat has no input register for the written-message event. It acts on the
+event in the cycle it arrives, because bk_ing registers it, and the batch
+state, the close notice and the early latch see an order in the same cycle as
+before the register moved. The session's MSS, cutoff and order limit are
+selected from the registered session in that cycle. The MSS compares give the
+whole part and the remainder. An order joins its batch when the batch's bytes
+fit in the room the order leaves below the MSS, which is compared beside the
+sum rather than after it.
 
 bk_bat keeps the distance of every deadline from the clock of the cycle
 before and adds the clock's step, taken from the low 16 bits of the clock, to
 find the deadlines that are due. The compare is exact while the increment
 stays below 65,536 ns per cycle, which covers the 1.739 ns of the core clock
 and the 20,000 ns a cycle at which ``rto-min-1s`` runs the clock.
+
+The figures of ``make synth-units`` for bk_bat, before and after its input
+register moved into bk_ing, were these:
+
+========= ========================= ============ ============
+Run       Slack                     Before (ps)  After (ps)
+========= ========================= ============ ============
+ports     between registers         +17.5        +136.7
+ports     from inputs               -164.0       -170.8
+ports     to outputs                +279.6       +276.3
+ports     from an input to output   none         none
+core      between registers         +14.0        +3.5
+========= ========================= ============ ============
+
+The worst input paths run from ``time_clock_ns`` through the clock's step to
+the early candidates, before and after. The path from ``ing_bat_session``
+through the MSS select and the join to ``bat_closed_q`` is met with 1.6 ps to
+spare by the layout estimate of the ports run.
 
 bk_rtx
 ~~~~~~
@@ -1686,14 +1704,15 @@ through the partition route as before.
 The deadline cycle D is the first core cycle in which the free-running clock
 is at or past the batch's deadline (the first order's ``ing_bat_arrival_ns``
 plus the cutoff). The latch is in the cycle in which bk_bat closes the batch.
-This is D for the timer, the cycle of a flush command, and the cycle after the
+This is D for the timer, the cycle of a flush command, and the cycle of the
 ``ing_bat_valid`` of a flush message or of an order that fills the MSS, does
-not fit it or reaches the order-count limit, if that is earlier than D. An
-order whose ``ing_bat_valid`` is high before the latch cycle is in the batch,
-including the order that fills the MSS or reaches the limit. The exception is
-an order that does not fit the MSS, which closes the batch without itself and
-opens the next one. An order that is high in the latch cycle or later goes
-into the next batch. These are the rules of the normal close as well. A timer
+not fit it or reaches the order-count limit, if that is earlier than D. The
+event is registered in bk_ing, so that cycle is the one after the last write
+handshake. An order whose ``ing_bat_valid`` is high in or before the latch
+cycle is in the batch, including the order that fills the MSS or reaches the
+limit. The exception is an order that does not fit the MSS, which closes the
+batch without itself and opens the next one. An order that is high after the
+latch cycle goes into the next batch. These are the rules of the normal close as well. A timer
 close and an MSS or count close in the same cycle are one close and one
 latch.
 
