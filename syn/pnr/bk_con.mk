@@ -1,8 +1,7 @@
 # bk_con layout
 
-# Leave perimeter for its 23,773 port bits, whose pins at 30 percent left two
-# port nets touching in extraction
-export CORE_UTILIZATION = 27
+# Leave perimeter for its 23,501 port bits
+export CORE_UTILIZATION = 30
 
 # Buffer the ports again. Without port buffers, hold repair reached its buffer
 # limit and left 1,876 input paths short of hold by up to 197 ps, while setup
