@@ -359,8 +359,8 @@ list in the README names it.
      - The latch rule put the order that fills the MSS, or reaches the order
        limit, into the next batch, while the close notice included it.
      - low
-     - The latch is the cycle after that order's ``ing_bat_valid``, and the
-       order is in the batch. An order that does not fit the MSS closes the
+     - The latch is the cycle of that order's ``ing_bat_valid``, one cycle
+       after its last write handshake, and the order is in the batch. An order that does not fit the MSS closes the
        batch without itself.
      - ``make test-ingbat``; top-level tests ``early-emit-mss`` and
        ``early-emit-count``: the filling order at every cycle around the
@@ -587,9 +587,13 @@ list in the README names it.
        a RST that a retransmission aborts is sent again. bk_rxp sees only
        the done with ``commit`` low and offers it again.
      - low
-     - The interface should give the outcome for the two together, which
-       is that the RST is sent again once the MAC is up.
-     - top-level test ``rst-mac-reset-retx``
+     - The interface gives one outcome. A RST for no session that a MAC
+       reset or a retransmission stops before the line has taken its first
+       beat is sent again once the MAC is up. One whose start character went
+       out 2 ns or more before ``mac_rst_n`` fell is cut and not sent again,
+       and one that started later can be sent again after its cut copy.
+       bk_mac reports whether the line took the RST's first beat.
+     - top-level tests ``rst-mac-reset-retx`` and ``rst-mac-reset-sweep``
    * - R-36
      - bk_bat takes the clock's step from the difference of its low 8 bits,
        which is exact only below 256 ns a cycle, while TIME_INC_INT has no
@@ -730,8 +734,7 @@ list in the README names it.
      - low
      - The plan now shows CLOSED only for a session in SYN_SENT whose last
        SYN has timed out, and ``con_rx_state`` follows ``con_state`` once the
-       session opens. The interface sentence should say the same and is not
-       changed yet.
+       session opens. The interface says the same.
      - top-level test ``syn-timeout-reopen``: 16 sessions opened across the
        timeout each take a venue message with no RST, and 15 closed with
        cause 3 open again and do the same
@@ -756,8 +759,8 @@ list in the README names it.
        late override from a lost one.
      - low
      - The plan now says the override can take up to about three RTOs at the
-       shortest RTO. The known-issues line of the README gives the old reason,
-       and the interface gives no override time. Neither is changed yet.
+       shortest RTO, and so does the known-issues line of the README. The
+       interface gives no override time.
      - top-level test ``rto-small-window``, whose stream completes in a
        512-byte window only through the override; the override time is not
        measured
@@ -771,8 +774,8 @@ list in the README names it.
        on the line up to about 84 ns after that ACK and is sent whole.
      - low
      - The plan now gives the 84 ns bound. The interface should give the
-       margin that verification uses (100 ns in ``goback-above-una``) and is
-       not changed yet.
+       margin that verification uses, 100 ns after the ACK's last byte, as
+       ``goback-above-una`` checks, and now does.
      - top-level test ``goback-above-una``
    * - R-49
      - The interface clears a session's counters "when the open command is
@@ -781,9 +784,9 @@ list in the README names it.
        literally, clears TX_SEGMENTS, TX_BYTES, ADMITTED and RX_SEGMENTS. The
        design leaves them, as "ignored" requires.
      - low
-     - No change to the design or the plan. The interface should say that an
-       open command that the session's state allows clears the counters, and
-       is not changed yet.
+     - No change to the design or the plan. The interface now says that an
+       open command that the session's state allows clears the counters and an
+       ignored one leaves them.
      - top-level test ``open-ignored-counters``
    * - R-50
      - With ``m_rsp_tready`` held low, CMD opens of sessions 8 to 47, which
@@ -818,8 +821,8 @@ list in the README names it.
        poisoned and is not sent again unless a retransmission aborts it while
        the engine holds its later beats, and that one that started less than
        5 ns before ``mac_rst_n`` fell can be sent again after its cut copy.
-       The text of R-35 needs the same wording and is not changed here.
-     - top-level test ``rst-mac-reset-retx`` (known to fail), whose RSTs due
+       R-35 now gives the same outcome.
+     - top-level test ``rst-mac-reset-retx``, whose RSTs due
        7.5 to 13 ns after the fall must be sent whole once the MAC is up
    * - R-52
      - The plan of the scheduler branch withdraws a decision by registered
@@ -832,7 +835,9 @@ list in the README names it.
      - low
      - Answered on the scheduler branch (``eb78351``): the early grant is
        withdrawn from the cycle after a retransmission request, a done, an
-       init or a clear of the session, or a move of its una.
+       init or a clear of the session, or a move of its una. The scheduler
+       change was then backed out, because ``scale-users`` failed with it,
+       and the plan again withdraws in the grant cycle, as the design does.
      - top-level test ``early-emit-retx``, whose resend falls at every cycle
        around session 0's deadline
    * - R-53
@@ -842,9 +847,10 @@ list in the README names it.
        offered with ``tx_sch_ready`` low and withdrawn a cycle later for a
        resend breaks a checker written from Conventions.
      - low
-     - Answered on the scheduler branch (``eb78351``): Conventions names the
-       grant channel as the one exception. The checkers of bk_sch and bk_tx
-       check the transfer, not a held valid, and need no change.
+     - Answered on the scheduler branch (``eb78351``): Conventions named the
+       grant channel as the one exception. The scheduler change was backed
+       out with that text (``scale-users`` failed with it), so no channel is
+       an exception.
      - top-level test ``early-emit-retx`` with the checkers of bk_sch and
        bk_tx bound
    * - R-54
@@ -857,10 +863,12 @@ list in the README names it.
        its own round robin, so the last goes after 62 pure ACKs of 28.16 ns
        each, about 1.75 us after the first late frame.
      - low
-     - Answered on the scheduler branch (``33a8053``): the bound now counts
+     - Answered on the scheduler branch (``33a8053``): the bound counted
        the session's frames in flight, the frames bk_tx already holds and the
        pure ACKs ahead in the round robin of the class, which covers the 62
-       pure ACKs of this case. No RTL change for this row.
+       pure ACKs of this case. The late-ACK change was backed out with the
+       scheduler change it was built on, so the row has no fix in the
+       release.
      - top-level test ``delack-under-load`` (known to fail), 64 sessions with
        each venue message acknowledged within DELACK + 1 us
    * - R-55
@@ -898,8 +906,8 @@ list in the README names it.
        fall, or after it, be sent again after its cut copy. A RST that
        started 2 ns or more before the fall is never sent again. No test
        holds the exact edge yet.
-     - top-level test ``rst-mac-reset-retx`` (known to fail), whose RSTs are
-       placed from 20 ns before to 30 ns after the fall
+     - top-level tests ``rst-mac-reset-retx``, whose RSTs are placed from
+       20 ns before to 30 ns after the fall, and ``rst-mac-reset-sweep``
    * - R-57
      - The plan of the ingress branch keeps ``ing_bat_valid`` in the cycle of
        the last write's handshake, so that it follows ``rtx_ing_wr_ready``,
@@ -913,9 +921,9 @@ list in the README names it.
        +11.0 ps and -317.5 ps from inputs, to outputs and from an input to an
        output, all on ``rtx_ing_wr_ready`` to ``ing_bat_valid``, and the
        text says the unit check fails bk_ing on it until bk_bat takes a
-       registered event.
-     - ``make synth-units`` on the ingress branch (the ports run of bk_ing,
-       run by its designer, not by this review)
+       registered event. The batch branch then moved the register (R-58),
+       and the path is gone.
+     - ``make synth-units``: bk_ing has no path from an input to an output
    * - R-58
      - The plan of the batch branch registers the written-message event in
        bk_ing and removes bk_bat's input register, so bk_bat now selects the
@@ -925,7 +933,11 @@ list in the README names it.
        for timing, and the plan gives no synthesis figure for bk_bat on the
        new RTL.
      - low
-     - Open.
-     - ``make synth-units`` for bk_bat on the batch branch, and the top-level
-       tests ``early-emit-mss``, ``early-emit-count`` and
-       ``early-emit-flush`` for the cycle count; none run by this review
+     - Answered on the batch branch with the figures of ``make synth-units``
+       for bk_bat, before and after the move: between registers +17.5 and
+       +136.7 ps, from inputs -164.0 and -170.8 ps (both from
+       ``time_clock_ns``), to outputs +279.6 and +276.3 ps, and +14.0 and
+       +3.5 ps in the run of the logic between registers alone. The event
+       path through the MSS select and the join to ``bat_closed_q`` meets.
+     - ``make synth-units``; top-level tests ``early-emit-mss``,
+       ``early-emit-count`` and ``early-emit-flush`` for the cycle count

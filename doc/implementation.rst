@@ -222,10 +222,14 @@ Fifth run (4346637)      865791 197911 318    395570.2 -518.9 -518.9  -139.1 259
 Sixth run (313999a)      876711 202849 321    398884.9 -153.7 -153.7  -107.3 313.4   455.6   455.6       -22
 Seventh run (c5fd93e)    910324 214030 321    404886.1 -254.1 -254.1  271.4  275.9   573.0   573.0       -159
 Eighth run (13bda74)     910157 214030 321    404928.7 -169.2 -169.2  229.5  293.2   528.4   528.4       -158
+Ninth run (630108a)      934422 215706 321    407836.5 -145.1 -145.1  212.2  256.4   377.9   377.9       -154
+Tenth run (f6a8267)      931855 215590 321    407620.1 -170.0 -170.0  259.1  261.0   351.9   351.9       -182
+Eleventh run (7d48ced)   935301 215435 321    407932.6 -177.6 -177.6  299.8  292.0   470.1   470.1       -167
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
-The last five rows are the closing runs, described under "Closing runs"
-below.
+The fourth to eighth rows are the closing runs, described under "Closing
+runs" below. The last two are the RTL with the repairs of the faults found at
+the ports, described under "Repaired RTL".
 
 The second row is the design after the re-timing of bk_rtx, bk_sch, bk_con,
 bk_rxp, bk_trx and bk_vrx and the top-level test split (commit ``e1a5d53``),
@@ -1563,6 +1567,85 @@ into ``arpq_mac_q``, which met by 36.0 ps in an earlier run of the same
 logic. That change was not kept. The full design has not been synthesized
 with any of these changes.
 
+Repaired RTL
+~~~~~~~~~~~~
+
+The ninth run is ``make synth`` on commit ``630108a``, which adds the repairs
+of the faults found at the ports, a scheduler without paths from its inputs
+to its outputs and the change of bk_tx that registers its reject report. The
+tenth run (``f6a8267``) also moves the register of the written-message event
+from the input of bk_bat to the output of bk_ing. The scheduler change was
+then backed out, because ``scale-users`` failed with it (81 of 16,384 users
+still turned away after four passes), so the RTL of the release
+(``7d48ced``) has the bk_sch of ``fe3d177`` and otherwise that of the tenth
+run. ``make synth`` on it, the eleventh run, misses by 177.6 ps between
+registers, and its netlist passes ``make gate-reset`` (10 of 10 control
+outputs known for 1,200 core cycles).
+
+The ninth and tenth runs differ only in bk_ing and bk_bat, yet their worst
+paths lie elsewhere (the venue bucket of bk_thr in the ninth, the read pointer
+of bk_sch after a done in the tenth), so a difference of about 25 ps between
+runs is within what synthesis moves on its own. Both miss the core clock
+between registers, by 145.1 and 170.0 ps, and meet at the inputs and outputs.
+
+``make synth-units`` on ``f6a8267`` finds no path from an input to an output
+in any unit, and the figures below are those of its units. Every unit but
+bk_sch has the RTL of the release. The bk_sch row is from the same target on
+``fe3d177``, whose bk_sch is that of the release, and there the unit check
+fails on its paths from an input to an output. Logic between registers alone
+(``core`` runs):
+
+====== ====== ===== ====== ======== ====== ======= ======= ===========
+Block  Cells  Flops Macros Area um2 clk    clk reg mac_clk mac_clk reg
+====== ====== ===== ====== ======== ====== ======= ======= ===========
+bk_mac 17761  3469  0      2598.6   314.1  314.1   754.3   754.3
+bk_thr 58331  15394 40     143570.3 104.1  104.1   -       -
+bk_ing 58798  13405 69     21458.1  64.5   64.5    -       -
+bk_bat 42007  7900  0      6468.9   3.5    3.5     -       -
+bk_rtx 180025 36044 160    121125.0 -11.7  -11.7   -       -
+bk_sch 198499 45736 0      32857.8  -80.5  -80.5   -       -
+bk_tx  15945  1977  0      2335.1   15.8   15.8    -       -
+bk_rxp 20751  3519  35     12603.8  97.5   97.5    -       -
+bk_trx 113158 29429 0      18694.2  -42.2  -42.2   -       -
+bk_vrx 25937  5894  9      9928.7   33.0   33.0    -       -
+bk_con 79385  19450 0      12992.0  17.9   17.9    -       -
+bk_csr 129325 33798 8      23519.6  4.3    4.3     -       -
+====== ====== ===== ====== ======== ====== ======= ======= ===========
+
+Ports timed at the split budget (``ports`` runs):
+
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ======
+Block  Cells  Flops Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg in-out
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ======
+bk_mac 17821  3469  0      2600.6   185.9  513.6   185.9  234.2   661.6   661.6       none
+bk_thr 58378  15394 40     143577.0 -44.7  -44.7   -15.1  326.1   -       -           none
+bk_ing 59127  13405 69     21506.1  -199.8 -31.7   -199.8 57.8    -       -           none
+bk_bat 46821  7900  0      6996.7   -170.8 136.7   -170.8 276.3   -       -           none
+bk_rtx 183201 36044 160    121359.6 -283.3 -222.5  -283.3 95.1    -       -           none
+bk_sch 200385 45736 0      33091.9  -656.0 -80.4   -656.0 -656.0  -       -           -656.0
+bk_tx  16216  1977  0      2342.1   -81.2  182.2   -81.2  224.9   -       -           none
+bk_rxp 20770  3519  35     12633.1  24.6   24.6    418.5  109.2   -       -           none
+bk_trx 113468 29429 0      18828.9  -16.1  -16.1   475.3  260.8   -       -           none
+bk_vrx 25812  5894  9      9928.9   54.8   54.8    235.2  259.3   -       -           none
+bk_con 79475  19450 0      13053.9  39.4   39.4    55.4   251.7   -       -           none
+bk_csr 129018 33798 8      23488.5  10.1   10.1    33.4   306.2   -       -           none
+====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ======
+
+bk_tx and bk_ing no longer have a path from an input to an output. bk_tx
+registers the reject report of a staging frame. bk_ing offers the throttle's
+start from registers until bk_thr's slot takes it, and registers the
+written-message event at its output, where bk_bat had its input register. No
+cycle was added on the order path or the retransmission path
+(``make measure-latency`` 42.32 and 26.41 ns, ``make measure-retx``
+99.84 ns on seed 1, as before). What the paths hid now shows: bk_tx misses
+by 81.2 ps from ``rtx_tx_sum`` to its TCP checksum register, and bk_ing by
+199.8 ps from ``con_gen`` through the generation check. bk_sch keeps its
+paths from ``trx_snd_una``, ``tx_sch_ready``, bk_tx's done, the session inits
+and clears and ``rxp_sch_rst_wait`` to its grants (-656.0 ps, the worst to
+``sch_bat_erl_grant``). bk_con meets its inputs again (-114.9 ps before its
+segment count steps were formed from the count alone), and bk_rxp meets
+between registers (-29.0 ps before the option walker's one-hot select).
+
 Units alone
 ~~~~~~~~~~~
 
@@ -2288,6 +2371,78 @@ bk_trx meets by 25.4 ps, and its synthesis run already estimated a miss of
 ``rst_n`` into ``trx_snd_wnd_q[47][25]``) is the least of the three units.
 The whole target took 1,121 s.
 
+Layout of the repaired RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every unit whose RTL the repairs changed, and every unit that had not been
+laid out with the split port budget, ran through ``make pnr-UNIT`` again,
+from its ``ports`` netlist of ``make synth-units``. The Commit column names
+the RTL of that netlist. For every unit in the tables it equals the unit's
+RTL in the release (``7d48ced``): bk_thr, bk_rtx, bk_vrx and bk_csr did not
+change after ``fe3d177``, bk_mac, bk_tx, bk_rxp and bk_trx did not change
+after ``630108a``, and bk_ing and bk_bat did not change after ``f6a8267``
+(the run of bk_bat names ``42a3190``, whose RTL is that of ``f6a8267``). The
+runs of bk_csr, bk_vrx, bk_thr and bk_bat on ``fe3d177`` and of bk_ing on
+``630108a`` are left out, because those units changed after them or a later
+run replaces them. Two to four layouts ran side by side with two or three
+cores each, beside simulation and synthesis jobs.
+
+====== ======= ======= ====== ======= ==== === ======= ===========
+Unit   Commit  Cells   Macros Area    Util DRC Minutes Equivalence
+====== ======= ======= ====== ======= ==== === ======= ===========
+bk_mac 630108a 19,745  0      2,794   43 % 0   1.7     one way
+bk_thr fe3d177 82,503  40     148,896 41 % 0   8.1     one way
+bk_ing f6a8267 103,653 69     26,575  37 % 0   15.5    one way
+bk_bat 42a3190 53,537  0      7,752   44 % 0   11.1    from reset
+bk_rtx fe3d177 337,776 160    139,518 23 % 0   15.2    one way
+bk_tx  630108a 32,629  0      3,626   31 % 0   3.5     from reset
+bk_rxp 630108a 33,112  35     14,174  33 % 0   3.8     one way
+bk_trx 630108a 187,912 0      25,581  54 % 0   7.5     one way
+bk_vrx fe3d177 35,846  9      11,084  44 % 0   3.0     one way
+bk_csr fe3d177 183,525 8      28,297  30 % 0   5.1     one way
+====== ======= ======= ====== ======= ==== === ======= ===========
+
+Worst slack in ps.
+
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+Unit   WC     WC     WC       WC      BC     BC     BC       BC      WC reg
+       setup  hold   recovery removal setup  hold   recovery removal
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+bk_mac 183.0  41.6   751.6    44.1    316.8  9.8    895.2    9.8     495.7
+bk_thr -387.7 40.3   353.6    255.0   -26.7  13.2   687.1    113.3   116.2
+bk_ing -517.7 -44.4  -19.8    129.9   -104.7 -40.0  551.3    59.2    -517.7
+bk_bat -35.4  70.2   237.0    86.8    238.0  29.6   648.6    47.7    188.3
+bk_rtx -746.4 -421.2 -143.3   15.1    -245.9 -281.8 511.0    -43.7   -607.3
+bk_tx  59.3   33.9   375.0    62.9    259.2  20.1   717.2    37.6    358.7
+bk_rxp -295.6 37.7   376.3    291.6   16.9   12.4   723.4    138.3   66.0
+bk_trx -71.5  34.7   187.3    99.8    178.2  8.8    619.1    47.0    41.3
+bk_vrx 43.4   51.7   373.3    109.2   243.4  11.9   719.0    56.9    203.3
+bk_csr -108.3 49.9   -5.5     165.1   143.1  11.0   474.3    88.2    1.4
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+
+Every unit in the tables routes every net with no router violation, and its
+routed netlist is proved equal to the RTL (bk_bat and bk_tx from reset, the
+others one way, as the Equivalence section gives). bk_mac, bk_tx and bk_vrx
+pass every check of the report. bk_bat passed on ``fe3d177`` (WC setup
++7.7 ps) and misses setup at ``WC`` by 35.4 ps on 2,084 endpoints since its
+input register moved into bk_ing. bk_trx (-71.5 ps), bk_csr (-108.3 ps),
+bk_rxp (-295.6 ps) and bk_thr (-387.7 ps) miss setup at ``WC`` but meet
+between registers, so their misses are at the ports. bk_csr also misses
+recovery at ``WC`` by 5.5 ps on 24 clear pins. bk_ing misses by 517.7 ps
+between registers, and bk_rtx by 607.3 ps between registers and by
+421.2 ps of hold at ``WC``, with recovery and removal misses at both
+corners.
+
+bk_con and bk_sch did not finish. In both, on the netlists of ``630108a``,
+the router reported no violation, but extraction in the final report stopped
+with two nets touching another net's metal (port nets such as
+``con_nexthop_mac`` and ``cfg_ses_nexthop_mac`` in bk_con, ``con_mss`` and
+``sch_snd_max`` in bk_sch), so no timing or equivalence figure was written.
+A second run of bk_con at 27 percent utilization, for more perimeter per
+pin, stopped the same way with four such nets, and was backed out. The
+bk_sch run was on the scheduler RTL that was later backed out, and bk_sch
+has not been laid out on the RTL of the release.
+
 What was not run
 ----------------
 
@@ -2320,3 +2475,7 @@ What was not run
   bk_tx, bk_ing, bk_rtx, bk_bat, bk_con and bk_trx, ``726ae09`` for bk_mac and
   bk_thr, and ``4f30869`` for bk_csr and bk_rxp, whose files and the include files
   they read did not change since).
+* On the RTL of the release (``7d48ced``): ``make gate-test``, which was
+  started on the netlist of the tenth run and stopped when the scheduler
+  change was backed out; ``make synth-paths``; and layouts of bk_sch and
+  bk_con that reach the report (see Layout of the repaired RTL).

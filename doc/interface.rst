@@ -319,8 +319,9 @@ Every deadline decision reads MIN_RTO and MAX_RTO, so a written range applies
 at once, to a running timer too, and the next expiry doubles the clamped RTO.
 An expiry sends one segment again from snd_una, and the rest of the data waits
 for an ACK that moves snd_una, with congestion control on or off. A segment
-sent again after an expiry that has not started on the line when an ACK covers
-its first byte is not sent, and the data from the new snd_una follows. When
+sent again after an expiry that has not started on the line 100 ns after the
+last byte of an ACK that covers its first byte is not sent, and the data from
+the new snd_una follows. When
 RETRIES bits 15:8 expiries come in a row without an ACK that moves snd_una,
 the engine sends an RST, closes the session with cause 4 and raises
 IRQ_STATUS.SESSION instead.
@@ -478,7 +479,9 @@ any session counter.
 A session that has not reached CLOSED handles its own segments in every other
 state, TIME_WAIT included. A FIN that the venue sends again in TIME_WAIT is
 acknowledged, and TIME_WAIT is not restarted. Once it is CLOSED, or once its
-last SYN has timed out, its old 4-tuple matches nothing. After the last SYN
+last SYN has timed out while it is still in SYN_SENT, its old 4-tuple matches
+nothing. A session that a SYN-ACK opened handles its segments as in any other
+open state. After the last SYN
 timeout the session closes with cause 3 once the segments matched before the
 timeout have been handled, so a SYN-ACK that reached the engine before the
 timeout opens the session and a later one draws a RST.
@@ -751,7 +754,8 @@ Session counters and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Counter k of session s is read at 0x2000 + 64 s + 4 k (RO, 32 bits, wrapping,
-cleared when the open command is taken). The status of session s is at
+cleared when an open command that the session's state allows is taken, and
+left as they are by one that is ignored). The status of session s is at
 0x3000 + 4 s: 3:0 state, 4 generation.
 
 ===== =================== =========================================

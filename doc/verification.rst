@@ -747,7 +747,7 @@ held response stream, and the delayed ACK under load. Each reports its rounds
 and how often it reached its premise, fails when the premise was reached too
 seldom, and ends with the final checks.
 
-===================== ===================================================
+===================== ==========================================================
 Test                  Stimulus and checks
 ===================== ==========================================================
 rst-mac-reset-sweep   One or two segments for no session (a SYN, and an ACK

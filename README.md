@@ -178,28 +178,24 @@ order-to-wire path and the retransmission start.
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
 | Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame. The test does not sample the placements that miss, up to 130.42 ns by the cycle table and 128.00 ns in `retx-behind-ack` (known issues); missed | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
-| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -169.2 ps on the full design at commit `13bda74`, the release RTL (all between registers, 5,110 failing endpoints), missed; -254.1 ps on the same unit RTL at `c5fd93e` and -174.4 ps at the first closing run (`6c52935`) | `make synth` |
-| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +528.4 ps at commit `13bda74` (+573.0 ps at `c5fd93e`), met | `make synth` |
+| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -177.6 ps on the full design at commit `7d48ced`, the repaired RTL, all between registers, missed; -170.0 ps on `f6a8267` and -145.1 ps on `630108a`, which differ in bk_sch, bk_ing and bk_bat, and -169.2 ps on `13bda74` before the repairs | `make synth` |
+| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +470.1 ps at commit `7d48ced`, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | With the split port budget and the reset release timed (Constraints in `doc/implementation.rst`), on the RTL of `98d9052`: bk_mac and bk_vrx pass, with recovery and removal met at both corners, and bk_trx routes and is proved equal but misses setup at WC by 106.9 ps on 3,160 outputs; the other nine units were not laid out again. With the earlier budget: bk_mac, bk_vrx and bk_trx pass. The other nine route every net with no router violation but miss timing at `WC`: bk_con -31.1 ps, bk_csr -74.5 ps and bk_bat -143.3 ps setup from their inputs, bk_thr -178.8 ps and bk_rxp -211.8 ps to their outputs, bk_ing -452.9 ps and bk_tx -477.9 ps on paths from port to port, bk_rtx -453.0 ps and bk_sch -1,108.9 ps, and bk_ing, bk_rtx and bk_sch also miss hold on their inputs; missed (Layout results in `doc/implementation.rst`, each on RTL equal to that of `13bda74`) | `make pnr-UNIT` |
-| Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `13bda74`, met | `make gate-reset` |
-| Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` pass on the netlist of commit `13bda74` with the project's macro models, met | `make gate-test` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | On the unit RTL of the release (Layout of the repaired RTL in `doc/implementation.rst`): bk_mac, bk_tx and bk_vrx pass every check. bk_bat (-35.4 ps), bk_trx (-71.5 ps), bk_csr (-108.3 ps), bk_rxp (-295.6 ps), bk_thr (-387.7 ps), bk_ing (-517.7 ps) and bk_rtx (-746.4 ps) route with no violation and are proved equal, but miss setup at WC, and bk_ing and bk_rtx also hold. bk_con stops at extraction with port nets touching another net in two runs, and bk_sch has not been laid out on this RTL; missed | `make pnr-UNIT` |
+| Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `7d48ced`, met | `make gate-reset` |
+| Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` pass on the netlist of commit `13bda74` with the project's macro models; not run on the repaired RTL | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.1% of branches, no exclusions, met | `make coverage` |
 | Cover points, including the range ends | every one hit | 49 of 49, met | `make coverage` |
-| Deliberate test bugs | every one caught, at most two waived | 27 of 32 caught, 4 proved equivalent, 1 waived, none open, met | `make mutants` |
+| Deliberate test bugs | every one caught, at most two waived | 25 of 32 caught and 4 proved equivalent in `.ci/run` on `7d48ced`, 1 waived; mutant 14 (line moved in bk_mac) and mutant 33 (build stopped by a full disk) failed there and were caught when run again alone after the row was moved, met | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
 The latency, line, bucket and retransmission figures were measured again on
-seed 1 by the top-level tests of the make targets named, in `.ci/run` on the
-repaired RTL (commit `01f5ea6`), and are the same as on commit `13bda74`. The
-soak seeds beyond 3 were run on `13bda74`. The coverage, cover points and
-deliberate test bugs are those of the same `.ci/run`, which also passed its
-top-level tests (105 passed, the 12 failures all listed known issues). The
-synthesis, netlist and layout figures name their commits, whose unit RTL is
-that of `13bda74` or, for the unit layouts with the split port budget, of
-`98d9052` (see `doc/implementation.rst`). The repairs after `98d9052` change
-the RTL of bk_sch, bk_con, bk_csr, bk_vrx, bk_rxp, bk_trx, bk_mac, bk_tx,
-bk_rtx and the top, and none of these figures has been measured on them.
+seed 1 by the top-level tests of the make targets named, in `.ci/run` on
+commit `7d48ced`, the repaired RTL, and are the same as on commit `13bda74`.
+The soak seeds beyond 3 were run on `13bda74`. The coverage, cover points
+and deliberate test bugs are those of the same `.ci/run`, which also passed
+its top-level tests (114 passed, the 14 failures all listed known issues), but failed its deliberate test bugs on the two rows above, which were then run alone. The synthesis, netlist and layout figures
+name their commits (see `doc/implementation.rst`).
 The unit testbenches print their own figures, for
 example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 (`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
@@ -207,23 +203,25 @@ example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 ## Release status
 
 Release 1.0 is not declared. The release runs were made on the RTL of commit
-`13bda74`: `.ci/run` on `e8e7c27`, `make soak` on seeds 1 to 16, `make
-model`, `make synth` and the layout of each unit by `make pnr-UNIT` (on RTL
-equal to that of `13bda74`, see the table above). Since then the faults that
-lost or misordered data at the ports have been repaired: segments after a
-session's RST, commands dropped by a full queue, a sequence hole after an
-aborted frame, go-back segments below una, venue messages lost after a reset
-for a forbidden length, and the sequence numbers of RSTs and ACKs after an
-RTO. Each has a top-level test. Synthesis and layout have not been run again
-on the repaired RTL. The core clock misses 575 MHz in synthesis by
-169.2 ps on `13bda74`, nine of the twelve units miss timing in their
-layouts, and the retransmission start misses 100 ns in the placements that
-`retx-behind-ack`, `rst-retx-abort` and `retx-own-data` show. Of the known
-issues, a staging frame behind a held response stream underruns the MAC and
-its order reaches the venue only by recovery (`staging-rsp-held`), and a RST
-for a segment of no session can be lost at a MAC reset
-(`rst-mac-reset-retx`). None of them corrupts or loses order or response
-data or hangs a session. Each miss is in the known issues below.
+`13bda74`. Since then the faults found at the ports have been repaired, among
+them every one that lost or misordered data: segments after a session's RST,
+commands dropped by a full queue, a sequence hole after an aborted frame,
+go-back segments below una, venue messages lost after a reset for a
+forbidden length, the sequence numbers of RSTs and ACKs after an RTO, a
+staging frame that underran the MAC behind a held response stream, and a RST
+for no session lost at a MAC reset. Each has a top-level test. On the
+repaired RTL (`7d48ced`) `make synth` misses the core clock, bk_sch keeps
+paths from its inputs to its outputs, seven of the ten units laid out miss
+timing, bk_con and bk_sch have no layout that reached the report, and the
+netlist has not been run in a top-level test. The retransmission start
+misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
+`retx-own-data` show, and delayed ACKs can be late under load
+(`delack-under-load`, `delack-load-sweep`). In 1 or 2 of the 72 rounds of
+`rst-mac-reset-sweep` a RST for no session is still not sent at a MAC reset,
+so the peer's connection stays half open until it sends again. A held
+response stream can hold the register write channel behind session commands
+(`cmd-responses-held`). No run shows order or response data corrupted or
+lost. Each miss is in the known issues below.
 
 ## Known issues
 
@@ -231,63 +229,57 @@ Each line is a test that fails, a target that is missed, a feature that is
 not built or a weakness found by a test or a review. The failing top-level
 tests are in the `KNOWN_*` lists of `dv/top.mk`.
 
-- Synthesis at 575 MHz misses on the full design after the two closing runs
-  of the timing work: by 174.4 ps on commit `6c52935` and by 254.1 ps on
-  `c5fd93e` (`make synth`, two threads). On the release RTL (`13bda74`, whose
-  only RTL change from `c5fd93e` is one flag of the response output) it
-  misses by 169.2 ps (four threads). These runs do not show whether the RTL
-  change or the thread count moved the paths. Every failing path runs between
-  registers (inputs +229.5 ps, outputs +293.2 ps on `13bda74`), and
-  `make synth-paths` groups the 5,110 failing endpoints of `13bda74` by unit:
-  bk_con into bk_sch's control sequence (-169.2 ps), the ACK's session into
-  the commit of bk_rtx (-153.6 ps, 2,124 endpoints), bk_sch (-122.6 ps, 657 endpoints), bk_rtx into
-  bk_sch (-106.7 ps), bk_con into bk_rtx (-104.7 ps), bk_ing into bk_bat's
-  batch state (-78.4 ps, 2,057 endpoints) and nine smaller groups, listed in
-  `doc/implementation.rst`. The MAC clock meets with 528.4 ps to spare. Alone
-  (`make synth-units`, on `c5fd93e`), every unit but bk_rtx (-57.1 ps) and
-  bk_sch (-42.2 ps) meets between registers. With the ports timed at the
-  budget of the constraints only bk_mac, bk_rxp, bk_trx, bk_vrx and bk_csr
-  meet. bk_sch (-801.6 ps), bk_ing (-445.5 ps) and bk_tx (-439.6 ps) miss on
-  paths from port to port, and bk_bat (-314.1 ps), bk_rtx (-148.6 ps),
-  bk_thr (-117.9 ps) and bk_con (-74.9 ps) from their inputs. bk_tx's path is
-  its reject event of a speculative order, `tx_sch_rej_valid`, which a gate
-  drives from the input `ing_tx_vrd_valid`.
-- The constraints now split the period between two units into 30 percent for
+- Synthesis at 575 MHz misses on the full design: by 177.6 ps on the
+  repaired RTL (commit `7d48ced`), by 170.0 ps on `f6a8267` and by 145.1 ps
+  on `630108a`, which differ from it in bk_sch, bk_ing and bk_bat, so some
+  25 ps between runs is what synthesis moves on its own. Before the repairs the closing runs of the
+  timing work missed by 174.4 ps (`6c52935`), 254.1 ps (`c5fd93e`) and
+  169.2 ps (`13bda74`). Every failing path runs between registers (inputs
+  +299.8 ps, outputs +292.0 ps on `7d48ced`); on `f6a8267` the worst end in
+  the read pointers and the first pick level of bk_sch, the timer starts of
+  bk_rtx and the batch ages of bk_bat (`doc/implementation.rst`, Repaired
+  RTL). The MAC clock meets with 470.1 ps to spare. `make synth-paths` was not run on the
+  repaired RTL; on `13bda74` it grouped the 5,110 failing endpoints by unit,
+  led by bk_con into bk_sch's control sequence (-169.2 ps) and the ACK's
+  session into the commit of bk_rtx (-153.6 ps, 2,124 endpoints).
+- The constraints split the period between two units into 30 percent for
   the driving unit's output, 10 percent for the wire and 60 percent for the
   receiving unit's input, with an output held 50 ps after the edge to match
   the input's hold budget, and a unit laid out alone times its own reset
   release to every clear pin, with recovery and removal checked at both
-  corners. With this budget `make synth-units` on the RTL of `98d9052`
-  meets for bk_mac, bk_rxp, bk_vrx, bk_con and bk_csr, and misses for bk_sch
-  (-642.6 ps), bk_ing (-295.0 ps) and bk_tx (-265.7 ps) on paths from an
-  input to an output, bk_rtx (-190.9 ps) and bk_bat (-164.0 ps) from their
-  inputs, and bk_trx (-68.5 ps) and bk_thr (-44.7 ps) between registers.
-  Laid out with it (`make pnr-UNIT`, same RTL), bk_mac and bk_vrx meet every
-  check, and bk_trx misses setup at WC by 106.9 ps on 3,160 output endpoints
-  (from `trx_seg_session_q` to `trx_sch_resend_valid`, of which its clock
-  tree takes 286 ps of the 471.7 ps an output is allowed). The other nine
-  units have not been laid out with it, and none has been laid out on the
-  RTL with this release's repairs.
-- Layout, unit by unit with the earlier port budget (`make pnr-UNIT`, on RTL
-  equal to that of `13bda74`):
-  every unit routes with every net routed and no router violation, but only
-  bk_mac, bk_vrx and bk_trx meet setup and hold at both corners. The
-  constraints time each port against the ideal clock edge, while in a unit
-  laid out alone its registers see a clock tree of 140 to 630 ps, so outputs
-  lose that latency from their setup budget and inputs need as much hold
-  delay. bk_con (-31.1 ps), bk_csr (-74.5 ps) and bk_bat (-143.3 ps) miss
-  setup at `WC` from their inputs, bk_thr (-178.8 ps) and bk_rxp (-211.8 ps)
-  to their outputs, and bk_tx (-477.9 ps) and bk_ing (-452.9 ps) on paths from port to
-  port that already miss in synthesis. bk_rtx misses setup by 453.0 ps to its
-  outputs and 289.0 ps between registers, and bk_sch by 1,108.9 ps from port
-  to port and 846.0 ps between registers in its first pick level. bk_ing,
-  bk_rtx and bk_sch also miss hold on their inputs (-269.0, -279.8 and
-  -324.5 ps at `WC`), where hold repair stopped at its buffer limit. The
-  routed netlists of bk_bat, bk_sch and bk_tx are proved equal to their RTL
-  from reset, and those of bk_mac, bk_vrx, bk_thr, bk_rxp, bk_csr, bk_trx,
-  bk_ing, bk_rtx and bk_con only one way (each power-up of the netlist acts as one of
-  the RTL), because the check from reset found a constant or unreset bit or
-  gave no answer within 1,800 s.
+  corners. With this budget `make synth-units` (commit `f6a8267`, and
+  `fe3d177` for bk_sch, each with the unit's RTL of the release) meets for
+  bk_mac, bk_rxp, bk_vrx, bk_con and bk_csr. bk_sch keeps paths from its
+  inputs to its grants (-656.0 ps, from `trx_snd_una` to
+  `sch_bat_erl_grant`; also `tx_sch_ready`, bk_tx's done, the session inits
+  and clears and `rxp_sch_rst_wait`), so the target's unit check fails on
+  it. A scheduler without them was built, with its decision offered
+  whatever bk_tx's ready and withdrawn only on registered terms, but
+  `scale-users` failed with it (81 of 16,384 users still turned away after
+  four passes), so it was backed out. bk_tx and bk_ing have no such path
+  any more. The others miss from their inputs: bk_rtx (-283.3 ps), bk_ing
+  (-199.8 ps, `con_gen` through the generation check), bk_bat (-170.8 ps,
+  from `time_clock_ns`) and bk_tx (-81.2 ps, `rtx_tx_sum` to its TCP
+  checksum register), and between registers bk_rtx (-222.5 ps), bk_sch
+  (-80.4 ps), bk_thr (-44.7 ps), bk_ing (-31.7 ps) and bk_trx (-16.1 ps).
+- Layout, unit by unit with the split port budget (`make pnr-UNIT`, on the
+  unit RTL of the release): every unit that reached the report routes every
+  net with no router violation and is proved equal to its RTL (bk_bat and
+  bk_tx from reset, the others one way, because the check from reset found a
+  constant or unreset bit or gave no answer within 1,800 s). Only bk_mac,
+  bk_tx and bk_vrx meet setup and hold at both corners. bk_bat misses setup
+  at `WC` by 35.4 ps since its input register moved into bk_ing (it met
+  before), and bk_trx (-71.5 ps), bk_csr (-108.3 ps, and recovery -5.5 ps),
+  bk_rxp (-295.6 ps) and bk_thr (-387.7 ps) miss at their ports while they
+  meet between registers, because a unit laid out alone sees a clock tree of
+  140 to 630 ps against port budgets set at the ideal edge. bk_ing misses by
+  517.7 ps between registers, and bk_rtx by 607.3 ps between registers and
+  by 421.2 ps of hold at `WC`, where hold repair stopped at its buffer
+  limit. bk_con did not reach the report: extraction stopped with two port
+  nets touching another net's metal at 30 percent utilization and with four
+  at 27 percent, although the router reported no violation. bk_sch stopped
+  the same way on the scheduler RTL that was backed out, and has not been
+  laid out on the RTL of the release.
 - The retransmission start does not hold 100 ns by construction after the
   third duplicate ACK in three placements (Retransmission start in
   `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
@@ -316,18 +308,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   long-frame rows above. The harness also cannot see the timer's deadline,
   and counts a RST cut after its first beat as one that waited. The test's
   other checks pass.
-- `rst-mac-reset-retx` fails. A RST for no session due 7.5 ns after
-  `mac_rst_n` falls, with session 0's resend due, is never sent, in 2 of the
-  9 rounds that place the RST 7.5 to 13 ns after the fall (seed 1). The
-  interface says it is sent once the MAC is up (review row R-35). The SYN is
-  counted in RX_UNMATCHED, and a later SYN of the peer draws its RST as usual.
-  A trace of the two rounds shows the cause. In one, all seven beats of the
-  RST were in the MAC's transmit FIFO, and in the other all but its last,
-  when the reset flushed the FIFO before the MAC had started the frame, so
-  nothing reached the line, not even a poisoned frame. bk_tx still reported
-  the RST's done as sent, and bk_rxp let it go. The repair needs bk_mac to
-  report which frame ends its flush dropped, which changes the commits of
-  every frame at a MAC reset and is not made yet.
 - The six `preempt-*` tests fail, because a retransmission does not yet abort
   a pure ACK, a SYN, FIN or RST of a session, or an ARP request or reply on
   its way to the line: such a frame granted before the resend request goes
@@ -340,14 +320,28 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   first beat. It has the cause of the long-frame rows above, the beats that
   the MAC's transmit FIFO takes ahead of the abort, and the figure of
   99.84 ns that `make measure-retx` gives for this placement is the worst of
-  its own samples only.
+  its own samples only. The target has had its attempts (the abort of every
+  frame kind and a shorter request path, backed out after they left a hole
+  at a MAC reset), and the miss stays until the MAC's transmit FIFO holds
+  fewer beats ahead of an abort.
 - `delack-under-load` fails: with 64 sessions sending short frames in turn,
   6 of 148 delayed ACKs go later than DELACK + 1 us, the worst 3.47 us after
-  the venue's data with DELACK 2 us (seed 1). A session with a due ACK now
-  ranks its own new data above other sessions' data, and the ACK goes alone
-  when no data of the session can be granted, but the frame carrying it
-  still waits for the frame on the line and the one already granted to
-  bk_tx. Closing the gap needs a due ACK to preempt a granted new-data frame.
+  the venue's data with DELACK 2 us (seed 1). A session with a due ACK ranks
+  its own new data above other sessions' data, and the ACK goes alone when
+  no data of the session can be granted, but the frame carrying it still
+  waits for the frame on the line, the one already granted to bk_tx and the
+  session's turn in the data round robin. A second attempt offered a due ACK
+  as a pure ACK once another session's frame had been granted after it fell
+  due, which left 1 of 148 late on seed 2 and none on seeds 1 and 3, but it
+  was built on the scheduler change that `scale-users` failed with and was
+  backed out with it. `delack-load-sweep` shows the same cause (below).
+- A keepalive probe that a MAC reset flushes from the MAC before the line
+  takes it is not sent again and counts as unanswered, so with one allowed
+  probe (KEEPALIVE bits 31:28 = 1) a session can be reset without a probe
+  reaching the peer. Sending it again needs bk_sch to mark the probe as owed.
+- A RST for no session that waits for bk_mac's report of its first beat
+  still counts as one of the two held, so a third segment for no session
+  that arrives in that time gets no RST and is only counted.
 - A fast-retransmit resend that an ACK passes while it waits in bk_tx is
   still sent. Only a segment sent again after an RTO is dropped there,
   because dropping a resend would roll rd back to the old una and send every
@@ -370,47 +364,28 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
-  seen cannot hold a stream for longer than the shortest RTO.
+  seen holds a stream for at most about three RTOs at the shortest RTO. The
+  interface gives no override time, and no test measures it.
 - The transmit engine of bk_mac is reset by the last of 12 flops that delay
   `mac_rst_n` and have no reset of their own, so after a MAC reset of fewer
   than 12 `mac_clk` cycles at power-up the engine's state is unknown for up
   to 12 cycles. The underrun event is known from reset.
-- Three repairs add paths from a unit input to a unit output, which the
-  registered unit boundaries forbid: in bk_sch, `rxp_sch_rst_wait` and bk_tx's
-  done reach `sch_tx_valid` and the grants to bk_rxp, bk_ing and bk_bat, and
-  in bk_tx, `sch_tx_drop` reaches the header slot's handover. They have not
-  been synthesized (review of the repairs in `doc/design_review.rst`).
 - The unbounded formal proof of the async FIFO with resets of either side is
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
   the bounded proof covers it to 48 steps (`make formal`).
-- The three placement sweeps fail on seeds 1 to 3 and are listed in
-  `KNOWN_PROBE`. `rst-mac-reset-sweep` finds 15 or 16 of its 72 rounds in
-  which RX_UNMATCHED counts a segment for no session and its RST never
-  reaches the line, neither whole nor cut, with the RST due from 31 ns before
-  to 14 ns after the fall of `mac_rst_n` on an idle line, and 25 ns before or
-  12.5 ns after it behind a long frame, with and without a resend due.
-  `staging-rsp-sweep` finds a MAC underrun in 4 to 7 of its 64 rounds, with 9
-  to 32 local rejects behind a held response stream, CUTOFF 0 and
-  speculation off or on. `delack-load-sweep` finds 99 to 121 of about 300
-  delayed ACKs later than its bound, the worst 21.5 us after the venue data
-  with DELACK 3 us. The late ACKs that the logs print wait behind 2 to 23
-  data frames of other sessions that started after the deadline.
-- `staging-rsp-held` fails: a staging frame underruns the MAC at the stated
-  clocks when it is granted while 10 or more local rejects wait for a held
-  response stream (`m_rsp_tready` low). The staging rows are read through the
-  drain's read port, which stops behind the rejects it cannot hand to the
-  response stream after bk_tx has started the frame. The frame ends poisoned,
-  MAC_TX_UNDERRUN counts it and the bound checker's `a_tx_no_underrun` fires,
-  and the order reaches the venue only by the session's recovery. A register
-  for the stalled drain row alone let the frame go before the order was
-  written to its partition, which a resend could then read unwritten, so the
-  repair needs the staged message to get a partition write of its own or the
-  reject queue to hold every reject the staging buffer can, and is not made
-  yet. Otherwise MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause stay 0
-  at the stated clocks, and a receive FIFO overflow happens only at a MAC
-  reset. A bound checker asserts both in every top-level test, and
-  `mac-overflow-underrun` saturates both directions, but neither is proved.
+- Two placement sweeps fail and are listed in `KNOWN_PROBE`.
+  `rst-mac-reset-sweep` finds 1 or 2 of its 72 rounds in which RX_UNMATCHED
+  counts a segment for no session that reached the port about 63 ns before
+  `mac_rst_n` fell and its RST never reaches the line (seeds 2 and 3 on
+  `f6a8267`, seed 1 in `.ci/run` on `7d48ced`), against 15 or 16 before the
+  repair. `delack-load-sweep` finds delayed ACKs later than its bound under
+  every load, behind data frames of other sessions that started after the
+  deadline. `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`).
+- At the stated clocks MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause
+  stay 0, and a receive FIFO overflow happens only at a MAC reset. A bound
+  checker asserts both in every top-level test, and `mac-overflow-underrun`
+  saturates both directions, but neither is proved.
   An underrun below the stated clock ends its frame as an abort does (padded,
   poisoned FCS, terminate), which `make test-mac` checks with the core side
   starved. The frame has already committed, so its bytes go again only by
