@@ -55,13 +55,6 @@ std::vector<u64> copies_at(const EngineLog& log, size_t from, u16 port, u32 seq)
     return times;
 }
 
-// First good data frame of a port from a log position on
-const EngineFrame* first_data(const EngineLog& log, size_t from, u16 port) {
-    for (size_t i = from; i < log.frames.size(); i++)
-        if (is_tcp_of(log.frames[i], port) && !log.frames[i].parsed.tcp.payload.empty()) return &log.frames[i];
-    return nullptr;
-}
-
 // A venue message on an open session reaches the host, and the engine sends no RST for it
 bool venue_message_taken(Bench& bench, const EngineLog& log, int session, const char* label) {
     const u16 port = bench.session_port(session);
@@ -160,8 +153,8 @@ void test_rto_floor_above_ceiling(Bench& bench) {
         bench.to_peer.drop_next_data(0, 2);
         record_fault(bench, 0, "data lost at the venue");
         bench.push_order(1, 3, 32);
-        bench.run_until([&] { return first_data(log, from, port) != nullptr; }, 20, "the first data segment");
-        const EngineFrame* original = first_data(log, from, port);
+        bench.run_until([&] { return first_data_frame(log, from, port) != nullptr; }, 20, "the first data segment");
+        const EngineFrame* original = first_data_frame(log, from, port);
         if (!original) return;
         u32 seq = original->parsed.tcp.seq;
         if (round == 1) {
