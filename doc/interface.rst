@@ -278,7 +278,11 @@ The SYN carries the MSS cap (TCP bits 13:0) as its MSS option, TCP bits 19:16
 as its window-scale option and min(RCV_WND, 65,535), unscaled, as its window.
 Every pure ACK, every duplicate ACK and every RST with which the engine resets
 a session carries snd_nxt, the next new byte of the session, as its sequence
-number, also after a rewind. A keepalive probe carries snd_nxt - 1 instead
+number, also after a rewind. The exception is a venue window of 0 with only
+the zero-window probe byte beyond snd_una. Such a segment then carries
+snd_una, the venue's RCV.NXT, because in a window of 0 RFC 9293 section
+3.10.7.4 accepts a segment of length 0 only there, and RFC 5961 section 3
+resets only on a RST there. A keepalive probe carries snd_nxt - 1 instead
 (see Keepalive). A RST from the venue that is inside the receive window but not
 at rcv_nxt is answered with a challenge ACK <SEQ=snd_nxt><ACK=rcv_nxt>, and the
 session stays in its state (RFC 5961 section 3, which RFC 9293 section 3.10.7.4
@@ -399,7 +403,9 @@ Field                   Value
 ======================= ====================================================
 Frame                   64 bytes with the FCS, IP length 40, no payload
 TCP flags               ACK only, no options
-Sequence                snd_nxt, the next new byte of the session
+Sequence                snd_nxt, the next new byte of the session, or snd_una
+                        while the venue's window is 0 and only the probe byte
+                        lies beyond it
 Ack                     rcv_nxt, the first byte of the gap
 Window                  RCV_WND scaled, as in every segment of the session
 ======================= ====================================================
