@@ -798,7 +798,7 @@ the MAC, so a segment that reached the port less than 200 ns before the fall
 and is neither counted nor answered is taken as dropped with the reset.
 Pure ACKs at a MAC reset are not checked, because the specification gives no
 rule for them.
-=======
+
 The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
 cases of the design review, rows R-45 to R-55.
 
