@@ -483,7 +483,8 @@ options and no payload, and the TOS and TTL of IP_CONFIG. It is not counted in
 any session counter.
 
 A session that has not reached CLOSED handles its own segments in every other
-state, TIME_WAIT included. A FIN that the venue sends again in TIME_WAIT is
+state but CLEARING, TIME_WAIT included. A segment of a session in CLEARING is
+dropped without an answer and counted in RX_DROPPED. A FIN that the venue sends again in TIME_WAIT is
 acknowledged, and TIME_WAIT is not restarted. Once it is CLOSED, or once its
 last SYN has timed out while it is still in SYN_SENT, its old 4-tuple matches
 nothing. A session that a SYN-ACK opened handles its segments as in any other
@@ -784,7 +785,8 @@ k     Counter             Counts
 11    SPEC_ABORTS         speculative frames whose order was rejected
 12    RX_SEGMENTS         valid segments taken, pure ACKs included
 13    RX_BYTES            payload bytes of those segments
-14    RX_DROPPED          segments dropped as out of order or unacceptable
+14    RX_DROPPED          segments dropped as out of order or unacceptable,
+                          or in CLEARING
 15    RX_MESSAGES         venue messages delivered
 ===== =================== =========================================
 

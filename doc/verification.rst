@@ -830,7 +830,10 @@ syn-timeout-after-reset A venue message held by the response stream, the
                         within 30 us.
 stranger-rst-clearing   Session 0 held in CLEARING by its orders behind rejects
                         that the held response stream keeps. A SYN of no
-                        session draws its RST within 5 us.
+                        session draws its RST within 5 us. A pure ACK of the
+                        venue at rcv_nxt gets no answer and is counted in
+                        RX_DROPPED, and the abort's RST is the only frame of
+                        the session after it.
 zero-window-ack-seq     The venue's window closes with reading paused and the
                         zero-window probe byte outstanding. The pure ACKs of
                         three venue messages carry the venue's RCV.NXT, and the

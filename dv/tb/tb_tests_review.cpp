@@ -11,7 +11,7 @@ namespace {
 constexpr u16 kSynRto = 0x0050, kRetries = 0x0054;
 constexpr u32 kRetriesDefault = 0x00000835;
 constexpr int kStateClosed = 0, kStateEstablished = 3;
-constexpr int kTxSegments = 0, kTxBytes = 1, kAdmitted = 6, kRxSegments = 12, kRxMessages = 15;
+constexpr int kTxSegments = 0, kTxBytes = 1, kAdmitted = 6, kRxSegments = 12, kRxDropped = 14, kRxMessages = 15;
 constexpr int kRxUnmatched = 7;
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
@@ -526,6 +526,27 @@ void test_stranger_rst_clearing(Bench& bench) {
              "a SYN of no session drew %zu RSTs within 5 us (RX_UNMATCHED +%u) while session 0 was in CLEARING "
              "behind a held response stream", answers.size(), counted);
 
+    // A pure ACK of the venue at rcv_nxt while session 0 is in CLEARING
+    const u16 port = bench.session_port(0);
+    int before_ack = bench.session_state(0);
+    u32 dropped = counter(bench, 0, kRxDropped);
+    size_t ack_from = log.frames.size();
+    TcpSegment ack = peer_segment(bench, 0, Bytes());
+    ack.ip_id = 0x7100;
+    inject(bench, tcp_to_engine(ack));
+    bench.run_ns(3000);
+    int after_ack = bench.session_state(0);
+    u32 ack_dropped = counter(bench, 0, kRxDropped) - dropped;
+    unsigned replies = 0;
+    for (size_t i = ack_from; i < log.frames.size(); i++)
+        replies += is_tcp_of(log.frames[i], port) && !(log.frames[i].parsed.tcp.flags & kTcpRst);
+    Report::get().note("pure ACK at rcv_nxt in state %d: RX_DROPPED +%u, %u frames of session 0 other than a RST, "
+                       "state %d after it", before_ack, ack_dropped, replies, after_ack);
+    TB_CHECK(before_ack == kStateClearing && after_ack == kStateClearing,
+             "session 0 read state %d before and %d after the pure ACK, expected CLEARING", before_ack, after_ack);
+    TB_CHECK(ack_dropped == 1 && replies == 0, "a pure ACK at rcv_nxt in CLEARING gave RX_DROPPED +%u and %u answers, "
+             "expected +1 and none", ack_dropped, replies);
+
     // Release the stream: session 0 closes and every order has its outcome
     bench.response_backpressure = saved;
     bench.ingress_gap = gap;
@@ -534,6 +555,13 @@ void test_stranger_rst_clearing(Bench& bench) {
     // The abort rejects the orders of session 0 that wait behind the held rejects
     for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].allowed.insert(7);
     TB_CHECK(closed, "session 0 did not close once the response stream was released");
+    bench.run_ns(2000);
+    unsigned resets = resets_of(log, 0, port), others = 0;
+    for (size_t i = ack_from; i < log.frames.size(); i++)
+        others += is_tcp_of(log.frames[i], port) && !(log.frames[i].parsed.tcp.flags & kTcpRst);
+    Report::get().note("session 0 closed: %u RSTs since the abort, %u other frames since the pure ACK", resets, others);
+    TB_CHECK(resets == 1 && others == 0, "session 0 sent %u RSTs after its abort and %u other frames after the pure "
+             "ACK in CLEARING, expected the abort's RST alone", resets, others);
     Peer::Connection* connection = bench.peer->current(0);
     if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
         connection->tcp->state = TcpEndpoint::kClosed;
