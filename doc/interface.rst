@@ -81,6 +81,18 @@ segment's payload takes whole 8-byte words, and in a queue of 128 segments. A
 segment that finds either full is dropped, counted in RX_RING_FULL and not
 acknowledged.
 
+Session events that cannot leave wait in the engine too, at most 20 of them,
+and while 20 wait the engine takes no session command. Four more commands wait
+behind them, so after N CMD writes the next CMD write is held as Registers
+describes, with every register write behind it, until the stream moves. The
+writes are then answered in write order and every command is taken. N is 4
+plus the number of commands whose events fill the 20 places, and each event a
+session makes while they wait takes a place too. A refused open makes one
+event, so N is 24. An open or an abort makes two (the second when the SYN-ACK
+has been taken or the RST has left) and a close up to five (DRAINING to
+CLOSED), so N is 14 for opens or aborts and 8 for closes when every event of
+a command comes before the next write, and up to 24 when commands come faster.
+
 Messages
 --------
 
@@ -525,7 +537,9 @@ The register port is AXI4-Lite with 32-bit data and 16-bit byte addresses.
 Reads and writes are independent and each gets one response. A write to a
 session's CMD register is held while the engine still holds four commands:
 its response waits, and awready and wready stay low for the next write, so
-every command written is taken, in write order. Bits that a
+every command written is taken, in write order. While the response stream is
+held, session events can stop the engine from taking commands (see Ports).
+Bits that a
 register does not define read 0. Values outside a field's stated range are
 stored as written, and the engine's behaviour is defined only for values in
 range. A write to an unmapped or unaligned address, or to a read-only

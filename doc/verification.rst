@@ -817,10 +817,19 @@ syn-timeout-reopen      No SYN retry, SYN_RTO 3 us, the SYN-ACK 2.8 to 3.09 us
                         session with its SYN lost. Each opened session takes a
                         venue message with no RST, and each closed one opens
                         again and does the same.
-cmd-responses-held      ``m_rsp_tready`` held low, CMD open of 40 sessions
-                        without a partition, then a write of IP_CONFIG. The
-                        IP_CONFIG write is answered within 20 us, and after the
-                        release every write is answered and 40 refusals go.
+cmd-responses-held      ``m_rsp_tready`` held low, a CMD write to each of 40
+                        sessions and then a write of ARP_TIMEOUT: opens refused
+                        for want of a partition (back to back), opens that
+                        succeed and aborts (3 us apart). While the stream is
+                        held for 20 us, exactly 24, 14 and 14 CMD writes are
+                        answered, the next one alone is accepted, the
+                        ARP_TIMEOUT write waits and a read is answered. After
+                        the release every write is answered in write order,
+                        ARP_TIMEOUT reads the value written and every session
+                        reaches the outcome of its command.
+cmd-close-held          As cmd-responses-held with closes, 8 us apart (exactly
+                        8 answered) and back to back (8 to 24). Every session
+                        must reach CLOSED after the release.
 rejects-held-count      ``m_rsp_tready`` held low, 200 one-beat orders of a
                         disabled user. The port takes at most 141 and then no
                         more, and all 200 rejects go after the release.

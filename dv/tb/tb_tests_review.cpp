@@ -279,52 +279,212 @@ void test_syn_timeout_reopen(Bench& bench) {
     finish(bench);
 }
 
-// Session commands while the response stream is held. Every open below is refused with an event (no partition),
-// and those events cannot leave. The interface lets you hold m_rsp_tready low for any time and names what waits
-// then (rejects, the staging buffer, received segments), while reads and writes of the register port stay
-// independent. A write to another register must therefore still be answered.
-void test_cmd_responses_held(Bench& bench) {
-    const int first = 8, count = 40;
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 1);
-    settle(bench, 50, 3);
-    u32 ip_config = bench.read(0x0004);
+// Session commands behind a held response stream. Each kind of command below makes events that cannot leave, and
+// after a fixed number of CMD writes the next one is held with every register write behind it. Once the stream
+// moves, every write is answered in write order and every command is taken.
+enum HeldKind { kHeldRefused, kHeldOpen, kHeldAbort, kHeldClose };
+
+struct HeldRound {
+    HeldKind kind;
+    double gap_ns;
+    unsigned fewest, most;
+};
+
+const char* held_name(HeldKind kind) {
+    static const char* const names[] = {"open refused", "open", "abort", "close"};
+    return names[kind];
+}
+
+// Final event of a session since a position in the event list
+int final_state(Bench& bench, int session, size_t since, int* cause = nullptr) {
+    const EventRecord* event = last_event(bench, session, since);
+    if (cause) *cause = event ? event->cause : -1;
+    return event ? event->state : -1;
+}
+
+SessionSettings held_settings(int session, bool partition) {
+    SessionSettings settings;
+    settings.partition_base = u32(session);
+    settings.partition_size = partition ? 1 : 0;
+    settings.cutoff = 0;
+    return settings;
+}
+
+// Bring every session to CLOSED with the stream moving, aborting those left open
+void close_all(Bench& bench, const std::vector<int>& sessions) {
+    for (int session : sessions) {
+        if (bench.session_state(session) == kStateClosed) continue;
+        size_t since = bench.events.size();
+        bench.command(session, 3);
+        wait_event(bench, session, kStateClosed, since, 100);
+        bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps + 2000000});
+        Peer::Connection* connection = bench.peer->current(session);
+        if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
+            connection->tcp->state = TcpEndpoint::kClosed;
+            connection->aborted = true;
+        }
+    }
+    settle(bench, 200, 3);
+}
+
+// Write one CMD per session with the stream held, then ARP_TIMEOUT, and check what is answered before and after
+// the release
+void held_round(Bench& bench, const HeldRound& round, const std::vector<int>& sessions, u32 arp_timeout) {
+    const double hold_us = 20;
+    const char* name = held_name(round.kind);
+    const u32 command = round.kind == kHeldAbort ? 3 : (round.kind == kHeldClose ? 2 : 1);
+    const int kStateClearing = 11;
+
+    // Sessions CLOSED for an open, ESTABLISHED for an abort or a close
+    for (int session : sessions) {
+        if (round.kind == kHeldRefused || round.kind == kHeldOpen)
+            bench.write_session(session, held_settings(session, round.kind == kHeldOpen));
+        else if (!bench.open_session(session, held_settings(session, true)))
+            return;
+    }
+    settle(bench, 200, 3);
+
     size_t since = bench.events.size();
     double saved = bench.response_backpressure;
     bench.response_backpressure = 1.0;
-    Report::get().note("m_rsp_tready held low, CMD open of sessions %d to %d, which have no partition", first,
-                       first + count - 1);
+    bench.run_ns(500);
+    Report::get().note("%s: m_rsp_tready held low, CMD %u written to %zu sessions %.0f ns apart, then ARP_TIMEOUT",
+                       name, command, sessions.size(), round.gap_ns);
     std::vector<std::shared_ptr<Bench::AxiWrite>> writes;
-    for (int i = 0; i < count; i++) writes.push_back(bench.post_write(session_address(first + i, 0x3C), 1));
-    auto config = bench.post_write(0x0004, ip_config);
+    for (int session : sessions) {
+        bench.unstable_since[session] = bench.now_ps;
+        writes.push_back(bench.post_write(session_address(session, 0x3C), command));
+        if (round.gap_ns > 0) bench.run_ns(round.gap_ns);
+    }
+    auto later = bench.post_write(0x005C, arp_timeout);
     auto answered = [&] {
+        unsigned done = 0;
+        while (done < writes.size() && writes[done]->done) done++;
+        return done;
+    };
+    auto answered_any = [&] {
         unsigned done = 0;
         for (auto& item : writes) done += item->done;
         return done;
     };
-    bench.run_ns(20000);
-    unsigned done = answered();
-    Report::get().note("after 20 us with the response stream held: %u of %d CMD writes answered, the IP_CONFIG write "
-                       "%s", done, count, config->done ? "answered" : "still waiting");
-    TB_CHECK(config->done, "a write to IP_CONFIG waited 20 us behind CMD writes while m_rsp_tready was held low (%u of "
-             "%d CMD writes answered), so holding the response stream stops the register write channel", done, count);
+    auto accepted = [&] {
+        unsigned count = 0;
+        for (auto& item : writes) count += item->accept_cycle != 0;
+        return count;
+    };
 
-    // Release the stream: every write is answered and every open refused once
+    // Count the writes answered, twice, while the stream is held, and read IP_CONFIG meanwhile
+    bench.run_ns(hold_us * 500);
+    unsigned first_count = answered();
+    auto read = bench.post_read(0x0004);
+    bench.run_ns(hold_us * 500);
+    TB_CHECK(read->done && read->response == 0, "%s: a read of IP_CONFIG was %s while the CMD write was held", name,
+             read->done ? "answered with an error" : "not answered");
+    unsigned held = answered(), held_any = answered_any(), taken = accepted();
+    Report::get().note("%s: CMD writes answered %u after %.0f us and %u after %.0f us of the held stream (%u in all, "
+                       "%u accepted at the port), ARP_TIMEOUT write %s", name, first_count, hold_us / 2, held, hold_us,
+                       held_any, taken,
+                       later->done ? "answered" : (later->accept_cycle ? "accepted, not answered" : "not accepted"));
+    TB_CHECK(held >= round.fewest && held <= round.most && held_any == held && first_count == held,
+             "%s: %u CMD writes answered in order (%u in all, %u after %.0f us) with the response stream held, "
+             "expected %u to %u", name, held, held_any, first_count, hold_us / 2, round.fewest, round.most);
+    TB_CHECK(held < writes.size() && !later->done,
+             "%s: the CMD write after the %u answered ones, or the ARP_TIMEOUT write behind it, was answered while the "
+             "response stream was held", name, held);
+    TB_CHECK(taken == held + 1 && later->accept_cycle == 0,
+             "%s: %u CMD writes and %s ARP_TIMEOUT write accepted at the port with %u answered, expected the held one "
+             "alone beyond them", name, taken, later->accept_cycle ? "the" : "no", held);
+
+    // Release the stream: every write answered in write order
     bench.response_backpressure = saved;
-    bench.run_until([&] { return answered() == unsigned(count) && config->done; }, 200, "every write answered");
-    bench.run_ns(5000);
-    unsigned refused = 0;
-    for (size_t i = since; i < bench.events.size(); i++)
-        refused += bench.events[i].session >= first && bench.events[i].session < first + count &&
-                   bench.events[i].state == kStateClosed && bench.events[i].cause == 9;
-    Report::get().note("stream released: %u of %d CMD writes answered, %u refusals delivered", answered(), count,
-                       refused);
-    TB_CHECK(answered() == unsigned(count) && config->done, "%u of %d CMD writes answered after the stream was released",
-             answered(), count);
-    TB_CHECK(refused == unsigned(count), "%u refusals (state CLOSED, cause 9) for %d opens without a partition",
-             refused, count);
-    settle(bench, 100, 3);
+    bench.run_until([&] { return answered_any() == writes.size() && later->done; }, 200, "every write answered");
+    bool ordered = !writes.empty() && later->response_cycle > writes.back()->response_cycle;
+    for (size_t i = 1; i < writes.size(); i++) ordered &= writes[i]->response_cycle > writes[i - 1]->response_cycle;
+    unsigned errors = later->response != 0;
+    for (auto& item : writes) errors += item->response != 0;
+    Report::get().note("%s: stream released, %u of %zu CMD writes and the ARP_TIMEOUT write answered, %s, %u with an "
+                       "error response", name, answered_any(), writes.size(),
+                       ordered ? "in write order" : "out of write order", errors);
+    TB_CHECK(answered_any() == writes.size() && later->done && ordered && errors == 0,
+             "%s: after the release %u of %zu CMD writes answered, ARP_TIMEOUT %s, %s, %u error responses", name,
+             answered_any(), writes.size(), later->done ? "answered" : "not answered",
+             ordered ? "in write order" : "out of write order", errors);
+    u32 read_back = bench.read(0x005C);
+    TB_CHECK(read_back == arp_timeout, "%s: ARP_TIMEOUT reads %u after the held write of %u", name, read_back,
+             arp_timeout);
+
+    // Every command taken: each session reaches the outcome of its command
+    const int target = round.kind == kHeldOpen ? kStateEstablished : kStateClosed;
+    auto outcome = [&](int session) {
+        int cause = -1;
+        int state = final_state(bench, session, since, &cause);
+        if (round.kind == kHeldRefused) return state == kStateClosed && cause == 9 && events_of(bench, session, since) == 1;
+        if (round.kind == kHeldAbort) {
+            bool clearing = false;
+            for (size_t i = since; i < bench.events.size(); i++)
+                clearing |= bench.events[i].session == session && bench.events[i].state == kStateClearing;
+            return clearing && state == kStateClosed;
+        }
+        return state == target;
+    };
+    auto reached = [&] {
+        unsigned done = 0;
+        for (int session : sessions) done += outcome(session);
+        return done;
+    };
+    bench.run_until([&] { return reached() == sessions.size(); }, 200, "the outcome of every command");
+    bench.run_ns(2000);
+    std::string missing;
+    for (int session : sessions) {
+        if (round.kind != kHeldOpen)
+            bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps + 2000000});
+        else
+            bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps});
+        if (!outcome(session))
+            missing += " " + std::to_string(session) + " (state " + std::to_string(bench.session_state(session)) + ")";
+    }
+    Report::get().note("%s: %u of %zu sessions reached the outcome of their command%s%s", name, reached(),
+                       sessions.size(), missing.empty() ? "" : ", not:", missing.c_str());
+    TB_CHECK(reached() == sessions.size(), "%s: %u of %zu commands reached their outcome, not sessions%s", name,
+             reached(), sessions.size(), missing.c_str());
+    if (round.kind == kHeldAbort)
+        for (int session : sessions) {
+            Peer::Connection* connection = bench.peer->current(session);
+            if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
+                connection->tcp->state = TcpEndpoint::kClosed;
+                connection->aborted = true;
+            }
+        }
+    if (round.kind != kHeldOpen) close_all(bench, sessions);
+}
+
+void held_rounds(Bench& bench, const std::vector<HeldRound>& rounds) {
+    const int first = 8, count = 40;
+    const u16 kTimeWait = 0x0058, kArpTimeout = 0x005C;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    bench.write(kTimeWait, 5000);
+    settle(bench, 50, 3);
+    u32 arp_timeout = bench.read(kArpTimeout);
+    std::vector<int> sessions;
+    for (int i = 0; i < count; i++) sessions.push_back(first + i);
+    for (auto& round : rounds) {
+        held_round(bench, round, sessions, ++arp_timeout);
+        if (round.kind == kHeldOpen) close_all(bench, sessions);
+    }
     finish(bench);
+}
+
+// Refused opens make one event each, and opens and aborts two, the second once the SYN-ACK has been taken or the
+// RST has left. Writes 3 us apart let each command make both before the next.
+void test_cmd_responses_held(Bench& bench) {
+    held_rounds(bench, {{kHeldRefused, 0, 24, 24}, {kHeldOpen, 3000, 14, 14}, {kHeldAbort, 3000, 14, 14}});
+}
+
+// A close makes up to five events (DRAINING, FIN_WAIT_1, FIN_WAIT_2, TIME_WAIT, CLOSED), all of them before the
+// next write when the writes are 8 us apart with a TIME_WAIT of 5 us
+void test_cmd_close_held(Bench& bench) {
+    held_rounds(bench, {{kHeldClose, 8000, 8, 8}, {kHeldClose, 0, 8, 24}});
 }
 
 // Local rejects behind a held response stream. The interface lets at most eight of them wait, then stops the
@@ -682,6 +842,7 @@ const std::vector<TestEntry>& review_tests() {
         {"rto-floor-above-ceiling", test_rto_floor_above_ceiling},
         {"syn-timeout-reopen", test_syn_timeout_reopen},
         {"cmd-responses-held", test_cmd_responses_held},
+        {"cmd-close-held", test_cmd_close_held},
         {"rejects-held-count", test_rejects_held_count},
         {"syn-timeout-after-reset", test_syn_timeout_after_reset},
         {"stranger-rst-clearing", test_stranger_rst_clearing},

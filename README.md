@@ -218,9 +218,10 @@ misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
 (`delack-under-load`, `delack-load-sweep`). In 1 or 2 of the 72 rounds of
 `rst-mac-reset-sweep` a RST for no session is still not sent at a MAC reset,
-so the peer's connection stays half open until it sends again. A held
-response stream can hold the register write channel behind session commands
-(`cmd-responses-held`). No run shows order or response data corrupted or
+so the peer's connection stays half open until it sends again. Closes
+written back to back behind a held response stream lose events of the receive
+path, and some of the sessions stay in FIN_WAIT_1 (`cmd-close-held`). No run
+shows order or response data corrupted or
 lost. Each miss is in the known issues below.
 
 ## Known issues
@@ -351,11 +352,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   venue's next SYN-ACK draws one. After the last SYN timeout the session
   closes 64 to 131 cycles after the deadline, or later while a segment of it
   is still in the receive path.
-- `cmd-responses-held` fails. With `m_rsp_tready` held low, session commands
-  whose events cannot leave fill bk_con, bk_csr holds the next CMD write, and
-  every later register write waits with it (24 of 40 CMD writes answered in
-  20 us on seed 1). Software that opens its sessions before it reads the
-  response stream therefore hangs on a register write (review row R-50).
+- `cmd-close-held` fails. With `m_rsp_tready` held low and a CMD close
+  written to each of 40 open sessions back to back, events of the receive
+  path reach bk_con while its queue for them is full (six failures of the
+  bound checker `a_trx_room` on seed 1), and sessions 12, 13 and 14 are still
+  in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
+  apart every session closes. In both rounds the CMD writes answered behind
+  the held stream (8 and 17) follow the interface.
 - `zero-window-ack-seq` fails. While the venue's window is 0 and it has not
   taken the zero-window probe byte, pure ACKs and the RST of an abort carry
   snd_nxt, one beyond the venue's RCV.NXT, which RFC 9293 section 3.10.7.4
