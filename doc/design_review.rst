@@ -800,12 +800,13 @@ list in the README names it.
        so software that opens its sessions before it reads the response
        stream hangs on a register write.
      - serious
-     - Open. bk_con must keep taking commands while their events wait, or
-       the interface must state that a held response stream holds session
-       commands and with them every register write. The designer of the
-       connection branch leaves the choice to the lead, because either one
-       changes what is seen at the ports.
-     - top-level test ``cmd-responses-held`` (known to fail)
+     - Answered in the interface (Ports): 20 events wait and four commands
+       behind them, so a refused open holds the 25th CMD write, and an open,
+       an abort or a close, whose later events take places too, an earlier
+       one. Closes written back to back also overflow bk_con's queue of
+       receive events, and some sessions stay in FIN_WAIT_1, which is open.
+     - top-level tests ``cmd-responses-held`` and ``cmd-close-held`` (known
+       to fail)
    * - R-51
      - The plan of the MAC branch marks beat 0 of every RST for no session,
        and bk_rxp offers again a RST that a MAC reset flushed from the
