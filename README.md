@@ -355,8 +355,8 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
 - `cmd-close-held` fails. With `m_rsp_tready` held low and a CMD close
   written to each of 40 open sessions back to back, events of the receive
   path reach bk_con while its queue for them is full (six failures of the
-  bound checker `a_trx_room` on seed 1), and sessions 12, 13 and 14 are still
-  in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
+  bound checker `a_trx_room` on each of seeds 1 to 3), and sessions 12, 13
+  and 14 are still in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
   apart every session closes. In both rounds the CMD writes answered behind
   the held stream (8 and 17) follow the interface.
 - `zero-window-ack-seq` fails. While the venue's window is 0 and it has not
