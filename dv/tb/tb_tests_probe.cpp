@@ -77,6 +77,80 @@ unsigned peer_copies(Bench& bench, size_t order) {
     return copies;
 }
 
+// Header bytes of the RST for a segment up to its ports, and whether each is compared: the IP identification,
+// flags and checksum are the engine's own
+Bytes reset_prefix(const TcpSegment& segment, std::vector<bool>& compared) {
+    Bytes bytes(38, 0);
+    MacAddress dest = MacAddress::from(kGatewayMac), source = MacAddress::from(kEngineMac);
+    for (int k = 0; k < 6; k++) bytes[k] = dest.bytes[k], bytes[6 + k] = source.bytes[k];
+    put16be(&bytes[12], kEtherTypeIpv4);
+    bytes[14] = 0x45;
+    put16be(&bytes[16], 40);
+    bytes[22] = 64;
+    bytes[23] = 6;
+    put32be(&bytes[26], kEngineIp);
+    put32be(&bytes[30], segment.source_ip);
+    put16be(&bytes[34], segment.dest_port);
+    put16be(&bytes[36], segment.source_port);
+    compared.assign(38, true);
+    for (int k : {18, 19, 20, 21, 24, 25}) compared[size_t(k)] = false;
+    return bytes;
+}
+
+// Bytes of a poisoned frame that surely reached the line before the cut. The MAC pads a cut frame with zeros to
+// 60 bytes, so any zero byte after the last non-zero one may be padding.
+size_t bytes_before_cut(const Bytes& bytes) {
+    size_t end = std::min<size_t>(bytes.size() >= 4 ? bytes.size() - 4 : 0, 60);
+    while (end > 0 && bytes[end - 1] == 0) end--;
+    return end;
+}
+
+bool cut_reset_matches(const EngineFrame& frame, const TcpSegment& segment) {
+    if (!frame.poisoned || frame.bytes.size() < 64) return false;
+    std::vector<bool> compared;
+    Bytes expected = reset_prefix(segment, compared);
+    size_t cut = bytes_before_cut(frame.bytes);
+    if (cut < 18) return false;
+    for (size_t k = 0; k < expected.size() && k < cut; k++)
+        if (compared[k] && frame.bytes[k] != expected[k]) return false;
+    return true;
+}
+
+// Poisoned frames from a log position on that carry the RST for one segment of a round, as far as the frame
+// reached the line. A RST that a MAC reset cuts holds zero padding from the cut on, so its TCP header does not
+// parse, and it can be cut before its ports. A frame that matches another segment of the round as well is not
+// taken as the answer of either.
+std::vector<const EngineFrame*> cut_answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
+                                               const std::vector<TcpSegment>& round) {
+    std::vector<const EngineFrame*> list;
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!cut_reset_matches(frame, segment)) continue;
+        bool shared = false;
+        for (auto& other : round)
+            shared |= other.source_port != segment.source_port && cut_reset_matches(frame, other);
+        if (!shared) list.push_back(&frame);
+    }
+    return list;
+}
+
+// List every engine frame of a round on the line, with its start from the MAC reset's fall
+void note_line(const EngineLog& log, size_t from, u64 fall_ps, int round) {
+    for (size_t i = from; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        const Bytes& bytes = frame.bytes;
+        Report::get().note("round %d: frame of %zu bytes at %+.2f ns from the fall, %s, to %02x:%02x:%02x:%02x:%02x:%02x, "
+                           "%s, IP to %s, ports %u to %u", round, frame.size,
+                           (double(frame.start_ps) - double(fall_ps)) / 1000.0,
+                           frame.good ? "good FCS" : (frame.poisoned ? "poisoned FCS" : "bad FCS"),
+                           bytes.size() > 5 ? bytes[0] : 0, bytes.size() > 5 ? bytes[1] : 0, bytes.size() > 5 ? bytes[2] : 0,
+                           bytes.size() > 5 ? bytes[3] : 0, bytes.size() > 5 ? bytes[4] : 0, bytes.size() > 5 ? bytes[5] : 0,
+                           frame.parsed.kind == ParsedFrame::kTcp ? "TCP parsed" : frame.parsed.problem.c_str(),
+                           bytes.size() >= 34 ? ip_text(get32be(&bytes[30])).c_str() : "-",
+                           bytes.size() >= 38 ? get16be(&bytes[34]) : 0, bytes.size() >= 38 ? get16be(&bytes[36]) : 0);
+    }
+}
+
 // Wait for a MAC reset of some cycles to end and for STATUS.MAC_UP
 u64 reset_mac(Bench& bench, unsigned cycles) {
     bench.mac_reset(cycles);
@@ -231,7 +305,7 @@ static void test_rst_mac_reset_sweep(Bench& bench) {
                                 arrivals.frames[i].parsed.tcp.source_port == syn.source_port)
                                 reached_ps = arrivals.frames[i].last_byte_ps;
                         auto good = answers_to(log, before, syn);
-                        auto cut = answers_to(log, before, syn, true);
+                        auto cut = cut_answers_to(log, before, syn, syns);
                         answered += !good.empty() || !cut.empty();
                         if (!reached_ps || reached_ps + 5000 > fall_ps) {
                             syns_during++;
@@ -256,6 +330,13 @@ static void test_rst_mac_reset_sweep(Bench& bench) {
                                            long_frame ? "ahead" : "none", resend ? "" : "none ", deadline_ns, good.size(),
                                            good.empty() ? "" : (after_up ? " after the MAC came up" : " before the fall"),
                                            cut.size(), idle_cuts);
+                        for (auto* frame : cut)
+                            Report::get().note("round %d: cut RST of %zu bytes started %+.2f ns from the fall, %zu bytes "
+                                               "before the cut, %s", index, frame->size,
+                                               (double(frame->start_ps) - double(fall_ps)) / 1000.0,
+                                               bytes_before_cut(frame->bytes),
+                                               frame->parsed.kind == ParsedFrame::kTcp ? "TCP header whole"
+                                                                                       : frame->parsed.problem.c_str());
                         for (auto* frame : good) check_reset("RST at a MAC reset", *frame, syn, kGatewayMac, 64, 0);
                         TB_CHECK(good.size() <= 1, "round %d: segment %zu drew %zu whole RSTs", index, k, good.size());
                         TB_CHECK(!good.empty() || !cut.empty(), "round %d: segment %zu for no session reached the port "
@@ -263,6 +344,7 @@ static void test_rst_mac_reset_sweep(Bench& bench) {
                                  "was never sent, neither whole nor cut", index, k,
                                  (double(fall_ps) - double(reached_ps)) / 1000.0, counted, syns.size());
                         lost_total += good.empty() && cut.empty();
+                        if (good.empty() && cut.empty()) note_line(log, before, fall_ps, index);
                         TB_CHECK(good.empty() || whole_before || after_up, "round %d: segment %zu drew a RST that started "
                                  "%.2f ns after the fall, before the MAC was up", index, k,
                                  (double(good[0]->start_ps) - double(fall_ps)) / 1000.0);

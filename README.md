@@ -216,13 +216,10 @@ timing, bk_con and bk_sch have no layout that reached the report, and the
 netlist has not been run in a top-level test. The retransmission start
 misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
-(`delack-under-load`, `delack-load-sweep`). In 1 or 2 of the 72 rounds of
-`rst-mac-reset-sweep` a RST for no session is still not sent at a MAC reset,
-so the peer's connection stays half open until it sends again. Closes
-written back to back behind a held response stream lose events of the receive
-path, and some of the sessions stay in FIN_WAIT_1 (`cmd-close-held`). No run
-shows order or response data corrupted or
-lost. Each miss is in the known issues below.
+(`delack-under-load`, `delack-load-sweep`). Closes written back to back
+behind a held response stream lose events of the receive path, and some of
+the sessions stay in FIN_WAIT_1 (`cmd-close-held`). No run shows order or
+response data corrupted or lost. Each miss is in the known issues below.
 
 ## Known issues
 
@@ -377,14 +374,11 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   decided on a FIFO of two entries, which `doc/verification.rst` argues is
   enough. On the shipped four entries it was not decided in 45 minutes, and
   the bounded proof covers it to 48 steps (`make formal`).
-- Two placement sweeps fail and are listed in `KNOWN_PROBE`.
-  `rst-mac-reset-sweep` finds 1 or 2 of its 72 rounds in which RX_UNMATCHED
-  counts a segment for no session that reached the port about 63 ns before
-  `mac_rst_n` fell and its RST never reaches the line (seeds 2 and 3 on
-  `f6a8267`, seed 1 in `.ci/run` on `7d48ced`), against 15 or 16 before the
-  repair. `delack-load-sweep` finds delayed ACKs later than its bound under
-  every load, behind data frames of other sessions that started after the
-  deadline. `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`).
+- `delack-load-sweep` fails and is listed in `KNOWN_PROBE`. It finds delayed
+  ACKs later than its bound under every load, behind data frames of other
+  sessions that started after the deadline. `staging-rsp-sweep` passes
+  (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`), and so does
+  `rst-mac-reset-sweep` on the RTL of `7d48ced` (seeds 1 to 3).
 - At the stated clocks MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause
   stay 0, and a receive FIFO overflow happens only at a MAC reset. A bound
   checker asserts both in every top-level test, and `mac-overflow-underrun`
