@@ -81,6 +81,18 @@ segment's payload takes whole 8-byte words, and in a queue of 128 segments. A
 segment that finds either full is dropped, counted in RX_RING_FULL and not
 acknowledged.
 
+Session events that cannot leave wait in the engine too, at most 20 of them,
+and while 20 wait the engine takes no session command. Four more commands wait
+behind them, so after N CMD writes the next CMD write is held as Registers
+describes, with every register write behind it, until the stream moves. The
+writes are then answered in write order and every command is taken. N is 4
+plus the number of commands whose events fill the 20 places, and each event a
+session makes while they wait takes a place too. A refused open makes one
+event, so N is 24. An open or an abort makes two (the second when the SYN-ACK
+has been taken or the RST has left) and a close up to five (DRAINING to
+CLOSED), so N is 14 for opens or aborts and 8 for closes when every event of
+a command comes before the next write, and up to 24 when commands come faster.
+
 Messages
 --------
 
@@ -278,7 +290,11 @@ The SYN carries the MSS cap (TCP bits 13:0) as its MSS option, TCP bits 19:16
 as its window-scale option and min(RCV_WND, 65,535), unscaled, as its window.
 Every pure ACK, every duplicate ACK and every RST with which the engine resets
 a session carries snd_nxt, the next new byte of the session, as its sequence
-number, also after a rewind. A keepalive probe carries snd_nxt - 1 instead
+number, also after a rewind. The exception is a venue window of 0 with only
+the zero-window probe byte beyond snd_una. Such a segment then carries
+snd_una, the venue's RCV.NXT, because in a window of 0 RFC 9293 section
+3.10.7.4 accepts a segment of length 0 only there, and RFC 5961 section 3
+resets only on a RST there. A keepalive probe carries snd_nxt - 1 instead
 (see Keepalive). A RST from the venue that is inside the receive window but not
 at rcv_nxt is answered with a challenge ACK <SEQ=snd_nxt><ACK=rcv_nxt>, and the
 session stays in its state (RFC 5961 section 3, which RFC 9293 section 3.10.7.4
@@ -399,7 +415,9 @@ Field                   Value
 ======================= ====================================================
 Frame                   64 bytes with the FCS, IP length 40, no payload
 TCP flags               ACK only, no options
-Sequence                snd_nxt, the next new byte of the session
+Sequence                snd_nxt, the next new byte of the session, or snd_una
+                        while the venue's window is 0 and only the probe byte
+                        lies beyond it
 Ack                     rcv_nxt, the first byte of the gap
 Window                  RCV_WND scaled, as in every segment of the session
 ======================= ====================================================
@@ -477,7 +495,8 @@ options and no payload, and the TOS and TTL of IP_CONFIG. It is not counted in
 any session counter.
 
 A session that has not reached CLOSED handles its own segments in every other
-state, TIME_WAIT included. A FIN that the venue sends again in TIME_WAIT is
+state but CLEARING, TIME_WAIT included. A segment of a session in CLEARING is
+dropped without an answer and counted in RX_DROPPED. A FIN that the venue sends again in TIME_WAIT is
 acknowledged, and TIME_WAIT is not restarted. Once it is CLOSED, or once its
 last SYN has timed out while it is still in SYN_SENT, its old 4-tuple matches
 nothing. A session that a SYN-ACK opened handles its segments as in any other
@@ -518,7 +537,9 @@ The register port is AXI4-Lite with 32-bit data and 16-bit byte addresses.
 Reads and writes are independent and each gets one response. A write to a
 session's CMD register is held while the engine still holds four commands:
 its response waits, and awready and wready stay low for the next write, so
-every command written is taken, in write order. Bits that a
+every command written is taken, in write order. While the response stream is
+held, session events can stop the engine from taking commands (see Ports).
+Bits that a
 register does not define read 0. Values outside a field's stated range are
 stored as written, and the engine's behaviour is defined only for values in
 range. A write to an unmapped or unaligned address, or to a read-only
@@ -778,7 +799,8 @@ k     Counter             Counts
 11    SPEC_ABORTS         speculative frames whose order was rejected
 12    RX_SEGMENTS         valid segments taken, pure ACKs included
 13    RX_BYTES            payload bytes of those segments
-14    RX_DROPPED          segments dropped as out of order or unacceptable
+14    RX_DROPPED          segments dropped as out of order or unacceptable,
+                          or in CLEARING
 15    RX_MESSAGES         venue messages delivered
 ===== =================== =========================================
 

@@ -760,7 +760,10 @@ rst-mac-reset-sweep   One or two segments for no session (a SYN, and an ACK
                       RST with the fields of rst-unmatched, sent whole at
                       most once and never starting while the MAC is in reset,
                       or cut by the reset and then not sent again unless a
-                      resend was due. At least 16 RSTs must be held at a
+                      resend was due. A cut RST is found by its addresses,
+                      length and ports as far as they reached the line,
+                      because the zero padding after the cut leaves its TCP
+                      header unreadable. At least 16 RSTs must be held at a
                       fall. A session's SYN, FIN and ARP request due 40 ns
                       before to 150 ns after a fall (18 rounds) are sent again
                       by their timeouts with the same sequence number, and
@@ -798,7 +801,7 @@ the MAC, so a segment that reached the port less than 200 ns before the fall
 and is neither counted nor answered is taken as dropped with the reset.
 Pure ACKs at a MAC reset are not checked, because the specification gives no
 rule for them.
-=======
+
 The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
 cases of the design review, rows R-45 to R-55.
 
@@ -817,10 +820,19 @@ syn-timeout-reopen      No SYN retry, SYN_RTO 3 us, the SYN-ACK 2.8 to 3.09 us
                         session with its SYN lost. Each opened session takes a
                         venue message with no RST, and each closed one opens
                         again and does the same.
-cmd-responses-held      ``m_rsp_tready`` held low, CMD open of 40 sessions
-                        without a partition, then a write of IP_CONFIG. The
-                        IP_CONFIG write is answered within 20 us, and after the
-                        release every write is answered and 40 refusals go.
+cmd-responses-held      ``m_rsp_tready`` held low, a CMD write to each of 40
+                        sessions and then a write of ARP_TIMEOUT: opens refused
+                        for want of a partition (back to back), opens that
+                        succeed and aborts (3 us apart). While the stream is
+                        held for 20 us, exactly 24, 14 and 14 CMD writes are
+                        answered, the next one alone is accepted, the
+                        ARP_TIMEOUT write waits and a read is answered. After
+                        the release every write is answered in write order,
+                        ARP_TIMEOUT reads the value written and every session
+                        reaches the outcome of its command.
+cmd-close-held          As cmd-responses-held with closes, 8 us apart (exactly
+                        8 answered) and back to back (8 to 24). Every session
+                        must reach CLOSED after the release.
 rejects-held-count      ``m_rsp_tready`` held low, 200 one-beat orders of a
                         disabled user. The port takes at most 141 and then no
                         more, and all 200 rejects go after the release.
@@ -830,7 +842,10 @@ syn-timeout-after-reset A venue message held by the response stream, the
                         within 30 us.
 stranger-rst-clearing   Session 0 held in CLEARING by its orders behind rejects
                         that the held response stream keeps. A SYN of no
-                        session draws its RST within 5 us.
+                        session draws its RST within 5 us. A pure ACK of the
+                        venue at rcv_nxt gets no answer and is counted in
+                        RX_DROPPED, and the abort's RST is the only frame of
+                        the session after it.
 zero-window-ack-seq     The venue's window closes with reading paused and the
                         zero-window probe byte outstanding. The pure ACKs of
                         three venue messages carry the venue's RCV.NXT, and the
