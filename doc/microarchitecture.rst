@@ -1051,14 +1051,47 @@ bk_rtx changes it. A move of una still masks the session until its window has
 caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
 ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
 number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
-SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: snd_nxt for an
-abort RST and a pure ACK, snd_nxt - 1 for a keepalive, and the end of the data
-for a FIN, also when the FIN is sent again. snd_nxt is the larger of rd and
-snd_max, because a rewind sets rd back to una. The pure ACKs of the pick take
-the same snd_nxt. The choice between rd and snd_max uses the window's
-registered rd-below-snd_max flag, which is settled once the session is. A
-control frame that takes snd_nxt waits until its session is open and settled. An ARP request or reply has no sequence number
-and is granted whatever the state of its session, because a request goes out
+SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: snd_nxt for the
+RST of every reset cause (abort, RTO retries, bad length, keepalive), one less
+than snd_nxt for a keepalive, and the end of the data for a FIN, also when the
+FIN is sent again. snd_nxt is the larger of rd and snd_max, because a rewind
+sets rd back to una. The pure ACKs and duplicate ACKs of the pick and the
+keepalive probe sent again take the same snd_nxt. The choice between rd and
+snd_max uses the window's registered rd-below-snd_max flag, which is settled
+once the session is. A control frame that takes snd_nxt waits until its
+session is open and settled.
+
+While the peer's window is 0 and the zero-window probe is the only byte beyond
+una, snd_nxt is una instead. A peer with a window of 0 drops the probe byte and
+keeps its RCV.NXT at una. RFC 9293 section 3.10.7.4 accepts a segment of length
+0 in a window of 0 only at SEG.SEQ = RCV.NXT, and RFC 5961 section 3 resets
+only on a RST there, so a pure ACK or RST at una + 1 would be dropped. 4.4BSD
+pulls snd_nxt back to snd_una in the same way while the window is closed. The
+rule holds exactly while all of these are true for the session:
+
+* the peer's window (``trx_snd_wnd``) is 0,
+* snd_max is una + 1,
+* no FIN has been sent.
+
+The byte beyond una is then the probe, or a segment of one byte that the peer
+has dropped like the probe. A FIN sent into a window of 0 is left out, because
+a peer can take it there, and its RCV.NXT is then beyond the FIN. The probe
+itself, new data and retransmissions still start at rd or una as before, and
+rd and snd_max are not moved, so the rule ends by itself. An ACK of the probe
+byte brings una up to snd_max, and a window update makes the window nonzero.
+After either, snd_nxt is again the larger of rd and snd_max. A rewind sets rd
+to una and leaves the rule as it was.
+
+The window pipeline of each session registers the rule as
+``sch_win_probe_only_s1``, from the window registered where it enters,
+snd_max, una and the FIN-sent flag of bk_sch_state. No other state is kept.
+The flag lags snd_max and una by one cycle, as the rd-below-snd_max flag lags
+rd, so it is settled once the session is. A change of the window alone does
+not mask the session, so a pure ACK or RST granted up to three cycles after
+``trx_snd_wnd`` changes can still carry the earlier choice, as if the window
+update had arrived those few nanoseconds later.
+
+An ARP request or reply has no sequence number and is granted whatever the state of its session, because a request goes out
 before the session opens and a reply uses session 0 only as its channel.
 bk_tx starts a frame without payload two cycles after its
 grant. A frame with payload from bk_rtx starts once its payload sum is in, two
