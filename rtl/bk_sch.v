@@ -191,6 +191,7 @@ module bk_sch (
   wire [   N-1:0] sch_win_data_ok;
   wire [   N-1:0] sch_win_goback_ok;
   wire [   N-1:0] sch_win_below_max_s1;
+  wire [   N-1:0] sch_win_probe_only_s1;
   wire [   N-1:0] sch_win_below_max;
   wire [   N-1:0] sch_win_below_una;
   wire [   N-1:0] sch_win_probe_ok;
@@ -252,6 +253,7 @@ module bk_sch (
           .sch_win_cc_en        (cfg_ses_cc_en[s]),
           .sch_win_mss          (sch_mss[14*s+:14]),
           .sch_win_sws_tick     (sch_sws_tick_q),
+          .sch_win_fin_sent     (sch_fin_sent[s]),
           .sch_win_data_ok_s4   (sch_win_data_ok[s]),
           .sch_win_goback_ok_s4 (sch_win_goback_ok[s]),
           .sch_win_len_s4       (sch_win_len[14*s+:14]),
@@ -261,8 +263,20 @@ module bk_sch (
           .sch_win_resend_len_s4(sch_win_resend_len[14*s+:14]),
           .sch_win_drained_s4   (sch_win_drained[s]),
           .sch_win_cap_s3       (sch_win_cap[14*s+:14]),
-          .sch_win_below_max_s1 (sch_win_below_max_s1[s])
+          .sch_win_below_max_s1 (sch_win_below_max_s1[s]),
+          .sch_win_probe_only_s1(sch_win_probe_only_s1[s])
       );
+    end
+  endgenerate
+
+  // Choose snd_nxt of each session for its segments without data: the larger of rd and snd_max,
+  // because a rewind leaves rd below snd_max. A peer whose window is 0 has dropped the probe
+  // byte, so while that is the only byte beyond una, snd_nxt is una.
+  wire [32*N-1:0] sch_nxt;
+  generate
+    for (s = 0; s < N; s = s + 1) begin : g_nxt
+      assign sch_nxt[32*s+:32] = sch_win_probe_only_s1[s] ? sch_una[32*s+:32] :
+          (sch_win_below_max_s1[s] ? sch_max[32*s+:32] : sch_rd[32*s+:32]);
     end
   endgenerate
 
@@ -304,7 +318,7 @@ module bk_sch (
       .con_clear_valid     (con_clear_valid),
       .con_clear_session   (con_clear_session),
       .sch_rd              (sch_rd),
-      .sch_max             (sch_max),
+      .sch_nxt             (sch_nxt),
       .sch_closed          (sch_closed),
       .sch_fin_sent        (sch_fin_sent),
       .sch_rewind          (sch_rewind),
@@ -316,7 +330,6 @@ module bk_sch (
       .sch_touched         (sch_touched),
       .sch_win_drained     (sch_win_drained),
       .sch_win_below_una   (sch_win_below_una),
-      .sch_win_below_max_s1(sch_win_below_max_s1),
       .sch_ctrl_taken      (sch_ctrl_taken),
       .sch_kap_taken       (sch_kap_taken),
       .sch_tx_session      (sch_tx_session),
@@ -360,7 +373,7 @@ module bk_sch (
       .sch_done_session_d1   (sch_done_session_d1),
       .sch_done_reply        (sch_done_reply),
       .sch_rd                (sch_rd),
-      .sch_max               (sch_max),
+      .sch_nxt               (sch_nxt),
       .sch_una               (sch_una),
       .sch_open              (sch_live),
       .sch_rewind            (sch_rewind),

@@ -20,7 +20,7 @@ module bk_sch_ctrl (
     input  wire [   5:0] con_clear_session,
     // session state
     input  wire [2047:0] sch_rd,
-    input  wire [2047:0] sch_max,
+    input  wire [2047:0] sch_nxt,
     input  wire [2047:0] sch_closed,
     input  wire [  63:0] sch_fin_sent,
     input  wire [  63:0] sch_rewind,
@@ -32,7 +32,6 @@ module bk_sch_ctrl (
     input  wire [  63:0] sch_touched,
     input  wire [  63:0] sch_win_drained,
     input  wire [  63:0] sch_win_below_una,
-    input  wire [  63:0] sch_win_below_max_s1,
     // grant of the control frame, and of the keepalive probe sent again
     input  wire          sch_ctrl_taken,
     input  wire          sch_kap_taken,
@@ -64,9 +63,7 @@ module bk_sch_ctrl (
       (con_sch_ctrl_kind == BK_CTRL_ARP_REPLY);
   assign sch_ctrl_uses_rd = !con_sch_ctrl_seq_set && !sch_ctrl_arp;
   wire [31:0] sch_ctrl_rd = sch_rd[32*sch_ctrl_session+:32];
-  wire [31:0] sch_ctrl_max = sch_max[32*sch_ctrl_session+:32];
-  // Take snd_nxt, the larger of rd and snd_max, because a rewind leaves rd below snd_max
-  wire [31:0] sch_ctrl_nxt = sch_win_below_max_s1[sch_ctrl_session] ? sch_ctrl_max : sch_ctrl_rd;
+  wire [31:0] sch_ctrl_nxt = sch_nxt[32*sch_ctrl_session+:32];
   wire [31:0] sch_ctrl_closed = sch_closed[32*sch_ctrl_session+:32];
   wire sch_ctrl_fin_again = sch_fin_sent[sch_ctrl_session] &&
       (sch_ctrl_rd == sch_ctrl_closed + 32'd1);
@@ -163,8 +160,7 @@ module bk_sch_ctrl (
   reg sch_fin_kap_q;
   reg [5:0] sch_fin_ses_q;
   reg sch_fin_ok_q;
-  wire [31:0] sch_fin_nxt = sch_win_below_max_s1[sch_fin_ses_q] ? sch_max[32*sch_fin_ses_q+:32] :
-      sch_rd[32*sch_fin_ses_q+:32];
+  wire [31:0] sch_fin_nxt = sch_nxt[32*sch_fin_ses_q+:32];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,7 +16,7 @@ module bk_sch_pick (
     input  wire          sch_done_reply,
     // session state
     input  wire [2047:0] sch_rd,
-    input  wire [2047:0] sch_max,
+    input  wire [2047:0] sch_nxt,
     input  wire [2047:0] sch_una,
     input  wire [  63:0] sch_open,
     input  wire [  63:0] sch_rewind,
@@ -259,8 +259,8 @@ module bk_sch_pick (
       assign sch_l2_ok[g] = sch_l1_valid_q[g] && sch_l2_req[sch_ses];
       assign sch_l2_resend[g] = sch_resend_req[sch_ses];
       assign sch_l2_seq[g] = ((sch_l1_class_q == PK_RETX) && sch_resend_req[sch_ses]) ?
-          sch_una[32*sch_ses+:32] : (((sch_l1_class_q == PK_ACK) && sch_win_below_max[sch_ses]) ?
-          sch_max[32*sch_ses+:32] : sch_rd[32*sch_ses+:32]);
+          sch_una[32*sch_ses+:32] : ((sch_l1_class_q == PK_ACK) ? sch_nxt[32*sch_ses+:32] :
+          sch_rd[32*sch_ses+:32]);
       assign sch_l2_len[g] = (sch_l1_class_q == PK_PROBE) ? 14'd1 :
           ((sch_l1_class_q == PK_ACK) ? 14'd0 : (((sch_l1_class_q == PK_RETX) &&
           sch_resend_req[sch_ses]) ? sch_win_resend_len[14*sch_ses+:14] :

@@ -17,6 +17,7 @@ module bk_sch_win #(
     input  wire              sch_win_cc_en,
     input  wire [      13:0] sch_win_mss,
     input  wire              sch_win_sws_tick,
+    input  wire              sch_win_fin_sent,
     // eligibility, one cycle after the closed boundary
     output reg               sch_win_data_ok_s4,
     output reg               sch_win_goback_ok_s4,
@@ -29,7 +30,9 @@ module bk_sch_win #(
     // largest segment the window and the MSS allow, for an immediate grant
     output wire [      13:0] sch_win_cap_s3,
     // rd below snd_max, one cycle behind rd
-    output wire              sch_win_below_max_s1
+    output wire              sch_win_below_max_s1,
+    // zero window with only the probe byte beyond una, one cycle behind una and snd_max
+    output wire              sch_win_probe_only_s1
 );
 
   `include "bk_tx_defs.vh"
@@ -37,6 +40,7 @@ module bk_sch_win #(
   localparam integer W = SPAN_W;
   localparam [W-1:0] SPAN_MAX = {1'b0, {(W - 1) {1'b1}}};
   localparam [W-1:0] ZERO = {W{1'b0}};
+  localparam [W-1:0] ONE = {{(W - 1) {1'b0}}, 1'b1};
 
   // Clamp a window to the span, which is far above any partition
   function automatic [W-1:0] clamp_span;
@@ -75,6 +79,7 @@ module bk_sch_win #(
   wire [W-1:0] sch_max_minus_closed = sch_win_snd_max - sch_win_closed;
   wire [W-1:0] sch_rd_minus_max = sch_rd_w - sch_win_snd_max;
   wire [W-1:0] sch_infl = sch_rd_w - sch_win_una;
+  wire [W-1:0] sch_max_minus_una = sch_win_snd_max - sch_win_una;
   wire [W-1:0] sch_wnd_half = (sch_wnd_w + 1'b1) >> 1;
 
   reg  [W-1:0] sch_rd_mss_s1;
@@ -88,6 +93,7 @@ module bk_sch_win #(
   reg  [ 13:0] sch_mss_s1;
   reg          sch_below_max_s1;
   reg          sch_wnd_zero_s1;
+  reg          sch_probe_only_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +107,7 @@ module bk_sch_win #(
       sch_mss_s1 <= 14'd0;
       sch_below_max_s1 <= 1'b0;
       sch_wnd_zero_s1 <= 1'b0;
+      sch_probe_only_s1 <= 1'b0;
     end else begin
       sch_rd_mss_s1 <= sch_rd_w + sch_mss_w;
       sch_rd_half_s1 <= sch_rd_w + sch_max_half;
@@ -112,10 +119,12 @@ module bk_sch_win #(
       sch_mss_s1 <= sch_win_mss;
       sch_below_max_s1 <= sch_rd_minus_max[W-1];
       sch_wnd_zero_s1 <= sch_wnd_zero_s0;
+      sch_probe_only_s1 <= sch_wnd_zero_s0 && (sch_max_minus_una == ONE) && !sch_win_fin_sent;
     end
   end
 
-  assign sch_win_below_max_s1 = sch_below_max_s1;
+  assign sch_win_below_max_s1  = sch_below_max_s1;
+  assign sch_win_probe_only_s1 = sch_probe_only_s1;
 
   // Track half the largest window for the silly-window rule
   always @(posedge clk or negedge rst_n) begin

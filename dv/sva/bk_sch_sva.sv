@@ -44,6 +44,8 @@ module bk_sch_sva (
     input wire [2047:0] sch_rd,
     input wire [2047:0] sch_max,
     input wire [2047:0] sch_closed,
+    input wire [2047:0] sch_una,
+    input wire [  63:0] sch_fin_sent,
     input wire          sch_tx_lat_valid,
     input wire          sch_tx_lat_ok,
     input wire [  13:0] sch_tx_lat_len,
@@ -101,16 +103,63 @@ module bk_sch_sva (
     sch_tx_valid && ((sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
         (sch_dec_class_s5 == CL_STAGE)) |-> sch_tx_seq == sch_rd[32*sch_tx_session+:32]);
 
-  // A pure ACK and a RST of the session carry snd_nxt, the larger of rd and snd_max
-  wire [31:0] grant_rd = sch_rd[32*sch_tx_session+:32];
-  wire [31:0] grant_max = sch_max[32*sch_tx_session+:32];
-  wire [31:0] grant_nxt = seq_lt(grant_rd, grant_max) ? grant_max : grant_rd;
+  // Keep each session's una and peer-window zero flag of the last four cycles
+  reg [2047:0] una_p1;
+  reg [2047:0] una_p2;
+  reg [2047:0] una_p3;
+  reg [2047:0] una_p4;
+  reg [63:0] wnd_zero_p1;
+  reg [63:0] wnd_zero_p2;
+  reg [63:0] wnd_zero_p3;
+  reg [63:0] wnd_zero_p4;
+  reg [63:0] wnd_zero;
+  integer v;
+  always @(*) begin
+    for (v = 0; v < 64; v = v + 1) begin
+      wnd_zero[v] = (trx_snd_wnd[32*v+:32] == 32'd0);
+    end
+  end
+  always @(posedge clk) begin
+    una_p1 <= sch_una;
+    una_p2 <= una_p1;
+    una_p3 <= una_p2;
+    una_p4 <= una_p3;
+    wnd_zero_p1 <= wnd_zero;
+    wnd_zero_p2 <= wnd_zero_p1;
+    wnd_zero_p3 <= wnd_zero_p2;
+    wnd_zero_p4 <= wnd_zero_p3;
+  end
+
+  // A pure ACK and a RST of the session carry snd_nxt: una while the peer's window is 0 and only the
+  // probe byte lies beyond una, else the larger of rd and snd_max. A window change masks no
+  // session, so a grant within four cycles of one, or of a move of una, may carry either choice
+  // with una as it was in those cycles.
+  wire [5:0] grant_ses = sch_tx_session;
+  wire [31:0] grant_rd = sch_rd[32*grant_ses+:32];
+  wire [31:0] grant_max = sch_max[32*grant_ses+:32];
+  wire [31:0] grant_una = sch_una[32*grant_ses+:32];
+  wire [31:0] grant_larger = seq_lt(grant_rd, grant_max) ? grant_max : grant_rd;
+  wire grant_probe_only = wnd_zero[grant_ses] && (grant_max == grant_una + 32'd1) && !sch_fin_sent[grant_ses];
+  wire [31:0] grant_nxt = grant_probe_only ? grant_una : grant_larger;
+  wire grant_settled = (wnd_zero_p1[grant_ses] == wnd_zero[grant_ses]) && (wnd_zero_p2[grant_ses] == wnd_zero[grant_ses]) &&
+      (wnd_zero_p3[grant_ses] == wnd_zero[grant_ses]) && (wnd_zero_p4[grant_ses] == wnd_zero[grant_ses]) &&
+      (una_p4[32*grant_ses+:32] == grant_una);
+  wire grant_recent_una = (sch_tx_seq == grant_una) || (sch_tx_seq == una_p1[32*grant_ses+:32]) ||
+      (sch_tx_seq == una_p2[32*grant_ses+:32]) || (sch_tx_seq == una_p3[32*grant_ses+:32]) ||
+      (sch_tx_seq == una_p4[32*grant_ses+:32]);
   wire grant_bare = (sch_dec_class_s5 == CL_CTRL) && !con_sch_ctrl_seq_set &&
       ((sch_tx_ctrl == BK_CTRL_RST) || (sch_tx_ctrl == BK_CTRL_RST_ACK) ||
           (sch_tx_ctrl == BK_CTRL_ACK));
+  wire grant_no_data = sch_tx_valid && ((sch_tx_kind == BK_FR_ACK) || grant_bare);
   a_no_data_at_nxt :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && ((sch_tx_kind == BK_FR_ACK) || grant_bare) |-> sch_tx_seq == grant_nxt);
+    grant_no_data && grant_settled |-> sch_tx_seq == grant_nxt);
+  a_no_data_near_nxt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_no_data && !grant_settled |-> (sch_tx_seq == grant_larger) || grant_recent_una);
+  c_no_data_at_una :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    grant_no_data && grant_settled && grant_probe_only);
 
   // A go-back segment fits the usable window once the window has settled
   wire [31:0] goback_una = trx_snd_una[32*sch_tx_session+:32];
