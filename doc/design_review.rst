@@ -884,12 +884,15 @@ list in the README names it.
        una + 1 too. Before the rule, rd was back at una only between an RTO
        rewind and the probe's resend.
      - moderate
-     - Open. While the peer's window is 0 and only the probe byte lies beyond
-       una, pure ACKs and RSTs should carry una, as 4.4BSD pulls snd_nxt
-       back to snd_una when the window closes. The interface rule needs the
-       same exception. The designer of the scheduler branch reports it to the
-       lead as a change of the interface rule.
-     - top-level test ``zero-window-ack-seq`` (known to fail)
+     - Fixed. While the peer's window is 0, snd_max is una + 1 and no FIN
+       has been sent, every segment without data that bk_sch numbers (pure
+       and duplicate ACKs, the RST of every reset cause, the keepalive
+       probe) takes una as snd_nxt, as 4.4BSD pulls snd_nxt back to
+       snd_una when the window closes. A FIN sent into a window of 0 is
+       left out, because a peer can take it there. The interface rule needs
+       the same exception.
+     - top-level tests ``zero-window-ack-seq`` and
+       ``zero-window-dupack-rst``
    * - R-56
      - The interface of the MAC branch lets a RST that started on the 25GMII
        less than 5 ns before ``mac_rst_n`` fell be sent again after its cut

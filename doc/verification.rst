@@ -835,6 +835,12 @@ zero-window-ack-seq     The venue's window closes with reading paused and the
                         zero-window probe byte outstanding. The pure ACKs of
                         three venue messages carry the venue's RCV.NXT, and the
                         RST of an abort carries it and resets the venue.
+zero-window-dupack-rst  The same closed window and probe byte, the first of
+                        four venue messages lost, then a venue message of a
+                        forbidden length once the gap is filled. The three
+                        duplicate ACKs carry the venue's RCV.NXT, and the RST
+                        of the bad length (cause 6) carries it and resets the
+                        venue.
 ======================= ========================================================
 
 Full scale, range ends and the random soak

@@ -543,6 +543,42 @@ void test_stranger_rst_clearing(Bench& bench) {
     finish(bench);
 }
 
+// Pause the peer's reading of session 0 and send orders until its window is 0 and the engine's zero-window probe
+// of one byte at the peer's RCV.NXT has gone. Sets first to the index of the first order, and fails without a probe.
+bool close_window_to_probe(Bench& bench, EngineLog& log, Peer::Connection* connection, size_t& first) {
+    const u16 port = bench.session_port(0);
+    bench.peer->pause(0, true);
+    record_fault(bench, 0, "zero window");
+    FaultRecord toward_peer;
+    toward_peer.direction = 0;
+    toward_peer.session = 0;
+    toward_peer.time_ps = bench.now_ps;
+    toward_peer.kind = "zero window";
+    bench.extra_faults.push_back(toward_peer);
+    bench.queue_may_fill[0] = true;
+    size_t from = log.frames.size();
+    first = bench.orders.size();
+    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
+
+    // Wait for a probe of one byte at the peer's RCV.NXT with the window closed
+    const EngineFrame* probe = nullptr;
+    bench.run_until(
+        [&] {
+            for (size_t i = from; i < log.frames.size() && !probe; i++) {
+                const EngineFrame& frame = log.frames[i];
+                if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
+                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
+                    probe = &frame;
+            }
+            return probe != nullptr;
+        },
+        400, "a zero-window probe");
+    if (!probe) return false;
+    bench.run_ns(2000);
+    Report::get().note("window closed at the peer, probe of one byte at %u sent", probe->parsed.tcp.seq);
+    return true;
+}
+
 // Pure ACKs and the abort RST of a session whose peer window is 0 while the engine's zero-window probe byte is
 // outstanding. The peer's RCV.NXT is the probe's byte, snd_nxt one beyond it. RFC 9293 section 3.10.7.4 accepts
 // a segment of length 0 in a window of 0 only at SEG.SEQ = RCV.NXT, and a RST only there (RFC 5961 section 3),
@@ -562,34 +598,8 @@ void test_zero_window_ack_seq(Bench& bench) {
     log.attach(bench);
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) return;
-    bench.peer->pause(0, true);
-    record_fault(bench, 0, "zero window");
-    FaultRecord toward_peer;
-    toward_peer.direction = 0;
-    toward_peer.session = 0;
-    toward_peer.time_ps = bench.now_ps;
-    toward_peer.kind = "zero window";
-    bench.extra_faults.push_back(toward_peer);
-    bench.queue_may_fill[0] = true;
-    size_t first = bench.orders.size(), from = log.frames.size();
-    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
-
-    // Wait for a probe of one byte at the peer's RCV.NXT with the window closed
-    const EngineFrame* probe = nullptr;
-    bench.run_until(
-        [&] {
-            for (size_t i = from; i < log.frames.size() && !probe; i++) {
-                const EngineFrame& frame = log.frames[i];
-                if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
-                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
-                    probe = &frame;
-            }
-            return probe != nullptr;
-        },
-        400, "a zero-window probe");
-    if (!probe) return;
-    bench.run_ns(2000);
-    Report::get().note("window closed at the peer, probe of one byte at %u sent", probe->parsed.tcp.seq);
+    size_t first = 0;
+    if (!close_window_to_probe(bench, log, connection, first)) return;
 
     // Venue messages while the window stays closed: each is acknowledged by a pure ACK
     unsigned wrong = 0, acks = 0;
@@ -646,6 +656,101 @@ void test_zero_window_ack_seq(Bench& bench) {
     finish(bench);
 }
 
+// A duplicate ACK and the RST of a venue message of a forbidden length, while the peer's window is 0 and it has
+// dropped the engine's zero-window probe byte. Both must carry the peer's RCV.NXT, which RFC 9293 section 3.10.7.4
+// accepts in a window of 0, and the RST must reset the peer (RFC 5961 section 3).
+void test_zero_window_dupack_rst(Bench& bench) {
+    const u16 allowed = 200, sent = 208;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    u16 lengths[32];
+    standard_profile(lengths);
+    lengths[23] = allowed;
+    bench.program_profile(1, lengths);
+    const u16 port = bench.session_port(0);
+    bench.peer->receive_buffer_of_session[0] = 1024;
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 20000;
+    settings.max_rto = 80000;
+    settings.receive_profile = 1;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200, 3);
+    EngineLog log;
+    log.attach(bench);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) return;
+    size_t first = 0;
+    if (!close_window_to_probe(bench, log, connection, first)) return;
+
+    // Lose the first of four venue messages, each in a segment of its own, so that the other three draw
+    // duplicate ACKs
+    u32 gap_start = connection->tcp->snd_nxt;
+    size_t dup_from = log.frames.size();
+    bench.to_engine.drop_next_data(0, 1);
+    for (int k = 0; k < 4; k++) {
+        bench.peer->send_unsolicited(0, 26);
+        bench.run_ns(300);
+    }
+    unsigned dups = 0, wrong = 0;
+    bench.run_until(
+        [&] {
+            for (size_t i = dup_from; i < log.frames.size(); i++) {
+                const EngineFrame& frame = log.frames[i];
+                dup_from = i + 1;
+                if (!is_tcp_of(frame, port) || !frame.parsed.tcp.payload.empty() ||
+                    frame.parsed.tcp.flags != kTcpAck || frame.parsed.tcp.ack != gap_start)
+                    continue;
+                u32 expected = connection->tcp->rcv_nxt;
+                dups++;
+                wrong += frame.parsed.tcp.seq != expected;
+                Report::get().note("duplicate ACK %u: seq %u, the peer's RCV.NXT is %u and its window %u", dups,
+                                   frame.parsed.tcp.seq, expected, connection->tcp->advertised_window());
+            }
+            return dups >= 3;
+        },
+        50, "three duplicate ACKs");
+    TB_CHECK(dups >= 3 && wrong == 0, "%u of %u duplicate ACKs sent to a peer with a window of 0 carried a sequence "
+             "number other than its RCV.NXT", wrong, dups);
+    bench.run_until([&] { return connection->tcp->snd_una == connection->tcp->snd_nxt; }, 400,
+                    "the lost venue message to be resent and acknowledged");
+
+    // Venue message of a forbidden length: the engine resets the session, and its RST must reset the peer
+    Bytes bad(sent, 0);
+    put16le(&bad[0], sent);
+    bad[2] = 23;
+    put64le(&bad[8], bench.random.next());
+    for (size_t i = 16; i < bad.size(); i++) bad[i] = u8(bench.random.next());
+    size_t rst_from = log.frames.size(), since = bench.events.size();
+    bench.unstable_since[0] = bench.now_ps;
+    u32 expected = connection->tcp->rcv_nxt;
+    connection->tcp->send(bad);
+    bool closed = wait_event(bench, 0, kStateClosed, since, 100);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    const EventRecord* event = last_event(bench, 0, since);
+    int cause = event ? event->cause : -1;
+    bench.run_ns(2000);
+    const EngineFrame* rst = nullptr;
+    for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
+        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) rst = &log.frames[i];
+    bool peer_reset = connection->tcp->state == TcpEndpoint::kClosed;
+    Report::get().note("bad length: %s with cause %d, RST seq %u, the peer's RCV.NXT %u, the peer's connection %s",
+                       closed ? "CLOSED" : "not closed", cause, rst ? rst->parsed.tcp.seq : 0, expected,
+                       peer_reset ? "reset" : "still open");
+    TB_CHECK(closed && cause == 6 && rst && rst->parsed.tcp.seq == expected && peer_reset,
+             "the RST of the bad length (cause %d) carried seq %u while the peer's RCV.NXT was %u with a window of 0, "
+             "and the peer's connection is %s", cause, rst ? rst->parsed.tcp.seq : 0, expected,
+             peer_reset ? "reset" : "still open");
+    if (!peer_reset) {
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+    }
+    bench.peer->pause(0, false);
+    settle(bench, 200, 3);
+    finish(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_tests() {
@@ -658,6 +763,7 @@ const std::vector<TestEntry>& review_tests() {
         {"syn-timeout-after-reset", test_syn_timeout_after_reset},
         {"stranger-rst-clearing", test_stranger_rst_clearing},
         {"zero-window-ack-seq", test_zero_window_ack_seq},
+        {"zero-window-dupack-rst", test_zero_window_dupack_rst},
     };
     return tests;
 }

@@ -356,11 +356,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   every later register write waits with it (24 of 40 CMD writes answered in
   20 us on seed 1). Software that opens its sessions before it reads the
   response stream therefore hangs on a register write (review row R-50).
-- `zero-window-ack-seq` fails. While the venue's window is 0 and it has not
-  taken the zero-window probe byte, pure ACKs and the RST of an abort carry
-  snd_nxt, one beyond the venue's RCV.NXT, which RFC 9293 section 3.10.7.4
-  does not accept in a window of 0. The venue's side stays open after an
-  abort until it sends again (review row R-55).
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
