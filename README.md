@@ -66,7 +66,9 @@ where the known issues say otherwise.
   beat. Retransmissions rank above every other class. Nothing of a session
   that is being reset is granted but its RST, no frame of a session starts
   beyond one that a retransmission aborted until the bytes between have gone,
-  and every segment without data carries snd_nxt, also after a rewind. New
+  and every segment without data carries snd_nxt, also after a rewind, or
+  snd_una while the venue's window is 0 and only the zero-window probe byte
+  lies beyond it. New
   data that the sender's silly-window rule holds back goes after 14.2 to
   28.5 us.
 - Retransmission preemption: a resend or rewind request aborts a new-data,
@@ -356,11 +358,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   and 14 are still in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
   apart every session closes. In both rounds the CMD writes answered behind
   the held stream (8 and 17) follow the interface.
-- `zero-window-ack-seq` fails. While the venue's window is 0 and it has not
-  taken the zero-window probe byte, pure ACKs and the RST of an abort carry
-  snd_nxt, one beyond the venue's RCV.NXT, which RFC 9293 section 3.10.7.4
-  does not accept in a window of 0. The venue's side stays open after an
-  abort until it sends again (review row R-55).
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
