@@ -291,7 +291,7 @@ as its window-scale option and min(RCV_WND, 65,535), unscaled, as its window.
 Every pure ACK, every duplicate ACK and every RST with which the engine resets
 a session carries snd_nxt, the next new byte of the session, as its sequence
 number, also after a rewind. The exception is a venue window of 0 with only
-the zero-window probe byte beyond snd_una. Such a segment then carries
+the zero-window probe byte beyond snd_una and no FIN sent. Such a segment then carries
 snd_una, the venue's RCV.NXT, because in a window of 0 RFC 9293 section
 3.10.7.4 accepts a segment of length 0 only there, and RFC 5961 section 3
 resets only on a RST there. A keepalive probe carries snd_nxt - 1 instead
