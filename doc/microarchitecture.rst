@@ -467,13 +467,21 @@ for a dropped out-of-order segment). bk_sch sends a pure ACK for
 ``trx_ack_pend`` unless the session's next new-data or go-back segment is a
 candidate of the pick to carry it, and for ``trx_dupack_pend`` in every case.
 A new-data segment of a session with ``trx_ack_pend`` set ranks above the
-new data of sessions without it. The ACK rides on that segment only while it
-goes promptly: once a frame of another session has been granted after the ACK
-became due (from the second cycle of the registered ``trx_ack_pend``), the
-ACK is late and is offered as a pure ACK as well, in the pure-ACK class. A
-due ACK therefore never waits for its session's turn among the many sessions
-that have ACKs due and data waiting, and it goes at most one frame after the
-session's own data could have taken it. A session whose go-back is held after
+new data of sessions without it. The ACK rides on that segment only while the
+segment can be the next grant. The ACK is offered as a pure ACK as well, in
+the pure-ACK class, in two cases:
+
+* more than one session has ``trx_ack_pend`` set and new data that is a
+  candidate (registered a cycle ahead of the pick), because only one of their
+  segments can go next and each of the others would hold every later ACK back
+  by a frame of up to the MSS,
+* a frame of another session has been granted after the ACK became due (from
+  the second cycle of the registered ``trx_ack_pend``), so the ACK is late.
+
+A due ACK therefore never waits for its session's turn in the data round
+robin. It waits only for its session's frames in flight, the frames that
+bk_tx already holds and the pure ACKs ahead of it in the round robin of its
+class. A session whose go-back is held after
 a rewind, or whose window stops its data, sends the ACK alone. While ``trx_dupack_pend`` is
 set, bk_sch grants the session no data, probe, staging or early frame, so the
 pure ACK is taken as soon as the session's frames in flight are done. With nothing else
