@@ -467,29 +467,9 @@ for a dropped out-of-order segment). bk_sch sends a pure ACK for
 ``trx_ack_pend`` unless the session's next new-data or go-back segment is a
 candidate of the pick to carry it, and for ``trx_dupack_pend`` in every case.
 A new-data segment of a session with ``trx_ack_pend`` set ranks above the
-new data of sessions without it. The ACK rides on that segment only while the
-segment can be the next grant. The ACK is offered as a pure ACK as well, in
-the pure-ACK class, in two cases:
-
-* more than one session with no frame in bk_tx has ``trx_ack_pend`` set and
-  new data that is a candidate (registered a cycle ahead of the pick),
-  because only one of their segments can go next and each of the others
-  would hold every later ACK back by a frame of up to the MSS,
-* a frame with data of another session (new data, go-back, resend, staging
-  or early frame) has been granted after the ACK became due (from the second
-  cycle of the registered ``trx_ack_pend``), so the ACK is late.
-
-A session leaves that count once its pure ACK or data frame is granted. The
-last session of such a group therefore sends its ACK on its own data after
-the pure ACKs of the others, and a group of n sessions costs n - 1 pure ACKs
-rather than n. Pure ACKs, probes and control frames of other sessions are
-short and do not make an ACK late.
-
-A due ACK therefore never waits for its session's turn in the data round
-robin. It waits only for its session's frames in flight, the frames that
-bk_tx already holds and the pure ACKs ahead of it in the round robin of its
-class. A session whose go-back is held after
-a rewind, or whose window stops its data, sends the ACK alone. While ``trx_dupack_pend`` is
+new data of sessions without it, so the ACK does not wait for the session's
+turn in the round robin. A session whose go-back is held after a rewind, or
+whose window stops its data, sends the ACK alone. While ``trx_dupack_pend`` is
 set, bk_sch grants the session no data, probe, staging or early frame, so the
 pure ACK is taken as soon as the session's frames in flight are done. With nothing else
 to send it is granted in the third cycle after bk_trx's write-back.

@@ -102,35 +102,11 @@ module bk_sch_pick (
   wire [N-1:0] sch_data_req = sch_win_data_ok & ~sch_win_below_max & sch_fresh & ~sch_rewind &
       ~sch_resend & sch_new_ok;
 
-  // Note more than one session with a due ACK and data, a cycle ahead
-  reg sch_ack_crowd_q;
-
-  // Mark a due ACK late once a frame of another session is granted after it, because its own
-  // data did not take the grant. The grant in the cycle the ACK is seen was decided before it.
-  reg [N-1:0] sch_ack_seen_q;
-  reg [N-1:0] sch_ack_late_q;
-  integer a;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_ack_seen_q <= {N{1'b0}};
-      sch_ack_late_q <= {N{1'b0}};
-    end else begin
-      sch_ack_seen_q <= sch_ack_pend_q;
-      for (a = 0; a < N; a = a + 1) begin
-        sch_ack_late_q[a] <= sch_ack_pend_q[a] && (sch_ack_late_q[a] ||
-            (sch_grant && sch_ack_seen_q[a] && (sch_tx_session != a[5:0])));
-      end
-    end
-  end
-
-  // A due ACK rides on the session's data while that data is a candidate, and such a data frame
-  // ranks above the other sessions' data. Once the ACK is late, or while more than one session
-  // has a due ACK and data, it is offered as a pure ACK as well, so that it waits for no turn of
-  // the session in the data round robin. An owed duplicate ACK never rides, and holds back the
-  // session's new data until it has gone.
-  wire [N-1:0] sch_ack_rides = (sch_data_req | sch_goback_req) & ~sch_ack_late_q &
-      {N{!sch_ack_crowd_q}};
-  wire [N-1:0] sch_ack_want = (sch_ack_pend_q & ~sch_ack_rides) | sch_dupack_pend_q;
+  // A due ACK rides on the session's data only while that data is a candidate, and such a data
+  // frame ranks above the other sessions' data. An owed duplicate ACK never rides, and holds back
+  // the session's new data until it has gone.
+  wire [N-1:0] sch_ack_want = (sch_ack_pend_q & ~(sch_data_req | sch_goback_req)) |
+      sch_dupack_pend_q;
   // Offer nothing but retransmissions while one is pending, so that no decision that would be
   // withdrawn keeps a session from its rewind.
   wire [N-1:0] sch_ack_req = sch_ack_want & sch_fresh & sch_idle & ~sch_held & {N{!sch_block_new}};
@@ -146,30 +122,11 @@ module bk_sch_pick (
   wire [N-1:0] sch_new_ok_next = {N{!sch_block_new}} & ~trx_dupack_pend;
   wire [N-1:0] sch_data_next = sch_win_data_ok & ~sch_win_below_max & sch_fresh_next &
       ~sch_rewind & ~sch_resend & sch_new_ok_next;
-  wire [N-1:0] sch_ack_want_next = (trx_ack_pend & ~((sch_data_next | sch_goback_next) &
-      ~sch_ack_late_q & {N{!sch_ack_crowd_q}})) | trx_dupack_pend;
+  wire [N-1:0] sch_ack_want_next = (trx_ack_pend & ~(sch_data_next | sch_goback_next)) |
+      trx_dupack_pend;
   wire [N-1:0] sch_ack_next = sch_ack_want_next & sch_fresh_next & sch_idle & ~sch_held_next &
       {N{!sch_block_new}};
   wire [N-1:0] sch_ack_data_next = trx_ack_pend & sch_data_next;
-
-  // Find two or more set bits in groups of eight
-  reg [7:0] sch_crowd_any;
-  reg [7:0] sch_crowd_many;
-  integer e;
-  always @(*) begin
-    for (e = 0; e < 8; e = e + 1) begin
-      sch_crowd_any[e] = |sch_ack_data_next[8*e+:8];
-      sch_crowd_many[e] = |(sch_ack_data_next[8*e+:8] & (sch_ack_data_next[8*e+:8] - 8'd1));
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_ack_crowd_q <= 1'b0;
-    end else begin
-      sch_ack_crowd_q <= (|sch_crowd_many) || (|(sch_crowd_any & (sch_crowd_any - 8'd1)));
-    end
-  end
   wire [N-1:0] sch_probe_next = sch_win_probe_ok & rtx_sch_probe & sch_fresh_next & sch_idle &
       ~sch_held_next & sch_new_ok_next;
 
