@@ -324,17 +324,28 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   frame kind and a shorter request path, backed out after they left a hole
   at a MAC reset), and the miss stays until the MAC's transmit FIFO holds
   fewer beats ahead of an abort.
-- `delack-under-load` fails: with 64 sessions sending short frames in turn,
-  6 of 148 delayed ACKs go later than DELACK + 1 us, the worst 3.47 us after
-  the venue's data with DELACK 2 us (seed 1). A session with a due ACK ranks
-  its own new data above other sessions' data, and the ACK goes alone when
-  no data of the session can be granted, but the frame carrying it still
-  waits for the frame on the line, the one already granted to bk_tx and the
-  session's turn in the data round robin. A second attempt offered a due ACK
-  as a pure ACK once another session's frame had been granted after it fell
-  due, which left 1 of 148 late on seed 2 and none on seeds 1 and 3, but it
-  was built on the scheduler change that `scale-users` failed with and was
-  backed out with it. `delack-load-sweep` shows the same cause (below).
+- `delack-under-load` fails: with 64 sessions sending short frames in turn, 6
+  of 148 delayed ACKs go later than DELACK + 1 us, the worst 3.47 us after the
+  venue's data with DELACK 2 us (seed 1). A session with a due ACK ranks its
+  own new data above other sessions' data, and the ACK goes alone when no data
+  of the session can be granted, but the frame carrying it still waits for the
+  frame on the line, the one already granted to bk_tx and the session's turn
+  in the data round robin. A second attempt offered a due ACK as a pure ACK
+  once another session's frame had been granted after it fell due, or while
+  more than one session had a due ACK and new data, which left 1 of 148 late
+  on seed 2 and none on seeds 1 and 3. Built alone on the repaired RTL, it
+  passes `delack-under-load` on seed 1 (146 measured, none late, worst 2.58
+  us), but `scale-users` fails with it (81 users still turned away after four
+  passes, 888 in the fourth pass against 302), so this rule is what
+  `scale-users` failed with. With DELACK 20 us the 64 backlogged sessions of
+  `scale-users` take their turns far apart, and their ACKs go up to 11.1 us
+  past DELACK on the repaired RTL. The rule sends 640 pure ACKs against 295,
+  about 2% of the line while it is full, and 165 of them go less than 2 us
+  ahead of their session's data frame with the same ack. A variant that let
+  the last of such a group ride on its data and counted only frames with data
+  as passing an ACK sent 560 (212 ahead of their own data) and left 294 users
+  turned away. Both were backed out. `delack-load-sweep` shows the same cause
+  and one more (below).
 - A keepalive probe that a MAC reset flushes from the MAC before the line
   takes it is not sent again and counts as unanswered, so with one allowed
   probe (KEEPALIVE bits 31:28 = 1) a session can be reset without a probe
@@ -381,7 +392,17 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   `f6a8267`, seed 1 in `.ci/run` on `7d48ced`), against 15 or 16 before the
   repair. `delack-load-sweep` finds delayed ACKs later than its bound under
   every load, behind data frames of other sessions that started after the
-  deadline. `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`).
+  deadline. With the pure-ACK rule above it still finds 15 of 296 late (11 of
+  286 with the variant, seed 1), each behind two or three data frames of other
+  sessions, although in a trace of that rule 1,060 of 1,074 due ACKs were
+  granted before any other session's data. bk_trx starts the delayed-ACK timer
+  when it takes the segment, 39 to 660 ns after its last byte reached the port
+  (median 74 ns, 232 ns at the 90th percentile), and it takes no segment while
+  the one before it waits for bk_vrx. The frame behind the one on the line is
+  then granted before the ACK falls due. Meeting the bound needs the timer
+  started from the segment's arrival at the port, as well as the pure ACKs.
+  `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on
+  `f6a8267`).
 - At the stated clocks MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause
   stay 0, and a receive FIFO overflow happens only at a MAC reset. A bound
   checker asserts both in every top-level test, and `mac-overflow-underrun`
