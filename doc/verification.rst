@@ -1031,7 +1031,10 @@ Proof                            Property                   Result
 async FIFO, ``steady``           flags match the fill, two  passes, bounded at
                                  marked words are read in   depth 28
                                  place, in order and once,
-                                 Gray pointers step one bit
+                                 Gray pointers step one
+                                 bit, and the binary
+                                 write-side pointers match
+                                 their Gray forms
 async FIFO, ``resets_bounded``   the same with a reset of   passes, bounded at
                                  either side in mid-traffic depth 48
                                  and the flush handshake

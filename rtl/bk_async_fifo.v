@@ -15,6 +15,8 @@ module bk_async_fifo #(
     output wire [ ADDR_W:0] wr_free,
     output wire [ ADDR_W:0] wr_ptr_gray,
     output wire [ ADDR_W:0] wr_rd_ptr_gray,
+    output wire [ ADDR_W:0] wr_ptr_bin,
+    output wire [ ADDR_W:0] wr_rd_ptr_bin,
     // Read side
     input  wire             rd_clk,
     input  wire             rd_rst_n,
@@ -170,6 +172,8 @@ module bk_async_fifo #(
   assign wr_full = wr_flush || wr_full_q;
   assign wr_ptr_gray = wr_gray_q;
   assign wr_rd_ptr_gray = rd_seen_gray_q;
+  assign wr_ptr_bin = wr_bin_q;
+  assign wr_rd_ptr_bin = rd_seen_bin_q;
 
   // Report read-side beats; a flushed side reports empty
   wire [PTR_W-1:0] rd_used = wr_seen_bin_q - rd_bin_q;

@@ -99,6 +99,8 @@ module bk_mac (
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [PTR_W-1:0] tx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [PTR_W-1:0] tx_wr_bin;
+  wire [PTR_W-1:0] tx_wr_rd_bin;
   wire             tx_accept = tx_mac_valid && mac_tx_ready;
   wire             tx_fifo_wr = tx_accept && !tx_skip_q;
 
@@ -128,18 +130,7 @@ module bk_mac (
   reg              mark_open_q;
   reg  [PTR_W-1:0] mark_ptr_q;
   reg              mark_run_q;
-  reg  [PTR_W-1:0] tx_wr_ptr_q;
-  reg  [PTR_W-1:0] tx_seen_bin;
-  integer          bit_index;
-
-  always @* begin
-    tx_seen_bin[PTR_W-1] = tx_wr_rd_gray[PTR_W-1];
-    for (bit_index = PTR_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
-      tx_seen_bin[bit_index] = tx_seen_bin[bit_index+1] ^ tx_wr_rd_gray[bit_index];
-    end
-  end
-
-  wire [PTR_W-1:0] mark_distance = tx_seen_bin - mark_ptr_q;
+  wire [PTR_W-1:0] mark_distance = tx_wr_rd_bin - mark_ptr_q;
   wire             mark_passed = mark_distance != {PTR_W{1'b0}} &&
       (!mark_distance[PTR_W-1] || mark_distance[PTR_W-2:0] == {(PTR_W - 1) {1'b0}});
   wire             mark_write_v = tx_fifo_wr && tx_mac_mark && !tx_open_q &&
@@ -154,7 +145,6 @@ module bk_mac (
       mark_open_q        <= 1'b0;
       mark_ptr_q         <= {PTR_W{1'b0}};
       mark_run_q         <= 1'b0;
-      tx_wr_ptr_q        <= {PTR_W{1'b0}};
       mac_rxp_mark_taken <= 1'b0;
       mac_rxp_mark_lost  <= 1'b0;
     end else begin
@@ -162,19 +152,12 @@ module bk_mac (
       mac_rxp_mark_taken <= mark_taken_v;
       mac_rxp_mark_lost  <= mark_lost_v;
 
-      // Follow the write pointer of the FIFO's core side
-      if (!core_run) begin
-        tx_wr_ptr_q <= {PTR_W{1'b0}};
-      end else if (tx_fifo_wr) begin
-        tx_wr_ptr_q <= tx_wr_ptr_q + {{(PTR_W - 1) {1'b0}}, 1'b1};
-      end
-
       // Set, report or drop the mark
       if (!core_run) begin
         mark_valid_q <= 1'b0;
       end else if (mark_write_v) begin
         mark_valid_q <= 1'b1;
-        mark_ptr_q   <= tx_wr_ptr_q;
+        mark_ptr_q   <= tx_wr_bin;
       end else if (mark_taken_v || mark_cut_v) begin
         mark_valid_q <= 1'b0;
       end
@@ -214,6 +197,8 @@ module bk_mac (
       .wr_free       (tx_fifo_free),
       .wr_ptr_gray   (tx_wr_gray),
       .wr_rd_ptr_gray(tx_wr_rd_gray),
+      .wr_ptr_bin    (tx_wr_bin),
+      .wr_rd_ptr_bin (tx_wr_rd_bin),
       .rd_clk        (mac_clk),
       .rd_rst_n      (mac_rst_n),
       .rd_flush      (!mac_run),
@@ -328,6 +313,12 @@ module bk_mac (
   wire [           PTR_W-1:0] rx_wr_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [           PTR_W-1:0] rx_wr_bin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [           PTR_W-1:0] rx_wr_rd_bin;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [           PTR_W-1:0] rx_rd_gray;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
@@ -348,6 +339,8 @@ module bk_mac (
       .wr_free       (rx_fifo_free),
       .wr_ptr_gray   (rx_wr_gray),
       .wr_rd_ptr_gray(rx_wr_rd_gray),
+      .wr_ptr_bin    (rx_wr_bin),
+      .wr_rd_ptr_bin (rx_wr_rd_bin),
       .rd_clk        (clk),
       .rd_rst_n      (rst_n),
       .rd_flush      (!core_run),

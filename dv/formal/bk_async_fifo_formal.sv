@@ -95,6 +95,8 @@ module bk_async_fifo_formal (
   wire [ADDR_W:0] wr_free;
   wire [ADDR_W:0] wr_ptr_gray;
   wire [ADDR_W:0] wr_rd_ptr_gray;
+  wire [ADDR_W:0] wr_ptr_bin;
+  wire [ADDR_W:0] wr_rd_ptr_bin;
   wire [ADDR_W:0] rd_count;
   wire [ADDR_W:0] rd_ptr_gray;
   wire [ADDR_W:0] rd_wr_ptr_gray;
@@ -113,6 +115,8 @@ module bk_async_fifo_formal (
       .wr_free       (wr_free),
       .wr_ptr_gray   (wr_ptr_gray),
       .wr_rd_ptr_gray(wr_rd_ptr_gray),
+      .wr_ptr_bin    (wr_ptr_bin),
+      .wr_rd_ptr_bin (wr_rd_ptr_bin),
       .rd_clk        (rd_clk),
       .rd_rst_n      (rd_rst_n),
       .rd_flush      (!rd_run),
@@ -258,6 +262,12 @@ module bk_async_fifo_formal (
   always @* begin
     assert(!wr_rst_n || wr_jump_q || (wr_gray_step & (wr_gray_step - 1'b1)) == 0);
     assert(!rd_rst_n || rd_jump_q || (rd_gray_step & (rd_gray_step - 1'b1)) == 0);
+  end
+
+  // Match the binary write-side pointers to their Gray forms
+  always @* begin
+    assert(wr_ptr_bin == wr_bin);
+    assert(wr_rd_ptr_bin == gray_to_bin(wr_rd_ptr_gray));
   end
 `endif
 

@@ -14,6 +14,9 @@ module bk_async_fifo_formal_sva #(
     input logic             rd_en,
     input logic [      1:0] rd_data,
     input logic [PTR_W-1:0] wr_ptr_gray,
+    input logic [PTR_W-1:0] wr_rd_ptr_gray,
+    input logic [PTR_W-1:0] wr_ptr_bin,
+    input logic [PTR_W-1:0] wr_rd_ptr_bin,
     input logic [PTR_W-1:0] rd_ptr_gray,
     input logic [PTR_W-1:0] rd_bin,
     input logic [PTR_W-1:0] fill,
@@ -67,6 +70,13 @@ module bk_async_fifo_formal_sva #(
   a_rd_gray_step :
   assert property (@(posedge rd_clk) rd_rst_n && !rd_jump_q
                    |-> $onehot0(rd_ptr_gray ^ $past(rd_ptr_gray)));
+
+  // Binary write-side pointers against their Gray forms
+  a_wr_ptr_bin :
+  assert property (@(posedge wr_clk) wr_ptr_gray == (wr_ptr_bin ^ (wr_ptr_bin >> 1)));
+
+  a_wr_rd_ptr_bin :
+  assert property (@(posedge wr_clk) wr_rd_ptr_gray == (wr_rd_ptr_bin ^ (wr_rd_ptr_bin >> 1)));
 
 endmodule
 

@@ -44,6 +44,10 @@ module bk_mac_sva (
     input logic [ 4:0] rx_rd_gray,
     input logic [ 4:0] rx_wr_rd_gray,
     input logic [ 4:0] rx_rd_wr_gray,
+    input logic [ 4:0] tx_wr_bin,
+    input logic [ 4:0] tx_wr_rd_bin,
+    input logic [ 4:0] rx_wr_bin,
+    input logic [ 4:0] rx_wr_rd_bin,
     input logic        underrun_mac_rst_n,
     input logic        tx_underrun_toggle,
     input logic        tx_frame_open,
@@ -52,9 +56,7 @@ module bk_mac_sva (
     input logic        mac_rxp_mark_lost,
     input logic        mark_valid_q,
     input logic        mark_write_v,
-    input logic        mark_taken_v,
-    input logic [ 4:0] tx_wr_ptr_q,
-    input logic [ 4:0] tx_seen_bin
+    input logic        mark_taken_v
 );
 
   // One mark at a time, reported once, and kept inside the FIFO's window
@@ -66,7 +68,7 @@ module bk_mac_sva (
   assert property (@(posedge clk) disable iff (!rst_n) tx_mac_valid && tx_mac_mark |-> !tx_mac_last);
   a_mark_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_run |-> 5'(tx_wr_ptr_q - tx_seen_bin) <= 5'd16);
+      core_run |-> 5'(tx_wr_bin - tx_wr_rd_bin) <= 5'd16);
 
   c_mark_taken :
   cover property (@(posedge clk) disable iff (!rst_n) mac_rxp_mark_taken);
@@ -118,6 +120,17 @@ module bk_mac_sva (
   ) |-> $onehot0(
       rx_wr_gray ^ $past(rx_wr_gray)
   ));
+
+  // Binary write-side pointers match their Gray forms
+  a_tx_wr_bin :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_wr_gray == (tx_wr_bin ^ (tx_wr_bin >> 1)));
+  a_tx_wr_rd_bin :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_wr_rd_gray == (tx_wr_rd_bin ^ (tx_wr_rd_bin >> 1)));
+  a_rx_wr_bin :
+  assert property (@(posedge mac_clk) disable iff (!mac_rst_n) rx_wr_gray == (rx_wr_bin ^ (rx_wr_bin >> 1)));
+  a_rx_wr_rd_bin :
+  assert property (@(posedge mac_clk) disable iff (!mac_rst_n)
+      rx_wr_rd_gray == (rx_wr_rd_bin ^ (rx_wr_rd_bin >> 1)));
 
   // A pointer seen from the other domain never jumps while it is in use. It
   // can move a few places per cycle when the writer's clock is faster (two at
