@@ -47,14 +47,6 @@ unsigned resets_of(const EngineLog& log, size_t from, u16 port) {
     return count;
 }
 
-// Start times of the good data frames of a port at one sequence number, from a log position on
-std::vector<u64> copies_at(const EngineLog& log, size_t from, u16 port, u32 seq) {
-    std::vector<u64> times;
-    for (size_t i = from; i < log.frames.size(); i++)
-        if (is_tcp_data(log.frames[i], port, seq)) times.push_back(log.frames[i].start_ps);
-    return times;
-}
-
 // A venue message on an open session reaches the host, and the engine sends no RST for it
 bool venue_message_taken(Bench& bench, const EngineLog& log, int session, const char* label) {
     const u16 port = bench.session_port(session);
@@ -163,15 +155,15 @@ void test_rto_floor_above_ceiling(Bench& bench) {
                                floor_ns);
             bench.write(session_address(0, 0x30), ceiling_ns);
         }
-        bench.run_until([&] { return copies_at(log, from, port, seq).size() >= 3; }, 400, "two RTO resends");
-        std::vector<u64> copies = copies_at(log, from, port, seq);
+        bench.run_until([&] { return data_copies(log, from, port, seq).size() >= 3; }, 400, "two RTO resends");
+        std::vector<const EngineFrame*> copies = data_copies(log, from, port, seq);
         if (copies.size() < 3) {
             Report::get().fail("round %d: the lost segment went %zu times in 400 us, expected 3", round,
                                copies.size());
             return;
         }
-        double first = (double(copies[1]) - double(copies[0])) / 1000.0;
-        double second = (double(copies[2]) - double(copies[1])) / 1000.0;
+        double first = (double(copies[1]->start_ps) - double(copies[0]->start_ps)) / 1000.0;
+        double second = (double(copies[2]->start_ps) - double(copies[1]->start_ps)) / 1000.0;
         Report::get().note("round %d: resends %.0f ns and %.0f ns after the previous copy, MIN_RTO %u ns, MAX_RTO %u "
                            "ns", round, first, second, floor_ns, ceiling_ns);
         TB_CHECK(first >= floor_ns - tolerance_ns && first <= floor_ns + tolerance_ns,
