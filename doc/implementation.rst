@@ -1592,13 +1592,14 @@ between registers, by 145.1 and 170.0 ps, and meet at the inputs and outputs.
 in any unit, and the figures below are those of its units. Every unit but
 bk_sch has the RTL of the release. The bk_sch row is from the same target on
 ``fe3d177``, whose bk_sch is that of the release, and there the unit check
-fails on its paths from an input to an output. Logic between registers alone
-(``core`` runs):
+fails on its paths from an input to an output. The bk_mac rows are from the
+same target on ``857e88f``, where the RST mark takes its pointers from the
+transmit FIFO. Logic between registers alone (``core`` runs):
 
 ====== ====== ===== ====== ======== ====== ======= ======= ===========
 Block  Cells  Flops Macros Area um2 clk    clk reg mac_clk mac_clk reg
 ====== ====== ===== ====== ======== ====== ======= ======= ===========
-bk_mac 17761  3469  0      2598.6   314.1  314.1   754.3   754.3
+bk_mac 17854  3469  0      2601.9   372.9  372.9   634.1   634.1
 bk_thr 58331  15394 40     143570.3 104.1  104.1   -       -
 bk_ing 58798  13405 69     21458.1  64.5   64.5    -       -
 bk_bat 42007  7900  0      6468.9   3.5    3.5     -       -
@@ -1617,7 +1618,7 @@ Ports timed at the split budget (``ports`` runs):
 ====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ======
 Block  Cells  Flops Macros Area um2 clk    clk reg clk in clk out mac_clk mac_clk reg in-out
 ====== ====== ===== ====== ======== ====== ======= ====== ======= ======= =========== ======
-bk_mac 17821  3469  0      2600.6   185.9  513.6   185.9  234.2   661.6   661.6       none
+bk_mac 17855  3469  0      2601.8   225.3  395.2   268.8  225.3   644.9   644.9       none
 bk_thr 58378  15394 40     143577.0 -44.7  -44.7   -15.1  326.1   -       -           none
 bk_ing 59127  13405 69     21506.1  -199.8 -31.7   -199.8 57.8    -       -           none
 bk_bat 46821  7900  0      6996.7   -170.8 136.7   -170.8 276.3   -       -           none
@@ -1728,7 +1729,7 @@ boundary of the same session, as in the runs of those units described above.
 bk_bat, bk_con and bk_rxp meet with less than the aim of 30 ps.
 
 With ports timed, bk_mac, bk_rxp, bk_trx, bk_vrx and bk_csr meet, and
-``mac_clk`` of bk_mac has 1,149.1 ps from its inputs and 1,118.3 ps to its
+``mac_clk`` of bk_mac has 1,149.3 ps from its inputs and 1,118.3 ps to its
 outputs. bk_ing, bk_sch and bk_tx miss by 440 to 800 ps on paths from port to
 port, which no budget of 60 percent on each side can meet. The path of bk_tx,
 from ``ing_tx_vrd_valid`` to ``tx_sch_rej_valid``, passes the verdict of
@@ -2377,20 +2378,23 @@ Layout of the repaired RTL
 Every unit whose RTL the repairs changed, and every unit that had not been
 laid out with the split port budget, ran through ``make pnr-UNIT`` again,
 from its ``ports`` netlist of ``make synth-units``. The Commit column names
-the RTL of that netlist. For every unit in the tables it equals the unit's
-RTL in the release (``7d48ced``): bk_thr, bk_rtx, bk_vrx and bk_csr did not
-change after ``fe3d177``, bk_mac, bk_tx, bk_rxp and bk_trx did not change
+the RTL of that netlist. For every unit in the tables but bk_mac it equals
+the unit's RTL in the release (``7d48ced``): bk_thr, bk_rtx, bk_vrx and bk_csr
+did not change after ``fe3d177``, bk_tx, bk_rxp and bk_trx did not change
 after ``630108a``, and bk_ing and bk_bat did not change after ``f6a8267``
 (the run of bk_bat names ``42a3190``, whose RTL is that of ``f6a8267``). The
 runs of bk_csr, bk_vrx, bk_thr and bk_bat on ``fe3d177`` and of bk_ing on
 ``630108a`` are left out, because those units changed after them or a later
 run replaces them. Two to four layouts ran side by side with two or three
-cores each, beside simulation and synthesis jobs.
+cores each, beside simulation and synthesis jobs. The bk_mac row is from
+``857e88f``, where the RST mark takes its pointers from the transmit FIFO.
+Its run on ``630108a`` gave 183.0 ps of setup slack at ``WC`` and passed every
+check as well.
 
 ====== ======= ======= ====== ======= ==== === ======= ===========
 Unit   Commit  Cells   Macros Area    Util DRC Minutes Equivalence
 ====== ======= ======= ====== ======= ==== === ======= ===========
-bk_mac 630108a 19,745  0      2,794   43 % 0   1.7     one way
+bk_mac 857e88f 19,921  0      2,808   43 % 0   4.8     one way
 bk_thr fe3d177 82,503  40     148,896 41 % 0   8.1     one way
 bk_ing f6a8267 103,653 69     26,575  37 % 0   15.5    one way
 bk_bat 42a3190 53,537  0      7,752   44 % 0   11.1    from reset
@@ -2408,7 +2412,7 @@ Worst slack in ps.
 Unit   WC     WC     WC       WC      BC     BC     BC       BC      WC reg
        setup  hold   recovery removal setup  hold   recovery removal
 ====== ====== ====== ======== ======= ====== ====== ======== ======= ======
-bk_mac 183.0  41.6   751.6    44.1    316.8  9.8    895.2    9.8     495.7
+bk_mac 159.6  40.2   728.4    40.2    311.6  13.2   877.9    13.5    702.7
 bk_thr -387.7 40.3   353.6    255.0   -26.7  13.2   687.1    113.3   116.2
 bk_ing -517.7 -44.4  -19.8    129.9   -104.7 -40.0  551.3    59.2    -517.7
 bk_bat -35.4  70.2   237.0    86.8    238.0  29.6   648.6    47.7    188.3
