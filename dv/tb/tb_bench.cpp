@@ -242,7 +242,7 @@ bool Bench::startup() {
     run_ns(100);
     u8 response = 0;
     u32 id = read(0x0000, &response);
-    if (options.check_id && (id != 0x424B0100u || response != 0)) {
+    if (id != 0x424B0100u || response != 0) {
         Report::get().fail("ID reads %08x with response %u after reset", id, response);
         return false;
     }
@@ -462,7 +462,7 @@ void Bench::core_rise() {
             response_buffer_.clear();
             response_kind_ = -1;
             responses.push_back(record);
-            if (!raw_responses) handle_response(record);
+            handle_response(record);
             if (on_response) on_response(record);
         }
     }

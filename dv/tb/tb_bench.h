@@ -51,7 +51,6 @@ struct Options {
     std::string test;
     bool verbose = false;
     unsigned assertion_limit = 20;
-    bool check_id = true;
 };
 
 class Bench {
@@ -191,7 +190,6 @@ public:
     bool irq_level = false;
     unsigned sva_errors = 0;
     bool started = false;
-    bool raw_responses = false;
 
     void trace_frame(const char* side, const Bytes& frame, u64 time_ps);
 

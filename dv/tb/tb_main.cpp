@@ -88,7 +88,6 @@ int main(int argc, char** argv) {
                 Verilated::commandArgs(argc, argv);
                 Options test_options = options;
                 test_options.test = name;
-                test_options.check_id = name.rfind("harness", 0) != 0;
                 int code = run_bench_test(test_options, entry->body);
                 std::fflush(stdout);
                 _exit(code);

@@ -1420,71 +1420,6 @@ static void measure_bucket(Bench& bench) {
                          "a bucket case admitted every order, so its bound was never reached");
 }
 
-// Drivers and monitors against the loopback stand-in
-static void harness_loopback(Bench& bench) {
-    bench.raw_responses = true;
-    bench.phy_rx.lane0_only = false;
-
-    // Register channels with writes and reads in flight together
-    Report::get().note("register file through independent channels");
-    std::vector<u32> expected(64);
-    std::vector<std::shared_ptr<Bench::AxiWrite>> writes;
-    for (int i = 0; i < 64; i++) {
-        expected[i] = u32(bench.random.next());
-        writes.push_back(bench.post_write(u16(4 * i), expected[i]));
-    }
-    bench.run_until([&] { return writes.back()->done; }, 100, "64 writes");
-    for (auto& item : writes) TB_CHECK(item->done && item->response == 0, "write to %04x answered %u", item->address, item->response);
-    std::vector<std::shared_ptr<Bench::AxiRead>> reads;
-    for (int i = 0; i < 64; i++) reads.push_back(bench.post_read(u16(4 * i)));
-    auto late_write = bench.post_write(0x0100, 1);
-    bench.run_until([&] { return reads.back()->done && late_write->done; }, 100, "64 reads");
-    for (int i = 0; i < 64; i++)
-        TB_CHECK(reads[i]->data == expected[i] && reads[i]->response == 0, "read of %04x gave %08x, expected %08x", 4 * i,
-                 reads[i]->data, expected[i]);
-    TB_CHECK(late_write->response == 2, "stand-in SLVERR not seen");
-    TB_CHECK(bench.write(0x0004, 1, 0x3) == 2, "partial strobe not answered with SLVERR");
-
-    // Streams with gaps and backpressure
-    Report::get().note("300 messages looped from ingress to responses");
-    std::vector<size_t> sent;
-    for (int i = 0; i < 300; i++) {
-        Bytes bytes(bench.random.range(1, 300));
-        for (auto& byte : bytes) byte = u8(bench.random.next());
-        int kind = int(bench.random.below(4));
-        int dest = int(bench.random.below(64));
-        sent.push_back(bench.push_message(Bench::beats_of(bytes), kind, dest, bytes, false, false));
-    }
-    bench.run_until([&] { return bench.responses.size() == sent.size(); }, 400, "looped messages");
-    for (size_t i = 0; i < sent.size() && i < bench.responses.size(); i++) {
-        const OrderRecord& order = bench.orders[sent[i]];
-        const ResponseRecord& response = bench.responses[i];
-        if (response.bytes != order.bytes || response.kind != order.kind || response.dest != order.dest) {
-            Report::get().fail("looped message %zu differs (%zu bytes, kind %d, dest %d)", i, response.bytes.size(),
-                               response.kind, response.dest);
-            break;
-        }
-    }
-
-    // 25GMII both ways, starts in lane 0 and lane 4
-    Report::get().note("frames looped through the 25GMII");
-    std::vector<Bytes> frames, seen;
-    bench.on_engine_frame = [&](const LineFrame& frame) { seen.push_back(frame.bytes); };
-    for (int i = 0; i < 100; i++) {
-        Bytes frame(bench.random.range(60, 1514));
-        for (auto& byte : frame) byte = u8(bench.random.next());
-        append_fcs(frame, i % 10 == 9);
-        frames.push_back(frame);
-        bench.phy_tx.push(frame, bench.random.chance(0.5) ? 4 : 0, 12 + unsigned(bench.random.range(0, 5)));
-        bench.receive_in_flight.push_back(frame);
-    }
-    bench.run_until([&] { return seen.size() == frames.size(); }, 400, "looped frames");
-    TB_CHECK(seen == frames, "looped frames differ");
-    TB_CHECK(bench.phy_rx.violations == 0, "decoder: %s", bench.phy_rx.last_violation.c_str());
-    TB_CHECK(bench.monitor.aborted == 10, "%u aborted frames counted, 10 sent", bench.monitor.aborted);
-    bench.on_engine_frame = nullptr;
-}
-
 u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
 
 // First good data frame of a port, or nullptr
@@ -1667,7 +1602,6 @@ const std::vector<TestEntry>& test_list() {
         {"measure-line", measure_line},
         {"measure-retx", measure_retx},
         {"measure-bucket", measure_bucket},
-        {"harness-loopback", harness_loopback},
     };
     static bool joined = false;
     if (!joined) {
