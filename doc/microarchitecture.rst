@@ -237,7 +237,9 @@ Transmit path
 -------------
 
 bk_sch to bk_tx, grants. ``tx_sch_ready`` is high when bk_tx can take the next
-grant, which it does while the current frame is still going out.
+grant, which it does while the current frame is still going out. bk_tx takes a
+frame in a cycle where ``sch_tx_valid`` and ``tx_sch_ready`` are both high.
+Until then bk_sch can change or withdraw its offer in any cycle.
 
 =================== ===== ====================================================
 sch_tx_valid        1
@@ -435,7 +437,7 @@ rxp_sch_rst_valid      1     a RST is waiting for its grant
 rxp_sch_rst_wait       1     a RST no grant covers is held, also the second
                              one behind a granted RST or one that waits for
                              its mark
-sch_rxp_rst_ready      1     the RST was granted, one cycle
+sch_rxp_rst_ready      1     the RST was granted in the cycle before, one cycle
 sch_rxp_rst_done       1     the granted RST's done event, one cycle
 sch_rxp_rst_commit     1     with the done: 1 sent whole, 0 aborted
 rxp_sch_rst_seq        32    SEG.ACK, or 0 when the segment has no ACK
@@ -1032,8 +1034,18 @@ bk_sch_done      registered done event, commits, carried ACKs and counters
 bk_sch_win       send window of one session, one instance per session
 ================ ==============================================================
 
-``sch_tx_valid`` rises only in a cycle where ``tx_sch_ready`` is high, so a
-grant transfers in the cycle it is offered. A closed batch on an idle session
+bk_sch offers its decision on ``sch_tx_valid`` whether or not bk_tx is ready,
+and the frame is granted in a cycle where ``tx_sch_ready`` is also high. No
+input of bk_sch reaches ``sch_tx_valid`` or one of its other outputs through
+logic alone. The decision is withdrawn by registered terms only, so an event
+at the ports acts on the grant from the next cycle on, as it acts on the
+decision. A staging frame or an early start is decided only while bk_tx is
+idle and no decision is shown, so bk_tx is ready whenever one is offered, and
+``sch_ing_stg_grant`` and ``sch_bat_erl_grant`` are the offer of that class
+without ``tx_sch_ready``. bk_sch raises ``sch_rxp_rst_ready`` from a flop in
+the cycle after the RST's grant and picks no RST in that cycle, because bk_rxp
+still offers the granted one. None of this adds a cycle to the order path or
+to the retransmission start. A closed batch on an idle session
 is granted four cycles after its notice: the notice is registered where it
 enters bk_sch, the window needs one more cycle, and the pick takes two. The
 window turns ``sch_con_drained`` and the drained terms of the FIN, staging and
@@ -1047,8 +1059,11 @@ first one is granted therefore does not join it. bk_sch registers
 ``trx_snd_una``, ``trx_snd_wnd``, ``trx_cwnd``, ``trx_ack_pend``,
 ``trx_dupack_pend`` and ``rtx_sch_probe`` where they enter, so each acts one
 cycle after bk_trx or
-bk_rtx changes it. A move of una still masks the session until its window has
-caught up. A rewind or a lift of rd takes una as it is in its own cycle, so an
+bk_rtx changes it. A move of una masks the session from the next cycle until
+its window has caught up. A resend or go-back segment granted in the cycle of
+the move therefore starts at or above una as it was a cycle before. A go-back
+segment that the move passes is dropped from bk_tx's header slot as described
+below, and a resend sends again at most the bytes that the move acknowledged. A rewind or a lift of rd takes una as it is in its own cycle, so an
 ACK that arrives in the cycle a rewind starts is applied first, as before. A control frame takes its sequence
 number from bk_con when ``con_sch_ctrl_seq_set`` is set (SYN, the ACK of the
 SYN-ACK, the RST to a bad SYN-ACK). Otherwise bk_sch fills it: snd_nxt for an
@@ -1122,13 +1137,17 @@ still starts in the cycle after the done.
 No frame of a session starts beyond one of its frames that an abort ended.
 A session that holds an abortable frame in bk_tx at the pulse gets no grant
 but a resend until its count of abortable frames is back at zero, that is
-until the ended frames are done and rd has rolled back. The done at bk_tx's
-port also withdraws a grant of its session in the same cycle when the frame
-was aborted, because the registered done that moves rd comes a cycle later.
+until the ended frames are done and rd has rolled back. The hold also covers
+bk_con's control frames of the session, whose sequence number comes from rd.
+It starts in the cycle after the pulse, which is the first cycle in which an
+ended frame's done can reach bk_sch's port and free bk_tx's header slot, and
+it ends after the registered done that moves rd.
 
 ``sch_tx_drop`` is a one-cycle pulse that ends the frame in bk_tx's header
 slot, of any kind, as an abort does: without a beat if it has not sent beat 0,
-else with a poisoned beat. bk_sch raises it for a go-back frame that still
+else with a poisoned beat. From the cycle after the pulse the session gets no
+grant but a resend until all its frames are done, in the same way as after an
+abort. bk_sch raises it for a go-back frame that still
 waits in the header slot when una has passed its first byte, two cycles after
 bk_trx moves una at the earliest. Its done rolls rd back to the frame's start,
 and rd is then lifted to una, so no byte below the new una goes on the line
@@ -1181,8 +1200,10 @@ changes no session's state, sends no commit or carried ACK and counts nothing.
 bk_rxp offers one RST at a time, the second only after the first one's done.
 While ``rxp_sch_rst_wait`` is set, bk_sch decides and grants nothing that the
 RST ranks above, and takes no staging frame or early start, so that both RSTs
-held go ahead of every new-data frame and pure ACK decided after them. A
-decision of such a frame made in the cycle the RST was held is withdrawn.
+held go ahead of every new-data frame and pure ACK decided after them. bk_sch
+registers ``rxp_sch_rst_wait`` for the grant, so a decision made before the
+RST was held can still be granted in the cycle it is held, and one made in
+that cycle is withdrawn.
 
 A RST is not picked while any session has a resend or rewind pending, and
 ``sch_tx_abort`` aborts a RST that bk_tx holds, like a new-data frame. A RST
