@@ -408,17 +408,15 @@ module bk_sch (
   // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
   // channel: its grant and done leave every session's frame counts alone. The grant ignores
   // the stale flag for a reply, which reads no session state.
-  wire sch_pick_reply = rxp_sch_rst_valid && sch_run_q && !sch_ctrl_go && !sch_l2_retx &&
-      !sch_block_new;
+  wire sch_pick_reply = rxp_sch_rst_valid && !sch_rxp_rst_ready && sch_run_q && !sch_ctrl_go &&
+      !sch_l2_retx && !sch_block_new;
   // Hold every other pick while a reply waits behind the one granted, so that both go ahead
   // of the new data and pure ACKs decided after them
   wire sch_reply_wait = rxp_sch_rst_wait && !sch_ctrl_go && !sch_l2_retx && !sch_block_new;
   wire sch_pick_fin_again = !sch_ctrl_go && !sch_l2_retx && !sch_pick_reply && sch_fin_go;
 
-  // Events that change a session's state this cycle
+  // Registered done of a frame
   wire sch_done_ev = sch_done_valid_d1;
-  wire sch_init_ev = con_init_valid;
-  wire sch_clear_ev = con_clear_valid;
   // Withdraw every grant but a retransmission's while one is pending, also one decided in the
   // cycle the request arrived, so that a single abort ends every frame granted before it
   wire sch_dec_retx = (sch_dec_class_s5 == BK_SCH_CL_RESEND) ||
@@ -432,6 +430,7 @@ module bk_sch (
   // Hold back a session whose frame an abort ended until that frame is done, so that no later
   // frame of it starts beyond the hole. A resend starts at una and may go.
   reg [N-1:0] sch_cut_q;
+  reg [N-1:0] sch_drop_cut_q;
   integer h;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,31 +442,52 @@ module bk_sch (
     end
   end
 
-  // An aborted done at the port rolls rd back a cycle later, so it withdraws its session's
-  // grant already, as the registered done does in the next cycle
-  wire sch_done_cut = tx_sch_done_valid && !tx_sch_done_commit &&
-      (tx_sch_done_kind != BK_FR_REPLY) && (tx_sch_done_session == sch_tx_session);
-  wire [N-1:0] sch_ses_stop = sch_una_moved | sch_una_moving | sch_clearing_q;
-  wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
-      sch_done_cut ||
-      (sch_init_ev && (con_init_session == sch_tx_session)) ||
-      (sch_clear_ev && (con_clear_session == sch_tx_session)) ||
-      (sch_dec_own && sch_ses_stop[sch_tx_session]) ||
-      (sch_dec_own && (sch_dec_class_s5 != BK_SCH_CL_RESEND) && sch_cut_q[sch_tx_session]) ||
-      (!sch_dec_retx && sch_block_new) ||
-      (sch_dec_yields && rxp_sch_rst_wait);
-  // Offer the grant only while bk_tx is ready, so that the decision can be revised every cycle
-  // without withdrawing a valid that was already shown.
-  assign sch_tx_valid = sch_dec_valid_s5 &&
-      (!sch_dec_stale_s5 || (sch_dec_class_s5 == BK_SCH_CL_REPLY)) && !sch_dec_hit &&
-      tx_sch_ready && sch_run_q;
-  assign sch_grant = sch_tx_valid;
-  wire sch_grant_reply = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_REPLY);
-  assign sch_ctrl_taken = sch_tx_valid && (sch_dec_class_s5 == BK_SCH_CL_CTRL);
+  // Register the reply queue's wait where it enters
+  reg sch_rst_wait_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rst_wait_q <= 1'b0;
+    end else begin
+      sch_rst_wait_q <= rxp_sch_rst_wait;
+    end
+  end
 
-  assign sch_rxp_rst_ready = sch_grant_reply;
-  assign sch_ing_stg_grant = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_STAGE);
-  assign sch_bat_erl_grant = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_EARLY);
+  // Withdraw a decision from registered terms only, so that no input of the unit reaches a
+  // grant. An event at the ports acts from the next cycle on, and the frames an abort or a drop
+  // ends are covered by the cut masks from the cycle their done can reach the port.
+  wire [N-1:0] sch_ses_stop = sch_una_moved | sch_clearing_q;
+  wire [N-1:0] sch_ses_cut = sch_cut_q | sch_drop_cut_q;
+  wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
+      (sch_dec_own && sch_ses_stop[sch_tx_session]) ||
+      ((sch_dec_class_s5 != BK_SCH_CL_RESEND) && (sch_dec_class_s5 != BK_SCH_CL_REPLY) &&
+          sch_ses_cut[sch_tx_session]) ||
+      (!sch_dec_retx && sch_block_new) ||
+      (sch_dec_yields && sch_rst_wait_q);
+
+  // Offer the decision whether or not bk_tx is ready, and revise it freely until bk_tx takes it
+  assign sch_tx_valid = sch_dec_valid_s5 &&
+      (!sch_dec_stale_s5 || (sch_dec_class_s5 == BK_SCH_CL_REPLY)) && !sch_dec_hit && sch_run_q;
+  assign sch_grant = sch_tx_valid && tx_sch_ready;
+  wire sch_grant_reply = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_REPLY);
+  assign sch_ctrl_taken = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_CTRL);
+
+  // A staging or early decision is made only on an idle bk_tx with no decision shown, so bk_tx
+  // is ready whenever one is offered, and its grant goes out without ready.
+  assign sch_ing_stg_grant = sch_tx_valid && (sch_dec_class_s5 == BK_SCH_CL_STAGE);
+  assign sch_bat_erl_grant = sch_tx_valid && (sch_dec_class_s5 == BK_SCH_CL_EARLY);
+
+  // Tell bk_rxp of the reply's grant from a flop, and pick no reply in that cycle, since bk_rxp
+  // still offers the granted one
+  reg sch_rst_ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rst_ready_q <= 1'b0;
+    end else begin
+      sch_rst_ready_q <= sch_grant_reply;
+    end
+  end
+
+  assign sch_rxp_rst_ready = sch_rst_ready_q;
 
   // A session that owes a duplicate ACK takes no staging frame or early start until it has gone
   reg [N-1:0] sch_dupack_q;
@@ -831,6 +851,21 @@ module bk_sch (
       sch_gb_una_q <= trx_snd_una[32*sch_gb_ses_q+:32];
       sch_tx_drop <= sch_gb_held_q && sch_gb_armed_q && !tx_sch_ready && !sch_tx_drop &&
           sch_gb_ahead[31];
+    end
+  end
+
+  // Hold back the session of a dropped go-back frame until all its frames are done. The drop
+  // frees bk_tx's header slot in the cycle its done reaches the port, so without the hold a
+  // frame of the session could be granted from rd before the rollback.
+  integer d;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_drop_cut_q <= {N{1'b0}};
+    end else begin
+      for (d = 0; d < N; d = d + 1) begin
+        sch_drop_cut_q[d] <= ((sch_tx_drop && (sch_gb_ses_q == d[5:0])) || sch_drop_cut_q[d]) &&
+            (sch_frames[3*d+:3] != 3'd0);
+      end
     end
   end
 

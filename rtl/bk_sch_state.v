@@ -169,8 +169,7 @@ module bk_sch_state (
     end
   end
 
-  // A move of una in the grant cycle itself still withdraws the grant, as the registered
-  // move covers only the cycles after it
+  // Find a move of una as it enters
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
       sch_una_moving[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);

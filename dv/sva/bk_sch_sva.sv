@@ -72,16 +72,23 @@ module bk_sch_sva (
     end
   end
 
-  // Grants are offered only with ready, so they never wait; control requests are taken only when offered
+  // A frame goes to bk_tx when it is offered with ready. A staging or early frame, whose grant
+  // goes out without ready, is offered only with ready. Control requests are taken only when
+  // offered.
+  localparam [3:0] CL_STAGE = 4'd7;
+  localparam [3:0] CL_EARLY = 4'd8;
+  wire grant = sch_tx_valid && tx_sch_ready;
   a_grant_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_tx_valid |-> tx_sch_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && ((sch_dec_class_s5 == CL_STAGE) || (sch_dec_class_s5 == CL_EARLY)) |->
+        tx_sch_ready);
   a_ctrl_ready :
   assert property (@(posedge clk) disable iff (!rst_n) sch_con_ctrl_ready |-> con_sch_ctrl_valid);
 
   // The control ready follows the grant of bk_con's frame by exactly one cycle
   localparam [3:0] CL_CTRL = 4'd0;
   localparam [3:0] CL_GOBACK = 4'd2;
-  wire ctrl_grant = sch_tx_valid && (sch_dec_class_s5 == CL_CTRL);
+  wire ctrl_grant = grant && (sch_dec_class_s5 == CL_CTRL);
   a_ctrl_ready_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_grant |=> sch_con_ctrl_ready);
   a_ctrl_ready_only_after_grant :
@@ -90,15 +97,14 @@ module bk_sch_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sch_con_ctrl_ready |-> !ctrl_grant);
   a_ctrl_fin_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && (sch_tx_kind == BK_FR_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN) |->
+    grant && (sch_tx_kind == BK_FR_CTRL) && (sch_tx_ctrl == BK_CTRL_FIN) |->
         !sch_con_busy[sch_tx_session]);
 
   // A grant that moves rd starts at rd
   localparam [3:0] CL_DATA = 4'd4;
-  localparam [3:0] CL_STAGE = 4'd7;
   a_advance_from_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && ((sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
+    grant && ((sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
         (sch_dec_class_s5 == CL_STAGE)) |-> sch_tx_seq == sch_rd[32*sch_tx_session+:32]);
 
   // A pure ACK and a RST of the session carry snd_nxt, the larger of rd and snd_max
@@ -110,7 +116,7 @@ module bk_sch_sva (
           (sch_tx_ctrl == BK_CTRL_ACK));
   a_no_data_at_nxt :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && ((sch_tx_kind == BK_FR_ACK) || grant_bare) |-> sch_tx_seq == grant_nxt);
+    grant && ((sch_tx_kind == BK_FR_ACK) || grant_bare) |-> sch_tx_seq == grant_nxt);
 
   // A go-back segment fits the usable window once the window has settled
   wire [31:0] goback_una = trx_snd_una[32*sch_tx_session+:32];
@@ -121,7 +127,7 @@ module bk_sch_sva (
   wire [32:0] goback_used = {1'b0, sch_tx_seq - goback_una} + {19'd0, sch_tx_len};
   a_goback_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && (sch_dec_class_s5 == CL_GOBACK) && ($past(
+    grant && (sch_dec_class_s5 == CL_GOBACK) && ($past(
       trx_snd_wnd, 7
   ) == trx_snd_wnd) && ($past(
       trx_cwnd, 7
@@ -176,7 +182,7 @@ module bk_sch_sva (
 
   // Data never beyond the closed boundary, never above the MSS
   wire [5:0] gs = sch_tx_session;
-  wire grant_data = sch_tx_valid && ((sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_RETX));
+  wire grant_data = grant && ((sch_tx_kind == BK_FR_DATA) || (sch_tx_kind == BK_FR_RETX));
   a_data_closed :
   assert property (@(posedge clk) disable iff (!rst_n) grant_data |-> !seq_lt(
       sch_closed[32*gs+:32], sch_tx_seq +{18'd0, sch_tx_len}
@@ -193,7 +199,7 @@ module bk_sch_sva (
   wire [32:0] used = {1'b0, sch_tx_seq - una} + {19'd0, sch_tx_len};
   a_usable_positive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && (sch_tx_kind == BK_FR_DATA) && ($past(
+    grant && (sch_tx_kind == BK_FR_DATA) && ($past(
       trx_snd_wnd, 7
   ) == trx_snd_wnd) && ($past(
       trx_cwnd, 7
@@ -212,7 +218,7 @@ module bk_sch_sva (
   // An early frame is granted empty, and only a session's newest grant can be latched
   a_erl_grant_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && (sch_tx_kind == BK_FR_EARLY) |-> sch_tx_len == 14'd0);
+    grant && (sch_tx_kind == BK_FR_EARLY) |-> sch_tx_len == 14'd0);
   a_erl_latch_len :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_lat_valid && sch_tx_lat_ok |-> (sch_tx_lat_len != 14'd0) &&
@@ -221,10 +227,10 @@ module bk_sch_sva (
   // Nothing of a session follows its RST until the session is cleared, and nothing but bk_con's
   // own frames is granted while bk_con resets it. ARP frames only use the session as a channel.
   localparam [3:0] CL_REPLY = 4'd9;
-  wire grant_own = sch_tx_valid && (sch_dec_class_s5 != CL_CTRL) && (sch_dec_class_s5 != CL_REPLY);
+  wire grant_own = grant && (sch_dec_class_s5 != CL_CTRL) && (sch_dec_class_s5 != CL_REPLY);
   wire grant_arp = (sch_tx_kind == BK_FR_CTRL) &&
       ((sch_tx_ctrl == BK_CTRL_ARP_REQ) || (sch_tx_ctrl == BK_CTRL_ARP_REPLY));
-  wire grant_rst = sch_tx_valid && (sch_tx_kind == BK_FR_CTRL) && sch_open[gs] &&
+  wire grant_rst = grant && (sch_tx_kind == BK_FR_CTRL) && sch_open[gs] &&
       ((sch_tx_ctrl == BK_CTRL_RST) || (sch_tx_ctrl == BK_CTRL_RST_ACK));
   reg [63:0] rst_sent;
   always @(posedge clk or negedge rst_n) begin
@@ -241,7 +247,7 @@ module bk_sch_sva (
   end
   a_nothing_after_rst :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_tx_valid && (sch_dec_class_s5 != CL_REPLY) && !grant_arp |-> !rst_sent[gs]);
+    grant && (sch_dec_class_s5 != CL_REPLY) && !grant_arp |-> !rst_sent[gs]);
   a_clearing_own_only :
   assert property (@(posedge clk) disable iff (!rst_n) grant_own |-> !sch_clearing_q[gs]);
 
@@ -256,22 +262,31 @@ module bk_sch_sva (
     tx_sch_done_valid && tx_sch_done_commit && done_pay && sch_open[ds] |->
         !seq_lt(sch_max[32*ds+:32], tx_sch_done_seq));
 
-  // A frame with payload is never granted below una
+  // A frame with payload is never granted below una. New bytes start at or above snd_max, so
+  // they check against una as it is in the grant cycle. A resend or go-back segment checks
+  // against una of the cycle before, because a move in the grant cycle acts from the next cycle.
   localparam [3:0] CL_RESEND = 4'd1;
   localparam [3:0] CL_PROBE = 4'd5;
-  localparam [3:0] CL_EARLY = 4'd8;
-  wire grant_bytes = sch_tx_valid && ((sch_dec_class_s5 == CL_RESEND) ||
-      (sch_dec_class_s5 == CL_GOBACK) || (sch_dec_class_s5 == CL_DATA) ||
+  wire grant_new_bytes = grant && ((sch_dec_class_s5 == CL_DATA) ||
       (sch_dec_class_s5 == CL_PROBE) || (sch_dec_class_s5 == CL_STAGE) ||
       (sch_dec_class_s5 == CL_EARLY));
+  wire grant_old_bytes = grant && ((sch_dec_class_s5 == CL_RESEND) ||
+      (sch_dec_class_s5 == CL_GOBACK));
+  reg [2047:0] una_before;
+  always @(posedge clk) begin
+    una_before <= trx_snd_una;
+  end
   a_grant_above_una :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_bytes |-> !seq_lt(sch_tx_seq, una));
+  assert property (@(posedge clk) disable iff (!rst_n) grant_new_bytes |-> !seq_lt(sch_tx_seq, una));
+  a_resend_above_una :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    grant_old_bytes |-> !seq_lt(sch_tx_seq, una_before[32*gs+:32]));
 
   // Coverage of the classes
   c_retx :
-  cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_RETX));
+  cover property (@(posedge clk) disable iff (!rst_n) grant && (sch_tx_kind == BK_FR_RETX));
   c_probe :
-  cover property (@(posedge clk) disable iff (!rst_n) sch_tx_valid && (sch_tx_kind == BK_FR_PROBE));
+  cover property (@(posedge clk) disable iff (!rst_n) grant && (sch_tx_kind == BK_FR_PROBE));
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_tx_abort);
   c_erl_abort :
