@@ -20,7 +20,9 @@ except the 25GMII side of bk_mac, which runs on ``mac_clk`` and ``mac_rst_n``.
 Signals between units are named ``<source>_<destination>_<field>``, or
 ``<source>_<field>`` when several units listen. A channel with ``valid`` and
 ``ready`` transfers in a cycle where both are high, and ``valid`` with its
-fields is held until then. A channel with ``valid`` only is a one-cycle
+fields is held until then. The grant channel from bk_sch to bk_tx is the one
+exception: its ``valid`` and fields can change or be withdrawn in any cycle
+before the transfer. A channel with ``valid`` only is a one-cycle
 event that the receiver must take.
 
 Sequence numbers are 32-bit and compared modulo 2^32. A session's byte stream
@@ -1786,9 +1788,9 @@ admitted order of a session with a non-zero cutoff, does not hold up the early
 start.
 
 A request that is not granted is dropped, and the batch closes at its deadline
-and takes the partition route. The grant is withdrawn like any other when a
-retransmission is waiting in the grant cycle, or when a done, an init or a
-clear of the session, or a move of its una, falls in it.
+and takes the partition route. The grant is withdrawn like any other from the
+cycle after a retransmission request, a done, an init or a clear of the
+session, or a move of its una.
 
 =================== ===== ====================================================
 bat_sch_erl_valid   1     early-start request, one cycle
