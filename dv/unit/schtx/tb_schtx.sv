@@ -1066,6 +1066,7 @@ module tb_schtx;
   int data_grants_waiting = 0;
   bit reply_beat_pending = 0;
   int reply_beat_latency = 0;
+  bit reply_granted_q = 0;
 
   // Record what bk_tx must send for each granted reply
   always @(posedge clk) begin
@@ -1085,15 +1086,17 @@ module tb_schtx;
     end
     if (rst_n && rxp_sch_rst_valid && sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_DATA)
       data_grants_waiting++;
-    if (rst_n && sch_rxp_rst_ready) begin
+    if (rst_n) begin
+      check(sch_rxp_rst_ready == reply_granted_q, "reply ready exactly in the cycle after a reply grant");
+    end
+    reply_granted_q = rst_n && sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_REPLY;
+    if (reply_granted_q) begin
       reply_expect_q.push_back('{rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port,
                                  rxp_tx_rst_remote_port, rxp_sch_rst_seq, rxp_sch_rst_ack_en,
                                  rxp_sch_rst_ack});
       reply_grants++;
       reply_grant_cycle = cycle;
       reply_beat_pending = 1;
-      check(sch_tx_valid && tx_sch_ready && sch_tx_kind == BK_FR_REPLY,
-            "reply ready only with a reply grant");
     end
   end
 
@@ -1126,8 +1129,8 @@ module tb_schtx;
     check(fold(acc) == 16'hFFFF, "reply TCP checksum");
   endtask
 
-  // Offer one reply the way bk_rxp holds it: until its grant, and again after an abort.
-  // The fields stay until the frame is done whole.
+  // Offer one reply the way bk_rxp holds it: until the ready that follows its grant, and again
+  // after an abort. The fields stay until the frame is done whole.
   task automatic offer_reply(input bit ack_en, output int waited);
     bit sent = 0;
     int first_grant = -1;
@@ -1168,13 +1171,14 @@ module tb_schtx;
     wait_quiet(20000);
     cycles(20);
 
-    // Idle line: grant in the cycle after the request, RST with and without ACK
+    // Idle line: grant in the cycle after the request and ready a cycle later, RST with and
+    // without ACK
     ackd_before = ackd_seen[0];
     seg_before = seg_commits;
     offer_reply(1'b1, waited);
-    check(waited - 1 == 1, $sformatf("reply granted %0d cycles after its request on an idle line",
-          waited - 1));
-    $display("schtx: reply request to grant %0d cycle, grant to first beat %0d cycles", waited - 1,
+    check(waited - 2 == 1, $sformatf("reply granted %0d cycles after its request on an idle line",
+          waited - 2));
+    $display("schtx: reply request to grant %0d cycle, grant to first beat %0d cycles", waited - 2,
              reply_beat_latency);
     check(reply_beat_latency == 2, "reply frame starts two cycles after its grant");
     offer_reply(1'b0, waited);
