@@ -35,7 +35,12 @@ still in the receive path, which closes at the SYN timeout
 0, whose number the RST's grant carries, is held in CLEARING behind a held
 response stream (``stranger-rst-clearing``). A review of the plan changes that followed on
 the scheduler, MAC, ingress and batch branches added R-51 to R-54 and R-56 to
-R-58, and those on the connection branch added no row. Each row gives the failing
+R-58, and those on the connection branch added no row. A review of the
+scheduler change brought back without its delayed-ACK part worked an abort
+in the cycle of a grant, a drop pulse beside a grant, ``tx_sch_ready`` low
+for many cycles, the RST's ready against bk_rxp and the throughput of
+``scale-users``, and each came out as the interface requires, so it added no
+row. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -836,8 +841,8 @@ list in the README names it.
      - Answered on the scheduler branch (``eb78351``): the early grant is
        withdrawn from the cycle after a retransmission request, a done, an
        init or a clear of the session, or a move of its una. The scheduler
-       change was then backed out, because ``scale-users`` failed with it,
-       and the plan again withdraws in the grant cycle, as the design does.
+       change was backed out with the delayed-ACK change of its branch and
+       then brought back alone (``53c2554``) with this text.
      - top-level test ``early-emit-retx``, whose resend falls at every cycle
        around session 0's deadline
    * - R-53
@@ -848,9 +853,8 @@ list in the README names it.
        resend breaks a checker written from Conventions.
      - low
      - Answered on the scheduler branch (``eb78351``): Conventions named the
-       grant channel as the one exception. The scheduler change was backed
-       out with that text (``scale-users`` failed with it), so no channel is
-       an exception.
+       grant channel as the one exception. The text came back with the
+       scheduler change (``53c2554``).
      - top-level test ``early-emit-retx`` with the checkers of bk_sch and
        bk_tx bound
    * - R-54

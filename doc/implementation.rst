@@ -1582,6 +1582,19 @@ run. ``make synth`` on it, the eleventh run, misses by 177.6 ps between
 registers, and its netlist passes ``make gate-reset`` (10 of 10 control
 outputs known for 1,200 core cycles).
 
+The backed-out branch held two changes of bk_sch: the grant without paths
+from its inputs to its outputs, and a pick that offers a due ACK as a pure
+ACK once it is late or while more than one session has a due ACK and data.
+The grant change was then brought back alone (``3ad817a``), and the full
+design has not been synthesized with it. ``scale-users`` on it (seed 1) runs
+exactly as on ``7d48ced``: 16,384, 8,332, 3,230 and 302 users in the four
+passes, none left, 1,940 good frames and 11,864 queue-full rejects in
+2,636.667 us. With the pick of the backed-out branch (``d2de0a7``) on top,
+the same run sends 2,287 good frames and leaves 81 users turned away after
+the fourth pass (8,575, 3,561 and 888 users in passes 1 to 3), as the
+backed-out branch did. The failure therefore came with that pick and not
+with the grant change.
+
 The ninth and tenth runs differ only in bk_ing and bk_bat, yet their worst
 paths lie elsewhere (the venue bucket of bk_thr in the ninth, the read pointer
 of bk_sch after a done in the tenth), so a difference of about 25 ps between
@@ -1590,10 +1603,11 @@ between registers, by 145.1 and 170.0 ps, and meet at the inputs and outputs.
 
 ``make synth-units`` on ``f6a8267`` finds no path from an input to an output
 in any unit, and the figures below are those of its units. Every unit but
-bk_sch has the RTL of the release. The bk_sch row is from the same target on
-``fe3d177``, whose bk_sch is that of the release, and there the unit check
-fails on its paths from an input to an output. Logic between registers alone
-(``core`` runs):
+bk_sch has the RTL of the release. The bk_sch row is from
+``make synth-units SYNTH_UNITS=bk_sch`` on ``c353d1e``, whose bk_sch is that
+of the release. On ``7d48ced``, the same target gives bk_sch 198,499 cells,
+-80.5 ps between registers and a path from an input to an output at
+-656.0 ps. Logic between registers alone (``core`` runs):
 
 ====== ====== ===== ====== ======== ====== ======= ======= ===========
 Block  Cells  Flops Macros Area um2 clk    clk reg mac_clk mac_clk reg
@@ -1603,7 +1617,7 @@ bk_thr 58331  15394 40     143570.3 104.1  104.1   -       -
 bk_ing 58798  13405 69     21458.1  64.5   64.5    -       -
 bk_bat 42007  7900  0      6468.9   3.5    3.5     -       -
 bk_rtx 180025 36044 160    121125.0 -11.7  -11.7   -       -
-bk_sch 198499 45736 0      32857.8  -80.5  -80.5   -       -
+bk_sch 198319 45802 0      32916.7  -6.8   -6.8    -       -
 bk_tx  15945  1977  0      2335.1   15.8   15.8    -       -
 bk_rxp 20751  3519  35     12603.8  97.5   97.5    -       -
 bk_trx 113158 29429 0      18694.2  -42.2  -42.2   -       -
@@ -1622,7 +1636,7 @@ bk_thr 58378  15394 40     143577.0 -44.7  -44.7   -15.1  326.1   -       -     
 bk_ing 59127  13405 69     21506.1  -199.8 -31.7   -199.8 57.8    -       -           none
 bk_bat 46821  7900  0      6996.7   -170.8 136.7   -170.8 276.3   -       -           none
 bk_rtx 183201 36044 160    121359.6 -283.3 -222.5  -283.3 95.1    -       -           none
-bk_sch 200385 45736 0      33091.9  -656.0 -80.4   -656.0 -656.0  -       -           -656.0
+bk_sch 199417 45802 0      33089.6  -263.2 -107.7  -263.2 -25.6   -       -           none
 bk_tx  16216  1977  0      2342.1   -81.2  182.2   -81.2  224.9   -       -           none
 bk_rxp 20770  3519  35     12633.1  24.6   24.6    418.5  109.2   -       -           none
 bk_trx 113468 29429 0      18828.9  -16.1  -16.1   475.3  260.8   -       -           none
@@ -1639,10 +1653,19 @@ cycle was added on the order path or the retransmission path
 (``make measure-latency`` 42.32 and 26.41 ns, ``make measure-retx``
 99.84 ns on seed 1, as before). What the paths hid now shows: bk_tx misses
 by 81.2 ps from ``rtx_tx_sum`` to its TCP checksum register, and bk_ing by
-199.8 ps from ``con_gen`` through the generation check. bk_sch keeps its
-paths from ``trx_snd_una``, ``tx_sch_ready``, bk_tx's done, the session inits
-and clears and ``rxp_sch_rst_wait`` to its grants (-656.0 ps, the worst to
-``sch_bat_erl_grant``). bk_con meets its inputs again (-114.9 ps before its
+199.8 ps from ``con_gen`` through the generation check. bk_sch offers its
+decision whatever ``tx_sch_ready``, withdraws it on registered terms only and
+raises ``sch_rxp_rst_ready`` from a flop, so ``trx_snd_una``, bk_tx's done,
+the session inits and clears and ``rxp_sch_rst_wait`` no longer reach its
+grants, which missed by 656.0 ps. Its worst input path now runs from
+``con_sch_ctrl_session`` to the control sequence register (-263.2 ps), and
+its worst output path from a session's resend flag through the withdrawal to
+``sch_ing_stg_grant`` (-25.6 ps). The ``ports`` run misses by 107.7 ps
+between registers while the ``core`` run misses by 6.8 ps, because synthesis
+aims at the port paths when the clock is out of reach. The grant change
+adds no cycle (``measure-latency-off`` 42.32 ns, ``measure-latency-on``
+26.41 ns, ``measure-line`` 98.43 %, ``measure-retx`` 99.84 ns on seed 1, as
+on ``7d48ced``). bk_con meets its inputs again (-114.9 ps before its
 segment count steps were formed from the count alone), and bk_rxp meets
 between registers (-29.0 ps before the option walker's one-hot select).
 
@@ -2440,8 +2463,9 @@ with two nets touching another net's metal (port nets such as
 ``sch_snd_max`` in bk_sch), so no timing or equivalence figure was written.
 A second run of bk_con at 27 percent utilization, for more perimeter per
 pin, stopped the same way with four such nets, and was backed out. The
-bk_sch run was on the scheduler RTL that was later backed out, and bk_sch
-has not been laid out on the RTL of the release.
+grant logic of the bk_sch run is that of the release, but its pick also held
+a delayed-ACK change that is not in the release, and bk_sch has not been laid
+out on the RTL of the release.
 
 What was not run
 ----------------

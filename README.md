@@ -210,10 +210,9 @@ go-back segments below una, venue messages lost after a reset for a
 forbidden length, the sequence numbers of RSTs and ACKs after an RTO, a
 staging frame that underran the MAC behind a held response stream, and a RST
 for no session lost at a MAC reset. Each has a top-level test. On the
-repaired RTL (`7d48ced`) `make synth` misses the core clock, bk_sch keeps
-paths from its inputs to its outputs, seven of the ten units laid out miss
-timing, bk_con and bk_sch have no layout that reached the report, and the
-netlist has not been run in a top-level test. The retransmission start
+repaired RTL (`7d48ced`) `make synth` misses the core clock, seven of the
+ten units laid out miss timing, bk_con and bk_sch have no layout that
+reached the report, and the netlist has not been run in a top-level test. The retransmission start
 misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
 (`delack-under-load`, `delack-load-sweep`). In 1 or 2 of the 72 rounds of
@@ -248,20 +247,17 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   the input's hold budget, and a unit laid out alone times its own reset
   release to every clear pin, with recovery and removal checked at both
   corners. With this budget `make synth-units` (commit `f6a8267`, and
-  `fe3d177` for bk_sch, each with the unit's RTL of the release) meets for
-  bk_mac, bk_rxp, bk_vrx, bk_con and bk_csr. bk_sch keeps paths from its
-  inputs to its grants (-656.0 ps, from `trx_snd_una` to
-  `sch_bat_erl_grant`; also `tx_sch_ready`, bk_tx's done, the session inits
-  and clears and `rxp_sch_rst_wait`), so the target's unit check fails on
-  it. A scheduler without them was built, with its decision offered
-  whatever bk_tx's ready and withdrawn only on registered terms, but
-  `scale-users` failed with it (81 of 16,384 users still turned away after
-  four passes), so it was backed out. bk_tx and bk_ing have no such path
-  any more. The others miss from their inputs: bk_rtx (-283.3 ps), bk_ing
-  (-199.8 ps, `con_gen` through the generation check), bk_bat (-170.8 ps,
-  from `time_clock_ns`) and bk_tx (-81.2 ps, `rtx_tx_sum` to its TCP
-  checksum register), and between registers bk_rtx (-222.5 ps), bk_sch
-  (-80.4 ps), bk_thr (-44.7 ps), bk_ing (-31.7 ps) and bk_trx (-16.1 ps).
+  `c353d1e` for bk_sch, each with the unit's RTL of the release) meets for
+  bk_mac, bk_rxp, bk_vrx, bk_con and bk_csr, and no unit has a path from an
+  input to an output. bk_sch offers its decision whatever bk_tx's ready and
+  withdraws it on registered terms only. The others miss from their inputs:
+  bk_rtx (-283.3 ps), bk_sch (-263.2 ps, `con_sch_ctrl_session` to its
+  control sequence register), bk_ing (-199.8 ps, `con_gen` through the
+  generation check), bk_bat (-170.8 ps, from `time_clock_ns`) and bk_tx
+  (-81.2 ps, `rtx_tx_sum` to its TCP checksum register), bk_sch to an
+  output (-25.6 ps, the session's resend flag to `sch_ing_stg_grant`), and
+  between registers bk_rtx (-222.5 ps), bk_sch (-107.7 ps), bk_thr
+  (-44.7 ps), bk_ing (-31.7 ps) and bk_trx (-16.1 ps).
 - Layout, unit by unit with the split port budget (`make pnr-UNIT`, on the
   unit RTL of the release): every unit that reached the report routes every
   net with no router violation and is proved equal to its RTL (bk_bat and
@@ -278,8 +274,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   limit. bk_con did not reach the report: extraction stopped with two port
   nets touching another net's metal at 30 percent utilization and with four
   at 27 percent, although the router reported no violation. bk_sch stopped
-  the same way on the scheduler RTL that was backed out, and has not been
-  laid out on the RTL of the release.
+  the same way on the RTL of `630108a`, whose scheduler grant is that of
+  the release but whose pick also held a delayed-ACK change that is not in
+  it, and has not been laid out on the RTL of the release.
 - The retransmission start does not hold 100 ns by construction after the
   third duplicate ACK in three placements (Retransmission start in
   `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
@@ -332,9 +329,11 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   waits for the frame on the line, the one already granted to bk_tx and the
   session's turn in the data round robin. A second attempt offered a due ACK
   as a pure ACK once another session's frame had been granted after it fell
-  due, which left 1 of 148 late on seed 2 and none on seeds 1 and 3, but it
-  was built on the scheduler change that `scale-users` failed with and was
-  backed out with it. `delack-load-sweep` shows the same cause (below).
+  due, or while more than one session had a due ACK and data, which left
+  1 of 148 late on seed 2 and none on seeds 1 and 3. With it, `scale-users`
+  sends 2,287 frames where the release sends 1,940 and leaves 81 of 16,384
+  users turned away after four passes (seed 1), so it is not in the
+  release. `delack-load-sweep` shows the same cause (below).
 - A keepalive probe that a MAC reset flushes from the MAC before the line
   takes it is not sent again and counts as unanswered, so with one allowed
   probe (KEEPALIVE bits 31:28 = 1) a session can be reset without a probe
