@@ -1,7 +1,15 @@
 # bk_con layout
 
-# Leave perimeter for its 23,501 port bits
-export CORE_UTILIZATION = 30
+# Space the pins 64 nm apart, so that M4 and M5 (48 nm pitch) keep a free
+# track beside every pin and M6 and M7 (64 nm pitch) keep every track. With
+# every track of all four layers taken, a wire from a pin placed away from
+# its cells had no track on which to leave the strip outside the core, and
+# the router left it crossing another port's wire there.
+export PLACE_PINS_ARGS = -min_distance 0.064
+
+# Leave perimeter for its 23,773 port bits at that spacing, which gives about
+# 26 pin places per micron of edge
+export CORE_UTILIZATION = 15
 
 # Buffer the ports again. Without port buffers, hold repair reached its buffer
 # limit and left 1,876 input paths short of hold by up to 197 ps, while setup
