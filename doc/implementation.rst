@@ -2433,19 +2433,92 @@ between registers, and bk_rtx by 607.3 ps between registers and by
 421.2 ps of hold at ``WC``, with recovery and removal misses at both
 corners.
 
-bk_con and bk_sch did not finish. In both, on the netlists of ``630108a``,
-the router reported no violation, but extraction in the final report stopped
-with two nets touching another net's metal (port nets such as
-``con_nexthop_mac`` and ``cfg_ses_nexthop_mac`` in bk_con, ``con_mss`` and
-``sch_snd_max`` in bk_sch), so no timing or equivalence figure was written.
-A second run of bk_con at 27 percent utilization, for more perimeter per
-pin, stopped the same way with four such nets, and was backed out. The
-bk_sch run was on the scheduler RTL that was later backed out, and bk_sch
-has not been laid out on the RTL of the release.
+bk_con and bk_sch did not reach the report at first. In both, on the
+netlists of ``630108a``, the router reported no violation, but extraction in
+the final report stopped with two nets touching another net's metal (port
+nets such as ``con_nexthop_mac`` and ``cfg_ses_nexthop_mac`` in bk_con,
+``con_mss`` and ``sch_snd_max`` in bk_sch), so no timing or equivalence
+figure was written. A second run of bk_con at 27 percent utilization stopped
+the same way with four such nets, and was backed out. The bk_sch run was on
+the scheduler RTL that was later backed out.
+
+A run of bk_con on the RTL of ``7d48ced`` at 30 percent, with those settings,
+shows the cause. Its 23,773 pins filled 78 percent of the 30,472 places on a
+die of 210.6 um, with a pin on every track of M4 and M6 at the left and right
+edges and of M5 and M7 at the top and bottom. No pin overlaps another pin, and
+the M6 straps stop at the core, 1 um inside the die. The pin of
+``con_nexthop_mac[73]`` was placed 4.2 um along the left edge from its output
+buffer, so its wire left the pin on M6, ran down the edge on M7 in the strip
+between the die edge and the core, and came back down through M6 on the track
+of ``cfg_ses_nexthop_mac[635]``, whose own wire leaves its pin on that track.
+Each M4 and M6 track of the strip carries the wire of a pin, so such a wire
+has no track of its own on which to turn into the core. This time the router
+kept the short as its one violation, and extraction again refused both nets.
+
+The pins of bk_con and bk_sch are therefore spaced 64 nm apart
+(``PLACE_PINS_ARGS`` in ``syn/pnr/bk_con.mk`` and ``syn/pnr/bk_sch.mk``).
+M6 and M7, whose pitch is 64 nm, keep a pin on every track, while M4 and M5,
+at 48 nm, take one on every second track, so a wire from a pin placed away
+from its cells always finds a free track beside the pins to turn in on. An
+edge then holds about 26 pins per micron instead of 36, so bk_con is laid out
+at 15 percent utilization. bk_sch keeps 30 percent. The other units keep the
+shared settings, which are unchanged, so they were not laid out again.
+
+Both runs below are on the RTL of ``7d48ced`` (the branch at ``ffda213``,
+whose RTL is that of ``7d48ced``) with the settings of ``978f781``, each
+through the steps of ``make pnr-UNIT PNR_CORES=3``, side by side on a
+machine loaded to three to four times its cores.
+
+====== ======= ======= ====== ======= ==== ====== === ======= ===========
+Unit   Commit  Cells   Macros Area    Util Die    DRC Minutes Equivalence
+====== ======= ======= ====== ======= ==== ====== === ======= ===========
+bk_con 7d48ced 166,073 0      21,232  24 % 297.0  0   35.8    one way
+bk_sch 7d48ced 375,161 0      49,478  45 % 334.1  0   52.7    from reset
+====== ======= ======= ====== ======= ==== ====== === ======= ===========
+
+Worst slack in ps.
+
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+Unit   WC     WC     WC       WC      BC     BC     BC       BC      WC reg
+       setup  hold   recovery removal setup  hold   recovery removal
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+bk_con -99.1  16.1   134.3    55.9    154.9  -14.0  587.7    15.9    -3.9
+bk_sch -891.2 -332.1 -79.6    106.0   -566.1 -187.7 470.0    38.6    -553.1
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+
+bk_con now routes with no violation, its extraction takes every net, and its
+routed netlist is proved equal to the RTL one way in under 3 minutes. Every
+one of its 15,797 driven clear pins has a timed path. It fails on timing. It
+misses setup at ``WC`` by 99.1 ps on 1,888 endpoints, the worst from
+``u_evq_fifo.rd_q[0]`` through three gates and the port buffer to the output
+``con_vrx_evt_valid``, the path that synthesis also names as its latest. The
+register sees the clock 307 ps after the edge, and the output is due by
+471.7 ps. Between registers it misses by 3.9 ps. Hold meets at ``WC``, but
+at ``BC`` it misses by 14.0 ps on 692 endpoints (``trx_snd_una[1614]`` into
+``ex_outstanding_q``), because hold repair stopped at its buffer limit after
+29,191 buffers. Run 4, on the RTL of ``c5fd93e`` at 30 percent, had missed
+setup by 31.1 ps and met hold.
+
+bk_sch, whose 13,968 pins take 40 percent of the 34,628 places at the new
+spacing, also routes with no violation and its extraction takes every net. Its
+routed netlist is proved equal to the RTL from reset in about 3 minutes. It
+fails on timing at both corners, as its first layout on the RTL of ``c5fd93e``
+did. The worst setup path at ``WC`` (-891.2 ps, 5,931 endpoints) runs from
+port to port, ``trx_snd_una[734]`` to ``sch_bat_erl_grant``, which its
+``ports`` synthesis run also names. Between registers it misses by 553.1 ps
+(``sch_clearing_q[13]`` to ``sch_tx_len[7]``), against 846.0 ps in the first
+layout. Hold misses by 332.1 ps at ``WC`` (``trx_snd_una[735]`` into
+``u_state.sch_una_q``) and by 187.7 ps at ``BC``, on 495 and 620 endpoints,
+after hold repair stopped at its buffer limit (62,311 buffers), and recovery
+misses at ``WC`` by 79.6 ps on 16 clear pins (``rst_n`` into
+``u_state.sch_later_closed_q``). At ``BC``, setup misses on 5 endpoints by up
+to 566.1 ps.
 
 What was not run
 ----------------
 
+* Layouts of bk_mac, bk_tx and bk_vrx with the pin spacing of bk_con and
+  bk_sch, which is set in those two units' own settings alone.
 * ``make pnr`` on the whole list in one call. The units ran through the steps
   of ``make pnr-UNIT``, several side by side (see Layout results).
 * The equivalence check of a netlist of the whole design against its RTL.

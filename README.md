@@ -181,7 +181,7 @@ order-to-wire path and the retransmission start.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -177.6 ps on the full design at commit `7d48ced`, the repaired RTL, all between registers, missed; -170.0 ps on `f6a8267` and -145.1 ps on `630108a`, which differ in bk_sch, bk_ing and bk_bat, and -169.2 ps on `13bda74` before the repairs | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +470.1 ps at commit `7d48ced`, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | On the unit RTL of the release (Layout of the repaired RTL in `doc/implementation.rst`): bk_mac, bk_tx and bk_vrx pass every check. bk_bat (-35.4 ps), bk_trx (-71.5 ps), bk_csr (-108.3 ps), bk_rxp (-295.6 ps), bk_thr (-387.7 ps), bk_ing (-517.7 ps) and bk_rtx (-746.4 ps) route with no violation and are proved equal, but miss setup at WC, and bk_ing and bk_rtx also hold. bk_con stops at extraction with port nets touching another net in two runs, and bk_sch has not been laid out on this RTL; missed | `make pnr-UNIT` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | On the unit RTL of the release (Layout of the repaired RTL in `doc/implementation.rst`): bk_mac, bk_tx and bk_vrx pass every check. bk_bat (-35.4 ps), bk_trx (-71.5 ps), bk_csr (-108.3 ps), bk_rxp (-295.6 ps), bk_thr (-387.7 ps), bk_ing (-517.7 ps) and bk_rtx (-746.4 ps) route with no violation and are proved equal, but miss setup at WC, and bk_ing and bk_rtx also hold. bk_con, with its pins spaced 64 nm apart at 15 percent utilization, routes with no violation and is proved equal, but misses setup at WC (-99.1 ps) and hold at BC (-14.0 ps). bk_sch, with the same spacing at 30 percent, routes with no violation but misses setup (-891.2 ps), hold (-332.1 ps) and recovery (-79.6 ps) at WC and setup and hold at BC, and is proved equal from reset; missed | `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `7d48ced`, met | `make gate-reset` |
 | Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` pass on the netlist of commit `13bda74` with the project's macro models; not run on the repaired RTL | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.1% of branches, no exclusions, met | `make coverage` |
@@ -211,10 +211,9 @@ forbidden length, the sequence numbers of RSTs and ACKs after an RTO, a
 staging frame that underran the MAC behind a held response stream, and a RST
 for no session lost at a MAC reset. Each has a top-level test. On the
 repaired RTL (`7d48ced`) `make synth` misses the core clock, bk_sch keeps
-paths from its inputs to its outputs, seven of the ten units laid out miss
-timing, bk_con and bk_sch have no layout that reached the report, and the
-netlist has not been run in a top-level test. The retransmission start
-misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
+paths from its inputs to its outputs, nine of the twelve units laid out miss
+timing, and the netlist has not been run in a top-level test. The
+retransmission start misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
 (`delack-under-load`, `delack-load-sweep`). In 1 or 2 of the 72 rounds of
 `rst-mac-reset-sweep` a RST for no session is still not sent at a MAC reset,
@@ -263,9 +262,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   checksum register), and between registers bk_rtx (-222.5 ps), bk_sch
   (-80.4 ps), bk_thr (-44.7 ps), bk_ing (-31.7 ps) and bk_trx (-16.1 ps).
 - Layout, unit by unit with the split port budget (`make pnr-UNIT`, on the
-  unit RTL of the release): every unit that reached the report routes every
-  net with no router violation and is proved equal to its RTL (bk_bat and
-  bk_tx from reset, the others one way, because the check from reset found a
+  unit RTL of the release): every unit routes every net with no router
+  violation and is proved equal to its RTL (bk_bat, bk_sch and bk_tx from
+  reset, the others one way, because the check from reset found a
   constant or unreset bit or gave no answer within 1,800 s). Only bk_mac,
   bk_tx and bk_vrx meet setup and hold at both corners. bk_bat misses setup
   at `WC` by 35.4 ps since its input register moved into bk_ing (it met
@@ -275,11 +274,17 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   140 to 630 ps against port budgets set at the ideal edge. bk_ing misses by
   517.7 ps between registers, and bk_rtx by 607.3 ps between registers and
   by 421.2 ps of hold at `WC`, where hold repair stopped at its buffer
-  limit. bk_con did not reach the report: extraction stopped with two port
-  nets touching another net's metal at 30 percent utilization and with four
-  at 27 percent, although the router reported no violation. bk_sch stopped
-  the same way on the scheduler RTL that was backed out, and has not been
-  laid out on the RTL of the release.
+  limit. With a pin on every track of both pin layers each way, bk_con did
+  not reach the report, because a port wire crossed another in the strip
+  outside the core and extraction refused them. With its pins spaced 64 nm
+  apart, at 15 percent utilization, it routes with no violation and is
+  proved equal one way, but misses setup at `WC` by 99.1 ps (worst at an
+  output, 3.9 ps between registers) and hold at `BC` by 14.0 ps, where hold repair
+  stopped at its buffer limit. bk_sch, laid out with the same spacing at 30
+  percent, routes with no violation but misses setup at `WC` by 891.2 ps
+  from `trx_snd_una` to `sch_bat_erl_grant` and by 553.1 ps between
+  registers, hold by 332.1 ps at `WC` and 187.7 ps at `BC`, and recovery by
+  79.6 ps at `WC`. Its routed netlist is proved equal from reset.
 - The retransmission start does not hold 100 ns by construction after the
   third duplicate ACK in three placements (Retransmission start in
   `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
