@@ -798,9 +798,12 @@ the MAC, so a segment that reached the port less than 200 ns before the fall
 and is neither counted nor answered is taken as dropped with the reset.
 Pure ACKs at a MAC reset are not checked, because the specification gives no
 rule for them.
-=======
+
+Design review cases
+-------------------
+
 The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
-cases of the design review, rows R-45 to R-55.
+cases of the design review, rows R-45 to R-55 and R-59 to R-62.
 
 ======================= ========================================================
 Test                    Stimulus and checks
@@ -835,6 +838,21 @@ zero-window-ack-seq     The venue's window closes with reading paused and the
                         zero-window probe byte outstanding. The pure ACKs of
                         three venue messages carry the venue's RCV.NXT, and the
                         RST of an abort carries it and resets the venue.
+zero-window-probe-taken The venue's window closes and the engine sees it with
+                        every byte acknowledged. Every segment of the venue is
+                        then lost and its window opens, so it takes the
+                        engine's probe byte while the engine still sees a
+                        window of 0. The RST of an abort carries the venue's
+                        RCV.NXT and resets it.
+zero-window-persist     The venue keeps its window at 0 for 600 us and answers
+                        every probe, with MIN_RTO 20 us and MAX_RTO 80 us. No
+                        160 us pass without a probe, the session stays
+                        ESTABLISHED, and the stream completes once the window
+                        opens.
+delack-rides-data       Sixteen sessions take 64-byte orders faster than the
+                        line sends them, and the venue answers every order. No
+                        pure ACK is followed within 200 ns by its session's
+                        data frame with the same ack.
 ======================= ========================================================
 
 Full scale, range ends and the random soak
