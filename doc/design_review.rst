@@ -1015,8 +1015,9 @@ list in the README names it.
        ``goback-above-una``, ``rst-two-held``, ``rst-before-retx``,
        ``rst-mac-reset-retx``, ``spec-abort-retx``, ``stranger-rst-clearing``
        and ``preempt-own-staging``, which pass on the RTL of the scheduler
-       branch, and ``measure-latency``, which gives 42.32 and 26.41 ns there
-       as on the RTL of the release
+       branch, and ``measure-latency`` and ``measure-retx``, which give
+       42.32 and 26.41 ns and a worst resend start of 99.84 ns there, as on
+       the RTL of the release
    * - R-62
      - The plan of the delayed-ACK branch offers a due ACK as a pure ACK once
        another session's frame is granted after it, or while more than one
@@ -1031,10 +1032,15 @@ list in the README names it.
        went in the 40 us window instead of 80, 98.17 instead of 98.43
        percent. ``delack-under-load`` passes with the change.
      - serious
-     - Open. A late or crowded due ACK should ride on its session's data
-       whenever that data is the next grant that can carry it, for example by
-       ranking the data of a session with such an ACK with the pure ACKs in
-       one round robin, and go alone only when it cannot.
+     - Answered on the delayed-ACK branch (``63f63ae``, ``057eb60``): the
+       rule is backed out, plan and RTL as released. A variant that let the
+       last session of such a group ride on its data and made an ACK late
+       only behind a frame with data (``d7b3480``) sent 560 pure ACKs, 212
+       of them ahead of their own data, and left 294 users turned away by
+       that branch's run, and was backed out too. ``delack-under-load`` stays a known failure, and
+       the README gives both sets of figures. A late or crowded ACK must ride
+       on its session's data whenever that data is the next grant that can
+       carry it, and go alone only when it cannot.
      - top-level test ``delack-rides-data``, which passes on the RTL of the
        release (18 pure ACKs, none followed by its data) and fails on that
        of the delayed-ACK branch (102 pure ACKs, 29 followed 28 ns later by

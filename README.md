@@ -336,9 +336,8 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   session's turn in the data round robin. A second attempt offered a due ACK
   as a pure ACK once another session's frame had been granted after it fell
   due, which left 1 of 148 late on seed 2 and none on seeds 1 and 3, but it
-  sends the pure ACK right ahead of the session's own data that carries the
-  same ack, and `scale-users` fails with it (review row R-62), so it is not
-  in the release. `delack-load-sweep` shows the same cause (below).
+  was built on the scheduler change that `scale-users` failed with and was
+  backed out with it. `delack-load-sweep` shows the same cause (below).
 - A keepalive probe that a MAC reset flushes from the MAC before the line
   takes it is not sent again and counts as unanswered, so with one allowed
   probe (KEEPALIVE bits 31:28 = 1) a session can be reset without a probe
