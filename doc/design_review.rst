@@ -1013,9 +1013,10 @@ list in the README names it.
      - No fault found.
      - top-level tests ``scale-users``, ``early-emit-retx``,
        ``goback-above-una``, ``rst-two-held``, ``rst-before-retx``,
-       ``rst-mac-reset-retx``, ``spec-abort-retx``, ``stranger-rst-clearing``
-       and ``preempt-own-staging``, which pass on the RTL of the scheduler
-       branch, and ``measure-latency`` and ``measure-retx``, which give
+       ``rst-mac-reset-retx``, ``rst-unmatched``, ``spec-abort-retx``,
+       ``stranger-rst-clearing``, ``preempt-own-staging``,
+       ``abort-no-skip-placed``, ``keepalive-retx-abort`` and
+       ``ack-at-rewind``, which pass on the RTL of the scheduler branch, and ``measure-latency`` and ``measure-retx``, which give
        42.32 and 26.41 ns and a worst resend start of 99.84 ns there, as on
        the RTL of the release
    * - R-62
