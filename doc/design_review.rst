@@ -1016,9 +1016,10 @@ list in the README names it.
        ``rst-mac-reset-retx``, ``rst-unmatched``, ``spec-abort-retx``,
        ``stranger-rst-clearing``, ``preempt-own-staging``,
        ``abort-no-skip-placed``, ``keepalive-retx-abort`` and
-       ``ack-at-rewind``, which pass on the RTL of the scheduler branch, and ``measure-latency`` and ``measure-retx``, which give
-       42.32 and 26.41 ns and a worst resend start of 99.84 ns there, as on
-       the RTL of the release
+       ``ack-at-rewind``, which pass on the RTL of the scheduler branch,
+       and ``measure-latency`` and ``measure-retx``, which give 42.32 and
+       26.41 ns and a worst resend start of 99.84 ns there, as on the RTL of
+       the release
    * - R-62
      - The plan of the delayed-ACK branch offers a due ACK as a pure ACK once
        another session's frame is granted after it, or while more than one
@@ -1038,8 +1039,8 @@ list in the README names it.
        last session of such a group ride on its data and made an ACK late
        only behind a frame with data (``d7b3480``) sent 560 pure ACKs, 212
        of them ahead of their own data, and left 294 users turned away by
-       that branch's run, and was backed out too. ``delack-under-load`` stays a known failure, and
-       the README gives both sets of figures. A late or crowded ACK must ride
+       that branch's run, and was backed out too. ``delack-under-load``
+       stays a known failure, and the README gives both sets of figures. A late or crowded ACK must ride
        on its session's data whenever that data is the next grant that can
        carry it, and go alone only when it cannot.
      - top-level test ``delack-rides-data``, which passes on the RTL of the
