@@ -968,7 +968,7 @@ list in the README names it.
        the release (RST at una + 1, the venue reset) and fails on that of the
        zero-window branch (RST at una, one below the venue's RCV.NXT, the
        venue's connection still open), on seeds 1 to 3 for the former and
-       seed 1 for the latter. ``zero-window-ack-seq`` passes on the latter.
+       seeds 1 and 2 for the latter. ``zero-window-ack-seq`` passes on the latter.
        The run of bk_sch's logic between registers of ``make synth-units``
        gives -54.2 ps on that RTL and -80.5 ps on the release, the worst in
        the first pick level in both, so the added select of the sequence

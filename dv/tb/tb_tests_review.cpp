@@ -646,29 +646,24 @@ void test_zero_window_ack_seq(Bench& bench) {
     finish(bench);
 }
 
-
-// The abort RST of a session whose peer took the zero-window probe byte after a window update that never reached
-// the engine. The venue's window closes, and the engine sees the window of 0 with every byte acknowledged. The
-// window then opens while every segment of the venue toward the engine is lost, so the engine still sees a window
-// of 0 when its probe goes one RTO later. The probe falls into the open window and the venue takes it, so its
-// RCV.NXT is una + 1 while the engine sees only the probe byte beyond una. A RST at una then lies below the
-// venue's window, and RFC 5961 section 3 has the venue drop it, while the RST at snd_nxt of the interface
-// resets it.
-void test_zero_window_probe_taken(Bench& bench) {
+// Open session 0 toward a venue with a receive buffer of 1,024 bytes and MIN_RTO 20 us and MAX_RTO 80 us, pause
+// the venue's reading and queue 40 orders of 64 bytes, so that the venue's window closes. The orders from first
+// on and the engine's frames from from on belong to the closed window.
+Peer::Connection* close_venue_window(Bench& bench, EngineLog& log, size_t& first, size_t& from) {
     bench.peer->config.unsolicited_probability = 0;
     setup_common(bench, 1, 1);
-    const u16 port = bench.session_port(0);
     bench.peer->receive_buffer_of_session[0] = 1024;
     SessionSettings settings;
     settings.cutoff = 0;
     settings.min_rto = 20000;
     settings.max_rto = 80000;
-    if (!bench.open_session(0, settings)) return;
+    if (!bench.open_session(0, settings)) return nullptr;
     settle(bench, 200, 3);
-    EngineLog log;
     log.attach(bench);
     Peer::Connection* connection = bench.peer->current(0);
-    if (!connection) return;
+    if (!connection) return nullptr;
+
+    // Close the window and note it as a fault in both directions
     bench.peer->pause(0, true);
     record_fault(bench, 0, "zero window");
     FaultRecord toward_peer;
@@ -678,8 +673,25 @@ void test_zero_window_probe_taken(Bench& bench) {
     toward_peer.kind = "zero window";
     bench.extra_faults.push_back(toward_peer);
     bench.queue_may_fill[0] = true;
-    size_t first = bench.orders.size(), from = log.frames.size();
+    first = bench.orders.size();
+    from = log.frames.size();
     for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
+    return connection;
+}
+
+// The abort RST of a session whose peer took the zero-window probe byte after a window update that never reached
+// the engine. The venue's window closes, and the engine sees the window of 0 with every byte acknowledged. The
+// window then opens while every segment of the venue toward the engine is lost, so the engine still sees a window
+// of 0 when its probe goes one RTO later. The probe falls into the open window and the venue takes it, so its
+// RCV.NXT is una + 1 while the engine sees only the probe byte beyond una. A RST at una then lies below the
+// venue's window, and RFC 5961 section 3 has the venue drop it, while the RST at snd_nxt of the interface
+// resets it.
+void test_zero_window_probe_taken(Bench& bench) {
+    const u16 port = bench.session_port(0);
+    EngineLog log;
+    size_t first = 0, from = 0;
+    Peer::Connection* connection = close_venue_window(bench, log, first, from);
+    if (!connection) return;
 
     // Let the engine see the closed window with every byte acknowledged, before any probe
     ArrivalLog arrivals;
@@ -745,38 +757,17 @@ void test_zero_window_probe_taken(Bench& bench) {
     finish(bench);
 }
 
-
 // A venue that keeps its window closed for a long time is probed again and again, and the session stays open
 // however long the window stays 0 (RFC 9293 section 3.8.6.1). The window stays closed for 600 us with MIN_RTO
 // 20 us and MAX_RTO 80 us, so every interval of 2 x MAX_RTO must hold a probe, and every probe is answered by the
 // venue with a window of 0.
 void test_zero_window_persist(Bench& bench) {
     const u64 closed_ps = 600000000, interval_ps = 160000000;
-    bench.peer->config.unsolicited_probability = 0;
-    setup_common(bench, 1, 1);
     const u16 port = bench.session_port(0);
-    bench.peer->receive_buffer_of_session[0] = 1024;
-    SessionSettings settings;
-    settings.cutoff = 0;
-    settings.min_rto = 20000;
-    settings.max_rto = 80000;
-    if (!bench.open_session(0, settings)) return;
-    settle(bench, 200, 3);
     EngineLog log;
-    log.attach(bench);
-    Peer::Connection* connection = bench.peer->current(0);
+    size_t first = 0, from = 0, since = bench.events.size();
+    Peer::Connection* connection = close_venue_window(bench, log, first, from);
     if (!connection) return;
-    bench.peer->pause(0, true);
-    record_fault(bench, 0, "zero window");
-    FaultRecord toward_peer;
-    toward_peer.direction = 0;
-    toward_peer.session = 0;
-    toward_peer.time_ps = bench.now_ps;
-    toward_peer.kind = "zero window";
-    bench.extra_faults.push_back(toward_peer);
-    bench.queue_may_fill[0] = true;
-    size_t since = bench.events.size(), from = log.frames.size();
-    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
 
     // Wait for the window to close, then keep it closed
     bool shut = bench.run_until([&] { return connection->tcp->advertised_window() == 0; }, 100, "the closed window");
@@ -807,7 +798,7 @@ void test_zero_window_persist(Bench& bench) {
     // Open the window: the stream completes
     bench.peer->pause(0, false);
     if (state != kStateEstablished) {
-        for (size_t i = 0; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+        for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
         bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
         if (connection->tcp->state != TcpEndpoint::kClosed) {
             connection->tcp->state = TcpEndpoint::kClosed;
@@ -817,7 +808,6 @@ void test_zero_window_persist(Bench& bench) {
     settle(bench, 400, 5);
     finish(bench);
 }
-
 
 // A due ACK of a session whose data goes next rides on that data. Sixteen sessions take short orders faster
 // than the line sends them, and the venue answers every order, so many sessions have an ACK due and data waiting
