@@ -38,8 +38,9 @@ the scheduler, MAC, ingress and batch branches added R-51 to R-54 and R-56 to
 R-58, and those on the connection branch added no row. A review of the plan
 changes of three scheduler branches (the sequence number of segments without
 data in a window of 0, the late delayed ACK, and the grant without a path from
-an input to an output) added R-59 to R-62, R-61 for a change that came out
-sound. Each row gives the failing
+an input to an output) added R-59 to R-62. The last of these changes came out
+as the interface requires in every case worked, and its row R-61 gives them
+with the timing it leaves. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -1012,18 +1013,30 @@ list in the README names it.
        alone leaves ``scale-users`` as it was (8,332, 3,230 and 302 users in
        passes 1 to 3, none left, 1,940 frames on both RTLs), so it was not
        the cause of that test's failure when the scheduler change was backed
-       out.
-     - none
-     - No fault found.
-     - top-level tests ``scale-users``, ``early-emit-retx``,
-       ``goback-above-una``, ``rst-two-held``, ``rst-before-retx``,
-       ``rst-mac-reset-retx``, ``rst-unmatched``, ``spec-abort-retx``,
-       ``stranger-rst-clearing``, ``preempt-own-staging``,
-       ``abort-no-skip-placed``, ``keepalive-retx-abort`` and
-       ``ack-at-rewind``, which pass on the RTL of the scheduler branch,
-       and ``measure-latency`` and ``measure-retx``, which give 42.32 and
-       26.41 ns and a worst resend start of 99.84 ns there, as on the RTL of
-       the release
+       out. The fault left is one of timing. The ports run of bk_sch in
+       ``make synth-units`` finds no path from an input to an output (the
+       release has -656.0 ps, ``trx_snd_una`` to ``sch_bat_erl_grant``), but
+       the grants still miss the output budget of 30 percent of the period
+       by 25.6 ps, from a session's resend flag through the OR of the pending
+       retransmissions and the session select of the withdrawal terms to
+       ``sch_tx_valid`` and ``sch_ing_stg_grant``. Inputs miss by 263.2 ps
+       (``con_sch_ctrl_session`` to the control sequence register) and the
+       logic between registers by 107.7 ps.
+     - low
+     - Open. The branch lists the three misses among the known issues. The
+       withdrawal of the shown decision should come from a few flops, for
+       example by registering, with the decision, the masks of its own
+       session and the pending-retransmission flag of the next cycle.
+     - ``make synth-units`` (ports run of bk_sch) on the RTL of the
+       scheduler branch and of the release. Top-level tests ``scale-users``,
+       ``early-emit-retx``, ``goback-above-una``, ``rst-two-held``,
+       ``rst-before-retx``, ``rst-mac-reset-retx``, ``rst-unmatched``,
+       ``spec-abort-retx``, ``stranger-rst-clearing``,
+       ``preempt-own-staging``, ``abort-no-skip-placed``,
+       ``keepalive-retx-abort`` and ``ack-at-rewind``, which pass on the RTL
+       of the scheduler branch, and ``measure-latency`` and
+       ``measure-retx``, which give 42.32 and 26.41 ns and a worst resend
+       start of 99.84 ns there, as on the RTL of the release
    * - R-62
      - The plan of the delayed-ACK branch offers a due ACK as a pure ACK once
        another session's frame is granted after it, or while more than one
