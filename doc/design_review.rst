@@ -979,9 +979,10 @@ list in the README names it.
        zero-window branch, and a fault of the design as released. The
        interface has later zero-window probes follow the backed-off RTO,
        each sending the probe byte again. After the first probe the design
-       sends none: its commit puts the timer in RTO mode, each expiry rewinds
-       rd to una, the go-back segment needs a positive usable window, and
-       ``rtx_sch_probe`` is set only by the persist action of an idle timer.
+       sends none. As the RTL reads, the probe's commit puts the timer in RTO
+       mode, an expiry rewinds rd to una, the go-back segment needs a
+       positive usable window, and ``rtx_sch_probe`` is set only by the
+       persist action of an idle timer.
        In ``zero-window-persist`` (window kept at 0 for 600 us, MIN_RTO 20 us,
        MAX_RTO 80 us) one probe went and then none for 569.8 us. When the
        window update that follows the first probe is lost, the session

@@ -803,7 +803,7 @@ Design review cases
 -------------------
 
 The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
-cases of the design review, rows R-45 to R-55 and R-59 to R-62.
+cases of the design review, rows R-45 to R-55, R-59, R-60 and R-62.
 
 ======================= ========================================================
 Test                    Stimulus and checks
