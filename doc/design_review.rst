@@ -984,7 +984,8 @@ list in the README names it.
        positive usable window, and ``rtx_sch_probe`` is set only by the
        persist action of an idle timer.
        In ``zero-window-persist`` (window kept at 0 for 600 us, MIN_RTO 20 us,
-       MAX_RTO 80 us) one probe went and then none for 569.8 us. When the
+       MAX_RTO 80 us) one probe went and then none for 569.8 us, while
+       RTO_EXPIRIES counted 7. When the
        window update that follows the first probe is lost, the session
        therefore never learns that the window opened and sends nothing until
        the venue sends on its own.

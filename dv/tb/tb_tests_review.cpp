@@ -11,7 +11,7 @@ namespace {
 constexpr u16 kSynRto = 0x0050, kRetries = 0x0054;
 constexpr u32 kRetriesDefault = 0x00000835;
 constexpr int kStateClosed = 0, kStateEstablished = 3;
-constexpr int kTxSegments = 0, kTxBytes = 1, kAdmitted = 6, kRxSegments = 12, kRxMessages = 15;
+constexpr int kTxSegments = 0, kTxBytes = 1, kRtoExpiries = 3, kAdmitted = 6, kRxSegments = 12, kRxMessages = 15;
 constexpr int kRxUnmatched = 7;
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
@@ -765,9 +765,10 @@ void test_zero_window_persist(Bench& bench) {
     const u64 closed_ps = 600000000, interval_ps = 160000000;
     const u16 port = bench.session_port(0);
     EngineLog log;
-    size_t first = 0, from = 0, since = bench.events.size();
+    size_t first = 0, from = 0;
     Peer::Connection* connection = close_venue_window(bench, log, first, from);
     if (!connection) return;
+    size_t since = bench.events.size();
 
     // Wait for the window to close, then keep it closed
     bool shut = bench.run_until([&] { return connection->tcp->advertised_window() == 0; }, 100, "the closed window");
@@ -787,9 +788,9 @@ void test_zero_window_persist(Bench& bench) {
     longest = std::max(longest, bench.now_ps - last);
     const EventRecord* event = last_event(bench, 0, since);
     int state = bench.session_state(0);
-    Report::get().note("window closed for %.0f us: %zu probes, longest time without one %.1f us, session state %d%s",
-                       closed_ps / 1e6, probes.size(), longest / 1e6, state,
-                       event ? " (an event was reported)" : "");
+    Report::get().note("window closed for %.0f us: %zu probes, longest time without one %.1f us, RTO_EXPIRIES %u, "
+                       "session state %d%s", closed_ps / 1e6, probes.size(), longest / 1e6,
+                       counter(bench, 0, kRtoExpiries), state, event ? " (an event was reported)" : "");
     TB_CHECK(longest <= interval_ps, "the window stayed closed for %.0f us and the engine went %.1f us without a "
              "zero-window probe (%zu probes), more than 2 x MAX_RTO", closed_ps / 1e6, longest / 1e6, probes.size());
     TB_CHECK(state == kStateEstablished, "the session left ESTABLISHED (state %d) while the venue's window was closed",
