@@ -488,7 +488,9 @@ bk_trx to bk_con, connection events (valid only): ``trx_con_evt_valid``,
 acknowledged, challenge), ``trx_con_evt_seq``, ``trx_con_evt_ack``,
 ``trx_con_evt_wnd`` (16), ``trx_con_evt_mss`` (16), ``trx_con_evt_mss_ok``,
 ``trx_con_evt_wscale`` (4), ``trx_con_evt_wscale_ok``. In SYN-SENT bk_trx passes
-every segment to bk_con this way.
+every segment to bk_con this way. The channel has no ready. Instead bk_con
+drives ``con_trx_room`` from a flop, and bk_trx sends an event only in the
+cycle after it saw ``con_trx_room`` high (see bk_con and bk_vrx).
 
 bk_rxp and bk_trx to bk_con, segment counts (valid only): ``rxp_con_seg_valid``
 and ``rxp_con_seg_session`` for every segment that bk_rxp queues for bk_trx,
@@ -1456,6 +1458,70 @@ a marked ESTABLISHED session with keepalive enabled becomes a work item, below
 the timer expiries, that restarts its keepalive timer. At a keepalive expiry,
 bk_con compares ``trx_snd_una`` with ``sch_snd_max`` of the expiring session,
 registered in the select stage, and sends no probe while they differ.
+
+Events from bk_trx wait in an eight-entry queue (``CON_TRX_DEPTH``) until the
+select stage takes them. bk_con owns the count of that queue and drives
+``con_trx_room`` from a flop, high while the queue holds at most
+``CON_TRX_DEPTH - CON_TRX_SLACK`` entries (5 with a slack of 3). bk_trx
+decides in each cycle from the live ``con_trx_room`` whether its event
+registers go out in the next cycle. The count behind ``con_trx_room`` is one
+cycle old at that decision, so at most two events sent in the two cycles
+before can be missing from it, and the third is the one decided. The queue
+therefore never holds more than eight, whatever the select stage does, and a
+bound assertion checks both the hand-over rule and the queue.
+
+An event that cannot go out stays in bk_trx's event registers, and the FIN
+event that follows a FIN acknowledged stays behind it. While either waits,
+bk_trx takes no segment from bk_rxp, so later segments of every session wait
+in bk_rxp's descriptor queue, as they do behind venue data that bk_vrx cannot
+deliver, and a segment that finds that queue or the ring full is dropped and
+counted in RX_RING_FULL. An RTO pass gives no event and still starts while an
+event waits, and it leaves the event registers alone. The ready to bk_rxp
+stays an AND of flops. bk_trx never waits on the room while it holds no event,
+so segments that give no event (every ACK and data segment of a synchronized
+session that neither acknowledges our FIN nor carries SYN, FIN or RST) are
+applied at the usual rate until an event finds no room.
+
+The select stage takes the head event while the session event queue toward
+bk_vrx has room, also when the control queue is full, unless the head is a
+SYN-ACK. A SYN-ACK is the only receive event that can queue a control frame
+(the ACK that opens the session, or the RST for an unacceptable ACK in
+SYN-SENT), so it waits for room in both queues like every other work item.
+Every other receive event changes only the state, the timer and the session
+event queue.
+
+Through the session event queue no wait can close on itself, because of
+these dependencies:
+
+* The session event queue drains only through the response stream. bk_vrx
+  takes an event into its own buffer whenever that buffer's spare entry is
+  free, which waits on the response stream and on nothing in bk_trx or
+  bk_con.
+* The receive event queue drains whenever the session event queue has room,
+  or, for a SYN-ACK at the head, when the control queue has room too.
+* bk_trx waits only on bk_vrx and on the receive event queue, and bk_rxp
+  only on bk_trx.
+
+While ``m_rsp_tready`` is held, the session events fill their 20 places (see
+the interface, Ports), the select stage stops, and
+commands, timer expiries, aborts from bk_rtx and receive events all wait in
+their queues, as before. The receive event queue then fills past five and bk_trx
+stops at its next event, so the receive path waits with at most eight events
+queued and two held, and nothing is dropped but segments that find bk_rxp's
+queue or ring full, which the peer sends again. The transmit side keeps
+running: bk_sch grants the frames already queued and the ones from bk_bat,
+bk_rtx retransmits on its timers, and RTO passes still reach bk_trx. Once the
+stream moves, the session event queue drains, the select stage takes the
+receive events in order, ``con_trx_room`` rises and bk_trx sends its held
+events and takes segments again.
+
+The control queue can still stop the receive path without a held stream. It
+is served in order, and a FIN at its head waits until its session has
+drained. If a rewind left that session's data unsent after the FIN was
+queued, the FIN waits for the peer's ACKs. Those ACKs wait in bk_rxp only if
+bk_trx holds an event, which needs a SYN-ACK at the head of the receive event
+queue, five more events behind it and one more in bk_trx, all while the
+control queue is full behind the FIN. No test reaches this case.
 
 bk_vrx keeps each session's partial message in a 512 x 256 one-port RAM,
 loaded and written back when the session changes, which costs up to 16 cycles
