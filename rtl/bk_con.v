@@ -77,6 +77,7 @@ module bk_con (
     input  wire          trx_con_evt_mss_ok,
     input  wire [   3:0] trx_con_evt_wscale,
     input  wire          trx_con_evt_wscale_ok,
+    output reg           con_trx_room,
     input  wire          trx_con_rx_valid,
     input  wire [   5:0] trx_con_rx_session,
     input  wire          rxp_con_seg_valid,
@@ -254,8 +255,8 @@ module bk_con (
   // verilator lint_off UNUSEDSIGNAL
   // Status read only by the bound checker
   wire trx_full;
-  wire [CON_TRX_PTR_W:0] trx_count;
   // verilator lint_on UNUSEDSIGNAL
+  wire [CON_TRX_PTR_W:0] trx_count;
 
   bk_con_fifo #(
       .WIDTH(CON_TRX_ENTRY_W),
@@ -338,6 +339,17 @@ module bk_con (
         rx_count_q[s] <= rx_count_next[s];
       end
       rx_busy_q <= rx_busy_next;
+    end
+  end
+
+  // Offer room for receive events while the queue keeps CON_TRX_SLACK entries
+  // free. bk_trx sends an event only in the cycle after it saw the room, so
+  // the count here misses at most the two events sent before that one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      con_trx_room <= 1'b0;
+    end else begin
+      con_trx_room <= (trx_count <= CON_TRX_ROOM);
     end
   end
 
@@ -500,7 +512,9 @@ module bk_con (
   wire [1:0] in_flight = {1'b0, ex_valid_q} + {1'b0, wb_valid_q};
   wire [CON_CTRL_PTR_W:0] ctrl_claim = ctrl_count + {{(CON_CTRL_PTR_W - 1) {1'b0}}, in_flight};
   wire [CON_EVQ_PTR_W:0] evq_claim = evq_count + {{(CON_EVQ_PTR_W - 1) {1'b0}}, in_flight};
-  wire sel_room = (ctrl_claim < CON_CTRL_FULL) && (evq_claim < CON_EVQ_FULL);
+  wire ctrl_room = ctrl_claim < CON_CTRL_FULL;
+  wire evq_room = evq_claim < CON_EVQ_FULL;
+  wire sel_room = ctrl_room && evq_room;
 
   // Keep the sessions in execute and write-back out of the picks
   wire [BK_SESSIONS-1:0] ex_onehot = {{(BK_SESSIONS - 1) {1'b0}}, ex_valid_q} << ex_session_q;
@@ -526,6 +540,7 @@ module bk_con (
       !(wb_valid_q && (wb_session_q == cmd_head_session));
   wire trx_ok = !trx_empty && !(ex_valid_q && (ex_session_q == trx_head_session)) &&
       !(wb_valid_q && (wb_session_q == trx_head_session));
+  wire trx_head_syn_ack = (trx_head[104:102] == CON_EVT_SYN_ACK);
   wire tm_ok = tm_valid_q && !(ex_valid_q && (ex_session_q == tm_session_q)) &&
       !(wb_valid_q && (wb_session_q == tm_session_q));
 
@@ -572,6 +587,15 @@ module bk_con (
       sel_session = restart_pick[5:0];
     end else if (!arpq_valid_q[0] || arpq_pop) begin
       sel_valid = 1'b0;
+    end
+
+    // Take a receive event past a full control queue. Only a SYN-ACK can
+    // queue a control frame, and the others must not wait on bk_sch, because
+    // bk_trx stops taking segments while they fill the queue.
+    if (con_run_q && !ctrl_room && evq_room && trx_ok && !trx_head_syn_ack) begin
+      sel_valid   = 1'b1;
+      sel_src     = CON_SRC_TRX;
+      sel_session = trx_head_session;
     end
   end
 

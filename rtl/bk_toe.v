@@ -352,6 +352,7 @@ module bk_toe (
   wire [            15:0] trx_con_evt_wnd;
   wire [             3:0] trx_con_evt_wscale;
   wire                    trx_con_evt_wscale_ok;
+  wire                    con_trx_room;
   wire [             5:0] trx_con_rx_session;
   wire                    trx_con_rx_valid;
   wire                    trx_con_done_valid;
@@ -1109,6 +1110,7 @@ module bk_toe (
       .trx_con_evt_mss_ok(trx_con_evt_mss_ok),
       .trx_con_evt_wscale(trx_con_evt_wscale),
       .trx_con_evt_wscale_ok(trx_con_evt_wscale_ok),
+      .con_trx_room(con_trx_room),
       .trx_vrx_valid(trx_vrx_valid),
       .vrx_trx_ready(vrx_trx_ready),
       .trx_vrx_session(trx_vrx_session),
@@ -1242,6 +1244,7 @@ module bk_toe (
       .trx_con_evt_mss_ok(trx_con_evt_mss_ok),
       .trx_con_evt_wscale(trx_con_evt_wscale),
       .trx_con_evt_wscale_ok(trx_con_evt_wscale_ok),
+      .con_trx_room(con_trx_room),
       .trx_con_rx_valid(trx_con_rx_valid),
       .trx_con_rx_session(trx_con_rx_session),
       .rxp_con_seg_valid(rxp_con_seg_valid),

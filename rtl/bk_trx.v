@@ -77,6 +77,7 @@ module bk_trx #(
     output reg        trx_con_evt_mss_ok,
     output reg [ 3:0] trx_con_evt_wscale,
     output reg        trx_con_evt_wscale_ok,
+    input  wire       con_trx_room,
 
     // Payload hand-off to bk_vrx
     output reg         trx_vrx_valid,
@@ -256,7 +257,8 @@ module bk_trx #(
   // bk_vrx takes it, so that the ready to bk_rxp starts at a flop. A pending
   // timeout takes the next free pass ahead of bk_rxp's segments.
   wire       trx_busy = |trx_stage_q || trx_vrx_valid;
-  assign trx_rxp_ready = !trx_busy && !trx_rto_any_q;
+  wire       trx_evt_held;
+  assign trx_rxp_ready = !trx_busy && !trx_rto_any_q && !trx_evt_held;
   wire trx_accept = rxp_trx_valid && trx_rxp_ready;
   wire trx_rto_start = !trx_busy && trx_rto_any_q;
 
@@ -907,9 +909,17 @@ module bk_trx #(
   reg        trx_cnt_dup_q;
   reg        trx_cnt_fast_q;
   reg  [5:0] trx_cnt_session_q;
+  reg        trx_evt_first_q;
   reg        trx_evt_second_q;
   wire       trx_cnt_first = trx_stage_q[6] && !trx_kill_q && !trx_seg_rto_q;
   wire       trx_cnt_dropped = trx_drop_s6 || (!trx_sync_s6 && !trx_evt_s6);
+
+  // Hold events in their registers until bk_con has room, the FIN that
+  // follows a FIN acknowledged behind the first. A held event stops new
+  // segments but not RTO passes, which give none.
+  wire       trx_evt_first = (trx_wb && trx_evt_s6) || trx_evt_first_q;
+  wire       trx_evt_fin = (trx_wb && trx_fin_evt_both_s6) || trx_evt_second_q;
+  assign trx_evt_held = trx_evt_first_q || trx_evt_second_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -919,6 +929,7 @@ module bk_trx #(
       trx_cnt_valid <= 1'b0;
       trx_cnt_dup_q <= 1'b0;
       trx_cnt_fast_q <= 1'b0;
+      trx_evt_first_q <= 1'b0;
       trx_evt_second_q <= 1'b0;
     end else begin
       if (trx_stage_q[6] && !trx_seg_rto_q) begin
@@ -929,8 +940,9 @@ module bk_trx #(
       trx_rtx_ack_valid <= trx_wb_ack_path && trx_new_ack_s6;
 
       // A FIN that also acknowledges ours gives two events, FIN acknowledged first
-      trx_con_evt_valid <= (trx_wb && trx_evt_s6) || trx_evt_second_q;
-      trx_evt_second_q <= trx_wb && trx_fin_evt_both_s6;
+      trx_con_evt_valid <= con_trx_room && (trx_evt_first || trx_evt_fin);
+      trx_evt_first_q <= trx_evt_first && !con_trx_room;
+      trx_evt_second_q <= trx_evt_fin && !(con_trx_room && !trx_evt_first);
 
       // One counter event a cycle: segment or drop, duplicate ACK, fast retransmit
       trx_cnt_valid <= trx_cnt_first || trx_cnt_dup_q || trx_cnt_fast_q;
@@ -953,6 +965,11 @@ module bk_trx #(
       trx_vrx_end <= trx_seg_end_s6;
       trx_rtx_ack_session <= trx_sid;
       trx_rtx_ack_seq <= trx_seg_ack_q;
+      trx_cnt_session_q <= trx_sid;
+    end
+
+    // Keep the fields of a held event through an RTO pass
+    if (trx_stage_q[6] && !trx_seg_rto_q) begin
       trx_con_evt_session <= trx_sid;
       trx_con_evt_code <= trx_fin_evt_both_s6 ? BK_EVT_FIN_ACKED : trx_evt_code_s6;
       trx_con_evt_seq <= trx_seg_seq_q;
@@ -962,9 +979,8 @@ module bk_trx #(
       trx_con_evt_mss_ok <= trx_seg_mss_ok_q;
       trx_con_evt_wscale <= trx_seg_wscale_q;
       trx_con_evt_wscale_ok <= trx_seg_wscale_ok_q;
-      trx_cnt_session_q <= trx_sid;
     end
-    if (trx_evt_second_q) begin
+    if (trx_con_evt_valid && trx_evt_second_q) begin
       trx_con_evt_code <= BK_EVT_FIN;
     end
     if (trx_cnt_first) begin

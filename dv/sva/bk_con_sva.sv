@@ -31,6 +31,8 @@ module bk_con_sva (
     input logic         trx_con_evt_valid,
     input logic         cmd_full,
     input logic         trx_full,
+    input logic [  3:0] trx_count,
+    input logic         con_trx_room,
     input logic         ctrl_full,
     input logic         evq_full,
     input logic         wb_ctrl_q,
@@ -82,6 +84,9 @@ module bk_con_sva (
   assert property (@(posedge clk) disable iff (!rst_n) csr_cmd_valid |-> con_cmd_ready);
   a_trx_room :
   assert property (@(posedge clk) disable iff (!rst_n) trx_con_evt_valid |-> !trx_full);
+  // Room for receive events only with three entries free a cycle before
+  a_trx_room_count :
+  assert property (@(posedge clk) disable iff (!rst_n) con_trx_room |-> $past(trx_count) <= 4'd5);
   a_ctrl_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_ctrl_q |-> !ctrl_full);
   a_evq_room :

@@ -22,6 +22,9 @@ module bk_trx_sva (
     input wire [     13:0] trx_vrx_end,
     input wire             trx_cnt_valid,
     input wire             trx_con_evt_valid,
+    input wire [      5:0] trx_con_evt_session,
+    input wire [      2:0] trx_con_evt_code,
+    input wire             con_trx_room,
     // Internal
     input wire [      5:0] trx_sid,
     input wire             trx_wb,
@@ -32,7 +35,9 @@ module bk_trx_sva (
     input wire [      5:0] trx_init_session_s2,
     input wire             trx_ackd_clear,
     input wire [      5:0] trx_ackd_session_s1,
-    input wire [      6:1] trx_stage_q
+    input wire [      6:1] trx_stage_q,
+    input wire             trx_evt_first_q,
+    input wire             trx_evt_second_q
 );
 
   // snd_una never passes snd_max
@@ -95,6 +100,21 @@ module bk_trx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       trx_vrx_valid |-> 14'(trx_vrx_end - trx_vrx_ptr) >= trx_vrx_len);
 
+  // Events to bk_con only in the cycle after its room, held and stable until then
+  a_evt_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trx_con_evt_valid |-> $past(con_trx_room));
+  a_evt_held_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trx_evt_first_q |=> $stable({trx_con_evt_session, trx_con_evt_code}));
+  a_evt_held_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trx_evt_first_q || trx_evt_second_q) && con_trx_room |=> trx_con_evt_valid);
+  a_evt_held_no_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trx_evt_first_q || trx_evt_second_q) |-> !trx_rxp_ready);
+
+  c_evt_held :
+  cover property (@(posedge clk) disable iff (!rst_n) trx_evt_first_q && !con_trx_room);
   c_fast_retx :
   cover property (@(posedge clk) disable iff (!rst_n) trx_cnt_valid && trx_con_evt_valid);
   c_vrx_backpressure :

@@ -55,6 +55,9 @@ localparam integer CON_CMD_DEPTH = 4;
 localparam integer CON_CMD_PTR_W = 2;
 localparam integer CON_TRX_DEPTH = 8;
 localparam integer CON_TRX_PTR_W = 3;
+// Receive events that can reach the queue after the count behind con_trx_room
+localparam integer CON_TRX_SLACK = 3;
+localparam [CON_TRX_PTR_W:0] CON_TRX_ROOM = 4'd5;
 localparam integer CON_CTRL_DEPTH = 4;
 localparam integer CON_CTRL_PTR_W = 2;
 localparam integer CON_EVQ_DEPTH = 16;

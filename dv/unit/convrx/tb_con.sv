@@ -86,6 +86,7 @@ module tb_con;
   logic trx_con_evt_mss_ok;
   logic [3:0] trx_con_evt_wscale;
   logic trx_con_evt_wscale_ok;
+  logic con_trx_room;
   logic trx_con_rx_valid;
   logic [5:0] trx_con_rx_session;
   logic rxp_con_seg_valid;
@@ -249,6 +250,7 @@ module tb_con;
   task automatic trx_evt(int s, int code, longint unsigned seq, longint unsigned ack, int wnd,
                          int mss, bit mss_ok, int wscale, bit wscale_ok);
     @(negedge clk);
+    while (!con_trx_room) @(negedge clk);
     trx_con_evt_valid = 1'b1;
     trx_con_evt_session = 6'(s);
     trx_con_evt_code = 3'(code);
@@ -1014,6 +1016,34 @@ module tb_con;
     check(evt_log.size() == 0, "no event left over");
     check(irq_count == evt_count, $sformatf(
           "one interrupt per event (%0d, %0d)", irq_count, evt_count));
+
+    // Fill the output register and the control queue with ARP replies
+    // behind a held control port. A peer FIN needs no control frame and is
+    // taken, a SYN-ACK waits for room in the control queue.
+    $display("con: receive events pass a full control queue, a SYN-ACK waits for it");
+    ready_random = 0;
+    set_session(33, 0, 4, 1);
+    set_session(34, 4, 4, 1);
+    open_static(33, 1, 1460, 1, 4, iss_v);
+    open_to_syn(34, c);
+    ctrl_hold = 1;
+    repeat (2) @(negedge clk);
+    for (int h = 0; h < 5; h++) begin
+      pulse_arp(1, 48'h0044_0000_0000 + h, 32'h0A00_0090 + h, cfg_ip_addr);
+      repeat (3) @(negedge clk);
+    end
+    trx_evt(33, E_FIN, 0, 0, 0, 0, 0, 0, 0);
+    trx_evt(34, E_SYN_ACK, 32'h5000_0000, 32'(c.seq + 1), 4000, 1460, 1, 4, 1);
+    expect_evt(33, CLOSE_WAIT, C_PEER, 200);
+    expect_quiet(34, 100);
+    check(con_state[34*4+:4] == 4'(SYN_SENT), "the SYN-ACK waits while the control queue is full");
+    ctrl_hold = 0;
+    for (int h = 0; h < 5; h++) begin
+      expect_ctrl(0, K_ARP_REPLY, c);
+      check(c.ip == 32'h0A00_0090 + h, $sformatf("held reply %0d to host %08x", h, c.ip));
+    end
+    expect_ctrl(34, K_ACK, c);
+    expect_evt(34, ESTABLISHED, C_PEER);
 
     $display("con: %0d passed, %0d failed", passed, failed);
     running = 1'b0;

@@ -36,6 +36,9 @@ module tb_rxptrx;
   always #5 clk = ~clk;
   always @(posedge clk) time_clock_ns <= time_clock_ns + 64'd2;
 
+  // Withdraw bk_con's room for events in one cycle of four on average, so that events wait in bk_trx
+  always @(posedge clk) con_trx_room <= rst_n && ($urandom_range(3) != 0);
+
   // -------------------------------------------------------------------------
   // Device under test
   // -------------------------------------------------------------------------
@@ -141,6 +144,7 @@ module tb_rxptrx;
   wire              trx_con_evt_mss_ok;
   wire  [      3:0] trx_con_evt_wscale;
   wire              trx_con_evt_wscale_ok;
+  logic             con_trx_room = 1'b0;
   wire              trx_vrx_valid;
   logic             vrx_trx_ready = 1'b0;
   wire  [      5:0] trx_vrx_session;
@@ -276,6 +280,7 @@ module tb_rxptrx;
       .trx_con_evt_mss_ok    (trx_con_evt_mss_ok),
       .trx_con_evt_wscale    (trx_con_evt_wscale),
       .trx_con_evt_wscale_ok (trx_con_evt_wscale_ok),
+      .con_trx_room          (con_trx_room),
       .trx_vrx_valid         (trx_vrx_valid),
       .vrx_trx_ready         (vrx_trx_ready),
       .trx_vrx_session       (trx_vrx_session),
