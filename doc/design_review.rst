@@ -35,7 +35,8 @@ still in the receive path, which closes at the SYN timeout
 0, whose number the RST's grant carries, is held in CLEARING behind a held
 response stream (``stranger-rst-clearing``). A review of the plan changes that followed on
 the scheduler, MAC, ingress and batch branches added R-51 to R-54 and R-56 to
-R-58, and those on the connection branch added no row. Each row gives the failing
+R-58, and those on the connection branch added no row. A review of the
+receive event room between bk_trx and bk_con added R-71. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -803,10 +804,12 @@ list in the README names it.
      - Answered in the interface (Ports): 20 events wait and four commands
        behind them, so a refused open holds the 25th CMD write, and an open,
        an abort or a close, whose later events take places too, an earlier
-       one. Closes written back to back also overflow bk_con's queue of
-       receive events, and some sessions stay in FIN_WAIT_1, which is open.
-     - top-level tests ``cmd-responses-held`` and ``cmd-close-held`` (known
-       to fail)
+       one. Closes written back to back overflowed bk_con's queue of receive
+       events, and some sessions stayed in FIN_WAIT_1. bk_con now drives a
+       registered room signal to bk_trx, which holds an event that finds no
+       room and takes no segment meanwhile, so later segments wait in
+       bk_rxp's queue.
+     - top-level tests ``cmd-responses-held`` and ``cmd-close-held``
    * - R-51
      - The plan of the MAC branch marks beat 0 of every RST for no session,
        and bk_rxp offers again a RST that a MAC reset flushed from the
@@ -942,3 +945,20 @@ list in the README names it.
        path through the MSS select and the join to ``bat_closed_q`` meets.
      - ``make synth-units``; top-level tests ``early-emit-mss``,
        ``early-emit-count`` and ``early-emit-flush`` for the cycle count
+   * - R-71
+     - The plan of the receive event room lets bk_trx stop taking segments
+       while it holds an event. A FIN at the head of bk_con's in-order
+       control queue waits for its session to drain, and after an RTO rewind
+       that needs the venue's ACK. With four control frames behind the FIN, a
+       SYN-ACK at the head of the receive event queue waits for control room,
+       five events behind it fill the queue and bk_trx holds the next one, so
+       the ACK waits in bk_rxp and every session stops until a core reset.
+       A command at the head of the command queue was a second way in if the
+       select stage did not pass over it.
+     - serious
+     - The select stage passes over every item that waits for control room
+       to take a receive event other than a SYN-ACK, which closes the
+       command case. The SYN-ACK case is open. It needs the FIN taken out of
+       the in-order control queue as a per-session request to bk_sch.
+     - unit testbench of bk_con for the pass over a full control queue; the
+       SYN-ACK case is not yet covered

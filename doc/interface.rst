@@ -79,7 +79,12 @@ venue data that cannot be delivered, so the ACKs and windows they carry are
 applied late. They wait in a receive ring of 32,760 bytes, in which each
 segment's payload takes whole 8-byte words, and in a queue of 128 segments. A
 segment that finds either full is dropped, counted in RX_RING_FULL and not
-acknowledged.
+acknowledged. Segments also wait behind the changes of session state that
+the engine cannot yet act on while session events cannot leave: a segment
+with SYN, FIN or RST, an acknowledgement of the engine's FIN, or any segment in
+SYN_SENT. Up to ten such changes are held, and from the time six to eight of
+them wait, received segments of every session wait as above. None of them is
+lost, and they are acted on in arrival order once the stream moves.
 
 Session events that cannot leave wait in the engine too, at most 20 of them,
 and while 20 wait the engine takes no session command. Four more commands wait

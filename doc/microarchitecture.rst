@@ -1484,11 +1484,20 @@ applied at the usual rate until an event finds no room.
 
 The select stage takes the head event while the session event queue toward
 bk_vrx has room, also when the control queue is full, unless the head is a
-SYN-ACK. A SYN-ACK is the only receive event that can queue a control frame
+SYN-ACK. With the control queue full it passes over an ISS, a command or any
+other item that waits for control room to take that event. A SYN-ACK is the only receive event that can queue a control frame
 (the ACK that opens the session, or the RST for an unacceptable ACK in
 SYN-SENT), so it waits for room in both queues like every other work item.
 Every other receive event changes only the state, the timer and the session
 event queue.
+
+Unit synthesis of both units (``make synth-units``, slow corner) shows no path
+from an input to an output. Between registers bk_con meets the clock with
+46.9 ps to spare and bk_trx with 9.1 ps. In the run with the ports timed
+bk_trx misses by 51.4 ps on ``trx_ackd_age_lo_d1``, which the room does not
+touch and which missed by 16.1 ps in the same run before the change, and its
+worst path from an input (``rxp_trx_valid`` through the ready) has 329.9 ps
+to spare.
 
 Through the session event queue no wait can close on itself, because of
 these dependencies:
@@ -1521,7 +1530,11 @@ drained. If a rewind left that session's data unsent after the FIN was
 queued, the FIN waits for the peer's ACKs. Those ACKs wait in bk_rxp only if
 bk_trx holds an event, which needs a SYN-ACK at the head of the receive event
 queue, five more events behind it and one more in bk_trx, all while the
-control queue is full behind the FIN. No test reaches this case.
+control queue is full behind the FIN. The wait has no time limit, because the
+retry limit of the session resets it through the select stage, which needs
+control room too. A FIN that bk_sch took as a per-session request instead of
+an entry of the in-order queue would end the case, and until then it is open
+(Design review, R-71). No test reaches it.
 
 bk_vrx keeps each session's partial message in a 512 x 256 one-port RAM,
 loaded and written back when the session changes, which costs up to 16 cycles

@@ -105,7 +105,9 @@ test-rxptrx    bk_rxp, bk_trx       parsing and checksum errors, the validated r
                                     RSTs for segments of no session (every flag
                                     mix, source filters, two held, a refill at a
                                     done, aborts, back-to-back frames, reset),
-                                    the owed duplicate ACKs and their bound
+                                    the owed duplicate ACKs and their bound,
+                                    with bk_con's room for events withdrawn in
+                                    one cycle of four at random
 test-schrtx    bk_sch               an ACK in each cycle from three before to three
                                     after a rewind (cycles in the log), one go-back
                                     segment until una moves across the sequence wrap,
@@ -121,7 +123,9 @@ test-con       bk_con               open with ARP and static next hop, SYN retri
                                     full reply queue, a repeated requester's new MAC
                                     and the drops that con_arp_drop counts, an order
                                     or a frame in the write-back cycle of a FIN or a
-                                    clear, with the timer left as it was
+                                    clear, with the timer left as it was, a peer FIN
+                                    taken past a full control queue and a SYN-ACK
+                                    held until the queue has room
 test-vrx       bk_vrx               reframing at every split, 64 sessions, bad
                                     lengths, rejects and events under backpressure
 ============== ==================== ===============================================

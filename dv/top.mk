@@ -114,7 +114,7 @@ KNOWN_SEND     := delack-under-load retx-own-data
 KNOWN_CONN     :=
 
 KNOWN_PROBE    := delack-load-sweep
-KNOWN_REVIEW   := cmd-close-held zero-window-ack-seq
+KNOWN_REVIEW   := zero-window-ack-seq
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
 	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN) $(KNOWN_PROBE) $(KNOWN_REVIEW)

@@ -208,17 +208,16 @@ them every one that lost or misordered data: segments after a session's RST,
 commands dropped by a full queue, a sequence hole after an aborted frame,
 go-back segments below una, venue messages lost after a reset for a
 forbidden length, the sequence numbers of RSTs and ACKs after an RTO, a
-staging frame that underran the MAC behind a held response stream, and a RST
-for no session lost at a MAC reset. Each has a top-level test. On the
+staging frame that underran the MAC behind a held response stream, a RST
+for no session lost at a MAC reset, and events of the receive path lost when
+closes were written back to back behind a held response stream. Each has a top-level test. On the
 repaired RTL (`7d48ced`) `make synth` misses the core clock, bk_sch keeps
 paths from its inputs to its outputs, seven of the ten units laid out miss
 timing, bk_con and bk_sch have no layout that reached the report, and the
 netlist has not been run in a top-level test. The retransmission start
 misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
-(`delack-under-load`, `delack-load-sweep`). Closes written back to back
-behind a held response stream lose events of the receive path, and some of
-the sessions stay in FIN_WAIT_1 (`cmd-close-held`). No run shows order or
+(`delack-under-load`, `delack-load-sweep`). No run shows order or
 response data corrupted or lost. Each miss is in the known issues below.
 
 ## Known issues
@@ -349,13 +348,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   venue's next SYN-ACK draws one. After the last SYN timeout the session
   closes 64 to 131 cycles after the deadline, or later while a segment of it
   is still in the receive path.
-- `cmd-close-held` fails. With `m_rsp_tready` held low and a CMD close
-  written to each of 40 open sessions back to back, events of the receive
-  path reach bk_con while its queue for them is full (six failures of the
-  bound checker `a_trx_room` on each of seeds 1 to 3), and sessions 12, 13
-  and 14 are still in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
-  apart every session closes. In both rounds the CMD writes answered behind
-  the held stream (8 and 17) follow the interface.
+- bk_con's control queue is served in order, and a FIN at its head waits
+  until its session has drained. If a rewind leaves that session's data
+  unsent after the FIN was queued while the queue is full behind it, and a
+  SYN-ACK then heads bk_con's queue of receive events with six more events
+  behind it, bk_trx stops taking segments and the ACKs that would drain the
+  session wait in bk_rxp, so the receive path stops. The case is found by
+  review of the plan (Design review, R-71) and no test reaches it.
 - `zero-window-ack-seq` fails. While the venue's window is 0 and it has not
   taken the zero-window probe byte, pure ACKs and the RST of an abort carry
   snd_nxt, one beyond the venue's RCV.NXT, which RFC 9293 section 3.10.7.4
