@@ -210,10 +210,10 @@ go-back segments below una, venue messages lost after a reset for a
 forbidden length, the sequence numbers of RSTs and ACKs after an RTO, a
 staging frame that underran the MAC behind a held response stream, a RST
 for no session lost at a MAC reset, and events of the receive path lost when
-closes were written back to back behind a held response stream. Each has a top-level test. On the
-repaired RTL (`7d48ced`) `make synth` misses the core clock, bk_sch keeps
-paths from its inputs to its outputs, seven of the ten units laid out miss
-timing, bk_con and bk_sch have no layout that reached the report, and the
+closes were written back to back behind a held response stream. Each has a
+top-level test. On the repaired RTL (`7d48ced`) `make synth` misses the core
+clock, bk_sch keeps paths from its inputs to its outputs, seven of the ten
+units laid out miss timing, bk_con and bk_sch have no layout that reached the report, and the
 netlist has not been run in a top-level test. The retransmission start
 misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
@@ -348,13 +348,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   venue's next SYN-ACK draws one. After the last SYN timeout the session
   closes 64 to 131 cycles after the deadline, or later while a segment of it
   is still in the receive path.
-- bk_con's control queue is served in order, and a FIN at its head waits
-  until its session has drained. If a rewind leaves that session's data
-  unsent after the FIN was queued while the queue is full behind it, and a
-  SYN-ACK then heads bk_con's queue of receive events with six more events
-  behind it, bk_trx stops taking segments and the ACKs that would drain the
-  session wait in bk_rxp, so the receive path stops. The case is found by
-  review of the plan (Design review, R-71) and no test reaches it.
+- bk_con's control queue is served in order, and a FIN at its head waits until
+  its session has drained. If a rewind leaves that session's data unsent after
+  the FIN was queued while the queue is full behind it, and a SYN-ACK then
+  heads bk_con's queue of receive events with five more events behind it and
+  one more held in bk_trx, bk_trx stops taking segments and the ACKs that
+  would drain the session wait in bk_rxp, so the receive path stops. The case
+  is found by review of the plan (Design review, R-71) and no test reaches it.
 - `zero-window-ack-seq` fails. While the venue's window is 0 and it has not
   taken the zero-window probe byte, pure ACKs and the RST of an abort carry
   snd_nxt, one beyond the venue's RCV.NXT, which RFC 9293 section 3.10.7.4
