@@ -40,7 +40,8 @@ changes of three scheduler branches (the sequence number of segments without
 data in a window of 0, the late delayed ACK, and the grant without a path from
 an input to an output) added R-59 to R-62. The last of these changes came out
 as the interface requires in every case worked, and its row R-61 gives them
-with the timing it leaves. Each row gives the failing
+with the timing it leaves. A review of the receive event room between bk_trx
+and bk_con added R-71. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -808,10 +809,12 @@ list in the README names it.
      - Answered in the interface (Ports): 20 events wait and four commands
        behind them, so a refused open holds the 25th CMD write, and an open,
        an abort or a close, whose later events take places too, an earlier
-       one. Closes written back to back also overflow bk_con's queue of
-       receive events, and some sessions stay in FIN_WAIT_1, which is open.
-     - top-level tests ``cmd-responses-held`` and ``cmd-close-held`` (known
-       to fail)
+       one. Closes written back to back overflowed bk_con's queue of receive
+       events, and some sessions stayed in FIN_WAIT_1. bk_con now drives a
+       registered room signal to bk_trx, which holds an event that finds no
+       room and takes no segment meanwhile, so later segments wait in
+       bk_rxp's queue.
+     - top-level tests ``cmd-responses-held`` and ``cmd-close-held``
    * - R-51
      - The plan of the MAC branch marks beat 0 of every RST for no session,
        and bk_rxp offers again a RST that a MAC reset flushed from the
@@ -1070,3 +1073,20 @@ list in the README names it.
        of the delayed-ACK branch (102 pure ACKs, 29 followed 28 ns later by
        their session's data with the same ack), and ``scale-users``, which
        fails on the latter
+   * - R-71
+     - The plan of the receive event room lets bk_trx stop taking segments
+       while it holds an event. A FIN at the head of bk_con's in-order
+       control queue waits for its session to drain, and after an RTO rewind
+       that needs the venue's ACK. With four control frames behind the FIN, a
+       SYN-ACK at the head of the receive event queue waits for control room,
+       five events behind it fill the queue and bk_trx holds the next one, so
+       the ACK waits in bk_rxp and every session stops until a core reset.
+       A command at the head of the command queue was a second way in if the
+       select stage did not pass over it.
+     - serious
+     - The select stage passes over every item that waits for control room
+       to take a receive event other than a SYN-ACK, which closes the
+       command case. The SYN-ACK case is open. It needs the FIN taken out of
+       the in-order control queue as a per-session request to bk_sch.
+     - unit testbench of bk_con for the pass over a full control queue; the
+       SYN-ACK case is not yet covered
