@@ -931,8 +931,6 @@ void test_zero_window_dupack_rst(Bench& bench) {
     finish(bench);
 }
 
-}  // namespace
-
 // Open session 0 toward a venue with a receive buffer of 1,024 bytes and MIN_RTO 20 us and MAX_RTO 80 us, pause
 // the venue's reading and queue 40 orders of 64 bytes, so that the venue's window closes. The orders from first
 // on and the engine's frames from from on belong to the closed window.
