@@ -792,7 +792,8 @@ delack-range          All 64 sessions with orders every 6 to 18 ns for 30 us
                       within the bound below, counted from the arrival of its
                       own last byte. At DELACK 0 the line must be busy at the
                       deadline for an eighth of them, and at the largest value
-                      at least 32 pure ACKs must go on the timer.
+                      at least 32 pure ACKs must go on the timer, for which the
+                      venue's RTO is raised to four times DELACK.
 ===================== ==========================================================
 
 The bound of ``delack-load-sweep`` and ``delack-range`` follows from DELACK as the delayed-ACK

@@ -697,9 +697,12 @@ static void test_delack_range(Bench& bench) {
     const u8 order_types[] = {3, 4, 0, 2};
 
     for (u32 delack_ns : delack_values) {
+        // Keep the venue's RTO above DELACK, or its resends draw the ACKs before the timer does
+        u64 venue_rto_ps = std::max<u64>(200000000ull, 4ull * delack_ns * 1000);
         for (int s = 0; s < sessions; s++) {
             bench.write(session_address(s, 0x34), delack_ns);
             bench.settings[s].delack = delack_ns;
+            if (Peer::Connection* connection = bench.peer->current(s)) connection->tcp->config().rto_ps = venue_rto_ps;
         }
         size_t frames_from = log.frames.size(), arrivals_from = arrivals.frames.size();
 

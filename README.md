@@ -396,7 +396,8 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   deadline. `delack-range` fails the same way at DELACK 0 with all 64
   sessions sending: 252 of 495 venue data segments are acknowledged past the
   bound, the worst 22.4 us after the segment's last byte (seed 1). Its half at
-  DELACK 16,777,215 ns was not run to the end on this design. `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`).
+  DELACK 16,777,215 ns has not been run to the end with the venue's RTO
+  raised above DELACK, so the largest DELACK is unchecked. `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`).
 - At the stated clocks MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause
   stay 0, and a receive FIFO overflow happens only at a MAC reset. A bound
   checker asserts both in every top-level test, and `mac-overflow-underrun`
