@@ -729,7 +729,8 @@ syn-counted           An open whose first three SYNs are dropped, after traffic
                       and a close. TX_SEGMENTS reads 3 after the third SYN.
 delack-under-load     64 sessions, short orders of random sessions at five
                       rates, a venue message every 1.5 to 2.5 us (147 in all).
-                      Each is acknowledged within DELACK + 1 us.
+                      Each is acknowledged within DELACK + 1 us of the arrival
+                      of the segment that holds the message's last byte.
 staging-rsp-held      ``m_rsp_tready`` held low, 6 to 30 local rejects, then an
                       order for an idle session with CUTOFF 0, speculation off
                       and on. MAC_TX_UNDERRUN stays 0 and the order's frame
@@ -786,9 +787,18 @@ delack-load-sweep     64 sessions, half with an MSS of 536 and half of 1,460,
                       1.2 us. Each is acknowledged within the bound below. For
                       at least a quarter of them the line must be busy at the
                       deadline or carry data of other sessions before the ACK.
+delack-range          All 64 sessions with orders every 6 to 18 ns for 30 us
+                      and venue messages between, then one more venue message
+                      per session once its orders have stopped, with DELACK at
+                      0 and at 16,777,215 ns. Every venue data segment, the
+                      venue's answers to orders included, is acknowledged
+                      within the bound below, counted from the arrival of its
+                      own last byte. At DELACK 0 the line must be busy at the
+                      deadline for an eighth of them, and at the largest value
+                      at least 32 pure ACKs must go on the timer.
 ===================== ==========================================================
 
-The bound of ``delack-load-sweep`` follows from DELACK as the delayed-ACK
+The bound of ``delack-load-sweep`` and ``delack-range`` follows from DELACK as the delayed-ACK
 timeout and from the pure-ACK class ranking above data. The ACK may wait for
 the frame that is on the line when DELACK has run from the last byte of the
 venue data, and for one more frame that was granted before the deadline, but
@@ -857,6 +867,72 @@ zero-window-dupack-rst  The same closed window and probe byte, the first of
                         of the bad length (cause 6) carries it and resets the
                         venue.
 ======================= ========================================================
+
+The tests of ``dv/tb/tb_tests_window.cpp`` (``TOP_TESTS_WINDOW``) take the
+sequence-number rule of the specification for segments without data to the
+other places where it meets a closed window. Every pure ACK, duplicate ACK and
+RST that resets the session must carry snd_nxt, except while the venue's window
+is 0 and only the zero-window probe byte lies beyond snd_una, when it must carry
+snd_una, the venue's RCV.NXT (RFC 9293 section 3.10.7.4, RFC 5961 section 3).
+
+Each test follows session 0 from its SYN at both ports. snd_nxt is the end of
+the highest byte the engine has sent, snd_una the highest ACK and the window
+the last one that reached the engine. Every engine segment without data is
+checked against the number that this state gives. Because the engine decides a
+header some time after a change at its port, a segment may carry the state of
+any moment up to 1 us before its start, and the test reports how many segments
+had two possible numbers. A keepalive probe (snd_nxt - 1 with nothing
+outstanding) is counted apart where keepalive is on. Unless the session is
+reset, the venue then reads again and each test ends with the final checks of
+the harness.
+
+Most tests close the window in the same way. The venue has a buffer of
+1,024 bytes and stops reading, session 0 (CUTOFF 0, MIN_RTO 20 us, MAX_RTO
+80 us, DELACK 2 us) gets forty 64-byte orders, and the first probe byte is
+dropped at the closed window and answered with ACK snd_una, window 0.
+
+======================== =======================================================
+Test                     Stimulus and checks
+======================== =======================================================
+zero-window-dup-ack      Three out-of-order venue segments 2 us apart while
+                         probing, then the message that fills the gap. Exactly
+                         three duplicate ACKs go, each at snd_una, RX_DROPPED
+                         counts 3, and the gap's ACK is at snd_una too. After
+                         the window update the data goes on from snd_una.
+zero-window-rto-limit    RETRIES bits 15:8 at 3, the venue answering each probe
+                         with window 0. The probe and two resends go, the
+                         session closes with cause 4, and its RST carries
+                         snd_una and resets the venue.
+zero-window-keepalive    Keepalive on with an idle time of 40 us and one probe,
+                         RTO 10 us, RETRIES bits 15:8 at 6. The venue's buffer
+                         fills with every byte acknowledged, one keepalive
+                         probe goes unanswered, then four orders wait and the
+                         venue's answers to the zero-window probes are lost.
+                         The idle time runs out again while the probe byte is
+                         outstanding, so the keepalive limit must wait. The
+                         session closes with cause 4 and an RST at snd_una.
+zero-window-bad-length   A venue message of 64 bytes whose type the profile
+                         gives 56 while probing. The session closes with cause
+                         6, RSP_BAD_LENGTH counts 1, and the RST carries
+                         snd_una and resets the venue.
+zero-window-probe-taken  The venue's buffer grows without a window update, so it
+                         takes the next copy of the probe byte and acknowledges
+                         it with an open window. The first data frame after
+                         that ACK starts at the new snd_una, and no data frame
+                         repeats or skips a byte to the end. A venue message is
+                         then acknowledged with 256 bytes in flight, held on
+                         the way to the venue, and the ACK carries snd_nxt.
+zero-window-open-una     The venue reads again without taking the probe byte, so
+                         its window update acknowledges snd_una. The first data
+                         frame after it starts at snd_una, only that frame
+                         repeats a byte, and the ACK of a venue message with
+                         data in flight carries snd_nxt.
+zero-window-probe-resent A venue message after the first probe and another after
+                         its resend, which the closed window drops as well.
+                         Both ACKs carry snd_una, every copy of the probe holds
+                         one byte, and RETRANSMITS and RTO_EXPIRIES count each
+                         resend.
+======================== =======================================================
 
 Full scale, range ends and the random soak
 ------------------------------------------

@@ -34,7 +34,7 @@ TOP_TESTS_SETTINGS := settings-live reset-defaults delack-long-frame
 
 TOP_TESTS_SEND     := no-data-after-rst abort-no-skip abort-no-skip-placed rst-seq-after-rto goback-above-una ack-during-backoff rto-small-window syn-counted delack-under-load staging-rsp-held retx-own-data
 
-TOP_TESTS_PROBE    := rst-mac-reset-sweep staging-rsp-sweep delack-load-sweep
+TOP_TESTS_PROBE    := rst-mac-reset-sweep staging-rsp-sweep delack-load-sweep delack-range
 
 TOP_TESTS_CONN     := cmd-back-to-back clear-with-order close-meets-ack bad-length-reopen ack-beyond-gap rst-two-held syn-ack-at-timeout mac-reset-after-underrun
 
@@ -42,9 +42,12 @@ TOP_TESTS_REVIEW   := open-ignored-counters rto-floor-above-ceiling syn-timeout-
 	cmd-close-held rejects-held-count syn-timeout-after-reset stranger-rst-clearing \
 	zero-window-ack-seq zero-window-dupack-rst
 
+TOP_TESTS_WINDOW   := zero-window-dup-ack zero-window-rto-limit zero-window-keepalive zero-window-bad-length \
+	zero-window-probe-taken zero-window-open-una zero-window-probe-resent
+
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE) \
 	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS) $(TOP_TESTS_SEND) $(TOP_TESTS_CONN) $(TOP_TESTS_PROBE) \
-	$(TOP_TESTS_REVIEW)
+	$(TOP_TESTS_REVIEW) $(TOP_TESTS_WINDOW)
 TOP_TESTS    += test-top
 VERILATOR    ?= verilator
 TOP_CXX      ?= g++
@@ -52,7 +55,7 @@ TOP_CXX      ?= g++
 TOP_MODEL_SOURCES := $(addprefix $(TOP_TB)/,tb_packet.cpp tb_line.cpp tb_tcp.cpp tb_peer.cpp tb_model.cpp tb_score.cpp)
 TOP_BENCH_SOURCES := $(TOP_MODEL_SOURCES) $(addprefix $(TOP_TB)/,tb_bench.cpp tb_tests.cpp tb_tests_fast.cpp \
 	tb_tests_recovery.cpp tb_tests_link.cpp tb_tests_scale.cpp tb_tests_preempt.cpp tb_tests_settings.cpp tb_tests_send.cpp tb_tests_conn.cpp \
-	tb_tests_probe.cpp tb_tests_review.cpp \
+	tb_tests_probe.cpp tb_tests_review.cpp tb_tests_window.cpp \
 	tb_main.cpp)
 TOP_HEADERS       := $(wildcard $(TOP_TB)/*.h)
 
@@ -114,11 +117,14 @@ KNOWN_SEND     := delack-under-load retx-own-data
 
 KNOWN_CONN     :=
 
-KNOWN_PROBE    := delack-load-sweep
+KNOWN_PROBE    := delack-load-sweep delack-range
 KNOWN_REVIEW   := cmd-close-held
 
+KNOWN_WINDOW   := zero-window-dup-ack zero-window-rto-limit zero-window-keepalive zero-window-bad-length \
+	zero-window-probe-taken zero-window-open-una zero-window-probe-resent
+
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
-	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN) $(KNOWN_PROBE) $(KNOWN_REVIEW)
+	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN) $(KNOWN_PROBE) $(KNOWN_REVIEW) $(KNOWN_WINDOW)
 
 test-top: top-selftest $(TOP_BIN)
 	$(TOP_RUN) --jobs $(JOBS) $(addprefix --known ,$(TOP_KNOWN_FAILING)) $(TOP_TEST_NAMES)

@@ -1487,6 +1487,21 @@ static void harness_loopback(Bench& bench) {
 
 u32 error_counter(Bench& bench, int index) { return bench.read(u16(0x0080 + 4 * index)); }
 
+Bytes venue_message(Bench& bench, u8 type, u16 length) {
+    Bytes message(length, 0);
+    put16le(&message[0], length);
+    message[2] = type;
+    put64le(&message[8], bench.random.next());
+    for (size_t i = 16; i < message.size(); i++) message[i] = u8(bench.random.next());
+    return message;
+}
+
+int event_cause(Bench& bench, int session, int state, size_t since) {
+    for (size_t i = since; i < bench.events.size(); i++)
+        if (bench.events[i].session == session && bench.events[i].state == state) return bench.events[i].cause;
+    return -1;
+}
+
 // First good data frame of a port, or nullptr
 const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port) {
     for (size_t i = from; i < log.frames.size(); i++) {
@@ -1673,7 +1688,7 @@ const std::vector<TestEntry>& test_list() {
     if (!joined) {
         for (auto* more :
              {&fast_path_tests, &recovery_tests, &link_tests, &scale_tests, &preempt_tests, &settings_tests,
-              &send_tests, &conn_tests, &probe_tests, &review_tests})
+              &send_tests, &conn_tests, &probe_tests, &review_tests, &window_tests})
             for (auto& entry : (*more)()) tests.push_back(entry);
         joined = true;
     }

@@ -122,6 +122,11 @@ struct ArrivalLog {
     }
 };
 
+// Good TCP frame of a session's port
+inline bool is_tcp_of(const EngineFrame& frame, u16 port) {
+    return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
+}
+
 // Good data frame of a session's port at a sequence number
 inline bool is_tcp_data(const EngineFrame& frame, u16 port, u32 seq) {
     return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port &&
@@ -260,6 +265,12 @@ inline DuplicateAcks inject_two_duplicate_acks(Bench& bench, PeerAck& peer_ack, 
 // Global error counter by index
 u32 error_counter(Bench& bench, int index);
 
+// Venue message of a type and length, valid or forbidden by the session's receive profile
+Bytes venue_message(Bench& bench, u8 type, u16 length);
+
+// Cause of a session's first event of a state from an event position on, -1 if none
+int event_cause(Bench& bench, int session, int state, size_t since);
+
 // Check one RST against RFC 9293 section 3.10.7.1 and the specification's frame
 void check_reset(const char* name, const EngineFrame& frame, const TcpSegment& segment, u64 source_mac, u8 ttl,
                  u8 tos);
@@ -281,3 +292,4 @@ const std::vector<TestEntry>& send_tests();
 const std::vector<TestEntry>& conn_tests();
 const std::vector<TestEntry>& probe_tests();
 const std::vector<TestEntry>& review_tests();
+const std::vector<TestEntry>& window_tests();

@@ -753,11 +753,143 @@ static void test_delack_load_sweep(Bench& bench) {
     finish(bench);
 }
 
+// Delayed ACKs at the ends of DELACK's range with all 64 sessions sending. Every venue data segment is acknowledged
+// within the bound of delack-load-sweep, measured from the arrival of its own last byte.
+static void test_delack_range(Bench& bench) {
+    const int sessions = 64;
+    const u32 delack_values[] = {0, 16777215};
+    bench.watchdog_cycles = 200000000;
+    auto make = [&](int s) {
+        SessionSettings settings;
+        settings.mss = 1460;
+        settings.cutoff = 0;
+        settings.delack = 0;
+        settings.partition_base = u32(s);
+        settings.partition_size = 1;
+        return settings;
+    };
+    if (!open_sessions(bench, sessions, sessions, make)) return;
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    bench.ingress_gap = 0;
+    const u64 margin_ps = 200000;
+    const u64 longest_ps = line_ps(1460 + 58);
+    const u8 order_types[] = {3, 4, 0, 2};
+
+    for (u32 delack_ns : delack_values) {
+        for (int s = 0; s < sessions; s++) {
+            bench.write(session_address(s, 0x34), delack_ns);
+            bench.settings[s].delack = delack_ns;
+        }
+        size_t frames_from = log.frames.size(), arrivals_from = arrivals.frames.size();
+
+        // Orders of every session about as fast as the line carries short frames, and venue messages between
+        u64 end_ps = bench.now_ps + 30000000;
+        u64 next_ps = bench.now_ps + 500000, next_order_ps = bench.now_ps;
+        unsigned pushed = 0, sent = 0;
+        while (bench.now_ps < end_ps) {
+            if (bench.now_ps >= next_order_ps) {
+                int s = int(bench.random.below(sessions));
+                u8 type = order_types[bench.random.below(sizeof order_types)];
+                bench.push_order(u16(1 + s), type, type_length(type));
+                pushed++;
+                next_order_ps = bench.now_ps + 6000 + bench.random.below(12000);
+            }
+            if (bench.now_ps >= next_ps) {
+                int s = int(bench.random.below(sessions));
+                Peer::Connection* connection = bench.peer->current(s);
+                if (connection && connection->tcp->state == TcpEndpoint::kEstablished) {
+                    bench.peer->send_unsolicited(s, 26);
+                    sent++;
+                }
+                next_ps = bench.now_ps + 400000 + bench.random.below(800000);
+            }
+            bench.step();
+        }
+
+        // One more venue message per session once its orders have stopped, so that its ACK goes on the timer
+        bench.run_until([&] { return bench.ingress_idle(); }, 200, "the orders to enter");
+        bench.run_ns(3000);
+        for (int s = 0; s < sessions; s++) {
+            Peer::Connection* connection = bench.peer->current(s);
+            if (connection && connection->tcp->state == TcpEndpoint::kEstablished) {
+                bench.peer->send_unsolicited(s, 26);
+                sent++;
+            }
+            bench.run_ns(50);
+        }
+        Report::get().note("DELACK %u ns: %u orders over 64 sessions in 30 us, %u venue messages, now waiting %.3f ms",
+                           delack_ns, pushed, sent, (delack_ns + 20000.0) / 1e6);
+        bench.run_ns(double(delack_ns) + 20000);
+        settle(bench, 1000, 5);
+
+        // Engine frames of each port in start order, and the start of every frame for the line's state
+        std::map<u16, std::vector<const EngineFrame*>> by_port;
+        std::vector<const EngineFrame*> line;
+        for (size_t i = frames_from; i < log.frames.size(); i++) {
+            const EngineFrame& frame = log.frames[i];
+            line.push_back(&frame);
+            if (frame.good && frame.parsed.kind == ParsedFrame::kTcp) by_port[frame.parsed.tcp.source_port].push_back(&frame);
+        }
+        unsigned segments = 0, measured = 0, late = 0, busy = 0, on_timer = 0;
+        double worst_excess = -1e9, longest_wait = 0;
+        for (size_t i = arrivals_from; i < arrivals.frames.size(); i++) {
+            const auto& entry = arrivals.frames[i];
+            if (!entry.good || entry.parsed.kind != ParsedFrame::kTcp || entry.parsed.tcp.payload.empty()) continue;
+            u16 port = entry.parsed.tcp.dest_port;
+            if (bench.session_of_port(port) < 0) continue;
+            segments++;
+            u32 end = entry.parsed.tcp.seq + u32(entry.parsed.tcp.payload.size());
+            u64 data_ps = entry.last_byte_ps;
+            const EngineFrame* ack = nullptr;
+            for (const EngineFrame* frame : by_port[port])
+                if (frame->start_ps > data_ps && (frame->parsed.tcp.flags & kTcpAck) && seq_ge(frame->parsed.tcp.ack, end)) {
+                    ack = frame;
+                    break;
+                }
+            TB_CHECK(ack, "DELACK %u ns: venue data of port %u up to %u, last byte at %.3f us, never acknowledged",
+                     delack_ns, port, end, data_ps / 1e6);
+            if (!ack) continue;
+            measured++;
+            u64 due_ps = data_ps + u64(delack_ns) * 1000;
+            u64 line_free_ps = due_ps;
+            auto after = std::upper_bound(line.begin(), line.end(), due_ps,
+                                          [](u64 time, const EngineFrame* frame) { return time < frame->start_ps; });
+            if (after != line.begin()) line_free_ps = std::max(line_free_ps, frame_end_ps(**(after - 1)));
+            busy += line_free_ps > due_ps;
+            u64 bound_ps = line_free_ps + longest_ps + margin_ps;
+            double wait_us = (double(ack->start_ps) - double(data_ps)) / 1e6;
+            longest_wait = std::max(longest_wait, wait_us);
+            on_timer += ack->parsed.tcp.payload.empty() && ack->start_ps >= due_ps;
+            double excess = (double(ack->start_ps) - double(bound_ps)) / 1000.0;
+            worst_excess = std::max(worst_excess, excess);
+            bool in_time = ack->start_ps <= bound_ps;
+            late += !in_time;
+            TB_CHECK(in_time, "DELACK %u ns: venue data of port %u up to %u acknowledged %.3f us after its last byte, "
+                     "%.1f ns past the bound (line busy until %.1f ns after the deadline)", delack_ns, port, end,
+                     wait_us, excess, (double(line_free_ps) - double(due_ps)) / 1000.0);
+        }
+        Report::get().note("DELACK %u ns: %u venue data segments, %u measured, %u late, %u with the line busy at the "
+                           "deadline, %u pure ACKs on the timer, longest wait %.3f us, worst %+.1f ns from the bound",
+                           delack_ns, segments, measured, late, busy, on_timer, longest_wait, worst_excess);
+        TB_CHECK(measured >= 200, "DELACK %u ns: only %u venue segments measured", delack_ns, measured);
+        if (delack_ns == 0)
+            judge_sweep("delack-range, DELACK 0", measured, busy, measured / 8, "the line busy at the deadline");
+        else
+            TB_CHECK(on_timer >= 32, "DELACK %u ns: only %u pure ACKs went on the timer, the timer was not reached",
+                     delack_ns, on_timer);
+    }
+    finish(bench);
+}
+
 const std::vector<TestEntry>& probe_tests() {
     static std::vector<TestEntry> tests = {
         {"rst-mac-reset-sweep", test_rst_mac_reset_sweep},
         {"staging-rsp-sweep", test_staging_rsp_sweep},
         {"delack-load-sweep", test_delack_load_sweep},
+        {"delack-range", test_delack_range},
     };
     return tests;
 }

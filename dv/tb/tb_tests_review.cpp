@@ -16,10 +16,6 @@ constexpr int kRxUnmatched = 7;
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
 
-bool is_tcp_of(const EngineFrame& frame, u16 port) {
-    return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
-}
-
 void finish(Bench& bench) {
     bench.on_engine_frame = nullptr;
     bench.on_engine_receive = nullptr;

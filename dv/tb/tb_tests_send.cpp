@@ -15,26 +15,12 @@ constexpr int kStateClosed = 0, kStateEstablished = 3;
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
 
-bool is_tcp_of(const EngineFrame& frame, u16 port) {
-    return frame.good && frame.parsed.kind == ParsedFrame::kTcp && frame.parsed.tcp.source_port == port;
-}
-
 // Drop the line hooks and run the final checks
 void finish(Bench& bench) {
     bench.on_engine_frame = nullptr;
     bench.on_engine_receive = nullptr;
     bench.phy_rx.on_start = nullptr;
     bench.final_checks();
-}
-
-// Valid or forbidden venue message of session 0's receive profile
-Bytes venue_message(Bench& bench, u8 type, u16 length) {
-    Bytes message(length, 0);
-    put16le(&message[0], length);
-    message[2] = type;
-    put64le(&message[8], bench.random.next());
-    for (size_t i = 16; i < message.size(); i++) message[i] = u8(bench.random.next());
-    return message;
 }
 
 // What a connection sent from its RST on: good frames of its port after the first RST from a log position,
@@ -102,12 +88,6 @@ bool judge_no_segment_after_rst(const EngineLog& log, const ArrivalLog& arrivals
 void allow_reset_outcomes(Bench& bench, int session, size_t first, u64 since_ps) {
     for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
     bench.unstable[session].push_back({since_ps, bench.now_ps + 2000000});
-}
-
-int event_cause(Bench& bench, int session, int state, size_t since) {
-    for (size_t i = since; i < bench.events.size(); i++)
-        if (bench.events[i].session == session && bench.events[i].state == state) return bench.events[i].cause;
-    return -1;
 }
 
 // Close session 0 by command and wait for CLOSED
@@ -1050,9 +1030,10 @@ void test_delack_under_load(Bench& bench) {
                 int s = int(bench.random.below(sessions));
                 Peer::Connection* connection = bench.peer->current(s);
                 if (connection && connection->tcp->state == TcpEndpoint::kEstablished) {
+                    // The peer sends the message at its next poll, so its end is past every byte not yet sent
                     Probe probe{s, 0, log.frames.size(), arrivals.frames.size()};
                     bench.peer->send_unsolicited(s, 26);
-                    probe.end = connection->tcp->snd_nxt;
+                    probe.end = connection->tcp->snd_nxt + u32(connection->tcp->unsent());
                     probes.push_back(probe);
                 }
                 next_ps = bench.now_ps + 1500000 + bench.random.below(1000000);
@@ -1066,18 +1047,18 @@ void test_delack_under_load(Bench& bench) {
     double worst = 0;
     for (Probe& probe : probes) {
         u16 port = bench.session_port(probe.session);
-        probe.data_ps = venue_data_ps(arrivals, probe.arrivals_from, port);
-        // The first arrival of this session's data after the probe was sent is the probe's segment
+        // The first arrival of this session's data that holds the message's last byte
         for (size_t i = probe.arrivals_from; i < arrivals.frames.size(); i++) {
             const auto& entry = arrivals.frames[i];
             if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port &&
-                !entry.parsed.tcp.payload.empty() &&
-                entry.parsed.tcp.seq + u32(entry.parsed.tcp.payload.size()) == probe.end) {
+                !entry.parsed.tcp.payload.empty() && seq_lt(entry.parsed.tcp.seq, probe.end) &&
+                seq_ge(entry.parsed.tcp.seq + u32(entry.parsed.tcp.payload.size()), probe.end)) {
                 probe.data_ps = entry.last_byte_ps;
                 break;
             }
         }
         const EngineFrame* ack = acknowledging(log, probe.frames_from, port, probe.end);
+        TB_CHECK(!probe.data_ps || ack, "session %d: venue data up to %u never acknowledged", probe.session, probe.end);
         if (!ack || !probe.data_ps) continue;
         measured++;
         double waited = (double(ack->start_ps) - double(probe.data_ps)) / 1e6;
