@@ -894,11 +894,12 @@ dropped at the closed window and answered with ACK snd_una, window 0.
 ======================== =======================================================
 Test                     Stimulus and checks
 ======================== =======================================================
-zero-window-dup-ack      Three out-of-order venue segments 2 us apart while
-                         probing, then the message that fills the gap. Exactly
-                         three duplicate ACKs go, each at snd_una, RX_DROPPED
-                         counts 3, and the gap's ACK is at snd_una too. After
-                         the window update the data goes on from snd_una.
+zero-window-dup-ack      Four venue messages 2 us apart while probing, the
+                         first lost. Exactly three duplicate ACKs go, each at
+                         snd_una, RX_DROPPED counts 3, and the ACKs after the
+                         venue's fast retransmit fills the gap are at snd_una
+                         too. After the window update the data goes on from
+                         snd_una.
 zero-window-rto-limit    RETRIES bits 15:8 at 3, the venue answering each probe
                          with window 0. The probe and two resends go, the
                          session closes with cause 4, and its RST carries

@@ -373,7 +373,8 @@ void judge_reset(Bench& bench, Watch& watch, size_t since, size_t checks_from, s
     }
 }
 
-// Out-of-order venue segments while probing: each is dropped and draws one duplicate ACK at una
+// Out-of-order venue segments while probing: the first of four venue messages is lost, each of the other three
+// draws one duplicate ACK at una, and the venue's fast retransmit fills the gap
 void test_zero_window_dup_ack(Bench& bench) {
     quiet_peer(bench);
     setup_common(bench, 1, 1);
@@ -386,37 +387,40 @@ void test_zero_window_dup_ack(Bench& bench) {
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) return;
 
-    // Three segments beyond a gap of one message, 2 us apart
+    // Four messages in segments of their own, 2 us apart
     u32 gap = connection->tcp->snd_nxt;
     u32 dropped = counter(bench, 0, kRxDropped);
     size_t from = watch.rule.checks.size();
-    for (int k = 0; k < 3; k++) {
-        TcpSegment segment = peer_segment(bench, 0, venue_message(bench, 26, 56));
-        segment.seq = gap + 56 * u32(k + 1);
-        segment.ip_id = u16(0xD100 + k);
-        inject(bench, tcp_to_engine(segment));
+    bench.to_engine.drop_next_data(0, 1);
+    for (int k = 0; k < 4; k++) {
+        bench.peer->send_unsolicited(0, 26);
         bench.run_ns(2000);
     }
-    record_fault(bench, 0, "out-of-order venue segments");
-    bench.run_ns(3000);
+    bool filled = bench.run_until([&] { return connection->tcp->in_flight() == 0; }, 100,
+                                  "the venue's messages to be acknowledged");
+    TB_CHECK(filled, "the venue's four messages were not all acknowledged within 100 us");
     unsigned duplicates = watch.rule.count(from, [&](const SeqRule::Checked& item) {
         return item.flags == kTcpAck && item.ack == gap;
     });
     unsigned at_una = watch.rule.count(from, [&](const SeqRule::Checked& item) {
         return item.flags == kTcpAck && item.ack == gap && item.matched && item.probing;
     });
+    unsigned later = watch.rule.count(from, [&](const SeqRule::Checked& item) {
+        return !(item.flags & kTcpRst) && seq_gt(item.ack, gap);
+    });
+    unsigned later_at_una = watch.rule.count(from, [&](const SeqRule::Checked& item) {
+        return !(item.flags & kTcpRst) && seq_gt(item.ack, gap) && item.matched && item.probing;
+    });
     u32 counted = counter(bench, 0, kRxDropped) - dropped;
-    Report::get().note("three out-of-order segments: %u duplicate ACKs, %u of them at una %u, RX_DROPPED +%u",
-                       duplicates, at_una, watch.rule.now().una, counted);
+    Report::get().note("first of four messages lost: %u duplicate ACKs, %u of them at una %u, RX_DROPPED +%u, %u "
+                       "ACKs after the gap, %u of them at una", duplicates, at_una, watch.rule.now().una, counted,
+                       later, later_at_una);
     TB_CHECK(duplicates == 3 && counted == 3, "three out-of-order segments drew %u duplicate ACKs and RX_DROPPED +%u, "
              "expected 3 and 3", duplicates, counted);
     TB_CHECK(at_una == duplicates, "%u of %u duplicate ACKs carried the venue's RCV.NXT %u", at_una, duplicates,
              probe_seq);
-
-    // The gap's own message, in order
-    SeqRule::Checked ack;
-    bool acked = acknowledge_message(bench, watch, "in-order message after the gap", ack);
-    TB_CHECK(acked && ack.probing && ack.matched, "the ACK of the in-order message was not at una while probing");
+    TB_CHECK(later > 0 && later_at_una == later, "%u of %u ACKs after the gap was filled carried the venue's RCV.NXT",
+             later_at_una, later);
 
     reopen(bench, watch, probe_seq);
     settle(bench, 400, 3);

@@ -325,8 +325,10 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   at a MAC reset), and the miss stays until the MAC's transmit FIFO holds
   fewer beats ahead of an abort.
 - `delack-under-load` fails: with 64 sessions sending short frames in turn,
-  6 of 148 delayed ACKs go later than DELACK + 1 us, the worst 3.47 us after
-  the venue's data with DELACK 2 us (seed 1). A session with a due ACK ranks
+  6 of 148 delayed ACKs go later than DELACK + 1 us, the worst 6.85 us after
+  the venue's data with DELACK 2 us (seed 1). The test took the end of each
+  venue message before the peer had sent it until this was corrected, so the
+  3.47 us given before measured earlier data. A session with a due ACK ranks
   its own new data above other sessions' data, and the ACK goes alone when
   no data of the session can be granted, but the frame carrying it still
   waits for the frame on the line, the one already granted to bk_tx and the
@@ -358,6 +360,16 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   and 14 are still in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
   apart every session closes. In both rounds the CMD writes answered behind
   the held stream (8 and 17) follow the interface.
+- The seven tests of `TOP_TESTS_WINDOW` fail (seed 1). Duplicate ACKs, pure
+  ACKs and the RSTs of the RTO limit, the keepalive test and a forbidden venue
+  length carry snd_nxt, one beyond the venue's RCV.NXT, while the probe byte
+  is outstanding in a window of 0, so the venue keeps its side open.
+- While the venue's window stays 0, the RTO expiries after a zero-window probe
+  send the probe byte no more. The expiries are counted, and after the first
+  copy the retry limit resets the session (one copy at RETRIES bits 15:8 = 3
+  in `zero-window-rto-limit`, none within 200 us in
+  `zero-window-probe-resent`). A venue that takes only a resent probe byte
+  therefore never opens the stream (`zero-window-probe-taken`).
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
@@ -373,9 +385,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   the bounded proof covers it to 48 steps (`make formal`).
 - `delack-load-sweep` fails and is listed in `KNOWN_PROBE`. It finds delayed
   ACKs later than its bound under every load, behind data frames of other
-  sessions that started after the deadline. `staging-rsp-sweep` passes
-  (seed 1 on `7d48ced`, seeds 2 and 3 on `f6a8267`), and so does
-  `rst-mac-reset-sweep` on the RTL of `7d48ced` (seeds 1 to 3).
+  sessions that started after the deadline. `delack-range` fails the same way
+  at DELACK 0 with all 64 sessions sending: 252 of 495 venue data segments are
+  acknowledged past the bound, the worst 22.4 us after the segment's last byte
+  (seed 1). Its half at DELACK 16,777,215 ns was not run to the end on this
+  design. `staging-rsp-sweep` passes (seed 1 on `7d48ced`, seeds 2 and 3 on
+  `f6a8267`), and so does `rst-mac-reset-sweep` on the RTL of `7d48ced` (seeds
+  1 to 3).
 - At the stated clocks MAC_TX_UNDERRUN and the TX_UNDERRUN interrupt cause
   stay 0, and a receive FIFO overflow happens only at a MAC reset. A bound
   checker asserts both in every top-level test, and `mac-overflow-underrun`
