@@ -35,7 +35,11 @@ still in the receive path, which closes at the SYN timeout
 0, whose number the RST's grant carries, is held in CLEARING behind a held
 response stream (``stranger-rst-clearing``). A review of the plan changes that followed on
 the scheduler, MAC, ingress and batch branches added R-51 to R-54 and R-56 to
-R-58, and those on the connection branch added no row. Each row gives the failing
+R-58, and those on the connection branch added no row. A review of the plan
+changes of three scheduler branches (the sequence number of segments without
+data in a window of 0, the late delayed ACK, and the grant without a path from
+an input to an output) added R-59 to R-62, R-61 for a change that came out
+sound. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -945,3 +949,98 @@ list in the README names it.
        path through the MSS select and the join to ``bat_closed_q`` meets.
      - ``make synth-units``; top-level tests ``early-emit-mss``,
        ``early-emit-count`` and ``early-emit-flush`` for the cycle count
+   * - R-59
+     - The plan of the zero-window branch numbers pure ACKs and the RST of
+       every reset cause at una while the peer's window is 0, snd_max is
+       una + 1 and no FIN has been sent, and says that the byte beyond una is
+       then one the peer has dropped. The engine's view of the window is
+       only as recent as the venue's last segment that arrived. In
+       ``zero-window-probe-taken-abort`` the engine sees the window of 0 with every
+       byte acknowledged, then every segment of the venue is lost and its
+       window opens. The probe goes one RTO later, the venue takes its byte
+       (RCV.NXT una + 1) and its ACK is lost. A CMD abort then sends the RST
+       at una, below the venue's window, which RFC 5961 section 3 drops, so
+       the venue's side stays open until it sends again. The RST at snd_nxt
+       of the interface resets it. Pure ACKs in that state are dropped too.
+     - low
+     - Open. No sequence number suits both a venue that dropped the probe
+       byte and one that took it. The plan and the interface should give
+       this case as the price of the rule, or the RST of a reset should go
+       at una and again at una + 1 while the rule holds, so that an RFC 5961
+       venue takes one and drops the other.
+     - top-level test ``zero-window-probe-taken-abort``, which passes on the RTL of
+       the release (RST at una + 1, the venue reset) and fails on that of the
+       zero-window branch (RST at una, one below the venue's RCV.NXT, the
+       venue's connection still open). ``zero-window-ack-seq`` passes on the
+       latter
+   * - R-60
+     - Found while the case of two probes was worked through the plan of the
+       zero-window branch, and a fault of the design as released. The
+       interface has later zero-window probes follow the backed-off RTO,
+       each sending the probe byte again. After the first probe the design
+       sends none: its commit puts the timer in RTO mode, each expiry rewinds
+       rd to una, the go-back segment needs a positive usable window, and
+       ``rtx_sch_probe`` is set only by the persist action of an idle timer.
+       In ``zero-window-persist`` (window kept at 0 for 600 us, MIN_RTO 20 us,
+       MAX_RTO 80 us) one probe went and then none for 569.8 us. When the
+       window update that follows the first probe is lost, the session
+       therefore never learns that the window opened and sends nothing until
+       the venue sends on its own.
+     - serious
+     - Open. After an expiry with bytes beyond una and a usable window of 0,
+       the go-back segment should go as one byte at una, as the probe does.
+     - top-level test ``zero-window-persist`` (known to fail), which fails
+       the same way on the RTL of the release and on that of the zero-window
+       branch
+   * - R-61
+     - The plan of the scheduler branch offers the decision whatever bk_tx's
+       ready, withdraws it by registered terms only, holds a session from an
+       abort or a drop pulse until its frames are done, and raises the RST's
+       ready from a flop. Five cases were worked through it and its RTL and
+       came out as the interface requires. An abort in the cycle of a grant:
+       the request in R holds every grant but a retransmission's from R+1,
+       the pulse comes at R+1 at the earliest, and an ended frame's done
+       reaches the port at the pulse plus one at the earliest, from when the
+       hold applies. Aborted dones that no pulse causes (a speculative
+       reject, a failed early latch) belong to staging and early frames,
+       which keep their session out of the pick until the done. A drop pulse
+       that finds the go-back frame already out of the header slot misses the
+       next grant, which loads a cycle later. With ready low for many cycles
+       no staging or early offer is shown, because both need bk_tx idle and no
+       decision in the cycle before. The RST's ready (grant plus one) and its
+       earliest done (grant plus three) never meet in bk_rxp. The change
+       alone leaves ``scale-users`` as it was (8,332, 3,230 and 302 users in
+       passes 1 to 3, none left, 1,940 frames on both RTLs), so it was not
+       the cause of that test's failure when the scheduler change was backed
+       out.
+     - none
+     - No fault found.
+     - top-level tests ``scale-users``, ``early-emit-retx``,
+       ``goback-above-una``, ``rst-two-held``, ``rst-before-retx``,
+       ``rst-mac-reset-retx``, ``spec-abort-retx``, ``stranger-rst-clearing``
+       and ``preempt-own-staging``, which pass on the RTL of the scheduler
+       branch, and ``measure-latency``, which gives 42.32 and 26.41 ns there
+       as on the RTL of the release
+   * - R-62
+     - The plan of the delayed-ACK branch offers a due ACK as a pure ACK once
+       another session's frame is granted after it, or while more than one
+       session has a due ACK and data. The pure-ACK class ranks above data,
+       so the pure ACK goes first and the session's own data frame, which
+       carries the same ack, follows it on the line. On ``scale-users``
+       the engine sent 640 pure ACKs instead of 295, 165 of them within 2 us
+       (median 28 ns) ahead of their session's data with the same ack
+       against none before, and 81 users were still turned away after four
+       passes, the failure for which the merged scheduler change was backed
+       out (the change of R-61 alone passes). In ``measure-line`` 128 frames
+       went in the 40 us window instead of 80, 98.17 instead of 98.43
+       percent. ``delack-under-load`` passes with the change.
+     - serious
+     - Open. A late or crowded due ACK should ride on its session's data
+       whenever that data is the next grant that can carry it, for example by
+       ranking the data of a session with such an ACK with the pure ACKs in
+       one round robin, and go alone only when it cannot.
+     - top-level test ``delack-rides-data``, which passes on the RTL of the
+       release (18 pure ACKs, none followed by its data) and fails on that
+       of the delayed-ACK branch (102 pure ACKs, 29 followed 28 ns later by
+       their session's data with the same ack), and ``scale-users``, which
+       fails on the latter

@@ -812,61 +812,79 @@ and is neither counted nor answered is taken as dropped with the reset.
 Pure ACKs at a MAC reset are not checked, because the specification gives no
 rule for them.
 
-The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
-cases of the design review, rows R-45 to R-55.
+Design review cases
+-------------------
 
-======================= ========================================================
-Test                    Stimulus and checks
-======================= ========================================================
-open-ignored-counters   A CMD open written to ESTABLISHED session 0 after
-                        traffic, three times. TX_SEGMENTS, TX_BYTES, ADMITTED
-                        and RX_SEGMENTS keep their values, and no event goes.
-rto-floor-above-ceiling MIN_RTO 40 us with MAX_RTO written to 20 us on a fresh
-                        connection, before a loss and while its timer runs.
-                        Both resends come within 1.5 us of 40 us after the
-                        copy before.
-syn-timeout-reopen      No SYN retry, SYN_RTO 3 us, the SYN-ACK 2.8 to 3.09 us
-                        after the SYN, one fresh session per 10 ns, and one
-                        session with its SYN lost. Each opened session takes a
-                        venue message with no RST, and each closed one opens
-                        again and does the same.
-cmd-responses-held      ``m_rsp_tready`` held low, a CMD write to each of 40
-                        sessions and then a write of ARP_TIMEOUT: opens refused
-                        for want of a partition (back to back), opens that
-                        succeed and aborts (3 us apart). While the stream is
-                        held for 20 us, exactly 24, 14 and 14 CMD writes are
-                        answered, the next one alone is accepted, the
-                        ARP_TIMEOUT write waits and a read is answered. After
-                        the release every write is answered in write order,
-                        ARP_TIMEOUT reads the value written and every session
-                        reaches the outcome of its command.
-cmd-close-held          As cmd-responses-held with closes, 8 us apart (exactly
-                        8 answered) and back to back (8 to 24). Every session
-                        must reach CLOSED after the release.
-rejects-held-count      ``m_rsp_tready`` held low, 200 one-beat orders of a
-                        disabled user. The port takes at most 141 and then no
-                        more, and all 200 rejects go after the release.
-syn-timeout-after-reset A venue message held by the response stream, the
-                        peer's RST and 2 to 11 pure ACKs behind it. The session
-                        opens again with its SYN lost and closes with cause 3
-                        within 30 us.
-stranger-rst-clearing   Session 0 held in CLEARING by its orders behind rejects
-                        that the held response stream keeps. A SYN of no
-                        session draws its RST within 5 us. A pure ACK of the
-                        venue at rcv_nxt gets no answer and is counted in
-                        RX_DROPPED, and the abort's RST is the only frame of
-                        the session after it.
-zero-window-ack-seq     The venue's window closes with reading paused and the
-                        zero-window probe byte outstanding. The pure ACKs of
-                        three venue messages carry the venue's RCV.NXT, and the
-                        RST of an abort carries it and resets the venue.
-zero-window-dupack-rst  The same closed window and probe byte, the first of
-                        four venue messages lost, then a venue message of a
-                        forbidden length once the gap is filled. The three
-                        duplicate ACKs carry the venue's RCV.NXT, and the RST
-                        of the bad length (cause 6) carries it and resets the
-                        venue.
-======================= ========================================================
+The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
+cases of the design review, rows R-45 to R-55 and R-59 to R-62.
+
+============================= ========================================================
+Test                          Stimulus and checks
+============================= ========================================================
+open-ignored-counters         A CMD open written to ESTABLISHED session 0 after
+                              traffic, three times. TX_SEGMENTS, TX_BYTES, ADMITTED
+                              and RX_SEGMENTS keep their values, and no event goes.
+rto-floor-above-ceiling       MIN_RTO 40 us with MAX_RTO written to 20 us on a fresh
+                              connection, before a loss and while its timer runs.
+                              Both resends come within 1.5 us of 40 us after the
+                              copy before.
+syn-timeout-reopen            No SYN retry, SYN_RTO 3 us, the SYN-ACK 2.8 to 3.09 us
+                              after the SYN, one fresh session per 10 ns, and one
+                              session with its SYN lost. Each opened session takes a
+                              venue message with no RST, and each closed one opens
+                              again and does the same.
+cmd-responses-held            ``m_rsp_tready`` held low, a CMD write to each of 40
+                              sessions and then a write of ARP_TIMEOUT: opens refused
+                              for want of a partition (back to back), opens that
+                              succeed and aborts (3 us apart). While the stream is
+                              held for 20 us, exactly 24, 14 and 14 CMD writes are
+                              answered, the next one alone is accepted, the
+                              ARP_TIMEOUT write waits and a read is answered. After
+                              the release every write is answered in write order,
+                              ARP_TIMEOUT reads the value written and every session
+                              reaches the outcome of its command.
+cmd-close-held                As cmd-responses-held with closes, 8 us apart (exactly
+                              8 answered) and back to back (8 to 24). Every session
+                              must reach CLOSED after the release.
+rejects-held-count            ``m_rsp_tready`` held low, 200 one-beat orders of a
+                              disabled user. The port takes at most 141 and then no
+                              more, and all 200 rejects go after the release.
+syn-timeout-after-reset       A venue message held by the response stream, the
+                              peer's RST and 2 to 11 pure ACKs behind it. The session
+                              opens again with its SYN lost and closes with cause 3
+                              within 30 us.
+stranger-rst-clearing         Session 0 held in CLEARING by its orders behind rejects
+                              that the held response stream keeps. A SYN of no
+                              session draws its RST within 5 us. A pure ACK of the
+                              venue at rcv_nxt gets no answer and is counted in
+                              RX_DROPPED, and the abort's RST is the only frame of
+                              the session after it.
+zero-window-ack-seq           The venue's window closes with reading paused and the
+                              zero-window probe byte outstanding. The pure ACKs of
+                              three venue messages carry the venue's RCV.NXT, and the
+                              RST of an abort carries it and resets the venue.
+zero-window-dupack-rst        The same closed window and probe byte, the first of
+                              four venue messages lost, then a venue message of a
+                              forbidden length once the gap is filled. The three
+                              duplicate ACKs carry the venue's RCV.NXT, and the RST
+                              of the bad length (cause 6) carries it and resets the
+                              venue.
+zero-window-probe-taken-abort The venue's window closes and the engine sees it with
+                              every byte acknowledged. Every segment of the venue is
+                              then lost and its window opens, so it takes the
+                              engine's probe byte while the engine still sees a
+                              window of 0. The RST of an abort carries the venue's
+                              RCV.NXT and resets it.
+zero-window-persist           The venue keeps its window at 0 for 600 us and answers
+                              every probe, with MIN_RTO 20 us and MAX_RTO 80 us. No
+                              160 us pass without a probe, the session stays
+                              ESTABLISHED, and the stream completes once the window
+                              opens.
+delack-rides-data             Sixteen sessions take 64-byte orders faster than the
+                              line sends them, and the venue answers every order. No
+                              pure ACK is followed within 200 ns by its session's
+                              data frame with the same ack.
+============================= ========================================================
 
 The tests of ``dv/tb/tb_tests_window.cpp`` (``TOP_TESTS_WINDOW``) take the
 sequence-number rule of the specification for segments without data to the

@@ -935,6 +935,254 @@ void test_zero_window_dupack_rst(Bench& bench) {
     finish(bench);
 }
 
+
+// The abort RST of a session whose peer took the zero-window probe byte after a window update that never reached
+// the engine. The venue's window closes, and the engine sees the window of 0 with every byte acknowledged. The
+// window then opens while every segment of the venue toward the engine is lost, so the engine still sees a window
+// of 0 when its probe goes one RTO later. The probe falls into the open window and the venue takes it, so its
+// RCV.NXT is una + 1 while the engine sees only the probe byte beyond una. A RST at una then lies below the
+// venue's window, and RFC 5961 section 3 has the venue drop it, while the RST at snd_nxt of the interface
+// resets it.
+void test_zero_window_probe_taken_abort(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    const u16 port = bench.session_port(0);
+    bench.peer->receive_buffer_of_session[0] = 1024;
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 20000;
+    settings.max_rto = 80000;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200, 3);
+    EngineLog log;
+    log.attach(bench);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) return;
+    bench.peer->pause(0, true);
+    record_fault(bench, 0, "zero window");
+    FaultRecord toward_peer;
+    toward_peer.direction = 0;
+    toward_peer.session = 0;
+    toward_peer.time_ps = bench.now_ps;
+    toward_peer.kind = "zero window";
+    bench.extra_faults.push_back(toward_peer);
+    bench.queue_may_fill[0] = true;
+    size_t first = bench.orders.size(), from = log.frames.size();
+    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
+
+    // Let the engine see the closed window with every byte acknowledged, before any probe
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    bool shut = bench.run_until(
+        [&] {
+            if (connection->tcp->advertised_window() != 0) return false;
+            for (const auto& entry : arrivals.frames)
+                if (entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port &&
+                    entry.parsed.tcp.window == 0 && entry.parsed.tcp.ack == connection->tcp->rcv_nxt)
+                    return true;
+            return false;
+        },
+        100, "the closed window at the engine");
+    if (!shut) return;
+    bench.run_ns(1000);
+    u32 una = connection->tcp->rcv_nxt;
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_of(log.frames[i], port) && log.frames[i].parsed.tcp.payload.size() == 1) {
+            Report::get().fail("a probe went before the window update could be lost, so the case was not reached");
+            return;
+        }
+
+    // Lose every segment of the venue, then open its window
+    bench.to_engine.drop_matching(0, [](const TcpSegment&) { return true; }, 100000);
+    record_fault(bench, 0, "segments of the venue lost");
+    bench.peer->pause(0, false);
+    bool taken = bench.run_until([&] { return connection->tcp->rcv_nxt == una + 1; }, 200,
+                                 "the venue taking the probe byte");
+    Report::get().note("venue window opened with its segments lost at RCV.NXT %u: the venue %s the probe byte, "
+                       "RCV.NXT %u, window %u", una, taken ? "took" : "did not take", connection->tcp->rcv_nxt,
+                       connection->tcp->advertised_window());
+    TB_CHECK(taken, "the venue did not take a probe byte within 200 us of its window opening");
+    if (!taken) {
+        bench.to_engine.clear_matches();
+        return;
+    }
+
+    // Abort: the RST must reset the peer
+    size_t rst_from = log.frames.size(), since = bench.events.size();
+    u32 expected = connection->tcp->rcv_nxt;
+    bench.command(0, 3);
+    bool closed = wait_event(bench, 0, kStateClosed, since, 100);
+    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    bench.run_ns(2000);
+    const EngineFrame* rst = nullptr;
+    for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
+        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) rst = &log.frames[i];
+    bool peer_reset = connection->tcp->state == TcpEndpoint::kClosed;
+    Report::get().note("abort: %s, RST seq %u, the peer's RCV.NXT %u, the peer's connection %s", closed ? "CLOSED" :
+                       "not closed", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    TB_CHECK(closed && rst && rst->parsed.tcp.seq == expected && peer_reset,
+             "the abort RST carried seq %u while the peer, which had taken the probe byte, had RCV.NXT %u, and the "
+             "peer's connection is %s", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    bench.to_engine.clear_matches();
+    bench.on_engine_receive = nullptr;
+    if (!peer_reset) {
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+    }
+    settle(bench, 200, 3);
+    finish(bench);
+}
+
+
+// A venue that keeps its window closed for a long time is probed again and again, and the session stays open
+// however long the window stays 0 (RFC 9293 section 3.8.6.1). The window stays closed for 600 us with MIN_RTO
+// 20 us and MAX_RTO 80 us, so every interval of 2 x MAX_RTO must hold a probe, and every probe is answered by the
+// venue with a window of 0.
+void test_zero_window_persist(Bench& bench) {
+    const u64 closed_ps = 600000000, interval_ps = 160000000;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    const u16 port = bench.session_port(0);
+    bench.peer->receive_buffer_of_session[0] = 1024;
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 20000;
+    settings.max_rto = 80000;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200, 3);
+    EngineLog log;
+    log.attach(bench);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) return;
+    bench.peer->pause(0, true);
+    record_fault(bench, 0, "zero window");
+    FaultRecord toward_peer;
+    toward_peer.direction = 0;
+    toward_peer.session = 0;
+    toward_peer.time_ps = bench.now_ps;
+    toward_peer.kind = "zero window";
+    bench.extra_faults.push_back(toward_peer);
+    bench.queue_may_fill[0] = true;
+    size_t since = bench.events.size(), from = log.frames.size();
+    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
+
+    // Wait for the window to close, then keep it closed
+    bool shut = bench.run_until([&] { return connection->tcp->advertised_window() == 0; }, 100, "the closed window");
+    if (!shut) return;
+    u64 shut_ps = bench.now_ps;
+    bench.run_ns(closed_ps / 1000);
+    std::vector<u64> probes;
+    for (size_t i = from; i < log.frames.size(); i++)
+        if (is_tcp_of(log.frames[i], port) && log.frames[i].parsed.tcp.payload.size() == 1 &&
+            log.frames[i].start_ps >= shut_ps)
+            probes.push_back(log.frames[i].start_ps);
+    u64 longest = 0, last = shut_ps;
+    for (u64 at : probes) {
+        longest = std::max(longest, at - last);
+        last = at;
+    }
+    longest = std::max(longest, bench.now_ps - last);
+    const EventRecord* event = last_event(bench, 0, since);
+    int state = bench.session_state(0);
+    Report::get().note("window closed for %.0f us: %zu probes, longest time without one %.1f us, session state %d%s",
+                       closed_ps / 1e6, probes.size(), longest / 1e6, state,
+                       event ? " (an event was reported)" : "");
+    TB_CHECK(longest <= interval_ps, "the window stayed closed for %.0f us and the engine went %.1f us without a "
+             "zero-window probe (%zu probes), more than 2 x MAX_RTO", closed_ps / 1e6, longest / 1e6, probes.size());
+    TB_CHECK(state == kStateEstablished, "the session left ESTABLISHED (state %d) while the venue's window was closed",
+             state);
+
+    // Open the window: the stream completes
+    bench.peer->pause(0, false);
+    if (state != kStateEstablished) {
+        for (size_t i = 0; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        if (connection->tcp->state != TcpEndpoint::kClosed) {
+            connection->tcp->state = TcpEndpoint::kClosed;
+            connection->aborted = true;
+        }
+    }
+    settle(bench, 400, 5);
+    finish(bench);
+}
+
+
+// A due ACK of a session whose data goes next rides on that data. Sixteen sessions take short orders faster
+// than the line sends them, and the venue answers every order, so many sessions have an ACK due and data waiting
+// at once. A pure ACK that the session's own data frame follows on the line with the same ack field, its start
+// less than 200 ns after the pure ACK's start, only takes line time from the orders.
+void test_delack_rides_data(Bench& bench) {
+    const int sessions = 16;
+    const u64 pair_ps = 200000;
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.fill_probability = 0;
+    bench.peer->config.reject_probability = 0;
+    setup_common(bench, sessions, 1);
+    for (int s = 0; s < sessions; s++) {
+        SessionSettings settings;
+        settings.mss = 1460;
+        settings.cutoff = 1000;
+        settings.delack = 2000;
+        settings.partition_base = u32(4 * s);
+        settings.partition_size = 4;
+        if (!bench.open_session(s, settings)) return;
+        bench.queue_may_fill[s] = true;
+    }
+    settle(bench, 400, 5);
+    EngineLog log;
+    log.attach(bench);
+    bench.ingress_gap = 0;
+    u64 end_ps = bench.now_ps + 60000000, next_order_ps = bench.now_ps;
+    unsigned pushed = 0;
+    while (bench.now_ps < end_ps) {
+        if (bench.now_ps >= next_order_ps) {
+            int s = int(bench.random.below(sessions));
+            bench.push_order(u16(1 + s), 0, 64);
+            pushed++;
+            next_order_ps = bench.now_ps + 10000 + bench.random.below(20000);
+        }
+        bench.step();
+    }
+    settle(bench, 1000, 5);
+
+    // Pair each pure ACK with the next frame of its session
+    unsigned pure = 0, data = 0, doubled = 0;
+    for (size_t i = 0; i < log.frames.size(); i++) {
+        const EngineFrame& frame = log.frames[i];
+        if (!frame.good || frame.parsed.kind != ParsedFrame::kTcp) continue;
+        const auto& tcp = frame.parsed.tcp;
+        if (!tcp.payload.empty()) {
+            data++;
+            continue;
+        }
+        if (tcp.flags != kTcpAck) continue;
+        pure++;
+        for (size_t j = i + 1; j < log.frames.size(); j++) {
+            const EngineFrame& next = log.frames[j];
+            if (!next.good || next.parsed.kind != ParsedFrame::kTcp || next.parsed.tcp.source_port != tcp.source_port)
+                continue;
+            if (!next.parsed.tcp.payload.empty() && next.parsed.tcp.ack == tcp.ack &&
+                next.start_ps - frame.start_ps < pair_ps) {
+                if (doubled < 5)
+                    Report::get().note("port %u: pure ACK with ack %u at %.3f us, then the session's data with the same "
+                                       "ack at %.3f us", tcp.source_port, tcp.ack, frame.start_ps / 1e6,
+                                       next.start_ps / 1e6);
+                doubled++;
+            }
+            break;
+        }
+    }
+    Report::get().note("%u orders on %d sessions: %u data frames, %u pure ACKs, %u of them followed by their "
+                       "session's data with the same ack within %.0f ns", pushed, sessions, data, pure, doubled,
+                       pair_ps / 1000.0);
+    TB_CHECK(data > 0 && pure > 0, "the load gave %u data frames and %u pure ACKs, so the case was not reached", data,
+             pure);
+    TB_CHECK(doubled == 0, "%u pure ACKs were followed within %.0f ns by their session's data frame with the same ack, "
+             "which would have carried it", doubled, pair_ps / 1000.0);
+    finish(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_tests() {
@@ -949,6 +1197,9 @@ const std::vector<TestEntry>& review_tests() {
         {"stranger-rst-clearing", test_stranger_rst_clearing},
         {"zero-window-ack-seq", test_zero_window_ack_seq},
         {"zero-window-dupack-rst", test_zero_window_dupack_rst},
+        {"zero-window-probe-taken-abort", test_zero_window_probe_taken_abort},
+        {"zero-window-persist", test_zero_window_persist},
+        {"delack-rides-data", test_delack_rides_data},
     };
     return tests;
 }

@@ -254,9 +254,12 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   `sch_bat_erl_grant`; also `tx_sch_ready`, bk_tx's done, the session inits
   and clears and `rxp_sch_rst_wait`), so the target's unit check fails on
   it. A scheduler without them was built, with its decision offered
-  whatever bk_tx's ready and withdrawn only on registered terms, but
-  `scale-users` failed with it (81 of 16,384 users still turned away after
-  four passes), so it was backed out. bk_tx and bk_ing have no such path
+  whatever bk_tx's ready and withdrawn only on registered terms, and it
+  was backed out together with the late-ACK change merged with it, because
+  `scale-users` failed (81 of 16,384 users still turned away after four
+  passes). The late-ACK change alone fails it the same way, and the
+  registered grant alone passes it with the counts of the release (review
+  rows R-61 and R-62). bk_tx and bk_ing have no such path
   any more. The others miss from their inputs: bk_rtx (-283.3 ps), bk_ing
   (-199.8 ps, `con_gen` through the generation check), bk_bat (-170.8 ps,
   from `time_clock_ns`) and bk_tx (-81.2 ps, `rtx_tx_sum` to its TCP
@@ -335,8 +338,9 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   session's turn in the data round robin. A second attempt offered a due ACK
   as a pure ACK once another session's frame had been granted after it fell
   due, which left 1 of 148 late on seed 2 and none on seeds 1 and 3, but it
-  was built on the scheduler change that `scale-users` failed with and was
-  backed out with it. `delack-load-sweep` shows the same cause (below).
+  sends the pure ACK right ahead of the session's own data that carries the
+  same ack, and `scale-users` fails with it (review row R-62), so it is not
+  in the release. `delack-load-sweep` shows the same cause (below).
 - A keepalive probe that a MAC reset flushes from the MAC before the line
   takes it is not sent again and counts as unanswered, so with one allowed
   probe (KEEPALIVE bits 31:28 = 1) a session can be reset without a probe
@@ -370,6 +374,13 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   in `zero-window-rto-limit`, none within 200 us in
   `zero-window-probe-resent`). A venue that takes only a resent probe byte
   therefore never opens the stream (`zero-window-probe-taken`).
+- `zero-window-persist` fails. After the first zero-window probe the engine
+  sends no other one however long the venue's window stays 0: in 600 us with
+  MIN_RTO 20 us and MAX_RTO 80 us it sent one probe. Each RTO expiry rewinds
+  rd to una, but the go-back segment needs a positive usable window, and the
+  probe flag is set only from an idle timer. A lost window update therefore
+  stalls the session until the venue sends on its own, while the interface
+  has later probes follow the backed-off RTO (review row R-60).
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
