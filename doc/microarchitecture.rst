@@ -1137,8 +1137,9 @@ loss was resent without end, because every resend also ended the frames
 granted since the one before. From the
 cycle after a request arrives until no request is pending, bk_sch grants
 retransmissions only. A rewind stays pending until its first go-back segment
-is granted, as long as the window lets that segment go, so that no staging or
-new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
+is granted, also when the peer's window is 0 and that segment is one byte, so
+that no staging or new-data frame is granted in the cycles between the rewind
+and the go-back. Every other frame, a control frame of bk_con or a pure
 ACK included, waits, and one that was decided in the arrival cycle is
 withdrawn at its grant. The pulse therefore ends exactly the frames that were
 granted before it, and a new-data frame in bk_tx's next slot cannot go whole
@@ -1266,6 +1267,24 @@ RFC 9293 section 3.8.6.2.1 suggests, because the engine's RTO runs from 10 us
 and a venue session must not stall for many RTOs. It is still longer than an
 RTO below 28.5 us, so a session with MIN_RTO and MAX_RTO of 10 us can wait up
 to about three RTOs for the override.
+
+When the peer's window is 0 at a rewind, the first go-back segment is cut to
+one byte at una, which sends the zero-window probe again. Once the probe has
+committed, its byte is covered by the RTO timer, and the timer's persist step,
+the only source of ``rtx_sch_probe``, does not run while the byte is
+outstanding. Every later expiry rewinds instead, and without this segment no
+further probe would go. The window pipeline's zero-window flag
+(``sch_win_probe_ok_s4``) stands in for a positive usable window in the
+go-back candidate and in the pending rewind, and the pipeline gives a length
+of one byte where the usable window is 0. The flag counts only for the first
+go-back segment after a rewind (``sch_rto_one`` set, ``sch_rto_sent`` clear),
+so a window of 0 after a partial ACK sends nothing until the next expiry. The
+segment is a go-back frame like any other. It preempts and aborts other frames,
+its commit counts in RETRANSMITS, restarts the timer and takes no RTT sample,
+and the expiry before it counts in RTO_EXPIRIES and toward the retry limit. It
+carries the byte at una, so snd_max does not move, and while that byte is the
+only one beyond una the zero-window rule for segments without data keeps
+holding.
 
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
