@@ -1273,18 +1273,22 @@ one byte at una, which sends the zero-window probe again. Once the probe has
 committed, its byte is covered by the RTO timer, and the timer's persist step,
 the only source of ``rtx_sch_probe``, does not run while the byte is
 outstanding. Every later expiry rewinds instead, and without this segment no
-further probe would go. The window pipeline's zero-window flag
-(``sch_win_probe_ok_s4``) stands in for a positive usable window in the
-go-back candidate and in the pending rewind, and the pipeline gives a length
-of one byte where the usable window is 0. The flag counts only for the first
-go-back segment after a rewind (``sch_rto_one`` set, ``sch_rto_sent`` clear),
-so a window of 0 after a partial ACK sends nothing until the next expiry. The
-segment is a go-back frame like any other. It preempts and aborts other frames,
-its commit counts in RETRANSMITS, restarts the timer and takes no RTT sample,
-and the expiry before it counts in RTO_EXPIRIES and toward the retry limit. It
-carries the byte at una, so snd_max does not move, and while that byte is the
-only one beyond una the zero-window rule for segments without data keeps
-holding.
+further probe would go. The window pipeline of the session takes
+``sch_rto_one`` and, while it is set, raises its go-back flag
+(``sch_win_goback_ok_s4``) for a window of 0 as well, with a length of one
+byte where the usable window is 0. The pick and the pending rewind read that
+flag as before, and the grant of the first go-back segment sets
+``sch_rto_sent``, which ends both. Only the first go-back segment after a
+rewind can therefore go into a window of 0, and a window of 0 after a partial
+ACK sends nothing until the next expiry. The flag lags ``sch_rto_one`` by a
+cycle. Every change of ``sch_rto_one`` (rewind, move of una, init and clear)
+touches the session, and the stale mask that follows covers the lag. The
+segment is a go-back frame like any other. It preempts and aborts other
+frames, its commit counts in RETRANSMITS, restarts the timer and takes no RTT
+sample, and the expiry before it counts in RTO_EXPIRIES and toward the retry
+limit. It carries the byte at una, so snd_max does not move, and while that
+byte is the only one beyond una the zero-window rule for segments without data
+keeps holding.
 
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
