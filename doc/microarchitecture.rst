@@ -1276,19 +1276,27 @@ outstanding. Every later expiry rewinds instead, and without this segment no
 further probe would go. The window pipeline of the session takes
 ``sch_rto_one`` and, while it is set, raises its go-back flag
 (``sch_win_goback_ok_s4``) for a window of 0 as well, with a length of one
-byte where the usable window is 0. The pick and the pending rewind read that
-flag as before, and the grant of the first go-back segment sets
-``sch_rto_sent``, which ends both. Only the first go-back segment after a
-rewind can therefore go into a window of 0, and a window of 0 after a partial
-ACK sends nothing until the next expiry. The flag lags ``sch_rto_one`` by a
-cycle. Every change of ``sch_rto_one`` (rewind, move of una, init and clear)
-touches the session, and the stale mask that follows covers the lag. The
-segment is a go-back frame like any other. It preempts and aborts other
-frames, its commit counts in RETRANSMITS, restarts the timer and takes no RTT
-sample, and the expiry before it counts in RTO_EXPIRIES and toward the retry
-limit. It carries the byte at una, so snd_max does not move, and while that
-byte is the only one beyond una the zero-window rule for segments without data
-keeps holding.
+byte where the usable window is 0. The pick marks such a decision from the
+session's zero-window flag (``sch_win_probe_ok_s4``). Its grant leaves rd at
+una and clears ``sch_rto_one``, so the session is left as the first probe left
+it: the byte at una goes first once the window opens, and nothing more goes
+into a window of 0 until the next expiry. A go-back segment after a partial
+ACK still needs a positive usable window. The flag lags ``sch_rto_one`` by a
+cycle. Every change of ``sch_rto_one`` (rewind, grant, move of una, init and
+clear) touches the session, and the stale mask that follows covers the lag.
+
+The segment is otherwise a go-back frame. It preempts and aborts other frames,
+its commit counts in RETRANSMITS, restarts the timer and takes no RTT sample,
+and the expiry before it counts in RTO_EXPIRIES and toward the retry limit. It
+carries the byte at una, so snd_max does not move, and while that byte is the
+only one beyond una the zero-window rule for segments without data keeps
+holding. Its done pays off no ACK: bk_sch sends no carried ACK to bk_trx for a
+committed one-byte frame of kind ``BK_FR_RETX`` while the rule holds for its
+session. A delayed ACK that falls due meanwhile therefore still goes as a
+pure ACK at una, which the peer accepts in its window of 0, while it takes the
+ack field of the probe copy, a segment with data beyond that window, only by
+the special allowance of RFC 9293 section 3.10.7.4. The first probe keeps its
+carried ACK as before.
 
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the
