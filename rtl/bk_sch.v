@@ -173,6 +173,7 @@ module bk_sch (
   reg             sch_dec_valid_s5;
   reg             sch_dec_stale_s5;
   reg  [     3:0] sch_dec_class_s5;
+  reg             sch_dec_one_s5;
 
   // Done stage
   wire            sch_done_valid_d1;
@@ -254,6 +255,7 @@ module bk_sch (
           .sch_win_mss          (sch_mss[14*s+:14]),
           .sch_win_sws_tick     (sch_sws_tick_q),
           .sch_win_fin_sent     (sch_fin_sent[s]),
+          .sch_win_rto_one      (sch_rto_one[s]),
           .sch_win_data_ok_s4   (sch_win_data_ok[s]),
           .sch_win_goback_ok_s4 (sch_win_goback_ok[s]),
           .sch_win_len_s4       (sch_win_len[14*s+:14]),
@@ -354,6 +356,7 @@ module bk_sch (
   wire [31:0] sch_pick_seq;
   wire [13:0] sch_pick_len;
   wire sch_pick_touched;
+  wire sch_pick_one;
   wire sch_l2_retx;
 
   // A retransmission ranks above bk_con's control frames, which wait while one is pending
@@ -415,6 +418,7 @@ module bk_sch (
       .sch_pick_seq          (sch_pick_seq),
       .sch_pick_len          (sch_pick_len),
       .sch_pick_touched      (sch_pick_touched),
+      .sch_pick_one          (sch_pick_one),
       .sch_l2_retx           (sch_l2_retx)
   );
 
@@ -632,8 +636,20 @@ module bk_sch (
     end
   end
 
-  // Grants that move a session's state
-  wire sch_grant_advance = sch_grant && ((sch_dec_class_s5 == BK_SCH_CL_GOBACK) ||
+  // Mark a go-back decision of one byte into a window of 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_dec_one_s5 <= 1'b0;
+    end else begin
+      sch_dec_one_s5 <= !sch_stg_ok && !sch_erl_ok && !sch_pick_reply && sch_pick_one;
+    end
+  end
+
+  // Grants that move a session's state. The one-byte go-back into a window of 0 leaves rd at
+  // una, as the probe does, so that the byte goes first once the window opens.
+  wire sch_grant_one = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_GOBACK) && sch_dec_one_s5;
+  wire sch_grant_advance = sch_grant && (
+      ((sch_dec_class_s5 == BK_SCH_CL_GOBACK) && !sch_dec_one_s5) ||
       (sch_dec_class_s5 == BK_SCH_CL_DATA) || (sch_dec_class_s5 == BK_SCH_CL_STAGE));
   wire sch_grant_fin = sch_grant && ((sch_dec_class_s5 == BK_SCH_CL_CTRL) ||
       (sch_dec_class_s5 == BK_SCH_CL_FIN)) && (sch_tx_ctrl == BK_CTRL_FIN);
@@ -669,6 +685,7 @@ module bk_sch (
       .sch_grant_reply       (sch_grant_reply),
       .sch_grant_advance     (sch_grant_advance),
       .sch_grant_fin         (sch_grant_fin),
+      .sch_grant_one         (sch_grant_one),
       .sch_done_valid_d1     (sch_done_valid_d1),
       .sch_done_commit_d1    (sch_done_commit_d1),
       .sch_done_session_d1   (sch_done_session_d1),
@@ -728,6 +745,7 @@ module bk_sch (
       .sch_rd                (sch_rd),
       .sch_max               (sch_max),
       .sch_open              (sch_open),
+      .sch_probe_only        (sch_win_probe_only_s1),
       .tx_sch_rej_valid      (tx_sch_rej_valid),
       .tx_sch_rej_session    (tx_sch_rej_session),
       .sch_done_valid_d1     (sch_done_valid_d1),

@@ -17,6 +17,7 @@ module bk_sch_done (
     input  wire [2047:0] sch_rd,
     input  wire [2047:0] sch_max,
     input  wire [  63:0] sch_open,
+    input  wire [  63:0] sch_probe_only,
     // reject of a speculative staging frame
     input  wire          tx_sch_rej_valid,
     input  wire [   5:0] tx_sch_rej_session,
@@ -141,6 +142,10 @@ module bk_sch_done (
   wire sch_seq_below_rd = seq_before(sch_done_seq_d1, sch_rd[32*sch_done_ses+:32]);
   wire sch_done_live = sch_done_valid_d1 && sch_open[sch_done_ses] && !sch_done_reply;
   wire sch_commit_ev = sch_done_live && sch_done_commit_d1;
+  // A copy of the probe byte sent again into a window of 0 pays off no ACK, so a delayed ACK still
+  // goes alone at una, where the peer takes it without the special allowance for a closed window
+  wire sch_done_probe_again = (sch_done_kind_d1 == BK_FR_RETX) && (sch_done_len_d1 == 14'd1) &&
+      sch_probe_only[sch_done_ses];
   // An aborted keepalive probe sits below rd by design and rolls nothing back
   wire sch_done_kap = (sch_done_kind_d1 == BK_FR_CTRL) && (sch_done_ctrl_d1 == BK_CTRL_KEEPALIVE);
   assign sch_done_kap_abort = sch_done_live && !sch_done_commit_d1 && sch_done_kap;
@@ -230,7 +235,7 @@ module bk_sch_done (
       sch_rtx_commit_seq <= sch_done_seq_d1;
       sch_rtx_commit_len <= sch_done_len_d1;
       sch_rtx_commit_retx <= sch_seq_below_max;
-      sch_trx_ackd_valid <= sch_commit_ev && !sch_done_no_ack;
+      sch_trx_ackd_valid <= sch_commit_ev && !sch_done_no_ack && !sch_done_probe_again;
       sch_trx_ackd_session <= sch_done_ses;
       sch_trx_ackd_ack <= sch_done_ack_d1;
       sch_trx_ackd_stamp <= sch_done_stamp_d1;

@@ -62,6 +62,7 @@ module bk_sch_pick (
     output reg  [  31:0] sch_pick_seq,
     output reg  [  13:0] sch_pick_len,
     output reg           sch_pick_touched,
+    output reg           sch_pick_one,
     output wire          sch_l2_retx
 );
 
@@ -252,6 +253,7 @@ module bk_sch_pick (
   wire [31:0] sch_l2_seq[0:GROUPS-1];
   wire [13:0] sch_l2_len[0:GROUPS-1];
   wire [GROUPS-1:0] sch_l2_touched;
+  wire [GROUPS-1:0] sch_l2_one;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_l2
       localparam [2:0] GROUP = g;
@@ -266,6 +268,7 @@ module bk_sch_pick (
           sch_resend_req[sch_ses]) ? sch_win_resend_len[14*sch_ses+:14] :
           sch_win_len[14*sch_ses+:14]));
       assign sch_l2_touched[g] = sch_touched[sch_ses];
+      assign sch_l2_one[g] = sch_win_probe_ok[sch_ses];
     end
   endgenerate
 
@@ -286,6 +289,7 @@ module bk_sch_pick (
   reg [13:0] sch_l2_pick_len;
   reg sch_l2_pick_resend;
   reg sch_l2_pick_touched;
+  reg sch_l2_pick_one;
   integer i;
   always @(*) begin
     sch_l2_session = 6'd0;
@@ -293,6 +297,7 @@ module bk_sch_pick (
     sch_l2_pick_len = 14'd0;
     sch_l2_pick_resend = 1'b0;
     sch_l2_pick_touched = 1'b0;
+    sch_l2_pick_one = 1'b0;
     for (i = 0; i < GROUPS; i = i + 1) begin
       if (sch_l2_sel[i]) begin
         sch_l2_session = sch_l2_session | {i[2:0], sch_l1_idx_q[i]};
@@ -300,6 +305,7 @@ module bk_sch_pick (
         sch_l2_pick_len = sch_l2_pick_len | sch_l2_len[i];
         sch_l2_pick_resend = sch_l2_pick_resend | sch_l2_resend[i];
         sch_l2_pick_touched = sch_l2_pick_touched | sch_l2_touched[i];
+        sch_l2_pick_one = sch_l2_pick_one | sch_l2_one[i];
       end
     end
   end
@@ -313,6 +319,7 @@ module bk_sch_pick (
     sch_pick_seq = con_sch_ctrl_seq;
     sch_pick_len = 14'd0;
     sch_pick_touched = sch_touched[con_sch_ctrl_session];
+    sch_pick_one = 1'b0;
     if (sch_ctrl_req) begin
       if (sch_ctrl_uses_rd) begin
         sch_pick_seq = sch_ctrl_seq_q;
@@ -324,6 +331,7 @@ module bk_sch_pick (
       sch_pick_seq = sch_l2_pick_seq;
       sch_pick_len = sch_l2_pick_len;
       sch_pick_touched = sch_l2_pick_touched;
+      sch_pick_one = !sch_l2_pick_resend && sch_l2_pick_one;
     end else if (sch_l2_rin) begin
       sch_pick_class = BK_SCH_CL_RESEND;
       sch_pick_session = sch_rin_ses_q;

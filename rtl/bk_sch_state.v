@@ -33,6 +33,7 @@ module bk_sch_state (
     input  wire          sch_grant_reply,
     input  wire          sch_grant_advance,
     input  wire          sch_grant_fin,
+    input  wire          sch_grant_one,
     // registered done
     input  wire          sch_done_valid_d1,
     input  wire          sch_done_commit_d1,
@@ -373,6 +374,9 @@ module bk_sch_state (
             end else if (sch_una_moved_q[t]) begin
               sch_rto_one_q[t]  <= 1'b0;
               sch_rto_sent_q[t] <= 1'b0;
+            end else if (sch_me_grant && sch_grant_one) begin
+              // The probe byte sent again leaves the session as the first probe did
+              sch_rto_one_q[t] <= 1'b0;
             end else if (sch_me_grant && (sch_dec_class_s5 == BK_SCH_CL_GOBACK) &&
                          sch_rto_one_q[t]) begin
               sch_rto_sent_q[t] <= 1'b1;

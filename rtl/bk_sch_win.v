@@ -18,6 +18,7 @@ module bk_sch_win #(
     input  wire [      13:0] sch_win_mss,
     input  wire              sch_win_sws_tick,
     input  wire              sch_win_fin_sent,
+    input  wire              sch_win_rto_one,
     // eligibility, one cycle after the closed boundary
     output reg               sch_win_data_ok_s4,
     output reg               sch_win_goback_ok_s4,
@@ -265,9 +266,13 @@ module bk_sch_win #(
     end else begin
       sch_win_data_ok_s4 <= sch_queued_pos && (sch_cap_s3 != 14'd0) && !sch_below_una_s3 &&
           (sch_fits_all || sch_full_seg || sch_half_seg || sch_sws_over);
-      // Send old data again into any usable window, which the silly-window rule does not hold
-      sch_win_goback_ok_s4 <= sch_queued_pos && (sch_cap_s3 != 14'd0) && !sch_below_una_s3;
-      sch_win_len_s4 <= sch_fits_all ? sch_queued[13:0] : sch_cap_s3;
+      // Send old data again into any usable window, which the silly-window rule does not hold.
+      // The first go-back after a rewind also goes into a window of 0, as one byte, so that the
+      // zero-window probe is sent again at every expiry.
+      sch_win_goback_ok_s4 <= sch_queued_pos && !sch_below_una_s3 &&
+          ((sch_cap_s3 != 14'd0) || (sch_wnd_zero_s3 && sch_win_rto_one));
+      sch_win_len_s4 <= sch_fits_all ? sch_queued[13:0] :
+          {sch_cap_s3[13:1], sch_cap_s3[0] || (sch_cap_s3 == 14'd0)};
       sch_win_below_max_s4 <= sch_below_max_s3;
       sch_win_below_una_s4 <= sch_below_una_s3;
       sch_win_probe_ok_s4 <= sch_wnd_zero_s3 && sch_queued_pos && !sch_below_una_s3;

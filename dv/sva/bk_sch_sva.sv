@@ -161,13 +161,15 @@ module bk_sch_sva (
   cover property (@(posedge clk) disable iff (!rst_n)
     grant_no_data && grant_settled && grant_probe_only);
 
-  // A go-back segment fits the usable window once the window has settled
+  // A go-back segment fits the usable window once the window has settled, or is one byte at una in
+  // a window of 0
   wire [31:0] goback_una = trx_snd_una[32*sch_tx_session+:32];
   wire [31:0] goback_wnd = trx_snd_wnd[32*sch_tx_session+:32];
   wire [31:0] goback_cwnd = trx_cwnd[32*sch_tx_session+:32];
   wire [31:0] goback_limit = (cfg_ses_cc_en[sch_tx_session] && (goback_cwnd < goback_wnd)) ?
       goback_cwnd : goback_wnd;
   wire [32:0] goback_used = {1'b0, sch_tx_seq - goback_una} + {19'd0, sch_tx_len};
+  wire goback_probe = (goback_wnd == 32'd0) && (sch_tx_seq == goback_una) && (sch_tx_len == 14'd1);
   a_goback_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     sch_tx_valid && (sch_dec_class_s5 == CL_GOBACK) && ($past(
@@ -176,7 +178,11 @@ module bk_sch_sva (
       trx_cwnd, 7
   ) == trx_cwnd) && ($past(
       trx_snd_una, 7
-  ) == trx_snd_una) |-> goback_used <= {1'b0, goback_limit});
+  ) == trx_snd_una) |-> (goback_used <= {1'b0, goback_limit}) || goback_probe);
+
+  c_goback_probe :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sch_tx_valid && (sch_dec_class_s5 == CL_GOBACK) && goback_probe);
 
   // Grants in order, each committed frame matching its grant
   localparam integer DEPTH = 4;
