@@ -987,11 +987,13 @@ list in the README names it.
        therefore never learns that the window opened and sends nothing until
        the venue sends on its own.
      - serious
-     - Open. After an expiry with bytes beyond una and a usable window of 0,
-       the go-back segment should go as one byte at una, as the probe does.
-     - top-level test ``zero-window-persist`` (known to fail), which fails
-       the same way on the RTL of the release and on that of the zero-window
-       branch
+     - Fixed. After an expiry in a window of 0 the first go-back segment
+       goes as one byte at una. Its grant leaves rd at una as the probe does,
+       and its done pays off no ACK, so a delayed ACK still goes alone at una.
+     - top-level tests ``zero-window-persist`` (a probe every 80 us for
+       600 us), ``zero-window-rto-limit``, ``zero-window-probe-resent`` and
+       ``zero-window-probe-taken``, which failed without the fix (seed 1)
+       and pass with it on seeds 1 to 3
    * - R-61
      - The plan of the scheduler branch offers the decision whatever bk_tx's
        ready, withdraws it by registered terms only, holds a session from an

@@ -119,10 +119,9 @@ KNOWN_SEND     := delack-under-load retx-own-data
 KNOWN_CONN     :=
 
 KNOWN_PROBE    := delack-load-sweep delack-range
-KNOWN_REVIEW   := cmd-close-held zero-window-probe-taken-abort zero-window-persist
+KNOWN_REVIEW   := cmd-close-held zero-window-probe-taken-abort
 
-KNOWN_WINDOW   := zero-window-dup-ack zero-window-rto-limit zero-window-keepalive zero-window-bad-length \
-	zero-window-probe-taken zero-window-open-una zero-window-probe-resent
+KNOWN_WINDOW   :=
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
 	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN) $(KNOWN_PROBE) $(KNOWN_REVIEW) $(KNOWN_WINDOW)

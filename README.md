@@ -84,7 +84,9 @@ where the known issues say otherwise.
   any byte, RFC 6298 timers with Karn's rule and backoff, an RTO floor from
   10 µs to 1 s and a retry limit that resets the session. After an RTO one
   segment is resent, cut to the usable window however small, and the rest
-  waits for an ACK that moves una. A resent segment that an ACK passes before
+  waits for an ACK that moves una. In a window of 0 that segment is the
+  zero-window probe byte again, so probes follow the backed-off RTO for as
+  long as the window stays closed. A resent segment that an ACK passes before
   it starts on the line is dropped. A written RTO range applies to a running
   timer at once. Our FIN is covered by the same timer in FIN-WAIT-1, CLOSING
   and LAST-ACK.
@@ -364,23 +366,12 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   and 14 are still in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
   apart every session closes. In both rounds the CMD writes answered behind
   the held stream (8 and 17) follow the interface.
-- The seven tests of `TOP_TESTS_WINDOW` fail (seed 1). Duplicate ACKs, pure
-  ACKs and the RSTs of the RTO limit, the keepalive test and a forbidden venue
-  length carry snd_nxt, one beyond the venue's RCV.NXT, while the probe byte
-  is outstanding in a window of 0, so the venue keeps its side open.
-- While the venue's window stays 0, the RTO expiries after a zero-window probe
-  send the probe byte no more. The expiries are counted, and after the first
-  copy the retry limit resets the session (one copy at RETRIES bits 15:8 = 3
-  in `zero-window-rto-limit`, none within 200 us in
-  `zero-window-probe-resent`). A venue that takes only a resent probe byte
-  therefore never opens the stream (`zero-window-probe-taken`).
-- `zero-window-persist` fails. After the first zero-window probe the engine
-  sends no other one however long the venue's window stays 0: in 600 us with
-  MIN_RTO 20 us and MAX_RTO 80 us it sent one probe. Each RTO expiry rewinds
-  rd to una, but the go-back segment needs a positive usable window, and the
-  probe flag is set only from an idle timer. A lost window update therefore
-  stalls the session until the venue sends on its own, while the interface
-  has later probes follow the backed-off RTO (review row R-60).
+- `zero-window-probe-taken-abort` fails (review row R-59). When the venue's
+  window update is lost and the venue then takes the zero-window probe byte,
+  the engine still sees a window of 0 with only the probe byte beyond
+  snd_una. The RST of an abort carries snd_una, one below the venue's
+  RCV.NXT, and RFC 5961 section 3 has the venue drop it, so the venue's side
+  stays open until it sends again. Pure ACKs in that state are dropped too.
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
