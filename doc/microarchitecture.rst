@@ -1156,8 +1156,9 @@ loss was resent without end, because every resend also ended the frames
 granted since the one before. From the
 cycle after a request arrives until no request is pending, bk_sch grants
 retransmissions only. A rewind stays pending until its first go-back segment
-is granted, as long as the window lets that segment go, so that no staging or
-new-data frame is granted in the cycles between the rewind and the go-back. Every other frame, a control frame of bk_con or a pure
+is granted, also when the peer's window is 0 and that segment is one byte, so
+that no staging or new-data frame is granted in the cycles between the rewind
+and the go-back. Every other frame, a control frame of bk_con or a pure
 ACK included, waits, and one that was decided in the arrival cycle is
 withdrawn at its grant. The pulse therefore ends exactly the frames that were
 granted before it, and a new-data frame in bk_tx's next slot cannot go whole
@@ -1291,6 +1292,36 @@ RFC 9293 section 3.8.6.2.1 suggests, because the engine's RTO runs from 10 us
 and a venue session must not stall for many RTOs. It is still longer than an
 RTO below 28.5 us, so a session with MIN_RTO and MAX_RTO of 10 us can wait up
 to about three RTOs for the override.
+
+When the peer's window is 0 at a rewind, the first go-back segment is cut to
+one byte at una, which sends the zero-window probe again. Once the probe has
+committed, its byte is covered by the RTO timer, and the timer's persist step,
+the only source of ``rtx_sch_probe``, does not run while the byte is
+outstanding. Every later expiry rewinds instead, and without this segment no
+further probe would go. The window pipeline of the session takes
+``sch_rto_one`` and, while it is set, raises its go-back flag
+(``sch_win_goback_ok_s4``) for a window of 0 as well, with a length of one
+byte where the usable window is 0. The pick marks such a decision from the
+session's zero-window flag (``sch_win_probe_ok_s4``). Its grant leaves rd at
+una and clears ``sch_rto_one``, so the session is left as the first probe left
+it: the byte at una goes first once the window opens, and nothing more goes
+into a window of 0 until the next expiry. A go-back segment after a partial
+ACK still needs a positive usable window. The flag lags ``sch_rto_one`` by a
+cycle. Every change of ``sch_rto_one`` (rewind, grant, move of una, init and
+clear) touches the session, and the stale mask that follows covers the lag.
+
+The segment is otherwise a go-back frame. It preempts and aborts other frames,
+its commit counts in RETRANSMITS, restarts the timer and takes no RTT sample,
+and the expiry before it counts in RTO_EXPIRIES and toward the retry limit. It
+carries the byte at una, so snd_max does not move, and while that byte is the
+only one beyond una the zero-window rule for segments without data keeps
+holding. Its done pays off no ACK: bk_sch sends no carried ACK to bk_trx for a
+committed one-byte frame of kind ``BK_FR_RETX`` while the rule holds for its
+session. A delayed ACK that falls due meanwhile therefore still goes as a
+pure ACK at una, which the peer accepts in its window of 0, while it takes the
+ack field of the probe copy, a segment with data beyond that window, only by
+the special allowance of RFC 9293 section 3.10.7.4. The first probe keeps its
+carried ACK as before.
 
 After our FIN has been granted, bk_sch sends it again by itself whenever rd is
 back at the closed boundary, which happens after an RTO rewind has resent the

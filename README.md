@@ -366,19 +366,6 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   RST as below its window, and its side stays open until it sends again.
   No single sequence number suits both a venue that dropped the probe byte
   and one that took it (review row R-59).
-- `zero-window-persist` fails. After the first zero-window probe the engine
-  sends no other one however long the venue's window stays 0: in 600 us with
-  MIN_RTO 20 us and MAX_RTO 80 us it sent one probe. Each RTO expiry rewinds
-  rd to una, but the go-back segment needs a positive usable window, and the
-  probe flag is set only from an idle timer. A lost window update therefore
-  stalls the session until the venue sends on its own, while the interface
-  has later probes follow the backed-off RTO (review row R-60).
-- `zero-window-rto-limit`, `zero-window-probe-taken` and
-  `zero-window-probe-resent` (`KNOWN_WINDOW`) fail for the cause of
-  `zero-window-persist`: after the first copy of the probe byte the RTO
-  expiries are counted, and the retry limit resets the session, but no
-  further copy is sent, so a venue that takes only a resent probe byte never
-  opens the stream.
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
