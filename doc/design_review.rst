@@ -40,7 +40,8 @@ scheduler change brought back without its delayed-ACK part worked an abort
 in the cycle of a grant, a drop pulse beside a grant, ``tx_sch_ready`` low
 for many cycles, the RST's ready against bk_rxp and the throughput of
 ``scale-users``, and each came out as the interface requires, so it added no
-row. Each row gives the failing
+row. A review of the plan changes for the receive-event room and the
+resent zero-window probe added R-70 to R-73. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -949,3 +950,93 @@ list in the README names it.
        path through the MSS select and the join to ``bat_closed_q`` meets.
      - ``make synth-units``; top-level tests ``early-emit-mss``,
        ``early-emit-count`` and ``early-emit-flush`` for the cycle count
+   * - R-70
+     - The plan of the persist branch sends the probe byte again at every RTO
+       expiry in a window of 0 and counts each expiry toward the retry limit,
+       as the interface says for probes. The count is cleared only by an ACK
+       that moves una, and a venue that keeps its window at 0 drops the byte
+       and answers with ack = una. RFC 9293 section 3.8.6.1 requires the
+       connection to stay open while the probes are answered. In
+       ``zero-window-answered`` (MIN_RTO 20 us, MAX_RTO 80 us, RETRIES
+       as at reset, window kept at 0 for 1,500 us) the eighth expiry, about
+       620 us after the first probe, gives RST and CLOSED with cause 4 on the
+       plan, while the venue answers every probe. The release RTL, which
+       sends no probe after the first (R-60), gave 8 expiries, one RST and
+       CLOSED within 600 us.
+     - serious
+     - Open. An acceptable ACK with ack = una that answers the outstanding
+       probe byte in a window of 0 should clear the retry count, or the
+       expiries of a probe should count apart from the retry limit. The
+       interface's rule that the retry limit applies to probes needs the same
+       change.
+     - top-level test ``zero-window-answered`` (known to fail), run on
+       the release RTL. The persist branch has no RTL yet.
+   * - R-71
+     - The plan of the receive-event room makes bk_trx stop taking segments
+       while an event waits for ``con_trx_room``, and names one wait it leaves
+       open. Session A is closed with more than one MSS unacknowledged, its
+       FIN reaches the control port, and an RTO rewind then makes the FIN wait
+       for A to drain, which needs the venue's ACK of the one go-back segment.
+       Four more control frames fill the queue behind the FIN. A SYN-ACK at
+       the head of the receive event queue waits for control room, five
+       events of other sessions queue behind it, bk_trx holds the next one,
+       and A's ACK waits in bk_rxp. Every part of the loop waits without a
+       time limit. A's retry limit only sets a pending give-up, whose RST
+       needs control room, so every session stops until a core reset. The
+       release does not stop here, because its bk_trx never waits on bk_con.
+       The select stage also ranks ISS and CMD items above receive events
+       under one room rule, and the plan does not say that it passes over
+       one that waits for control room. If it does not, a close at the head
+       of the command queue stands in for the SYN-ACK, as in a close of every
+       session with the venues answering the FINs of the first ones.
+     - serious
+     - Open. The FIN should leave the in-order control queue at once as a
+       request of its session in bk_sch, which already sends a FIN again by
+       itself once rd is back at the closed boundary, so that the control
+       queue never waits on a venue's ACK. The plan should also state that
+       the select stage passes over items that wait for control room to take
+       a receive event.
+     - not yet covered. The branch has no RTL yet, and the case was derived
+       from the plan and the RTL of the release. The top-level test
+       ``close-all-lossy`` (32 sessions closed back to back with data lost
+       both ways) passes on the release on seeds 1 and 2 and is to be run on
+       the branch's RTL, but no run has shown that it reaches the wait.
+   * - R-72
+     - Cases of the receive-event room that came out as the plan says. The
+       room at cycle t reflects the pushes up to t - 2 and the event decided
+       at t is pushed at t + 1, so at most three pushes are missing and
+       5 + 3 = 8. Segments pass bk_trx at least seven cycles apart, so only
+       the FIN acknowledged and FIN pair pushes in adjacent cycles, and it
+       also stays within 8. The room falling in the cycle of a decision leaves
+       the event in its registers. With ``m_rsp_tready`` held for a long time
+       bk_vrx starts a venue message only once it is whole, so a session event
+       never waits on bk_trx, and RTO passes, retry limits and a core reset
+       find no loop. With nothing held, the room falls only when the select
+       stage stops, and receive events, ACK processing and the order path
+       keep their cycle counts. A held event implies more than five events
+       queued, so the close of a session at its last SYN timeout keeps waiting
+       for it.
+     - none
+     - No fault found in these cases. bk_trx now loads its event data in
+       every stage-6 cycle, RTO passes included, and the plan's rule that an
+       RTO pass leaves a waiting event alone needs that load gated.
+     - top-level tests ``cmd-close-held`` (known to fail on the release) and
+       ``cmd-responses-held``, to be run on the branch's RTL
+   * - R-73
+     - Cases of the resent zero-window probe that came out as the plan says.
+       A window that opens in the cycle of the expiry, also with an ACK that
+       moves una, leaves ``sch_rto_one`` set and cuts the go-back to the
+       window. An ACK of the probe byte while the one-byte go-back is granted
+       clears ``sch_rto_one`` and leaves a byte below una, as for any
+       go-back. An abort's RST queued while probing withdraws the go-back at
+       its grant and carries una. The resent byte is the byte at una, so
+       snd_max stays una + 1 and pure ACKs and RSTs keep carrying una. The
+       venue's answers to the probes count as duplicate ACKs, but each RTO
+       pass of bk_trx clears the count and sets recover to snd_max, so no
+       fast retransmit starts. A window that opens to less than one MSS is a
+       window update, and the data from una + 1 waits under the silly-window
+       rule as before.
+     - none
+     - No fault found in these cases.
+     - top-level tests ``zero-window-ack-seq`` and ``zero-window-dupack-rst``,
+       to be run on the branch's RTL

@@ -803,7 +803,7 @@ Pure ACKs at a MAC reset are not checked, because the specification gives no
 rule for them.
 
 The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
-cases of the design review, rows R-45 to R-55.
+cases of the design review, rows R-45 to R-55, R-70 and R-71.
 
 ======================= ========================================================
 Test                    Stimulus and checks
@@ -856,6 +856,15 @@ zero-window-dupack-rst  The same closed window and probe byte, the first of
                         duplicate ACKs carry the venue's RCV.NXT, and the RST
                         of the bad length (cause 6) carries it and resets the
                         venue.
+zero-window-answered    The venue's window stays 0 for 1,500 us after the first
+                        zero-window probe, with MIN_RTO 20 us and MAX_RTO
+                        80 us, and the venue answers every probe. The session
+                        stays ESTABLISHED without a RST, and the stream
+                        completes once the window opens.
+close-all-lossy         32 sessions with 24 orders each in flight, a CMD close
+                        to each back to back and 5 % of the data segments lost
+                        both ways. Every session reaches CLOSED and no bound
+                        checker fires.
 ======================= ========================================================
 
 Full scale, range ends and the random soak

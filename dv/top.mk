@@ -40,7 +40,7 @@ TOP_TESTS_CONN     := cmd-back-to-back clear-with-order close-meets-ack bad-leng
 
 TOP_TESTS_REVIEW   := open-ignored-counters rto-floor-above-ceiling syn-timeout-reopen cmd-responses-held \
 	cmd-close-held rejects-held-count syn-timeout-after-reset stranger-rst-clearing \
-	zero-window-ack-seq zero-window-dupack-rst
+	zero-window-ack-seq zero-window-dupack-rst zero-window-answered close-all-lossy
 
 TOP_TEST_NAMES ?= $(TOP_TESTS_CORE) $(TOP_TESTS_FAST) $(TOP_TESTS_RECOVERY) $(TOP_TESTS_LINK) $(TOP_TESTS_SCALE) \
 	$(TOP_TESTS_PREEMPT) $(TOP_TESTS_SETTINGS) $(TOP_TESTS_SEND) $(TOP_TESTS_CONN) $(TOP_TESTS_PROBE) \
@@ -115,7 +115,7 @@ KNOWN_SEND     := delack-under-load retx-own-data
 KNOWN_CONN     :=
 
 KNOWN_PROBE    := delack-load-sweep
-KNOWN_REVIEW   := cmd-close-held
+KNOWN_REVIEW   := cmd-close-held zero-window-answered
 
 TOP_KNOWN_FAILING ?= $(KNOWN_CORE) $(KNOWN_FAST) $(KNOWN_RECOVERY) $(KNOWN_LINK) $(KNOWN_SCALE) $(KNOWN_PREEMPT) \
 	$(KNOWN_SETTINGS) $(KNOWN_SEND) $(KNOWN_CONN) $(KNOWN_PROBE) $(KNOWN_REVIEW)

@@ -931,6 +931,133 @@ void test_zero_window_dupack_rst(Bench& bench) {
     finish(bench);
 }
 
+// A venue whose window stays 0 while it answers every zero-window probe keeps its session (RFC 9293 section
+// 3.8.6.1). With MIN_RTO 20 us, MAX_RTO 80 us and the default limit of 8 expiries, the window stays closed for
+// 1,500 us, long enough for about 18 expiries of the probe byte's timer.
+void test_zero_window_answered(Bench& bench) {
+    const double closed_us = 1500;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, 1, 1);
+    const u16 port = bench.session_port(0);
+    bench.peer->receive_buffer_of_session[0] = 1024;
+    SessionSettings settings;
+    settings.cutoff = 0;
+    settings.min_rto = 20000;
+    settings.max_rto = 80000;
+    if (!bench.open_session(0, settings)) return;
+    settle(bench, 200, 3);
+    EngineLog log;
+    log.attach(bench);
+    ArrivalLog arrivals;
+    arrivals.attach(bench);
+    Peer::Connection* connection = bench.peer->current(0);
+    if (!connection) return;
+    size_t first = 0;
+    if (!close_window_to_probe(bench, log, connection, first)) return;
+    size_t from = log.frames.size(), arrived_from = arrivals.frames.size();
+    u32 expiries_before = counter(bench, 0, 3);
+
+    // Keep the window closed and stop early if the session leaves ESTABLISHED
+    double waited_us = 0;
+    while (waited_us < closed_us && bench.session_state(0) == kStateEstablished) {
+        bench.run_ns(10000);
+        waited_us += 10;
+    }
+    unsigned probes = 0, answers = 0;
+    for (size_t i = from; i < log.frames.size(); i++)
+        probes += is_tcp_of(log.frames[i], port) && log.frames[i].parsed.tcp.payload.size() == 1;
+    for (size_t i = arrived_from; i < arrivals.frames.size(); i++) {
+        const ArrivalLog::Entry& entry = arrivals.frames[i];
+        answers += entry.good && entry.parsed.kind == ParsedFrame::kTcp && entry.parsed.tcp.dest_port == port &&
+                   entry.parsed.tcp.payload.empty() && entry.parsed.tcp.window == 0 &&
+                   !(entry.parsed.tcp.flags & (kTcpRst | kTcpSyn | kTcpFin));
+    }
+    unsigned resets = resets_of(log, from, port);
+    u32 expiries = counter(bench, 0, 3) - expiries_before;
+    int state = bench.session_state(0);
+    Report::get().note("window closed for %.0f us after the first probe: %u probes sent again, %u zero-window ACKs "
+                       "from the venue, %u RTO expiries, %u RSTs, session state %d", waited_us, probes, answers,
+                       expiries, resets, state);
+    TB_CHECK(state == kStateEstablished && resets == 0,
+             "the venue kept its window at 0 and answered with %u zero-window ACKs, and after %.0f us the engine "
+             "sent %u RSTs and left ESTABLISHED (state %d) after %u RTO expiries", answers, waited_us, resets, state,
+             expiries);
+
+    // Open the window: the stream completes
+    bench.peer->pause(0, false);
+    if (state != kStateEstablished) {
+        for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
+        if (connection->tcp->state != TcpEndpoint::kClosed) {
+            connection->tcp->state = TcpEndpoint::kClosed;
+            connection->aborted = true;
+        }
+    }
+    settle(bench, 400, 5);
+    finish(bench);
+}
+
+// An end-of-day close of many sessions on a lossy line. Every session has orders in flight when its close is
+// written, the closes follow back to back, and data segments are lost both ways, so RTOs rewind sessions around
+// their FINs while the venues' FINs and ACKs of our FINs reach the receive path together. Every session must reach
+// CLOSED, and no bound checker may fire.
+void test_close_all_lossy(Bench& bench) {
+    const int count = 32;
+    const u16 kTimeWait = 0x0058;
+    bench.peer->config.unsolicited_probability = 0;
+    setup_common(bench, count, 1);
+    bench.write(kTimeWait, 5000);
+    std::vector<int> sessions;
+    for (int s = 0; s < count; s++) {
+        SessionSettings settings;
+        settings.mss = 536;
+        settings.cutoff = 0;
+        settings.min_rto = 10000;
+        settings.max_rto = 40000;
+        settings.partition_base = u32(s);
+        settings.partition_size = 1;
+        if (!bench.open_session(s, settings)) return;
+        sessions.push_back(s);
+    }
+    settle(bench, 200, 3);
+
+    // Lose segments both ways, then give every session orders and close it at once
+    for (FaultInjector* injector : {&bench.to_peer, &bench.to_engine}) {
+        injector->plan.drop = 0.05;
+        injector->plan.data_only = true;
+        injector->plan.enabled = true;
+    }
+    size_t since = bench.events.size();
+    for (int round = 0; round < 24; round++)
+        for (int s = 0; s < count; s++) bench.push_order(u16(1 + s), 3, type_length(3));
+    bench.run_ns(3000);
+    Report::get().note("orders queued on %d sessions, CMD close written to each back to back, 5%% loss both ways",
+                       count);
+    for (int s : sessions) {
+        bench.unstable_since[s] = bench.now_ps;
+        bench.post_write(session_address(s, 0x3C), 2);
+    }
+    auto closed = [&] {
+        unsigned done = 0;
+        for (int s : sessions) done += final_state(bench, s, since) == kStateClosed;
+        return done;
+    };
+    bench.run_until([&] { return closed() == sessions.size(); }, 3000, "every session closed");
+    for (FaultInjector* injector : {&bench.to_peer, &bench.to_engine}) injector->plan.enabled = false;
+    std::string open;
+    for (int s : sessions) {
+        bench.unstable[s].push_back({bench.unstable_since[s], bench.now_ps + 2000000});
+        if (final_state(bench, s, since) != kStateClosed)
+            open += " " + std::to_string(s) + " (state " + std::to_string(bench.session_state(s)) + ")";
+    }
+    Report::get().note("%u of %d sessions closed at %.1f us%s%s", closed(), count, bench.now_ps / 1e6,
+                       open.empty() ? "" : ", not:", open.c_str());
+    TB_CHECK(closed() == sessions.size(), "%u of %d sessions reached CLOSED 3 ms after the closes, not sessions%s",
+             closed(), count, open.c_str());
+    close_all(bench, sessions);
+    finish(bench);
+}
+
 }  // namespace
 
 const std::vector<TestEntry>& review_tests() {
@@ -945,6 +1072,8 @@ const std::vector<TestEntry>& review_tests() {
         {"stranger-rst-clearing", test_stranger_rst_clearing},
         {"zero-window-ack-seq", test_zero_window_ack_seq},
         {"zero-window-dupack-rst", test_zero_window_dupack_rst},
+        {"zero-window-answered", test_zero_window_answered},
+        {"close-all-lossy", test_close_all_lossy},
     };
     return tests;
 }

@@ -366,6 +366,11 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   and 14 are still in FIN_WAIT_1 200 us after the stream is released. With the closes 8 us
   apart every session closes. In both rounds the CMD writes answered behind
   the held stream (8 and 17) follow the interface.
+- `zero-window-answered` fails. A venue that keeps its window at 0
+  and answers every zero-window probe with an ACK that does not move snd_una
+  is reset at the retry limit (RETRIES bits 15:8 expiries), while RFC 9293
+  section 3.8.6.1 requires the connection to stay open. With MIN_RTO 20 us
+  and MAX_RTO 80 us the RST goes within 600 us of the first probe.
 - The sender's silly-window override releases held-back new data after 14.2
   to 28.5 us, far below the 0.1 to 1 s that RFC 9293 section 3.8.6.2.1
   suggests, so that a window smaller than the MSS and half the largest window
