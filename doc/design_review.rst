@@ -990,17 +990,18 @@ list in the README names it.
        of the command queue stands in for the SYN-ACK, as in a close of every
        session with the venues answering the FINs of the first ones.
      - serious
-     - Open. The FIN should leave the in-order control queue at once as a
-       request of its session in bk_sch, which already sends a FIN again by
-       itself once rd is back at the closed boundary, so that the control
-       queue never waits on a venue's ACK. The plan should also state that
-       the select stage passes over items that wait for control room to take
-       a receive event.
-     - not yet covered. The branch has no RTL yet, and the case was derived
-       from the plan and the RTL of the release. The top-level test
-       ``close-all-lossy`` (32 sessions closed back to back with data lost
-       both ways) passes on the release on seeds 1 and 2 and is to be run on
-       the branch's RTL, but no run has shown that it reaches the wait.
+     - Partly answered on the receive-event branch (``9c3fe2b``). Its select
+       stage takes a receive event other than a SYN-ACK past a full control
+       queue ahead of ISS and CMD items, which closes the command case. The
+       SYN-ACK case is open. The FIN should leave the in-order control queue
+       at once as a request of its session in bk_sch, which already sends a
+       FIN again by itself once rd is back at the closed boundary, so that
+       the control queue never waits on a venue's ACK.
+     - not yet covered. The case was derived from the plan and the RTL. The
+       top-level test ``close-all-lossy`` (32 sessions closed back to back
+       with data lost both ways) passes on the release (seeds 1 and 2) and
+       on the branch's RTL (seed 1), but no run has shown that it reaches
+       the wait.
    * - R-72
      - Cases of the receive-event room that came out as the plan says. The
        room at cycle t reflects the pushes up to t - 2 and the event decided
@@ -1017,11 +1018,15 @@ list in the README names it.
        queued, so the close of a session at its last SYN timeout keeps waiting
        for it.
      - none
-     - No fault found in these cases. bk_trx now loads its event data in
-       every stage-6 cycle, RTO passes included, and the plan's rule that an
-       RTO pass leaves a waiting event alone needs that load gated.
-     - top-level tests ``cmd-close-held`` (known to fail on the release) and
-       ``cmd-responses-held``, to be run on the branch's RTL
+     - No fault found in these cases. The branch's RTL (``9c3fe2b``) was read
+       for the same cases. It holds the FIN acknowledged and FIN pair in
+       order with their codes whether the room falls before, between or
+       after them, loads the event fields only in a pass that is not an RTO
+       pass, and keeps the ready to bk_rxp an AND of flops.
+     - top-level tests ``cmd-close-held`` (fails on the release) and
+       ``cmd-responses-held``, both passing on the branch's RTL (seed 1), and
+       ``measure-latency-on``, 26.41 ns worst on the branch as on the
+       release
    * - R-73
      - Cases of the resent zero-window probe that came out as the plan says.
        A window that opens in the cycle of the expiry, also with an ACK that
