@@ -1040,8 +1040,14 @@ list in the README names it.
        pass of bk_trx clears the count and sets recover to snd_max, so no
        fast retransmit starts. A window that opens to less than one MSS is a
        window update, and the data from una + 1 waits under the silly-window
-       rule as before.
+       rule as before. The later text (``a0b2d81``), whose grant of the copy
+       leaves rd at una and clears ``sch_rto_one``, was worked for the same
+       cases and for a window of 0 after the grant (nothing goes until the
+       next expiry), a window that opens in the cycle of the grant (the copy
+       goes as one byte and the go-back from una follows) and an ACK of the
+       copy (rd is lifted to una).
      - none
-     - No fault found in these cases.
+     - No fault found in these cases. The retry limit of R-70 is unchanged
+       by the later text.
      - top-level tests ``zero-window-ack-seq`` and ``zero-window-dupack-rst``,
        to be run on the branch's RTL
