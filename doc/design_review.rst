@@ -1023,9 +1023,10 @@ list in the README names it.
        order with their codes whether the room falls before, between or
        after them, loads the event fields only in a pass that is not an RTO
        pass, and keeps the ready to bk_rxp an AND of flops.
-     - top-level tests ``cmd-close-held`` (fails on the release) and
-       ``cmd-responses-held``, both passing on the branch's RTL (seed 1), and
-       ``measure-latency-on``, 26.41 ns worst on the branch as on the
+     - top-level tests ``cmd-close-held`` (fails on the release, passes on
+       the branch's RTL on seeds 1 to 3) and ``cmd-responses-held`` (passes
+       there on seed 1), ``measure-latency-on`` (26.41 ns worst) and
+       ``measure-retx`` (99.84 ns worst over 126 samples), both as on the
        release
    * - R-73
      - Cases of the resent zero-window probe that came out as the plan says.
