@@ -41,7 +41,7 @@ data in a window of 0, the late delayed ACK, and the grant without a path from
 an input to an output) added R-59 to R-62. The last of these changes came out
 as the interface requires in every case worked, and its row R-61 gives them
 with the timing it leaves. A review of the receive event room between bk_trx
-and bk_con added R-71. Each row gives the failing
+and bk_con and of the zero-window probe sent again added R-70 to R-73. Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
 list in the README names it.
@@ -1075,6 +1075,27 @@ list in the README names it.
        of the delayed-ACK branch (102 pure ACKs, 29 followed 28 ns later by
        their session's data with the same ack), and ``scale-users``, which
        fails on the latter
+   * - R-70
+     - The plan of the persist branch sends the probe byte again at every RTO
+       expiry in a window of 0 and counts each expiry toward the retry limit,
+       as the interface says for probes. The count is cleared only by an ACK
+       that moves una, and a venue that keeps its window at 0 drops the byte
+       and answers with ack = una. RFC 9293 section 3.8.6.1 requires the
+       connection to stay open while the probes are answered. In
+       ``zero-window-answered`` (MIN_RTO 20 us, MAX_RTO 80 us, RETRIES
+       as at reset, window kept at 0 for 1,500 us) the eighth expiry, about
+       620 us after the first probe, gives RST and CLOSED with cause 4 on the
+       plan, while the venue answers every probe. The release RTL, which
+       sends no probe after the first (R-60), gave 8 expiries, one RST and
+       CLOSED within 600 us.
+     - serious
+     - Open. An acceptable ACK with ack = una that answers the outstanding
+       probe byte in a window of 0 should clear the retry count, or the
+       expiries of a probe should count apart from the retry limit. The
+       interface's rule that the retry limit applies to probes needs the same
+       change.
+     - top-level test ``zero-window-answered`` (known to fail), run on
+       the release RTL. The persist branch has no RTL yet.
    * - R-71
      - The plan of the receive event room lets bk_trx stop taking segments
        while it holds an event. A FIN at the head of bk_con's in-order
@@ -1091,4 +1112,57 @@ list in the README names it.
        command case. The SYN-ACK case is open. It needs the FIN taken out of
        the in-order control queue as a per-session request to bk_sch.
      - unit testbench of bk_con for the pass over a full control queue; the
-       SYN-ACK case is not yet covered
+       SYN-ACK case is not yet covered. The top-level test
+       ``close-all-lossy`` (32 sessions closed back to back with data lost
+       both ways) passes, but no run has shown that it reaches the wait
+   * - R-72
+     - Cases of the receive-event room that came out as the plan says. The
+       room at cycle t reflects the pushes up to t - 2 and the event decided
+       at t is pushed at t + 1, so at most three pushes are missing and
+       5 + 3 = 8. Segments pass bk_trx at least seven cycles apart, so only
+       the FIN acknowledged and FIN pair pushes in adjacent cycles, and it
+       also stays within 8. The room falling in the cycle of a decision leaves
+       the event in its registers. With ``m_rsp_tready`` held for a long time
+       bk_vrx starts a venue message only once it is whole, so a session event
+       never waits on bk_trx, and RTO passes, retry limits and a core reset
+       find no loop. With nothing held, the room falls only when the select
+       stage stops, and receive events, ACK processing and the order path
+       keep their cycle counts. A held event implies more than five events
+       queued, so the close of a session at its last SYN timeout keeps waiting
+       for it.
+     - none
+     - No fault found in these cases. The branch's RTL (``9c3fe2b``) was read
+       for the same cases. It holds the FIN acknowledged and FIN pair in
+       order with their codes whether the room falls before, between or
+       after them, loads the event fields only in a pass that is not an RTO
+       pass, and keeps the ready to bk_rxp an AND of flops.
+     - top-level tests ``cmd-close-held`` (fails on the release, passes on
+       the branch's RTL on seeds 1 to 3) and ``cmd-responses-held`` (passes
+       there on seed 1), ``measure-latency-on`` (26.41 ns worst) and
+       ``measure-retx`` (99.84 ns worst over 126 samples), both as on the
+       release
+   * - R-73
+     - Cases of the resent zero-window probe that came out as the plan says.
+       A window that opens in the cycle of the expiry, also with an ACK that
+       moves una, leaves ``sch_rto_one`` set and cuts the go-back to the
+       window. An ACK of the probe byte while the one-byte go-back is granted
+       clears ``sch_rto_one`` and leaves a byte below una, as for any
+       go-back. An abort's RST queued while probing withdraws the go-back at
+       its grant and carries una. The resent byte is the byte at una, so
+       snd_max stays una + 1 and pure ACKs and RSTs keep carrying una. The
+       venue's answers to the probes count as duplicate ACKs, but each RTO
+       pass of bk_trx clears the count and sets recover to snd_max, so no
+       fast retransmit starts. A window that opens to less than one MSS is a
+       window update, and the data from una + 1 waits under the silly-window
+       rule as before. The later text (``a0b2d81``), whose grant of the copy
+       leaves rd at una and clears ``sch_rto_one``, was worked for the same
+       cases and for a window of 0 after the grant (nothing goes until the
+       next expiry), a window that opens in the cycle of the grant (the copy
+       goes as one byte and the go-back from una follows) and an ACK of the
+       copy (rd is lifted to una).
+     - none
+     - No fault found in these cases. The retry limit of R-70 is unchanged
+       by the later text.
+     - top-level tests ``zero-window-ack-seq``, ``zero-window-dupack-rst``,
+       ``zero-window-persist``, ``zero-window-rto-limit``,
+       ``zero-window-probe-resent`` and ``zero-window-probe-taken``

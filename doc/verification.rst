@@ -821,7 +821,7 @@ Design review cases
 -------------------
 
 The tests of ``dv/tb/tb_tests_review.cpp`` (``TOP_TESTS_REVIEW``) cover the
-cases of the design review, rows R-45 to R-55, R-59, R-60 and R-62.
+cases of the design review, rows R-45 to R-55, R-59, R-60, R-62, R-70 and R-71.
 
 ============================== ========================================================
 Test                           Stimulus and checks
@@ -889,6 +889,15 @@ delack-rides-data              Sixteen sessions take 64-byte orders faster than 
                                line sends them, and the venue answers every order. No
                                pure ACK is followed within 200 ns by its session's
                                data frame with the same ack.
+zero-window-answered           The venue's window stays 0 for 1,500 us after the first
+                               zero-window probe, with MIN_RTO 20 us and MAX_RTO
+                               80 us, and the venue answers every probe. The session
+                               stays ESTABLISHED without a RST, and the stream
+                               completes once the window opens.
+close-all-lossy                32 sessions with 24 orders each in flight, a CMD close
+                               to each back to back and 5 % of the data segments lost
+                               both ways. Every session reaches CLOSED and no bound
+                               checker fires.
 ============================== ========================================================
 
 The tests of ``dv/tb/tb_tests_window.cpp`` (``TOP_TESTS_WINDOW``) take the
