@@ -1437,21 +1437,6 @@ int event_cause(Bench& bench, int session, int state, size_t since) {
     return -1;
 }
 
-Bytes venue_message(Bench& bench, u8 type, u16 length) {
-    Bytes message(length, 0);
-    put16le(&message[0], length);
-    message[2] = type;
-    put64le(&message[8], bench.random.next());
-    for (size_t i = 16; i < message.size(); i++) message[i] = u8(bench.random.next());
-    return message;
-}
-
-int event_cause(Bench& bench, int session, int state, size_t since) {
-    for (size_t i = since; i < bench.events.size(); i++)
-        if (bench.events[i].session == session && bench.events[i].state == state) return bench.events[i].cause;
-    return -1;
-}
-
 // First good data frame of a port, or nullptr
 const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port) {
     for (size_t i = from; i < log.frames.size(); i++) {
