@@ -225,6 +225,7 @@ Eighth run (13bda74)     910157 214030 321    404928.7 -169.2 -169.2  229.5  293
 Ninth run (630108a)      934422 215706 321    407836.5 -145.1 -145.1  212.2  256.4   377.9   377.9       -154
 Tenth run (f6a8267)      931855 215590 321    407620.1 -170.0 -170.0  259.1  261.0   351.9   351.9       -182
 Eleventh run (7d48ced)   935301 215435 321    407932.6 -177.6 -177.6  299.8  292.0   470.1   470.1       -167
+Twelfth run (ec7d640)    935966 215553 321    408283.3 -103.1 -103.1  270.4  303.8   469.2   469.2       -165
 ======================== ====== ====== ====== ======== ====== ======= ====== ======= ======= =========== ========
 
 The fourth to eighth rows are the closing runs, described under "Closing
@@ -1582,11 +1583,20 @@ run. ``make synth`` on it, the eleventh run, misses by 177.6 ps between
 registers, and its netlist passes ``make gate-reset`` (10 of 10 control
 outputs known for 1,200 core cycles).
 
+The twelfth run is the RTL of ``ec7d640``, which adds to the release the
+scheduler's grant without input-to-output paths, segments without data
+numbered at una while only the zero-window probe byte lies beyond it, the
+probe byte sent again at each RTO expiry in a window of 0, and the room
+signal from bk_con to bk_trx for receive events. ``make synth`` on it misses
+by 103.1 ps, every failing path between registers. The worst end in the timer
+starts of bk_rtx, from its commit session register, and in the rd registers
+of bk_sch after a done.
+
 The backed-out branch held two changes of bk_sch: the grant without paths
 from its inputs to its outputs, and a pick that offers a due ACK as a pure
 ACK once it is late or while more than one session has a due ACK and data.
-The grant change was then brought back alone (``3ad817a``), and the full
-design has not been synthesized with it. ``scale-users`` on it (seed 1) runs
+The grant change was then brought back alone (``3ad817a``), and the
+twelfth run holds it. ``scale-users`` on it (seed 1) runs
 exactly as on ``7d48ced``: 16,384, 8,332, 3,230 and 302 users in the four
 passes, none left, 1,940 good frames and 11,864 queue-full rejects in
 2,636.667 us. With the pick of the backed-out branch (``d2de0a7``) on top,
