@@ -2542,6 +2542,55 @@ misses at ``WC`` by 79.6 ps on 16 clear pins (``rst_n`` into
 ``u_state.sch_later_closed_q``). At ``BC``, setup misses on 5 endpoints by up
 to 566.1 ps.
 
+Two changes of the scheduler followed the release. Its grant was taken off
+every path from an input (``3ad817a``), and its segments without data carry
+una while only the zero-window probe byte lies beyond it (``0bc6ab7``).
+bk_sch was laid out again on ``69d37be``, which holds both, with the settings
+above, through ``make pnr-bk_sch PNR_CORES=3``. Its ``ports`` synthesis run
+on that commit has no path from an input to an output and misses by 44.4 ps
+at the outputs and 108.9 ps between registers. Minutes count the layout steps
+alone, without the synthesis and the equivalence check.
+
+====== ======= ======= ====== ======= ==== ====== === ======= ===========
+Unit   Commit  Cells   Macros Area    Util Die    DRC Minutes Equivalence
+====== ======= ======= ====== ======= ==== ====== === ======= ===========
+bk_sch 69d37be 386,552 0      50,950  45 % 336.9  0   24.8    from reset
+====== ======= ======= ====== ======= ==== ====== === ======= ===========
+
+Worst slack in ps.
+
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+Unit   WC     WC     WC       WC      BC     BC     BC       BC      WC reg
+       setup  hold   recovery removal setup  hold   recovery removal
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+bk_sch -518.3 34.3   -44.0    130.9   -50.2  9.6    505.1    53.3    -59.5
+====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+
+Worst path of each failing check, and of setup at ``WC`` where it meets.
+
+====== ======= ============ ====== ======================= ==================================
+Unit   Commit  Check        Slack  Start                   End
+====== ======= ============ ====== ======================= ==================================
+bk_sch 69d37be WC setup     -518.3 ``sch_tx_session[3]``   ``sch_ing_stg_grant``
+bk_sch 69d37be WC reg       -59.5  ``u_state.sch_rd_q``    ``u_state.sch_closed_reached_q``
+bk_sch 69d37be WC recovery  -44.0  ``rst_n``               ``g_win[4].u_win.sch_half_s1``
+bk_sch 69d37be BC setup     -50.2  ``sch_tx_session[0]``   ``sch_tx_valid``
+====== ======= ============ ====== ======================= ==================================
+
+The path from ``trx_snd_una`` to ``sch_bat_erl_grant`` is gone, and the
+setup miss at ``WC`` fell from 891.2 to 518.3 ps, on 3,037 endpoints. The
+worst path now runs from the register ``sch_tx_session[3]`` through 12 gates
+and the port buffer to the output ``sch_ing_stg_grant``. The register sees
+the clock 395 ps after the edge, and the output is due by 471.7 ps. Between
+registers bk_sch misses by 59.5 ps (``u_state.sch_rd_q[21][0]`` to
+``u_state.sch_closed_reached_q[21]``), against 553.1 ps on ``7d48ced``. Hold
+now meets at both corners, although hold repair again stopped at its buffer
+limit in clock tree synthesis (55,940 buffers). Recovery misses at ``WC`` by
+44.0 ps on 51 clear pins, on paths from ``rst_n`` that carry 14 hold buffers,
+and at ``BC`` setup misses on 3 endpoints by up to 50.2 ps. The routed
+netlist is proved equal to the RTL from reset, so bk_sch fails on timing
+alone.
+
 What was not run
 ----------------
 
