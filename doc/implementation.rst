@@ -2545,51 +2545,113 @@ to 566.1 ps.
 Two changes of the scheduler followed the release. Its grant was taken off
 every path from an input (``3ad817a``), and its segments without data carry
 una while only the zero-window probe byte lies beyond it (``0bc6ab7``).
-bk_sch was laid out again on ``69d37be``, which holds both, with the settings
-above, through ``make pnr-bk_sch PNR_CORES=3``. Its ``ports`` synthesis run
-on that commit has no path from an input to an output and misses by 44.4 ps
-at the outputs and 108.9 ps between registers. Minutes count the layout steps
-alone, without the synthesis and the equivalence check.
+bk_sch was laid out on ``69d37be``, which holds both, with the settings
+above. The final RTL (``ec7d640``) adds two more changes. Receive events wait
+in bk_trx until bk_con's queue has room for them, which changes bk_trx,
+bk_con and their wiring in the top, and an RTO expiry in a window of 0 sends
+the probe byte again as a one-byte go-back segment at una, which changes
+bk_sch. bk_sch, bk_con and bk_trx were laid out on it. bk_rtx did not change,
+and the other units have the RTL of their rows above (bk_mac that of
+``857e88f``, the rest that of ``7d48ced``). The runs of bk_sch and bk_trx on
+``ec7d640`` record commit ``2888b8e``, which differs from it in this document
+alone.
+
+Each run went through ``make pnr-UNIT PNR_CORES=3``, at most two side by
+side, beside other jobs, with a load of 10 to 15 on the machine's 8 cores.
+Minutes count the layout steps alone, without the unit synthesis and the
+equivalence check.
 
 ====== ======= ======= ====== ======= ==== ====== === ======= ===========
 Unit   Commit  Cells   Macros Area    Util Die    DRC Minutes Equivalence
 ====== ======= ======= ====== ======= ==== ====== === ======= ===========
 bk_sch 69d37be 386,552 0      50,950  45 % 336.9  0   24.8    from reset
+bk_sch ec7d640 389,212 0      51,214  46 % 336.6  0   31.4    from reset
+bk_con ec7d640 167,665 0      21,600  25 % 297.1  0   9.5     one way
+bk_trx ec7d640 190,781 0      25,892  55 % 218.7  0   11.8    one way
 ====== ======= ======= ====== ======= ==== ====== === ======= ===========
 
 Worst slack in ps.
 
-====== ====== ====== ======== ======= ====== ====== ======== ======= ======
-Unit   WC     WC     WC       WC      BC     BC     BC       BC      WC reg
-       setup  hold   recovery removal setup  hold   recovery removal
-====== ====== ====== ======== ======= ====== ====== ======== ======= ======
-bk_sch -518.3 34.3   -44.0    130.9   -50.2  9.6    505.1    53.3    -59.5
-====== ====== ====== ======== ======= ====== ====== ======== ======= ======
+====== ======= ====== ====== ======== ======= ====== ====== ======== ======= ======
+Unit   Commit  WC     WC     WC       WC      BC     BC     BC       BC      WC reg
+               setup  hold   recovery removal setup  hold   recovery removal
+====== ======= ====== ====== ======== ======= ====== ====== ======== ======= ======
+bk_sch 69d37be -518.3 34.3   -44.0    130.9   -50.2  9.6    505.1    53.3    -59.5
+bk_sch ec7d640 -563.8 37.4   -51.7    166.6   -86.1  4.9    446.7    81.7    -74.5
+bk_con ec7d640 -137.6 -311.5 205.3    172.7   133.7  -180.7 636.1    72.0    99.4
+bk_trx ec7d640 -119.4 34.3   144.6    85.8    145.1  11.7   538.8    45.3    43.6
+====== ======= ====== ====== ======== ======= ====== ====== ======== ======= ======
 
-Worst path of each failing check, and of setup at ``WC`` where it meets.
+Worst path of each failing check, and between registers at ``WC`` where that
+misses. Slack in ps.
 
-====== ======= ============ ====== ======================= ==================================
-Unit   Commit  Check        Slack  Start                   End
-====== ======= ============ ====== ======================= ==================================
-bk_sch 69d37be WC setup     -518.3 ``sch_tx_session[3]``   ``sch_ing_stg_grant``
-bk_sch 69d37be WC reg       -59.5  ``u_state.sch_rd_q``    ``u_state.sch_closed_reached_q``
-bk_sch 69d37be WC recovery  -44.0  ``rst_n``               ``g_win[4].u_win.sch_half_s1``
-bk_sch 69d37be BC setup     -50.2  ``sch_tx_session[0]``   ``sch_tx_valid``
-====== ======= ============ ====== ======================= ==================================
+====== ======= =========== ====== ======================================== ====================================
+Unit   Commit  Check       Slack  Start                                    End
+====== ======= =========== ====== ======================================== ====================================
+bk_sch 69d37be WC setup    -518.3 ``sch_tx_session[3]``                    ``sch_ing_stg_grant``
+bk_sch 69d37be WC reg      -59.5  ``u_state.sch_rd_q[21][0]``              ``u_state.sch_closed_reached_q[21]``
+bk_sch 69d37be WC recovery -44.0  ``rst_n``                                ``g_win[4].u_win.sch_half_s1[12]``
+bk_sch 69d37be BC setup    -50.2  ``sch_tx_session[0]``                    ``sch_tx_valid``
+bk_sch ec7d640 WC setup    -563.8 ``sch_tx_session[4]``                    ``sch_ing_stg_grant``
+bk_sch ec7d640 WC reg      -74.5  ``g_win[57].u_win.sch_win_below_max_s4`` ``u_pick.sch_l1_idx_q[2][1]``
+bk_sch ec7d640 WC recovery -51.7  ``rst_n``                                ``sch_gb_una_q[25]``
+bk_sch ec7d640 BC setup    -86.1  ``sch_tx_session[2]``                    ``sch_ing_stg_grant``
+bk_con ec7d640 WC setup    -137.6 ``u_evq_fifo.rd_q[2]``                   ``con_vrx_evt_valid``
+bk_con ec7d640 WC hold     -311.5 ``ing_con_idle[44]``                     ``idle_q[44]``
+bk_con ec7d640 BC hold     -180.7 ``bat_con_empty[29]``                    ``empty_q[29]``
+bk_trx ec7d640 WC setup    -119.4 ``trx_clear_mask_d1[60]``                ``trx_rcv_nxt[1942]``
+====== ======= =========== ====== ======================================== ====================================
 
-The path from ``trx_snd_una`` to ``sch_bat_erl_grant`` is gone, and the
-setup miss at ``WC`` fell from 891.2 to 518.3 ps, on 3,037 endpoints. The
-worst path now runs from the register ``sch_tx_session[3]`` through 12 gates
-and the port buffer to the output ``sch_ing_stg_grant``. The register sees
-the clock 395 ps after the edge, and the output is due by 471.7 ps. Between
-registers bk_sch misses by 59.5 ps (``u_state.sch_rd_q[21][0]`` to
-``u_state.sch_closed_reached_q[21]``), against 553.1 ps on ``7d48ced``. Hold
-now meets at both corners, although hold repair again stopped at its buffer
-limit in clock tree synthesis (55,940 buffers). Recovery misses at ``WC`` by
-44.0 ps on 51 clear pins, on paths from ``rst_n`` that carry 14 hold buffers,
-and at ``BC`` setup misses on 3 endpoints by up to 50.2 ps. The routed
-netlist is proved equal to the RTL from reset, so bk_sch fails on timing
-alone.
+Every run routes every net with no router violation, its extraction takes
+every net and a timed path reaches every clear pin that a signal drives. Its
+routed netlist is proved equal to the RTL (bk_sch from reset, bk_con and
+bk_trx one way, as the Equivalence section gives). No unit passes, because
+each misses timing.
+
+On ``69d37be`` the path from ``trx_snd_una`` to ``sch_bat_erl_grant`` is gone,
+and the setup miss of bk_sch at ``WC`` fell from 891.2 to 518.3 ps, on 3,037
+endpoints. Its ``ports`` synthesis run there has no path from an input to an
+output and misses by 44.4 ps at the outputs and 108.9 ps between registers.
+The worst path now runs from the register ``sch_tx_session[3]`` through
+12 gates and the port buffer to the output ``sch_ing_stg_grant``. The register
+sees the clock 395 ps after the edge, and the output is due by 471.7 ps.
+Between registers the miss fell from 553.1 to 59.5 ps. Hold meets at both
+corners, although hold repair again stopped at its buffer limit in clock tree
+synthesis (55,940 buffers). Recovery misses at ``WC`` by 44.0 ps on 51 clear
+pins, on paths from ``rst_n`` that carry 14 hold buffers, and setup misses at
+``BC`` on 3 endpoints.
+
+On ``ec7d640`` bk_sch misses by a little more. Setup at ``WC`` misses by
+563.8 ps on 4,692 endpoints, again worst at ``sch_ing_stg_grant``, from
+``sch_tx_session[4]`` through 12 cells and the port buffer with the register's
+clock 388 ps after the edge. Its ``ports`` synthesis run misses that output by
+53.5 ps, the inputs by 302.0 ps (263.5 ps on ``69d37be``) and 67.3 ps between
+registers. In the layout the worst path between registers (-74.5 ps) runs
+from the window pipeline of session 57 to the first pick level. Hold meets at
+both corners after hold repair stopped at its limit (56,207 buffers).
+Recovery misses at ``WC`` by 51.7 ps on 278 clear pins, on paths from
+``rst_n`` that carry 13 hold buffers, and setup at ``BC`` by 86.1 ps on 3
+endpoints, the worst at ``sch_ing_stg_grant``.
+
+bk_con misses setup at ``WC`` by 137.6 ps on 5,409 endpoints, the worst again
+from ``u_evq_fifo.rd_q[2]`` through three gates and the port buffer to
+``con_vrx_evt_valid``. Its register now sees the clock 363 ps after the edge,
+against 307 ps on ``7d48ced``. Between registers it meets by 99.4 ps, and its
+``ports`` synthesis run meets everywhere (40.7 ps, 52.2 ps at the inputs). Hold
+misses by 311.5 ps at ``WC`` on 3,433 endpoints and by 180.7 ps at ``BC`` on
+6,376, the worst from an input through its port buffer straight into a
+register, whose clock comes 368 ps (``WC``) and 229 ps (``BC``) after the
+edge. Hold repair stopped at its buffer limit both in clock tree synthesis
+(24,390 buffers) and after global routing (29,458 buffers). On ``7d48ced``
+hold met at ``WC`` and missed by 14.0 ps at ``BC``.
+
+bk_trx meets hold, recovery and removal at both corners and setup at ``BC``,
+but misses setup at ``WC`` by 119.4 ps on 6,450 endpoints, against 71.5 ps on
+``630108a``. The worst path runs from ``trx_clear_mask_d1[60]`` through a
+buffer, three inverters and a NOR gate to the port buffer of
+``trx_rcv_nxt[1942]``, with the register's clock 295 ps after the edge.
+Between registers it meets by 43.6 ps. Its ``ports`` synthesis run meets at
+the outputs by 260.6 ps and misses by 51.4 ps between registers.
 
 What was not run
 ----------------
@@ -2627,5 +2689,9 @@ What was not run
   they read did not change since).
 * On the RTL of the release (``7d48ced``): ``make gate-test``, which was
   started on the netlist of the tenth run and stopped when the scheduler
-  change was backed out; ``make synth-paths``; and layouts of bk_sch and
-  bk_con that reach the report (see Layout of the repaired RTL).
+  change was backed out, and ``make synth-paths``.
+* Layouts on ``ec7d640`` of the units other than bk_sch, bk_con and bk_trx.
+  Their RTL did not change after the runs in the tables (``857e88f`` for
+  bk_mac, ``7d48ced`` for the rest).
+* A layout of bk_trx on ``69d37be``, whose bk_trx is that of ``7d48ced``.
+  Its figures on the release RTL are those of its run on ``630108a``.
