@@ -183,7 +183,7 @@ order-to-wire path and the retransmission start.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -177.6 ps on the full design at commit `7d48ced`, the repaired RTL, all between registers, missed; -170.0 ps on `f6a8267` and -145.1 ps on `630108a`, which differ in bk_sch, bk_ing and bk_bat, and -169.2 ps on `13bda74` before the repairs | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +470.1 ps at commit `7d48ced`, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | On the unit RTL of the release (Layout of the repaired RTL in `doc/implementation.rst`): bk_mac, bk_tx and bk_vrx pass every check. bk_bat (-35.4 ps), bk_trx (-71.5 ps), bk_csr (-108.3 ps), bk_rxp (-295.6 ps), bk_thr (-387.7 ps), bk_ing (-517.7 ps) and bk_rtx (-746.4 ps) route with no violation and are proved equal, but miss setup at WC, and bk_ing and bk_rtx also hold. bk_con, with its pins spaced 64 nm apart at 15 percent utilization, routes with no violation and is proved equal, but misses setup at WC (-99.1 ps) and hold at BC (-14.0 ps). bk_sch, with the same spacing at 30 percent, routes with no violation but misses setup (-891.2 ps), hold (-332.1 ps) and recovery (-79.6 ps) at WC and setup and hold at BC, and is proved equal from reset; missed | `make pnr-UNIT` |
+| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | Every unit routes with no violation and is proved equal to its RTL (Layout of the repaired RTL in `doc/implementation.rst`). bk_mac, bk_tx and bk_vrx pass every check. bk_sch, bk_con and bk_trx were laid out on commit `ec7d640`, bk_mac on the RTL of `857e88f` and the others on that of `7d48ced`, each the unit's RTL as it stands. On `ec7d640` bk_sch misses setup at WC (-563.8 ps, at the output `sch_ing_stg_grant`) and BC (-86.1 ps) and recovery at WC (-51.7 ps), bk_con misses setup at WC (-137.6 ps) and hold at WC (-311.5 ps) and BC (-180.7 ps), and bk_trx misses setup at WC (-119.4 ps). bk_bat (-35.4 ps), bk_csr (-108.3 ps), bk_rxp (-295.6 ps), bk_thr (-387.7 ps), bk_ing (-517.7 ps) and bk_rtx (-746.4 ps) miss setup at WC, and bk_ing and bk_rtx also hold; missed | `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `7d48ced`, met | `make gate-reset` |
 | Synthesized netlist in a top-level test | one test passes | `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` pass on the netlist of commit `13bda74` with the project's macro models; not run on the repaired RTL | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.1% of branches, no exclusions, met | `make coverage` |
@@ -214,8 +214,9 @@ staging frame that underran the MAC behind a held response stream, a RST
 for no session lost at a MAC reset, and events of the receive path lost when
 closes were written back to back behind a held response stream. Each has a
 top-level test. On the repaired RTL (`7d48ced`) `make synth` misses the core
-clock, nine of the twelve units laid out miss timing, and the netlist has not
-been run in a top-level test. The
+clock, and the netlist has not been run in a top-level test. In layout nine of
+the twelve units miss timing, bk_sch, bk_con and bk_trx on commit `ec7d640`
+and the others on their RTL as it stands. The
 retransmission start misses 100 ns in the placements that `retx-behind-ack`, `rst-retx-abort` and
 `retx-own-data` show, and delayed ACKs can be late under load
 (`delack-under-load`, `delack-load-sweep`). No run shows order or
@@ -257,30 +258,33 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   output (-25.6 ps, the session's resend flag to `sch_ing_stg_grant`), and
   between registers bk_rtx (-222.5 ps), bk_sch (-107.7 ps), bk_thr
   (-44.7 ps), bk_ing (-31.7 ps) and bk_trx (-16.1 ps).
-- Layout, unit by unit with the split port budget (`make pnr-UNIT`, on the
-  unit RTL of the release): every unit routes every net with no router
-  violation and is proved equal to its RTL (bk_bat, bk_sch and bk_tx from
-  reset, the others one way, because the check from reset found a
-  constant or unreset bit or gave no answer within 1,800 s). Only bk_mac,
-  bk_tx and bk_vrx meet setup and hold at both corners. bk_bat misses setup
-  at `WC` by 35.4 ps since its input register moved into bk_ing (it met
-  before), and bk_trx (-71.5 ps), bk_csr (-108.3 ps, and recovery -5.5 ps),
-  bk_rxp (-295.6 ps) and bk_thr (-387.7 ps) miss at their ports while they
-  meet between registers, because a unit laid out alone sees a clock tree of
-  140 to 630 ps against port budgets set at the ideal edge. bk_ing misses by
+- Layout, unit by unit with the split port budget (`make pnr-UNIT`): every
+  unit routes every net with no router violation and is proved equal to its
+  RTL (bk_bat, bk_sch and bk_tx from reset, the others one way, because the
+  check from reset found a constant or unreset bit or gave no answer within
+  1,800 s). Only bk_mac, bk_tx and bk_vrx meet setup and hold at both
+  corners. bk_sch, bk_con and bk_trx were laid out on commit `ec7d640`,
+  bk_mac on the RTL of `857e88f` and the others on that of `7d48ced`, each
+  the unit's RTL as it stands. bk_bat misses setup at `WC` by
+  35.4 ps since its input register moved into bk_ing (it met before), and
+  bk_trx (-119.4 ps), bk_csr (-108.3 ps, and recovery -5.5 ps), bk_rxp
+  (-295.6 ps) and bk_thr (-387.7 ps) miss at their ports while they meet
+  between registers, because a unit laid out alone sees a clock tree of 140
+  to 630 ps against port budgets set at the ideal edge. bk_ing misses by
   517.7 ps between registers, and bk_rtx by 607.3 ps between registers and
   by 421.2 ps of hold at `WC`, where hold repair stopped at its buffer
-  limit. With a pin on every track of both pin layers each way, bk_con did
-  not reach the report, because a port wire crossed another in the strip
-  outside the core and extraction refused them. With its pins spaced 64 nm
-  apart, at 15 percent utilization, it routes with no violation and is
-  proved equal one way, but misses setup at `WC` by 99.1 ps (worst at an
-  output, 3.9 ps between registers) and hold at `BC` by 14.0 ps, where hold repair
-  stopped at its buffer limit. bk_sch, laid out with the same spacing at 30
-  percent, routes with no violation but misses setup at `WC` by 891.2 ps
-  from `trx_snd_una` to `sch_bat_erl_grant` and by 553.1 ps between
-  registers, hold by 332.1 ps at `WC` and 187.7 ps at `BC`, and recovery by
-  79.6 ps at `WC`. Its routed netlist is proved equal from reset.
+  limit. The pins of bk_con and bk_sch are spaced 64 nm apart, because with
+  a pin on every track of both pin layers each way a port wire crossed
+  another in the strip outside the core and extraction refused them. bk_con,
+  at 15 percent utilization, misses setup at `WC` by 137.6 ps (worst at the
+  output `con_vrx_evt_valid`, +99.4 ps between registers) and hold by
+  311.5 ps at `WC` and 180.7 ps at `BC`, worst from an input into its
+  register, where hold repair stopped at its buffer limit. On `7d48ced` it met hold at `WC` and missed by
+  14.0 ps at `BC`. bk_sch, at 30 percent, no longer has the path from
+  `trx_snd_una` to `sch_bat_erl_grant` (-891.2 ps on `7d48ced`) and meets
+  hold at both corners, but misses setup at `WC` by 563.8 ps, worst at the
+  output `sch_ing_stg_grant`, and by 74.5 ps between registers, setup at
+  `BC` by 86.1 ps and recovery at `WC` by 51.7 ps.
 - The retransmission start does not hold 100 ns by construction after the
   third duplicate ACK in three placements (Retransmission start in
   `doc/microarchitecture.rst`), all from the 16 beats (51.2 ns of line) that
