@@ -132,7 +132,20 @@ pnr-check-%:
 	@mkdir -p $(PNR_DIR)
 	python3 $(PNR_CHECK) --unit $* --work $(PNR_DIR)/$* --commit $$(cat $(PNR_DIR)/$*/commit.txt) --rows $(PNR_DIR)/rows.txt
 
-# One unit: layout, equivalence and the check of its reports
+# Worst path of each check at each corner, from the routed unit's folder
+pnr-paths-%:
+	@test -f $(PNR_DIR)/$*/results/asap7/$*/base/6_final.spef || { echo "pnr: $* has no extracted layout"; exit 1; }
+	@echo "pnr: $* worst paths into $(PNR_DIR)/$*/reports/asap7/$*/base/6_worst_paths.rpt"
+	cd $(PNR_DIR)/$* && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* FLOW_HOME=$(FLOW_HOME) \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) RUN_SCRIPT=$(BK_ROOT)/syn/pnr/worst_paths.tcl \
+	  RUN_LOG_NAME_STEM=worst_paths run > $(PNR_DIR)/$*/paths.log 2>&1 || { tail -30 $(PNR_DIR)/$*/paths.log; exit 1; }
+	@lines=$$(grep -c -E "^(WC|BC) (setup|hold|recovery|removal|register) " $(PNR_DIR)/$*/reports/asap7/$*/base/6_worst_paths.rpt); \
+	  test "$$lines" = 10 || { echo "pnr: $* wrote $$lines of 10 worst paths"; tail -30 $(PNR_DIR)/$*/paths.log; exit 1; }
+	@cat $(PNR_DIR)/$*/reports/asap7/$*/base/6_worst_paths.rpt
+
+# One unit: layout, equivalence, worst paths and the check of its reports
 pnr-%: pnr-layout-%
 	$(MAKE) --no-print-directory pnr-equiv-$*
+	$(MAKE) --no-print-directory pnr-paths-$*
 	$(MAKE) --no-print-directory pnr-check-$*
