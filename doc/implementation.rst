@@ -2559,7 +2559,13 @@ alone.
 Each run went through ``make pnr-UNIT PNR_CORES=3``, at most two side by
 side, beside other jobs, with a load of 10 to 15 on the machine's 8 cores.
 Minutes count the layout steps alone, without the unit synthesis and the
-equivalence check.
+equivalence check. The worst paths were read from each routed layout by
+``syn/pnr/worst_paths.tcl``, which ``make pnr-UNIT`` has run since as
+``make pnr-paths-UNIT``, after the equivalence check. To try that step, bk_mac
+was laid out again by ``make pnr-bk_mac`` on the RTL of ``ec7d640``. It passes
+every check with exactly the slacks of its row on ``857e88f``, and its worst
+setup path at ``WC`` runs from ``u_flush.core_run_q[1]`` to
+``mac_tx_ready``.
 
 ====== ======= ======= ====== ======= ==== ====== === ======= ===========
 Unit   Commit  Cells   Macros Area    Util Die    DRC Minutes Equivalence
@@ -2690,8 +2696,8 @@ What was not run
 * On the RTL of the release (``7d48ced``): ``make gate-test``, which was
   started on the netlist of the tenth run and stopped when the scheduler
   change was backed out, and ``make synth-paths``.
-* Layouts on ``ec7d640`` of the units other than bk_sch, bk_con and bk_trx.
-  Their RTL did not change after the runs in the tables (``857e88f`` for
-  bk_mac, ``7d48ced`` for the rest).
+* Layouts on ``ec7d640`` of the units other than bk_sch, bk_con, bk_trx and
+  bk_mac. Their RTL did not change after the runs in the tables (those of
+  ``7d48ced``).
 * A layout of bk_trx on ``69d37be``, whose bk_trx is that of ``7d48ced``.
   Its figures on the release RTL are those of its run on ``630108a``.
