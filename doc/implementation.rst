@@ -2559,9 +2559,9 @@ alone.
 Each run went through ``make pnr-UNIT PNR_CORES=3``, at most two side by
 side, beside other jobs, with a load of 10 to 15 on the machine's 8 cores.
 Minutes count the layout steps alone, without the unit synthesis and the
-equivalence check. The worst paths were read from each routed layout by
-``syn/pnr/worst_paths.tcl``, which ``make pnr-UNIT`` has run since as
-``make pnr-paths-UNIT``, after the equivalence check. To try that step, bk_mac
+equivalence check. The worst paths were read from each routed layout with
+the queries of ``syn/pnr/worst_paths.tcl``, which ``make pnr-UNIT`` has run
+since as ``make pnr-paths-UNIT``, after the equivalence check. To try that step, bk_mac
 was laid out again by ``make pnr-bk_mac`` on the RTL of ``ec7d640``. It passes
 every check with exactly the slacks of its row on ``857e88f``, and its worst
 setup path at ``WC`` runs from ``u_flush.core_run_q[1]`` to
