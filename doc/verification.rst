@@ -152,7 +152,7 @@ and their failures are printed but do not fail it.
 Coverage
 --------
 
-``make coverage`` runs the unit testbenches and sixteen top-level tests with
+``make coverage`` runs the unit testbenches and eighteen top-level tests with
 line and branch coverage, merges the data and fails below 90 percent of
 either. It also lists every cover statement of ``dv/sva`` with its hits, and
 fails when a cover statement is compiled into no run.
@@ -177,7 +177,7 @@ c_msg_32         an order of 32 bytes batched
 c_msg_256        an order of 256 bytes batched
 ================ ===============================================================
 
-Nine of the sixteen tests of the coverage run are there for the cover
+Eleven of the eighteen tests of the coverage run are there for the cover
 points: ``rto-min-10us``, ``rto-min-1s``, ``early-cutoff-1ms``,
 ``range-partitions`` (a 256 KiB partition), ``range-wscale`` (window scales 0
 and 14), ``mss9000`` (full 9,000-byte segments), ``fin-retx-fin-wait-1``
@@ -186,7 +186,11 @@ bk_sch's checker), ``range-timebase`` (loads of the time base 1,000 s forward
 and back) and ``range-timebase-carry`` (the carry out of the time base's low
 32 bits outside a load, ``c_tb_low_carry`` of bk_csr's checker). The jumps of
 ``range-timebase`` land far from a multiple of 2^32 ns, so that test alone
-leaves ``c_tb_low_carry`` at 0.
+leaves ``c_tb_low_carry`` at 0. ``zero-window-ack-seq`` numbers pure ACKs
+and the abort's RST at una while only the zero-window probe byte lies beyond
+it (``c_no_data_at_una`` of bk_sch's checker), and ``zero-window-persist``
+sends the probe byte again at RTO expiries in a window of 0
+(``c_goback_probe``).
 
 Window and retransmission start
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
