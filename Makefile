@@ -49,12 +49,14 @@ model:
 # Deliberate test bugs, each on a copy of the tree, for the units whose tests pass
 MUTANT_UNITS ?= mac thr rtx sch tx ing bat rxp trx con vrx csr
 MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) / 3 > 0 ? $(JOBS) / 3 : 1 )))
+# Wall-clock limit of one mutant's build and test, or of its proof
+MUTANT_TIMEOUT ?= 1800
 
 mutants:
 	@echo "mutants: running the drawn faults of $(MUTANT_UNITS)"
 	cd $(BK_ROOT) && python3 dv/mutants/run.py --table dv/mutants/mutants.tsv \
 	  --waivers dv/mutants/waivers.tsv --open dv/mutants/open.tsv --proofs dv/mutants/proofs.tsv \
-	  --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+	  --build $(BUILD)/mutants --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)
