@@ -179,7 +179,7 @@ order-to-wire path and the retransmission start.
 | Order latency, speculation on | at most 32 ns | 26.41 ns worst over 24 orders (15.2 core cycles), met | `make measure-latency` |
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
 | Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 99.84 ns on each of seeds 1 to 4 (126 samples a seed), after the third duplicate ACK behind a new-data frame. The test does not sample the placements that miss, up to 130.42 ns by the cycle table and 128.00 ns in `retx-behind-ack` (known issues); missed | `make measure-retx` |
-| Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.88 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
+| Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.54 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -103.1 ps on the full design at commit `ec7d640`, the RTL of this release candidate, all between registers, missed; -177.6 ps on `7d48ced` and -169.2 ps on `13bda74` before the repairs | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +469.2 ps at commit `ec7d640`, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
@@ -188,16 +188,18 @@ order-to-wire path and the retransmission start.
 | Synthesized netlist in a top-level test | one test passes | `first` passes on the netlist of commit `ec7d640` with the project's macro models (2,374 s on a loaded machine); `first`, `measure-latency-on` (26.41 ns, as on the RTL) and `resets` passed on the netlist of `13bda74`, met | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.2% of branches, no exclusions, in `.ci/run` on commit `7223f8b`, met | `make coverage` |
 | Cover points, including the range ends | every one hit | 54 of 56 in `.ci/run` on `7223f8b`. The two left, `c_no_data_at_una` and `c_goback_probe` of bk_sch's checker, were hit 4 and 7 times by `zero-window-ack-seq` and `zero-window-persist` on the coverage build of that run, and those tests were then added to the coverage run; met | `make coverage` |
-| Deliberate test bugs | every one caught, at most two waived | 25 of 32 caught and 4 proved equivalent in `.ci/run` on `7d48ced`, 1 waived; mutant 14 (line moved in bk_mac) and mutant 33 (build stopped by a full disk) failed there and were caught when run again alone after the row was moved, met | `make mutants` |
+| Deliberate test bugs | every one caught, at most two waived | 26 of 32 caught and 2 proved equivalent in `.ci/run` on `7223f8b`, 1 waived. Mutant 1 (bk_tx under the scheduler testbench) and the proofs of mutants 13 and 17 (bk_ing) ran past the 15-minute limit of that run, on a machine also running layouts and synthesis. Run again alone with a longer limit, mutant 1 was caught in about five minutes, and both proofs passed (about 11 minutes, three mutants side by side). The limit is now 30 minutes | `make mutants` |
 | Random soak, 64 sessions, faults both ways, resets of each domain | no failure | seeds 1 to 16 pass on commit `13bda74` (`make soak`), and seeds 1 to 3 in CI | `make test-top`, `make soak` |
 
 The latency, line, bucket and retransmission figures were measured again on
 seed 1 by the top-level tests of the make targets named, in `.ci/run` on
-commit `7d48ced`, the repaired RTL, and are the same as on commit `13bda74`.
-The soak seeds beyond 3 were run on `13bda74`. The coverage, cover points
-and deliberate test bugs are those of the same `.ci/run`, which also passed
-its top-level tests (114 passed, the 14 failures all listed known issues), but failed its deliberate test bugs on the two rows above, which were then run alone. The synthesis, netlist and layout figures
-name their commits (see `doc/implementation.rst`).
+commit `7223f8b`, whose RTL is that of `ec7d640`, and are the same as on
+commit `13bda74` but for `measure-bucket-range`. The soak seeds beyond 3
+were run on `13bda74`. The coverage, cover points and deliberate test bugs
+are those of the same `.ci/run`, whose top-level tests failed only in listed
+known issues; `delack-range`, a listed known issue, had not finished when
+these figures were taken. The synthesis, netlist and layout figures name
+their commits (see `doc/implementation.rst`).
 The unit testbenches print their own figures, for
 example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
 (`make test-mac`) and 7.76 bytes a cycle through `bk_vrx` (`make test-vrx`).
