@@ -196,9 +196,9 @@ seed 1 by the top-level tests of the make targets named, in `.ci/run` on
 commit `7223f8b`, whose RTL is that of `ec7d640`, and are the same as on
 commit `13bda74` but for `measure-bucket-range`. The soak seeds beyond 3
 were run on `13bda74`. The coverage, cover points and deliberate test bugs
-are those of the same `.ci/run`, whose top-level tests failed only in listed
-known issues; `delack-range`, a listed known issue, had not finished when
-these figures were taken. The synthesis, netlist and layout figures name
+are those of the same `.ci/run` (84 minutes on a loaded machine), whose
+top-level tests passed (129 passed, the 14 failures all listed known issues)
+and which failed only at `make mutants` on the three rows above. The synthesis, netlist and layout figures name
 their commits (see `doc/implementation.rst`).
 The unit testbenches print their own figures, for
 example the MAC's transmit latency of 4.70 to 5.66 MAC cycles
