@@ -4,11 +4,17 @@ LAYPNR ?= /usr/local/bin/laypnr
 PNR_DIR := $(BUILD)/pnr
 PNR_CONFIG := $(BK_ROOT)/syn/config.mk
 PNR_CHECK := $(BK_ROOT)/syn/pnr/check_reports.py
-PNR_CORES ?= 3
-PNR_UNITS ?= bk_mac bk_tx bk_bat bk_ing bk_con bk_vrx bk_rxp bk_csr bk_trx bk_sch bk_thr bk_rtx
+PNR_CORES ?= 2
+PNR_JOBS ?= 4
+
+# Every block of the top: the twelve units, then the time base and the reset synchronizer that
+# the top holds besides them. The longest layouts come first, so that they start first.
+PNR_UNITS ?= bk_rtx bk_sch bk_trx bk_con bk_bat bk_ing bk_csr bk_vrx bk_thr bk_rxp bk_tx bk_mac \
+  bk_timebase bk_rst_sync
 PNR_EQUIV_WALL ?= 1800
 PNR_EQUIV_MODE ?= reset
 PNR_EQUIV_RESET_CYCLES ?= 1
+PNR_EQUIV_RESETS ?= rst_n: 0
 
 # The beat RAM's write buffer of bk_vrx has no reset, and synthesis turns its bit that only
 # ever loads a constant into that constant. Both designs then differ at the macro's write data
@@ -50,6 +56,9 @@ pnr-equiv-bk_rtx: PNR_EQUIV_MODE = replace
 # of the two designs within 1,800 s on its third and fourth routed netlists.
 pnr-equiv-bk_con: PNR_EQUIV_MODE = replace
 
+# The reset synchronizer takes its reset at rst_in_n, since the top instantiates it once per clock
+pnr-equiv-bk_rst_sync: PNR_EQUIV_RESETS = rst_in_n: 0
+
 # bk_trx's counter event code has no reset and its bit 2 is set in every code it loads, so
 # synthesis ties that output to one. It differs from the reference's power-up only while
 # trx_cnt_valid, which is reset, is low.
@@ -62,14 +71,28 @@ PNR_COMMIT = $(shell git -C $(BK_ROOT) rev-parse --short HEAD)$(shell git -C $(B
 # The unit targets are patterns, which make does not search for phony names
 .PHONY: pnr
 
-# Units one after another, since each layout takes PNR_CORES cores
+# Units side by side, PNR_JOBS at once with PNR_CORES cores each. Each unit's output goes to its
+# own log, and a status file tells whether it passed, so that one failing unit stops no other.
 pnr:
-	@rm -f $(PNR_DIR)/rows.txt
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
-	done; \
+	@rm -rf $(PNR_DIR)/rows.txt $(PNR_DIR)/status && mkdir -p $(PNR_DIR)/status
+	@echo "pnr: $(words $(PNR_UNITS)) blocks, $(PNR_JOBS) at a time with $(PNR_CORES) cores each"
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)); \
 	echo "pnr: rows of the units that passed"; cat $(PNR_DIR)/rows.txt 2>/dev/null; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+	failed=""; for unit in $(PNR_UNITS); do \
+	  grep -q -x passed $(PNR_DIR)/status/$$unit 2>/dev/null || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: all $(words $(PNR_UNITS)) blocks passed"
+
+# One unit of make pnr, with its log in the build folder
+pnr-unit-%:
+	@mkdir -p $(PNR_DIR)/status
+	@echo "pnr: $* started at $$(date -u +%H:%M:%S), log $(PNR_DIR)/$*.log"
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory pnr-$* > $(PNR_DIR)/$*.log 2>&1; then result=passed; else result=failed; fi; \
+	echo $$result > $(PNR_DIR)/status/$*; \
+	echo "pnr: $* $$result after $$(( ($$(date +%s) - start) / 60 )) minutes"; \
+	if [ $$result = failed ]; then grep -h "fault\|FAILED\|not proved\|Error" $(PNR_DIR)/$*.log | tail -5 | sed 's/^/  /'; fi
 
 # Layout from the unit netlist of synthesis with its ports timed. The netlist and SDC are put
 # in place and passed to make by -o, because the flow otherwise redoes its synthesis step.
@@ -99,7 +122,7 @@ pnr-equiv-%:
 	  || { cat $(PNR_DIR)/$*/equiv/ref.log; exit 1; }
 	cp $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/equiv/in/net.v
 	cp -r $(SYNTH_DIR)/units/$*/ports/stages $(PNR_DIR)/$*/equiv/in/stages
-	@clocks="'clk'"; resets="rst_n: 0"; control=""; golden_x=free; \
+	@clocks="'clk'"; resets="$(PNR_EQUIV_RESETS)"; control=""; golden_x=free; \
 	 if grep -q -E "^(x|undriven|full_case|parallel_case) " $(PNR_DIR)/$*/equiv/findings.txt; then golden_x=dont_care; fi; \
 	 if grep -q "input mac_clk" $(SYNTH_DIR)/units/$*/ports/$*.v; then \
 	   clocks="'clk', 'mac_clk'"; resets="rst_n: 0, mac_rst_n: 0"; control="control_rule: off"; fi; \

@@ -20,7 +20,9 @@ elab:
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_DIR := $(BUILD)/syn
 SYNTH_SDC := $(BK_ROOT)/syn/bk_toe.sdc
-SYNTH_UNITS := bk_mac bk_thr bk_ing bk_bat bk_rtx bk_sch bk_tx bk_rxp bk_trx bk_vrx bk_con bk_csr
+# The twelve units, then the time base and the reset synchronizer, which the top holds besides them
+SYNTH_UNITS := bk_mac bk_thr bk_ing bk_bat bk_rtx bk_sch bk_tx bk_rxp bk_trx bk_vrx bk_con bk_csr \
+  bk_timebase bk_rst_sync
 SYNTH_THREADS ?= 2
 SYNTH_INPUTS := $(wildcard $(BK_ROOT)/rtl/*.v $(RTL_INCLUDE)/*.vh) $(SYNTH_SDC) $(BK_ROOT)/tools/synth.tcl
 SYNTH_HEAD := block       cells     regs macros         area   clk_all   clk_reg    clk_in   clk_out  mclk_all  mclk_reg   mclk_in  mclk_out   in_out
