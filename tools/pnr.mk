@@ -11,6 +11,13 @@ PNR_JOBS ?= 4
 # the top holds besides them. The longest layouts come first, so that they start first.
 PNR_UNITS ?= bk_rtx bk_sch bk_trx bk_con bk_bat bk_ing bk_csr bk_vrx bk_thr bk_rxp bk_tx bk_mac \
   bk_timebase bk_rst_sync
+
+# Build the clock tree balanced, with no skew spent on purpose. Left to itself the tree builder
+# delayed the registers behind the macros of bk_thr, whose registers then saw the clock 487 to
+# 516 ps after the edge at WC. Balanced they see it 349 to 379 ps after the edge, which is
+# what the outputs lose from their budget and the inputs need as hold delay.
+PNR_CTS_ARGS ?= -max_skew 0
+
 PNR_EQUIV_WALL ?= 1800
 PNR_EQUIV_MODE ?= reset
 PNR_EQUIV_RESET_CYCLES ?= 1
@@ -105,7 +112,7 @@ pnr-layout-%: $(SYNTH_DIR)/units/%/ports/summary.txt
 	cd $(PNR_DIR)/$* && env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$* WORK_HOME=$(PNR_DIR)/$* FLOW_HOME=$(FLOW_HOME) \
 	  SYNTH_NETLIST_FILES=$(SYNTH_DIR)/units/$*/ports/$*.v OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  -o $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v -o $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc \
+	  CTS_ARGS="$(PNR_CTS_ARGS)" -o $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v -o $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@echo "pnr: $* routed"
 
