@@ -2196,27 +2196,40 @@ Layout
 ------
 
 The full design (about 860,000 cells and 318 macros) is too large for one
-layout, so each of the twelve units is laid out as a block of its own at full
-size, with its own macros. bk_mac is laid out with both of its clocks. A unit
+layout, so it is laid out block by block at full size. Each of the twelve
+units is a block with its own macros, and so are the two blocks that the top
+holds besides them: the time base (``bk_timebase``) and the reset
+synchronizer (``bk_rst_sync``). The top instantiates the synchronizer once per
+clock, and its layout on the core clock covers the instance on ``mac_clk``,
+whose period is longer. The top itself holds no logic of its own, only the
+wires between the blocks. bk_mac is laid out with both of its clocks. A block
 is taken from the netlist of its ``ports`` synthesis run and routed under the
 stock OpenROAD-flow-scripts on ASAP7 with ``syn/config.mk`` and
-``syn/bk_toe.sdc``, the same files for every unit. The routed netlist is then
-proved equal to the unit's RTL, and a report check reads the flow's reports.
+``syn/bk_toe.sdc``, the same files for every block. The routed netlist is then
+proved equal to the block's RTL, and a report check reads the flow's reports.
 
 ===================== =========================================================
 Target                What it does
 ===================== =========================================================
-make pnr              lays out, proves and checks every unit of ``PNR_UNITS``,
-                      one after another, and fails if any unit fails
-make pnr-UNIT         the same for one unit (for example ``make pnr-bk_tx``)
+make pnr              lays out, proves and checks every block of
+                      ``PNR_UNITS``, several side by side, and fails if any
+                      block fails
+make pnr-UNIT         the same for one block (for example ``make pnr-bk_tx``)
 make pnr-layout-UNIT  the layout alone, in ``build/pnr/UNIT``
 make pnr-equiv-UNIT   the equivalence check of the routed netlist
-make pnr-check-UNIT   the report check, which prints the unit's row
+make pnr-check-UNIT   the report check, which prints the block's row
 ===================== =========================================================
 
-``make pnr`` runs outside the per-landing CI. Each layout uses three cores
-(``PNR_CORES``), so run one at a time. The tools that run each step are listed
-in ``tools/README.rst``.
+``make pnr`` runs outside the per-landing CI. It runs ``PNR_JOBS`` blocks at
+once (4), each layout with ``PNR_CORES`` cores (2), so that the whole list
+fits 8 cores. The longest layouts (bk_rtx, bk_sch, bk_trx) start first. Each
+block writes its own log, ``build/pnr/UNIT.log``, and ``make pnr`` prints a
+line as each block starts and ends, then the rows of the blocks that passed,
+and fails if any block failed. It synthesizes a block first where its
+``ports`` run is missing, so ``make synth`` followed by ``make pnr`` needs no
+other step. On a machine shared with other jobs, run ``make pnr-UNIT`` one
+block at a time instead. The tools that run each step are listed in
+``tools/README.rst``.
 
 Settings
 ~~~~~~~~
@@ -2230,14 +2243,19 @@ Macros                     fakeram and fakeregfile LEF and Liberty files,
                            with a widened M4 obstruction
 Macro halo                 6 um on each side, 10 um for bk_ing and bk_rtx
 Pins                       every track of M4 and M6 (horizontal) and of M5 and
-                           M7 (vertical)
-Core utilization           40 percent, 30 for bk_con, bk_ing, bk_rxp and
-                           bk_sch, 25 for bk_csr and 20 for bk_tx and bk_rtx
+                           M7 (vertical), 64 nm apart for bk_con, bk_sch and
+                           bk_trx
+Core utilization           40 percent, 30 for bk_ing, bk_rxp and bk_sch, 25
+                           for bk_csr, 20 for bk_tx and bk_rtx and 15 for
+                           bk_con
+Die                        16.2 um square for bk_rst_sync, set by hand
 Placement density          0.55
-Port buffers               on every port, none for bk_bat, bk_ing and bk_rtx,
-                           none for bk_con in its second and third runs, and
-                           none for bk_trx from its second run on ``2ffad7b``
+Port buffers               on every port, none for bk_bat, bk_ing, bk_rtx and
+                           bk_trx
+Clock tree                 balanced, with no skew spent on purpose
 Hold margin                10 ps
+Input hold repair          delay cells at the ports behind the clock tree, for
+                           bk_con and bk_rtx
 Clear pins                 untimed until clock tree synthesis
 ========================== ===================================================
 
@@ -2285,6 +2303,22 @@ while the hook places them. The flow's repair then runs with a limit of 60
 percent for what is left. bk_rtx takes the same hook (``syn/pnr/bk_rtx.mk``),
 because without it the stock repair stopped at its limit both in clock tree
 synthesis and after global routing.
+
+The clock tree is built balanced, so that every register sees the clock at
+about the same time after the edge, and no skew is spent on purpose. The
+router's option for this is set in ``tools/pnr.mk``. Left to itself, the
+tree builder spends skew where it judges that timing gains. In bk_thr it put
+the macros' clock pins 145 to 400 ps after the edge at ``WC`` and delayed
+every register behind them to 487 to 516 ps, through chains of up to seven
+buffers of fan-out one. The constraints time every port against the ideal
+edge, so a flop-driven output loses the register's clock latency from its
+472 ps, and an input that reaches a register needs that latency less 50 ps
+as hold delay. Balanced, the registers of bk_thr see the clock 349 to 379 ps
+after the edge at ``WC`` (194 to 223 ps at ``BC``), the worst setup slack
+rises from -244.9 to -101.9 ps, recovery meets (+27.1 ps, from -45.0 ps), the
+worst slack between registers rises from 32.6 to 128.0 ps, and hold repair
+adds 3,790 buffers instead of 7,465. The tree of a unit without macros, such
+as bk_con, was balanced already (297 to 333 ps at ``WC``).
 
 Until the clock tree is built, the clear pins of the registers are left
 untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by

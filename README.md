@@ -169,8 +169,9 @@ below. They run in every CI run and are reported, but do not fail it.
 Outside CI: `make soak SEEDS="1 2 3 ..."` runs the random soak on more seeds,
 `make model` runs the protocol models, `make synth` and `make synth-units`
 synthesize the design, `make synth-paths` groups the failing endpoints of
-`make synth` by unit, `make pnr` lays out each unit and proves its routed
-netlist equal to the RTL, `make gate-reset` and `make gate-test` run the
+`make synth` by unit, `make pnr` lays out the design block by block at full
+size (the twelve units, the time base and the reset synchronizer, several at
+once) and proves each routed netlist equal to its RTL, `make gate-reset` and `make gate-test` run the
 synthesized netlist from unknown values and in a top-level test,
 `make test-top-sim` runs the top-level harness in the
 team's simulator and `make formal-sim` runs the proofs' properties as
