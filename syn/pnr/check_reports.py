@@ -137,6 +137,11 @@ def check_unit(unit, work):
         if float(period) != PERIODS[name]:
             faults.append(f"clock {name} at {period} ps, not {PERIODS[name]:.0f} ps")
 
+    # A clock latency left in the routed constraints would stand in for the tree
+    latencies = [line for line in sdc_text.splitlines() if line.startswith("set_clock_latency")]
+    if latencies:
+        faults.append(f"{len(latencies)} clock latencies in the routed constraints, such as '{latencies[0]}'")
+
     delays = {}
     for number, line in enumerate(sdc_text.splitlines(), 1):
         if line.startswith(("set_input_delay", "set_output_delay")):
