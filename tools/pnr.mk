@@ -16,7 +16,9 @@ PNR_UNITS ?= bk_rtx bk_sch bk_trx bk_con bk_bat bk_ing bk_csr bk_vrx bk_thr bk_r
 # delayed the registers behind the macros of bk_thr, whose registers then saw the clock 487 to
 # 516 ps after the edge at WC. Balanced they see it 349 to 379 ps after the edge, which is
 # what the outputs lose from their budget and the inputs need as hold delay.
-PNR_CTS_ARGS ?= -max_skew 0
+# -latency_as_skew has the tree build the early clocks that syn/pnr/early_clocks.tcl asks
+# for at the registers before outputs, and then remove the latencies from the constraints.
+PNR_CTS_ARGS ?= -max_skew 0 -latency_as_skew
 
 PNR_EQUIV_WALL ?= 1800
 PNR_EQUIV_MODE ?= reset
