@@ -2253,6 +2253,9 @@ Placement density          0.55
 Port buffers               on every port, none for bk_bat, bk_ing, bk_rtx and
                            bk_trx
 Clock tree                 balanced, with no skew spent on purpose
+Early clocks               250 ps early at registers before outputs that
+                           would miss behind the tree, where their inputs
+                           keep 100 ps of setup slack
 Hold margin                10 ps
 Input hold repair          delay cells at the ports behind the clock tree, for
                            bk_con and bk_rtx
@@ -2320,6 +2323,19 @@ worst slack between registers rises from 32.6 to 128.0 ps, and hold repair
 adds 3,790 buffers instead of 7,465. The tree of a unit without macros, such
 as bk_con, was balanced already (297 to 333 ps at ``WC``).
 
+Even a balanced tree leaves a flop-driven output short, because the clock
+reaches a register 350 ps or more after the edge and the flop takes about
+100 ps more, against 472 ps for the whole path. The hook before clock tree
+synthesis (``syn/pnr/early_clocks.tcl``) therefore asks for the clock 250 ps
+early at each register that launches a path to an output with less than
+470 ps of slack at the ideal clock, where every path into that register
+keeps 100 ps of setup slack after the change. The tree builds these
+latencies as skew and removes them, so the routed constraints carry none,
+and the report check fails a unit whose routed constraints still hold a clock
+latency. The registers given an early clock launch their other paths earlier
+too, so hold repair pads those paths. In bk_thr 92 registers take the early
+clock, and the unit meets every check (setup +24.1 ps at ``WC``).
+
 Until the clock tree is built, the clear pins of the registers are left
 untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by
 ``syn/pnr/all_pins.tcl`` before clock tree synthesis). The reset nets are not
@@ -2347,7 +2363,7 @@ constant (the unused set or reset of a flop) are not counted.
   timed path for one of them,
 * a clear pin driven by a signal that no timed path reaches,
 * a clock at another period than 1,739 ps (``clk``) or 2,560 ps
-  (``mac_clk``),
+  (``mac_clk``), or a clock latency left in the routed constraints,
 * a port of the routed netlist, other than a clock, without a minimum and a
   larger maximum delay in the routed constraints. The reset ports are
   included, so the check fails a unit whose reset is a false path.
