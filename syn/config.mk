@@ -61,8 +61,10 @@ export BK_INPUT_SETUP_KEEP = 150
 export BK_HOLD_BUFFER_PERCENT = 60
 
 # Bring the clock 250 ps early to the registers whose output paths would miss
-# behind a tree of 470 ps, where their inputs keep 100 ps of setup slack
+# behind a tree of 470 ps, where their inputs keep 100 ps of setup slack, on
+# cores of 200 um and more
 export BK_OUTPUT_CLOCK_EARLY = 250
+export BK_OUTPUT_CLOCK_MIN_CORE = 200
 export BK_OUTPUT_SETUP_KEEP = 100
 export BK_OUTPUT_TREE_LATENCY = 470
 

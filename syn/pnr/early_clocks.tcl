@@ -8,6 +8,16 @@ source [file join [file dirname [info script]] all_pins.tcl]
 # are due 472 ps after the ideal edge, and a tree of 350 ps leaves a flop too
 # little of that. The tree builds these latencies as skew and removes them,
 # so the routed constraints carry none.
+# Leave a small core alone. Its tree is short (about 100 ps in bk_tx), so the
+# builder made the skew by delaying every other register instead.
+set core [[ord::get_db_block] getCoreArea]
+set micron [[ord::get_db_tech] getDbUnitsPerMicron]
+set edge [expr {min([$core dx], [$core dy]) / double($micron)}]
+if {$edge < $::env(BK_OUTPUT_CLOCK_MIN_CORE)} {
+  puts [format "pnr: core of %.1f um, no early clocks" $edge]
+  return
+}
+
 set early $::env(BK_OUTPUT_CLOCK_EARLY)
 set keep $::env(BK_OUTPUT_SETUP_KEEP)
 set need $::env(BK_OUTPUT_TREE_LATENCY)
