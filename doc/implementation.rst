@@ -2255,7 +2255,8 @@ Port buffers               on every port, none for bk_bat, bk_ing, bk_rtx and
 Clock tree                 balanced, with no skew spent on purpose
 Early clocks               250 ps early at registers before outputs that
                            would miss behind the tree, where their inputs
-                           keep 100 ps of setup slack
+                           keep 100 ps of setup slack, on cores of 200 um
+                           and more
 Hold margin                10 ps
 Input hold repair          delay cells at the ports behind the clock tree, for
                            bk_con and bk_rtx
@@ -2334,7 +2335,10 @@ latencies as skew and removes them, so the routed constraints carry none,
 and the report check fails a unit whose routed constraints still hold a clock
 latency. The registers given an early clock launch their other paths earlier
 too, so hold repair pads those paths. In bk_thr 92 registers take the early
-clock, and the unit meets every check (setup +24.1 ps at ``WC``).
+clock, and the unit meets every check (setup +24.1 ps at ``WC``). A core
+under 200 um on its shorter side gets no early clocks. Its tree takes about
+100 ps, so the tree builder can bring no register earlier and delays all the
+others instead, which in bk_tx cost a flop-driven output 39.2 ps at ``WC``.
 
 Until the clock tree is built, the clear pins of the registers are left
 untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by
