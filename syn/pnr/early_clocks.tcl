@@ -22,18 +22,25 @@ set early $::env(BK_OUTPUT_CLOCK_EARLY)
 set keep $::env(BK_OUTPUT_SETUP_KEEP)
 set need $::env(BK_OUTPUT_TREE_LATENCY)
 set outputs [all_outputs]
+
+# Take the registers that start the worst paths to each output, where these
+# have less slack than the tree will take, from one search over all outputs
+set starts {}
+foreach path [find_timing_paths -to $outputs -path_delay max -slack_max $need \
+                -group_path_count 1000000 -endpoint_path_count 4] {
+  set start [get_property $path startpoint]
+  if {[get_property $start is_port]} {
+    continue
+  }
+  foreach pin [get_pins -of_objects [get_cells -of_objects $start]] {
+    if {[get_property $pin is_register_clock]} {
+      dict set starts [get_full_name $pin] $pin
+    }
+  }
+}
+
 set count 0
-foreach pin [get_fanin -to $outputs -startpoints_only -flat] {
-  if {[get_property $pin is_port] || ![get_property $pin is_register_clock]} {
-    continue
-  }
-
-  # Skip a register whose output paths meet behind the tree anyway
-  set paths [find_timing_paths -from $pin -to $outputs -path_delay max -group_path_count 1]
-  if {[llength $paths] == 0 || [get_property [lindex $paths 0] slack] >= $need} {
-    continue
-  }
-
+dict for {name pin} $starts {
   # Keep the setup slack of the paths into the register
   set worst ""
   foreach data [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == input"] {
