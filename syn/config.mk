@@ -60,18 +60,18 @@ export BK_INPUT_SETUP_KEEP = 150
 # because the stock limit of 20 percent stopped bk_con with inputs short
 export BK_HOLD_BUFFER_PERCENT = 60
 
-# Bring the clock 250 ps early to the registers whose output paths would miss
-# behind a tree of 470 ps, where their inputs keep 100 ps of setup slack, on
-# cores of 200 um and more
+# Settings of syn/pnr/early_clocks.tcl, a hook before clock tree synthesis
+# that a unit can take as its PRE_CTS_TCL. It brings the clock 250 ps early to
+# the registers whose output paths would miss behind a tree of 470 ps, where
+# their inputs keep 100 ps of setup slack, on cores of 200 um and more.
 export BK_OUTPUT_CLOCK_EARLY = 250
 export BK_OUTPUT_CLOCK_MIN_CORE = 200
 export BK_OUTPUT_SETUP_KEEP = 100
 export BK_OUTPUT_TREE_LATENCY = 470
 
-# Clear pins untimed before placement, early clocks before outputs, and
-# sign-off figures at each corner
+# Clear pins untimed before placement, and sign-off figures at each corner
 export PRE_FLOORPLAN_TCL = $(BK_ROOT)/syn/pnr/data_pins.tcl
-export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/early_clocks.tcl
+export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/all_pins.tcl
 export POST_FINAL_REPORT_TCL = $(BK_ROOT)/syn/pnr/corners.tcl
 
 # Settings of one unit, where it needs its own
