@@ -2253,10 +2253,9 @@ Placement density          0.55
 Port buffers               on every port, none for bk_bat, bk_ing, bk_rtx and
                            bk_trx
 Clock tree                 balanced, with no skew spent on purpose
-Early clocks               250 ps early at registers before outputs that
-                           would miss behind the tree, where their inputs
-                           keep 100 ps of setup slack, on cores of 200 um
-                           and more
+Early clocks               none, unless a unit takes
+                           ``syn/pnr/early_clocks.tcl`` as its hook before
+                           clock tree synthesis
 Hold margin                10 ps
 Input hold repair          delay cells at the ports behind the clock tree, for
                            bk_con and bk_rtx
@@ -2326,11 +2325,12 @@ as bk_con, was balanced already (297 to 333 ps at ``WC``).
 
 Even a balanced tree leaves a flop-driven output short, because the clock
 reaches a register 350 ps or more after the edge and the flop takes about
-100 ps more, against 472 ps for the whole path. The hook before clock tree
-synthesis (``syn/pnr/early_clocks.tcl``) therefore asks for the clock 250 ps
-early at each register that launches a path to an output with less than
-470 ps of slack at the ideal clock, where every path into that register
-keeps 100 ps of setup slack after the change. The tree builds these
+100 ps more, against 472 ps for the whole path. A unit can therefore take
+``syn/pnr/early_clocks.tcl`` as its hook before clock tree synthesis
+(``PRE_CTS_TCL`` in its own settings). The hook asks for the clock 250 ps
+early at each register that starts one of the worst paths to an output with
+less than 470 ps of slack at the ideal clock, where every path into that
+register keeps 100 ps of setup slack after the change. The tree builds these
 latencies as skew and removes them, so the routed constraints carry none,
 and the report check fails a unit whose routed constraints still hold a clock
 latency. The registers given an early clock launch their other paths earlier
@@ -2339,6 +2339,9 @@ clock, and the unit meets every check (setup +24.1 ps at ``WC``). A core
 under 200 um on its shorter side gets no early clocks. Its tree takes about
 100 ps, so the tree builder can bring no register earlier and delays all the
 others instead, which in bk_tx cost a flop-driven output 39.2 ps at ``WC``.
+The hook is not set for every unit, because its timing search over all
+outputs had not finished after 30 minutes on bk_con, whose ports have 23,000
+bits.
 
 Until the clock tree is built, the clear pins of the registers are left
 untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by
