@@ -3539,3 +3539,35 @@ Between registers         +244.6
 
 It has 32,616 cells on 3,657 um2 at 31 percent utilization, no router
 violation, and the routed netlist is proved equal to the RTL from reset.
+
+Clock tree settings on 74c8953
+------------------------------
+
+These runs took the RTL of ``74c8953`` with the balanced clock tree, each by
+``make pnr-UNIT`` with ``PNR_CORES=2``, one after another on a machine with a
+load of 9 to 40 on its 8 cores. bk_thr ran once with the early clocks of
+``syn/pnr/early_clocks.tcl`` and once without, and bk_tx once with the early
+clocks before small cores were left out. The Minutes column counts the layout
+steps alone. Every run routes with no router violation, and every routed
+netlist is proved equal to the RTL, one way for bk_thr, bk_mac and bk_vrx as
+the Equivalence section gives.
+
+====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+Unit   Early    Cells  WC     WC   WC     WC      BC    BC   WC reg Tree    Minutes
+       clocks          setup  hold recov. removal setup hold        (WC)
+====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+bk_thr none     69,188 -101.9 39.8 27.1   399.2   142.1 11.5 128.0  349-379 5.2
+bk_thr 92 regs  70,509 24.1   43.5 56.4   403.0   257.8 12.7 122.3  387-414 7.3
+bk_tx  255 regs 39,338 -39.2  24.3 141.4  98.7    211.2 20.2 204.6  104-358 4.6
+bk_tx  none     32,616 52.8   33.8 411.7  62.3    257.6 17.1 244.6          2.8
+bk_vrx none     35,846 43.4   51.7 373.3  109.2   243.4 11.9 203.3          4.4
+bk_mac none     20,063 188.2  43.5 686.2  49.2    318.3 11.8 492.0          1.5
+====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+
+Slack in ps. The Tree column gives the clock latency at the registers of
+bk_thr at ``WC`` (for the run with early clocks that of the other
+registers, while the 92 see it 180 to 196 ps after the edge), and for bk_tx
+with early clocks the range that the tree builder reported. bk_thr with
+early clocks, and bk_vrx, bk_mac and bk_tx without them, pass every check. bk_mac and bk_tx give the
+same figures as their runs on ``38b7506`` and ``ecf1f49``, whose trees were
+balanced already.
