@@ -3,7 +3,12 @@
 module bk_ram_1p #(
     parameter integer WIDTH  = 64,
     parameter integer DEPTH  = 1024,
-    parameter integer ADDR_W = 10
+    parameter integer ADDR_W = 10,
+    // Depth of the macros to tile with, 0 to pick the tiling of least area.
+    // Only synthesis reads it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer MACRO_DEPTH = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire              clk,
     input  wire              ram_en,
@@ -20,9 +25,10 @@ module bk_ram_1p #(
       wire [WIDTH-1:0] macro_rdata;
 
       bk_ram_macro_1p #(
-          .WIDTH (WIDTH),
-          .DEPTH (DEPTH),
-          .ADDR_W(ADDR_W)
+          .WIDTH      (WIDTH),
+          .DEPTH      (DEPTH),
+          .ADDR_W     (ADDR_W),
+          .MACRO_DEPTH(MACRO_DEPTH)
       ) u_macro (
           .clk      (clk),
           .ram_en   (ram_en),

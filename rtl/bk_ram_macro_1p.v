@@ -3,7 +3,8 @@
 module bk_ram_macro_1p #(
     parameter integer WIDTH  = 64,
     parameter integer DEPTH  = 1024,
-    parameter integer ADDR_W = 10
+    parameter integer ADDR_W = 10,
+    parameter integer MACRO_DEPTH = 0
 ) (
     input  wire              clk,
     input  wire              ram_en,
@@ -67,7 +68,8 @@ module bk_ram_macro_1p #(
     endcase
   endfunction
 
-  // Pick the macro whose tiling covers the array in the least area
+  // Pick the macro whose tiling covers the array in the least area, among
+  // those of the depth asked for if there is one
   function integer best_macro(input integer depth, input integer width);
     integer kind;
     integer cost;
@@ -78,7 +80,10 @@ module bk_ram_macro_1p #(
       for (kind = 0; kind < MacroKinds; kind = kind + 1) begin
         cost = ((depth + macro_depth(kind) - 1) / macro_depth(kind)) *
             ((width + macro_width(kind) - 1) / macro_width(kind)) * macro_footprint(kind);
-        if (best_cost == 0 || cost < best_cost) begin
+        if (MACRO_DEPTH != 0 && macro_depth(kind) != MACRO_DEPTH) begin
+          cost = 0;
+        end
+        if (cost != 0 && (best_cost == 0 || cost < best_cost)) begin
           best_macro = kind;
           best_cost  = cost;
         end
@@ -108,6 +113,11 @@ module bk_ram_macro_1p #(
   genvar r;
   genvar c;
   generate
+    if (MACRO_DEPTH != 0 && MacroDepth != MACRO_DEPTH) begin : g_no_depth
+      // Fail elaboration on a depth that the macro table lacks
+      bk_ram_macro_depth_unknown u_missing ();
+    end
+
     if ((1 << RowW) > Rows) begin : g_spare_rows
       assign tile_rdata[(1<<RowW)*WordW-1:Rows*WordW] = {((1 << RowW) - Rows) * WordW{1'b0}};
     end

@@ -316,12 +316,17 @@ module bk_rtx (
   wire rtx_side_we_w3 = rtx_wr_v_w3 && rtx_wr_side_w3;
 
   // Data lanes
+  // Tile the lanes and the prefix sums with 2,048-word macros, 36 in all
+  // against 160 of the smallest tiling. Each small macro needs a wide halo
+  // for the pins on its short edge, and those halos set the die, its clock
+  // tree latency and the hold delay at the inputs.
   generate
     for (g = 0; g < BK_RTX_LANES; g = g + 1) begin : g_lane
       bk_ram_1p #(
-          .WIDTH (LaneW),
-          .DEPTH (BK_RTX_ROWS),
-          .ADDR_W(BK_RTX_ROW_W)
+          .WIDTH      (LaneW),
+          .DEPTH      (BK_RTX_ROWS),
+          .ADDR_W     (BK_RTX_ROW_W),
+          .MACRO_DEPTH(2048)
       ) u_lane (
           .clk(clk),
           .ram_en(rtx_rd_lane_en || rtx_lane_we_w1[g]),
@@ -335,9 +340,10 @@ module bk_rtx (
 
   // Prefix sums
   bk_ram_1p #(
-      .WIDTH (SumW),
-      .DEPTH (BK_RTX_ROWS),
-      .ADDR_W(BK_RTX_ROW_W)
+      .WIDTH      (SumW),
+      .DEPTH      (BK_RTX_ROWS),
+      .ADDR_W     (BK_RTX_ROW_W),
+      .MACRO_DEPTH(2048)
   ) u_side (
       .clk      (clk),
       .ram_en   (rtx_rd_side_en || rtx_side_we_w3),

@@ -1,13 +1,10 @@
 # bk_rtx layout
 
-# Give the 160 RAM macros the 10 um halo of bk_ing, whose fakeram pins were
-# clean with it, because each macro brings 141 pins to one 42 um edge and
-# the channels between macros carry their escapes
-export MACRO_PLACE_HALO = 10 10
-
-# Size the die for those halos, which cover about 340,000 um2, nearly three
-# times the unit's 120,000 um2 of cells and macros
-export CORE_UTILIZATION = 20
+# Size the die for the 36 macros of 2,048 words and their halos of 6 um,
+# about 208,000 um2 against 26,000 um2 of cells. The smallest tiling took
+# 160 macros, whose 10 um halos set a die of 787 um and a clock tree of up
+# to 600 ps.
+export CORE_UTILIZATION = 45
 
 # Leave the ports unbuffered, as for bk_bat, bk_con and bk_ing, because
 # synthesis already misses setup on the paths to and from the ports
