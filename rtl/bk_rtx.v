@@ -83,6 +83,25 @@ module bk_rtx (
   localparam integer NibbleW = 4;
   localparam integer HalfW = BK_SEQ_W / 2;
 
+  // Settings and windows at the falling edge
+  // The per-session settings and send windows arrive by 40 percent of the period and hold until
+  // after the next rising edge, so a falling-edge sample equals what the rising edge would take.
+  // Their paths into registers then meet hold without delay cells behind a clock tree of up to
+  // half a period, where some 7,000 inputs needed about 15 each.
+  reg [BK_SESSIONS*BK_PART_BASE_W-1:0] rtx_part_base_fq;
+  reg [BK_SESSIONS*BK_PART_SIZE_W-1:0] rtx_part_size_fq;
+  reg [     BK_SESSIONS*BK_RTO_W-1:0] rtx_min_rto_fq;
+  reg [     BK_SESSIONS*BK_RTO_W-1:0] rtx_max_rto_fq;
+  reg [     BK_SESSIONS*BK_WND_W-1:0] rtx_snd_wnd_fq;
+
+  always @(negedge clk) begin
+    rtx_part_base_fq <= cfg_ses_part_base;
+    rtx_part_size_fq <= cfg_ses_part_size;
+    rtx_min_rto_fq   <= cfg_ses_min_rto_ns;
+    rtx_max_rto_fq   <= cfg_ses_max_rto_ns;
+    rtx_snd_wnd_fq   <= trx_snd_wnd;
+  end
+
   // Session pointers. Each partition is the TX buffer of the HyperTransport 3 Core paper
   // (section 4.3) with una as its unacknowledged read pointer, while the read pointer itself
   // (snd_nxt) is kept by the scheduler.
@@ -370,8 +389,8 @@ module bk_rtx (
       .rtx_tx_row_data      (rtx_tx_row_data),
       .rtx_tx_row_skip      (rtx_tx_row_skip),
       .rtx_tx_row_last      (rtx_tx_row_last),
-      .cfg_ses_part_base    (cfg_ses_part_base),
-      .cfg_ses_part_size    (cfg_ses_part_size),
+      .cfg_ses_part_base    (rtx_part_base_fq),
+      .cfg_ses_part_size    (rtx_part_size_fq),
       .rtx_ses_lap          (rtx_ses_lap),
       .rtx_rd_lane_en       (rtx_rd_lane_en),
       .rtx_rd_lane_row      (rtx_rd_lane_row),
@@ -455,7 +474,7 @@ module bk_rtx (
   reg [BK_RTX_SIZE_W-1:0] rtx_lap_bytes_k2;
   always @(posedge clk) begin
     rtx_lap_bytes_k2 <= {
-      cfg_ses_part_size[BK_PART_SIZE_W*rtx_ack_ses_k1+:BK_PART_SIZE_W], {BK_PART_UNIT_W{1'b0}}
+      rtx_part_size_fq[BK_PART_SIZE_W*rtx_ack_ses_k1+:BK_PART_SIZE_W], {BK_PART_UNIT_W{1'b0}}
     };
   end
 
@@ -749,18 +768,20 @@ module bk_rtx (
   // Take the sign of each difference in 16-bit halves: the lower half's borrow, and the upper
   // half's sign for either borrow. Of two starts below una the one with the lower gap is the
   // one the other lies ahead of, so their order needs no una.
+  // Each sign is the top bits' difference and a compare of the bits below, because the
+  // subtracts became ripple chains after the port's arrival.
   function automatic [2:0] rtx_free_sign;
     input [BK_SEQ_W-1:0] left;
     input [BK_SEQ_W-1:0] right;
-    reg [  HalfW:0] low;
-    reg [HalfW-1:0] high0;
-    reg [HalfW-1:0] high1;
+    reg top;
     begin
-      low = {1'b0, left[HalfW-1:0]} - {1'b0, right[HalfW-1:0]};
-      high0 = left[BK_SEQ_W-1:HalfW] - right[BK_SEQ_W-1:HalfW];
-      high1 = left[BK_SEQ_W-1:HalfW] + ~right[BK_SEQ_W-1:HalfW];
-      rtx_free_sign = {low[HalfW], high0[HalfW-1], high1[HalfW-1]};
-  end
+      top = left[BK_SEQ_W-1] ^ right[BK_SEQ_W-1];
+      rtx_free_sign = {
+        left[HalfW-1:0] < right[HalfW-1:0],
+        top ^ (left[BK_SEQ_W-2:HalfW] < right[BK_SEQ_W-2:HalfW]),
+        top ^ (left[BK_SEQ_W-2:HalfW] <= right[BK_SEQ_W-2:HalfW])
+      };
+    end
   endfunction
 
   wire [BK_SEQ_W-1:0] rtx_free_start0_f2 = rtx_free_start_f2[BK_SEQ_W-1:0];
@@ -857,10 +878,10 @@ module bk_rtx (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .time_clock_ns         (time_clock_ns),
-      .cfg_ses_min_rto_ns    (cfg_ses_min_rto_ns),
-      .cfg_ses_max_rto_ns    (cfg_ses_max_rto_ns),
+      .cfg_ses_min_rto_ns    (rtx_min_rto_fq),
+      .cfg_ses_max_rto_ns    (rtx_max_rto_fq),
       .cfg_data_retries      (cfg_data_retries),
-      .trx_snd_wnd           (trx_snd_wnd),
+      .trx_snd_wnd           (rtx_snd_wnd_fq),
       .rtx_ses_active        (rtx_active_q),
       .rtx_ses_una           (rtx_ses_una),
       .rtx_ses_snd_max       (rtx_ses_snd_max),
