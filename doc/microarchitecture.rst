@@ -758,6 +758,18 @@ size of the lap step are registered a cycle ahead of their use, so a change
 of these settings in the cycle before a session open or an ACK is seen one
 cycle late.
 
+bk_rtx samples the per-session partition (``cfg_ses_part_base``,
+``cfg_ses_part_size``), the RTO range (``cfg_ses_min_rto_ns``,
+``cfg_ses_max_rto_ns``) and the send window (``trx_snd_wnd``) at the falling
+edge of ``clk``, and its logic reads only that copy. These inputs arrive by 40
+percent of the period and hold until after the next rising edge, as every unit
+input does, so the copy equals what the rising edge would take and no cycle
+moves. The paths behind the copy have half a period. Their inputs need no hold
+delay, however late the clock tree brings the rising edge, because the falling
+edge samples them long before they change. A testbench that changes one of
+these inputs after the falling edge sees the change a cycle later than one that
+changes it after the rising edge.
+
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts

@@ -1458,6 +1458,9 @@ module tb_rtx;
     min_rto[s] = 10_000;
     max_rto[s] = 10_000;
     snd_wnd[s] = 65535;
+    // Settle the range for a cycle, because a setting changed after the falling edge is
+    // sampled at the next one
+    wait_cycles(1);
     open_session(s, 24, 1, 32'h1234_5678);
     check(dut.u_tmr.rtx_rto_q[s] == 32'd10_000, "initial RTO clamped to 10 us");
     write_bytes(s, 64);
