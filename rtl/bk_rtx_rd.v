@@ -91,7 +91,6 @@ module bk_rtx_rd (
   reg  [     BK_RTX_OFF_W-1:0] rtx_lo_s2;
   reg  [    BK_RTX_SIZE_W-1:0] rtx_size_s2;
   reg  [     BK_RTX_ROW_W-1:0] rtx_lo_row_s2;
-  reg  [           RowHiW-1:0] rtx_hi_row_s2;
   reg  [     BK_RTX_ROW_W-1:0] rtx_row_a_s3;
   reg  [     BK_RTX_ROW_W-1:0] rtx_row_e_s3;
   reg  [                  4:0] rtx_skip_s3;
@@ -172,11 +171,9 @@ module bk_rtx_rd (
   // Select the session's partition from the registered session
   wire [BK_PART_BASE_W-1:0] rtx_base_s1 = cfg_ses_part_base[BK_PART_BASE_W*rtx_ses_s1+:BK_PART_BASE_W];
   wire [BK_PART_SIZE_W-1:0] rtx_units_s1 = cfg_ses_part_size[BK_PART_SIZE_W*rtx_ses_s1+:BK_PART_SIZE_W];
-  wire [BK_PART_SIZE_W-1:0] rtx_end_units_s1 = {1'b0, rtx_base_s1} + rtx_units_s1;
   wire [BK_RTX_OFF_W-1:0] rtx_lo_s1 = {rtx_base_s1, {BK_PART_UNIT_W{1'b0}}};
   wire [BK_RTX_SIZE_W-1:0] rtx_size_s1 = {rtx_units_s1, {BK_PART_UNIT_W{1'b0}}};
   wire [BK_RTX_ROW_W-1:0] rtx_lo_row_s1 = {rtx_base_s1, 7'd0};
-  wire [RowHiW-1:0] rtx_hi_row_s1 = {rtx_end_units_s1, 7'd0};
 
   // Measure both ends from the lap start
   wire [BK_RTX_MAP_W-1:0] rtx_dist_a_s1 = rtx_seq_s1 - rtx_lap_s1;
@@ -203,8 +200,13 @@ module bk_rtx_rd (
     rtx_lo_s2     <= rtx_lo_s1;
     rtx_size_s2   <= rtx_size_s1;
     rtx_lo_row_s2 <= rtx_lo_row_s1;
-    rtx_hi_row_s2 <= rtx_hi_row_s1;
   end
+
+  // Add the partition's end in s2, where the base and size arrive from flops, because the
+  // settings are sampled at the falling edge and s1 has half a period behind them
+  wire [BK_PART_SIZE_W-1:0] rtx_end_units_s2 = {1'b0, rtx_lo_row_s2[BK_RTX_ROW_W-1:7]} +
+      rtx_size_s2[BK_RTX_SIZE_W-1:BK_PART_UNIT_W];
+  wire [RowHiW-1:0] rtx_hi_row_s2 = {rtx_end_units_s2, 7'd0};
 
   // Wrap into the partition by compare and subtract. The lap start trails una by at most one
   // partition, and only for the cycles after an ACK, while no write has used the space it frees.
