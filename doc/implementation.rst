@@ -16,7 +16,9 @@ The one-port arrays use the fakeram macros and the one-write one-read arrays
 use the fakeregfile macros. For each array the wrapper picks the macro whose
 tiling covers it in the least placed area, where every macro is counted with a
 2 um halo on each side. Macros are tiled in width, and stacked in depth with a
-read multiplexer that a registered row number drives.
+read multiplexer that a registered row number drives. An instance can ask for
+the depth of its macros instead (``MACRO_DEPTH``). bk_rtx asks for 2,048
+words, because the halos of 160 small macros would set its die.
 
 ====== =================== ======== ================ ================== =====
 Unit   Instance            Type     Words x bits     Macro              Count
@@ -25,8 +27,8 @@ bk_thr u_bucket_ram        one-port 16,384 x 170     fakeram7_2048x39   40
 bk_ing u_user_table        one-port 16,384 x 11      fakeram_512x8      64
 bk_ing u_stage_data        1w1r     128 x 256        fakeregfile_128x64 4
 bk_ing u_stage_time        1w1r     128 x 64         fakeregfile_128x64 1
-bk_rtx g_lane[0..3].u_lane one-port 4 x (8,192 x 64) fakeram_256x64     128
-bk_rtx u_side              one-port 8,192 x 16       fakeram_512x8      32
+bk_rtx g_lane[0..3].u_lane one-port 4 x (8,192 x 64) fakeram7_2048x39   32
+bk_rtx u_side              one-port 8,192 x 16       fakeram7_2048x39   4
 bk_rxp u_ring              1w1r     4,096 x 64       fakeregfile_128x64 32
 bk_rxp u_desc              1w1r     128 x 145        fakeregfile_128x64 3
 bk_vrx u_partial_ram       one-port 512 x 256        fakeram7_256x256   2
@@ -35,8 +37,7 @@ bk_csr u_counter_ram       1w1r     1,024 x 32       fakeregfile_128x64 8
 ====== =================== ======== ================ ================== =====
 
 ``u_stage_meta`` of bk_ing (128 x 29) and the other small arrays are built
-from flip-flops. The design holds 321 macros, three more than the last layout
-run placed, which had a 16-entry descriptor FIFO of flip-flops.
+from flip-flops. The design holds 197 macros.
 
 No register file is deeper than 128 words, so the 1,024 x 32 counters and the
 4,096 x 64 receive ring are stacks of 8 and 32 fakeregfile_128x64 with a read
@@ -2228,11 +2229,12 @@ Corners                    ``WC`` for repair, ``WC`` and ``BC`` for sign-off
 Macros                     fakeram and fakeregfile LEF and Liberty files,
                            read at both corners, the fakeregfile LEF files
                            with a widened M4 obstruction
-Macro halo                 6 um on each side, 10 um for bk_ing and bk_rtx
+Macro halo                 6 um on each side, 10 um for bk_ing
 Pins                       every track of M4 and M6 (horizontal) and of M5 and
                            M7 (vertical)
 Core utilization           40 percent, 30 for bk_con, bk_ing, bk_rxp and
-                           bk_sch, 25 for bk_csr and 20 for bk_tx and bk_rtx
+                           bk_sch, 25 for bk_csr, 20 for bk_tx and 50 for
+                           bk_rtx
 Placement density          0.55
 Port buffers               on every port, none for bk_bat, bk_ing and bk_rtx,
                            none for bk_con in its second and third runs, and
