@@ -761,14 +761,15 @@ cycle late.
 bk_rtx samples the per-session partition (``cfg_ses_part_base``,
 ``cfg_ses_part_size``), the RTO range (``cfg_ses_min_rto_ns``,
 ``cfg_ses_max_rto_ns``) and the send window (``trx_snd_wnd``) at the falling
-edge of ``clk``, and its logic reads only that copy. These inputs arrive by 40
-percent of the period and hold until after the next rising edge, as every unit
-input does, so the copy equals what the rising edge would take and no cycle
-moves. The paths behind the copy have half a period. Their inputs need no hold
-delay, however late the clock tree brings the rising edge, because the falling
-edge samples them long before they change. A testbench that changes one of
-these inputs after the falling edge sees the change a cycle later than one that
-changes it after the rising edge.
+edge of ``clk`` into registers without reset, and its logic reads only that
+copy. These inputs arrive by 40 percent of the period and hold until 50 ps after
+the next rising edge, as every unit input does, so the copy equals what the
+rising edge would take and no cycle moves. The paths behind the copy have half a
+period. The copy meets hold without delay cells while bk_rtx's clock tree is
+less than about half a period later than that of the driving unit. A testbench
+must change these inputs after the rising edge, as bk_csr and bk_trx do. A
+change after the falling edge is seen a cycle late, and a change in the time
+step of the falling edge races the copy.
 
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
