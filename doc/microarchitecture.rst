@@ -758,6 +758,19 @@ size of the lap step are registered a cycle ahead of their use, so a change
 of these settings in the cycle before a session open or an ACK is seen one
 cycle late.
 
+bk_rtx samples the per-session partition (``cfg_ses_part_base``,
+``cfg_ses_part_size``), the RTO range (``cfg_ses_min_rto_ns``,
+``cfg_ses_max_rto_ns``) and the send window (``trx_snd_wnd``) at the falling
+edge of ``clk`` into registers without reset, and its logic reads only that
+copy. These inputs arrive by 40 percent of the period and hold until 50 ps after
+the next rising edge, as every unit input does, so the copy equals what the
+rising edge would take and no cycle moves. The paths behind the copy have half a
+period. The copy meets hold without delay cells while bk_rtx's clock tree is
+less than about half a period later than that of the driving unit. A testbench
+must change these inputs after the rising edge, as bk_csr and bk_trx do. A
+change after the falling edge is seen a cycle late, and a change in the time
+step of the falling edge races the copy.
+
 bk_rtx's snd_max is the end of the data and never counts the FIN. Once a FIN
 commit has been seen, an ACK equal to snd_max leaves the timer running, and
 only an ACK beyond it (the FIN's ACK) stops it. The first FIN commit starts
