@@ -3552,22 +3552,35 @@ steps alone. Every run routes with no router violation, and every routed
 netlist is proved equal to the RTL, one way for bk_thr, bk_mac and bk_vrx as
 the Equivalence section gives.
 
-====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
-Unit   Early    Cells  WC     WC   WC     WC      BC    BC   WC reg Tree    Minutes
-       clocks          setup  hold recov. removal setup hold        (WC)
-====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
-bk_thr none     69,188 -101.9 39.8 27.1   399.2   142.1 11.5 128.0  349-379 5.2
-bk_thr 92 regs  70,509 24.1   43.5 56.4   403.0   257.8 12.7 122.3  387-414 7.3
-bk_tx  255 regs 39,338 -39.2  24.3 141.4  98.7    211.2 20.2 204.6  104-358 4.6
-bk_tx  none     32,616 52.8   33.8 411.7  62.3    257.6 17.1 244.6          2.8
-bk_vrx none     35,846 43.4   51.7 373.3  109.2   243.4 11.9 203.3          4.4
-bk_mac none     20,063 188.2  43.5 686.2  49.2    318.3 11.8 492.0          1.5
-====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+=========== ======== ======= ====== ==== ====== ======= ===== ==== ======= ======= =======
+Unit        Early    Cells   WC     WC   WC     WC      BC    BC   WC reg  Tree    Minutes
+            clocks           setup  hold recov. removal setup hold         (WC)
+=========== ======== ======= ====== ==== ====== ======= ===== ==== ======= ======= =======
+bk_thr      none     69,188  -101.9 39.8 27.1   399.2   142.1 11.5 128.0   349-379 5.2
+bk_thr      92 regs  70,509  24.1   43.5 56.4   403.0   257.8 12.7 122.3   387-414 7.3
+bk_con      none     178,277 -58.2  35.7 231.9  154.6   177.2 9.2  -9.4    367-384 14.5
+bk_tx       255 regs 39,338  -39.2  24.3 141.4  98.7    211.2 20.2 204.6   104-358 4.6
+bk_tx       none     32,616  52.8   33.8 411.7  62.3    257.6 17.1 244.6           2.8
+bk_vrx      none     35,846  43.4   51.7 373.3  109.2   243.4 11.9 203.3           4.4
+bk_mac      none     20,063  188.2  43.5 686.2  49.2    318.3 11.8 492.0           1.5
+bk_timebase none     1,760   213.4  26.7 577.0  35.5    346.8 18.3 374.0           0.3
+bk_rst_sync none     11      311.6  38.4 978.7  38.4    397.4 10.6 1,558.3         0.3
+=========== ======== ======= ====== ==== ====== ======= ===== ==== ======= ======= =======
 
 Slack in ps. The Tree column gives the clock latency at the registers of
 bk_thr at ``WC`` (for the run with early clocks that of the other
 registers, while the 92 see it 180 to 196 ps after the edge), and for bk_tx
-with early clocks the range that the tree builder reported. bk_thr with
-early clocks, and bk_vrx, bk_mac and bk_tx without them, pass every check. bk_mac and bk_tx give the
+with early clocks and for bk_con the range that the tree builder reported.
+bk_thr with early clocks, and bk_vrx, bk_mac, bk_tx, bk_timebase and
+bk_rst_sync without them, pass every check. bk_mac and bk_tx give the
 same figures as their runs on ``38b7506`` and ``ecf1f49``, whose trees were
 balanced already.
+
+bk_con loses by the balanced tree. Its tree was balanced before, and now has
+one level more and reaches the registers 15 to 20 ps later by the tree
+builder's estimate (367 to 384 ps against 352 to 364 ps at ``WC``). Setup at
+``WC`` misses by 58.2 ps on 5,135 endpoints, against 46.3 ps on 1,785 on the
+stock tree, worst at the flop-driven output ``con_state[23]``, while between
+registers it misses by 9.4 ps against 22.9 ps. The input hook placed 34,742
+delay cells (32,055 before) and hold repair 35,509 buffers (32,968 before).
+Hold, recovery and removal meet at both corners.
