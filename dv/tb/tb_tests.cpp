@@ -119,6 +119,34 @@ bool settle(Bench& bench, double timeout_us, double quiet_us) {
     return ok;
 }
 
+// Drop the log hooks and run the final checks
+void end_test(Bench& bench) {
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Peer without unsolicited messages, fills or rejects of its own
+void quiet_venue(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.fill_probability = 0;
+    bench.peer->config.reject_probability = 0;
+}
+
+// Close the venue's side by hand when the engine's RST left it open
+void close_venue_side(Peer::Connection* connection) {
+    if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+    }
+}
+
+// Let a reset session's orders from first on be lost, and its stream be unstable for 2 us more
+void release_orders(Bench& bench, int session, size_t first) {
+    bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+}
+
 u32 counter(Bench& bench, int session, int index) {
     return bench.read(u16(0x2000 + 64 * session + 4 * index));
 }

@@ -17,6 +17,10 @@ void setup_common(Bench& bench, int sessions, int users_per_session, bool venue_
 u16 random_user(Bench& bench, int session, int users_per_session);
 void push_random_orders(Bench& bench, int count, int sessions, int users_per_session);
 bool settle(Bench& bench, double timeout_us, double quiet_us = 60);
+void end_test(Bench& bench);
+void quiet_venue(Bench& bench);
+void close_venue_side(Peer::Connection* connection);
+void release_orders(Bench& bench, int session, size_t first);
 bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us);
 u32 counter(Bench& bench, int session, int index);
 unsigned count_rejects(Bench& bench, int reason, int session = -1);
@@ -160,6 +164,10 @@ TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t 
 std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
                                            bool poisoned = false);
 bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100, double timeout_us = 200);
+
+inline void run_to(Bench& bench, u64 time_ps) {
+    while (bench.now_ps < time_ps) bench.step();
+}
 
 // Frame from the line side, queued behind the peer's own frames
 inline void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {

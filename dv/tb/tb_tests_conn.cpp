@@ -38,16 +38,6 @@ size_t push_now(Bench& bench, u16 user) {
     return index;
 }
 
-void run_to(Bench& bench, u64 time_ps) {
-    while (bench.now_ps < time_ps) bench.step();
-}
-
-void finish(Bench& bench) {
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
-}
-
 // Session commands written back to back, paced by their write responses or 20 to 40 ns apart. Every write
 // must be answered OKAY and every command must take effect.
 void test_cmd_back_to_back(Bench& bench) {
@@ -164,7 +154,7 @@ void test_cmd_back_to_back(Bench& bench) {
     issue(0, sessions, 2, 0, "closes of sixteen");
     expect(0, sessions, kClosed, since, "closes of sixteen");
     settle(bench, 400);
-    finish(bench);
+    end_test(bench);
 }
 
 
@@ -238,7 +228,7 @@ void test_clear_with_order(Bench& bench) {
         judge("LAST-ACK end", offset_ns, order, since);
     }
     Report::get().note("%u rounds, %u orders rejected", rounds, rejected);
-    finish(bench);
+    end_test(bench);
 }
 
 // CMD close that meets a pure ACK due or the peer's ACK of the last data. With congestion control off and a
@@ -359,7 +349,7 @@ void test_close_meets_ack(Bench& bench) {
         }
     }
     Report::get().note("%u closes", rounds);
-    finish(bench);
+    end_test(bench);
 }
 
 // Venue message 8 bytes longer than its profile allows, sent as two segments, the second holding its last 2,
@@ -429,10 +419,7 @@ void test_bad_length_reopen(Bench& bench) {
         const EventRecord* event = last_event(bench, 0, since);
         int cause = event ? event->cause : -1;
         bench.run_ns(3000);
-        if (connection->tcp->state != TcpEndpoint::kClosed) {
-            connection->tcp->state = TcpEndpoint::kClosed;
-            connection->aborted = true;
-        }
+        close_venue_side(connection);
         TB_CHECK(closed && cause == 6, "round %d, last %u bytes %.0f ns later: session closed %d with cause %d, "
                  "expected 6", round, tail, gap_ns, closed, cause);
         settle(bench, 100, 5);
@@ -479,16 +466,13 @@ void test_bad_length_reopen(Bench& bench) {
         }
         bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
         bench.run_ns(3000);
-        if (connection->tcp->state != TcpEndpoint::kClosed) {
-            connection->tcp->state = TcpEndpoint::kClosed;
-            connection->aborted = true;
-        }
+        close_venue_side(connection);
         settle(bench, 100, 5);
         if (!bench.open_session(0, settings)) return;
         settle(bench, 100, 5);
     }
     Report::get().note("%u rounds, %u with venue messages lost", rounds, lost_rounds);
-    finish(bench);
+    end_test(bench);
 }
 
 // Pure ACKs from the peer whose sequence number lies beyond a gap in its data, inside the receive window. They
@@ -574,7 +558,7 @@ void test_ack_beyond_gap(Bench& bench) {
     settle(bench, 600, 5);
     TB_CHECK(!seq_lt(connection->tcp->snd_una, connection->tcp->snd_nxt), "the gap in the venue's data was never "
              "filled");
-    finish(bench);
+    end_test(bench);
 }
 
 
@@ -651,7 +635,7 @@ void test_rst_two_held(Bench& bench) {
         settle(bench, 400, 5);
     }
     Report::get().note("%u rounds, %u with a data frame between the RSTs", rounds, late);
-    finish(bench);
+    end_test(bench);
 }
 
 // SYN-ACK that reaches the engine from 220 ns before to 150 ns after the SYN timeout, with no SYN retries and a
@@ -735,11 +719,7 @@ void test_syn_ack_at_timeout(Bench& bench) {
                  "expected one <SEQ=SEG.ACK><CTL=RST>", session, arrival_ns, resets.size());
         TB_CHECK(counted == 1, "session %d closed at its SYN timeout and RX_UNMATCHED moved by %u for its SYN-ACK",
                  session, counted);
-        Peer::Connection* connection = bench.peer->current(session);
-        if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-            connection->tcp->state = TcpEndpoint::kClosed;
-            connection->aborted = true;
-        }
+        close_venue_side(bench.peer->current(session));
     }
     bench.peer->config.syn_ack_delay_ps = 0;
     Report::get().note("%d placements: %u opened, %u closed and answered with a RST, %u closed with no RST",
@@ -747,7 +727,7 @@ void test_syn_ack_at_timeout(Bench& bench) {
     TB_CHECK(opened > 0 && answered > 0, "the sweep did not cross the SYN timeout: %u opened, %u answered", opened,
              answered);
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // Short MAC reset on an idle line after one real underrun. The underrun is made by holding the core clock for
@@ -829,7 +809,7 @@ void test_mac_reset_after_underrun(Bench& bench) {
     }
     Report::get().note("%u short MAC resets, %u counted an underrun", rounds, counted_rounds);
     settle(bench, 600, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // Source port of each TCP data frame that the engine starts on the 25GMII, read once its header is out
@@ -877,9 +857,7 @@ void test_abort_under_traffic(Bench& bench) {
     const u64 abort_bound_ps = 3000000, close_bound_ps = 120000000, open_bound_ps = 3000000;
     const u64 give_up_ps = 400000000, rst_after_event_ps = 300000;
     const int kClearing = 11;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     setup_common(bench, sessions, 1);
     bench.write(kTimeWait, 5000);
     std::vector<SessionSettings> settings(sessions);
@@ -1205,7 +1183,7 @@ void test_abort_under_traffic(Bench& bench) {
     // Stop the orders and let every session drain
     Report::get().note("%zu orders offered, settling", bench.orders.size());
     settle(bench, 2000, 10);
-    finish(bench);
+    end_test(bench);
 }
 
 }  // namespace

@@ -72,9 +72,7 @@ public:
     const char* ack_name() const { return kind == OwnAck::kDelayed ? "delayed ACK" : "duplicate ACK"; }
 
     bool open() {
-        bench.peer->config.unsolicited_probability = 0;
-        bench.peer->config.fill_probability = 0;
-        bench.peer->config.reject_probability = 0;
+        quiet_venue(bench);
         bench.axil_delay_probability = 0;
         setup_common(bench, 1, 2);
         SessionSettings settings;
@@ -340,9 +338,7 @@ public:
     void finish() {
         settle(bench, 400, 5);
         bench.axil_delay_probability = 0.3;
-        bench.on_engine_frame = nullptr;
-        bench.on_engine_receive = nullptr;
-        bench.final_checks();
+        end_test(bench);
     }
 };
 
@@ -389,9 +385,7 @@ public:
     unsigned rounds = 0, before_deadline = 0, counted_after_update = 0, held_back = 0;
 
     bool open() {
-        bench.peer->config.unsolicited_probability = 0;
-        bench.peer->config.fill_probability = 0;
-        bench.peer->config.reject_probability = 0;
+        quiet_venue(bench);
         bench.peer->receive_buffer_of_session[0] = kVenueBuffer;
 
         // Acknowledge every segment at once, because a delayed ACK of the venue would let an RTO expire at RETRIES 1
@@ -634,9 +628,7 @@ void test_zero_window_update_sweep(Bench& bench) {
     bench.write(kRetries, kRetriesDefault);
     settle(bench, 400, 3);
     bench.axil_delay_probability = 0.3;
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    end_test(bench);
 }
 
 
@@ -877,8 +869,7 @@ void test_fin_retx_streaming(Bench& bench) {
              "bytes with no loss on the line", duplicates, mismatched);
     judge_sweep("fin-retx-streaming", kFinRounds, good_rounds, kFinRounds,
                 "session 0 closed with its FIN sent twice while session 1 streamed");
-    bench.on_engine_frame = nullptr;
-    bench.final_checks();
+    end_test(bench);
 }
 
 // Early frame cut at its latch against another session's fast retransmit
@@ -929,9 +920,7 @@ public:
     double worst_resend_ns[5] = {0, 0, 0, 0, 0};
 
     bool open() {
-        bench.peer->config.unsolicited_probability = 0;
-        bench.peer->config.fill_probability = 0;
-        bench.peer->config.reject_probability = 0;
+        quiet_venue(bench);
         setup_common(bench, 2, 4);
         bench.peer->config.tcp.delack_ps = 2000000;
         SessionSettings lossy;
@@ -1238,9 +1227,7 @@ void test_early_latch_retx_sweep(Bench& bench) {
                            latch_kind_name(LatchKind(kind)), counts[kind], rig.worst_resend_ns[kind]);
     judge_sweep("early-latch-retx-sweep", unsigned(rig.results.size()), near, 2,
                 "batch cut at its latch with the third duplicate ACK's last byte within 4 cycles of its deadline");
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
+    end_test(bench);
 }
 
 }  // namespace

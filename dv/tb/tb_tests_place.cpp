@@ -12,12 +12,6 @@ constexpr u16 kIssKey0 = 0x0040, kClockLow = 0x0028, kClockHigh = 0x002C;
 constexpr int kStateClosed = 0, kStateEstablished = 3;
 constexpr u64 kTickNs = 4096;
 
-void finish(Bench& bench) {
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
-}
-
 u32 rotate_left(u32 value, int bits) { return (value << bits) | (value >> (32 - bits)); }
 
 // Keyed part of the ISS, everything but k0 and the tick
@@ -29,10 +23,6 @@ u32 iss_mix(const u32 key[4], u32 remote_ip, u32 local_ip, u16 local_port, u16 r
     u32 y3 = y1 + rotate_left(x2 ^ key[2], 17);
     u32 x4 = x2 + rotate_left(y3 ^ key[3], 9);
     return x4 ^ rotate_left(y3, 11);
-}
-
-void run_to(Bench& bench, u64 until_ps) {
-    while (bench.now_ps < until_ps) bench.step();
 }
 
 u64 read_clock(Bench& bench) {
@@ -81,9 +71,7 @@ struct ReopenRound {
 void test_reopen_stale_rst(Bench& bench) {
     const u64 syn_ack_hold_ps = 4000000;
     const unsigned check_orders = 4;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     bench.peer->config.syn_ack_delay_ps = syn_ack_hold_ps;
     setup_common(bench, 2, 2);
     const u16 port = bench.session_port(0), busy_port = bench.session_port(1), remote_port = u16(kRemotePortBase);
@@ -435,7 +423,7 @@ void test_reopen_stale_rst(Bench& bench) {
                        "venue's window after the SYN in %u, venue reset in %u, orders lost in %u", round_number,
                        floor_rounds, below_rule, in_window, resets, lost_rounds);
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // A venue segment of an idle session whose delayed ACK falls due against the start of a full-size frame of a
@@ -447,9 +435,7 @@ void test_delack_frame_edge(Bench& bench) {
     const u32 delack_ns = 2000;
     const unsigned orders = 24;
     const u64 spacing_ps = 5 * kCorePeriodPs * kMacPeriodPs, slack_ps = 1000000;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     bench.peer->config.tcp.ack_every_segment = true;
     std::vector<SessionSettings> sessions(2);
     sessions[stream].cutoff = 0;
@@ -558,7 +544,7 @@ void test_delack_frame_edge(Bench& bench) {
     bench.peer->pause(stream, false);
     bench.peer->pause(idle, false);
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // The rejection of a speculative order of session 1 swept against the fast retransmit of session 0. Session 0
@@ -572,9 +558,7 @@ void test_spec_abort_retx_sweep(Bench& bench) {
     const u16 spent_user = 4;
     const int kSpecAborts = 11, kUserRate = 5;
     const u64 third_at_ps = 300000;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     bench.peer->config.tcp.ack_every_segment = true;
     std::vector<SessionSettings> sessions(2);
     sessions[resender].cutoff = 0;
@@ -736,7 +720,7 @@ void test_spec_abort_retx_sweep(Bench& bench) {
     judge_sweep("spec-abort-retx-sweep", rounds, reached, 10, "speculative frame within 60 ns of the resend's start");
     judge_sweep("spec-abort-retx-sweep", rounds, withdrawn, 1, "a counted speculative frame that never reached the line");
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // Segments with an unacceptable ACK sent to a session in SYN_SENT while the venue holds its SYN-ACK. Each
@@ -750,9 +734,7 @@ void test_syn_sent_bad_ack(Bench& bench) {
     const u64 syn_ack_hold_ps = 12000000;
     const u32 retry_ns = 20000;
     const unsigned check_orders = 4;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     setup_common(bench, 1, 2);
     const u16 port = bench.session_port(0), remote_port = u16(kRemotePortBase);
     EngineLog log;
@@ -966,7 +948,7 @@ void test_syn_sent_bad_ack(Bench& bench) {
     arrivals.also = nullptr;
     bench.write(kSynRto, 1000000);
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // The third duplicate ACK of session 0 swept in steps of one core cycle from about 66 ns before to 7 ns after
@@ -981,9 +963,7 @@ void test_retx_header_stall_sweep(Bench& bench) {
     const u32 delack_ns = 60;
     const u64 message_into_ps = 150000, full_frame_ps = (1518 + 8) * kLinePsPerByte;
     const int first_step = -38, last_step = 4;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     std::vector<SessionSettings> sessions(3);
     sessions[resender].cutoff = 0;
     sessions[resender].delack = delack_ns;
@@ -1182,7 +1162,7 @@ void test_retx_header_stall_sweep(Bench& bench) {
     Outcome calibration = run_round(0, true);
     if (!calibration.seen || !calibration.ack_ps) {
         Report::get().fail("calibration: session 2's ACK %s", calibration.ack_ps ? "seen" : "not seen");
-        finish(bench);
+        end_test(bench);
         return;
     }
     ack_from_start_ps = calibration.ack_ps - calibration.start_ps;
@@ -1206,7 +1186,7 @@ void test_retx_header_stall_sweep(Bench& bench) {
                 "session 0's delayed ACK waiting behind session 2's ACK, trigger at most 30 ns into that ACK");
     arrivals.also = nullptr;
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 }  // namespace

@@ -384,8 +384,7 @@ void test_preempt(Bench& bench, Preempted kind, const char* name) {
     rig.verdict();
     settle(bench, 400, 5);
     bench.axil_delay_probability = 0.3;
-    bench.on_engine_frame = nullptr;
-    bench.final_checks();
+    end_test(bench);
 }
 
 

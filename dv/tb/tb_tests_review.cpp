@@ -16,12 +16,6 @@ constexpr int kRxUnmatched = 7;
 
 u16 session_address(int session, u16 offset) { return u16(0x1000 + 64 * session + offset); }
 
-void finish(Bench& bench) {
-    bench.on_engine_frame = nullptr;
-    bench.on_engine_receive = nullptr;
-    bench.final_checks();
-}
-
 unsigned events_of(Bench& bench, int session, size_t since) {
     unsigned count = 0;
     for (size_t i = since; i < bench.events.size(); i++) count += bench.events[i].session == session;
@@ -103,7 +97,7 @@ void test_open_ignored_counters(Bench& bench) {
                  seen, state);
     }
     settle(bench, 200, 3);
-    finish(bench);
+    end_test(bench);
 }
 
 // MIN_RTO is held as a floor in every case, also above MAX_RTO. Software that moves the RTO range up by
@@ -170,7 +164,7 @@ void test_rto_floor_above_ceiling(Bench& bench) {
         if (!closed) return;
         settle(bench, 200, 3);
     }
-    finish(bench);
+    end_test(bench);
 }
 
 // A session whose last SYN times out either opens, when the SYN-ACK reached the engine before the timeout, or
@@ -227,11 +221,7 @@ void test_syn_timeout_reopen(Bench& bench) {
         Report::get().note("session %d: %s, closed with cause %d", session,
                            silent ? "no SYN-ACK" : "SYN-ACK placed late", event->cause);
         TB_CHECK(event->cause == 3, "session %d closed with cause %d, expected 3", session, event->cause);
-        Peer::Connection* connection = bench.peer->current(session);
-        if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-            connection->tcp->state = TcpEndpoint::kClosed;
-            connection->aborted = true;
-        }
+        close_venue_side(bench.peer->current(session));
         closed_sessions.push_back(session);
     }
     bench.peer->config.syn_ack_delay_ps = 0;
@@ -257,7 +247,7 @@ void test_syn_timeout_reopen(Bench& bench) {
     TB_CHECK(opened > 0 && closed > 0, "the sweep did not cross the SYN timeout: %u opened, %u closed", opened,
              closed);
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // Session commands behind a held response stream. Each kind of command below makes events that cannot leave, and
@@ -299,11 +289,7 @@ void close_all(Bench& bench, const std::vector<int>& sessions) {
         bench.command(session, 3);
         wait_event(bench, session, kStateClosed, since, 100);
         bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps + 2000000});
-        Peer::Connection* connection = bench.peer->current(session);
-        if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-            connection->tcp->state = TcpEndpoint::kClosed;
-            connection->aborted = true;
-        }
+        close_venue_side(bench.peer->current(session));
     }
     settle(bench, 200, 3);
 }
@@ -430,11 +416,7 @@ void held_round(Bench& bench, const HeldRound& round, const std::vector<int>& se
              reached(), sessions.size(), missing.c_str());
     if (round.kind == kHeldAbort)
         for (int session : sessions) {
-            Peer::Connection* connection = bench.peer->current(session);
-            if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-                connection->tcp->state = TcpEndpoint::kClosed;
-                connection->aborted = true;
-            }
+            close_venue_side(bench.peer->current(session));
         }
     if (round.kind != kHeldOpen) close_all(bench, sessions);
 }
@@ -453,7 +435,7 @@ void held_rounds(Bench& bench, const std::vector<HeldRound>& rounds) {
         held_round(bench, round, sessions, ++arp_timeout);
         if (round.kind == kHeldOpen) close_all(bench, sessions);
     }
-    finish(bench);
+    end_test(bench);
 }
 
 // Refused opens make one event each, and opens and aborts two, the second once the SYN-ACK has been taken or the
@@ -507,7 +489,7 @@ void test_rejects_held_count(Bench& bench) {
     TB_CHECK(rejected == unsigned(offered), "%u of %d rejects delivered after the stream was released", rejected,
              offered);
     settle(bench, 100, 3);
-    finish(bench);
+    end_test(bench);
 }
 
 // The count of a session's segments between bk_rxp's queue and the end of the bk_trx pass must come back to zero
@@ -615,7 +597,7 @@ void test_syn_timeout_after_reset(Bench& bench) {
     }
     TB_CHECK(behind > 0, "no pure ACK behind the RST was matched before the clear, so the case was not reached");
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 // A RST for a segment of no session is granted as a frame of session 0, which is only its channel. Session 0 is
@@ -703,13 +685,9 @@ void test_stranger_rst_clearing(Bench& bench) {
     Report::get().note("session 0 closed: %u RSTs since the abort, %u other frames since the pure ACK", resets, others);
     TB_CHECK(resets == 1 && others == 0, "session 0 sent %u RSTs after its abort and %u other frames after the pure "
              "ACK in CLEARING, expected the abort's RST alone", resets, others);
-    Peer::Connection* connection = bench.peer->current(0);
-    if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(bench.peer->current(0));
     settle(bench, 200, 3);
-    finish(bench);
+    end_test(bench);
 }
 
 // Pause the peer's reading of session 0 and send orders until its window is 0 and the engine's zero-window probe
@@ -804,8 +782,7 @@ void test_zero_window_ack_seq(Bench& bench) {
     u32 expected = connection->tcp->rcv_nxt;
     bench.command(0, 3);
     bool closed = wait_event(bench, 0, kStateClosed, since, 100);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first);
     bench.run_ns(2000);
     const EngineFrame* rst = nullptr;
     for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
@@ -816,13 +793,10 @@ void test_zero_window_ack_seq(Bench& bench) {
     TB_CHECK(closed && rst && rst->parsed.tcp.seq == expected && peer_reset,
              "the abort RST carried seq %u while the peer's RCV.NXT was %u with a window of 0, and the peer's "
              "connection is %s", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
-    if (!peer_reset) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(connection);
     bench.peer->pause(0, false);
     settle(bench, 200, 3);
-    finish(bench);
+    end_test(bench);
 }
 
 // A duplicate ACK and the RST of a venue message of a forbidden length, while the peer's window is 0 and it has
@@ -895,8 +869,7 @@ void test_zero_window_dupack_rst(Bench& bench) {
     u32 expected = connection->tcp->rcv_nxt;
     connection->tcp->send(bad);
     bool closed = wait_event(bench, 0, kStateClosed, since, 100);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first);
     const EventRecord* event = last_event(bench, 0, since);
     int cause = event ? event->cause : -1;
     bench.run_ns(2000);
@@ -911,13 +884,10 @@ void test_zero_window_dupack_rst(Bench& bench) {
              "the RST of the bad length (cause %d) carried seq %u while the peer's RCV.NXT was %u with a window of 0, "
              "and the peer's connection is %s", cause, rst ? rst->parsed.tcp.seq : 0, expected,
              peer_reset ? "reset" : "still open");
-    if (!peer_reset) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(connection);
     bench.peer->pause(0, false);
     settle(bench, 200, 3);
-    finish(bench);
+    end_test(bench);
 }
 
 // Open session 0 toward a venue with a receive buffer of 1,024 bytes and MIN_RTO 20 us and MAX_RTO 80 us, pause
@@ -1009,8 +979,7 @@ void test_zero_window_probe_taken(Bench& bench) {
     u32 expected = connection->tcp->rcv_nxt;
     bench.command(0, 3);
     bool closed = wait_event(bench, 0, kStateClosed, since, 100);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first);
     bench.run_ns(2000);
     const EngineFrame* rst = nullptr;
     for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
@@ -1023,12 +992,9 @@ void test_zero_window_probe_taken(Bench& bench) {
              "peer's connection is %s", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
     bench.to_engine.clear_matches();
     bench.on_engine_receive = nullptr;
-    if (!peer_reset) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(connection);
     settle(bench, 200, 3);
-    finish(bench);
+    end_test(bench);
 }
 
 // Open the venue's window of session 0 again and let the stream settle. A session that has left ESTABLISHED
@@ -1036,12 +1002,8 @@ void test_zero_window_probe_taken(Bench& bench) {
 void reopen_window(Bench& bench, Peer::Connection* connection, size_t first, int state) {
     bench.peer->pause(0, false);
     if (state != kStateEstablished) {
-        for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
-        bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-        if (connection->tcp->state != TcpEndpoint::kClosed) {
-            connection->tcp->state = TcpEndpoint::kClosed;
-            connection->aborted = true;
-        }
+        release_orders(bench, 0, first);
+        close_venue_side(connection);
     }
     settle(bench, 400, 5);
 }
@@ -1087,7 +1049,7 @@ void test_zero_window_persist(Bench& bench) {
 
     // Open the window: the stream completes
     reopen_window(bench, connection, first, state);
-    finish(bench);
+    end_test(bench);
 }
 
 // A due ACK of a session whose data goes next rides on that data. Sixteen sessions take short orders faster
@@ -1097,9 +1059,7 @@ void test_zero_window_persist(Bench& bench) {
 void test_delack_rides_data(Bench& bench) {
     const int sessions = 16;
     const u64 pair_ps = 200000;
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     setup_common(bench, sessions, 1);
     for (int s = 0; s < sessions; s++) {
         SessionSettings settings;
@@ -1162,7 +1122,7 @@ void test_delack_rides_data(Bench& bench) {
              pure);
     TB_CHECK(doubled == 0, "%u pure ACKs were followed within %.0f ns by their session's data frame with the same ack, "
              "which would have carried it", doubled, pair_ps / 1000.0);
-    finish(bench);
+    end_test(bench);
 }
 
 // A venue whose window stays 0 while it answers every zero-window probe keeps its session (RFC 9293 section
@@ -1226,7 +1186,7 @@ void zero_window_answered(Bench& bench, unsigned limit) {
     // Open the window: the stream completes
     reopen_window(bench, connection, first, state);
     if (limit != 8) bench.write(kRetries, kRetriesDefault);
-    finish(bench);
+    end_test(bench);
 }
 
 void test_zero_window_answered(Bench& bench) { zero_window_answered(bench, 8); }
@@ -1293,7 +1253,7 @@ void test_close_all_lossy(Bench& bench) {
     TB_CHECK(closed() == sessions.size(), "%u of %d sessions reached CLOSED 3 ms after the closes, not sessions%s",
              closed(), count, open.c_str());
     close_all(bench, sessions);
-    finish(bench);
+    end_test(bench);
 }
 
 // Sessions of the delayed-ACK order cases. The older ACK has the higher session number, so that the data
@@ -1321,8 +1281,7 @@ struct JumboAcks {
     // Open the six sessions with the younger ACK's DELACK and the older session's cutoff
     bool open(Bench& bench, u32 younger_delack_ns, u32 older_cutoff_ns) {
         bench.peer->config.tcp.mss = 9000;
-        bench.peer->config.fill_probability = 0;
-        bench.peer->config.reject_probability = 0;
+        quiet_venue(bench);
         std::vector<SessionSettings> sessions(6);
         for (int s = 0; s < 6; s++) {
             sessions[s].cutoff = 0;
@@ -1477,7 +1436,7 @@ void test_delack_jumbo_order(Bench& bench) {
     }
     judge_sweep("delack-jumbo-order", rounds, reached, unsigned(sizeof placements / sizeof placements[0]),
                 "both ACKs due at least 200 ns apart under the jumbo frame and carried by data");
-    finish(bench);
+    end_test(bench);
 }
 
 // The older due ACK rides on its session's 1,440-byte frame, which follows the jumbo frame and its filler, and the
@@ -1558,7 +1517,7 @@ void test_delack_aborted_carrier(Bench& bench) {
     }
     judge_sweep("delack-aborted-carrier", rounds, reached, 3,
                 "the older ACK's carrier cut by the resend, the younger ACK due a tick before, both carried by data");
-    finish(bench);
+    end_test(bench);
 }
 
 // The deadline of one venue message on an idle line, moved by one core cycle per round on average over 16
@@ -1656,7 +1615,7 @@ void test_delack_deadline_sweep(Bench& bench) {
     bench.response_backpressure = backpressure;
     bench.peer->pause(0, false);
     settle(bench, 200, 5);
-    finish(bench);
+    end_test(bench);
 }
 
 }  // namespace

@@ -166,17 +166,13 @@ struct Watch {
         Report::get().note("%s: %zu segments without data checked, %u at una while probing, %u keepalive probes, %u "
                            "with two possible numbers, %u wrong", name, rule.checks.size(), rule.at_una,
                            rule.keepalives, rule.unsure, rule.wrong);
-        bench.on_engine_frame = nullptr;
-        bench.on_engine_receive = nullptr;
-        bench.final_checks();
+        end_test(bench);
     }
 };
 
 // Peer without venue traffic of its own, a 1,024-byte buffer for session 0, and the scoreboard told of the window
 void quiet_peer(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     bench.peer->receive_buffer_of_session[0] = kPeerBuffer;
 }
 
@@ -354,8 +350,7 @@ void judge_reset(Bench& bench, Watch& watch, size_t since, size_t checks_from, s
                  const char* name) {
     Peer::Connection* connection = bench.peer->current(0);
     bool closed = wait_event(bench, 0, kStateClosed, since, 600);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first_order; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first_order);
     bench.run_ns(2000);
     int seen = event_cause(bench, 0, kStateClosed, since);
     const SeqRule::Checked* rst = nullptr;
@@ -374,10 +369,7 @@ void judge_reset(Bench& bench, Watch& watch, size_t since, size_t checks_from, s
              rst ? rst->state.una : 0);
     TB_CHECK(venue_reset, "%s: the venue's connection is still open after the RST (RFC 5961 section 3 resets only "
              "at RCV.NXT)", name);
-    if (connection && !venue_reset) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(connection);
 }
 
 // Out-of-order venue segments while probing: the first of four venue messages is lost, each of the other three
@@ -714,8 +706,7 @@ void test_zero_window_answer_reopen(Bench& bench) {
 
     // Run to the retry limit and count the expiries and the copies at snd_una
     bool closed = wait_event(bench, 0, kStateClosed, since, 1000);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first_order; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first_order);
     bench.run_ns(2000);
     bench.to_peer.clear_matches();
     int cause = event_cause(bench, 0, kStateClosed, since);
@@ -746,12 +737,7 @@ void test_zero_window_answer_reopen(Bench& bench) {
     TB_CHECK(expiries == limit, "%u RTO expiries after the window update before the reset, expected exactly %u "
              "(RETRIES bits 15:8)", expiries, limit);
 
-    // Close the venue's side by hand if the RST did not reach it
-    Peer::Connection* connection = bench.peer->current(0);
-    if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(bench.peer->current(0));
     bench.write(kRetries, kRetriesDefault);
     settle(bench, 200, 3);
     watch.finish("zero-window-answer-reopen");
