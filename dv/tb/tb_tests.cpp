@@ -1492,6 +1492,42 @@ bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_s
     return data_copies(log, from, port, first_seq).size() >= 2;
 }
 
+// Note the closed window of session 0 as a fault both ways, and let its queue fill
+void mark_zero_window(Bench& bench) {
+    for (int direction = 0; direction < 2; direction++) {
+        FaultRecord record;
+        record.direction = direction;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "zero window";
+        bench.extra_faults.push_back(record);
+    }
+    bench.queue_may_fill[0] = true;
+}
+
+// Pause the venue's reading of session 0 and queue 64-byte orders, then wait up to 400 us for a probe of one byte
+// at the venue's RCV.NXT while its window is 0
+const EngineFrame* fill_window_to_probe(Bench& bench, const EngineLog& log, u16 port, Peer::Connection* connection,
+                                        int orders, const char* what) {
+    bench.peer->pause(0, true);
+    mark_zero_window(bench);
+    size_t from = log.frames.size();
+    for (int i = 0; i < orders; i++) bench.push_order(1, 0, 64);
+    const EngineFrame* probe = nullptr;
+    bench.run_until(
+        [&] {
+            for (size_t i = from; i < log.frames.size() && !probe; i++) {
+                const EngineFrame& frame = log.frames[i];
+                if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
+                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
+                    probe = &frame;
+            }
+            return probe != nullptr;
+        },
+        400, what);
+    return probe;
+}
+
 // Program a quiet peer and the users, open the sessions in turn and let the line settle
 bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session,
                 const std::function<void()>& before_open, double settle_us, double quiet_us) {

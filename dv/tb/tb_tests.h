@@ -155,6 +155,11 @@ const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port)
 std::vector<const EngineFrame*> data_copies(const EngineLog& log, size_t from, u16 port, u32 seq);
 bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_seq);
 
+// Closed window of session 0 toward a paused venue, and the engine's first probe into it
+void mark_zero_window(Bench& bench);
+const EngineFrame* fill_window_to_probe(Bench& bench, const EngineLog& log, u16 port, Peer::Connection* connection,
+                                        int orders, const char* what);
+
 // Quiet peer, sessions opened in turn, segments for no session and their answers, and long frames on the line
 bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session = 2,
                 const std::function<void()>& before_open = nullptr, double settle_us = 200, double quiet_us = 60);

@@ -446,30 +446,8 @@ public:
 
     // Fill the paused venue's buffer and wait for the first probe and its answer
     const EngineFrame* close_window(Peer::Connection* connection, size_t& answered_from) {
-        bench.peer->pause(0, true);
-        for (int direction = 0; direction < 2; direction++) {
-            FaultRecord record;
-            record.direction = direction;
-            record.session = 0;
-            record.time_ps = bench.now_ps;
-            record.kind = "zero window";
-            bench.extra_faults.push_back(record);
-        }
-        bench.queue_may_fill[0] = true;
-        size_t from = log.frames.size();
-        for (int i = 0; i < kOrdersPerRound; i++) bench.push_order(1, 0, 64);
-        const EngineFrame* probe = nullptr;
-        bench.run_until(
-            [&] {
-                for (size_t i = from; i < log.frames.size() && !probe; i++) {
-                    const EngineFrame& frame = log.frames[i];
-                    if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
-                        connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
-                        probe = &frame;
-                }
-                return probe != nullptr;
-            },
-            400, "the first zero-window probe");
+        const EngineFrame* probe =
+            fill_window_to_probe(bench, log, port, connection, kOrdersPerRound, "the first zero-window probe");
         if (!probe) return nullptr;
         answered_from = arrivals.frames.size();
         u32 seq = probe->parsed.tcp.seq;

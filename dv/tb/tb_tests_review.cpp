@@ -693,33 +693,9 @@ void test_stranger_rst_clearing(Bench& bench) {
 // Pause the peer's reading of session 0 and send orders until its window is 0 and the engine's zero-window probe
 // of one byte at the peer's RCV.NXT has gone. Sets first to the index of the first order, and fails without a probe.
 bool close_window_to_probe(Bench& bench, EngineLog& log, Peer::Connection* connection, size_t& first) {
-    const u16 port = bench.session_port(0);
-    bench.peer->pause(0, true);
-    record_fault(bench, 0, "zero window");
-    FaultRecord toward_peer;
-    toward_peer.direction = 0;
-    toward_peer.session = 0;
-    toward_peer.time_ps = bench.now_ps;
-    toward_peer.kind = "zero window";
-    bench.extra_faults.push_back(toward_peer);
-    bench.queue_may_fill[0] = true;
-    size_t from = log.frames.size();
     first = bench.orders.size();
-    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
-
-    // Wait for a probe of one byte at the peer's RCV.NXT with the window closed
-    const EngineFrame* probe = nullptr;
-    bench.run_until(
-        [&] {
-            for (size_t i = from; i < log.frames.size() && !probe; i++) {
-                const EngineFrame& frame = log.frames[i];
-                if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
-                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
-                    probe = &frame;
-            }
-            return probe != nullptr;
-        },
-        400, "a zero-window probe");
+    const EngineFrame* probe =
+        fill_window_to_probe(bench, log, bench.session_port(0), connection, 40, "a zero-window probe");
     if (!probe) return false;
     bench.run_ns(2000);
     Report::get().note("window closed at the peer, probe of one byte at %u sent", probe->parsed.tcp.seq);
@@ -909,14 +885,7 @@ Peer::Connection* close_venue_window(Bench& bench, EngineLog& log, size_t& first
 
     // Close the window and note it as a fault in both directions
     bench.peer->pause(0, true);
-    record_fault(bench, 0, "zero window");
-    FaultRecord toward_peer;
-    toward_peer.direction = 0;
-    toward_peer.session = 0;
-    toward_peer.time_ps = bench.now_ps;
-    toward_peer.kind = "zero window";
-    bench.extra_faults.push_back(toward_peer);
-    bench.queue_may_fill[0] = true;
+    mark_zero_window(bench);
     first = bench.orders.size();
     from = log.frames.size();
     for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);

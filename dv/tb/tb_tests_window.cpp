@@ -176,18 +176,6 @@ void quiet_peer(Bench& bench) {
     bench.peer->receive_buffer_of_session[0] = kPeerBuffer;
 }
 
-void mark_zero_window(Bench& bench) {
-    for (int direction = 0; direction < 2; direction++) {
-        FaultRecord record;
-        record.direction = direction;
-        record.session = 0;
-        record.time_ps = bench.now_ps;
-        record.kind = "zero window";
-        bench.extra_faults.push_back(record);
-    }
-    bench.queue_may_fill[0] = true;
-}
-
 SessionSettings probing_settings() {
     SessionSettings settings;
     settings.cutoff = 0;
@@ -202,24 +190,9 @@ SessionSettings probing_settings() {
 bool start_probing(Bench& bench, Watch& watch, u32& probe_seq, size_t& first_order) {
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) return false;
-    bench.peer->pause(0, true);
-    mark_zero_window(bench);
     first_order = bench.orders.size();
-    size_t from = watch.log.frames.size();
     Report::get().note("venue reading paused, 40 orders of 64 bytes");
-    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
-    const EngineFrame* probe = nullptr;
-    bench.run_until(
-        [&] {
-            for (size_t i = from; i < watch.log.frames.size() && !probe; i++) {
-                const EngineFrame& frame = watch.log.frames[i];
-                if (is_tcp_of(frame, watch.port) && frame.parsed.tcp.payload.size() == 1 &&
-                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
-                    probe = &frame;
-            }
-            return probe != nullptr;
-        },
-        400, "a zero-window probe");
+    const EngineFrame* probe = fill_window_to_probe(bench, watch.log, watch.port, connection, 40, "a zero-window probe");
     if (!probe) return false;
     probe_seq = probe->parsed.tcp.seq;
     u64 probe_ps = probe->start_ps;
