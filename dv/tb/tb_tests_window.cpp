@@ -161,6 +161,10 @@ struct Watch {
         arrivals.attach(bench);
     }
 
+    // The hooks point at this watch, so it is never copied
+    Watch(const Watch&) = delete;
+    Watch& operator=(const Watch&) = delete;
+
     // Report the rule's counts, drop the hooks and run the final checks
     void finish(const char* name) {
         Report::get().note("%s: %zu segments without data checked, %u at una while probing, %u keepalive probes, %u "
@@ -183,6 +187,21 @@ SessionSettings probing_settings() {
     settings.max_rto = 80000;
     settings.delack = 2000;
     return settings;
+}
+
+// Quiet peer, one session of one user and the retry limit when one is given, then the watch, attached after them
+Watch quiet_watch(Bench& bench, unsigned retry_limit = 0, bool keepalive = false) {
+    quiet_peer(bench);
+    setup_common(bench, 1, 1);
+    if (retry_limit) bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (retry_limit << 8));
+    return Watch(bench, keepalive);
+}
+
+// Open session 0 with the probing settings and let the line settle
+bool open_probing(Bench& bench) {
+    if (!bench.open_session(0, probing_settings())) return false;
+    settle(bench, 200, 3);
+    return true;
 }
 
 // The venue stops reading, forty 64-byte orders fill its buffer, and the engine's first probe is dropped at the
@@ -348,11 +367,8 @@ void judge_reset(Bench& bench, Watch& watch, size_t since, size_t checks_from, s
 // Out-of-order venue segments while probing: the first of four venue messages is lost, each of the other three
 // draws one duplicate ACK at una, and the venue's fast retransmit fills the gap
 void test_zero_window_dup_ack(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -402,12 +418,8 @@ void test_zero_window_dup_ack(Bench& bench) {
 // The RTO retry limit reached by probes that the closed window drops and whose answers are lost, so the venue is
 // silent to the engine after its first answer and one message
 void test_zero_window_rto_limit(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (3u << 8));
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench, 3);
+    if (!open_probing(bench)) return;
     size_t since = bench.events.size(), checks_from = watch.rule.checks.size();
     u32 probe_seq = 0;
     size_t first_order = 0;
@@ -435,13 +447,10 @@ void test_zero_window_rto_limit(Bench& bench) {
 // wait and the RTO retry limit resets it instead.
 void test_zero_window_keepalive(Bench& bench) {
     const u32 idle_us = 40, rto_ns = 10000;
-    quiet_peer(bench);
     bench.peer->config.tcp.wscale = 0;
     bench.peer->config.tcp.ack_every_segment = true;
     bench.peer->config.tcp.answer_keepalive = false;
-    setup_common(bench, 1, 1);
-    bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (6u << 8));
-    Watch watch(bench, true);
+    Watch watch = quiet_watch(bench, 6, true);
     SessionSettings settings = probing_settings();
     settings.ctrl = kCtrlKeepalive;
     settings.keepalive = idle_us | (1u << 28);
@@ -514,11 +523,8 @@ void test_zero_window_keepalive(Bench& bench) {
 
 // A venue message of a length the profile forbids while probing
 void test_zero_window_bad_length(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     size_t since = bench.events.size(), checks_from = watch.rule.checks.size();
     u32 probe_seq = 0;
     size_t first_order = 0;
@@ -539,12 +545,9 @@ void test_zero_window_bad_length(Bench& bench) {
 
 // The venue takes a resent probe byte and opens its window: the data goes on from snd_nxt, once
 void test_zero_window_probe_taken(Bench& bench) {
-    quiet_peer(bench);
     bench.peer->config.tcp.ack_every_segment = true;
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -585,11 +588,8 @@ void test_zero_window_probe_taken(Bench& bench) {
 
 // The venue opens its window without taking the probe byte: the data goes from una
 void test_zero_window_open_una(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -605,11 +605,8 @@ void test_zero_window_open_una(Bench& bench) {
 
 // Two probes dropped at the closed window, a venue message after each
 void test_zero_window_probe_resent(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -650,12 +647,8 @@ void test_zero_window_probe_resent(Bench& bench) {
 // reset at the RETRIES bits 15:8-th expiry after the update, and RTO_EXPIRIES counts exactly that many.
 void test_zero_window_answer_reopen(Bench& bench) {
     const unsigned limit = 3;
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (limit << 8));
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench, limit);
+    if (!open_probing(bench)) return;
     size_t since = bench.events.size();
     u32 probe_seq = 0;
     size_t first_order = 0;
