@@ -1660,6 +1660,66 @@ void judge_sweep(const char* name, unsigned rounds, unsigned reached, unsigned n
              premise, reached, rounds, needed);
 }
 
+const char* meeting_name(ResendMeeting meeting, const char* after) {
+    switch (meeting) {
+    case ResendMeeting::kBefore: return "went whole before the resend";
+    case ResendMeeting::kAborted: return "was aborted on the line";
+    case ResendMeeting::kAfter: return after;
+    default: return "was not seen";
+    }
+}
+
+// Halve the range between a frame sent whole before the resend and one held behind it, then step across the
+// boundary one core cycle at a time
+void sweep_meetings(const char* name, const char* frame, const char* after, double low_ns, double high_ns,
+                    int half_width, const std::function<ResendMeeting(double)>& play) {
+    ResendMeeting low = play(low_ns), high = play(high_ns);
+    TB_CHECK(low == ResendMeeting::kBefore && high == ResendMeeting::kAfter,
+             "%s: the %s at %+.1f ns %s and at %+.1f ns %s, so the range does not hold the boundary", name, frame,
+             low_ns, meeting_name(low, after), high_ns, meeting_name(high, after));
+    double below = low_ns, above = high_ns, step = double(kCorePeriodPs) / 1000.0;
+    while (above - below > step) {
+        double middle = (below + above) / 2;
+        ResendMeeting seen = play(middle);
+        if (seen == ResendMeeting::kUnseen) break;
+        if (seen == ResendMeeting::kAborted) {
+            below = above = middle;
+        } else if (seen == ResendMeeting::kBefore) {
+            below = middle;
+        } else {
+            above = middle;
+        }
+    }
+    double boundary = (below + above) / 2;
+    Report::get().note("%s: stepping across the boundary near %+.1f ns", name, boundary);
+    for (int k = -half_width; k <= half_width; k++) play(boundary + k * step);
+}
+
+// Lose the next data segment of session 0 toward the venue and send one order into it. Returns the segment's
+// first copy on the line, or nullptr when none came within 50 us.
+const EngineFrame* lose_next_segment(Bench& bench, const EngineLog& log, u16 port, u32 lost_seq, const char* name,
+                                     int round) {
+    size_t first = log.frames.size();
+    bench.to_peer.drop_next_data(0, 1);
+    bench.push_order(1, 3, 32);
+    const EngineFrame* original = nullptr;
+    bench.run_until(
+        [&] {
+            for (size_t i = first; i < log.frames.size() && !original; i++)
+                if (is_tcp_data(log.frames[i], port, lost_seq)) original = &log.frames[i];
+            return original != nullptr;
+        },
+        50, "the segment to lose");
+    if (!original) Report::get().fail("%s round %d: the segment to lose was not sent", name, round);
+    return original;
+}
+
+// Run to offset_ns from a deadline, less the time the stimulus takes to its frame on an idle line
+void run_to_stimulus(Bench& bench, u64 deadline_ps, double offset_ns, u64 lead_ps) {
+    u64 at_ps = u64(i64(deadline_ps) + i64(offset_ns * 1000) - i64(lead_ps));
+    bench.run_until([&] { return bench.now_ps >= at_ps; }, 50, "the time of the stimulus");
+}
+
 // Latest start of a delayed ACK due at a time, from the engine frames logged from a position on
 u64 delack_bound_ps(const EngineLog& log, size_t from, u64 due_ps) {
     u64 line_free_ps = due_ps;

@@ -288,6 +288,17 @@ inline DuplicateAcks inject_two_duplicate_acks(Bench& bench, PeerAck& peer_ack, 
     return dup;
 }
 
+// Where a frame met a resend on the line
+enum class ResendMeeting { kBefore, kAborted, kAfter, kUnseen };
+const char* meeting_name(ResendMeeting meeting, const char* after);
+void sweep_meetings(const char* name, const char* frame, const char* after, double low_ns, double high_ns,
+                    int half_width, const std::function<ResendMeeting(double)>& play);
+
+// Lost segment of session 0 whose RTO deadline a round's stimulus is placed against
+const EngineFrame* lose_next_segment(Bench& bench, const EngineLog& log, u16 port, u32 lost_seq, const char* name,
+                                     int round);
+void run_to_stimulus(Bench& bench, u64 deadline_ps, double offset_ns, u64 lead_ps);
+
 // Report a sweep and fail it when it did not reach its premise often enough
 void judge_sweep(const char* name, unsigned rounds, unsigned reached, unsigned needed, const char* premise);
 

@@ -36,16 +36,8 @@ constexpr u32 kOwnDelackNs = 1500;
 
 enum class OwnAck { kDelayed, kDuplicate };
 
-enum class Meeting { kBefore, kAborted, kAfter, kUnseen };
-
-const char* meeting_name(Meeting meeting) {
-    switch (meeting) {
-    case Meeting::kBefore: return "went whole before the resend";
-    case Meeting::kAborted: return "was aborted on the line";
-    case Meeting::kAfter: return "had not gone whole when the resend started";
-    default: return "was not seen";
-    }
-}
+// How a frame that was not whole before the resend is told
+constexpr const char* kNotWhole = "had not gone whole when the resend started";
 
 struct OwnRound {
     int index = 0;
@@ -175,7 +167,7 @@ public:
         return true;
     }
 
-    Meeting play(double offset_ns) {
+    ResendMeeting play(double offset_ns) {
         OwnRound round;
         round.index = rounds++;
         round.offset_ns = offset_ns;
@@ -184,26 +176,12 @@ public:
         // Lose one segment of session 0 and start the pure ACK offset_ns from its RTO deadline
         Peer::Connection* connection = bench.peer->current(0);
         round.lost_seq = connection->tcp->rcv_nxt;
-        size_t first = log.frames.size();
-        bench.to_peer.drop_next_data(0, 1);
-        bench.push_order(1, 3, 32);
-        const EngineFrame* original = nullptr;
-        bench.run_until(
-            [&] {
-                for (size_t i = first; i < log.frames.size() && !original; i++)
-                    if (is_tcp_data(log.frames[i], port, round.lost_seq)) original = &log.frames[i];
-                return original != nullptr;
-            },
-            50, "the segment to lose");
-        if (!original) {
-            Report::get().fail("%s round %d: the segment to lose was not sent", name, round.index);
-            return Meeting::kUnseen;
-        }
+        const EngineFrame* original = lose_next_segment(bench, log, port, round.lost_seq, name, round.index);
+        if (!original) return ResendMeeting::kUnseen;
         round.expected_seq = original->parsed.tcp.seq + u32(original->parsed.tcp.payload.size());
         round.deadline_ps = original->start_ps + u64(kOwnRtoNs * 1000);
         round.after_original = size_t(original - log.frames.data()) + 1;
-        u64 at_ps = u64(i64(round.deadline_ps) + i64(offset_ns * 1000) - i64(lead_ps));
-        bench.run_until([&] { return bench.now_ps >= at_ps; }, 50, "the time of the stimulus");
+        run_to_stimulus(bench, round.deadline_ps, offset_ns, lead_ps);
         stimulate(round);
         bench.run_until([&] { return resend(round) && acknowledgement(round); }, 60, "the resend and the ACK");
         bench.run_ns(3000);
@@ -213,14 +191,14 @@ public:
         if (!resent || !acked) {
             Report::get().fail("%s round %d: resend %s, acknowledgement of %u %s", name, round.index,
                                resent ? "seen" : "not seen", round.expected_ack, acked ? "seen" : "not seen");
-            return Meeting::kUnseen;
+            return ResendMeeting::kUnseen;
         }
         auto whole = pure_acks(round);
         auto cut = cuts(round);
         const EngineFrame* first_whole = whole.empty() ? nullptr : whole[0];
-        Meeting meeting = !cut.empty() ? Meeting::kAborted
-                          : first_whole && first_whole->start_ps < resent->start_ps ? Meeting::kBefore
-                                                                                     : Meeting::kAfter;
+        ResendMeeting meeting = !cut.empty() ? ResendMeeting::kAborted
+                                : first_whole && first_whole->start_ps < resent->start_ps ? ResendMeeting::kBefore
+                                                                                           : ResendMeeting::kAfter;
         double latency = (double(resent->start_ps) - double(round.deadline_ps)) / 1000.0;
         worst_resend_ns = std::max(worst_resend_ns, latency);
         auto from_deadline = [&](u64 time_ps) { return (double(time_ps) - double(round.deadline_ps)) / 1000.0; };
@@ -239,7 +217,8 @@ public:
         bool resend_carries = resent->parsed.tcp.ack == round.expected_ack;
         Report::get().note("%s round %d: %s due %+.1f ns from the RTO deadline %s%s, whole at ns:%s, resend %.2f ns "
                            "after the deadline with ack %u (%s)", name, round.index, ack_name(), offset_ns,
-                           meeting_name(meeting), cut_text.c_str(), whole_text.empty() ? " none" : whole_text.c_str(),
+                           meeting_name(meeting, kNotWhole), cut_text.c_str(),
+                           whole_text.empty() ? " none" : whole_text.c_str(),
                            latency, resent->parsed.tcp.ack, resend_carries ? "the same ack" : "an older ack");
 
         // Check the resend and the copies of the pure ACK
@@ -249,8 +228,8 @@ public:
         for (const EngineFrame* frame : whole)
             TB_CHECK(frame->parsed.tcp.seq == round.expected_seq, "%s round %d: the %s carries seq %u, snd_nxt is %u",
                      name, round.index, ack_name(), frame->parsed.tcp.seq, round.expected_seq);
-        if (meeting == Meeting::kAborted) aborted++;
-        if (meeting == Meeting::kAfter) behind++;
+        if (meeting == ResendMeeting::kAborted) aborted++;
+        if (meeting == ResendMeeting::kAfter) behind++;
         const EngineFrame* cut_copy = cut.empty() ? nullptr : cut[0];
         unsigned whole_after_cut = 0;
         for (const EngineFrame* frame : whole) whole_after_cut += cut_copy && frame->start_ps > cut_copy->start_ps;
@@ -286,7 +265,7 @@ public:
         } else {
             TB_CHECK(whole.size() == 1, "%s round %d: %zu whole duplicate ACKs with ack %u, expected one", name,
                      round.index, whole.size(), round.expected_ack);
-            if (meeting != Meeting::kBefore && first_whole) {
+            if (meeting != ResendMeeting::kBefore && first_whole) {
                 sent_after++;
                 TB_CHECK(first_whole->start_ps > resent->start_ps, "%s round %d: the duplicate ACK went whole at "
                          "%+.1f ns, before the resend at %+.1f ns", name, round.index,
@@ -297,31 +276,6 @@ public:
                          name, round.index, whole_after_cut);
         }
         return meeting;
-    }
-
-    // Halve the range between a pure ACK sent whole before the resend and one held behind it, then step across
-    // the boundary one core cycle at a time
-    void sweep(double low_ns, double high_ns, int half_width) {
-        Meeting low = play(low_ns), high = play(high_ns);
-        TB_CHECK(low == Meeting::kBefore && high == Meeting::kAfter,
-                 "%s: the %s at %+.1f ns %s and at %+.1f ns %s, so the range does not hold the boundary", name,
-                 ack_name(), low_ns, meeting_name(low), high_ns, meeting_name(high));
-        double below = low_ns, above = high_ns, step = double(kCorePeriodPs) / 1000.0;
-        while (above - below > step) {
-            double middle = (below + above) / 2;
-            Meeting seen = play(middle);
-            if (seen == Meeting::kUnseen) break;
-            if (seen == Meeting::kAborted) {
-                below = above = middle;
-            } else if (seen == Meeting::kBefore) {
-                below = middle;
-            } else {
-                above = middle;
-            }
-        }
-        double boundary = (below + above) / 2;
-        Report::get().note("%s: stepping across the boundary near %+.1f ns", name, boundary);
-        for (int k = -half_width; k <= half_width; k++) play(boundary + k * step);
     }
 
     void verdict() {
@@ -349,7 +303,8 @@ void test_preempt_ack_own_delack(Bench& bench) {
     OwnAckRig rig(bench, OwnAck::kDelayed, "preempt-ack-own-delack");
     if (!rig.open() || !rig.calibrate()) return;
     Report::get().note("preempt-ack-own-delack: RTO deadline of session 0 swept across its own delayed ACK");
-    rig.sweep(-150, 130, 8);
+    sweep_meetings(rig.name, rig.ack_name(), kNotWhole, -150, 130, 8,
+                   [&](double offset_ns) { return rig.play(offset_ns); });
     rig.verdict();
     rig.finish();
 }
@@ -361,7 +316,8 @@ void test_preempt_ack_dup_owed(Bench& bench) {
     OwnAckRig rig(bench, OwnAck::kDuplicate, "preempt-ack-dup-owed");
     if (!rig.open() || !rig.calibrate()) return;
     Report::get().note("preempt-ack-dup-owed: RTO deadline of session 0 swept across its own owed duplicate ACK");
-    rig.sweep(-150, 130, 8);
+    sweep_meetings(rig.name, rig.ack_name(), kNotWhole, -150, 130, 8,
+                   [&](double offset_ns) { return rig.play(offset_ns); });
     rig.verdict();
     rig.finish();
 }

@@ -22,16 +22,8 @@ const char* preempted_name(Preempted kind) {
     }
 }
 
-enum class Meeting { kBefore, kAborted, kAfter, kUnseen };
-
-const char* meeting_name(Meeting meeting) {
-    switch (meeting) {
-    case Meeting::kBefore: return "went whole before the resend";
-    case Meeting::kAborted: return "was aborted on the line";
-    case Meeting::kAfter: return "waited behind the resend";
-    default: return "was not seen";
-    }
-}
+// How a frame that was not whole before the resend is told
+constexpr const char* kHeldBehind = "waited behind the resend";
 
 // Bytes that a poisoned frame kept of a whole frame sent later, or -1 when it is no cut copy of it. The MAC
 // pads a cut frame with zeros to 60 bytes, and the IP ID and IP checksum of the copy sent again may differ.
@@ -235,37 +227,23 @@ public:
         }
     }
 
-    Meeting play(double offset_ns) {
+    ResendMeeting play(double offset_ns) {
         PreemptRound round;
         round.index = rounds++;
         round.offset_ns = offset_ns;
         if (!prepare()) {
             Report::get().fail("%s round %d: session 1 could not be prepared", name, round.index);
-            return Meeting::kUnseen;
+            return ResendMeeting::kUnseen;
         }
 
         // Lose one segment of session 0 and start the class's frame offset_ns from its RTO deadline
         Peer::Connection* connection = bench.peer->current(0);
         round.lost_seq = connection->tcp->rcv_nxt;
-        size_t first = log.frames.size();
-        bench.to_peer.drop_next_data(0, 1);
-        bench.push_order(1, 3, 32);
-        const EngineFrame* original = nullptr;
-        bench.run_until(
-            [&] {
-                for (size_t i = first; i < log.frames.size() && !original; i++)
-                    if (is_tcp_data(log.frames[i], port0, round.lost_seq)) original = &log.frames[i];
-                return original != nullptr;
-            },
-            50, "the segment to lose");
-        if (!original) {
-            Report::get().fail("%s round %d: the segment to lose was not sent", name, round.index);
-            return Meeting::kUnseen;
-        }
+        const EngineFrame* original = lose_next_segment(bench, log, port0, round.lost_seq, name, round.index);
+        if (!original) return ResendMeeting::kUnseen;
         round.deadline_ps = original->start_ps + u64(kPreemptRtoNs * 1000);
         round.after_original = size_t(original - log.frames.data()) + 1;
-        u64 at_ps = u64(i64(round.deadline_ps) + i64(offset_ns * 1000) - i64(lead_ps));
-        bench.run_until([&] { return bench.now_ps >= at_ps; }, 50, "the time of the stimulus");
+        run_to_stimulus(bench, round.deadline_ps, offset_ns, lead_ps);
         stimulate(round);
         bench.run_until([&] { return resend(round) && !wanted_frames(round).empty(); }, 60, "the resend and the frame");
         bench.run_ns(2000);
@@ -275,7 +253,7 @@ public:
         if (!resent || good.empty()) {
             Report::get().fail("%s round %d: resend %s, %s %s", name, round.index, resent ? "seen" : "not seen",
                                preempted_name(kind), good.empty() ? "not seen" : "seen");
-            return Meeting::kUnseen;
+            return ResendMeeting::kUnseen;
         }
 
         // Find the cut copies of the frame sent whole
@@ -290,8 +268,9 @@ public:
             if (kept >= needed) cuts.push_back({&frame, kept});
             else other_poisoned++;
         }
-        Meeting meeting = !cuts.empty() ? Meeting::kAborted
-                          : whole.start_ps < resent->start_ps ? Meeting::kBefore : Meeting::kAfter;
+        ResendMeeting meeting = !cuts.empty()                         ? ResendMeeting::kAborted
+                                : whole.start_ps < resent->start_ps ? ResendMeeting::kBefore
+                                                                    : ResendMeeting::kAfter;
         double latency = (double(resent->start_ps) - double(round.deadline_ps)) / 1000.0;
         worst_ns = std::max(worst_ns, latency);
         std::string cut_text;
@@ -305,7 +284,8 @@ public:
         }
         Report::get().note("%s round %d: %s due %+.1f ns from the RTO deadline %s%s, sent whole at %+.1f ns, resend "
                            "%.2f ns after the deadline%s",
-                           name, round.index, preempted_name(kind), offset_ns, meeting_name(meeting), cut_text.c_str(),
+                           name, round.index, preempted_name(kind), offset_ns, meeting_name(meeting, kHeldBehind),
+                           cut_text.c_str(),
                            (double(whole.start_ps) - double(round.deadline_ps)) / 1000.0, latency,
                            other_poisoned ? ", with another poisoned frame" : "");
 
@@ -314,7 +294,7 @@ public:
                  round.index, latency);
         TB_CHECK(good.size() == 1, "%s round %d: %zu whole copies of the %s", name, round.index, good.size(),
                  preempted_name(kind));
-        if (meeting == Meeting::kAborted) {
+        if (meeting == ResendMeeting::kAborted) {
             aborted++;
             bool again = whole.start_ps > resent->start_ps;
             for (auto& cut : cuts) again &= cut.first->start_ps < resent->start_ps;
@@ -332,31 +312,6 @@ public:
                      name, round.index, whole.parsed.tcp.seq, round.expected_seq);
         finish_round(round);
         return meeting;
-    }
-
-    // Halve the range between a frame sent whole before the resend and one held behind it, then step across
-    // the boundary one core cycle at a time
-    void sweep(double low_ns, double high_ns, int half_width) {
-        Meeting low = play(low_ns), high = play(high_ns);
-        TB_CHECK(low == Meeting::kBefore && high == Meeting::kAfter,
-                 "%s: the frame at %+.1f ns %s and at %+.1f ns %s, so the range does not hold the boundary", name,
-                 low_ns, meeting_name(low), high_ns, meeting_name(high));
-        double below = low_ns, above = high_ns, step = double(kCorePeriodPs) / 1000.0;
-        while (above - below > step) {
-            double middle = (below + above) / 2;
-            Meeting seen = play(middle);
-            if (seen == Meeting::kUnseen) break;
-            if (seen == Meeting::kAborted) {
-                below = above = middle;
-            } else if (seen == Meeting::kBefore) {
-                below = middle;
-            } else {
-                above = middle;
-            }
-        }
-        double boundary = (below + above) / 2;
-        Report::get().note("%s: stepping across the boundary near %+.1f ns", name, boundary);
-        for (int k = -half_width; k <= half_width; k++) play(boundary + k * step);
     }
 
     void verdict() {
@@ -380,7 +335,7 @@ void test_preempt(Bench& bench, Preempted kind, const char* name) {
     if (!rig.open()) return;
     if (!rig.calibrate()) return;
     Report::get().note("%s: RTO deadline of session 0 swept across a %s", name, preempted_name(kind));
-    rig.sweep(-150, 130, 8);
+    sweep_meetings(name, "frame", kHeldBehind, -150, 130, 8, [&](double offset_ns) { return rig.play(offset_ns); });
     rig.verdict();
     settle(bench, 400, 5);
     bench.axil_delay_probability = 0.3;

@@ -211,7 +211,8 @@ bool start_probing(Bench& bench, Watch& watch, u32& probe_seq, size_t& first_ord
     if (!connection) return false;
     first_order = bench.orders.size();
     Report::get().note("venue reading paused, 40 orders of 64 bytes");
-    const EngineFrame* probe = fill_window_to_probe(bench, watch.log, watch.port, connection, 40, "a zero-window probe");
+    const EngineFrame* probe =
+        fill_window_to_probe(bench, watch.log, watch.port, connection, 40, "a zero-window probe");
     if (!probe) return false;
     probe_seq = probe->parsed.tcp.seq;
     u64 probe_ps = probe->start_ps;
