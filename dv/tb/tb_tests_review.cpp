@@ -702,6 +702,30 @@ bool close_window_to_probe(Bench& bench, EngineLog& log, Peer::Connection* conne
     return true;
 }
 
+// Abort session 0 and find its RST, with the venue's RCV.NXT before the abort and whether the RST reset the venue
+struct AbortReset {
+    bool closed;
+    const EngineFrame* rst;
+    u32 expected;
+    bool peer_reset;
+};
+
+AbortReset abort_session(Bench& bench, const EngineLog& log, u16 port, Peer::Connection* connection, size_t first) {
+    size_t rst_from = log.frames.size(), since = bench.events.size();
+    u32 expected = connection->tcp->rcv_nxt;
+    bench.command(0, 3);
+    bool closed = wait_event(bench, 0, kStateClosed, since, 100);
+    release_orders(bench, 0, first);
+    bench.run_ns(2000);
+    const EngineFrame* rst = nullptr;
+    for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
+        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) rst = &log.frames[i];
+    bool peer_reset = connection->tcp->state == TcpEndpoint::kClosed;
+    Report::get().note("abort: %s, RST seq %u, the peer's RCV.NXT %u, the peer's connection %s", closed ? "CLOSED" :
+                       "not closed", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    return {closed, rst, expected, peer_reset};
+}
+
 // Pure ACKs and the abort RST of a session whose peer window is 0 while the engine's zero-window probe byte is
 // outstanding. The peer's RCV.NXT is the probe's byte, snd_nxt one beyond it. RFC 9293 section 3.10.7.4 accepts
 // a segment of length 0 in a window of 0 only at SEG.SEQ = RCV.NXT, and a RST only there (RFC 5961 section 3),
@@ -754,18 +778,7 @@ void test_zero_window_ack_seq(Bench& bench) {
              "other than its RCV.NXT, which RFC 9293 section 3.10.7.4 does not accept", wrong, acks);
 
     // Abort: the RST must reset the peer
-    size_t rst_from = log.frames.size(), since = bench.events.size();
-    u32 expected = connection->tcp->rcv_nxt;
-    bench.command(0, 3);
-    bool closed = wait_event(bench, 0, kStateClosed, since, 100);
-    release_orders(bench, 0, first);
-    bench.run_ns(2000);
-    const EngineFrame* rst = nullptr;
-    for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
-        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) rst = &log.frames[i];
-    bool peer_reset = connection->tcp->state == TcpEndpoint::kClosed;
-    Report::get().note("abort: %s, RST seq %u, the peer's RCV.NXT %u, the peer's connection %s", closed ? "CLOSED" :
-                       "not closed", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    auto [closed, rst, expected, peer_reset] = abort_session(bench, log, port, connection, first);
     TB_CHECK(closed && rst && rst->parsed.tcp.seq == expected && peer_reset,
              "the abort RST carried seq %u while the peer's RCV.NXT was %u with a window of 0, and the peer's "
              "connection is %s", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
@@ -944,18 +957,7 @@ void test_zero_window_probe_taken(Bench& bench) {
     }
 
     // Abort: the RST must reset the peer
-    size_t rst_from = log.frames.size(), since = bench.events.size();
-    u32 expected = connection->tcp->rcv_nxt;
-    bench.command(0, 3);
-    bool closed = wait_event(bench, 0, kStateClosed, since, 100);
-    release_orders(bench, 0, first);
-    bench.run_ns(2000);
-    const EngineFrame* rst = nullptr;
-    for (size_t i = rst_from; i < log.frames.size() && !rst; i++)
-        if (is_tcp_of(log.frames[i], port) && (log.frames[i].parsed.tcp.flags & kTcpRst)) rst = &log.frames[i];
-    bool peer_reset = connection->tcp->state == TcpEndpoint::kClosed;
-    Report::get().note("abort: %s, RST seq %u, the peer's RCV.NXT %u, the peer's connection %s", closed ? "CLOSED" :
-                       "not closed", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
+    auto [closed, rst, expected, peer_reset] = abort_session(bench, log, port, connection, first);
     TB_CHECK(closed && rst && rst->parsed.tcp.seq == expected && peer_reset,
              "the abort RST carried seq %u while the peer, which had taken the probe byte, had RCV.NXT %u, and the "
              "peer's connection is %s", rst ? rst->parsed.tcp.seq : 0, expected, peer_reset ? "reset" : "still open");
