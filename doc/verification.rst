@@ -151,6 +151,15 @@ because its own guess finds none in an aborted frame, which is shorter than its
 IP length says, and a frame whose FCS it did not check fails the test. The
 tests run in parallel, one process each.
 
+Steps that several test files share are kept in ``dv/tb/tb_tests.h`` and
+``dv/tb/tb_tests.cpp``: the quiet venue (``quiet_venue``), the end of a test
+(``end_test``), the release of a reset session's orders (``release_orders``)
+and the venue's side closed by hand (``close_venue_side``), the closing of the
+venue's window up to the engine's first zero-window probe
+(``fill_window_to_probe``), and the sweep of a frame against a resend of
+session 0 (``sweep_meetings``, ``lose_next_segment``), which the preemption
+and cover tests use. A new test should take these rather than copy them.
+
 Tests that fail on the design as it stands are named in ``TOP_KNOWN_FAILING``
 in ``dv/top.mk`` and in the README's known issues. They run in every CI run,
 and their failures are printed but do not fail it.
