@@ -233,6 +233,18 @@ struct PeerAck {
     }
 };
 
+// Attach both logs with the follower of a port's venue ACKs, and let the venue acknowledge one order of session 0
+// so that its last ACK and window are known
+inline bool learn_venue_ack(Bench& bench, EngineLog& log, ArrivalLog& arrivals, PeerAck& peer_ack, u16 port,
+                            double settle_us, double quiet_us) {
+    log.attach(bench);
+    peer_ack.follow(arrivals, port);
+    arrivals.attach(bench);
+    bench.push_order(1, 3, 32);
+    settle(bench, settle_us, quiet_us);
+    return peer_ack.seen;
+}
+
 // Fault from the peer's side, so that the scoreboard allows what follows from it
 inline void record_fault(Bench& bench, int session, const char* kind) {
     FaultRecord record;

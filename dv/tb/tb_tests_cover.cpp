@@ -874,15 +874,9 @@ public:
         settle(bench, 200, 5);
         lossy_port = bench.session_port(kLossy);
         batched_port = bench.session_port(kBatched);
-        log.attach(bench);
-        peer_ack.follow(arrivals, lossy_port);
-        arrivals.attach(bench);
-
-        // Take the venue's last ACK and window of the lossy session from one order
-        bench.push_order(1, 3, 32);
-        settle(bench, 200, 4);
-        TB_CHECK(peer_ack.seen, "no ACK of the venue on session 0 after its first order");
-        return peer_ack.seen;
+        bool seen = learn_venue_ack(bench, log, arrivals, peer_ack, lossy_port, 200, 4);
+        TB_CHECK(seen, "no ACK of the venue on session 0 after its first order");
+        return seen;
     }
 
     // Arrival of the crafted third duplicate ACK after a time

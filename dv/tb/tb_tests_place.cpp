@@ -570,16 +570,9 @@ void test_spec_abort_retx_sweep(Bench& bench) {
     bench.ingress_gap = 0;
     const u16 resend_port = bench.session_port(resender), spec_port = bench.session_port(speculator);
     EngineLog log;
-    log.attach(bench);
     ArrivalLog arrivals;
     PeerAck peer_ack;
-    peer_ack.follow(arrivals, resend_port);
-    arrivals.attach(bench);
-
-    // Let the venue acknowledge an order of session 0, so that its ACK and window are known
-    bench.push_order(1, 3, 32);
-    settle(bench, 100, 5);
-    if (!peer_ack.seen) {
+    if (!learn_venue_ack(bench, log, arrivals, peer_ack, resend_port, 100, 5)) {
         Report::get().fail("the venue's ACK of session 0 was not seen");
         return;
     }
@@ -978,14 +971,9 @@ void test_retx_header_stall_sweep(Bench& bench) {
     const u16 resend_port = bench.session_port(resender), stream_port = bench.session_port(streamer),
               ack_port = bench.session_port(acker);
     EngineLog log;
-    log.attach(bench);
     ArrivalLog arrivals;
     PeerAck peer_ack;
-    peer_ack.follow(arrivals, resend_port);
-    arrivals.attach(bench);
-    bench.push_order(1, 3, 32);
-    settle(bench, 200, 5);
-    if (!peer_ack.seen) {
+    if (!learn_venue_ack(bench, log, arrivals, peer_ack, resend_port, 200, 5)) {
         Report::get().fail("the venue's ACK of session 0 was not seen");
         return;
     }
