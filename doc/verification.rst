@@ -156,7 +156,8 @@ Steps that several test files share are kept in ``dv/tb/tb_tests.h`` and
 (``end_test``), the release of a reset session's orders (``release_orders``)
 and the venue's side closed by hand (``close_venue_side``), the closing of the
 venue's window up to the engine's first zero-window probe
-(``fill_window_to_probe``), and the sweep of a frame against a resend of
+(``fill_window_to_probe``), the venue's ACK of session 0 learned from one
+order (``learn_venue_ack``), and the sweep of a frame against a resend of
 session 0 (``sweep_meetings``, ``lose_next_segment``), which the preemption
 and cover tests use. A new test should take these rather than copy them.
 
