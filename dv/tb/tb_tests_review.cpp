@@ -697,8 +697,11 @@ bool close_window_to_probe(Bench& bench, EngineLog& log, Peer::Connection* conne
     const EngineFrame* probe =
         fill_window_to_probe(bench, log, bench.session_port(0), connection, 40, "a zero-window probe");
     if (!probe) return false;
+
+    // Keep the probe's number, because the log may move while the line runs on
+    u32 probe_seq = probe->parsed.tcp.seq;
     bench.run_ns(2000);
-    Report::get().note("window closed at the peer, probe of one byte at %u sent", probe->parsed.tcp.seq);
+    Report::get().note("window closed at the peer, probe of one byte at %u sent", probe_seq);
     return true;
 }
 
