@@ -119,6 +119,34 @@ bool settle(Bench& bench, double timeout_us, double quiet_us) {
     return ok;
 }
 
+// Drop the log hooks and run the final checks
+void end_test(Bench& bench) {
+    bench.on_engine_frame = nullptr;
+    bench.on_engine_receive = nullptr;
+    bench.final_checks();
+}
+
+// Peer without unsolicited messages, fills or rejects of its own
+void quiet_venue(Bench& bench) {
+    bench.peer->config.unsolicited_probability = 0;
+    bench.peer->config.fill_probability = 0;
+    bench.peer->config.reject_probability = 0;
+}
+
+// Close the venue's side by hand when the engine's RST left it open
+void close_venue_side(Peer::Connection* connection) {
+    if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
+        connection->tcp->state = TcpEndpoint::kClosed;
+        connection->aborted = true;
+    }
+}
+
+// Let a reset session's orders from first on be lost, and its stream be unstable for 2 us more
+void release_orders(Bench& bench, int session, size_t first) {
+    bench.unstable[session].push_back({bench.unstable_since[session], bench.now_ps + 2000000});
+    for (size_t i = first; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+}
+
 u32 counter(Bench& bench, int session, int index) {
     return bench.read(u16(0x2000 + 64 * session + 4 * index));
 }
@@ -1464,6 +1492,42 @@ bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_s
     return data_copies(log, from, port, first_seq).size() >= 2;
 }
 
+// Note the closed window of session 0 as a fault both ways, and let its queue fill
+void mark_zero_window(Bench& bench) {
+    for (int direction = 0; direction < 2; direction++) {
+        FaultRecord record;
+        record.direction = direction;
+        record.session = 0;
+        record.time_ps = bench.now_ps;
+        record.kind = "zero window";
+        bench.extra_faults.push_back(record);
+    }
+    bench.queue_may_fill[0] = true;
+}
+
+// Pause the venue's reading of session 0 and queue 64-byte orders, then wait up to 400 us for a probe of one byte
+// at the venue's RCV.NXT while its window is 0
+const EngineFrame* fill_window_to_probe(Bench& bench, const EngineLog& log, u16 port, Peer::Connection* connection,
+                                        int orders, const char* what) {
+    bench.peer->pause(0, true);
+    mark_zero_window(bench);
+    size_t from = log.frames.size();
+    for (int i = 0; i < orders; i++) bench.push_order(1, 0, 64);
+    const EngineFrame* probe = nullptr;
+    bench.run_until(
+        [&] {
+            for (size_t i = from; i < log.frames.size() && !probe; i++) {
+                const EngineFrame& frame = log.frames[i];
+                if (is_tcp_of(frame, port) && frame.parsed.tcp.payload.size() == 1 &&
+                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
+                    probe = &frame;
+            }
+            return probe != nullptr;
+        },
+        400, what);
+    return probe;
+}
+
 // Program a quiet peer and the users, open the sessions in turn and let the line settle
 bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session,
                 const std::function<void()>& before_open, double settle_us, double quiet_us) {
@@ -1594,6 +1658,66 @@ void judge_sweep(const char* name, unsigned rounds, unsigned reached, unsigned n
     Report::get().note("%s: %u rounds, premise (%s) reached in %u", name, rounds, premise, reached);
     TB_CHECK(reached >= needed, "%s: the premise (%s) was reached in %u of %u rounds, at least %u needed", name,
              premise, reached, rounds, needed);
+}
+
+const char* meeting_name(ResendMeeting meeting, const char* after) {
+    switch (meeting) {
+    case ResendMeeting::kBefore: return "went whole before the resend";
+    case ResendMeeting::kAborted: return "was aborted on the line";
+    case ResendMeeting::kAfter: return after;
+    default: return "was not seen";
+    }
+}
+
+// Halve the range between a frame sent whole before the resend and one held behind it, then step across the
+// boundary one core cycle at a time
+void sweep_meetings(const char* name, const char* frame, const char* after, double low_ns, double high_ns,
+                    int half_width, const std::function<ResendMeeting(double)>& play) {
+    ResendMeeting low = play(low_ns), high = play(high_ns);
+    TB_CHECK(low == ResendMeeting::kBefore && high == ResendMeeting::kAfter,
+             "%s: the %s at %+.1f ns %s and at %+.1f ns %s, so the range does not hold the boundary", name, frame,
+             low_ns, meeting_name(low, after), high_ns, meeting_name(high, after));
+    double below = low_ns, above = high_ns, step = double(kCorePeriodPs) / 1000.0;
+    while (above - below > step) {
+        double middle = (below + above) / 2;
+        ResendMeeting seen = play(middle);
+        if (seen == ResendMeeting::kUnseen) break;
+        if (seen == ResendMeeting::kAborted) {
+            below = above = middle;
+        } else if (seen == ResendMeeting::kBefore) {
+            below = middle;
+        } else {
+            above = middle;
+        }
+    }
+    double boundary = (below + above) / 2;
+    Report::get().note("%s: stepping across the boundary near %+.1f ns", name, boundary);
+    for (int k = -half_width; k <= half_width; k++) play(boundary + k * step);
+}
+
+// Lose the next data segment of session 0 toward the venue and send one order into it. Returns the segment's
+// first copy on the line, or nullptr when none came within 50 us.
+const EngineFrame* lose_next_segment(Bench& bench, const EngineLog& log, u16 port, u32 lost_seq, const char* name,
+                                     int round) {
+    size_t first = log.frames.size();
+    bench.to_peer.drop_next_data(0, 1);
+    bench.push_order(1, 3, 32);
+    const EngineFrame* original = nullptr;
+    bench.run_until(
+        [&] {
+            for (size_t i = first; i < log.frames.size() && !original; i++)
+                if (is_tcp_data(log.frames[i], port, lost_seq)) original = &log.frames[i];
+            return original != nullptr;
+        },
+        50, "the segment to lose");
+    if (!original) Report::get().fail("%s round %d: the segment to lose was not sent", name, round);
+    return original;
+}
+
+// Run to offset_ns from a deadline, less the time the stimulus takes to its frame on an idle line
+void run_to_stimulus(Bench& bench, u64 deadline_ps, double offset_ns, u64 lead_ps) {
+    u64 at_ps = u64(i64(deadline_ps) + i64(offset_ns * 1000) - i64(lead_ps));
+    bench.run_until([&] { return bench.now_ps >= at_ps; }, 50, "the time of the stimulus");
 }
 
 // Latest start of a delayed ACK due at a time, from the engine frames logged from a position on

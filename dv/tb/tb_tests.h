@@ -17,6 +17,10 @@ void setup_common(Bench& bench, int sessions, int users_per_session, bool venue_
 u16 random_user(Bench& bench, int session, int users_per_session);
 void push_random_orders(Bench& bench, int count, int sessions, int users_per_session);
 bool settle(Bench& bench, double timeout_us, double quiet_us = 60);
+void end_test(Bench& bench);
+void quiet_venue(Bench& bench);
+void close_venue_side(Peer::Connection* connection);
+void release_orders(Bench& bench, int session, size_t first);
 bool wait_event(Bench& bench, int session, int state, size_t since, double timeout_us);
 u32 counter(Bench& bench, int session, int index);
 unsigned count_rejects(Bench& bench, int reason, int session = -1);
@@ -151,6 +155,11 @@ const EngineFrame* first_data_frame(const EngineLog& log, size_t from, u16 port)
 std::vector<const EngineFrame*> data_copies(const EngineLog& log, size_t from, u16 port, u32 seq);
 bool first_data_resent(const EngineLog& log, size_t from, u16 port, u32& first_seq);
 
+// Closed window of session 0 toward a paused venue, and the engine's first probe into it
+void mark_zero_window(Bench& bench);
+const EngineFrame* fill_window_to_probe(Bench& bench, const EngineLog& log, u16 port, Peer::Connection* connection,
+                                        int orders, const char* what);
+
 // Quiet peer, sessions opened in turn, segments for no session and their answers, and long frames on the line
 bool open_quiet(Bench& bench, const std::vector<SessionSettings>& sessions, int users_per_session = 2,
                 const std::function<void()>& before_open = nullptr, double settle_us = 200, double quiet_us = 60);
@@ -160,6 +169,10 @@ TcpSegment stranger_segment(u16 source_port, u8 flags, u32 seq, u32 ack, size_t 
 std::vector<const EngineFrame*> answers_to(const EngineLog& log, size_t from, const TcpSegment& segment,
                                            bool poisoned = false);
 bool in_long_frame(Bench& bench, u64& frame_start_ps, u64 cycles = 100, double timeout_us = 200);
+
+inline void run_to(Bench& bench, u64 time_ps) {
+    while (bench.now_ps < time_ps) bench.step();
+}
 
 // Frame from the line side, queued behind the peer's own frames
 inline void inject(Bench& bench, Bytes frame, bool bad_fcs = false, bool error_character = false) {
@@ -220,6 +233,18 @@ struct PeerAck {
     }
 };
 
+// Attach both logs with the follower of a port's venue ACKs, and let the venue acknowledge one order of session 0
+// so that its last ACK and window are known
+inline bool learn_venue_ack(Bench& bench, EngineLog& log, ArrivalLog& arrivals, PeerAck& peer_ack, u16 port,
+                            double settle_us, double quiet_us) {
+    log.attach(bench);
+    peer_ack.follow(arrivals, port);
+    arrivals.attach(bench);
+    bench.push_order(1, 3, 32);
+    settle(bench, settle_us, quiet_us);
+    return peer_ack.seen;
+}
+
 // Fault from the peer's side, so that the scoreboard allows what follows from it
 inline void record_fault(Bench& bench, int session, const char* kind) {
     FaultRecord record;
@@ -274,6 +299,17 @@ inline DuplicateAcks inject_two_duplicate_acks(Bench& bench, PeerAck& peer_ack, 
     bench.run_ns(1000);
     return dup;
 }
+
+// Where a frame met a resend on the line
+enum class ResendMeeting { kBefore, kAborted, kAfter, kUnseen };
+const char* meeting_name(ResendMeeting meeting, const char* after);
+void sweep_meetings(const char* name, const char* frame, const char* after, double low_ns, double high_ns,
+                    int half_width, const std::function<ResendMeeting(double)>& play);
+
+// Lost segment of session 0 whose RTO deadline a round's stimulus is placed against
+const EngineFrame* lose_next_segment(Bench& bench, const EngineLog& log, u16 port, u32 lost_seq, const char* name,
+                                     int round);
+void run_to_stimulus(Bench& bench, u64 deadline_ps, double offset_ns, u64 lead_ps);
 
 // Report a sweep and fail it when it did not reach its premise often enough
 void judge_sweep(const char* name, unsigned rounds, unsigned reached, unsigned needed, const char* premise);

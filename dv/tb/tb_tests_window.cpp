@@ -161,35 +161,23 @@ struct Watch {
         arrivals.attach(bench);
     }
 
+    // The hooks point at this watch, so it is never copied
+    Watch(const Watch&) = delete;
+    Watch& operator=(const Watch&) = delete;
+
     // Report the rule's counts, drop the hooks and run the final checks
     void finish(const char* name) {
         Report::get().note("%s: %zu segments without data checked, %u at una while probing, %u keepalive probes, %u "
                            "with two possible numbers, %u wrong", name, rule.checks.size(), rule.at_una,
                            rule.keepalives, rule.unsure, rule.wrong);
-        bench.on_engine_frame = nullptr;
-        bench.on_engine_receive = nullptr;
-        bench.final_checks();
+        end_test(bench);
     }
 };
 
 // Peer without venue traffic of its own, a 1,024-byte buffer for session 0, and the scoreboard told of the window
 void quiet_peer(Bench& bench) {
-    bench.peer->config.unsolicited_probability = 0;
-    bench.peer->config.fill_probability = 0;
-    bench.peer->config.reject_probability = 0;
+    quiet_venue(bench);
     bench.peer->receive_buffer_of_session[0] = kPeerBuffer;
-}
-
-void mark_zero_window(Bench& bench) {
-    for (int direction = 0; direction < 2; direction++) {
-        FaultRecord record;
-        record.direction = direction;
-        record.session = 0;
-        record.time_ps = bench.now_ps;
-        record.kind = "zero window";
-        bench.extra_faults.push_back(record);
-    }
-    bench.queue_may_fill[0] = true;
 }
 
 SessionSettings probing_settings() {
@@ -201,29 +189,30 @@ SessionSettings probing_settings() {
     return settings;
 }
 
+// Quiet peer, one session of one user and the retry limit when one is given, then the watch, attached after them
+Watch quiet_watch(Bench& bench, unsigned retry_limit = 0, bool keepalive = false) {
+    quiet_peer(bench);
+    setup_common(bench, 1, 1);
+    if (retry_limit) bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (retry_limit << 8));
+    return Watch(bench, keepalive);
+}
+
+// Open session 0 with the probing settings and let the line settle
+bool open_probing(Bench& bench) {
+    if (!bench.open_session(0, probing_settings())) return false;
+    settle(bench, 200, 3);
+    return true;
+}
+
 // The venue stops reading, forty 64-byte orders fill its buffer, and the engine's first probe is dropped at the
 // closed window and answered with ACK una, window 0. Returns the probe's sequence number, the venue's RCV.NXT.
 bool start_probing(Bench& bench, Watch& watch, u32& probe_seq, size_t& first_order) {
     Peer::Connection* connection = bench.peer->current(0);
     if (!connection) return false;
-    bench.peer->pause(0, true);
-    mark_zero_window(bench);
     first_order = bench.orders.size();
-    size_t from = watch.log.frames.size();
     Report::get().note("venue reading paused, 40 orders of 64 bytes");
-    for (int i = 0; i < 40; i++) bench.push_order(1, 0, 64);
-    const EngineFrame* probe = nullptr;
-    bench.run_until(
-        [&] {
-            for (size_t i = from; i < watch.log.frames.size() && !probe; i++) {
-                const EngineFrame& frame = watch.log.frames[i];
-                if (is_tcp_of(frame, watch.port) && frame.parsed.tcp.payload.size() == 1 &&
-                    connection->tcp->advertised_window() == 0 && frame.parsed.tcp.seq == connection->tcp->rcv_nxt)
-                    probe = &frame;
-            }
-            return probe != nullptr;
-        },
-        400, "a zero-window probe");
+    const EngineFrame* probe =
+        fill_window_to_probe(bench, watch.log, watch.port, connection, 40, "a zero-window probe");
     if (!probe) return false;
     probe_seq = probe->parsed.tcp.seq;
     u64 probe_ps = probe->start_ps;
@@ -354,8 +343,7 @@ void judge_reset(Bench& bench, Watch& watch, size_t since, size_t checks_from, s
                  const char* name) {
     Peer::Connection* connection = bench.peer->current(0);
     bool closed = wait_event(bench, 0, kStateClosed, since, 600);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first_order; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first_order);
     bench.run_ns(2000);
     int seen = event_cause(bench, 0, kStateClosed, since);
     const SeqRule::Checked* rst = nullptr;
@@ -374,20 +362,14 @@ void judge_reset(Bench& bench, Watch& watch, size_t since, size_t checks_from, s
              rst ? rst->state.una : 0);
     TB_CHECK(venue_reset, "%s: the venue's connection is still open after the RST (RFC 5961 section 3 resets only "
              "at RCV.NXT)", name);
-    if (connection && !venue_reset) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(connection);
 }
 
 // Out-of-order venue segments while probing: the first of four venue messages is lost, each of the other three
 // draws one duplicate ACK at una, and the venue's fast retransmit fills the gap
 void test_zero_window_dup_ack(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -437,12 +419,8 @@ void test_zero_window_dup_ack(Bench& bench) {
 // The RTO retry limit reached by probes that the closed window drops and whose answers are lost, so the venue is
 // silent to the engine after its first answer and one message
 void test_zero_window_rto_limit(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (3u << 8));
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench, 3);
+    if (!open_probing(bench)) return;
     size_t since = bench.events.size(), checks_from = watch.rule.checks.size();
     u32 probe_seq = 0;
     size_t first_order = 0;
@@ -470,13 +448,10 @@ void test_zero_window_rto_limit(Bench& bench) {
 // wait and the RTO retry limit resets it instead.
 void test_zero_window_keepalive(Bench& bench) {
     const u32 idle_us = 40, rto_ns = 10000;
-    quiet_peer(bench);
     bench.peer->config.tcp.wscale = 0;
     bench.peer->config.tcp.ack_every_segment = true;
     bench.peer->config.tcp.answer_keepalive = false;
-    setup_common(bench, 1, 1);
-    bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (6u << 8));
-    Watch watch(bench, true);
+    Watch watch = quiet_watch(bench, 6, true);
     SessionSettings settings = probing_settings();
     settings.ctrl = kCtrlKeepalive;
     settings.keepalive = idle_us | (1u << 28);
@@ -549,11 +524,8 @@ void test_zero_window_keepalive(Bench& bench) {
 
 // A venue message of a length the profile forbids while probing
 void test_zero_window_bad_length(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     size_t since = bench.events.size(), checks_from = watch.rule.checks.size();
     u32 probe_seq = 0;
     size_t first_order = 0;
@@ -574,12 +546,9 @@ void test_zero_window_bad_length(Bench& bench) {
 
 // The venue takes a resent probe byte and opens its window: the data goes on from snd_nxt, once
 void test_zero_window_probe_taken(Bench& bench) {
-    quiet_peer(bench);
     bench.peer->config.tcp.ack_every_segment = true;
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -620,11 +589,8 @@ void test_zero_window_probe_taken(Bench& bench) {
 
 // The venue opens its window without taking the probe byte: the data goes from una
 void test_zero_window_open_una(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -640,11 +606,8 @@ void test_zero_window_open_una(Bench& bench) {
 
 // Two probes dropped at the closed window, a venue message after each
 void test_zero_window_probe_resent(Bench& bench) {
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench);
+    if (!open_probing(bench)) return;
     u32 probe_seq = 0;
     size_t first_order = 0;
     if (!start_probing(bench, watch, probe_seq, first_order)) return;
@@ -685,12 +648,8 @@ void test_zero_window_probe_resent(Bench& bench) {
 // reset at the RETRIES bits 15:8-th expiry after the update, and RTO_EXPIRIES counts exactly that many.
 void test_zero_window_answer_reopen(Bench& bench) {
     const unsigned limit = 3;
-    quiet_peer(bench);
-    setup_common(bench, 1, 1);
-    bench.write(kRetries, (kRetriesDefault & ~0xFF00u) | (limit << 8));
-    Watch watch(bench);
-    if (!bench.open_session(0, probing_settings())) return;
-    settle(bench, 200, 3);
+    Watch watch = quiet_watch(bench, limit);
+    if (!open_probing(bench)) return;
     size_t since = bench.events.size();
     u32 probe_seq = 0;
     size_t first_order = 0;
@@ -714,8 +673,7 @@ void test_zero_window_answer_reopen(Bench& bench) {
 
     // Run to the retry limit and count the expiries and the copies at snd_una
     bool closed = wait_event(bench, 0, kStateClosed, since, 1000);
-    bench.unstable[0].push_back({bench.unstable_since[0], bench.now_ps + 2000000});
-    for (size_t i = first_order; i < bench.orders.size(); i++) bench.orders[i].lost_allowed = true;
+    release_orders(bench, 0, first_order);
     bench.run_ns(2000);
     bench.to_peer.clear_matches();
     int cause = event_cause(bench, 0, kStateClosed, since);
@@ -746,12 +704,7 @@ void test_zero_window_answer_reopen(Bench& bench) {
     TB_CHECK(expiries == limit, "%u RTO expiries after the window update before the reset, expected exactly %u "
              "(RETRIES bits 15:8)", expiries, limit);
 
-    // Close the venue's side by hand if the RST did not reach it
-    Peer::Connection* connection = bench.peer->current(0);
-    if (connection && connection->tcp->state != TcpEndpoint::kClosed) {
-        connection->tcp->state = TcpEndpoint::kClosed;
-        connection->aborted = true;
-    }
+    close_venue_side(bench.peer->current(0));
     bench.write(kRetries, kRetriesDefault);
     settle(bench, 200, 3);
     watch.finish("zero-window-answer-reopen");
