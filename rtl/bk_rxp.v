@@ -851,6 +851,21 @@ module bk_rxp (
                           rxp_reply_src_ok_q;
   wire rxp_reply_take_v = rxp_reply_cand_v && (rxp_reply_count_q != 2'd2 || rxp_reply_pop);
 
+  // Next queue state, from which the outputs are registered
+  wire [2:0] rxp_reply_rd_next = rxp_reply_pop ? {rxp_reply_rd_q[1:0], rxp_reply_rd_q[2]} :
+                                                 rxp_reply_rd_q;
+  wire [1:0] rxp_reply_count_next = rxp_reply_count_q + {1'b0, rxp_reply_take_v} -
+                                    {1'b0, rxp_reply_pop};
+  wire rxp_reply_granted_next = sch_rxp_rst_ready || (rxp_reply_granted_q && !sch_rxp_rst_done);
+
+  // Wait for the mark after a done with commit
+  wire rxp_reply_sent_next = rxp_reply_sent_q ? !mac_rxp_mark_taken && !mac_rxp_mark_lost :
+                             rxp_reply_commit_v && !rxp_reply_taken_v && !rxp_reply_lost_v;
+  wire rxp_reply_open_next = !rxp_reply_granted_next && !rxp_reply_sent_next;
+
+  reg rxp_reply_valid_q;
+  reg rxp_reply_wait_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rxp_reply_rd_q <= 3'b001;
@@ -860,30 +875,28 @@ module bk_rxp (
       rxp_reply_sent_q <= 1'b0;
       rxp_reply_taken_q <= 1'b0;
       rxp_reply_lost_q <= 1'b0;
+      rxp_reply_valid_q <= 1'b0;
+      rxp_reply_wait_q <= 1'b0;
     end else begin
-      if (rxp_reply_pop) begin
-        rxp_reply_rd_q <= {rxp_reply_rd_q[1:0], rxp_reply_rd_q[2]};
-      end
+      rxp_reply_rd_q <= rxp_reply_rd_next;
       if (rxp_reply_take_v) begin
         rxp_reply_wr_q <= {rxp_reply_wr_q[1:0], rxp_reply_wr_q[2]};
       end
-      rxp_reply_count_q <= rxp_reply_count_q + {1'b0, rxp_reply_take_v} - {1'b0, rxp_reply_pop};
-      if (sch_rxp_rst_ready) begin
-        rxp_reply_granted_q <= 1'b1;
-      end else if (sch_rxp_rst_done) begin
-        rxp_reply_granted_q <= 1'b0;
-      end
-
-      // Wait for the mark after a done with commit
-      rxp_reply_sent_q <= rxp_reply_sent_q ? !mac_rxp_mark_taken && !mac_rxp_mark_lost :
-          rxp_reply_commit_v && !rxp_reply_taken_v && !rxp_reply_lost_v;
+      rxp_reply_count_q <= rxp_reply_count_next;
+      rxp_reply_granted_q <= rxp_reply_granted_next;
+      rxp_reply_sent_q <= rxp_reply_sent_next;
       rxp_reply_taken_q <= rxp_reply_granted_q && !sch_rxp_rst_done && rxp_reply_taken_v;
       rxp_reply_lost_q <= rxp_reply_granted_q && !sch_rxp_rst_done && rxp_reply_lost_v;
+
+      // A reply that no grant covers: the head before its grant, or the second one behind it
+      rxp_reply_valid_q <= rxp_reply_count_next != 2'd0 && rxp_reply_open_next;
+      rxp_reply_wait_q <= rxp_reply_count_next[1] || (rxp_reply_count_next[0] && rxp_reply_open_next);
     end
   end
 
   integer entry;
-  reg [REPLY_W-1:0] rxp_reply_head;
+  reg [REPLY_W-1:0] rxp_reply_head_next;
+  reg [REPLY_W-1:0] rxp_reply_head_q;
 
   always @(posedge clk) begin
     for (entry = 0; entry < 3; entry = entry + 1) begin
@@ -893,20 +906,25 @@ module bk_rxp (
     end
   end
 
+  // Pick the head from the next pointer and entries, so that a flop drives every reply output
   always @* begin
-    rxp_reply_head = {REPLY_W{1'b0}};
+    rxp_reply_head_next = {REPLY_W{1'b0}};
     for (entry = 0; entry < 3; entry = entry + 1) begin
-      rxp_reply_head = rxp_reply_head | ({REPLY_W{rxp_reply_rd_q[entry]}} & rxp_reply_q[entry]);
+      if (rxp_reply_rd_next[entry]) begin
+        rxp_reply_head_next = rxp_reply_head_next |
+            ((rxp_reply_cand_v && rxp_reply_wr_q[entry]) ? rxp_reply_new_v : rxp_reply_q[entry]);
+      end
     end
   end
 
-  assign rxp_sch_rst_valid = rxp_reply_count_q != 2'd0 && !rxp_reply_granted_q && !rxp_reply_sent_q;
+  always @(posedge clk) begin
+    rxp_reply_head_q <= rxp_reply_head_next;
+  end
 
-  // A reply that no grant covers: the head before its grant, or the second one behind it
-  assign rxp_sch_rst_wait = rxp_reply_count_q[1] ||
-      (rxp_reply_count_q[0] && !rxp_reply_granted_q && !rxp_reply_sent_q);
+  assign rxp_sch_rst_valid = rxp_reply_valid_q;
+  assign rxp_sch_rst_wait = rxp_reply_wait_q;
   assign {rxp_tx_rst_mac, rxp_tx_rst_ip, rxp_tx_rst_local_port, rxp_tx_rst_remote_port,
-          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head;
+          rxp_sch_rst_seq, rxp_sch_rst_ack_en, rxp_sch_rst_ack} = rxp_reply_head_q;
 
   // Ring pointers; a frame never writes in its own verdict cycle
   wire [RING_PTR_W-1:0] rxp_ring_rd_next = {

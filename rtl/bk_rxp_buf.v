@@ -66,6 +66,8 @@ module bk_rxp_buf (
   reg [BK_RXD_ADDR_W:0] rxp_desc_rd_q;
   reg rxp_desc_pending_q;
   reg rxp_desc_out_q;
+  wire [176:0] rxp_desc_rd_data;
+  reg [176:0] rxp_desc_word_q;
   wire rxp_desc_issue = !rxp_desc_out_q && !rxp_desc_pending_q && rxp_desc_rd_q != rxp_desc_valwr_q;
 
   assign rxp_desc_full = rxp_desc_valwr_q - rxp_desc_rd_q == BK_RXD_DEPTH[BK_RXD_ADDR_W:0];
@@ -81,8 +83,18 @@ module bk_rxp_buf (
       .ram_wr_data(rxp_desc_data),
       .ram_rd_en  (rxp_desc_issue),
       .ram_rd_addr(rxp_desc_rd_q[BK_RXD_ADDR_W-1:0]),
-      .ram_rd_data(rxp_desc_out)
+      .ram_rd_data(rxp_desc_rd_data)
   );
+
+  // Register the word as the valid rises, so that no read data pin reaches an output. The word
+  // shows while the read is pending a cycle later than the RAM gives it, and valid is low then.
+  always @(posedge clk) begin
+    if (rxp_desc_pending_q) begin
+      rxp_desc_word_q <= rxp_desc_rd_data;
+    end
+  end
+
+  assign rxp_desc_out = rxp_desc_word_q;
 
   // Hold the read word in the RAM output until it is taken
   always @(posedge clk or negedge rst_n) begin
