@@ -430,7 +430,9 @@ comes with the write of the withdrawn beat, and bk_mac can drop the frame only
 after it sees that beat, so the clear must stay at the write.
 
 bk_rxp to bk_trx, validated TCP segments (valid, ready). The payload is in the
-receive ring from ``ptr``, which is 8-byte aligned.
+receive ring from ``ptr``, which is 8-byte aligned. The fields come from a
+register that takes the descriptor as ``rxp_trx_valid`` rises and holds it
+until the next one, so they are meaningful only while valid is high.
 
 ==================== ===== ===================================================
 rxp_trx_valid        1
