@@ -148,7 +148,6 @@ module bk_thr (
   reg  [     BK_BURST_W-1:0] thr_vb_burst_q      [0:BK_SESSIONS-1];
   reg  [     BK_TOKEN_W-1:0] thr_vb_tokens_q     [0:BK_SESSIONS-1];
   reg  [      BK_TIME_W-1:0] thr_vb_last_q       [0:BK_SESSIONS-1];
-  reg  [    BK_SESSIONS-1:0] thr_vb_set_q;
   reg  [   BK_SESSION_W-1:0] thr_session_s4;
   reg  [       VENUE_HOPS:1] thr_vmatch_s4;
   reg  [      BK_TIME_W-1:0] thr_vlast_s4;
@@ -373,10 +372,10 @@ module bk_thr (
       thr_vmatch_s4[k] = venue_writer(thr_op_p[VENUE+2*k]) &&
           (thr_session_p[VENUE+2*k] == thr_session_s4);
     end
-    thr_vlast_s4  = thr_vb_last_q[thr_session_s4] & {BK_TIME_W{thr_vb_set_q[thr_session_s4]}};
-    thr_vrate_s4  = thr_vb_rate_q[thr_session_s4] & {BK_RATE_W{thr_vb_set_q[thr_session_s4]}};
-    thr_vburst_s4 = thr_vb_burst_q[thr_session_s4] & {BK_BURST_W{thr_vb_set_q[thr_session_s4]}};
-    thr_vtok_s4   = thr_vb_tokens_q[thr_session_s4] & {BK_TOKEN_W{thr_vb_set_q[thr_session_s4]}};
+    thr_vlast_s4  = thr_vb_last_q[thr_session_s4];
+    thr_vrate_s4  = thr_vb_rate_q[thr_session_s4];
+    thr_vburst_s4 = thr_vb_burst_q[thr_session_s4];
+    thr_vtok_s4   = thr_vb_tokens_q[thr_session_s4];
     for (k = VENUE_HOPS; k >= 1; k = k - 1) begin
       if (thr_vmatch_s4[k]) begin
         thr_vlast_s4  = thr_now_p[VENUE+2*k];
@@ -540,23 +539,20 @@ module bk_thr (
     end
   end
 
-  // Store the venue bucket
+  // Store the venue bucket, cleared by reset so an unset session admits nothing
   assign thr_vwr_valid_s10 = venue_writer(thr_op_p[LAST-1]);
   assign thr_vwr_rate_s10  = thr_vrate_p[LAST-1];
   assign thr_vwr_burst_s10 = thr_vburst_p[LAST-1];
 
-  // Mark each session written since reset, so an unset one reads as zero and admits nothing.
-  // Only these marks take the reset, which keeps the bucket bits off the reset tree.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      thr_vb_set_q <= {BK_SESSIONS{1'b0}};
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        thr_vb_rate_q[i]   <= {BK_RATE_W{1'b0}};
+        thr_vb_burst_q[i]  <= {BK_BURST_W{1'b0}};
+        thr_vb_tokens_q[i] <= {BK_TOKEN_W{1'b0}};
+        thr_vb_last_q[i]   <= {BK_TIME_W{1'b0}};
+      end
     end else if (thr_vwr_valid_s10) begin
-      thr_vb_set_q[thr_session_p[LAST-1]] <= 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (thr_vwr_valid_s10) begin
       thr_vb_rate_q[thr_session_p[LAST-1]]   <= thr_vrate_p[LAST-1];
       thr_vb_burst_q[thr_session_p[LAST-1]]  <= thr_vburst_p[LAST-1];
       thr_vb_tokens_q[thr_session_p[LAST-1]] <= thr_res_vtok_s10;
