@@ -3482,3 +3482,68 @@ Between registers         +244.6
 
 It has 32,616 cells on 3,657 um2 at 31 percent utilization, no router
 violation, and the routed netlist is proved equal to the RTL from reset.
+
+bk_rxp, bk_thr and bk_csr on the balanced tree
+----------------------------------------------
+
+bk_rxp now drives every output from a flop. The descriptor FIFO takes the
+word that the RAM reads into a register of its own as ``rxp_trx_valid``
+rises, so no read data pin of the descriptor RAM reaches a port, and the
+reply queue registers its head, ``rxp_sch_rst_valid`` and
+``rxp_sch_rst_wait`` from its next state. The segment fields therefore change
+as valid rises rather than a cycle earlier, which bk_trx does not see,
+because it reads them only when it takes a segment. The RTL of bk_thr and
+bk_csr is unchanged.
+
+Each unit was laid out by ``make pnr-UNIT`` with ``PNR_CORES=2`` and the
+balanced clock tree, one at a time, on a machine shared with other layouts.
+bk_rxp and bk_thr have their ports unbuffered (``syn/pnr/bk_rxp.mk``,
+``syn/pnr/bk_thr.mk``). bk_csr ran once unbuffered and once with the settings
+above.
+
+====== ======= ========== ======= ====== ===== === ======= ===========
+Unit   Commit  Ports      Cells   Macros Die   DRC Minutes Equivalence
+====== ======= ========== ======= ====== ===== === ======= ===========
+bk_rxp ef45763 unbuffered 29,165  35     210.6 0   4.6     one way
+bk_thr bf0785e unbuffered 68,791  40     603.9 0   5.5     one way
+bk_csr 14a7825 unbuffered 163,500 8      313.0 0   22.2    one way
+bk_csr 6b36b81 buffered   193,653 8      313.0 0   13.4    one way
+====== ======= ========== ======= ====== ===== === ======= ===========
+
+Worst slack in ps.
+
+====== ========== ====== ====== ======== ======= ====== ====== ======== ======= ======
+Unit   Ports      WC     WC     WC       WC      BC     BC     BC       BC      WC reg
+                  setup  hold   recovery removal setup  hold   recovery removal
+====== ========== ====== ====== ======== ======= ====== ====== ======== ======= ======
+bk_rxp unbuffered 112.5  44.5   358.6    203.4   275.0  12.3   709.6    95.5    279.7
+bk_thr unbuffered -66.3  38.5   68.5     307.1   163.0  9.6    558.2    146.4   99.9
+bk_csr unbuffered -140.7 51.2   244.6    119.3   119.1  11.2   663.8    67.0    -11.5
+bk_csr buffered   -103.4 45.6   -53.1    236.6   144.8  16.7   527.3    111.6   29.3
+====== ========== ====== ====== ======== ======= ====== ====== ======== ======= ======
+
+bk_rxp passes every check of the report. Its tree takes 220 to 236 ps at
+``WC``, and the worst setup path runs from the valid flop of the descriptor
+FIFO to ``rxp_trx_valid``.
+
+bk_thr misses setup at ``WC`` by 66.3 ps on 91 endpoints, every one an output
+driven by a flop. The worst runs from ``thr_vrd_session[5]``, whose clock
+arrives at 333.6 ps, over about 120 ps of wire and buffers from the register
+cluster between the macros to the pin. Its recovery now meets. An earlier
+run, with the die shrunk to 45 percent utilization and the venue buckets
+taken off the reset, put the tree later (the worst output flop at 429.9 ps)
+and missed by 187.7 ps, so the die stays at 40 percent and the RTL stays as
+it was.
+
+bk_csr misses setup at ``WC`` on the ``cfg_*`` outputs with either setting,
+by 103.4 ps with buffered ports, where the configuration flop sees the clock
+at 327.0 ps. Buffered ports also miss recovery at ``WC`` by 53.1 ps on 164
+clear pins, in the hold buffers on ``rst_n``. Unbuffered ports meet recovery,
+but miss setup by 140.7 ps and between registers by 11.5 ps, on the register
+read select (``csr_rd_addr_q`` to ``csr_rd_global_q``), so the ports of
+bk_csr stay buffered.
+
+A flop-driven output of these dies is due 471.7 ps after the edge and takes
+85 to 113 ps from the clock to the flop's output, so it meets only with its
+flop's clock near 330 ps or less and the flop close to its pin. Every output
+of bk_thr and bk_csr that fails is of that kind.
