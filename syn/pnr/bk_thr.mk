@@ -1,5 +1,5 @@
 # bk_thr layout
 
-# Leave the ports unbuffered, as for bk_trx, because every output is driven by
-# a flop that sees the clock more than 300 ps after the edge
-export DONT_BUFFER_PORTS = 1
+# Bring the clock early to the registers that drive the outputs, because every
+# output is driven by a flop whose clock would otherwise come after it is due
+export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/early_clocks.tcl
