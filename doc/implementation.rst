@@ -3593,6 +3593,14 @@ but miss setup by 140.7 ps and between registers by 11.5 ps, on the register
 read select (``csr_rd_addr_q`` to ``csr_rd_global_q``), so the ports of
 bk_csr stay buffered.
 
+With the early clocks before outputs, and the hook named in
+``syn/pnr/bk_thr.mk`` with its ports buffered again, bk_thr passes every check
+of the report (commit ``05d0ebb``, 70,509 cells, 7.2 minutes). The hook gives
+92 registers an early clock. Setup meets by 24.1 ps at ``WC`` and 257.8 ps at
+``BC``, hold by 43.5 and 12.7 ps, recovery by 56.4 and 554.6 ps, removal by
+403.0 and 187.6 ps, and the paths between registers by 122.3 ps at ``WC``. The
+routed netlist is proved equal to the RTL one way.
+
 A flop-driven output of these dies is due 471.7 ps after the edge and takes
 85 to 113 ps from the clock to the flop's output, so it meets only with its
 flop's clock near 330 ps or less and the flop close to its pin. Every output
