@@ -3601,6 +3601,14 @@ of the report (commit ``05d0ebb``, 70,509 cells, 7.2 minutes). The hook gives
 403.0 and 187.6 ps, and the paths between registers by 122.3 ps at ``WC``. The
 routed netlist is proved equal to the RTL one way.
 
+bk_rxp, laid out again on ``05d0ebb`` with main's early clocks (549
+registers) and its ports unbuffered, passes every check as well: setup meets
+by 74.4 ps at ``WC`` (``mac_rx_valid`` into ``rxp_mac_hit_s1``) and 290.8 ps
+at ``BC``, hold by 45.6 and 15.0 ps, recovery by 254.0 and 651.7 ps, removal
+by 313.2 and 154.5 ps, and the paths between registers by 139.9 ps. It has
+31,987 cells, and its routed netlist is proved equal to the RTL one way.
+bk_csr was not laid out again with the early clocks.
+
 A flop-driven output of these dies is due 471.7 ps after the edge and takes
 85 to 113 ps from the clock to the flop's output, so it meets only with its
 flop's clock near 330 ps or less and the flop close to its pin. Every output
