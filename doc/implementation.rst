@@ -3585,3 +3585,84 @@ stock tree, worst at the flop-driven output ``con_state[23]``, while between
 registers it misses by 9.4 ps against 22.9 ps. The input hook placed 34,742
 delay cells (32,055 before) and hold repair 35,509 buffers (32,968 before).
 Hold, recovery and removal meet at both corners.
+
+bk_rxp, bk_thr and bk_csr on the balanced tree
+----------------------------------------------
+
+bk_rxp now drives every output from a flop. The descriptor FIFO takes the
+word that the RAM reads into a register of its own as ``rxp_trx_valid``
+rises, so no read data pin of the descriptor RAM reaches a port, and the
+reply queue registers its head, ``rxp_sch_rst_valid`` and
+``rxp_sch_rst_wait`` from its next state. The segment fields therefore change
+as valid rises rather than a cycle earlier, which bk_trx does not see,
+because it reads them only when it takes a segment. The RTL of bk_thr and
+bk_csr is unchanged.
+
+Each unit was laid out by ``make pnr-UNIT`` with ``PNR_CORES=2`` and the
+balanced clock tree, one at a time, on a machine shared with other layouts.
+bk_rxp and bk_thr have their ports unbuffered (``syn/pnr/bk_rxp.mk``,
+``syn/pnr/bk_thr.mk``). bk_csr ran once unbuffered and once with the settings
+above.
+
+====== ======= ========== ======= ====== ===== === ======= ===========
+Unit   Commit  Ports      Cells   Macros Die   DRC Minutes Equivalence
+====== ======= ========== ======= ====== ===== === ======= ===========
+bk_rxp ef45763 unbuffered 29,165  35     210.6 0   4.6     one way
+bk_thr bf0785e unbuffered 68,791  40     603.9 0   5.5     one way
+bk_csr 14a7825 unbuffered 163,500 8      313.0 0   22.2    one way
+bk_csr 6b36b81 buffered   193,653 8      313.0 0   13.4    one way
+====== ======= ========== ======= ====== ===== === ======= ===========
+
+Worst slack in ps.
+
+====== ========== ====== ====== ======== ======= ====== ====== ======== ======= ======
+Unit   Ports      WC     WC     WC       WC      BC     BC     BC       BC      WC reg
+                  setup  hold   recovery removal setup  hold   recovery removal
+====== ========== ====== ====== ======== ======= ====== ====== ======== ======= ======
+bk_rxp unbuffered 112.5  44.5   358.6    203.4   275.0  12.3   709.6    95.5    279.7
+bk_thr unbuffered -66.3  38.5   68.5     307.1   163.0  9.6    558.2    146.4   99.9
+bk_csr unbuffered -140.7 51.2   244.6    119.3   119.1  11.2   663.8    67.0    -11.5
+bk_csr buffered   -103.4 45.6   -53.1    236.6   144.8  16.7   527.3    111.6   29.3
+====== ========== ====== ====== ======== ======= ====== ====== ======== ======= ======
+
+bk_rxp passes every check of the report. Its tree takes 220 to 236 ps at
+``WC``, and the worst setup path runs from the valid flop of the descriptor
+FIFO to ``rxp_trx_valid``.
+
+bk_thr misses setup at ``WC`` by 66.3 ps on 91 endpoints, every one an output
+driven by a flop. The worst runs from ``thr_vrd_session[5]``, whose clock
+arrives at 333.6 ps, over about 120 ps of wire and buffers from the register
+cluster between the macros to the pin. Its recovery now meets. An earlier
+run, with the die shrunk to 45 percent utilization and the venue buckets
+taken off the reset, put the tree later (the worst output flop at 429.9 ps)
+and missed by 187.7 ps, so the die stays at 40 percent and the RTL stays as
+it was.
+
+bk_csr misses setup at ``WC`` on the ``cfg_*`` outputs with either setting,
+by 103.4 ps with buffered ports, where the configuration flop sees the clock
+at 327.0 ps. Buffered ports also miss recovery at ``WC`` by 53.1 ps on 164
+clear pins, in the hold buffers on ``rst_n``. Unbuffered ports meet recovery,
+but miss setup by 140.7 ps and between registers by 11.5 ps, on the register
+read select (``csr_rd_addr_q`` to ``csr_rd_global_q``), so the ports of
+bk_csr stay buffered.
+
+With the early clocks before outputs, and the hook named in
+``syn/pnr/bk_thr.mk`` with its ports buffered again, bk_thr passes every check
+of the report (commit ``05d0ebb``, 70,509 cells, 7.2 minutes). The hook gives
+92 registers an early clock. Setup meets by 24.1 ps at ``WC`` and 257.8 ps at
+``BC``, hold by 43.5 and 12.7 ps, recovery by 56.4 and 554.6 ps, removal by
+403.0 and 187.6 ps, and the paths between registers by 122.3 ps at ``WC``. The
+routed netlist is proved equal to the RTL one way.
+
+bk_rxp, laid out again on ``05d0ebb`` with main's early clocks (549
+registers) and its ports unbuffered, passes every check as well: setup meets
+by 74.4 ps at ``WC`` (``mac_rx_valid`` into ``rxp_mac_hit_s1``) and 290.8 ps
+at ``BC``, hold by 45.6 and 15.0 ps, recovery by 254.0 and 651.7 ps, removal
+by 313.2 and 154.5 ps, and the paths between registers by 139.9 ps. It has
+31,987 cells, and its routed netlist is proved equal to the RTL one way.
+bk_csr was not laid out again with the early clocks.
+
+A flop-driven output of these dies is due 471.7 ps after the edge and takes
+85 to 113 ps from the clock to the flop's output, so it meets only with its
+flop's clock near 330 ps or less and the flop close to its pin. Every output
+of bk_thr and bk_csr that fails is of that kind.
