@@ -143,8 +143,25 @@ module bk_bat (
   // Compare the batch with the room the order leaves, beside the sum, rather
   // than the sum with the MSS. A negative room fits no batch.
   wire [BK_MSS_W:0] bat_room_e1 = {1'b0, bat_mss_e1} - {6'd0, bat_len_e1};
-  wire bat_fits_e2 = !bat_room_e1[BK_MSS_W] & (bat_bytes_e2 <= bat_room_e1[BK_MSS_W-1:0]);
-  wire bat_fills_e2 = !bat_room_e1[BK_MSS_W] & (bat_bytes_e2 == bat_room_e1[BK_MSS_W-1:0]);
+
+  // Take each session's room and order limit before the session select, so
+  // that the event's session reaches the close through the select and one compare
+  reg [BK_MSS_W:0] bat_head_room[0:BK_SESSIONS-1];
+  reg [BK_SESSIONS-1:0] bat_limit_hit;
+
+  always @(*) begin
+    for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+      bat_head_room[i] = {1'b0, con_mss[i*BK_MSS_W+:BK_MSS_W]} - {1'b0, bat_bytes_q[i]};
+      bat_limit_hit[i] = (cfg_ses_order_limit[i*BK_OLIMIT_W+:BK_OLIMIT_W] != {BK_OLIMIT_W{1'b0}}) &
+          ((bat_orders_q[i] + 1'b1) == cfg_ses_order_limit[i*BK_OLIMIT_W+:BK_OLIMIT_W]);
+    end
+  end
+
+  wire [BK_MSS_W:0] bat_head_room_e2 = bat_head_room[bat_ses_e1];
+  wire bat_fits_e2 = !bat_head_room_e2[BK_MSS_W] &
+      (bat_head_room_e2[BK_MSS_W-1:0] >= {5'd0, bat_len_e1});
+  wire bat_fills_e2 = !bat_head_room_e2[BK_MSS_W] &
+      (bat_head_room_e2[BK_MSS_W-1:0] == {5'd0, bat_len_e1});
   wire bat_join_e2 = bat_open_e2 & bat_fits_e2;
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
@@ -155,8 +172,7 @@ module bk_bat (
 
   // Close a joined batch that fills the MSS exactly, since no order can follow it
   // into that segment, or on the order limit, the deadline or a command
-  wire bat_jclose_e2 = bat_fills_e2 |
-      ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_orders1_e2 == bat_limit_e1)) | bat_stop_e2;
+  wire bat_jclose_e2 = bat_fills_e2 | bat_limit_hit[bat_ses_e1] | bat_stop_e2;
   // A new batch holds the remainder, closed at once by its own deadline or the limit
   wire bat_nopen_e2 = bat_rem_e1 != 9'd0;
   wire bat_nclose_e2 = !bat_since_e2[DL_W-1] | bat_limit1_e2 | bat_cmd_flush[bat_ses_e1];

@@ -434,6 +434,12 @@ module bk_ing (
   wire [          UT_W-1:0] ing_head_ut = (ing_ut_pend_q & (ing_ut_idx_q == ing_iq_rd_q)) ?
       ing_ut_q : ing_iq_ut_q[ing_iq_rd_q];
   wire ing_issue = ing_head_v & !ing_issued_q & (!ing_head_thr | thr_ing_slot);
+
+  // Find the session of the head, which stage 1 takes on issue
+  wire ing_head_order = ing_iq_kind_q[ing_iq_rd_q] == BK_IN_ORDER;
+  wire [5:0] ing_head_ses = ing_head_order ? ing_head_ut[5:0] : ing_iq_dest_q[ing_iq_rd_q];
+  wire ing_head_hasses = ing_head_order ? (ing_iq_hdr_q[ing_iq_rd_q] & ing_head_ut[UT_W-1]) :
+      (ing_iq_kind_q[ing_iq_rd_q] != BK_IN_RESERVED);
   wire [1:0] ing_iq_cnt_next = ing_iq_cnt_q + {1'b0, ing_push} - {1'b0, ing_issue};
   // A granted staging frame keeps its rows from being overwritten
   reg ing_stg_busy_q;
@@ -442,9 +448,29 @@ module bk_ing (
   wire [BK_ING_PTR_W-1:0] ing_used_next = ing_wp_next - ing_free_ptr;
 
   // Offer the head from registers and let bk_thr take it in its slot, so that no
-  // output of the unit follows thr_ing_slot
-  assign ing_thr_start = ing_head_v & !ing_issued_q & ing_head_thr;
-  assign ing_thr_user  = ing_iq_user_q[ing_iq_rd_q];
+  // output of the unit follows thr_ing_slot. The offer and the user are loaded
+  // from the queue's next state, so that each output leaves a flop.
+  wire ing_iq_rd_next = ing_iq_rd_q ^ ing_issue;
+  wire ing_iq_wr_head = ing_push & (ing_iq_wr_q == ing_iq_rd_next);
+  wire [1:0] ing_head_kind_next = ing_iq_wr_head ? ing_kind_c : ing_iq_kind_q[ing_iq_rd_next];
+  wire ing_head_bad_next = ing_iq_wr_head ? ing_msg_bad : ing_iq_bad_q[ing_iq_rd_next];
+  wire [13:0] ing_head_user_next = ing_iq_wr_head ? ing_user_c : ing_iq_user_q[ing_iq_rd_next];
+  reg ing_thr_start_q;
+  reg [13:0] ing_thr_user_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_thr_start_q <= 1'b0;
+      ing_thr_user_q  <= 14'd0;
+    end else begin
+      ing_thr_start_q <= (ing_iq_cnt_next != 2'd0) & !ing_issue &
+          (ing_head_kind_next == BK_IN_ORDER) & !ing_head_bad_next;
+      ing_thr_user_q  <= ing_head_user_next;
+    end
+  end
+
+  assign ing_thr_start = ing_thr_start_q;
+  assign ing_thr_user  = ing_thr_user_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -551,17 +577,15 @@ module bk_ing (
   wire [9:0] ing_need_s1 = {1'b0, ing_len_s[1]} + (ing_fwd_s1 ? {1'b0, ing_len_s[3]} : 10'd0);
 
   reg ing_bad_s2;
-  reg [4:0] ing_type_s2;
   reg ing_uten_s2;
   reg ing_accept_s2;
-  reg [PROF_ROW_W-1:0] ing_prow_s2;
+  reg [5:0] ing_plen_s2;
   reg [BK_ING_RESV_W-1:0] ing_resv_s2;
   reg [BK_ING_RESV_W-1:0] ing_free_s2;
   reg [BK_QLIMIT_W-1:0] ing_efflim_s2;
   reg [9:0] ing_need_s2;
 
   // Compute profile length, held bytes and budget in stage 2
-  wire [5:0] ing_plen_s2 = ing_prow_s2[ing_type_s2*6+:6];
   wire ing_lenok_s2 = (ing_kind_s[2] == BK_IN_FLUSH) | ((ing_plen_s2 >= 6'd4) &
       (ing_plen_s2 <= 6'd32) & ({ing_plen_s2, 3'd0} == ing_len_s[2]));
   wire [BK_ING_RESV_W-1:0] ing_held_s2 = ing_resv_s2 - ing_free_s2;
@@ -736,10 +760,9 @@ module bk_ing (
       ing_ses_s1    <= 6'd0;
       ing_ut_s1     <= {(UT_W - 6) {1'b0}};
       ing_bad_s2    <= 1'b0;
-      ing_type_s2   <= 5'd0;
       ing_uten_s2   <= 1'b0;
       ing_accept_s2 <= 1'b0;
-      ing_prow_s2   <= {PROF_ROW_W{1'b0}};
+      ing_plen_s2   <= 6'd0;
       ing_resv_s2   <= {BK_ING_RESV_W{1'b0}};
       ing_free_s2   <= {BK_ING_RESV_W{1'b0}};
       ing_efflim_s2 <= {BK_QLIMIT_W{1'b0}};
@@ -773,8 +796,7 @@ module bk_ing (
       ing_type_s1    <= ing_iq_type_q[ing_iq_rd_q];
       ing_dest_s1    <= ing_iq_dest_q[ing_iq_rd_q];
       // Select the session as stage 1 loads, so that its 64-way selects start from a register
-      ing_ses_s1     <= (ing_iq_kind_q[ing_iq_rd_q] == BK_IN_ORDER) ? ing_head_ut[5:0] :
-                        ing_iq_dest_q[ing_iq_rd_q];
+      ing_ses_s1     <= ing_head_ses;
       ing_ut_s1      <= ing_head_ut[UT_W-1:6];
       ing_slot_s1    <= ing_iq_rd_q;
 
@@ -822,10 +844,10 @@ module bk_ing (
       ing_hasses_s[2] <= ing_hasses_s1;
       ing_gen_s[2]    <= con_gen[ing_ses_s1];
       ing_bad_s2      <= ing_bad_s1;
-      ing_type_s2     <= ing_type_s1;
       ing_uten_s2     <= ing_ut_s1[10];
       ing_accept_s2   <= con_ing_accept[ing_ses_s1];
-      ing_prow_s2     <= cfg_profile_len[ing_prof_s1*PROF_ROW_W+:PROF_ROW_W];
+      // Take the type's length straight from the table, so that no 192-bit row is registered
+      ing_plen_s2     <= cfg_profile_len[ing_prof_s1*PROF_ROW_W+ing_type_s1*6+:6];
       ing_resv_s2     <= ing_resv_q[ing_ses_s1];
       ing_free_s2     <= ing_free_q[ing_ses_s1];
       ing_efflim_s2   <= ing_efflim_s1;
@@ -854,31 +876,43 @@ module bk_ing (
   wire ing_inc_s1 = ing_v_s[1] & ing_hasses_s1;
   wire [BK_SESSIONS-1:0] ing_inc_oh = {{(BK_SESSIONS - 1) {1'b0}}, ing_inc_s1} << ing_ses_s1;
   wire [  BK_SESSIONS-1:0] ing_dec_oh = {{(BK_SESSIONS - 1) {1'b0}}, ing_done_valid} << ing_done_session;
+  reg  [BK_ING_BUSY_W-1:0] ing_busy_next[0:BK_SESSIONS-1];
+
+  always @(*) begin
+    for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+      ing_busy_next[i] = ing_busy_q[i];
+      if (ing_inc_oh[i] & !ing_dec_oh[i]) begin
+        ing_busy_next[i] = ing_busy_q[i] + 1'b1;
+      end else if (!ing_inc_oh[i] & ing_dec_oh[i]) begin
+        ing_busy_next[i] = ing_busy_q[i] - 1'b1;
+      end
+    end
+  end
+
+  wire [BK_SESSIONS-1:0] ing_inc_oh_next = {{(BK_SESSIONS - 1) {1'b0}}, ing_issue & ing_head_hasses} <<
+      ing_head_ses;
+
+  // Report a session busy from stage 1 on, in the cycle its count is taken,
+  // so that bk_con sees the message one cycle before the count shows it.
+  // The flag is registered from the next count and the next stage 1, because
+  // the output must leave a flop.
+  reg [BK_SESSIONS-1:0] ing_idle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
         ing_busy_q[i] <= {BK_ING_BUSY_W{1'b0}};
       end
+      ing_idle_q <= {BK_SESSIONS{1'b1}};
     end else begin
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-        if (ing_inc_oh[i] & !ing_dec_oh[i]) begin
-          ing_busy_q[i] <= ing_busy_q[i] + 1'b1;
-        end else if (!ing_inc_oh[i] & ing_dec_oh[i]) begin
-          ing_busy_q[i] <= ing_busy_q[i] - 1'b1;
-        end
+        ing_busy_q[i] <= ing_busy_next[i];
+        ing_idle_q[i] <= (ing_busy_next[i] == {BK_ING_BUSY_W{1'b0}}) & !ing_inc_oh_next[i];
       end
     end
   end
 
-  // Report a session busy from stage 1 on, in the cycle its count is taken,
-  // so that bk_con sees the message one cycle before the count shows it
-  genvar g;
-  generate
-    for (g = 0; g < BK_SESSIONS; g = g + 1) begin : g_idle
-      assign ing_con_idle[g] = (ing_busy_q[g] == {BK_ING_BUSY_W{1'b0}}) & !ing_inc_oh[g];
-    end
-  endgenerate
+  assign ing_con_idle = ing_idle_q;
 
   // Request a speculative frame in stage 1, with no decision ahead in the throttle
   reg ing_ahead_s1;
@@ -941,9 +975,30 @@ module bk_ing (
 
   assign ing_stg_rd = ing_stg_run_q & (ing_stg_left_q != {BK_ING_BEAT_W{1'b0}}) &
       (ing_ob_claim < 2'd2);
-  assign ing_tx_row_valid = ing_ob_cnt_q != 2'd0;
-  assign ing_tx_row_data = ing_ob_data_q[ing_ob_rd_q];
-  assign ing_tx_row_last = ing_ob_last_q[ing_ob_rd_q];
+  // Load the row offered to bk_tx from the buffer's next state, so that the
+  // outputs leave flops rather than the buffer's read select
+  wire [1:0] ing_ob_cnt_next = ing_ob_cnt_q + {1'b0, ing_stg_rd_q} - {1'b0, ing_ob_pop};
+  wire ing_ob_rd_next = ing_ob_rd_q ^ ing_ob_pop;
+  wire ing_ob_wr_head = ing_stg_rd_q & (ing_ob_wr_q == ing_ob_rd_next);
+  reg ing_ob_valid_q;
+  reg [255:0] ing_ob_head_q;
+  reg ing_ob_head_last_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_ob_valid_q     <= 1'b0;
+      ing_ob_head_q      <= 256'd0;
+      ing_ob_head_last_q <= 1'b0;
+    end else begin
+      ing_ob_valid_q     <= ing_ob_cnt_next != 2'd0;
+      ing_ob_head_q      <= ing_ob_wr_head ? ing_drn_row : ing_ob_data_q[ing_ob_rd_next];
+      ing_ob_head_last_q <= ing_ob_wr_head ? ing_stg_rd_last_q : ing_ob_last_q[ing_ob_rd_next];
+    end
+  end
+
+  assign ing_tx_row_valid = ing_ob_valid_q;
+  assign ing_tx_row_data = ing_ob_head_q;
+  assign ing_tx_row_last = ing_ob_head_last_q;
 
   wire ing_grant_now = ing_stg_wait_q & sch_ing_stg_grant;
 
@@ -1026,7 +1081,7 @@ module bk_ing (
       if (ing_ob_pop) begin
         ing_ob_rd_q <= !ing_ob_rd_q;
       end
-      ing_ob_cnt_q <= ing_ob_cnt_q + {1'b0, ing_stg_rd_q} - {1'b0, ing_ob_pop};
+      ing_ob_cnt_q <= ing_ob_cnt_next;
 
       // Pass the payload sum and the verdict to bk_tx
       ing_tx_sum_valid <= 1'b0;

@@ -368,9 +368,10 @@ module bk_ing_drain (
   reg [BK_ING_REJ_PTR_W-1:0] ing_rq_rd_q;
   wire ing_rq_push = ing_done_p3 & ing_rej_p3;
   wire ing_rq_pop = ing_vrx_rej_valid & vrx_ing_rej_ready;
-  wire [REJ_W-1:0] ing_rq_head = ing_rq_q[ing_rq_rd_q];
+  reg ing_rq_valid_q;
+  reg [REJ_W-1:0] ing_rq_head;
 
-  assign ing_vrx_rej_valid       = ing_rq_cnt_q != {(BK_ING_REJ_PTR_W + 1) {1'b0}};
+  assign ing_vrx_rej_valid       = ing_rq_valid_q;
   assign ing_vrx_rej_session_msg = ing_rq_head[REJ_W-1];
   assign ing_vrx_rej_user        = ing_rq_head[REJ_W-2-:14];
   assign ing_vrx_rej_coid        = ing_rq_head[REJ_W-16-:64];
@@ -396,6 +397,20 @@ module bk_ing_drain (
       ing_ahead_q      <= ing_ahead_next;
       ing_drn_rej_room <= ({1'b0, ing_ahead_next} + {{(BK_ING_PTR_W - BK_ING_REJ_PTR_W) {1'b0}},
           ing_rq_cnt_next}) <= BK_ING_REJ_DEPTH[BK_ING_PTR_W:0];
+    end
+  end
+
+  // Load the head from the queue's next state, so that the outputs leave flops
+  wire [BK_ING_REJ_PTR_W-1:0] ing_rq_rd_next = ing_rq_rd_q + {{(BK_ING_REJ_PTR_W - 1) {1'b0}}, ing_rq_pop};
+  wire ing_rq_wr_head = ing_rq_push & (ing_rq_wr_q == ing_rq_rd_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_rq_valid_q <= 1'b0;
+      ing_rq_head    <= {REJ_W{1'b0}};
+    end else begin
+      ing_rq_valid_q <= ing_rq_cnt_next != {(BK_ING_REJ_PTR_W + 1) {1'b0}};
+      ing_rq_head    <= ing_rq_wr_head ? ing_rej_rec_p3 : ing_rq_q[ing_rq_rd_next];
     end
   end
 
