@@ -711,7 +711,7 @@ so a session admits nothing until its venue bucket is written, and leaves the
 user buckets' RAM as it was, so software writes every bucket it uses after a
 reset. A user table access takes one cycle of the table RAM, which the lookups
 of arriving orders take first, at most three cycles in a row, so USER_CMD reads
-busy for at most 5 cycles after the command write (2 without lookups).
+busy for at most 6 cycles after the command write (3 without lookups).
 
 Profiles
 ~~~~~~~~

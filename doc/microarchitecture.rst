@@ -133,7 +133,11 @@ Order path
 ----------
 
 User table (bk_ing, indirect access from bk_csr). The request is a level held
-until the acknowledge.
+until the acknowledge. bk_ing takes the request in a cycle that no lookup of an
+arriving order claims, accesses the table RAM in that cycle and acknowledges
+two cycles later. The word read is registered in the cycle between, because the
+RAM's read data arrives too late in its own cycle to reach a unit output, so
+``ing_ut_rdata`` leaves a flop. A write is acknowledged with the same delay.
 
 =================== ===== ====================================================
 csr_ut_req          1     request pending
