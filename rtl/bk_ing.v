@@ -262,7 +262,9 @@ module bk_ing (
 
   // Look up the user table, lookups win the port
   wire            ing_ut_look = ing_acc & ing_first_q;
-  wire            ing_ut_csr = csr_ut_req & !ing_ut_ack & !ing_ut_look;
+  reg             ing_ut_csr_q;
+  reg  [UT_W-1:0] ing_ut_rdata_q;
+  wire            ing_ut_csr = csr_ut_req & !ing_ut_csr_q & !ing_ut_ack & !ing_ut_look;
   wire [UT_W-1:0] ing_ut_q;
 
   bk_ram_1p #(
@@ -278,15 +280,23 @@ module bk_ing (
       .ram_rdata(ing_ut_q)
   );
 
-  assign ing_ut_rdata = ing_ut_q;
-
+  // Register the word read before the acknowledge, because the RAM's read
+  // data comes too late in its cycle to reach the output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_ut_ack <= 1'b0;
+      ing_ut_csr_q   <= 1'b0;
+      ing_ut_rdata_q <= {UT_W{1'b0}};
+      ing_ut_ack     <= 1'b0;
     end else begin
-      ing_ut_ack <= ing_ut_csr;
+      ing_ut_csr_q <= ing_ut_csr;
+      if (ing_ut_csr_q) begin
+        ing_ut_rdata_q <= ing_ut_q;
+      end
+      ing_ut_ack <= ing_ut_csr_q;
     end
   end
+
+  assign ing_ut_rdata = ing_ut_rdata_q;
 
   // Store staging data and arrival times
   wire                     ing_stg_rd;
