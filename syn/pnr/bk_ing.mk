@@ -12,3 +12,9 @@ export MACRO_ROWS_HALO_Y = 4
 
 # Leave the ports unbuffered, as for bk_bat and bk_con
 export DONT_BUFFER_PORTS = 1
+
+# Pad the inputs at their ports behind the clock tree, as for bk_con and
+# bk_rtx. The stock repair stopped at its buffer limit in clock tree synthesis,
+# and its buffers in the profile select took 420 ps of setup from the path
+# between stage 1 and stage 2.
+export POST_CTS_TCL = $(BK_ROOT)/syn/pnr/hold_repair.tcl
