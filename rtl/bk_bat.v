@@ -140,12 +140,9 @@ module bk_bat (
   wire bat_stop_e2 = bat_tmr[bat_ses_e1] | bat_cmd_flush[bat_ses_e1];
   wire [BK_MSS_W-1:0] bat_sum_e2 = bat_bytes_e2 + {5'd0, bat_len_e1};
 
-  // Compare the batch with the room the order leaves, beside the sum, rather
-  // than the sum with the MSS. A negative room fits no batch.
-  wire [BK_MSS_W:0] bat_room_e1 = {1'b0, bat_mss_e1} - {6'd0, bat_len_e1};
-
   // Take each session's room and order limit before the session select, so
-  // that the event's session reaches the close through the select and one compare
+  // that the event's session reaches the close through the select and one
+  // compare. A negative room fits no batch.
   reg [BK_MSS_W:0] bat_head_room[0:BK_SESSIONS-1];
   reg [BK_SESSIONS-1:0] bat_limit_hit;
 
@@ -166,7 +163,10 @@ module bk_bat (
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
   wire [BK_SEQ_W-1:0] bat_endf_e2 = bat_end_e2 + {23'd0, bat_fullm_e1};
-  wire [DL_W-1:0] bat_base_e2 = bat_now_q - bat_dl_e1;
+  // Subtract the arrival ahead of the session's cutoff, so that the session
+  // select meets one subtract and the step's add
+  wire [DL_W-1:0] bat_aged_e1 = bat_now_q - bat_arr_e1;
+  wire [DL_W-1:0] bat_base_e2 = bat_aged_e1 - {4'd0, bat_cut_e1};
   wire [DL_W-1:0] bat_since_e2 = bat_advance(bat_base_e2, bat_step);
   wire bat_limit1_e2 = bat_limit_e1 == {{(BK_OLIMIT_W - 1) {1'b0}}, 1'b1};
 
@@ -269,16 +269,18 @@ module bk_bat (
       (con_init_valid && (con_init_session == bat_erl_ses));
 
   // Place the event again from the requested session's own batch, so that
-  // the event's session enters the latch through one compare only
+  // the event's session enters the latch through one compare only. The room
+  // and the limit are taken for the requested session, which is the event's
+  // wherever they count.
   wire bat_erl_open = bat_open_q[bat_erl_ses];
   wire [BK_MSS_W-1:0] bat_erl_bytes = bat_bytes_q[bat_erl_ses];
   wire [BK_MSS_W-1:0] bat_erl_sum = bat_erl_bytes + {5'd0, bat_len_e1};
-  wire bat_erl_join = bat_erl_open & !bat_room_e1[BK_MSS_W] &
-      (bat_erl_bytes <= bat_room_e1[BK_MSS_W-1:0]);
+  wire [BK_MSS_W:0] bat_erl_room = bat_head_room[bat_erl_ses];
+  wire bat_erl_join = bat_erl_open & !bat_erl_room[BK_MSS_W] &
+      (bat_erl_room[BK_MSS_W-1:0] >= {5'd0, bat_len_e1});
   wire bat_erl_stop = bat_tmr[bat_erl_ses] | bat_cmd_flush[bat_erl_ses];
-  wire [BK_OLIMIT_W-1:0] bat_erl_orders1 = bat_orders_q[bat_erl_ses] + 1'b1;
-  wire bat_erl_jclose = (!bat_room_e1[BK_MSS_W] & (bat_erl_bytes == bat_room_e1[BK_MSS_W-1:0])) |
-      ((bat_limit_e1 != {BK_OLIMIT_W{1'b0}}) & (bat_erl_orders1 == bat_limit_e1)) | bat_erl_stop;
+  wire bat_erl_jclose = (!bat_erl_room[BK_MSS_W] & (bat_erl_room[BK_MSS_W-1:0] == {5'd0, bat_len_e1})) |
+      bat_limit_hit[bat_erl_ses] | bat_erl_stop;
   wire bat_erl_close_ev = bat_erl_open && (bat_flush_e1 || !bat_erl_join || bat_erl_jclose);
   wire bat_erl_close_tmr = bat_erl_open && bat_erl_stop;
   wire bat_erl_close = bat_erl_ev ? bat_erl_close_ev : bat_erl_close_tmr;
