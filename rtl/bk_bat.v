@@ -140,25 +140,21 @@ module bk_bat (
   wire bat_stop_e2 = bat_tmr[bat_ses_e1] | bat_cmd_flush[bat_ses_e1];
   wire [BK_MSS_W-1:0] bat_sum_e2 = bat_bytes_e2 + {5'd0, bat_len_e1};
 
-  // Take each session's room and order limit before the session select, so
-  // that the event's session reaches the close through the select and one
-  // compare. A negative room fits no batch.
-  reg [BK_MSS_W:0] bat_head_room[0:BK_SESSIONS-1];
+  // Take the room the order leaves in the batch in one three-way difference,
+  // whose sign tells the fit. A negative room fits no batch.
+  wire [BK_MSS_W+1:0] bat_left_e2 = {2'b00, bat_mss_e1} - {2'b00, bat_bytes_e2} - {7'd0, bat_len_e1};
+  wire bat_fits_e2 = !bat_left_e2[BK_MSS_W+1];
+  wire bat_fills_e2 = bat_left_e2 == {(BK_MSS_W + 2) {1'b0}};
+
+  // Compare each session's order count with its limit before the session select
   reg [BK_SESSIONS-1:0] bat_limit_hit;
 
   always @(*) begin
     for (i = 0; i < BK_SESSIONS; i = i + 1) begin
-      bat_head_room[i] = {1'b0, con_mss[i*BK_MSS_W+:BK_MSS_W]} - {1'b0, bat_bytes_q[i]};
       bat_limit_hit[i] = (cfg_ses_order_limit[i*BK_OLIMIT_W+:BK_OLIMIT_W] != {BK_OLIMIT_W{1'b0}}) &
           ((bat_orders_q[i] + 1'b1) == cfg_ses_order_limit[i*BK_OLIMIT_W+:BK_OLIMIT_W]);
     end
   end
-
-  wire [BK_MSS_W:0] bat_head_room_e2 = bat_head_room[bat_ses_e1];
-  wire bat_fits_e2 = !bat_head_room_e2[BK_MSS_W] &
-      (bat_head_room_e2[BK_MSS_W-1:0] >= {5'd0, bat_len_e1});
-  wire bat_fills_e2 = !bat_head_room_e2[BK_MSS_W] &
-      (bat_head_room_e2[BK_MSS_W-1:0] == {5'd0, bat_len_e1});
   wire bat_join_e2 = bat_open_e2 & bat_fits_e2;
   wire [BK_OLIMIT_W-1:0] bat_orders1_e2 = bat_orders_e2 + 1'b1;
   wire [BK_SEQ_W-1:0] bat_endl_e2 = bat_end_e2 + {23'd0, bat_len_e1};
@@ -275,7 +271,7 @@ module bk_bat (
   wire bat_erl_open = bat_open_q[bat_erl_ses];
   wire [BK_MSS_W-1:0] bat_erl_bytes = bat_bytes_q[bat_erl_ses];
   wire [BK_MSS_W-1:0] bat_erl_sum = bat_erl_bytes + {5'd0, bat_len_e1};
-  wire [BK_MSS_W:0] bat_erl_room = bat_head_room[bat_erl_ses];
+  wire [BK_MSS_W:0] bat_erl_room = {1'b0, con_mss[bat_erl_ses*BK_MSS_W+:BK_MSS_W]} - {1'b0, bat_erl_bytes};
   wire bat_erl_join = bat_erl_open & !bat_erl_room[BK_MSS_W] &
       (bat_erl_room[BK_MSS_W-1:0] >= {5'd0, bat_len_e1});
   wire bat_erl_stop = bat_tmr[bat_erl_ses] | bat_cmd_flush[bat_erl_ses];
