@@ -628,7 +628,18 @@ module bk_ing (
 
   assign ing_res_s3          = ing_v_s[3] & ing_ok_s3 & !ing_flush_s3;
 
-  assign ing_thr_chk_valid   = ing_v_s[BK_THR_CHK_DELAY] & ing_thr_s[BK_THR_CHK_DELAY];
+  // Register the check's valid one stage early, so that the output leaves a flop
+  reg ing_chk_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_chk_valid_q <= 1'b0;
+    end else begin
+      ing_chk_valid_q <= ing_v_s[BK_THR_CHK_DELAY-1] & ing_thr_s[BK_THR_CHK_DELAY-1];
+    end
+  end
+
+  assign ing_thr_chk_valid   = ing_chk_valid_q;
   assign ing_thr_chk_ok      = ing_ok_s4;
   assign ing_thr_chk_session = ing_ses_s[BK_THR_CHK_DELAY];
 

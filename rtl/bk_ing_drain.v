@@ -248,7 +248,18 @@ module bk_ing_drain (
   reg [63:0] ing_arr_p3;
   reg [REJ_W-1:0] ing_rej_rec_p3;
 
-  assign ing_rtx_wr_valid = ing_v_p3 & ing_wr_p3;
+  // Register the write valid from stage 3's next state, so that it leaves a flop
+  reg ing_rtx_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_rtx_valid_q <= 1'b0;
+    end else begin
+      ing_rtx_valid_q <= ing_adv ? (ing_v_p2 & ing_wr_p2) : (ing_v_p3 & ing_wr_p3);
+    end
+  end
+
+  assign ing_rtx_wr_valid = ing_rtx_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
