@@ -15,7 +15,7 @@ module bk_ing (
     input  wire          csr_ut_we,
     input  wire [  13:0] csr_ut_index,
     input  wire [  10:0] csr_ut_wdata,
-    output reg           ing_ut_ack,
+    output wire          ing_ut_ack,
     output wire [  10:0] ing_ut_rdata,
     input  wire          thr_ing_slot,
     output wire          ing_thr_start,
@@ -82,19 +82,19 @@ module bk_ing (
     output wire          ing_err_in_user_disabled,
     output wire          ing_err_in_session_down,
     input  wire [  63:0] cfg_ses_spec_en,
-    output reg           ing_sch_stg_valid,
-    output reg           ing_sch_stg_spec,
-    output reg  [   5:0] ing_sch_stg_session,
-    output reg  [   8:0] ing_sch_stg_len,
+    output wire          ing_sch_stg_valid,
+    output wire          ing_sch_stg_spec,
+    output wire [   5:0] ing_sch_stg_session,
+    output wire [   8:0] ing_sch_stg_len,
     input  wire          sch_ing_stg_grant,
     output wire          ing_tx_row_valid,
     input  wire          tx_ing_row_ready,
     output wire [ 255:0] ing_tx_row_data,
     output wire          ing_tx_row_last,
-    output reg           ing_tx_sum_valid,
-    output reg  [  15:0] ing_tx_sum,
-    output reg           ing_tx_vrd_valid,
-    output reg           ing_tx_vrd_admit
+    output wire          ing_tx_sum_valid,
+    output wire [  15:0] ing_tx_sum,
+    output wire          ing_tx_vrd_valid,
+    output wire          ing_tx_vrd_admit
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -109,6 +109,18 @@ module bk_ing (
   localparam integer PROF_ROW_W = BK_MSG_TYPES * 6;
 
   integer i;
+
+  // Hold each output flop inverted, so that the flop's inverted output
+  // drives the port without an inverter behind it
+  reg ing_ut_ack_n;
+  reg ing_sch_stg_valid_n;
+  reg ing_sch_stg_spec_n;
+  reg [   5:0] ing_sch_stg_session_n;
+  reg [   8:0] ing_sch_stg_len_n;
+  reg ing_tx_sum_valid_n;
+  reg [  15:0] ing_tx_sum_n;
+  reg ing_tx_vrd_valid_n;
+  reg ing_tx_vrd_admit_n;
 
   // Take each beat into a register slice at the port. The slice's ready comes
   // from a flop, and the checks below see only its registered beat.
@@ -263,7 +275,8 @@ module bk_ing (
   // Look up the user table, lookups win the port
   wire            ing_ut_look = ing_acc & ing_first_q;
   reg             ing_ut_csr_q;
-  reg  [UT_W-1:0] ing_ut_rdata_q;
+  reg  [UT_W-1:0] ing_ut_rdata_q_n;
+  wire  [UT_W-1:0] ing_ut_rdata_q = ~ing_ut_rdata_q_n;
   wire            ing_ut_csr = csr_ut_req & !ing_ut_csr_q & !ing_ut_ack & !ing_ut_look;
   wire [UT_W-1:0] ing_ut_q;
 
@@ -285,14 +298,14 @@ module bk_ing (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_ut_csr_q   <= 1'b0;
-      ing_ut_rdata_q <= {UT_W{1'b0}};
-      ing_ut_ack     <= 1'b0;
+      ing_ut_rdata_q_n <= ~({UT_W{1'b0}});
+      ing_ut_ack_n     <= ~(1'b0);
     end else begin
       ing_ut_csr_q <= ing_ut_csr;
       if (ing_ut_csr_q) begin
-        ing_ut_rdata_q <= ing_ut_q;
+        ing_ut_rdata_q_n <= ~(ing_ut_q);
       end
-      ing_ut_ack <= ing_ut_csr_q;
+      ing_ut_ack_n <= ~(ing_ut_csr_q);
     end
   end
 
@@ -465,17 +478,19 @@ module bk_ing (
   wire [1:0] ing_head_kind_next = ing_iq_wr_head ? ing_kind_c : ing_iq_kind_q[ing_iq_rd_next];
   wire ing_head_bad_next = ing_iq_wr_head ? ing_msg_bad : ing_iq_bad_q[ing_iq_rd_next];
   wire [13:0] ing_head_user_next = ing_iq_wr_head ? ing_user_c : ing_iq_user_q[ing_iq_rd_next];
-  reg ing_thr_start_q;
-  reg [13:0] ing_thr_user_q;
+  reg ing_thr_start_q_n;
+  wire ing_thr_start_q = ~ing_thr_start_q_n;
+  reg [13:0] ing_thr_user_q_n;
+  wire [13:0] ing_thr_user_q = ~ing_thr_user_q_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_thr_start_q <= 1'b0;
-      ing_thr_user_q  <= 14'd0;
+      ing_thr_start_q_n <= ~(1'b0);
+      ing_thr_user_q_n  <= ~(14'd0);
     end else begin
-      ing_thr_start_q <= (ing_iq_cnt_next != 2'd0) & !ing_issue &
-          (ing_head_kind_next == BK_IN_ORDER) & !ing_head_bad_next;
-      ing_thr_user_q  <= ing_head_user_next;
+      ing_thr_start_q_n <= ~((ing_iq_cnt_next != 2'd0) & !ing_issue &
+          (ing_head_kind_next == BK_IN_ORDER) & !ing_head_bad_next);
+      ing_thr_user_q_n  <= ~(ing_head_user_next);
     end
   end
 
@@ -586,6 +601,16 @@ module bk_ing (
   wire ing_fwd_s1 = ing_res_s3 & (ing_ses_s[3] == ing_ses_s1);
   wire [9:0] ing_need_s1 = {1'b0, ing_len_s[1]} + (ing_fwd_s1 ? {1'b0, ing_len_s[3]} : 10'd0);
 
+  // Take the type's length from every profile, then the profile's, so that the
+  // profile select meets a 16-way select alone and no 192-bit row is registered
+  reg [5:0] ing_type_len_s1[0:BK_PROFILES-1];
+
+  always @(*) begin
+    for (i = 0; i < BK_PROFILES; i = i + 1) begin
+      ing_type_len_s1[i] = cfg_profile_len[i*PROF_ROW_W+ing_type_s1*6+:6];
+    end
+  end
+
   reg ing_bad_s2;
   reg ing_uten_s2;
   reg ing_accept_s2;
@@ -624,18 +649,20 @@ module bk_ing (
   wire ing_ok_s3 = (ing_rsn_s[3] == BK_RSN_NONE) & (ing_room_s3 | ing_flush_s3);
   wire [3:0] ing_rsnq_s3 = ((ing_rsn_s[3] == BK_RSN_NONE) & !ing_ok_s3) ? BK_RSN_QUEUE_FULL :
       ing_rsn_s[3];
-  reg ing_ok_s4;
+  reg ing_ok_s4_n;
+  wire ing_ok_s4 = ~ing_ok_s4_n;
 
   assign ing_res_s3          = ing_v_s[3] & ing_ok_s3 & !ing_flush_s3;
 
   // Register the check's valid one stage early, so that the output leaves a flop
-  reg ing_chk_valid_q;
+  reg ing_chk_valid_q_n;
+  wire ing_chk_valid_q = ~ing_chk_valid_q_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_chk_valid_q <= 1'b0;
+      ing_chk_valid_q_n <= ~(1'b0);
     end else begin
-      ing_chk_valid_q <= ing_v_s[BK_THR_CHK_DELAY-1] & ing_thr_s[BK_THR_CHK_DELAY-1];
+      ing_chk_valid_q_n <= ~(ing_v_s[BK_THR_CHK_DELAY-1] & ing_thr_s[BK_THR_CHK_DELAY-1]);
     end
   end
 
@@ -790,7 +817,7 @@ module bk_ing (
       ing_need_s2   <= 10'd0;
       ing_held_s3   <= {BK_ING_RESV_W{1'b0}};
       ing_budget_s3 <= {(BK_ING_RESV_W + 1) {1'b0}};
-      ing_ok_s4     <= 1'b0;
+      ing_ok_s4_n     <= ~(1'b0);
       ing_vp_q      <= {BK_ING_PTR_W{1'b0}};
       ing_slot_s1   <= 1'b0;
       ing_slot_s2   <= 1'b0;
@@ -867,8 +894,7 @@ module bk_ing (
       ing_bad_s2      <= ing_bad_s1;
       ing_uten_s2     <= ing_ut_s1[10];
       ing_accept_s2   <= con_ing_accept[ing_ses_s1];
-      // Take the type's length straight from the table, so that no 192-bit row is registered
-      ing_plen_s2     <= cfg_profile_len[ing_prof_s1*PROF_ROW_W+ing_type_s1*6+:6];
+      ing_plen_s2     <= ing_type_len_s1[ing_prof_s1];
       ing_resv_s2     <= ing_resv_q[ing_ses_s1];
       ing_free_s2     <= ing_free_q[ing_ses_s1];
       ing_efflim_s2   <= ing_efflim_s1;
@@ -882,7 +908,7 @@ module bk_ing (
       // Load stage 4
       ing_rsn_s[4]    <= ing_rsnq_s3;
       ing_res_s[4]    <= ing_res_s3;
-      ing_ok_s4       <= ing_ok_s3;
+      ing_ok_s4_n       <= ~(ing_ok_s3);
 
       if (ing_v_s[V]) begin
         ing_vp_q <= ing_vp_q + {{(BK_ING_PTR_W - BK_ING_BEAT_W) {1'b0}}, ing_rows_s[V]};
@@ -917,18 +943,19 @@ module bk_ing (
   // so that bk_con sees the message one cycle before the count shows it.
   // The flag is registered from the next count and the next stage 1, because
   // the output must leave a flop.
-  reg [BK_SESSIONS-1:0] ing_idle_q;
+  reg [BK_SESSIONS-1:0] ing_idle_q_n;
+  wire [BK_SESSIONS-1:0] ing_idle_q = ~ing_idle_q_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
         ing_busy_q[i] <= {BK_ING_BUSY_W{1'b0}};
       end
-      ing_idle_q <= {BK_SESSIONS{1'b1}};
+      ing_idle_q_n <= ~({BK_SESSIONS{1'b1}});
     end else begin
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
         ing_busy_q[i] <= ing_busy_next[i];
-        ing_idle_q[i] <= (ing_busy_next[i] == {BK_ING_BUSY_W{1'b0}}) & !ing_inc_oh_next[i];
+        ing_idle_q_n[i] <= !((ing_busy_next[i] == {BK_ING_BUSY_W{1'b0}}) & !ing_inc_oh_next[i]);
       end
     end
   end
@@ -1001,19 +1028,22 @@ module bk_ing (
   wire [1:0] ing_ob_cnt_next = ing_ob_cnt_q + {1'b0, ing_stg_rd_q} - {1'b0, ing_ob_pop};
   wire ing_ob_rd_next = ing_ob_rd_q ^ ing_ob_pop;
   wire ing_ob_wr_head = ing_stg_rd_q & (ing_ob_wr_q == ing_ob_rd_next);
-  reg ing_ob_valid_q;
-  reg [255:0] ing_ob_head_q;
-  reg ing_ob_head_last_q;
+  reg ing_ob_valid_q_n;
+  wire ing_ob_valid_q = ~ing_ob_valid_q_n;
+  reg [255:0] ing_ob_head_q_n;
+  wire [255:0] ing_ob_head_q = ~ing_ob_head_q_n;
+  reg ing_ob_head_last_q_n;
+  wire ing_ob_head_last_q = ~ing_ob_head_last_q_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_ob_valid_q     <= 1'b0;
-      ing_ob_head_q      <= 256'd0;
-      ing_ob_head_last_q <= 1'b0;
+      ing_ob_valid_q_n     <= ~(1'b0);
+      ing_ob_head_q_n      <= ~(256'd0);
+      ing_ob_head_last_q_n <= ~(1'b0);
     end else begin
-      ing_ob_valid_q     <= ing_ob_cnt_next != 2'd0;
-      ing_ob_head_q      <= ing_ob_wr_head ? ing_drn_row : ing_ob_data_q[ing_ob_rd_next];
-      ing_ob_head_last_q <= ing_ob_wr_head ? ing_stg_rd_last_q : ing_ob_last_q[ing_ob_rd_next];
+      ing_ob_valid_q_n     <= ~(ing_ob_cnt_next != 2'd0);
+      ing_ob_head_q_n      <= ~(ing_ob_wr_head ? ing_drn_row : ing_ob_data_q[ing_ob_rd_next]);
+      ing_ob_head_last_q_n <= ~(ing_ob_wr_head ? ing_stg_rd_last_q : ing_ob_last_q[ing_ob_rd_next]);
     end
   end
 
@@ -1025,10 +1055,10 @@ module bk_ing (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_sch_stg_valid   <= 1'b0;
-      ing_sch_stg_spec    <= 1'b0;
-      ing_sch_stg_session <= 6'd0;
-      ing_sch_stg_len     <= 9'd0;
+      ing_sch_stg_valid_n   <= ~(1'b0);
+      ing_sch_stg_spec_n    <= ~(1'b0);
+      ing_sch_stg_session_n <= ~(6'd0);
+      ing_sch_stg_len_n     <= ~(9'd0);
       ing_stg_wait_q      <= 1'b0;
       ing_stg_busy_q      <= 1'b0;
       ing_hold_q          <= {BK_ING_PTR_W{1'b0}};
@@ -1047,16 +1077,16 @@ module bk_ing (
       ing_ob_wr_q         <= 1'b0;
       ing_ob_rd_q         <= 1'b0;
       ing_ob_cnt_q        <= 2'd0;
-      ing_tx_sum_valid    <= 1'b0;
-      ing_tx_sum          <= 16'd0;
-      ing_tx_vrd_valid    <= 1'b0;
-      ing_tx_vrd_admit    <= 1'b0;
+      ing_tx_sum_valid_n    <= ~(1'b0);
+      ing_tx_sum_n          <= ~(16'd0);
+      ing_tx_vrd_valid_n    <= ~(1'b0);
+      ing_tx_vrd_admit_n    <= ~(1'b0);
     end else begin
       // Offer the request for one cycle
-      ing_sch_stg_valid   <= ing_req;
-      ing_sch_stg_spec    <= !ing_req_late;
-      ing_sch_stg_session <= ing_req_late ? ing_ses_s[V] : ing_ses_s1;
-      ing_sch_stg_len     <= ing_req_late ? ing_len_s[V] : ing_len_s[1];
+      ing_sch_stg_valid_n   <= ~(ing_req);
+      ing_sch_stg_spec_n    <= ~(!ing_req_late);
+      ing_sch_stg_session_n <= ~(ing_req_late ? ing_ses_s[V] : ing_ses_s1);
+      ing_sch_stg_len_n     <= ~(ing_req_late ? ing_len_s[V] : ing_len_s[1]);
       ing_stg_wait_q      <= ing_sch_stg_valid;
 
       if (ing_req) begin
@@ -1105,21 +1135,21 @@ module bk_ing (
       ing_ob_cnt_q <= ing_ob_cnt_next;
 
       // Pass the payload sum and the verdict to bk_tx
-      ing_tx_sum_valid <= 1'b0;
+      ing_tx_sum_valid_n <= ~(1'b0);
       if (ing_grant_now & ing_stg_late_q) begin
-        ing_tx_sum_valid <= 1'b1;
-        ing_tx_sum       <= ing_stg_sum_q;
+        ing_tx_sum_valid_n <= ~(1'b1);
+        ing_tx_sum_n       <= ~(ing_stg_sum_q);
       end else if (ing_v_s[5] & ing_sg_s[5]) begin
-        ing_tx_sum_valid <= 1'b1;
-        ing_tx_sum       <= ing_sum_s[5];
+        ing_tx_sum_valid_n <= ~(1'b1);
+        ing_tx_sum_n       <= ~(ing_sum_s[5]);
       end
-      ing_tx_vrd_valid <= 1'b0;
+      ing_tx_vrd_valid_n <= ~(1'b0);
       if (ing_grant_now & ing_stg_late_q) begin
-        ing_tx_vrd_valid <= 1'b1;
-        ing_tx_vrd_admit <= 1'b1;
+        ing_tx_vrd_valid_n <= ~(1'b1);
+        ing_tx_vrd_admit_n <= ~(1'b1);
       end else if (ing_v_s[V] & ing_sg_s[V]) begin
-        ing_tx_vrd_valid <= 1'b1;
-        ing_tx_vrd_admit <= ing_vrd_admit & !ing_stale_sv;
+        ing_tx_vrd_valid_n <= ~(1'b1);
+        ing_tx_vrd_admit_n <= ~(ing_vrd_admit & !ing_stale_sv);
       end
     end
   end
@@ -1175,5 +1205,16 @@ module bk_ing (
       .ing_done_valid          (ing_done_valid),
       .ing_done_session        (ing_done_session)
   );
+
+  // Drive the outputs from their inverted flops
+  assign ing_ut_ack = ~ing_ut_ack_n;
+  assign ing_sch_stg_valid = ~ing_sch_stg_valid_n;
+  assign ing_sch_stg_spec = ~ing_sch_stg_spec_n;
+  assign ing_sch_stg_session = ~ing_sch_stg_session_n;
+  assign ing_sch_stg_len = ~ing_sch_stg_len_n;
+  assign ing_tx_sum_valid = ~ing_tx_sum_valid_n;
+  assign ing_tx_sum = ~ing_tx_sum_n;
+  assign ing_tx_vrd_valid = ~ing_tx_vrd_valid_n;
+  assign ing_tx_vrd_admit = ~ing_tx_vrd_admit_n;
 
 endmodule

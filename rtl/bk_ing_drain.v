@@ -21,17 +21,17 @@ module bk_ing_drain (
     input  wire [447:0] cfg_ses_part_size,
     output wire         ing_rtx_wr_valid,
     input  wire         rtx_ing_wr_ready,
-    output reg  [  5:0] ing_rtx_wr_session,
-    output reg  [ 12:0] ing_rtx_wr_row,
-    output reg  [ 12:0] ing_rtx_wr_next_row,
-    output reg  [  1:0] ing_rtx_wr_lane,
-    output reg  [  2:0] ing_rtx_wr_words,
-    output reg  [255:0] ing_rtx_wr_data,
-    output reg          ing_bat_valid,
-    output reg  [  5:0] ing_bat_session,
-    output reg          ing_bat_flush,
-    output reg  [  8:0] ing_bat_len,
-    output reg  [ 63:0] ing_bat_arrival_ns,
+    output wire [  5:0] ing_rtx_wr_session,
+    output wire [ 12:0] ing_rtx_wr_row,
+    output wire [ 12:0] ing_rtx_wr_next_row,
+    output wire [  1:0] ing_rtx_wr_lane,
+    output wire [  2:0] ing_rtx_wr_words,
+    output wire [255:0] ing_rtx_wr_data,
+    output wire         ing_bat_valid,
+    output wire [  5:0] ing_bat_session,
+    output wire         ing_bat_flush,
+    output wire [  8:0] ing_bat_len,
+    output wire [ 63:0] ing_bat_arrival_ns,
     output wire         ing_vrx_rej_valid,
     input  wire         vrx_ing_rej_ready,
     output wire [ 13:0] ing_vrx_rej_user,
@@ -40,13 +40,13 @@ module bk_ing_drain (
     output wire [  5:0] ing_vrx_rej_session,
     output wire [  7:0] ing_vrx_rej_type,
     output wire         ing_vrx_rej_session_msg,
-    output reg          ing_cnt_valid,
-    output reg  [  5:0] ing_cnt_session,
-    output reg  [  3:0] ing_cnt_id,
+    output wire         ing_cnt_valid,
+    output wire [  5:0] ing_cnt_session,
+    output wire [  3:0] ing_cnt_id,
     output wire [ 13:0] ing_cnt_amount,
-    output reg          ing_err_in_malformed,
-    output reg          ing_err_in_user_disabled,
-    output reg          ing_err_in_session_down,
+    output wire         ing_err_in_malformed,
+    output wire         ing_err_in_user_disabled,
+    output wire         ing_err_in_session_down,
     output reg          ing_done_valid,
     output reg  [  5:0] ing_done_session
 );
@@ -61,6 +61,26 @@ module bk_ing_drain (
   localparam integer REJ_W = 1 + 14 + 64 + 4 + 6 + 8;
 
   integer i;
+
+  // Hold each output flop inverted, so that the flop's inverted output
+  // drives the port without an inverter behind it
+  reg [  5:0] ing_rtx_wr_session_n;
+  reg [ 12:0] ing_rtx_wr_row_n;
+  reg [ 12:0] ing_rtx_wr_next_row_n;
+  reg [  1:0] ing_rtx_wr_lane_n;
+  reg [  2:0] ing_rtx_wr_words_n;
+  reg [255:0] ing_rtx_wr_data_n;
+  reg ing_bat_valid_n;
+  reg [  5:0] ing_bat_session_n;
+  reg ing_bat_flush_n;
+  reg [  8:0] ing_bat_len_n;
+  reg [ 63:0] ing_bat_arrival_ns_n;
+  reg ing_cnt_valid_n;
+  reg [  5:0] ing_cnt_session_n;
+  reg [  3:0] ing_cnt_id_n;
+  reg ing_err_in_malformed_n;
+  reg ing_err_in_user_disabled_n;
+  reg ing_err_in_session_down_n;
 
   // Hand off from the output stage
   reg ing_v_p3;
@@ -249,13 +269,14 @@ module bk_ing_drain (
   reg [REJ_W-1:0] ing_rej_rec_p3;
 
   // Register the write valid from stage 3's next state, so that it leaves a flop
-  reg ing_rtx_valid_q;
+  reg ing_rtx_valid_q_n;
+  wire ing_rtx_valid_q = ~ing_rtx_valid_q_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_rtx_valid_q <= 1'b0;
+      ing_rtx_valid_q_n <= ~(1'b0);
     end else begin
-      ing_rtx_valid_q <= ing_adv ? (ing_v_p2 & ing_wr_p2) : (ing_v_p3 & ing_wr_p3);
+      ing_rtx_valid_q_n <= ~(ing_adv ? (ing_v_p2 & ing_wr_p2) : (ing_v_p3 & ing_wr_p3));
     end
   end
 
@@ -276,12 +297,12 @@ module bk_ing_drain (
       ing_len_p3          <= 9'd0;
       ing_arr_p3          <= 64'd0;
       ing_rej_rec_p3      <= {REJ_W{1'b0}};
-      ing_rtx_wr_session  <= 6'd0;
-      ing_rtx_wr_row      <= {BK_RTX_ROW_W{1'b0}};
-      ing_rtx_wr_next_row <= {BK_RTX_ROW_W{1'b0}};
-      ing_rtx_wr_lane     <= 2'd0;
-      ing_rtx_wr_words    <= 3'd0;
-      ing_rtx_wr_data     <= {BK_STREAM_W{1'b0}};
+      ing_rtx_wr_session_n  <= ~(6'd0);
+      ing_rtx_wr_row_n      <= ~({BK_RTX_ROW_W{1'b0}});
+      ing_rtx_wr_next_row_n <= ~({BK_RTX_ROW_W{1'b0}});
+      ing_rtx_wr_lane_n     <= ~(2'd0);
+      ing_rtx_wr_words_n    <= ~(3'd0);
+      ing_rtx_wr_data_n     <= ~({BK_STREAM_W{1'b0}});
       for (i = 0; i < BK_SESSIONS; i = i + 1) begin
         ing_woff_q[i] <= {BK_ING_WOFF_W{1'b0}};
       end
@@ -303,12 +324,12 @@ module bk_ing_drain (
           ing_len_p3          <= ing_len_m;
           ing_arr_p3          <= ing_arr_p2;
           ing_rej_rec_p3      <= ing_rej_rec_p2;
-          ing_rtx_wr_session  <= ing_ses_m;
-          ing_rtx_wr_row      <= ing_row_abs_p2;
-          ing_rtx_wr_next_row <= ing_next_p2;
-          ing_rtx_wr_lane     <= ing_woff_p2[4:3];
-          ing_rtx_wr_words    <= ing_words_p2;
-          ing_rtx_wr_data     <= ing_row_p2;
+          ing_rtx_wr_session_n  <= ~(ing_ses_m);
+          ing_rtx_wr_row_n      <= ~(ing_row_abs_p2);
+          ing_rtx_wr_next_row_n <= ~(ing_next_p2);
+          ing_rtx_wr_lane_n     <= ~(ing_woff_p2[4:3]);
+          ing_rtx_wr_words_n    <= ~(ing_words_p2);
+          ing_rtx_wr_data_n     <= ~(ing_row_p2);
           if (ing_woff_move_p2) begin
             ing_woff_q[ing_ses_m] <= ing_wnext_p2;
           end
@@ -330,45 +351,45 @@ module bk_ing_drain (
   // the same cycle as when bk_bat held the input register.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_bat_valid      <= 1'b0;
-      ing_bat_session    <= 6'd0;
-      ing_bat_flush      <= 1'b0;
-      ing_bat_len        <= 9'd0;
-      ing_bat_arrival_ns <= 64'd0;
+      ing_bat_valid_n      <= ~(1'b0);
+      ing_bat_session_n    <= ~(6'd0);
+      ing_bat_flush_n      <= ~(1'b0);
+      ing_bat_len_n        <= ~(9'd0);
+      ing_bat_arrival_ns_n <= ~(64'd0);
     end else begin
-      ing_bat_valid      <= ing_end_p3 & ing_admit_p3;
-      ing_bat_session    <= ing_rtx_wr_session;
-      ing_bat_flush      <= ing_flush_p3;
-      ing_bat_len        <= ing_flush_p3 ? 9'd0 : ing_len_p3;
-      ing_bat_arrival_ns <= ing_arr_p3;
+      ing_bat_valid_n      <= ~(ing_end_p3 & ing_admit_p3);
+      ing_bat_session_n    <= ~(ing_rtx_wr_session);
+      ing_bat_flush_n      <= ~(ing_flush_p3);
+      ing_bat_len_n        <= ~(ing_flush_p3 ? 9'd0 : ing_len_p3);
+      ing_bat_arrival_ns_n <= ~(ing_arr_p3);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_cnt_valid            <= 1'b0;
-      ing_cnt_session          <= 6'd0;
-      ing_cnt_id               <= 4'd0;
-      ing_err_in_malformed     <= 1'b0;
-      ing_err_in_user_disabled <= 1'b0;
-      ing_err_in_session_down  <= 1'b0;
+      ing_cnt_valid_n            <= ~(1'b0);
+      ing_cnt_session_n          <= ~(6'd0);
+      ing_cnt_id_n               <= ~(4'd0);
+      ing_err_in_malformed_n     <= ~(1'b0);
+      ing_err_in_user_disabled_n <= ~(1'b0);
+      ing_err_in_session_down_n  <= ~(1'b0);
       ing_done_valid           <= 1'b0;
       ing_done_session         <= 6'd0;
     end else begin
-      ing_cnt_valid            <= ing_end_p3 & ((ing_admit_p3 & !ing_flush_p3) |
-                                                (ing_rsn_p3 >= BK_RSN_QUEUE_FULL));
-      ing_cnt_session <= ing_rtx_wr_session;
-      ing_err_in_malformed <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_MALFORMED);
-      ing_err_in_user_disabled <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_USER_DISABLED);
-      ing_err_in_session_down <= ing_end_p3 & (ing_rsn_p3 == BK_RSN_SESSION_DOWN);
+      ing_cnt_valid_n            <= ~(ing_end_p3 & ((ing_admit_p3 & !ing_flush_p3) |
+                                                (ing_rsn_p3 >= BK_RSN_QUEUE_FULL)));
+      ing_cnt_session_n <= ~(ing_rtx_wr_session);
+      ing_err_in_malformed_n <= ~(ing_end_p3 & (ing_rsn_p3 == BK_RSN_MALFORMED));
+      ing_err_in_user_disabled_n <= ~(ing_end_p3 & (ing_rsn_p3 == BK_RSN_USER_DISABLED));
+      ing_err_in_session_down_n <= ~(ing_end_p3 & (ing_rsn_p3 == BK_RSN_SESSION_DOWN));
       ing_done_valid <= ing_end_p3 & ing_hasses_p3;
       ing_done_session <= ing_rtx_wr_session;
       case (ing_rsn_p3)
-        BK_RSN_QUEUE_FULL:     ing_cnt_id <= BK_CNT_REJ_QUEUE;
-        BK_RSN_USER_RATE:      ing_cnt_id <= BK_CNT_REJ_USER_RATE;
-        BK_RSN_VENUE_RATE:     ing_cnt_id <= BK_CNT_REJ_VENUE_RATE;
-        BK_RSN_SESSION_CLOSED: ing_cnt_id <= BK_CNT_REJ_CLOSED;
-        default:               ing_cnt_id <= BK_CNT_ADMITTED;
+        BK_RSN_QUEUE_FULL:     ing_cnt_id_n <= ~(BK_CNT_REJ_QUEUE);
+        BK_RSN_USER_RATE:      ing_cnt_id_n <= ~(BK_CNT_REJ_USER_RATE);
+        BK_RSN_VENUE_RATE:     ing_cnt_id_n <= ~(BK_CNT_REJ_VENUE_RATE);
+        BK_RSN_SESSION_CLOSED: ing_cnt_id_n <= ~(BK_CNT_REJ_CLOSED);
+        default:               ing_cnt_id_n <= ~(BK_CNT_ADMITTED);
       endcase
     end
   end
@@ -379,8 +400,10 @@ module bk_ing_drain (
   reg [BK_ING_REJ_PTR_W-1:0] ing_rq_rd_q;
   wire ing_rq_push = ing_done_p3 & ing_rej_p3;
   wire ing_rq_pop = ing_vrx_rej_valid & vrx_ing_rej_ready;
-  reg ing_rq_valid_q;
-  reg [REJ_W-1:0] ing_rq_head;
+  reg ing_rq_valid_q_n;
+  wire ing_rq_valid_q = ~ing_rq_valid_q_n;
+  reg [REJ_W-1:0] ing_rq_head_n;
+  wire [REJ_W-1:0] ing_rq_head = ~ing_rq_head_n;
 
   assign ing_vrx_rej_valid       = ing_rq_valid_q;
   assign ing_vrx_rej_session_msg = ing_rq_head[REJ_W-1];
@@ -417,11 +440,11 @@ module bk_ing_drain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_rq_valid_q <= 1'b0;
-      ing_rq_head    <= {REJ_W{1'b0}};
+      ing_rq_valid_q_n <= ~(1'b0);
+      ing_rq_head_n    <= ~({REJ_W{1'b0}});
     end else begin
-      ing_rq_valid_q <= ing_rq_cnt_next != {(BK_ING_REJ_PTR_W + 1) {1'b0}};
-      ing_rq_head    <= ing_rq_wr_head ? ing_rej_rec_p3 : ing_rq_q[ing_rq_rd_next];
+      ing_rq_valid_q_n <= ~(ing_rq_cnt_next != {(BK_ING_REJ_PTR_W + 1) {1'b0}});
+      ing_rq_head_n    <= ~(ing_rq_wr_head ? ing_rej_rec_p3 : ing_rq_q[ing_rq_rd_next]);
     end
   end
 
@@ -444,5 +467,24 @@ module bk_ing_drain (
       ing_rq_cnt_q <= ing_rq_cnt_next;
     end
   end
+
+  // Drive the outputs from their inverted flops
+  assign ing_rtx_wr_session = ~ing_rtx_wr_session_n;
+  assign ing_rtx_wr_row = ~ing_rtx_wr_row_n;
+  assign ing_rtx_wr_next_row = ~ing_rtx_wr_next_row_n;
+  assign ing_rtx_wr_lane = ~ing_rtx_wr_lane_n;
+  assign ing_rtx_wr_words = ~ing_rtx_wr_words_n;
+  assign ing_rtx_wr_data = ~ing_rtx_wr_data_n;
+  assign ing_bat_valid = ~ing_bat_valid_n;
+  assign ing_bat_session = ~ing_bat_session_n;
+  assign ing_bat_flush = ~ing_bat_flush_n;
+  assign ing_bat_len = ~ing_bat_len_n;
+  assign ing_bat_arrival_ns = ~ing_bat_arrival_ns_n;
+  assign ing_cnt_valid = ~ing_cnt_valid_n;
+  assign ing_cnt_session = ~ing_cnt_session_n;
+  assign ing_cnt_id = ~ing_cnt_id_n;
+  assign ing_err_in_malformed = ~ing_err_in_malformed_n;
+  assign ing_err_in_user_disabled = ~ing_err_in_user_disabled_n;
+  assign ing_err_in_session_down = ~ing_err_in_session_down_n;
 
 endmodule
