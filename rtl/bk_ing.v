@@ -588,8 +588,6 @@ module bk_ing (
   wire ing_order_s1 = ing_kind_s[1] == BK_IN_ORDER;
   wire ing_hasses_s1 = ing_order_s1 ? (ing_hdr_s[1] & ing_ut_s1[10]) :
       (ing_kind_s[1] != BK_IN_RESERVED);
-  wire [BK_PROFILE_W-1:0] ing_prof_s1 = ing_order_s1 ? ing_ut_s1[9:6] :
-      cfg_ses_profile[ing_dest_s1*BK_PROFILE_W+:BK_PROFILE_W];
   wire [   BK_PART_SIZE_W-1:0] ing_size_s1 = cfg_ses_part_size[ing_ses_s1*BK_PART_SIZE_W+:BK_PART_SIZE_W];
   wire [BK_QLIMIT_W-1:0] ing_lim_s1 = cfg_ses_queue_limit[ing_ses_s1*BK_QLIMIT_W+:BK_QLIMIT_W];
   wire [BK_QLIMIT_W-1:0] ing_sizeb_s1 = {ing_size_s1, 12'd0};
@@ -601,13 +599,32 @@ module bk_ing (
   wire ing_fwd_s1 = ing_res_s3 & (ing_ses_s[3] == ing_ses_s1);
   wire [9:0] ing_need_s1 = {1'b0, ing_len_s[1]} + (ing_fwd_s1 ? {1'b0, ing_len_s[3]} : 10'd0);
 
-  // Take the type's length from every profile, then the profile's, so that the
-  // profile select meets a 16-way select alone and no 192-bit row is registered
+  // Take the type's length from every profile, then the profile's, so that no
+  // 192-bit row is registered. The destination's profile is decoded in every
+  // session before the session select, because a decode behind that select
+  // left cfg_ses_profile short of setup.
   reg [5:0] ing_type_len_s1[0:BK_PROFILES-1];
+  reg [BK_PROFILES-1:0] ing_prof_oh_s1;
+  reg [5:0] ing_plen_s1;
+  wire [BK_SESSIONS-1:0] ing_dest_oh_s1 = {{(BK_SESSIONS - 1) {1'b0}}, 1'b1} << ing_dest_s1;
+  wire [BK_PROFILES-1:0] ing_ut_prof_oh_s1 = {{(BK_PROFILES - 1) {1'b0}}, 1'b1} << ing_ut_s1[9:6];
+  integer p;
 
   always @(*) begin
-    for (i = 0; i < BK_PROFILES; i = i + 1) begin
-      ing_type_len_s1[i] = cfg_profile_len[i*PROF_ROW_W+ing_type_s1*6+:6];
+    for (p = 0; p < BK_PROFILES; p = p + 1) begin
+      ing_type_len_s1[p] = cfg_profile_len[p*PROF_ROW_W+ing_type_s1*6+:6];
+      ing_prof_oh_s1[p] = 1'b0;
+      for (i = 0; i < BK_SESSIONS; i = i + 1) begin
+        ing_prof_oh_s1[p] = ing_prof_oh_s1[p] | (ing_dest_oh_s1[i] &
+            (cfg_ses_profile[i*BK_PROFILE_W+:BK_PROFILE_W] == p[BK_PROFILE_W-1:0]));
+      end
+    end
+    if (ing_order_s1) begin
+      ing_prof_oh_s1 = ing_ut_prof_oh_s1;
+    end
+    ing_plen_s1 = 6'd0;
+    for (p = 0; p < BK_PROFILES; p = p + 1) begin
+      ing_plen_s1 = ing_plen_s1 | ({6{ing_prof_oh_s1[p]}} & ing_type_len_s1[p]);
     end
   end
 
@@ -894,7 +911,7 @@ module bk_ing (
       ing_bad_s2      <= ing_bad_s1;
       ing_uten_s2     <= ing_ut_s1[10];
       ing_accept_s2   <= con_ing_accept[ing_ses_s1];
-      ing_plen_s2     <= ing_type_len_s1[ing_prof_s1];
+      ing_plen_s2     <= ing_plen_s1;
       ing_resv_s2     <= ing_resv_q[ing_ses_s1];
       ing_free_s2     <= ing_free_q[ing_ses_s1];
       ing_efflim_s2   <= ing_efflim_s1;
