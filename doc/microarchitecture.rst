@@ -133,11 +133,21 @@ Order path
 ----------
 
 User table (bk_ing, indirect access from bk_csr). The request is a level held
-until the acknowledge. bk_ing takes the request in a cycle that no lookup of an
-arriving order claims, accesses the table RAM in that cycle and acknowledges
-two cycles later. The word read is registered in the cycle between, because the
-RAM's read data arrives too late in its own cycle to reach a unit output, so
-``ing_ut_rdata`` leaves a flop. A write is acknowledged with the same delay.
+until the acknowledge. bk_csr raises ``csr_ut_req`` in the cycle after the
+USER_CMD write and drops it in the cycle after ``ing_ut_ack``, and USER_CMD
+reads busy while it is high. bk_ing takes the request in a cycle that no lookup
+of an arriving order claims, accesses the table RAM in that cycle and
+acknowledges two cycles later. It takes no request in the two cycles after an
+access for bk_csr, so one access is in flight and each request is taken once.
+With no lookups the request is therefore high for 3 cycles, and with three
+lookups ahead of it for 6.
+
+The word read is registered in the cycle between the access and the
+acknowledge, because the RAM's read data arrives too late in its own cycle to
+reach a unit output, so ``ing_ut_rdata`` leaves a flop. A write is acknowledged
+with the same delay, and ``ing_ut_rdata`` then carries whatever the RAM returned
+during the write, which bk_csr does not take. The lookups of arriving orders
+read the RAM without this register, so the order check keeps its cycles.
 
 =================== ===== ====================================================
 csr_ut_req          1     request pending
