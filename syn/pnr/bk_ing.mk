@@ -6,9 +6,11 @@
 export MACRO_PLACE_HALO = 10 10
 export CORE_UTILIZATION = 30
 
-# Keep the rows 4 um off the macros
-export MACRO_ROWS_HALO_X = 4
-export MACRO_ROWS_HALO_Y = 4
+# Keep the rows 5 um off the macros, half the halo, so that no rows are left in
+# the gap between two macros placed a halo apart. With 4 um the power grid
+# failed on strips of rows 2 um wide there, which no strap reached.
+export MACRO_ROWS_HALO_X = 5
+export MACRO_ROWS_HALO_Y = 5
 
 # Leave the ports unbuffered, as for bk_bat and bk_con
 export DONT_BUFFER_PORTS = 1
