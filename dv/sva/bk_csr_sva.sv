@@ -52,6 +52,11 @@ module bk_csr_sva (
   a_ut_ack_has_req :
   assert property (@(posedge clk) disable iff (!rst_n) ing_ut_ack |-> csr_ut_req);
 
+  // bk_ing blocks only the two cycles after its access, so the request must be
+  // low in the cycle after the acknowledge or it would be taken a second time
+  a_ut_req_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_ut_ack |=> !csr_ut_req);
+
   a_bkt_ack_has_req :
   assert property (@(posedge clk) disable iff (!rst_n) thr_bkt_ack |-> csr_bkt_req);
 
