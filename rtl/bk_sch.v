@@ -58,12 +58,12 @@ module bk_sch (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   5:0] ing_sch_stg_session,
     input  wire [   8:0] ing_sch_stg_len,
-    output wire          sch_ing_stg_grant,
+    output reg           sch_ing_stg_grant,
     input  wire          tx_idle,
     // early header emission
     input  wire          bat_sch_erl_valid,
     input  wire [   5:0] bat_sch_erl_session,
-    output wire          sch_bat_erl_grant,
+    output reg           sch_bat_erl_grant,
     input  wire          bat_sch_lat_valid,
     input  wire [   5:0] bat_sch_lat_session,
     input  wire [  13:0] bat_sch_lat_len,
@@ -71,11 +71,11 @@ module bk_sch (
     output reg           sch_tx_lat_ok,
     output reg  [  13:0] sch_tx_lat_len,
     // grants to bk_tx
-    output wire          sch_tx_valid,
+    output reg           sch_tx_valid,
     input  wire          tx_sch_ready,
     output reg  [   2:0] sch_tx_kind,
     output reg  [   5:0] sch_tx_session,
-    output wire [  31:0] sch_tx_seq,
+    output reg  [  31:0] sch_tx_seq,
     output reg  [  13:0] sch_tx_len,
     output reg  [   2:0] sch_tx_ctrl,
     output reg  [  31:0] sch_tx_ctrl_ack,
@@ -152,7 +152,6 @@ module bk_sch (
   wire [14*N-1:0] sch_mss;
   wire [ 3*N-1:0] sch_frames;
   wire [ 3*N-1:0] sch_pframes;
-  wire [ 3*N-1:0] sch_stale;
   wire [ 3*N-1:0] sch_resend_stale;
   wire [   N-1:0] sch_open;
   wire [   N-1:0] sch_rewind;
@@ -174,19 +173,29 @@ module bk_sch (
 
   // Decided frame
   reg             sch_dec_valid_s5;
-  reg             sch_dec_stale_s5;
   reg  [     3:0] sch_dec_class_s5;
   reg             sch_dec_one_s5;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   reg             sch_dec_retx_s5;
   reg             sch_dec_own_s5;
   reg             sch_dec_cut_s5;
   reg             sch_dec_reply_s5;
   reg             sch_dec_stage_s5;
   reg             sch_dec_early_s5;
-  reg  [    31:0] sch_dec_seq_s5;
-  reg  [    31:0] sch_stg_seq_s5;
-  reg  [    31:0] sch_erl_seq_s5;
   reg  [   N-1:0] sch_tx_hot_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [   N-1:0] sch_cut_q;
+  reg  [   N-1:0] sch_drop_cut_q;
+  reg  [     5:0] sch_gb_ses_q;
+  reg  [     2:0] sch_dec_kind_s5;
+  reg  [     5:0] sch_dec_session_s5;
+  reg  [    13:0] sch_dec_len_s5;
+  reg  [     2:0] sch_dec_ctrl_s5;
+  reg             sch_abort_q;
+  reg             sch_drop_q;
+  reg  [   N-1:0] sch_cut_next;
+  reg  [   N-1:0] sch_drop_cut_next;
+  wire [ 3*N-1:0] sch_look;
 
   // Done stage
   wire            sch_done_valid_d1;
@@ -210,6 +219,7 @@ module bk_sch (
   wire [   N-1:0] sch_win_below_una;
   wire [   N-1:0] sch_win_probe_ok;
   wire [   N-1:0] sch_win_drained;
+  wire [   N-1:0] sch_win_drained_next;
   wire [14*N-1:0] sch_win_len;
   wire [14*N-1:0] sch_win_resend_len;
   wire [14*N-1:0] sch_win_cap;
@@ -217,7 +227,6 @@ module bk_sch (
   wire [   N-1:0] sch_win_below_max_s3;
   wire [   N-1:0] sch_retx_due_next;
 
-  assign sch_snd_max = sch_max;
 
   // Register the sessions that bk_con is resetting. The state leads the RST through bk_con's
   // control queue by at least two cycles.
@@ -285,6 +294,7 @@ module bk_sch (
           .sch_win_probe_ok_s4  (sch_win_probe_ok[s]),
           .sch_win_resend_len_s4(sch_win_resend_len[14*s+:14]),
           .sch_win_drained_s4   (sch_win_drained[s]),
+          .sch_win_drained_s3   (sch_win_drained_next[s]),
           .sch_win_cap_s3       (sch_win_cap[14*s+:14]),
           .sch_win_goback_ok_s3 (sch_win_goback_ok_s3[s]),
           .sch_win_below_max_s3 (sch_win_below_max_s3[s]),
@@ -372,7 +382,7 @@ module bk_sch (
       .sch_ctrl_taken      (sch_ctrl_taken),
       .sch_fin_taken       (sch_fin_taken),
       .sch_kap_taken       (sch_kap_taken),
-      .sch_tx_session      (sch_tx_session),
+      .sch_tx_session      (sch_dec_session_s5),
       .sch_rtx_commit_valid(sch_rtx_commit_valid),
       .sch_rtx_commit_session(sch_rtx_commit_session),
       .sch_rtx_commit_fin  (sch_rtx_commit_fin),
@@ -398,6 +408,7 @@ module bk_sch (
   wire [31:0] sch_pick_seq;
   wire [13:0] sch_pick_len;
   wire sch_pick_touched;
+  wire [2:0] sch_pick_look;
   wire sch_pick_one;
   wire sch_l2_retx;
 
@@ -452,7 +463,7 @@ module bk_sch (
       .sch_fin_seq_q         (sch_fin_seq_q),
       .sch_grant             (sch_grant),
       .sch_dec_class_s5      (sch_dec_class_s5),
-      .sch_tx_session        (sch_tx_session),
+      .sch_tx_session        (sch_dec_session_s5),
       .sch_found             (sch_found),
       .sch_pick_class        (sch_pick_class),
       .sch_pick_session      (sch_pick_session),
@@ -460,6 +471,8 @@ module bk_sch (
       .sch_pick_seq          (sch_pick_seq),
       .sch_pick_len          (sch_pick_len),
       .sch_pick_touched      (sch_pick_touched),
+      .sch_look              (sch_look),
+      .sch_pick_look         (sch_pick_look),
       .sch_pick_one          (sch_pick_one),
       .sch_l2_retx           (sch_l2_retx)
   );
@@ -474,66 +487,10 @@ module bk_sch (
   wire sch_reply_wait = rxp_sch_rst_wait && !sch_ctrl_go && !sch_l2_retx && !sch_block_new;
   wire sch_pick_fin_again = !sch_ctrl_go && !sch_l2_retx && !sch_pick_reply && sch_fin_go;
 
-  // Registered done of a frame
-  wire sch_done_ev = sch_done_valid_d1;
-  // Withdraw every grant but a retransmission's while one is pending, also one decided in the
-  // cycle the request arrived, so that a single abort ends every frame granted before it
-  wire sch_dec_retx = sch_dec_retx_s5;
-  wire sch_dec_own = sch_dec_own_s5;
-
-  // Withdraw a decision that a waiting reply goes ahead of, also one decided in the cycle the
-  // reply was held
-  wire sch_dec_yields = !sch_dec_retx && sch_dec_own;
-
-  // Hold back a session whose frame an abort ended until that frame is done, so that no later
-  // frame of it starts beyond the hole. A resend starts at una and may go.
-  reg [N-1:0] sch_cut_q;
-  reg [N-1:0] sch_drop_cut_q;
-  integer h;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_cut_q <= {N{1'b0}};
-    end else begin
-      for (h = 0; h < N; h = h + 1) begin
-        sch_cut_q[h] <= (sch_tx_abort || sch_cut_q[h]) && (sch_pframes[3*h+:3] != 3'd0);
-      end
-    end
-  end
-
-  // Register the reply queue's wait where it enters
-  reg sch_rst_wait_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_rst_wait_q <= 1'b0;
-    end else begin
-      sch_rst_wait_q <= rxp_sch_rst_wait;
-    end
-  end
-
-  // Withdraw a decision from registered terms only, so that no input of the unit reaches a
-  // grant. An event at the ports acts from the next cycle on, and the frames an abort or a drop
-  // ends are covered by the cut masks from the cycle their done can reach the port. The terms of
-  // the decided session are selected by its one-hot copy, which needs no decoder.
-  wire [N-1:0] sch_ses_stop = sch_una_moved | sch_clearing_q;
-  wire [N-1:0] sch_ses_cut = sch_cut_q | sch_drop_cut_q;
-  wire [N-1:0] sch_ses_hold = ({N{sch_dec_own}} & sch_ses_stop) |
-      ({N{sch_dec_cut_s5}} & sch_ses_cut);
-  wire       sch_dec_hit = (sch_done_ev && (sch_done_session_d1 == sch_tx_session)) ||
-      (|(sch_ses_hold & sch_tx_hot_s5)) ||
-      (!sch_dec_retx && sch_block_new) ||
-      (sch_dec_yields && sch_rst_wait_q);
-
-  // Offer the decision whether or not bk_tx is ready, and revise it freely until bk_tx takes it
-  assign sch_tx_valid = sch_dec_valid_s5 &&
-      (!sch_dec_stale_s5 || sch_dec_reply_s5) && !sch_dec_hit && sch_run_q;
-  assign sch_grant = sch_tx_valid && tx_sch_ready;
+  reg sch_offer_q;
+  assign sch_grant = sch_offer_q && tx_sch_ready;
   wire sch_grant_reply = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_REPLY);
   assign sch_ctrl_taken = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_CTRL);
-
-  // A staging or early decision is made only on an idle bk_tx with no decision shown, so bk_tx
-  // is ready whenever one is offered, and its grant goes out without ready.
-  assign sch_ing_stg_grant = sch_tx_valid && sch_dec_stage_s5;
-  assign sch_bat_erl_grant = sch_tx_valid && sch_dec_early_s5;
 
   // Tell bk_rxp of the reply's grant from a flop, and pick no reply in that cycle, since bk_rxp
   // still offers the granted one
@@ -598,7 +555,7 @@ module bk_sch (
   // Latch the early frame of a session, also in the cycle of its grant
   wire [5:0] sch_lat_ses = bat_sch_lat_session;
   wire sch_lat_grant = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_EARLY) &&
-      (sch_tx_session == sch_lat_ses);
+      (sch_dec_session_s5 == sch_lat_ses);
   // A latch that meets the done of its aborted frame is dropped, since no rollback follows it
   wire sch_lat_done = sch_done_valid_d1 && sch_done_early && (sch_done_session_d1 == sch_lat_ses);
   wire sch_lat_hit = bat_sch_lat_valid && (sch_erl_wait[sch_lat_ses] || sch_lat_grant) &&
@@ -614,24 +571,42 @@ module bk_sch (
   reg [5:0] sch_lat_ses_q;
   reg [31:0] sch_lat_rd_q;
 
+  reg sch_lat_valid_q;
+  reg sch_lat_ok_q;
+  reg [13:0] sch_lat_len_q;
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_tx_lat_valid <= 1'b0;
-      sch_tx_lat_ok <= 1'b0;
-      sch_tx_lat_len <= {BK_LEN_W{1'b0}};
+      sch_lat_valid_q <= 1'b0;
+      sch_lat_ok_q <= 1'b0;
+      sch_lat_len_q <= {BK_LEN_W{1'b0}};
       sch_lat_ses_q <= 6'd0;
       sch_lat_rd_q <= 32'd0;
     end else begin
-      sch_tx_lat_valid <= sch_lat_hit || sch_lat_kill;
-      sch_tx_lat_ok <= sch_lat_fit && !sch_lat_kill;
-      sch_tx_lat_len <= bat_sch_lat_len;
+      sch_lat_valid_q <= sch_lat_hit || sch_lat_kill;
+      sch_lat_ok_q <= sch_lat_fit && !sch_lat_kill;
+      sch_lat_len_q <= bat_sch_lat_len;
       sch_lat_ses_q <= sch_lat_ses;
       sch_lat_rd_q <= sch_rd[32*sch_lat_ses+:32];
     end
   end
 
+  // Give bk_tx copies of its own
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tx_lat_valid <= 1'b0;
+      sch_tx_lat_ok <= 1'b0;
+      sch_tx_lat_len <= {BK_LEN_W{1'b0}};
+    end else begin
+      sch_tx_lat_valid <= sch_lat_hit || sch_lat_kill;
+      sch_tx_lat_ok <= sch_lat_fit && !sch_lat_kill;
+      sch_tx_lat_len <= bat_sch_lat_len;
+    end
+  end
+
   // A done of the aborted frame in the same cycle drops the move, since no rollback follows it
-  wire sch_lat_move = sch_tx_lat_valid && sch_tx_lat_ok && !(sch_done_valid_d1 &&
+  wire sch_lat_move = sch_lat_valid_q && sch_lat_ok_q && !(sch_done_valid_d1 &&
       sch_done_early && (sch_done_session_d1 == sch_lat_ses_q));
 
   // Choose the class and session of the next decision
@@ -640,7 +615,16 @@ module bk_sch (
   wire [5:0] sch_tx_session_next = sch_stg_ok ? sch_stg_ses : (sch_erl_ok ? sch_erl_ses :
       (sch_pick_reply ? {BK_SESSION_W{1'b0}} : sch_pick_session));
 
-  // Decode the class as it is registered, so that the grant at the port reads flops
+  // Decode the class of the next decision, for the registered offer
+  wire sch_dec_retx_next = (sch_dec_class_next == BK_SCH_CL_RESEND) ||
+      (sch_dec_class_next == BK_SCH_CL_GOBACK);
+  wire sch_dec_own_next = (sch_dec_class_next != BK_SCH_CL_CTRL) &&
+      (sch_dec_class_next != BK_SCH_CL_REPLY);
+  wire sch_dec_cut_next = (sch_dec_class_next != BK_SCH_CL_RESEND) &&
+      (sch_dec_class_next != BK_SCH_CL_REPLY);
+  wire sch_dec_reply_next = (sch_dec_class_next == BK_SCH_CL_REPLY);
+
+  // Keep the decoded class and the session's one-hot copy for the bound checker
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_dec_retx_s5 <= 1'b0;
@@ -651,80 +635,110 @@ module bk_sch (
       sch_dec_early_s5 <= 1'b0;
       sch_tx_hot_s5 <= {{(N - 1) {1'b0}}, 1'b1};
     end else begin
-      sch_dec_retx_s5 <= (sch_dec_class_next == BK_SCH_CL_RESEND) ||
-          (sch_dec_class_next == BK_SCH_CL_GOBACK);
-      sch_dec_own_s5 <= (sch_dec_class_next != BK_SCH_CL_CTRL) &&
-          (sch_dec_class_next != BK_SCH_CL_REPLY);
-      sch_dec_cut_s5 <= (sch_dec_class_next != BK_SCH_CL_RESEND) &&
-          (sch_dec_class_next != BK_SCH_CL_REPLY);
-      sch_dec_reply_s5 <= (sch_dec_class_next == BK_SCH_CL_REPLY);
+      sch_dec_retx_s5 <= sch_dec_retx_next;
+      sch_dec_own_s5 <= sch_dec_own_next;
+      sch_dec_cut_s5 <= sch_dec_cut_next;
+      sch_dec_reply_s5 <= sch_dec_reply_next;
       sch_dec_stage_s5 <= sch_stg_ok;
       sch_dec_early_s5 <= !sch_stg_ok && sch_erl_ok;
       sch_tx_hot_s5 <= {{(N - 1) {1'b0}}, 1'b1} << sch_tx_session_next;
     end
   end
 
-  // Keep rd of the sessions that bk_ing and bk_bat ask for in registers of their own, apart from
-  // the decision. The session mux then sits on no compare of the request, and the class picks
-  // the sequence number at the port.
+  // Choose the sequence number before its register, so that the port reads a flop
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_stg_seq_s5 <= 32'd0;
-      sch_erl_seq_s5 <= 32'd0;
+      sch_tx_seq <= 32'd0;
+    end else if (sch_stg_ok) begin
+      sch_tx_seq <= sch_stg_rd;
+    end else if (sch_erl_ok) begin
+      sch_tx_seq <= sch_rd[32*sch_erl_ses+:32];
     end else begin
-      sch_stg_seq_s5 <= sch_stg_rd;
-      sch_erl_seq_s5 <= sch_rd[32*sch_erl_ses+:32];
+      sch_tx_seq <= sch_pick_reply ? rxp_sch_rst_seq : sch_pick_seq;
     end
   end
 
-  assign sch_tx_seq = sch_dec_stage_s5 ? sch_stg_seq_s5 :
-      (sch_dec_early_s5 ? sch_erl_seq_s5 : sch_dec_seq_s5);
+  // Decide whether the next decision is valid and stale
+  reg sch_dec_valid_next;
+  reg sch_dec_stale_next;
+  always @(*) begin
+    if (sch_stg_ok || sch_erl_ok) begin
+      sch_dec_valid_next = 1'b1;
+      sch_dec_stale_next = 1'b0;
+    end else if (sch_pick_reply) begin
+      sch_dec_valid_next = !sch_grant;
+      sch_dec_stale_next = 1'b0;
+    end else begin
+      sch_dec_valid_next = sch_found && !sch_grant && sch_run_q && !sch_reply_wait;
+      sch_dec_stale_next = sch_pick_touched;
+    end
+  end
 
-  // Decision register, revised every cycle until bk_tx takes it
+  // Build the next decided frame
+  reg [2:0] sch_dec_kind_next;
+  reg [13:0] sch_dec_len_next;
+  reg [2:0] sch_dec_ctrl_next;
+  always @(*) begin
+    if (sch_stg_ok) begin
+      sch_dec_kind_next = BK_FR_SPEC;
+      sch_dec_len_next = {5'd0, ing_sch_stg_len};
+    end else if (sch_erl_ok) begin
+      sch_dec_kind_next = BK_FR_EARLY;
+      sch_dec_len_next = {BK_LEN_W{1'b0}};
+    end else if (sch_pick_reply) begin
+      sch_dec_kind_next = BK_FR_REPLY;
+      sch_dec_len_next = {BK_LEN_W{1'b0}};
+    end else begin
+      sch_dec_kind_next = sch_pick_kind;
+      sch_dec_len_next = sch_pick_len;
+    end
+    if (sch_pick_reply) begin
+      sch_dec_ctrl_next = rxp_sch_rst_ack_en ? BK_CTRL_RST_ACK : BK_CTRL_RST;
+    end else begin
+      sch_dec_ctrl_next = !sch_pick_fin_again ? con_sch_ctrl_kind :
+          (sch_fin_kap_f2 ? BK_CTRL_KEEPALIVE : BK_CTRL_FIN);
+    end
+  end
+
+  // Decision register, revised every cycle until bk_tx takes it. The grant and session logic
+  // read copies of their own, so that the port flops are placed at their pins.
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_dec_valid_s5 <= 1'b0;
-      sch_dec_stale_s5 <= 1'b0;
       sch_dec_class_s5 <= BK_SCH_CL_CTRL;
+      sch_dec_kind_s5 <= BK_FR_DATA;
+      sch_dec_session_s5 <= {BK_SESSION_W{1'b0}};
+      sch_dec_len_s5 <= {BK_LEN_W{1'b0}};
+      sch_dec_ctrl_s5 <= BK_CTRL_SYN;
+    end else begin
+      sch_dec_valid_s5 <= sch_dec_valid_next;
+      sch_dec_class_s5 <= sch_dec_class_next;
+      sch_dec_kind_s5 <= sch_dec_kind_next;
+      sch_dec_session_s5 <= sch_tx_session_next;
+      sch_dec_len_s5 <= sch_dec_len_next;
+      sch_dec_ctrl_s5 <= sch_dec_ctrl_next;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       sch_tx_kind <= BK_FR_DATA;
       sch_tx_session <= {BK_SESSION_W{1'b0}};
-      sch_dec_seq_s5 <= 32'd0;
       sch_tx_len <= {BK_LEN_W{1'b0}};
       sch_tx_ctrl <= BK_CTRL_SYN;
       sch_tx_ctrl_ack <= 32'd0;
       sch_tx_arp_mac <= 48'd0;
       sch_tx_arp_ip <= 32'd0;
     end else begin
-      sch_dec_class_s5 <= sch_dec_class_next;
+      sch_tx_kind <= sch_dec_kind_next;
       sch_tx_session <= sch_tx_session_next;
-      sch_dec_seq_s5 <= sch_pick_reply ? rxp_sch_rst_seq : sch_pick_seq;
-      if (sch_stg_ok) begin
-        sch_dec_valid_s5 <= 1'b1;
-        sch_dec_stale_s5 <= 1'b0;
-        sch_tx_kind <= BK_FR_SPEC;
-        sch_tx_len <= {5'd0, ing_sch_stg_len};
-      end else if (sch_erl_ok) begin
-        sch_dec_valid_s5 <= 1'b1;
-        sch_dec_stale_s5 <= 1'b0;
-        sch_tx_kind <= BK_FR_EARLY;
-        sch_tx_len <= {BK_LEN_W{1'b0}};
-      end else if (sch_pick_reply) begin
-        sch_dec_valid_s5 <= !sch_grant;
-        sch_dec_stale_s5 <= 1'b0;
-        sch_tx_kind <= BK_FR_REPLY;
-        sch_tx_len <= {BK_LEN_W{1'b0}};
-      end else begin
-        sch_dec_valid_s5 <= sch_found && !sch_grant && sch_run_q && !sch_reply_wait;
-        sch_dec_stale_s5 <= sch_pick_touched;
-        sch_tx_kind <= sch_pick_kind;
-        sch_tx_len <= sch_pick_len;
-      end
+      sch_tx_len <= sch_dec_len_next;
+      sch_tx_ctrl <= sch_dec_ctrl_next;
       if (sch_pick_reply) begin
-        sch_tx_ctrl <= rxp_sch_rst_ack_en ? BK_CTRL_RST_ACK : BK_CTRL_RST;
         sch_tx_ctrl_ack <= rxp_sch_rst_ack;
       end else begin
-        sch_tx_ctrl <= !sch_pick_fin_again ? con_sch_ctrl_kind :
-            (sch_fin_kap_f2 ? BK_CTRL_KEEPALIVE : BK_CTRL_FIN);
         sch_tx_ctrl_ack <= sch_pick_fin_again ? sch_fin_ack_q : con_sch_ctrl_ack;
       end
       sch_tx_arp_mac <= con_sch_ctrl_arp_mac;
@@ -741,6 +755,75 @@ module bk_sch (
     end
   end
 
+  // Hold back a session whose frame an abort ended until that frame is done, so that no later
+  // frame of it starts beyond the hole. A resend starts at una and may go.
+  integer h;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cut_q <= {N{1'b0}};
+    end else begin
+      sch_cut_q <= sch_cut_next;
+    end
+  end
+
+  // Withdraw a decision from registered terms only, so that no input of the unit reaches a
+  // grant. An event at the ports acts from the next cycle on, and the frames an abort or a drop
+  // ends are covered by the cut masks from the cycle their done can reach the port. The offer
+  // and both staging grants are registered from the next state of every term, so the terms of
+  // the next decided session are looked up beside each session that the pick may choose.
+  wire [N-1:0] sch_una_moved_next;
+  always @(*) begin
+    for (h = 0; h < N; h = h + 1) begin
+      sch_cut_next[h] = (sch_abort_q || sch_cut_q[h]) && (sch_pframes[3*h+:3] != 3'd0);
+      sch_drop_cut_next[h] = ((sch_drop_q && (sch_gb_ses_q == h[5:0])) || sch_drop_cut_q[h]) &&
+          (sch_frames[3*h+:3] != 3'd0);
+    end
+  end
+  wire [N-1:0] sch_done_hot_next = {{(N - 1) {1'b0}}, tx_sch_done_valid} << tx_sch_done_session;
+  wire [N-1:0] sch_stop_next = sch_una_moved_next | sch_clearing_next;
+  wire [N-1:0] sch_hold_cut_next = sch_cut_next | sch_drop_cut_next;
+  genvar l;
+  generate
+    for (l = 0; l < N; l = l + 1) begin : g_look
+      assign sch_look[3*l+:3] = {sch_done_hot_next[l], sch_stop_next[l], sch_hold_cut_next[l]};
+    end
+  endgenerate
+
+  wire [2:0] sch_look_next = sch_stg_ok ? sch_look[3*sch_stg_ses+:3] :
+      (sch_erl_ok ? sch_look[3*sch_erl_ses+:3] : (sch_pick_reply ? sch_look[2:0] : sch_pick_look));
+  wire sch_block_new_next = |(sch_retx_due_next & ~sch_clearing_next);
+  wire sch_dec_hit_next = sch_look_next[2] || (sch_dec_own_next && sch_look_next[1]) ||
+      (sch_dec_cut_next && sch_look_next[0]) || (!sch_dec_retx_next && sch_block_new_next) ||
+      (!sch_dec_retx_next && sch_dec_own_next && rxp_sch_rst_wait);
+  wire sch_offer_next = sch_dec_valid_next && (!sch_dec_stale_next || sch_dec_reply_next) &&
+      !sch_dec_hit_next;
+
+  // Offer the decision whether or not bk_tx is ready, and revise it freely until bk_tx takes it.
+  // The port and the grant logic take copies of their own, so that the port flop is placed at
+  // its pin. A staging or early decision is made only on an idle bk_tx with no decision shown,
+  // so bk_tx is ready whenever one is offered, and its grant goes out without ready.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_offer_q <= 1'b0;
+    end else begin
+      sch_offer_q <= sch_offer_next;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tx_valid <= 1'b0;
+      sch_ing_stg_grant <= 1'b0;
+      sch_bat_erl_grant <= 1'b0;
+    end else begin
+      sch_tx_valid <= sch_offer_next;
+      sch_ing_stg_grant <= sch_offer_next && sch_stg_ok;
+      sch_bat_erl_grant <= sch_offer_next && !sch_stg_ok && sch_erl_ok;
+    end
+  end
+
   // Grants that move a session's state. The one-byte go-back into a window of 0 leaves rd at
   // una, as the probe does, so that the byte goes first once the window opens.
   wire sch_grant_one = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_GOBACK) && sch_dec_one_s5;
@@ -748,11 +831,11 @@ module bk_sch (
       ((sch_dec_class_s5 == BK_SCH_CL_GOBACK) && !sch_dec_one_s5) ||
       (sch_dec_class_s5 == BK_SCH_CL_DATA) || (sch_dec_class_s5 == BK_SCH_CL_STAGE));
   wire sch_grant_fin = sch_grant && ((sch_dec_class_s5 == BK_SCH_CL_CTRL) ||
-      (sch_dec_class_s5 == BK_SCH_CL_FIN)) && (sch_tx_ctrl == BK_CTRL_FIN);
+      (sch_dec_class_s5 == BK_SCH_CL_FIN)) && (sch_dec_ctrl_s5 == BK_CTRL_FIN);
   assign sch_fin_taken = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_FIN);
   assign sch_kap_taken = sch_grant && (sch_dec_class_s5 == BK_SCH_CL_FIN) &&
-      (sch_tx_ctrl == BK_CTRL_KEEPALIVE);
-  wire sch_grant_pre = sch_grant && !sch_grant_reply && abortable(sch_tx_kind, sch_tx_ctrl);
+      (sch_dec_ctrl_s5 == BK_CTRL_KEEPALIVE);
+  wire sch_grant_pre = sch_grant && !sch_grant_reply && abortable(sch_dec_kind_s5, sch_dec_ctrl_s5);
 
   bk_sch_state u_state (
       .clk                   (clk),
@@ -773,13 +856,14 @@ module bk_sch (
       .rtx_sch_rewind_session(rtx_sch_rewind_session),
       .sch_win_below_una     (sch_win_below_una),
       .sch_win_drained       (sch_win_drained),
+      .sch_win_drained_s3    (sch_win_drained_next),
       .sch_win_resend_len    (sch_win_resend_len),
       .sch_win_goback_ok_s3  (sch_win_goback_ok_s3),
       .sch_win_below_max_s3  (sch_win_below_max_s3),
       .sch_dec_valid_s5      (sch_dec_valid_s5),
       .sch_dec_class_s5      (sch_dec_class_s5),
-      .sch_tx_session        (sch_tx_session),
-      .sch_tx_len            (sch_tx_len),
+      .sch_tx_session        (sch_dec_session_s5),
+      .sch_tx_len            (sch_dec_len_s5),
       .sch_grant             (sch_grant),
       .sch_grant_reply       (sch_grant_reply),
       .sch_grant_advance     (sch_grant_advance),
@@ -802,7 +886,7 @@ module bk_sch (
       .sch_lat_move          (sch_lat_move),
       .sch_lat_ses_q         (sch_lat_ses_q),
       .sch_lat_rd_q          (sch_lat_rd_q),
-      .sch_tx_lat_len        (sch_tx_lat_len),
+      .sch_tx_lat_len        (sch_lat_len_q),
       .sch_rd                (sch_rd),
       .sch_max               (sch_max),
       .sch_closed            (sch_closed),
@@ -810,7 +894,6 @@ module bk_sch (
       .sch_mss               (sch_mss),
       .sch_frames            (sch_frames),
       .sch_pframes           (sch_pframes),
-      .sch_stale             (sch_stale),
       .sch_resend_stale      (sch_resend_stale),
       .sch_open              (sch_open),
       .sch_rewind            (sch_rewind),
@@ -821,6 +904,10 @@ module bk_sch (
       .sch_rto_sent          (sch_rto_sent),
       .sch_erl_wait          (sch_erl_wait),
       .sch_una_moved         (sch_una_moved),
+      .sch_una_moved_next    (sch_una_moved_next),
+      .sch_busy_q            (sch_con_busy),
+      .sch_drained_q         (sch_con_drained),
+      .sch_snd_max           (sch_snd_max),
       .sch_retx_due_next     (sch_retx_due_next),
       .sch_fresh             (sch_fresh),
       .sch_fresh_next        (sch_fresh_next),
@@ -891,28 +978,31 @@ module bk_sch (
       ({{(N - 1) {1'b0}}, con_clear_valid} << con_clear_session);
   wire [N-1:0] sch_retx_soon = sch_retx_wait | (sch_retx_in & sch_live & ~sch_retx_gone);
 
-  wire sch_abt_grant = sch_grant && abortable(sch_tx_kind, sch_tx_ctrl);
+  wire sch_abt_grant = sch_grant && abortable(sch_dec_kind_s5, sch_dec_ctrl_s5);
   wire sch_abt_done = tx_sch_done_valid && abortable(tx_sch_done_kind, tx_sch_done_ctrl);
   reg sch_abt_wait_q;
   reg [1:0] sch_abt_held_q;
   reg [1:0] sch_abt_ended_q;
   wire [1:0] sch_abt_held = sch_abt_held_q + {1'b0, sch_abt_grant} - {1'b0, sch_abt_done};
-  wire [1:0] sch_abt_ended = sch_tx_abort ? sch_abt_held :
+  wire [1:0] sch_abt_ended = sch_abort_q ? sch_abt_held :
       (sch_abt_ended_q - {1'b0, sch_abt_done && (sch_abt_ended_q != 2'd0)});
   wire sch_abt_live = (sch_abt_held != sch_abt_ended);
 
+  // Abort for every pending retransmission, also one whose session waits for a frame of its
+  // own that no abort ends, so that such a frame never lets another session's long frame go
+  // whole ahead of the resend
+  wire sch_abort_next = (|sch_retx_soon) && sch_abt_live && !sch_abt_wait_q && !sch_abort_q;
+
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_tx_abort <= 1'b0;
+      sch_abort_q <= 1'b0;
       sch_abt_wait_q <= 1'b0;
       sch_abt_held_q <= 2'd0;
       sch_abt_ended_q <= 2'd0;
     end else begin
-      // Abort for every pending retransmission, also one whose session waits for a frame of
-      // its own that no abort ends, so that such a frame never lets another session's long
-      // frame go whole ahead of the resend
-      sch_tx_abort <= (|sch_retx_soon) && sch_abt_live && !sch_abt_wait_q && !sch_tx_abort;
-      if (sch_tx_abort) begin
+      sch_abort_q <= sch_abort_next;
+      if (sch_abort_q) begin
         sch_abt_wait_q <= 1'b1;
       end else if (sch_abt_held == 2'd0) begin
         sch_abt_wait_q <= 1'b0;
@@ -922,13 +1012,21 @@ module bk_sch (
     end
   end
 
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tx_abort <= 1'b0;
+    end else begin
+      sch_tx_abort <= sch_abort_next;
+    end
+  end
+
   // Watch a go-back frame while it waits in bk_tx's header slot, and end it there once an ACK has
   // passed its first byte, so that no byte below the new una goes on the line. Its done rolls rd
   // back, and rd is then lifted to una. A resend is left to go, because a rollback to the old una
   // would send every byte in flight again.
   reg sch_gb_held_q;
   reg sch_gb_armed_q;
-  reg [5:0] sch_gb_ses_q;
   reg [31:0] sch_gb_seq_q;
   reg [31:0] sch_gb_una_q;
   // Only the sign of the difference is used
@@ -936,6 +1034,10 @@ module bk_sch (
   wire [31:0] sch_gb_ahead = sch_gb_seq_q - sch_gb_una_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  wire sch_drop_next = sch_gb_held_q && sch_gb_armed_q && !tx_sch_ready && !sch_drop_q &&
+      sch_gb_ahead[31];
+
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_gb_held_q <= 1'b0;
@@ -943,34 +1045,38 @@ module bk_sch (
       sch_gb_ses_q <= 6'd0;
       sch_gb_seq_q <= 32'd0;
       sch_gb_una_q <= 32'd0;
-      sch_tx_drop <= 1'b0;
+      sch_drop_q <= 1'b0;
     end else begin
       if (sch_grant) begin
         sch_gb_held_q <= (sch_dec_class_s5 == BK_SCH_CL_GOBACK);
-        sch_gb_ses_q <= sch_tx_session;
+        sch_gb_ses_q <= sch_dec_session_s5;
         sch_gb_seq_q <= sch_tx_seq;
-      end else if (tx_sch_ready || sch_tx_drop) begin
+      end else if (tx_sch_ready || sch_drop_q) begin
         sch_gb_held_q <= 1'b0;
       end
       sch_gb_armed_q <= sch_gb_held_q && !sch_grant;
       sch_gb_una_q <= trx_snd_una[32*sch_gb_ses_q+:32];
-      sch_tx_drop <= sch_gb_held_q && sch_gb_armed_q && !tx_sch_ready && !sch_tx_drop &&
-          sch_gb_ahead[31];
+      sch_drop_q <= sch_drop_next;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_tx_drop <= 1'b0;
+    end else begin
+      sch_tx_drop <= sch_drop_next;
     end
   end
 
   // Hold back the session of a dropped go-back frame until all its frames are done. The drop
   // frees bk_tx's header slot in the cycle its done reaches the port, so without the hold a
   // frame of the session could be granted from rd before the rollback.
-  integer d;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_drop_cut_q <= {N{1'b0}};
     end else begin
-      for (d = 0; d < N; d = d + 1) begin
-        sch_drop_cut_q[d] <= ((sch_tx_drop && (sch_gb_ses_q == d[5:0])) || sch_drop_cut_q[d]) &&
-            (sch_frames[3*d+:3] != 3'd0);
-      end
+      sch_drop_cut_q <= sch_drop_cut_next;
     end
   end
 
@@ -988,15 +1094,5 @@ module bk_sch (
       sch_reply_held_q <= 1'b0;
     end
   end
-
-  // Status toward bk_con
-  genvar u;
-  generate
-    for (u = 0; u < N; u = u + 1) begin : g_status
-      assign sch_con_busy[u] = !sch_idle[u];
-      assign sch_con_drained[u] = sch_open[u] && sch_win_drained[u] && sch_idle[u] &&
-          (sch_stale[3*u+:3] == 3'd0);
-    end
-  endgenerate
 
 endmodule

@@ -34,7 +34,7 @@ module bk_sch_done (
     output wire          sch_done_kap_abort,
     output wire          sch_done_pre,
     // reply RST done
-    output wire          sch_rxp_rst_done,
+    output reg           sch_rxp_rst_done,
     output wire          sch_rxp_rst_commit,
     // commits
     output reg           sch_rtx_commit_valid,
@@ -155,7 +155,15 @@ module bk_sch_done (
   assign sch_done_back = sch_done_live && !sch_done_commit_d1 && !sch_done_kap && !sch_done_ack;
   assign sch_done_advance = sch_commit_ev && (sch_done_pay || sch_done_fin);
 
-  assign sch_rxp_rst_done = sch_done_valid_d1 && sch_done_reply;
+  // Register the reply's done for bk_rxp where it enters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rxp_rst_done <= 1'b0;
+    end else begin
+      sch_rxp_rst_done <= tx_sch_done_valid && (tx_sch_done_kind == BK_FR_REPLY);
+    end
+  end
+
   assign sch_rxp_rst_commit = sch_done_commit_d1;
 
   // Commits, carried ACKs and counters

@@ -54,6 +54,8 @@ module bk_sch_pick (
     input  wire          sch_grant,
     input  wire [   3:0] sch_dec_class_s5,
     input  wire [   5:0] sch_tx_session,
+    // per-session terms looked up at the picked session
+    input  wire [ 191:0] sch_look,
     // picked frame
     output reg           sch_found,
     output reg  [   3:0] sch_pick_class,
@@ -62,6 +64,7 @@ module bk_sch_pick (
     output reg  [  31:0] sch_pick_seq,
     output reg  [  13:0] sch_pick_len,
     output reg           sch_pick_touched,
+    output reg  [   2:0] sch_pick_look,
     output reg           sch_pick_one,
     output wire          sch_l2_retx
 );
@@ -378,6 +381,7 @@ module bk_sch_pick (
   wire [31:0] sch_l2_seq[0:GROUPS-1];
   wire [13:0] sch_l2_len[0:GROUPS-1];
   wire [GROUPS-1:0] sch_l2_touched;
+  wire [2:0] sch_l2_look[0:GROUPS-1];
   wire [GROUPS-1:0] sch_l2_one;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_l2
@@ -393,6 +397,7 @@ module bk_sch_pick (
           sch_resend_req[sch_ses]) ? sch_win_resend_len[14*sch_ses+:14] :
           sch_win_len[14*sch_ses+:14]));
       assign sch_l2_touched[g] = sch_touched[sch_ses];
+      assign sch_l2_look[g] = sch_look[3*sch_ses+:3];
       assign sch_l2_one[g] = sch_win_probe_ok[sch_ses];
     end
   endgenerate
@@ -414,6 +419,7 @@ module bk_sch_pick (
   reg [13:0] sch_l2_pick_len;
   reg sch_l2_pick_resend;
   reg sch_l2_pick_touched;
+  reg [2:0] sch_l2_pick_look;
   reg sch_l2_pick_one;
   integer i;
   always @(*) begin
@@ -422,6 +428,7 @@ module bk_sch_pick (
     sch_l2_pick_len = 14'd0;
     sch_l2_pick_resend = 1'b0;
     sch_l2_pick_touched = 1'b0;
+    sch_l2_pick_look = 3'd0;
     sch_l2_pick_one = 1'b0;
     for (i = 0; i < GROUPS; i = i + 1) begin
       if (sch_l2_sel[i]) begin
@@ -430,6 +437,7 @@ module bk_sch_pick (
         sch_l2_pick_len = sch_l2_pick_len | sch_l2_len[i];
         sch_l2_pick_resend = sch_l2_pick_resend | sch_l2_resend[i];
         sch_l2_pick_touched = sch_l2_pick_touched | sch_l2_touched[i];
+        sch_l2_pick_look = sch_l2_pick_look | sch_l2_look[i];
         sch_l2_pick_one = sch_l2_pick_one | sch_l2_one[i];
       end
     end
@@ -444,6 +452,7 @@ module bk_sch_pick (
     sch_pick_seq = con_sch_ctrl_seq;
     sch_pick_len = 14'd0;
     sch_pick_touched = sch_touched[con_sch_ctrl_session];
+    sch_pick_look = sch_look[3*con_sch_ctrl_session+:3];
     sch_pick_one = 1'b0;
     if (sch_ctrl_req) begin
       if (sch_ctrl_uses_rd) begin
@@ -456,6 +465,7 @@ module bk_sch_pick (
       sch_pick_seq = sch_l2_pick_seq;
       sch_pick_len = sch_l2_pick_len;
       sch_pick_touched = sch_l2_pick_touched;
+      sch_pick_look = sch_l2_pick_look;
       sch_pick_one = !sch_l2_pick_resend && sch_l2_pick_one;
     end else if (sch_l2_rin) begin
       sch_pick_class = BK_SCH_CL_RESEND;
@@ -464,16 +474,19 @@ module bk_sch_pick (
       sch_pick_seq = sch_una[32*sch_rin_ses_q+:32];
       sch_pick_len = sch_win_resend_len[14*sch_rin_ses_q+:14];
       sch_pick_touched = sch_touched[sch_rin_ses_q];
+      sch_pick_look = sch_look[3*sch_rin_ses_q+:3];
     end else if (sch_fin_cand) begin
       sch_pick_class = BK_SCH_CL_FIN;
       sch_pick_session = sch_fin_ses_f2;
       sch_pick_seq = sch_fin_seq_q;
       sch_pick_touched = sch_touched[sch_fin_ses_f2];
+      sch_pick_look = sch_look[3*sch_fin_ses_f2+:3];
     end else if (sch_l2_found) begin
       sch_pick_session = sch_l2_session;
       sch_pick_seq = sch_l2_pick_seq;
       sch_pick_len = sch_l2_pick_len;
       sch_pick_touched = sch_l2_pick_touched;
+      sch_pick_look = sch_l2_pick_look;
       case (sch_l1_class_q)
         PK_ACK: begin
           sch_pick_class = BK_SCH_CL_ACK;

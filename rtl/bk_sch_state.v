@@ -23,6 +23,7 @@ module bk_sch_state (
     // window pipelines
     input  wire [  63:0] sch_win_below_una,
     input  wire [  63:0] sch_win_drained,
+    input  wire [  63:0] sch_win_drained_s3,
     input  wire [ 895:0] sch_win_resend_len,
     input  wire [  63:0] sch_win_goback_ok_s3,
     input  wire [  63:0] sch_win_below_max_s3,
@@ -64,7 +65,6 @@ module bk_sch_state (
     output wire [ 895:0] sch_mss,
     output wire [ 191:0] sch_frames,
     output wire [ 191:0] sch_pframes,
-    output wire [ 191:0] sch_stale,
     output wire [ 191:0] sch_resend_stale,
     output wire [  63:0] sch_open,
     output wire [  63:0] sch_rewind,
@@ -75,6 +75,11 @@ module bk_sch_state (
     output wire [  63:0] sch_rewind_settling,
     output wire [  63:0] sch_erl_wait,
     output wire [  63:0] sch_una_moved,
+    // status toward bk_con and snd_max, each from flops of its own
+    output reg  [  63:0] sch_busy_q,
+    output reg  [  63:0] sch_drained_q,
+    output wire [2047:0] sch_snd_max,
+    output wire [  63:0] sch_una_moved_next,
     output wire [  63:0] sch_retx_due_next,
     // flags for the pick
     output reg  [  63:0] sch_fresh,
@@ -135,6 +140,7 @@ module bk_sch_state (
   reg [N-1:0] sch_alone_q;
   reg [N-1:0] sch_later_q;
   reg [ 31:0] sch_later_closed_q   [0:N-1];
+  reg [ 31:0] sch_snd_max_q        [0:N-1];
 
   // Publish the state
   genvar s;
@@ -142,12 +148,12 @@ module bk_sch_state (
     for (s = 0; s < N; s = s + 1) begin : g_out
       assign sch_rd[32*s+:32] = sch_rd_q[s];
       assign sch_max[32*s+:32] = sch_max_q[s];
+      assign sch_snd_max[32*s+:32] = sch_snd_max_q[s];
       assign sch_closed[32*s+:32] = sch_closed_q[s];
       assign sch_una[32*s+:32] = sch_una_q[s];
       assign sch_mss[14*s+:14] = sch_mss_q[s];
       assign sch_frames[3*s+:3] = sch_frames_q[s];
       assign sch_pframes[3*s+:3] = sch_pframes_q[s];
-      assign sch_stale[3*s+:3] = sch_stale_q[s];
       assign sch_resend_stale[3*s+:3] = sch_resend_stale_q[s];
     end
   endgenerate
@@ -186,6 +192,9 @@ module bk_sch_state (
       sch_una_moving[i] = (trx_snd_una[32*i+:32] != sch_una_q[i]);
     end
   end
+
+  // A rewind takes una as it is in its own cycle, so a move in that cycle is spent
+  assign sch_una_moved_next = sch_una_moving & ~sch_rewind_now;
 
   // Events that change a session's state this cycle
   wire sch_done_ev = sch_done_valid_d1;
@@ -229,6 +238,8 @@ module bk_sch_state (
       wire sch_me_back = sch_me_done && sch_done_back && seq_before(sch_done_seq_d1, sch_rd_q[t]);
       wire sch_me_advance = sch_me_done && sch_done_advance &&
           !seq_before(sch_done_end, sch_max_q[t]);
+      wire [2:0] sch_frames_next = sch_frames_q[t] + sch_frames_up - sch_frames_down;
+      wire sch_stale_ends = !sch_touched[t] && (sch_stale_q[t] <= 3'd1);
 
       // Compute the next state of the flags that hold back new data
       reg sch_open_next;
@@ -300,6 +311,25 @@ module bk_sch_state (
           (sch_rto_one_next && !sch_rto_sent_next &&
               ((sch_win_below_max_s3[t] && sch_win_goback_ok_s3[t]) || sch_settling_next)));
 
+      // Copy snd_max for the port, and register the status toward bk_con from the next state
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sch_snd_max_q[t] <= 32'd0;
+          sch_busy_q[t] <= 1'b0;
+          sch_drained_q[t] <= 1'b0;
+        end else begin
+          if (sch_me_init) begin
+            sch_snd_max_q[t] <= con_init_iss1;
+          end else if (!sch_me_clear && sch_me_advance) begin
+            sch_snd_max_q[t] <= sch_done_end;
+          end
+          sch_busy_q[t] <= (sch_frames_next != 3'd0);
+          sch_drained_q[t] <= sch_open_next && sch_win_drained_s3[t] && (sch_frames_next == 3'd0) &&
+              sch_stale_ends;
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sch_rd_q[t] <= 32'd0;
@@ -330,9 +360,8 @@ module bk_sch_state (
         end else begin
           sch_una_q[t] <= trx_snd_una[32*t+:32];
           sch_mss_q[t] <= con_mss[14*t+:14];
-          // A rewind takes una as it is in its own cycle, so a move in that cycle is spent
-          sch_una_moved_q[t] <= sch_una_moving[t] && !sch_rewind_now[t];
-          sch_frames_q[t] <= sch_frames_q[t] + sch_frames_up - sch_frames_down;
+          sch_una_moved_q[t] <= sch_una_moved_next[t];
+          sch_frames_q[t] <= sch_frames_next;
           sch_pframes_q[t] <= sch_pframes_q[t] + sch_pframes_up - sch_pframes_down;
 
           // Track the session's staging frame until its done, and after an admit until the

@@ -28,6 +28,8 @@ module bk_sch_win #(
     output reg               sch_win_probe_ok_s4,
     output reg  [      13:0] sch_win_resend_len_s4,
     output reg               sch_win_drained_s4,
+    // drained flag of the next cycle, for the registered status toward bk_con
+    output wire              sch_win_drained_s3,
     // largest segment the window and the MSS allow, for an immediate grant
     output wire [      13:0] sch_win_cap_s3,
     // go-back flags of the next cycle, for the registered hold of new data
@@ -256,6 +258,9 @@ module bk_sch_win #(
 
   wire sch_sws_over = (sch_sws_age_q == 2'd2);
 
+  // A notice in this cycle is not yet in the closed boundary, so drained waits a cycle
+  assign sch_win_drained_s3 = (sch_queued == ZERO) && !sch_win_closing;
+
   // Send old data again into any usable window, which the silly-window rule does not hold.
   // The first go-back after a rewind also goes into a window of 0, as one byte, so that the
   // zero-window probe is sent again at every expiry.
@@ -283,8 +288,7 @@ module bk_sch_win #(
       sch_win_below_una_s4 <= sch_below_una_s3;
       sch_win_probe_ok_s4 <= sch_wnd_zero_s3 && sch_queued_pos && !sch_below_una_s3;
       sch_win_resend_len_s4 <= sch_resend_len_s3;
-      // A notice in this cycle is not yet in the closed boundary, so drained waits a cycle
-      sch_win_drained_s4 <= (sch_queued == ZERO) && !sch_win_closing;
+      sch_win_drained_s4 <= sch_win_drained_s3;
     end
   end
 
