@@ -22,7 +22,7 @@ module bk_sch (
     // RST for a segment of no session, from bk_rxp
     input  wire          rxp_sch_rst_valid,
     input  wire          rxp_sch_rst_wait,
-    output wire          sch_rxp_rst_ready,
+    output reg           sch_rxp_rst_ready,
     input  wire [  31:0] rxp_sch_rst_seq,
     input  wire          rxp_sch_rst_ack_en,
     input  wire [  31:0] rxp_sch_rst_ack,
@@ -193,11 +193,15 @@ module bk_sch (
   reg  [     2:0] sch_dec_ctrl_s5;
   reg             sch_abort_q;
   reg             sch_drop_q;
+  reg             sch_rst_ready_q;
   reg  [   N-1:0] sch_cut_next;
   reg  [   N-1:0] sch_drop_cut_next;
   wire [ 3*N-1:0] sch_look;
 
   // Done stage
+  wire            sch_cmt_valid_q;
+  wire [     5:0] sch_cmt_session_q;
+  wire            sch_cmt_fin_q;
   wire            sch_done_valid_d1;
   wire            sch_done_commit_d1;
   wire [     5:0] sch_done_session_d1;
@@ -383,9 +387,9 @@ module bk_sch (
       .sch_fin_taken       (sch_fin_taken),
       .sch_kap_taken       (sch_kap_taken),
       .sch_tx_session      (sch_dec_session_s5),
-      .sch_rtx_commit_valid(sch_rtx_commit_valid),
-      .sch_rtx_commit_session(sch_rtx_commit_session),
-      .sch_rtx_commit_fin  (sch_rtx_commit_fin),
+      .sch_rtx_commit_valid(sch_cmt_valid_q),
+      .sch_rtx_commit_session(sch_cmt_session_q),
+      .sch_rtx_commit_fin  (sch_cmt_fin_q),
       .sch_done_kap_abort  (sch_done_kap_abort),
       .sch_done_session_d1 (sch_done_session_d1),
       .sch_ctrl_req        (sch_ctrl_req),
@@ -480,7 +484,7 @@ module bk_sch (
   // Put a reply RST behind bk_con's frame and any retransmission. Session 0 is only its
   // channel: its grant and done leave every session's frame counts alone. The grant ignores
   // the stale flag for a reply, which reads no session state.
-  wire sch_pick_reply = rxp_sch_rst_valid && !sch_rxp_rst_ready && sch_run_q && !sch_ctrl_go &&
+  wire sch_pick_reply = rxp_sch_rst_valid && !sch_rst_ready_q && sch_run_q && !sch_ctrl_go &&
       !sch_l2_retx && !sch_block_new;
   // Hold every other pick while a reply waits behind the one granted, so that both go ahead
   // of the new data and pure ACKs decided after them
@@ -494,7 +498,7 @@ module bk_sch (
 
   // Tell bk_rxp of the reply's grant from a flop, and pick no reply in that cycle, since bk_rxp
   // still offers the granted one
-  reg sch_rst_ready_q;
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rst_ready_q <= 1'b0;
@@ -503,7 +507,14 @@ module bk_sch (
     end
   end
 
-  assign sch_rxp_rst_ready = sch_rst_ready_q;
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_rxp_rst_ready <= 1'b0;
+    end else begin
+      sch_rxp_rst_ready <= sch_grant_reply;
+    end
+  end
 
   // A session that owes a duplicate ACK takes no staging frame or early start until it has gone
   reg [N-1:0] sch_dupack_q;
@@ -560,8 +571,15 @@ module bk_sch (
   wire sch_lat_done = sch_done_valid_d1 && sch_done_early && (sch_done_session_d1 == sch_lat_ses);
   wire sch_lat_hit = bat_sch_lat_valid && (sch_erl_wait[sch_lat_ses] || sch_lat_grant) &&
       !sch_lat_done;
-  wire sch_lat_fit = (bat_sch_lat_len != 14'd0) &&
-      (bat_sch_lat_len <= sch_win_cap[14*sch_lat_ses+:14]);
+  // Fit the latched length to every session's window before the select, as for staging
+  reg [N-1:0] sch_lat_fits;
+  integer f;
+  always @(*) begin
+    for (f = 0; f < N; f = f + 1) begin
+      sch_lat_fits[f] = (bat_sch_lat_len <= sch_win_cap[14*f+:14]);
+    end
+  end
+  wire sch_lat_fit = (bat_sch_lat_len != 14'd0) && sch_lat_fits[sch_lat_ses];
   // A clear drops the batch before its latch, so end the waiting frame as a failed latch
   wire sch_lat_kill = con_clear_valid && sch_erl_wait[con_clear_session];
 
@@ -956,6 +974,9 @@ module bk_sch (
       .sch_rtx_commit_len    (sch_rtx_commit_len),
       .sch_rtx_commit_retx   (sch_rtx_commit_retx),
       .sch_rtx_commit_fin    (sch_rtx_commit_fin),
+      .sch_cmt_valid_q       (sch_cmt_valid_q),
+      .sch_cmt_session_q     (sch_cmt_session_q),
+      .sch_cmt_fin_q         (sch_cmt_fin_q),
       .sch_trx_ackd_valid    (sch_trx_ackd_valid),
       .sch_trx_ackd_session  (sch_trx_ackd_session),
       .sch_trx_ackd_ack      (sch_trx_ackd_ack),

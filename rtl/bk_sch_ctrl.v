@@ -6,7 +6,7 @@ module bk_sch_ctrl (
     input  wire          sch_run_q,
     // control frames from bk_con
     input  wire          con_sch_ctrl_valid,
-    output wire          sch_con_ctrl_ready,
+    output reg           sch_con_ctrl_ready,
     input  wire [   5:0] con_sch_ctrl_session,
     input  wire [   2:0] con_sch_ctrl_kind,
     input  wire          con_sch_ctrl_seq_set,
@@ -106,6 +106,7 @@ module bk_sch_ctrl (
 
   // Tell bk_con from a flop in the cycle after the grant or the take, and take no control frame
   // meanwhile
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_ctrl_ready_q <= 1'b0;
@@ -114,7 +115,14 @@ module bk_sch_ctrl (
     end
   end
 
-  assign sch_con_ctrl_ready = sch_ctrl_ready_q;
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_con_ctrl_ready <= 1'b0;
+    end else begin
+      sch_con_ctrl_ready <= sch_ctrl_taken || sch_fin_take;
+    end
+  end
 
   // Keep the FIN that bk_con has handed over until its grant sets the FIN-sent flag
   reg [N-1:0] sch_fin_owed_q;

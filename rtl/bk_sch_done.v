@@ -35,7 +35,7 @@ module bk_sch_done (
     output wire          sch_done_pre,
     // reply RST done
     output reg           sch_rxp_rst_done,
-    output wire          sch_rxp_rst_commit,
+    output reg           sch_rxp_rst_commit,
     // commits
     output reg           sch_rtx_commit_valid,
     output reg  [   5:0] sch_rtx_commit_session,
@@ -43,6 +43,10 @@ module bk_sch_done (
     output reg  [  13:0] sch_rtx_commit_len,
     output reg           sch_rtx_commit_retx,
     output reg           sch_rtx_commit_fin,
+    // copies of the commit's valid, session and FIN flag for the scheduler's own logic
+    output reg           sch_cmt_valid_q,
+    output reg  [   5:0] sch_cmt_session_q,
+    output reg           sch_cmt_fin_q,
     output reg           sch_trx_ackd_valid,
     output reg  [   5:0] sch_trx_ackd_session,
     output reg  [  31:0] sch_trx_ackd_ack,
@@ -155,16 +159,18 @@ module bk_sch_done (
   assign sch_done_back = sch_done_live && !sch_done_commit_d1 && !sch_done_kap && !sch_done_ack;
   assign sch_done_advance = sch_commit_ev && (sch_done_pay || sch_done_fin);
 
-  // Register the reply's done for bk_rxp where it enters
+  // Register the reply's done and commit for bk_rxp where they enter
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rxp_rst_done <= 1'b0;
+      sch_rxp_rst_commit <= 1'b0;
     end else begin
       sch_rxp_rst_done <= tx_sch_done_valid && (tx_sch_done_kind == BK_FR_REPLY);
+      sch_rxp_rst_commit <= tx_sch_done_commit;
     end
   end
 
-  assign sch_rxp_rst_commit = sch_done_commit_d1;
 
   // Commits, carried ACKs and counters
   wire sch_retx_ev = sch_commit_ev && (sch_done_pay || sch_done_fin) && sch_seq_below_max;
@@ -220,6 +226,21 @@ module bk_sch_done (
     end
   end
 
+  // Copy the commit for the FIN flags, apart from its port
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cmt_valid_q <= 1'b0;
+      sch_cmt_session_q <= {BK_SESSION_W{1'b0}};
+      sch_cmt_fin_q <= 1'b0;
+    end else begin
+      sch_cmt_valid_q <= sch_commit_ev && (sch_done_pay || sch_done_fin);
+      sch_cmt_session_q <= sch_done_ses;
+      sch_cmt_fin_q <= sch_done_fin;
+    end
+  end
+
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_rtx_commit_valid <= 1'b0;

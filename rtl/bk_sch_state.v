@@ -241,75 +241,74 @@ module bk_sch_state (
       wire [2:0] sch_frames_next = sch_frames_q[t] + sch_frames_up - sch_frames_down;
       wire sch_stale_ends = !sch_touched[t] && (sch_stale_q[t] <= 3'd1);
 
-      // Compute the next state of the flags that hold back new data
-      reg sch_open_next;
-      reg sch_rewind_next;
-      reg sch_resend_next;
-      reg sch_rto_one_next;
-      reg sch_rto_sent_next;
-      reg sch_settling_next;
+      // Compute the next state of the flags that hold back new data, first as if the session
+      // were neither opened nor cleared in this cycle
+      reg sch_rewind_kept;
+      reg sch_resend_kept;
+      reg sch_rto_one_kept;
+      reg sch_rto_sent_kept;
+      reg sch_settling_kept;
       always @(*) begin
-        sch_open_next = sch_open_q[t];
-        sch_rewind_next = sch_rewind_q[t];
-        sch_resend_next = sch_resend_q[t];
-        sch_rto_one_next = sch_rto_one_q[t];
-        sch_rto_sent_next = sch_rto_sent_q[t];
-        sch_settling_next = sch_rewind_settling_q[t];
+        sch_rewind_kept = sch_rewind_q[t];
+        sch_resend_kept = sch_resend_q[t];
+        sch_rto_one_kept = sch_rto_one_q[t];
+        sch_rto_sent_kept = sch_rto_sent_q[t];
+        sch_settling_kept = sch_rewind_settling_q[t];
 
         // Flag the stale count that a rewind starts, up to its last cycle
-        if (sch_me_init || sch_me_clear) begin
-          sch_settling_next = 1'b0;
-        end else if (sch_rewind_now[t]) begin
-          sch_settling_next = 1'b1;
+        if (sch_rewind_now[t]) begin
+          sch_settling_kept = 1'b1;
         end else if (sch_stale_q[t] <= 3'd1) begin
-          sch_settling_next = 1'b0;
+          sch_settling_kept = 1'b0;
         end
 
-        if (sch_me_init || sch_me_clear) begin
-          sch_open_next = sch_me_init;
-          sch_rewind_next = 1'b0;
-          sch_resend_next = 1'b0;
-          sch_rto_one_next = 1'b0;
-          sch_rto_sent_next = 1'b0;
-        end else begin
-          // Retransmission requests
-          if (rtx_sch_rewind_valid && (rtx_sch_rewind_session == t) && sch_open_q[t]) begin
-            sch_rewind_next = 1'b1;
-          end else if (sch_rewind_now[t]) begin
-            sch_rewind_next = 1'b0;
-          end
+        // Retransmission requests
+        if (rtx_sch_rewind_valid && (rtx_sch_rewind_session == t) && sch_open_q[t]) begin
+          sch_rewind_kept = 1'b1;
+        end else if (sch_rewind_now[t]) begin
+          sch_rewind_kept = 1'b0;
+        end
 
-          // After a rewind, send one go-back segment and wait for una to move
-          if (sch_rewind_now[t]) begin
-            sch_rto_one_next = 1'b1;
-            sch_rto_sent_next = 1'b0;
-          end else if (sch_una_moved_q[t]) begin
-            sch_rto_one_next = 1'b0;
-            sch_rto_sent_next = 1'b0;
-          end else if (sch_me_grant && sch_grant_one) begin
-            // The probe byte sent again leaves the session as the first probe did
-            sch_rto_one_next = 1'b0;
-          end else if (sch_me_grant && (sch_dec_class_s5 == BK_SCH_CL_GOBACK) &&
-                       sch_rto_one_q[t]) begin
-            sch_rto_sent_next = 1'b1;
-          end
+        // After a rewind, send one go-back segment and wait for una to move
+        if (sch_rewind_now[t]) begin
+          sch_rto_one_kept = 1'b1;
+          sch_rto_sent_kept = 1'b0;
+        end else if (sch_una_moved_q[t]) begin
+          sch_rto_one_kept = 1'b0;
+          sch_rto_sent_kept = 1'b0;
+        end else if (sch_me_grant && sch_grant_one) begin
+          // The probe byte sent again leaves the session as the first probe did
+          sch_rto_one_kept = 1'b0;
+        end else if (sch_me_grant && (sch_dec_class_s5 == BK_SCH_CL_GOBACK) &&
+                     sch_rto_one_q[t]) begin
+          sch_rto_sent_kept = 1'b1;
+        end
 
-          if (trx_sch_resend_valid && (trx_sch_resend_session == t) && sch_open_q[t]) begin
-            sch_resend_next = 1'b1;
-          end else if (sch_rewind_now[t] || (sch_me_grant &&
-                       (sch_dec_class_s5 == BK_SCH_CL_RESEND)) ||
-                       (sch_resend_q[t] && sch_fresh[t] && sch_idle[t]
-                           && sch_resend_empty[t])) begin
-            sch_resend_next = 1'b0;
-          end
+        if (trx_sch_resend_valid && (trx_sch_resend_session == t) && sch_open_q[t]) begin
+          sch_resend_kept = 1'b1;
+        end else if (sch_rewind_now[t] || (sch_me_grant &&
+                     (sch_dec_class_s5 == BK_SCH_CL_RESEND)) ||
+                     (sch_resend_q[t] && sch_fresh[t] && sch_idle[t]
+                         && sch_resend_empty[t])) begin
+          sch_resend_kept = 1'b0;
         end
       end
 
+      // Clear every flag at an open or a clear
+      wire sch_me_reset = sch_me_init || sch_me_clear;
+      wire sch_open_next = sch_me_reset ? sch_me_init : sch_open_q[t];
+      wire sch_rewind_next = sch_rewind_kept && !sch_me_reset;
+      wire sch_resend_next = sch_resend_kept && !sch_me_reset;
+      wire sch_rto_one_next = sch_rto_one_kept && !sch_me_reset;
+      wire sch_rto_sent_next = sch_rto_sent_kept && !sch_me_reset;
+      wire sch_settling_next = sch_settling_kept && !sch_me_reset;
+
       // Form the hold of new data from the next state. bk_sch registers its reduction over every
-      // session, which then sits on no grant.
-      assign sch_retx_due_next[t] = sch_open_next && (sch_resend_next || sch_rewind_next ||
-          (sch_rto_one_next && !sch_rto_sent_next &&
-              ((sch_win_below_max_s3[t] && sch_win_goback_ok_s3[t]) || sch_settling_next)));
+      // session, which then sits on no grant. An open or a clear ends the hold, so it is applied
+      // last, after the slower terms of the grant and the requests.
+      assign sch_retx_due_next[t] = !sch_me_reset && sch_open_q[t] && (sch_resend_kept ||
+          sch_rewind_kept || (sch_rto_one_kept && !sch_rto_sent_kept &&
+              ((sch_win_below_max_s3[t] && sch_win_goback_ok_s3[t]) || sch_settling_kept)));
 
       // Copy snd_max for the port, and register the status toward bk_con from the next state
       (* keep *)
