@@ -1,7 +1,10 @@
 # bk_sch layout
 
-# Leave perimeter for its 13,966 port bits, as for bk_con
-export CORE_UTILIZATION = 30
+# Start at 40 percent for a smaller die and a shorter clock tree, because the
+# tree's latency of 390 to 403 ps at WC left a flop-driven output no time
+# against the 471.7 ps by which it is due. The 14,032 port bits need about
+# 540 um of edge at the pin spacing below, far less than the die has.
+export CORE_UTILIZATION = 40
 
 # Space the pins 64 nm apart as for bk_con, whose extraction found port wires
 # crossing in the strip outside the core with pins on every track
