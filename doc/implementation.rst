@@ -16,7 +16,9 @@ The one-port arrays use the fakeram macros and the one-write one-read arrays
 use the fakeregfile macros. For each array the wrapper picks the macro whose
 tiling covers it in the least placed area, where every macro is counted with a
 2 um halo on each side. Macros are tiled in width, and stacked in depth with a
-read multiplexer that a registered row number drives.
+read multiplexer that a registered row number drives. An instance can ask for
+the depth of its macros instead (``MACRO_DEPTH``). bk_rtx asks for 2,048
+words, because the halos of 160 small macros would set its die.
 
 ====== =================== ======== ================ ================== =====
 Unit   Instance            Type     Words x bits     Macro              Count
@@ -25,8 +27,8 @@ bk_thr u_bucket_ram        one-port 16,384 x 170     fakeram7_2048x39   40
 bk_ing u_user_table        one-port 16,384 x 11      fakeram_512x8      64
 bk_ing u_stage_data        1w1r     128 x 256        fakeregfile_128x64 4
 bk_ing u_stage_time        1w1r     128 x 64         fakeregfile_128x64 1
-bk_rtx g_lane[0..3].u_lane one-port 4 x (8,192 x 64) fakeram_256x64     128
-bk_rtx u_side              one-port 8,192 x 16       fakeram_512x8      32
+bk_rtx g_lane[0..3].u_lane one-port 4 x (8,192 x 64) fakeram7_2048x39   32
+bk_rtx u_side              one-port 8,192 x 16       fakeram7_2048x39   4
 bk_rxp u_ring              1w1r     4,096 x 64       fakeregfile_128x64 32
 bk_rxp u_desc              1w1r     128 x 145        fakeregfile_128x64 3
 bk_vrx u_partial_ram       one-port 512 x 256        fakeram7_256x256   2
@@ -35,8 +37,7 @@ bk_csr u_counter_ram       1w1r     1,024 x 32       fakeregfile_128x64 8
 ====== =================== ======== ================ ================== =====
 
 ``u_stage_meta`` of bk_ing (128 x 29) and the other small arrays are built
-from flip-flops. The design holds 321 macros, three more than the last layout
-run placed, which had a 16-entry descriptor FIFO of flip-flops.
+from flip-flops. The design holds 197 macros.
 
 No register file is deeper than 128 words, so the 1,024 x 32 counters and the
 4,096 x 64 receive ring are stacks of 8 and 32 fakeregfile_128x64 with a read
@@ -2241,21 +2242,21 @@ Corners                    ``WC`` for repair, ``WC`` and ``BC`` for sign-off
 Macros                     fakeram and fakeregfile LEF and Liberty files,
                            read at both corners, the fakeregfile LEF files
                            with a widened M4 obstruction
-Macro halo                 6 um on each side, 10 um for bk_ing and bk_rtx
+Macro halo                 6 um on each side, 10 um for bk_ing
 Pins                       every track of M4 and M6 (horizontal) and of M5 and
                            M7 (vertical), 64 nm apart for bk_con, bk_sch and
                            bk_trx
 Core utilization           40 percent, 30 for bk_ing, bk_rxp and bk_sch, 25
-                           for bk_csr, 20 for bk_tx and bk_rtx and 15 for
-                           bk_con
+                           for bk_csr, 20 for bk_tx, 15 for bk_con and 50
+                           for bk_rtx
 Die                        16.2 um square for bk_rst_sync, set by hand
 Placement density          0.55
 Port buffers               on every port, none for bk_bat, bk_ing, bk_rtx and
                            bk_trx
 Clock tree                 balanced, with no skew spent on purpose
-Early clocks               250 ps early at registers before outputs that
-                           would miss behind the tree, where their inputs
-                           keep 100 ps of setup slack
+Early clocks               none, unless a unit takes
+                           ``syn/pnr/early_clocks.tcl`` as its hook before
+                           clock tree synthesis
 Hold margin                10 ps
 Input hold repair          delay cells at the ports behind the clock tree, for
                            bk_con and bk_rtx
@@ -2325,16 +2326,23 @@ as bk_con, was balanced already (297 to 333 ps at ``WC``).
 
 Even a balanced tree leaves a flop-driven output short, because the clock
 reaches a register 350 ps or more after the edge and the flop takes about
-100 ps more, against 472 ps for the whole path. The hook before clock tree
-synthesis (``syn/pnr/early_clocks.tcl``) therefore asks for the clock 250 ps
-early at each register that launches a path to an output with less than
-470 ps of slack at the ideal clock, where every path into that register
-keeps 100 ps of setup slack after the change. The tree builds these
+100 ps more, against 472 ps for the whole path. A unit can therefore take
+``syn/pnr/early_clocks.tcl`` as its hook before clock tree synthesis
+(``PRE_CTS_TCL`` in its own settings). The hook asks for the clock 250 ps
+early at each register that starts one of the worst paths to an output with
+less than 470 ps of slack at the ideal clock, where every path into that
+register keeps 100 ps of setup slack after the change. The tree builds these
 latencies as skew and removes them, so the routed constraints carry none,
 and the report check fails a unit whose routed constraints still hold a clock
 latency. The registers given an early clock launch their other paths earlier
 too, so hold repair pads those paths. In bk_thr 92 registers take the early
-clock, and the unit meets every check (setup +24.1 ps at ``WC``).
+clock, and the unit meets every check (setup +24.1 ps at ``WC``). A core
+under 200 um on its shorter side gets no early clocks. Its tree takes about
+100 ps, so the tree builder can bring no register earlier and delays all the
+others instead, which in bk_tx cost a flop-driven output 39.2 ps at ``WC``.
+The hook is not set for every unit, because its timing search over all
+outputs had not finished after 30 minutes on bk_con, whose ports have 23,000
+bits.
 
 Until the clock tree is built, the clear pins of the registers are left
 untimed (``syn/pnr/data_pins.tcl`` before the floorplan, taken back by
@@ -3532,3 +3540,35 @@ Between registers         +244.6
 
 It has 32,616 cells on 3,657 um2 at 31 percent utilization, no router
 violation, and the routed netlist is proved equal to the RTL from reset.
+
+Clock tree settings on 74c8953
+------------------------------
+
+These runs took the RTL of ``74c8953`` with the balanced clock tree, each by
+``make pnr-UNIT`` with ``PNR_CORES=2``, one after another on a machine with a
+load of 9 to 40 on its 8 cores. bk_thr ran once with the early clocks of
+``syn/pnr/early_clocks.tcl`` and once without, and bk_tx once with the early
+clocks before small cores were left out. The Minutes column counts the layout
+steps alone. Every run routes with no router violation, and every routed
+netlist is proved equal to the RTL, one way for bk_thr, bk_mac and bk_vrx as
+the Equivalence section gives.
+
+====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+Unit   Early    Cells  WC     WC   WC     WC      BC    BC   WC reg Tree    Minutes
+       clocks          setup  hold recov. removal setup hold        (WC)
+====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+bk_thr none     69,188 -101.9 39.8 27.1   399.2   142.1 11.5 128.0  349-379 5.2
+bk_thr 92 regs  70,509 24.1   43.5 56.4   403.0   257.8 12.7 122.3  387-414 7.3
+bk_tx  255 regs 39,338 -39.2  24.3 141.4  98.7    211.2 20.2 204.6  104-358 4.6
+bk_tx  none     32,616 52.8   33.8 411.7  62.3    257.6 17.1 244.6          2.8
+bk_vrx none     35,846 43.4   51.7 373.3  109.2   243.4 11.9 203.3          4.4
+bk_mac none     20,063 188.2  43.5 686.2  49.2    318.3 11.8 492.0          1.5
+====== ======== ====== ====== ==== ====== ======= ===== ==== ====== ======= =======
+
+Slack in ps. The Tree column gives the clock latency at the registers of
+bk_thr at ``WC`` (for the run with early clocks that of the other
+registers, while the 92 see it 180 to 196 ps after the edge), and for bk_tx
+with early clocks the range that the tree builder reported. bk_thr with
+early clocks, and bk_vrx, bk_mac and bk_tx without them, pass every check. bk_mac and bk_tx give the
+same figures as their runs on ``38b7506`` and ``ecf1f49``, whose trees were
+balanced already.

@@ -8,22 +8,39 @@ source [file join [file dirname [info script]] all_pins.tcl]
 # are due 472 ps after the ideal edge, and a tree of 350 ps leaves a flop too
 # little of that. The tree builds these latencies as skew and removes them,
 # so the routed constraints carry none.
+# Leave a small core alone. Its tree is short (about 100 ps in bk_tx), so the
+# builder made the skew by delaying every other register instead.
+set core [[ord::get_db_block] getCoreArea]
+set micron [[ord::get_db_tech] getDbUnitsPerMicron]
+set edge [expr {min([$core dx], [$core dy]) / double($micron)}]
+if {$edge < $::env(BK_OUTPUT_CLOCK_MIN_CORE)} {
+  puts [format "pnr: core of %.1f um, no early clocks" $edge]
+  return
+}
+
 set early $::env(BK_OUTPUT_CLOCK_EARLY)
 set keep $::env(BK_OUTPUT_SETUP_KEEP)
 set need $::env(BK_OUTPUT_TREE_LATENCY)
 set outputs [all_outputs]
+
+# Take the registers that start the worst paths to each output, where these
+# have less slack than the tree will take, from one search over all outputs
+set starts {}
+foreach path [find_timing_paths -to $outputs -path_delay max -slack_max $need \
+                -group_path_count 1000000 -endpoint_path_count 4] {
+  set start [get_property $path startpoint]
+  if {[get_property $start is_port]} {
+    continue
+  }
+  foreach pin [get_pins -of_objects [get_cells -of_objects $start]] {
+    if {[get_property $pin is_register_clock]} {
+      dict set starts [get_full_name $pin] $pin
+    }
+  }
+}
+
 set count 0
-foreach pin [get_fanin -to $outputs -startpoints_only -flat] {
-  if {[get_property $pin is_port] || ![get_property $pin is_register_clock]} {
-    continue
-  }
-
-  # Skip a register whose output paths meet behind the tree anyway
-  set paths [find_timing_paths -from $pin -to $outputs -path_delay max -group_path_count 1]
-  if {[llength $paths] == 0 || [get_property [lindex $paths 0] slack] >= $need} {
-    continue
-  }
-
+dict for {name pin} $starts {
   # Keep the setup slack of the paths into the register
   set worst ""
   foreach data [get_pins -of_objects [get_cells -of_objects $pin] -filter "direction == input"] {
