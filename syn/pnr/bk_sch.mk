@@ -20,3 +20,7 @@ export BUFFER_PORTS_ARGS = -inputs
 # because the stock repair left inputs of trx_snd_una short of hold at both
 # corners once the die was smaller
 export POST_CTS_TCL = $(BK_ROOT)/syn/pnr/hold_repair.tcl
+
+# Bring the clock early to the registers before outputs, because a flop that
+# drives its port alone missed by 20.6 ps behind the balanced tree
+export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/early_clocks.tcl
