@@ -1,8 +1,26 @@
 # bk_sch layout
 
-# Leave perimeter for its 13,966 port bits, as for bk_con
-export CORE_UTILIZATION = 30
+# Start at 40 percent for a smaller die and a shorter clock tree, because the
+# tree's latency of 390 to 403 ps at WC left a flop-driven output no time
+# against the 471.7 ps by which it is due. The 14,032 port bits need about
+# 540 um of edge at the pin spacing below, far less than the die has.
+export CORE_UTILIZATION = 40
 
 # Space the pins 64 nm apart as for bk_con, whose extraction found port wires
 # crossing in the strip outside the core with pins on every track
 export PLACE_PINS_ARGS = -min_distance 0.064
+
+# Buffer the inputs alone. Nearly every output leaves a flop, and on 74c8953 a
+# flop that drives its port alone still missed by 28 ps, of which the port
+# buffer took 32 ps. The inputs keep their buffers, because hold repair needed
+# 123,000 buffers with them and reached its limit in clock tree synthesis.
+export BUFFER_PORTS_ARGS = -inputs
+
+# Pad the inputs at their ports behind the clock tree as for bk_con and bk_rtx,
+# because the stock repair left inputs of trx_snd_una short of hold at both
+# corners once the die was smaller
+export POST_CTS_TCL = $(BK_ROOT)/syn/pnr/hold_repair.tcl
+
+# Bring the clock early to the registers before outputs, because a flop that
+# drives its port alone missed by 20.6 ps behind the balanced tree
+export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/early_clocks.tcl
