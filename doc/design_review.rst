@@ -57,7 +57,12 @@ floor of a session opened again added R-101 to R-105, and one of an
 early done for a frame cut in bk_tx, which was not kept, added R-106 and
 R-107. A trace of counter events held back by opens added R-108, and a
 second form of the early done, recorded but not taken, added R-109 and
-R-110. The review of the stale flags added R-111 and R-112.
+R-110. The review of the stale flags added R-111 and R-112. A review of
+bk_rtx's falling-edge copy of its settings and send windows added R-113 to
+R-117, and its cases of a settings write or a window update in the cycle of a
+compare, and of the latency targets, came out as before. A review of the
+registered word of the user table added R-118 to R-122, and its case of a
+core reset in the middle of a table write came out as the interface requires.
 Each row gives the failing
 case, its severity, the fix and the test or run that covers it. A row that
 says "not yet covered" has no test in the suite yet, and the known-issues
@@ -1664,3 +1669,100 @@ list in the README names it.
        connection should be dropped.
      - not yet covered: a top-level reopen under load whose model allows for
        the queued events
+   * - R-113
+     - The text said the falling-edge copy of bk_rtx's per-session settings and
+       send windows holds however late the clock tree brings the edge. The
+       copy samples at half a period plus bk_rtx's tree latency, so it holds
+       only while that tree is less than about half a period later than the
+       tree of the driving unit (bk_csr or bk_trx), less the flop's hold time.
+     - medium
+     - The text gives the bound. The layouts of bk_rtx put its tree 555 to
+       581 ps after the edge at ``WC``.
+     - ``make pnr-bk_rtx``: hold at ``BC`` met on every endpoint, the copy
+       registers included (+12.1 ps on the final RTL)
+   * - R-114
+     - The unit testbench of bk_rtx changes these inputs at or just after the
+       falling edge, while the chip changes them after the rising edge. A
+       change in the falling edge's own time step races the copy, and one just
+       after it is seen a cycle later than at the chip. The exact-cycle checks
+       of the bench are loose enough to hide that cycle.
+     - medium
+     - The text says that a testbench must change these inputs after the
+       rising edge. The bench still drives them at the falling edge. Only its
+       RTO floor test waits a cycle before the open.
+     - not yet covered: the bench driving the settings and windows after the
+       rising edge, with the cycle in which ``rtx_sch_probe`` falls checked
+       exactly against the top level
+   * - R-115
+     - The paths behind the copy have half a period, and the text gave no
+       slack for them (RTO range compares, free-space compare, window
+       compares, partition end).
+     - medium
+     - The partition end is added in s2 from registered base and size, off the
+       half period. In the layout before that change these paths missed by up
+       to 57.3 ps at ``WC``; on the final RTL none is among the worst paths of
+       bk_rtx, which misses between registers by 51.8 ps elsewhere.
+     - ``make pnr-bk_rtx`` (worst paths of the final RTL)
+   * - R-116
+     - The text did not say whether the copy registers are reset, which sets
+       whether their clear pins have half a period of recovery.
+     - low
+     - The copy registers have no reset and take the inputs at every falling
+       edge, also in reset. The text says so.
+     - not yet covered: ``make gate-reset`` was not run on this RTL
+   * - R-117
+     - The early clocks of ``syn/pnr/early_clocks.tcl`` give a register that
+       launches an output path its clock 250 ps early, which a register
+       behind the copy would take from its half period.
+     - low
+     - bk_rtx does not take that hook, and the report check times every path
+       with the skew that the tree builds.
+     - ``make pnr-bk_rtx``
+   * - R-118
+     - bk_ing acknowledges a user table access two cycles after it. The text
+       did not say that it takes a held request once. Read literally, a
+       request still high in the cycles after the access would be taken
+       again, and a late acknowledge could complete the next USER_CMD with the
+       previous entry.
+     - high
+     - The text states one access in flight: bk_ing takes no request in the
+       two cycles after an access for bk_csr, and bk_csr drops ``csr_ut_req``
+       in the cycle after ``ing_ut_ack``.
+     - ``a_ut_ack_has_req`` and ``a_ut_req_drops`` in bk_csr's checker, in
+       every top-level test; ``registers`` (two user commands back to back).
+       Not yet covered: a read of user 78 right behind a read of user 77 at
+       the ports, and a unit case holding the request past the acknowledge
+   * - R-119
+     - The text did not say whether the order lookup also reads through the
+       new register, which would move the check by a cycle and take 1.74 ns
+       from the order latency.
+     - medium
+     - The lookups read the RAM as before, and the text says so. The check
+       keeps its cycle.
+     - ``measure-latency-on``; ``make test-ingbat`` checks the check's cycle
+       on every order
+   * - R-120
+     - The busy bounds of USER_CMD in the interface could not be derived from
+       the microarchitecture.
+     - medium
+     - The text gives the chain: request in the cycle after the write, access
+       in the first free cycle, acknowledge two cycles later, request down in
+       the next. USER_CMD reads busy for at most 6 cycles (3 without lookups),
+       one more than before.
+     - not yet covered: USER_CMD read in every cycle after the write, idle and
+       behind back-to-back orders
+   * - R-121
+     - The text did not say what ``ing_ut_rdata`` carries with a write's
+       acknowledge, nor whether a write changes USER_DATA.
+     - medium
+     - bk_csr loads USER_DATA only on the acknowledge of a read, as before,
+       and the text says what the word carries after a write.
+     - ``registers`` (user 77 written, USER_DATA cleared, then read back)
+   * - R-122
+     - bk_ing's two-cycle block is enough only if bk_csr drops the request in
+       the cycle after the acknowledge, without registering the acknowledge
+       first.
+     - medium
+     - bk_csr clears its request register from ``ing_ut_ack`` itself, and a
+       checker now asserts that the request is low in the next cycle.
+     - ``a_ut_req_drops`` in bk_csr's checker, in every top-level test
