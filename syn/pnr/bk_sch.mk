@@ -15,12 +15,3 @@ export PLACE_PINS_ARGS = -min_distance 0.064
 # buffer took 32 ps. The inputs keep their buffers, because hold repair needed
 # 123,000 buffers with them and reached its limit in clock tree synthesis.
 export BUFFER_PORTS_ARGS = -inputs
-
-# Pad the inputs at their ports behind the clock tree as for bk_con and bk_rtx,
-# because the stock repair left inputs of trx_snd_una short of hold at both
-# corners once the die was smaller
-export POST_CTS_TCL = $(BK_ROOT)/syn/pnr/hold_repair.tcl
-
-# Bring the clock early to the registers before outputs, because a flop that
-# drives its port alone missed by 20.6 ps behind the balanced tree
-export PRE_CTS_TCL = $(BK_ROOT)/syn/pnr/early_clocks.tcl
