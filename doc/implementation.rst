@@ -3666,3 +3666,93 @@ A flop-driven output of these dies is due 471.7 ps after the edge and takes
 85 to 113 ps from the clock to the flop's output, so it meets only with its
 flop's clock near 330 ps or less and the flop close to its pin. Every output
 of bk_thr and bk_csr that fails is of that kind.
+
+Layout of the final RTL
+-----------------------
+
+This section gives, for each block that ``make pnr`` lays out, the layout
+that stands for the RTL and settings of this commit. ``make pnr`` itself was
+not run on the whole list. Each row is the last ``make pnr-UNIT`` run on the
+block's present RTL with its present settings, on a machine shared with other
+layouts. Every block is laid out on the balanced clock tree
+(``-max_skew 0``). Runs made before ``-latency_as_skew`` joined that setting
+are counted as the same settings, because that option changes nothing where
+no register asks for an early clock. bk_thr is the only block that takes the
+early clocks of ``syn/pnr/early_clocks.tcl``.
+
+=========== ======= ====== ====== ======== ====== ====== ====== === ============ ======
+Block       Commit  WC     WC     WC       BC     BC     WC reg DRC Equivalence  Result
+                    setup  hold   recovery setup  hold
+=========== ======= ====== ====== ======== ====== ====== ====== === ============ ======
+bk_mac      74c8953 188.2  43.5   686.2    318.3  11.8   492.0  0   one way      pass
+bk_tx       74c8953 52.8   33.8   411.7    257.6  17.1   244.6  0   from reset   pass
+bk_vrx      74c8953 43.4   51.7   373.3    243.4  11.9   203.3  0   one way      pass
+bk_timebase 74c8953 213.4  26.7   577.0    346.8  18.3   374.0  0   from reset   pass
+bk_rst_sync 74c8953 311.6  38.4   978.7    397.4  10.6   1558.3 0   from reset   pass
+bk_thr      05d0ebb 24.1   43.5   56.4     257.8  12.7   122.3  0   one way      pass
+bk_rxp      ef45763 112.5  44.5   358.6    275.0  12.3   279.7  0   one way      pass
+bk_bat      df4c375 5.1    84.9   154.8    247.3  31.4   52.8   0   from reset   pass
+bk_csr      6b36b81 -103.4 45.6   -53.1    144.8  16.7   29.3   0   one way      miss
+bk_con      74c8953 -58.2  35.7   231.9    177.2  9.2    -9.4   0   one way      miss
+bk_trx      74c8953 -100.6 35.6   124.5    150.0  11.7   7.9    0   one way      miss
+bk_ing      df4c375 -26.0  42.5   198.8    222.8  11.6   32.6   0   one way      miss
+bk_sch      2cec606 -176.9 -8.9   -24.4    104.3  -18.4  -51.8  0   from reset   miss
+bk_rtx      433d578 -339.7 39.7   -50.6    12.9   12.1   -51.8  0   one way      miss
+=========== ======= ====== ====== ======== ====== ====== ====== === ============ ======
+
+Worst slack in ps, removal met wherever the table leaves it out. Every block
+routes every net with no router violation and its routed netlist is proved
+equal to its RTL. bk_trx was not laid out on the
+balanced tree, so its row is the run on the tree of before, which for bk_trx
+was balanced already (333 to 341 ps at ``WC``).
+
+Which rows are not of the present RTL and settings:
+
+* bk_ing: the row is on the RTL of ``df4c375``. The final RTL (``f7e630b``)
+  takes the profile length through one-hot selects, holds every output flop
+  inverted and keeps its rows 5 um off the macros, and pads its inputs with
+  the hook of bk_con. Its one layout, with early clocks on every unit as main
+  then had them, missed setup at ``WC`` by 98.8 ps (``con_init_session`` into
+  ``ing_resv_q``) and between registers by 32.1 ps, with one DRC fault on a
+  supply shape of M5, because the early clocks spread its tree from 362 to
+  649 ps and the hold padding grew from 1,085 to 12,670 delay cells. A run
+  with the present settings is given below if it finished.
+* bk_con and bk_trx: their RTL is that of ``74c8953``.
+* bk_rxp: the row is on ``ef45763``, whose RTL of bk_rxp is the present one,
+  with its ports unbuffered. A later run with early clocks on every unit
+  passed too (+74.4 ps at ``WC``).
+
+The blocks that miss do so at flop-driven outputs and at the paths that hold
+repair lengthens. Each register of a die over 200 um sees the clock 300 to
+580 ps after the edge, a flop takes 85 to 113 ps from clock to output, and an
+output is due 471.7 ps after the edge. The early clocks mend this on bk_thr,
+but their search for the registers before outputs did not finish within
+30 minutes on bk_con and bk_sch, whose ports number 23,773 and 14,032 bits,
+and on bk_ing they cost more hold padding than they saved. On bk_rtx (555 to
+581 ps) and bk_csr they were not tried. bk_sch also misses hold at both
+corners on inputs of ``trx_snd_una`` and recovery on 44 clear pins, and bk_rtx
+and bk_csr miss recovery at ``WC`` through hold buffers on ``rst_n``.
+
+Changes of this round, unit by unit:
+
+* bk_sch drives every output from a flop of its own, the offer and the
+  staging and early grants registered from the next state of their terms,
+  and two input paths are shorter. Its ports synthesis went from -265.6 to
+  -210.1 ps at the inputs, from -100.1 to -5.8 ps between registers and from
+  +10.6 to +351.6 ps at the outputs. Its layout runs at 40 percent
+  utilization with only its inputs buffered. The change was not proved
+  equal to the earlier RTL (no answer within 1,800 s).
+* bk_rtx tiles its lanes and prefix sums with 36 macros of 2,048 words in
+  place of 160, which takes its die from 787 to 550 um, samples the
+  per-session settings and send windows at the falling edge (bk_rtx in
+  ``doc/microarchitecture.rst``), which took its input delay cells
+  from 31,277 to 370 and let it route, and takes the signs of the free-space
+  compare from compares. It now routes at 50 percent utilization. The
+  partition end added in s2 was not proved equal to the earlier RTL.
+* bk_ing and bk_bat: the outputs of bk_ing are loaded from next state and
+  its user table word is registered (Order path in
+  ``doc/microarchitecture.rst``), and bk_bat's input paths are shorter. Every
+  change but the user table word was proved equal to the earlier RTL from
+  reset.
+* bk_rxp registers its descriptor word and its reply outputs, so every output
+  leaves a flop.
