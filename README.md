@@ -197,7 +197,7 @@ order-to-wire path and the retransmission start.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -151.1 ps on the full design at commit `a796571`, the RTL of this release candidate, all between registers, worst in bk_sch, missed; -109.0 ps on `38b7506`; -126.9 ps at commit `76f8b4d`; on `2198c18`, which had bk_con's flop outputs, bk_trx's split paths and the settling hold of bk_sch of this release candidate and also a MAC change that was backed out, -193.6 ps, worst in bk_rtx's RTT lap registers (inputs +265.7 ps, outputs +326.0 ps, MAC clock +373.7 ps); -138.7 ps on `2ffad7b`, worst in bk_rtx's run registers (inputs +338.2 ps, outputs +302.5 ps); -103.1 ps on `ec7d640` and -169.2 ps on `13bda74` | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -17.7 ps at commit `a796571` in the transmit FIFO (`rd_bin_q` to `rd_head_q`), missed, with bk_mac unchanged since `38b7506` (+2.6 ps); +374.3 ps at `76f8b4d` and +171.9 ps on `2ffad7b` | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout unit by unit at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | Every unit's last layout routes with no violation and is proved equal to its RTL, but for bk_rtx on `38b7506`, which did not route (Layout of the repaired RTL, Layout on 2ffad7b and Layout on 38b7506 in `doc/implementation.rst`). bk_mac, bk_tx and bk_vrx pass every check. bk_mac, bk_thr and bk_sch were laid out on commit `38b7506`, bk_tx on `ecf1f49`, bk_trx on `2ffad7b`, bk_con on `ec7d640` and the others on the RTL of `7d48ced`; bk_con and bk_csr have changed since. On `2ffad7b` bk_trx misses setup at WC (-118.9 ps on 8,375 outputs, 6,325 of them driven by a flop, and -100.6 ps on 6,232 outputs with its ports unbuffered) and meets hold at both corners. On `38b7506` bk_sch misses setup at WC (-496.2 ps, at the output `sch_tx_valid`) and BC (-48.9 ps) and recovery at WC (-11.0 ps), bk_thr misses setup (-244.9 ps) and recovery (-45.0 ps) at WC, and bk_rtx failed in global routing with a congestion overflow. On `ec7d640` bk_con misses setup at WC (-137.6 ps) and hold at WC (-311.5 ps) and BC (-180.7 ps). bk_bat (-35.4 ps), bk_csr (-108.3 ps), bk_rxp (-295.6 ps) and bk_ing (-517.7 ps) miss setup at WC, and bk_ing also hold; missed | `make pnr-UNIT` |
+| Layout block by block at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | Every block routes every net with no router violation and is proved equal to its RTL. bk_mac, bk_tx, bk_vrx, bk_timebase, bk_rst_sync, bk_thr, bk_rxp and bk_bat pass every check. bk_csr (-103.4 ps), bk_con (-58.2 ps), bk_trx (-100.6 ps), bk_ing (-26.0 ps on the RTL of `df4c375`), bk_sch (-176.9 ps, and hold -8.9 ps at WC and -18.4 ps at BC) and bk_rtx (-339.7 ps) miss setup at WC, and bk_sch, bk_rtx and bk_csr recovery at WC; `make pnr` was not run on the whole list, and the rows and their commits are in Layout of the final RTL in `doc/implementation.rst`; missed | `make pnr`, `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `2ffad7b`, met | `make gate-reset` |
 | Synthesized netlist in a top-level test | one test passes | `first` passes on the netlist of commit `76f8b4d` with the project's macro models (2,280 s on a loaded machine), met | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.3% of branches, no exclusions, in `.ci/run` on commit `13125a7`, met | `make coverage` |
@@ -259,13 +259,11 @@ carrier that a resend cut a younger due ACK went first once
 (`delack-aborted-carrier`, seed 3). In SYN_SENT a segment with an
 unacceptable ACK other than a SYN-ACK draws no RST (`syn-sent-bad-ack`).
 
-bk_sch's outputs, bk_rtx's data and ready outputs and bk_con's outputs are
-driven by flops, and bk_thr, bk_trx, bk_tx and bk_csr meet in `make
-synth-units`. The full design still misses the core clock, and now the MAC
-clock by 17.7 ps (known issues),
-and most units laid out miss timing. bk_mac, bk_tx, bk_thr and bk_sch were
-laid out on `38b7506`, where bk_rtx did not route, and bk_tx on the RTL of
-this release candidate. bk_con and bk_csr changed since their last layouts.
+Every output of bk_sch, bk_ing, bk_rxp and bk_con leaves a flop, bk_rtx
+routes with its settings sampled at the falling edge, and eight of the
+fourteen blocks that `make pnr` lays out pass every check. The full design
+still misses the core clock, and six blocks miss timing in layout (known
+issues).
 
 A venue that took the zero-window probe byte drops the RST of an abort
 (`zero-window-probe-taken-abort`). No other run shows order or response data
@@ -362,75 +360,33 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   bk_thr, which missed between registers by 44.7 ps on `2ffad7b`, meets on
   `b343c7f`, where the high word of the bucket sum is compared with 0, -1
   and -2 without a carry chain (+62.6 ps ports, +73.1 ps core).
-- Layout, unit by unit with the split port budget (`make pnr-UNIT`): every
-  unit routes every net with no router violation and is proved equal to its
-  RTL (bk_bat, bk_sch and bk_tx from reset, the others one way,
-  because the check from reset found a constant or unreset bit or gave no
-  answer within 1,800 s). bk_tx and bk_vrx, laid out on the RTL of
-  `7d48ced`, meet setup and hold at both corners. bk_tx has changed since. Of
-  the other units whose RTL did not change since `7d48ced`, bk_bat misses
-  setup at `WC` by 35.4 ps, bk_csr (-108.3 ps, and recovery -5.5 ps) and
-  bk_thr (-387.7 ps) miss at their ports while they meet between registers,
-  because a unit laid out alone sees a clock tree of 140 to 630 ps against
-  port budgets set at the ideal edge, and bk_ing misses by 517.7 ps between
-  registers and by 44.4 ps of hold. The pins of bk_con, bk_sch and bk_trx are
-  spaced 64 nm apart, because with a pin on every track of both pin layers
-  each way a port wire crossed another in the strip outside the core and
-  extraction refused them. bk_con, laid out on commit `89b10b5`, whose bk_con
-  is that of this release candidate, at 24 percent utilization, meets hold at
-  both corners (+35.4 ps at `WC`, +8.5 ps at `BC`) with delay cells at the
-  inputs that missed it (`syn/pnr/hold_repair.tcl`), and recovery and
-  removal, but misses setup at `WC` by 98.7 ps on 825 endpoints, worst at
-  the output `con_ing_accept` through the admission term of a held command,
-  and by 6.0 ps between registers. On `040dcce`, where every output of bk_con
-  is driven by a flop, its layout misses setup at `WC` by 25.0 ps on 717
-  endpoints, at the flop-driven output `con_state[216]`, meets by 20.5 ps
-  between registers and meets hold (+31.6 ps `WC`, +10.3 ps `BC`), recovery
-  and removal. bk_rxp, laid out on `8a0b23d`, whose RTL
-  is that of this release candidate, misses setup at `WC` by 358.2 ps on 552
-  endpoints, worst at the output `rxp_trx_wnd` from the descriptor RAM's
-  commit address, and at `BC` by 15.2 ps on 12 outputs. At `WC` two
-  registers also miss from the input `mac_rxp_mark_taken`, by up to
-  40.6 ps. It meets hold,
-  recovery and removal at both corners and meets by 96.2 ps between
-  registers. bk_rtx on the same commit misses every check but recovery at
-  `BC`: setup by 765.6 ps at `WC` (from `u_rd.rtx_rowq_rd_q` to the output
-  `rtx_tx_row_last`, whose register sees the clock 538 ps after the edge)
-  and by 239.4 ps at `BC`, 593.0 ps between registers at `WC` in the long
-  add of the timer, hold by 175.4 ps at `WC` and 135.4 ps at `BC` on its
-  inputs after hold repair stopped at its buffer limit, recovery by 84.5 ps
-  at `WC`, and removal by 69.0 and 71.4 ps. Both units route with no
-  violation and are proved equal to their RTL one way. bk_rtx now takes the
-  hold repair of bk_con at its inputs, and its layout with it had not
-  finished when these figures were written (see `doc/implementation.rst`).
-  bk_rtx's row outputs and readies now leave from flops, and its persist
-  scan is split in halves, but it was not laid out again.
-  bk_trx and bk_mac were laid out again on `2ffad7b`. bk_mac passes every
-  check. bk_trx routes with no violation, is proved equal to its RTL one way
-  and meets hold, recovery and removal at both corners, but misses setup at
-  `WC` by 118.9 ps on 8,375 endpoints, every one an output. Its registers see
-  the clock 312 to 325 ps after the edge against outputs due by 471.7 ps, so
-  6,325 outputs driven by a flop through its inverter and the port buffer miss
-  by up to 75.8 ps, and the 2,048 bits of `trx_rcv_nxt` miss by up to
-  118.9 ps through the clear mask. With its ports unbuffered, as bk_trx is
-  now laid out, it misses by 100.6 ps on 6,232 outputs, 4,182 of them
-  driven by a flop (up to 65.4 ps), and meets by 7.9 ps between registers.
-  On `38b7506` (Layout on 38b7506 in `doc/implementation.rst`) bk_mac and
-  bk_tx pass every check. bk_tx laid out again on `ecf1f49`, whose bk_tx is
-  that of this release candidate with the nibble adds, passes every check
-  too (setup +52.8 ps and hold +33.8 ps at `WC`, +257.6 and +17.1 ps at
-  `BC`, recovery and removal met, no router violation, proved equal from
-  reset). bk_thr routes with no violation and is proved equal one
-  way, but misses setup at `WC` by 244.9 ps on 287 endpoints (the output
-  `thr_bkt_ack` from a flop whose clock arrives 507.4 ps after the edge) and
-  recovery at `WC` by 45.0 ps, and meets at `BC`. bk_sch routes with no
-  violation and is proved equal from reset, but misses setup at `WC` by
-  496.2 ps on 3,330 endpoints (2,586 of them outputs, worst from
-  `sch_dec_own_s5` to `sch_tx_valid`, and 39.2 ps between registers), at
-  `BC` by 48.9 ps on 3 outputs, and recovery at `WC` by 11.0 ps, while it
-  meets hold at both corners. bk_rtx failed in global routing with a
-  congestion overflow after hold repair added about 180,000 buffers and
-  delay cells, so it has no routed netlist and no sign-off on this RTL.
+- Layout (`make pnr`, block by block at full size): bk_csr, bk_con, bk_trx,
+  bk_ing, bk_sch and bk_rtx miss, so `make pnr` fails. Each block routes
+  with no router violation and is proved equal to its RTL. A unit laid out
+  alone times its ports against the ideal clock edge, while its registers
+  see a clock tree of 300 to 580 ps, so a flop-driven output, due 471.7 ps
+  after the edge, misses unless its flop sees the clock early, and every
+  input needs hold delay. Best figures at `WC` (Layout of the final RTL in
+  `doc/implementation.rst`): bk_csr setup -103.4 ps at its `cfg_*` outputs
+  and recovery -53.1 ps; bk_con -58.2 ps at flop-driven outputs and -9.4 ps
+  between registers; bk_trx -100.6 ps at `trx_rcv_nxt`; bk_ing -26.0 ps on
+  `df4c375` (`cfg_ses_profile` into `ing_plen_s2`), its final RTL not laid
+  out with the present settings; bk_sch -176.9 ps at flop-driven outputs,
+  -51.8 ps between registers, hold -8.9 ps (`BC` -18.4 ps) on inputs of
+  `trx_snd_una` and recovery -24.4 ps; bk_rtx -339.7 ps at its outputs
+  (clock 555 to 581 ps), -51.8 ps between registers and recovery -50.6 ps.
+  The early clocks of `syn/pnr/early_clocks.tcl`, which make bk_thr pass,
+  did not finish their search within 30 minutes on bk_con and bk_sch, cost
+  bk_ing more hold padding than they saved, and were not tried on bk_rtx and
+  bk_csr. bk_con and bk_trx were not changed in this round.
+- bk_rtx's unit testbench changes the settings and send windows that bk_rtx
+  samples at the falling edge at or just after that edge, not after the
+  rising edge as the chip does, so a change can race the sample or be seen
+  a cycle late (R-114 in `doc/design_review.rst`, not yet covered).
+- The user table acknowledge now comes two cycles after the access, so
+  USER_CMD reads busy for up to 6 cycles (3 without lookups), one more than
+  before. No test checks that bound, nor a read right behind another read at
+  the ports (R-118, R-120).
 - The retransmission start does not hold 100 ns by construction after the
   third duplicate ACK in two placements (Retransmission start in
   `doc/microarchitecture.rst`), both with a frame padded to 60 bytes behind
