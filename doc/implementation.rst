@@ -3695,28 +3695,25 @@ bk_bat      df4c375 5.1    84.9   154.8    247.3  31.4   52.8   0   from reset  
 bk_csr      6b36b81 -103.4 45.6   -53.1    144.8  16.7   29.3   0   one way      miss
 bk_con      74c8953 -58.2  35.7   231.9    177.2  9.2    -9.4   0   one way      miss
 bk_trx      74c8953 -100.6 35.6   124.5    150.0  11.7   7.9    0   one way      miss
-bk_ing      df4c375 -26.0  42.5   198.8    222.8  11.6   32.6   0   one way      miss
+bk_ing      7c84f92 -41.5  35.9   79.4     197.8  8.1    8.4    1   one way      miss
 bk_sch      2cec606 -176.9 -8.9   -24.4    104.3  -18.4  -51.8  0   from reset   miss
 bk_rtx      433d578 -339.7 39.7   -50.6    12.9   12.1   -51.8  0   one way      miss
 =========== ======= ====== ====== ======== ====== ====== ====== === ============ ======
 
-Worst slack in ps, removal met wherever the table leaves it out. Every block
-routes every net with no router violation and its routed netlist is proved
-equal to its RTL. bk_trx was not laid out on the
+Worst slack in ps. Removal meets at both corners on every block. Every
+block routes every net and its routed netlist is proved equal to its RTL. bk_trx was not laid out on the
 balanced tree, so its row is the run on the tree of before, which for bk_trx
 was balanced already (333 to 341 ps at ``WC``).
 
 Which rows are not of the present RTL and settings:
 
-* bk_ing: the row is on the RTL of ``df4c375``. The final RTL (``f7e630b``)
-  takes the profile length through one-hot selects, holds every output flop
-  inverted and keeps its rows 5 um off the macros, and pads its inputs with
-  the hook of bk_con. Its one layout, with early clocks on every unit as main
-  then had them, missed setup at ``WC`` by 98.8 ps (``con_init_session`` into
-  ``ing_resv_q``) and between registers by 32.1 ps, with one DRC fault on a
-  supply shape of M5, because the early clocks spread its tree from 362 to
-  649 ps and the hold padding grew from 1,085 to 12,670 delay cells. A run
-  with the present settings is given below if it finished.
+* bk_ing: the row is its final RTL with the present settings (84,694 cells),
+  which misses setup at ``WC`` by 41.5 ps on 318 ends, from the input
+  ``rtx_ing_free_seq`` into ``ing_free_q``, and has one router violation, a
+  rectangle of the VDD net on M5 at (83.0, 144.1) um. Its best layout was
+  on ``df4c375``, before the one-hot profile selects and the rows 5 um off
+  the macros: -26.0 ps at ``WC`` on 6 ends (``cfg_ses_profile`` into
+  ``ing_plen_s2``), with no violation.
 * bk_con and bk_trx: their RTL is that of ``74c8953``.
 * bk_rxp: the row is on ``ef45763``, whose RTL of bk_rxp is the present one,
   with its ports unbuffered. A later run with early clocks on every unit

@@ -197,7 +197,7 @@ order-to-wire path and the retransmission start.
 | Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -151.1 ps on the full design at commit `a796571`, the RTL of this release candidate, all between registers, worst in bk_sch, missed; -109.0 ps on `38b7506`; -126.9 ps at commit `76f8b4d`; on `2198c18`, which had bk_con's flop outputs, bk_trx's split paths and the settling hold of bk_sch of this release candidate and also a MAC change that was backed out, -193.6 ps, worst in bk_rtx's RTT lap registers (inputs +265.7 ps, outputs +326.0 ps, MAC clock +373.7 ps); -138.7 ps on `2ffad7b`, worst in bk_rtx's run registers (inputs +338.2 ps, outputs +302.5 ps); -103.1 ps on `ec7d640` and -169.2 ps on `13bda74` | `make synth` |
 | MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -17.7 ps at commit `a796571` in the transmit FIFO (`rd_bin_q` to `rd_head_q`), missed, with bk_mac unchanged since `38b7506` (+2.6 ps); +374.3 ps at `76f8b4d` and +171.9 ps on `2ffad7b` | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
-| Layout block by block at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | Every block routes every net with no router violation and is proved equal to its RTL. bk_mac, bk_tx, bk_vrx, bk_timebase, bk_rst_sync, bk_thr, bk_rxp and bk_bat pass every check. bk_csr (-103.4 ps), bk_con (-58.2 ps), bk_trx (-100.6 ps), bk_ing (-26.0 ps on the RTL of `df4c375`), bk_sch (-176.9 ps, and hold -8.9 ps at WC and -18.4 ps at BC) and bk_rtx (-339.7 ps) miss setup at WC, and bk_sch, bk_rtx and bk_csr recovery at WC; `make pnr` was not run on the whole list, and the rows and their commits are in Layout of the final RTL in `doc/implementation.rst`; missed | `make pnr`, `make pnr-UNIT` |
+| Layout block by block at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | Every block routes every net and is proved equal to its RTL, and all but bk_ing with no router violation. bk_mac, bk_tx, bk_vrx, bk_timebase, bk_rst_sync, bk_thr, bk_rxp and bk_bat pass every check. bk_csr (-103.4 ps), bk_con (-58.2 ps), bk_trx (-100.6 ps), bk_ing (-41.5 ps, and one router violation on a VDD shape), bk_sch (-176.9 ps, and hold -8.9 ps at WC and -18.4 ps at BC) and bk_rtx (-339.7 ps) miss setup at WC, and bk_sch, bk_rtx and bk_csr recovery at WC; `make pnr` was not run on the whole list, and the rows and their commits are in Layout of the final RTL in `doc/implementation.rst`; missed | `make pnr`, `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `2ffad7b`, met | `make gate-reset` |
 | Synthesized netlist in a top-level test | one test passes | `first` passes on the netlist of commit `76f8b4d` with the project's macro models (2,280 s on a loaded machine), met | `make gate-test` |
 | Line and branch coverage | at least 90% | 99.4% of lines, 98.3% of branches, no exclusions, in `.ci/run` on commit `13125a7`, met | `make coverage` |
@@ -362,16 +362,17 @@ tests are in the `KNOWN_*` lists of `dv/top.mk`.
   and -2 without a carry chain (+62.6 ps ports, +73.1 ps core).
 - Layout (`make pnr`, block by block at full size): bk_csr, bk_con, bk_trx,
   bk_ing, bk_sch and bk_rtx miss, so `make pnr` fails. Each block routes
-  with no router violation and is proved equal to its RTL. A unit laid out
+  and is proved equal to its RTL. A unit laid out
   alone times its ports against the ideal clock edge, while its registers
   see a clock tree of 300 to 580 ps, so a flop-driven output, due 471.7 ps
   after the edge, misses unless its flop sees the clock early, and every
   input needs hold delay. Best figures at `WC` (Layout of the final RTL in
   `doc/implementation.rst`): bk_csr setup -103.4 ps at its `cfg_*` outputs
   and recovery -53.1 ps; bk_con -58.2 ps at flop-driven outputs and -9.4 ps
-  between registers; bk_trx -100.6 ps at `trx_rcv_nxt`; bk_ing -26.0 ps on
-  `df4c375` (`cfg_ses_profile` into `ing_plen_s2`), its final RTL not laid
-  out with the present settings; bk_sch -176.9 ps at flop-driven outputs,
+  between registers; bk_trx -100.6 ps at `trx_rcv_nxt`; bk_ing -41.5 ps
+  from the input `rtx_ing_free_seq` with one router violation on a VDD shape
+  of M5 (-26.0 ps and no violation on `df4c375`, before its last changes);
+  bk_sch -176.9 ps at flop-driven outputs,
   -51.8 ps between registers, hold -8.9 ps (`BC` -18.4 ps) on inputs of
   `trx_snd_una` and recovery -24.4 ps; bk_rtx -339.7 ps at its outputs
   (clock 555 to 581 ps), -51.8 ps between registers and recovery -50.6 ps.
