@@ -194,8 +194,8 @@ order-to-wire path and the retransmission start.
 | Line utilization, 64-byte orders saturating 64 sessions, MSS 1,460 | at least 98% | 98.43% (80 frames in 40 µs), met | `make measure-line` |
 | Retransmission start after the third duplicate ACK or RTO expiry | within 100 ns | worst 89.60 ns on seed 1 (126 samples), after the third duplicate ACK behind a new-data frame. The test does not sample the placements that miss, up to about 118 ns by the cycle table and 102.40 ns in `retx-own-next-frame` (known issues); missed | `make measure-retx` |
 | Bucket bound, 1 to 10^7 orders/s, bursts 1 to 65,535, up to 1,000 s of time base | short by at most one order | worst 1.00 order over the original cases (`measure-bucket`) and 0.54 order at 10^7 orders/s with a burst of 65,535 (`measure-bucket-range`), met | `make measure-bucket`, `make test-top` (measure-bucket-range) |
-| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -151.1 ps on the full design at commit `a796571`, the RTL of this release candidate, all between registers, worst in bk_sch, missed; -109.0 ps on `38b7506`; -126.9 ps at commit `76f8b4d`; on `2198c18`, which had bk_con's flop outputs, bk_trx's split paths and the settling hold of bk_sch of this release candidate and also a MAC change that was backed out, -193.6 ps, worst in bk_rtx's RTT lap registers (inputs +265.7 ps, outputs +326.0 ps, MAC clock +373.7 ps); -138.7 ps on `2ffad7b`, worst in bk_rtx's run registers (inputs +338.2 ps, outputs +302.5 ps); -103.1 ps on `ec7d640` and -169.2 ps on `13bda74` | `make synth` |
-| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | -17.7 ps at commit `a796571` in the transmit FIFO (`rd_bin_q` to `rd_head_q`), missed, with bk_mac unchanged since `38b7506` (+2.6 ps); +374.3 ps at `76f8b4d` and +171.9 ps on `2ffad7b` | `make synth` |
+| Core clock, synthesis at the slow corner | 575 MHz, no negative slack | -142.3 ps on the full design on the RTL of this commit, all between registers, worst in bk_sch; missed | `make synth` |
+| MAC clock, synthesis at the slow corner | 390.625 MHz, no negative slack | +99.2 ps on the full design on the RTL of this commit, met | `make synth` |
 | Batch deadline to start character with early header emission | no figure given | 33.73 to 36.09 ns worst per test over the batches of the early-emit tests (at most 20.8 core cycles), against about 38 to 42 ns through the partition route | `make test-top` (early-emit-after-latch, -mss, -count, -flush) |
 | Layout block by block at both corners, each routed netlist proved equal to its RTL | every net routed, no DRC violation from the router, no negative setup or hold slack at WC and BC | Every block routes every net and is proved equal to its RTL, and all but bk_ing with no router violation. bk_mac, bk_tx, bk_vrx, bk_timebase, bk_rst_sync, bk_thr, bk_rxp and bk_bat pass every check. bk_csr (-103.4 ps), bk_con (-58.2 ps), bk_trx (-100.6 ps), bk_ing (-41.5 ps, and one router violation on a VDD shape), bk_sch (-176.9 ps, and hold -8.9 ps at WC and -18.4 ps at BC) and bk_rtx (-339.7 ps) miss setup at WC, and bk_sch, bk_rtx and bk_csr recovery at WC; `make pnr` was not run on the whole list, and the rows and their commits are in Layout of the final RTL in `doc/implementation.rst`; missed | `make pnr`, `make pnr-UNIT` |
 | Synthesized netlist started from unknown values | every control output known after reset | 10 of 10 control outputs known for 1,200 core cycles after reset (stream valid, ready and last, register port valids and readies, interrupt, 25GMII control) on the netlist of commit `2ffad7b`, met | `make gate-reset` |
@@ -275,91 +275,25 @@ Each line is a test that fails, a target that is missed, a feature that is
 not built or a weakness found by a test or a review. The failing top-level
 tests are in the `KNOWN_*` lists of `dv/top.mk`.
 
-- Synthesis at 575 MHz misses on the full design: by 126.9 ps on commit
-  `76f8b4d`, against 103.1 ps
-  on `ec7d640` before the FIN request, the zero-window answer, the
-  delayed-ACK arrival time and the resend changes, and 169.2 ps on `13bda74`
-  before the repairs. Every failing path runs between registers (inputs
-  +268.9 ps, outputs +322.9 ps); the worst end in the rd registers of bk_sch,
-  from the registered session of its done event, and in the ACK age register
-  of bk_trx. The MAC clock meets with 374.3 ps to spare. `make synth-paths`
-  was not run on this RTL. On `2198c18`, with bk_con's flop outputs, bk_trx's
-  split paths and bk_sch's settling hold of this release candidate and a MAC
-  change that was later backed out, the full design missed by 193.6 ps, worst
-  in bk_rtx's RTT lap registers (`rtx_lap_one_k3` from `rtx_lap_ses_k2`),
-  whose RTL did not change, with inputs +265.7 ps, outputs +326.0 ps and the
-  MAC clock +373.7 ps. On `2ffad7b` the full design misses by 138.7 ps,
-  every failing path between registers and the worst in bk_rtx's run
-  registers (`u_rtx.rtx_run_q` from `u_rtx.rtx_wr_run_w3`), with inputs
-  +338.2 ps, outputs +302.5 ps and the MAC clock +171.9 ps.
-  With bk_rtx's lap step read ahead, its persist scan split and its row
-  outputs from flops (`24f7688`), the full design misses by 143.1 ps, worst in
-  the restart times of bk_rtx's timer (`u_tmr.rtx_start_q` from
-  `rtx_ack_session_e`), and the lap registers are not among the ten worst
-  endpoints. With both readies of bk_rtx from flops as well (`5b54f0a`) it
-  misses by 134.4 ps, worst in bk_tx's TCP checksum register (`tx_tcp_csum`
-  from `tx_psum_ok`) and then in bk_rtx's running-sum write (-125.0 ps), with
-  inputs +312.4 ps, outputs +328.8 ps and the MAC clock +589.9 ps.
-  `make synth-paths` was not run on these netlists. On `65f77a9` both of
-  these adds are taken in nibbles. In the unit runs they meet by more than
-  450 ps between registers and by 157.4 ps from `rtx_tx_sum` (Checksum adds
-  of bk_tx and bk_rtx in `doc/implementation.rst`). The full design was not
-  synthesized on that commit. On `38b7506`, before the nibble adds and the
-  ISS floor, `make synth` misses by 109.0 ps, only between registers (inputs
-  +332.2 ps, outputs +315.4 ps), and the MAC clock meets by 2.6 ps inside the
-  transmit FIFO (`rd_bin_q` to `rd_head_q`). `make synth-paths` finds 267
-  failing endpoints, each path inside one unit: bk_sch 93 (-109.0 ps, from
-  `sch_closed_q` through an adder into `sch_block_new_q`), bk_rtx 106
-  (-63.4 ps), bk_csr 19 (-104.5 ps, `cnt_index_r`), bk_con 48 (-18.5 ps)
-  and bk_trx 1 (-34.4 ps). On `a796571`, the RTL of this release candidate,
-  `make synth` misses by 151.1 ps between registers (inputs +264.6 ps,
-  outputs +296.8 ps) and the MAC clock misses by 17.7 ps on the same FIFO
-  path, although neither bk_sch nor bk_mac changed since `38b7506`.
-  `make synth-paths` finds every failing path inside one unit, but for 2
-  endpoints from bk_con into bk_sch (-35.5 ps): bk_sch 215 endpoints
-  (-151.1 ps, from the session register of its pick `sch_rin_ses_q` to
-  `sch_tx_len`), bk_rtx 96 (-95.6 ps), bk_csr 19 (-91.3 ps), bk_trx 1
-  (-54.4 ps), bk_mac 45 (-17.7 ps), bk_vrx 37 (-16.0 ps) and bk_thr 1
-  (-1.7 ps).
+- Synthesis at 575 MHz misses on the full design by 142.3 ps on the RTL of
+  this commit (`make synth`, 977,064 cells), every failing path between
+  registers inside one unit (inputs +260.9 ps, outputs +337.6 ps). The worst
+  ends are in bk_sch: its FIN bounds (`sch_fin_upper_q`, from the decided
+  session, -142.3 ps) and its offer and grants (from `sch_block_new_q`,
+  -122.1 ps), then bk_con's write-back event (-111.7 ps) and bk_bat's asked
+  flags from the time base (-101.2 ps). The MAC clock meets by 99.2 ps.
+  `make synth-paths` was not run on this RTL.
 - The constraints split the period between two units into 30 percent for
   the driving unit's output, 10 percent for the wire and 60 percent for the
   receiving unit's input, with an output held 50 ps after the edge to match
-  the input's hold budget, and a unit laid out alone times its own reset
-  release to every clear pin, with recovery and removal checked at both
-  corners. With this budget `make synth-units` finds no path from an input to
-  an output in any unit. On the RTL of this release candidate the ports run
-  gave bk_con +0.1 ps on `38b7506` (every output driven by a flop, +14.1 ps
-  on `76f8b4d`). With the ISS floor (`3d0cf4c`) bk_con misses by 24.5 ps in
-  the ports run and by 28.0 ps between registers, both in the ARP reply
-  queue's sender address compare (`arpq_mac_q`), which did not change and
-  moves by up to 150 ps with unrelated logic of the unit, while the floor's
-  own compare meets by 171.6 ps. bk_sch -236.6 ps from its inputs and -55.6 ps between
-  registers with its outputs met (+39.0 ps) on `a88652b`, worst from
-  `tx_sch_ready` into rd and in the FIN's move of rd (-310.4, -83.1 and
-  -65.3 ps on `2ffad7b`, worst from `ing_sch_stg_session` to `sch_tx_seq`
-  and to `sch_tx_valid` through the hold of new data while a rewound session
-  settles, and the `core` run gives -33.6 ps against -18.8 ps), and bk_trx
-  +49.3 ps between registers with its inputs and outputs met (-84.8 ps on
-  `76f8b4d`). bk_mac (+221.7 ps, MAC
-  clock +600.4 ps), bk_rxp (+32.0 ps), bk_vrx and bk_csr meet, bk_mac and
-  bk_rxp in runs on the RTL of their changes alone. bk_rtx missed from its
-  inputs (-193.1 ps) and between registers (-216.9 ps) on the RTL of the
-  zero-window answer alone. On `5b54f0a`, where every row output and both
-  readies of bk_rtx leave from flops, its estimate of the layout meets in both
-  runs and its outputs meet by 309.5 ps, but it misses from `tx_rtx_seg_seq`
-  into the free-space compare (-149.7 ps), between registers at the restart
-  times (-118.3 ps) and, in the `core` run, at the write's byte sums
-  (-59.2 ps). On `f6a8267` bk_ing misses from its inputs
-  (-199.8 ps, `con_gen` through the generation check) and between registers
-  (-31.7 ps), bk_bat from its inputs (-170.8 ps, from `time_clock_ns`), bk_tx
-  from its inputs (-81.2 ps, `rtx_tx_sum` to its TCP checksum register).
-  On `65f77a9` bk_tx meets in both runs (+98.8 ps between registers, +4.5 ps
-  from its inputs), and bk_rtx misses from its inputs (-110.2 ps,
-  `tx_rtx_seg_seq` into the free-space compare) and between registers
-  (-55.7 ps, at the timer's RTO write), in paths that were not changed.
-  bk_thr, which missed between registers by 44.7 ps on `2ffad7b`, meets on
-  `b343c7f`, where the high word of the bucket sum is compared with 0, -1
-  and -2 without a carry chain (+62.6 ps ports, +73.1 ps core).
+  the input's hold budget. `make synth-units` was not run on the RTL of this
+  commit. In the units' own ports runs of this round, bk_sch misses from its
+  inputs by 210.1 ps (`ing_sch_stg_session` into `sch_offer_q`) and between
+  registers by 5.8 ps, and bk_ing from its inputs by 138.9 ps, while their
+  outputs meet, and bk_rxp meets (+141.7 ps). On `74c8953` bk_rtx missed
+  from its inputs by 110.2 ps and between registers by 55.7 ps, bk_bat from
+  its inputs by 170.8 ps before its changes, and bk_con, bk_csr, bk_thr and
+  bk_trx met.
 - Layout (`make pnr`, block by block at full size): bk_csr, bk_con, bk_trx,
   bk_ing, bk_sch and bk_rtx miss, so `make pnr` fails. Each block routes
   and is proved equal to its RTL. A unit laid out
