@@ -3753,3 +3753,18 @@ Changes of this round, unit by unit:
   reset.
 * bk_rxp registers its descriptor word and its reply outputs, so every output
   leaves a flop.
+
+Not run on the final RTL:
+
+* ``make pnr`` on the whole list in one call, and a clean checkout's
+  ``make synth`` followed by ``make pnr``.
+* ``make synth-units`` and ``make synth-paths``. ``make synth`` was run
+  (-142.3 ps at the core clock, +99.2 ps at the MAC clock).
+* ``make gate-reset`` and ``make gate-test``.
+* Layouts of bk_csr and bk_rtx with the early clocks, and of bk_sch with the
+  input hold hook of bk_con.
+* A proof that the RTL of bk_sch, bk_rtx and bk_rxp acts at their ports as
+  the RTL of ``74c8953`` did. For bk_sch the check gave no answer within
+  1,800 s, bk_rtx's falling-edge copy and partition end and bk_rxp's
+  descriptor word change what a port shows in cycles where its valid is
+  low, and they rest on the unit and top-level tests.
