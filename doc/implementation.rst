@@ -3764,7 +3764,8 @@ Not run on the final RTL:
 * Layouts of bk_csr and bk_rtx with the early clocks, and of bk_sch with the
   input hold hook of bk_con.
 * A proof that the RTL of bk_sch, bk_rtx and bk_rxp acts at their ports as
-  the RTL of ``74c8953`` did. For bk_sch the check gave no answer within
-  1,800 s, bk_rtx's falling-edge copy and partition end and bk_rxp's
-  descriptor word change what a port shows in cycles where its valid is
-  low, and they rest on the unit and top-level tests.
+  the RTL of ``74c8953`` did. For bk_sch, and for bk_rtx's partition end,
+  the check gave no answer, and bk_rtx's falling-edge copy cannot be put
+  against the earlier RTL in that check. bk_rxp's descriptor word changes
+  what its segment ports show while their valid is low. These rest on the
+  unit and top-level tests.
